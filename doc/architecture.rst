@@ -1,0 +1,130 @@
+.. ============================================================================
+.. architecture.rst : block structure, column pipeline and budgets
+.. ============================================================================
+
+===========================
+Brisket-dToF architecture
+===========================
+
+1 Overview
+==========
+
+Brisket-dToF is a 32-channel direct time-of-flight histogramming and ranging
+processor for the logic die under a stacked SPAD die. An addressable VCSEL
+array fires one emitter column per shot, and each channel reports photon
+timestamps relative to the shot's laser trigger. A 33rd reference channel sees
+the laser pulse inside the package. The block builds per-channel histograms,
+corrects them for pile-up, detects up to four echoes per channel and emits one
+point record per echo.
+
+The whole block runs on one 64 MHz clock with one synchronous active-low
+reset, so it has no clock-domain crossings. The channel count is a parameter:
+32 channels in the product and 8 in the layout configuration, always split
+over two histogram engines.
+
+.. code-block:: text
+
+   TDC x32 + ref
+        |
+   +----v-----+    +-----------+    +-----------+
+   | ingress  |--->| admission |--->| histogram |  x2 engines
+   +----------+    |  (x2)     |    | engine x2 |
+        |          +-----------+    +-----+-----+
+        v                                 |
+   +----------+                     +-----v-----+    +---------+
+   | ref hist |-------------------->| DSP sched |--->| pile-up |
+   +----------+                     | + reader  |    | CORDIC  |
+                                    +-----------+    +----+----+
+   +----------+                                           |
+   | shot seq |--> laser trigger, column            +----v----+
+   +----------+                                     |  peak   |
+                                                    +----+----+
+   APB4 <--> +------+                                    |
+             | host |<-----------------------------------+
+   AXIS <----+------+   records, contexts, interrupts
+
+2 Units
+=======
+
+The units and their top modules are listed below.
+
+===  =====================  ================  ==================================
+#    Unit                   Top module        Role
+===  =====================  ================  ==================================
+1    TDC ingress            ``bk_ingress``    skew, gating, binning, order and
+                                              port checks, entry records, shot
+                                              tagging for 33 lanes
+2    Admission arbiter      ``bk_admit``      per-channel FIFOs, guaranteed
+                                              budget, pool by deficit round
+                                              robin, prefix rule, finalization,
+                                              counters (two instances)
+3    Shot sequencer         ``bk_shot_seq``   trigger, dither, columns, periods,
+                                              rate limit, stop and abort
+4    Histogram engine       ``bk_hist``       read-modify-write with
+                                              forwarding, ping-pong banks,
+                                              truncation memory, clear behind
+                                              the reader (two instances), and
+                                              ``bk_ref_hist``
+5    Pile-up and ambient    ``bk_pileup``     live-shot count, Coates
+                                              correction on two
+                                              ``bk_cordic_ln`` lanes, ambient
+6    DSP scheduler          ``bk_dsp_sched``  bank hand-off, job order, bank
+                                              reader
+7    Peak detector          ``bk_peak``       threshold, non-maximum
+                                              suppression, echo list, coarse
+                                              records
+8    Host side              ``bk_host``       registers, shadow commit,
+                                              contexts, interrupts, counters,
+                                              record buffer
+===  =====================  ================  ==================================
+
+The folded MAC array, the crosstalk canceller, the zoom planner and the range
+estimator are not part of this release. The DSP stream passes from the
+pile-up unit straight to the peak detector, which runs on the corrected rates
+and reports coarse-only records.
+
+3 Column pipeline
+=================
+
+A column period is the coarse pass of one column. Each engine has two banks.
+Period ``k`` accumulates into bank ``k mod 2`` while the DSP path reads and
+clears bank ``(k - 1) mod 2``. The first trigger of period ``k + 1`` waits until
+that bank is cleared, so nothing is ever overwritten or half processed.
+
+Every column is bound to a context, the committed configuration current when
+it started. Every stage that touches the column's data uses that context,
+never the live registers. At most four contexts are alive, and a commit waits
+while none is free.
+
+The DSP work for a column is fixed except for the number of echoes. At 32
+channels it is the reference job (32 reads) and 32 coarse jobs of 416 beats
+each (two entry segments of 16 beats and 384 bin pairs), about 13,400 cycles
+against a column period of at least 28,672 cycles at 128 shots.
+
+4 Event path budgets
+====================
+
+Each engine performs one update per cycle and has 112 update slots per shot.
+A channel's first ``G`` offered events in a shot are guaranteed and are
+served with strict priority. The other events draw on the pool of
+``112 - 16G`` slots by deficit round robin, with a cap of 16 kept events per
+channel and shot. A guaranteed event can never find its FIFO full, because the
+ending shot's non-guaranteed tail is discarded when the channel's next shot
+starts and strict round robin serves every guaranteed head within 16 cycles,
+which bounds the occupancy at ``2G - 1`` entries. ``G`` is therefore limited to
+half the FIFO depth.
+
+5 Storage
+=========
+
+The storage at 32 channels is listed below.
+
+===========================  ===================  =====  ====================
+Storage                      Geometry             Count  Implementation
+===========================  ===================  =====  ====================
+Event histogram bank         6,912 x 24 bits      4      two-port SRAM macros
+Truncation histogram bank    8,192 x 24 bits      4      two-port SRAM macros
+Reference histogram          96 x 12 bits, 2      1      flops
+Record buffer                512 x 64 bits        1      two-port SRAM macros
+Column contexts              4 sets               1      flops
+===========================  ===================  =====  ====================

@@ -1,0 +1,343 @@
+.. ============================================================================
+.. datapath.rst : behaviour of the event path and the DSP path
+.. ============================================================================
+
+======================================
+Brisket-dToF datapath specification
+======================================
+
+1 Time base
+===========
+
+All timing is derived from the 64 MHz core clock. One clock period is exactly
+125 TDC LSB (125 ps each). Timestamps are 16-bit unsigned values measured from
+the laser trigger of the shot in which the event arrives at the port.
+
+The following quantities are used below.
+
+============================  ===========================================
+Quantity                      Definition
+============================  ===========================================
+``t``                         timestamp after skew removal, ``ts - skew``
+                              (17-bit signed, negative values are never
+                              offered)
+``HIST_START``                context field ``hist_start`` (LSB)
+Coarse bin of ``t``           ``(t - HIST_START) >> 4``, valid for
+                              ``0 <= t - HIST_START < 12288``
+Pre-pulse bins                coarse bins 0 to 63
+Range bin ``r``               coarse bin ``64 + r``, ``r`` in 0 to 703
+Reference bin                 ``(ts_ref - REF_START) >> 4`` in 0 to 63
+Dead time ``D``               context field ``dead_time``, 0 to 512 LSB
+============================  ===========================================
+
+2 Shots, periods and columns
+============================
+
+2.1 Shot attribution
+--------------------
+
+A shot begins in the cycle after its trigger pulse (``o_laser_trig``). An
+event that arrives at a TDC port in the trigger cycle belongs to the shot
+that is ending. Every event is tagged with its shot parity and with the bank
+of its period, and it keeps them through admission and the histogram engine.
+
+2.2 Column boundaries
+---------------------
+
+A period is the coarse pass of one column. The sequencer raises its internal
+column-boundary strobe exactly two cycles before the trigger of the first shot
+of a column. At the strobe the host applies a pending commit (see the
+interface specification), and the new column is bound to the context that is
+current one cycle after the strobe. Every later shot of the column uses that
+context, and so does every DSP job of the column.
+
+The first shot of a period is fired only when the bank of the period is fully
+cleared. While the sequencer holds a trigger for this reason it counts idle
+cycles and raises the overrun interrupt once per held boundary.
+
+2.3 Per-column rate limit
+-------------------------
+
+Two synthesis parameters bound the shot rate of every emitter column: a
+minimum interval of ``RATE_MIN_INTERVAL`` cycles (default 224) between two
+triggers of one column, and a token bucket per column of depth
+``RATE_BUCKET_DEPTH`` (default 64) refilled with one token every
+``RATE_REFILL_CYC`` cycles (default 256). A trigger consumes one token and is
+held while its column has none. No register setting changes these limits.
+Cycles held by the rate limit are counted as laser idle cycles.
+
+3 Ingress
+=========
+
+3.1 Offered events
+------------------
+
+Each of the 32 lanes handles its channel as follows, using the context of the
+shot in which the event arrived.
+
+1. A lane whose channel is disabled in the context drops every event without
+   counting it.
+2. The skew is subtracted, ``t = ts - skew``.
+3. A timestamp that is not strictly greater than the previous accepted port
+   timestamp of the same channel and shot is dropped and counted as an order
+   error. Dropped events do not update the dead-time tracking.
+4. An event that arrives fewer than four cycles after the previous event of
+   the channel (in any shot) is processed normally and counted as a
+   port-contract error.
+5. The event is offered if its coarse bin ``b`` is a pre-pulse bin
+   (``0 <= b < 64``) or a range bin inside the channel's range gate
+   (``64 + gate_start <= b <= 64 + gate_end``). An empty gate
+   (``gate_end < gate_start``) offers pre-pulse events only. The pre-pulse
+   bins are offered whatever the gate, so a gate that opens late still leaves
+   the ambient measurement intact.
+
+An offered event carries its event-layout bin (``b`` for coarse shots), its
+shot parity and its bank. Events that are not offered consume no budget.
+
+3.2 Entry records
+-----------------
+
+Events that are not offered still leave the detector dead for ``D``. Each lane
+keeps the time of the last port event of the shot (offered or not) and
+whether it was offered. A coarse shot has two regions:
+
+* the span region, which starts at coarse bin 0 (``t = HIST_START``),
+* the gate region, which starts at coarse bin ``64 + gate_start`` and exists
+  only when ``gate_start > 0`` and the gate is not empty.
+
+When the shot passes the start ``R`` of a region, the lane checks the last
+port event before ``R``. If that event was not offered and
+``t_last + D > R``, the lane emits an entry record with the live-from offset
+
+``o = (t_last + D - R + 15) >> 4``, in 1 to 32,
+
+meaning that the shot is dead in the first ``o`` bins of the region. The
+region start is passed when the first port event with ``t >= R`` arrives, or
+at the end of the shot. An offered last event needs no record, because the
+pile-up unit's dead-time term already covers histogrammed events.
+
+The entry record carries the region, the event-layout bin of the region start,
+the slot ``o - 1``, the shot parity and the bank.
+
+3.3 Reference lane
+------------------
+
+The reference lane applies ``REF_START`` instead of the skew and the gate, and
+updates reference bin ``(ts - REF_START) >> 4`` when it lies in 0 to 63 and
+the reference channel is enabled. It takes part in the order and port-contract
+checks. The reference histogram accepts one update per cycle, so the lane
+needs no FIFO of its own.
+
+4 Admission
+===========
+
+4.1 Queues
+----------
+
+Each engine has one 8-entry FIFO per channel. The FIFOs sit in the admission
+unit rather than in ingress, because their space check, the discard of an
+ending shot's tail and the guarantee bound are all admission rules. An offered
+event is marked guaranteed when it is among the first ``G`` offered events of
+its channel's shot, using the ``G`` of that shot's context.
+
+4.2 Service
+-----------
+
+Each engine serves at most one event per cycle. In every cycle:
+
+1. If any channel's FIFO head is guaranteed, one such head is served, chosen
+   by round robin among those channels, starting after the channel served
+   last by this rule.
+2. Otherwise a non-guaranteed head may draw on its shot's pool by deficit
+   round robin. The pool of a shot holds ``112 - ENG_CH * G`` slots. Each
+   channel's deficit counter gains the quantum when the round robin visits
+   it, and a service costs one. A channel below the cap of 16 kept events in
+   the shot is eligible.
+
+4.3 Not kept
+------------
+
+An event is not kept in the following cases:
+
+* it arrives while its FIFO is full (not kept for space),
+* it reaches the head while its channel has kept 16 events of its shot, or
+  its shot's pool is exhausted (not kept for budget),
+* it is a queued non-guaranteed event of an ending shot at the moment its
+  channel's first event of the new shot is written to the FIFO (not kept for
+  budget, and the whole tail of the ending shot is discarded in that cycle),
+* its channel's shot has already ended.
+
+The first event of a shot that is not kept ends the channel's shot, and every
+later event of the shot is discarded. Guaranteed events are never dropped for
+space. Kept events therefore form a time-ordered prefix of the channel's
+offered events in each shot.
+
+4.4 Shot finalization
+---------------------
+
+Once a channel's shot has no pending events and the next shot has started,
+its truncation bin (the bin of the earliest offered event that was not kept)
+is written to the truncation histogram, followed by its entry records except
+those whose region starts after the truncation bin. Truncation and entry
+updates are queued and leave at one per cycle.
+
+4.5 Counters
+------------
+
+Each channel has 32-bit saturating counters of offered events, accepted
+events (kept and written), truncated shots and not-kept events. Ingress holds
+the order-error and port-contract-error counters.
+
+5 Histogram engines
+===================
+
+5.1 Layouts
+-----------
+
+Each bank of an engine holds an event memory and a truncation memory. Bins
+are 12-bit saturating counts packed two per 24-bit word. The channel layouts
+are listed below.
+
+=================  =========================  =============================
+Memory             Channel-local bins         Content
+=================  =========================  =============================
+Event              0 to 767                   coarse bins
+Event              768 to 863                 zoom bins
+Truncation         0 to 767                   coarse truncation bins
+Truncation         768 to 863                 zoom truncation bins
+Truncation         864 to 895                 span entry counts, slot 0 to 31
+Truncation         896 to 927                 gate entry counts, slot 0 to 31
+Truncation         928 to 1023                zoom entry counts
+=================  =========================  =============================
+
+The word address of local channel ``c`` and bin ``b`` is
+``(c * 864 + b) >> 1`` in the event memory and ``(c * 1024 + b) >> 1`` in the
+truncation memory. Even bins sit in bits 11:0 and odd bins in bits 23:12.
+
+5.2 Update and forwarding
+-------------------------
+
+An update reads its word on port A, increments the addressed bin with
+saturation at 4095 and writes the word on port B two cycles later. An update
+to a word that is still in flight uses the in-flight value. The compare
+includes the bank, so updates on both sides of a bank swap never forward
+across banks.
+
+5.3 Release, read and clear
+---------------------------
+
+A bank is released to the DSP when it is not the acquisition bank and no
+event, truncation or entry record for it remains in ingress, admission or the
+engine pipeline. The DSP reads one word (two bins) per cycle from both
+memories at the same pair index and each word read is cleared one cycle later
+on port B. Pair indices 432 and above exist only in the truncation memory.
+The bank counts as cleared one cycle after the last clear write that follows
+the DSP's bank-done strobe. After reset every word of both banks is cleared
+before the sequencer may fire.
+
+6 DSP path
+==========
+
+6.1 Job order
+-------------
+
+When a column's coarse pass ends and its bank is released, the scheduler runs
+the reference job and then one coarse job per channel in channel order. A
+coarse job reads, for its channel, the 16 pairs of span entry counts, the 16
+pairs of gate entry counts and the 384 pairs of coarse bins. The beats carry
+the job descriptor, the segment and the pair index. An aborted column is read
+and cleared in the same order with the drop flag set and produces no records.
+
+The reference job reads the 32 pairs of the reference coarse histogram. Its
+result is the largest reference count. The column is flagged no-reference when
+that count is below ``ref_min`` or the reference channel is disabled.
+
+6.2 Live-shot count and corrected rate
+--------------------------------------
+
+For coarse bin ``i`` of channel ``c`` with ``N = shots_coarse``:
+
+* ``h_i`` is the event count and ``t_i`` the truncation count of the bin,
+* ``T_i`` is the sum of ``t_j`` for ``j < i`` (truncations strictly before the
+  bin),
+* ``S_i`` is the sum of ``h_j`` for ``max(0, i - Dbin) <= j < i`` with
+  ``Dbin = D >> 4``,
+* ``E_i`` is the number of shots still dead at the bin from entry records:
+  for a bin ``d`` bins after the start of a region, the sum of the region's
+  entry counts of slots ``d`` to 31 (offsets ``o > d``), and zero 32 or more
+  bins after the region start.
+
+The hits of the bin are ``H_i = h_i + t_i``, because a truncating event is a
+detection in a live shot. The live-shot count is
+``L_i = N - T_i - S_i - E_i``.
+
+The bin carries no data when it is a range bin outside the gate, or when
+``L_i`` is below ``max(live_floor, 1)``. Otherwise:
+
+* when ``H_i = 0``, ``lambda_i = 0``,
+* when ``H_i >= L_i``, the logarithm uses ``L_i - H_i = 1`` and the bin is
+  flagged saturated (a target that fires in every live shot),
+* otherwise ``lambda_i = ln(L_i / (L_i - H_i))``.
+
+A bin whose event count ``h_i`` is 4095 is also flagged saturated. The carried
+``L_i`` is clamped to 0..4095.
+
+``lambda`` is a signed Q4.11 value produced by the CORDIC lanes described in
+the pile-up unit section. The float64 NumPy model sets its error bound.
+
+6.3 Ambient
+-----------
+
+With ``P = 2^pre_len_log2`` and guard ``g`` (clamped to ``64 - P``), the
+pre-pulse gate is coarse bins ``64 - g - P`` to ``64 - g - 1``. The ambient sum
+``A_sum`` is the sum of the Q4.11 lambda values over the gate, treating a
+no-data bin as zero. The ambient rate is ``A = A_sum / (P * 2^11)`` per bin
+and shot.
+
+6.4 Detection
+-------------
+
+For a range bin ``i`` that carries data, the ambient-removed value is
+``v_i = P * lambda_i - A_sum`` (integer, Q4.11 scaled by ``P``). The bin
+passes the threshold when
+
+``v_i > 0`` and ``L_i * v_i^2 > k^2 * A_sum * P * 8``,
+
+with ``k`` the unsigned Q4.4 context field. This is the test
+``lambda - A > k * sqrt(A / L_i)`` squared and multiplied out.
+
+A bin is a peak when it passes the threshold, its ``v`` is greater than the
+``v`` of every data bin in the ``radius`` bins before it and not less than the
+``v`` of every data bin in the ``radius`` bins after it. Bins without data
+and bins outside the range bins take no part in the comparison. The four peaks
+with the largest ``v`` are kept, ties to the lower bin, and are then reported
+in order of increasing bin.
+
+6.5 Echo values
+---------------
+
+For a peak at range bin ``r`` (coarse bin ``64 + r``):
+
+* ``intensity = min(65535, (N * v) >> (pre_len_log2 + 11))``,
+* ``confidence`` is the largest ``c`` in 0 to 255 with
+  ``c^2 * A_sum * P * 2^11 <= L * v^2``, and 255 when ``A_sum = 0``,
+* the coarse range is ``r * 256 + 128`` in units of 1/16 TDC LSB, measured
+  from the start of range bin 0, and the record is flagged coarse-only,
+* the saturated flag is the flag of the peak bin.
+
+7 Crosstalk canceller rules
+===========================
+
+The canceller is not part of this release. The following rules bind its
+design.
+
+* Adaptation of a channel is frozen for the column, and for the hold-over
+  columns, when any ambient-removed rate in the crosstalk region exceeds the
+  double-talk multiple of the largest regressor value, or when the residual
+  ``lambda_i - A - y_i`` of any bin in the region exceeds that bin's
+  detection threshold.
+* Weights are learned from zero only while the host has issued the
+  calibration command with the scene known to be free of near targets.
+* In the first ``R`` range bins the detection threshold uses
+  ``A + y_i`` instead of ``A`` under the square root, scaled through the
+  matched filter in the same way as the ambient.

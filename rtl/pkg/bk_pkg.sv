@@ -1,0 +1,370 @@
+// ============================================================================
+// bk_pkg.sv : shared widths, types and register encodings
+// ============================================================================
+
+package bk_pkg;
+
+  // ==========================================================================
+  // Channel organisation
+  // ==========================================================================
+
+  localparam int NUM_CH_MAX = 32;
+  localparam int CH_W       = 5;
+  localparam int NUM_ENG    = 2;
+  localparam int ENG_CH_MAX = 16;
+  localparam int ENG_CH_W   = 4;
+  localparam int NUM_CTX    = 4;
+  localparam int CTX_W      = 2;
+  localparam int COL_W      = 6;
+  localparam int COLS_MAX   = 64;
+
+  // ==========================================================================
+  // Time base
+  // ==========================================================================
+
+  localparam int TS_W           = 16;   // TDC timestamp, 125 ps LSB
+  localparam int LSB_PER_CYCLE  = 125;
+  localparam int CBIN_SHIFT     = 4;    // coarse bin, 16 LSB
+  localparam int ZBIN_SHIFT     = 1;    // zoom bin, 2 LSB
+  localparam int SLOTS_PER_SHOT = 112;
+  localparam int DITHER_W       = 3;
+  localparam int MIN_SHOT_CYC   = 112;
+
+  // ==========================================================================
+  // Histogram layouts
+  // ==========================================================================
+
+  localparam int PRE_BINS       = 64;
+  localparam int RANGE_BINS     = 704;
+  localparam int COARSE_BINS    = 768;
+  localparam int ZOOM_WINDOWS   = 3;
+  localparam int ZOOM_BINS      = 32;
+  localparam int CBIN_W         = 10;
+  localparam int HBIN_W         = 10;
+
+  // event layout, per channel
+  localparam int EV_COARSE_BASE = 0;
+  localparam int EV_ZOOM_BASE   = 768;
+  localparam int EV_BINS_PER_CH = 864;
+
+  // truncation layout, per channel
+  localparam int TR_COARSE_BASE = 0;
+  localparam int TR_ZOOM_BASE   = 768;
+  localparam int TR_SPAN_BASE   = 864;
+  localparam int TR_GATE_BASE   = 896;
+  localparam int TR_ZENTRY_BASE = 928;
+  localparam int TR_BINS_PER_CH = 1024;
+  localparam int ENTRY_SLOTS    = 32;
+
+  // reference histogram
+  localparam int REF_COARSE_BINS = 64;
+  localparam int REF_ZOOM_BASE   = 64;
+  localparam int REF_BINS        = 96;
+  localparam int REF_BIN_W       = 7;
+
+  // DSP read addressing, two bins per pair
+  localparam int PAIR_W          = 9;
+  localparam int REF_PAIR_W      = 6;
+  localparam int EV_PAIRS_PER_CH = 432;
+  localparam int TR_PAIRS_PER_CH = 512;
+  localparam int HIST_RD_LAT     = 2;   // read request to o_rd_valid
+  localparam int RELEASE_WAIT    = 4;   // cycles after a boundary before o_released is sampled
+
+  // ==========================================================================
+  // Counts and budgets
+  // ==========================================================================
+
+  localparam int COUNT_W      = 12;
+  localparam int COUNT_MAX    = 4095;
+  localparam int SHOTS_W      = 12;
+  localparam int G_W          = 3;
+  localparam int G_MAX        = 4;
+  localparam int G_DEFAULT    = 4;
+  localparam int CAP          = 16;
+  localparam int FIFO_DEPTH   = 8;
+  localparam int QUANTUM_W    = 4;
+  localparam int DEAD_W       = 10;
+  localparam int DEAD_MAX     = 512;
+  localparam int DEAD_DEFAULT = 512;
+  localparam int CNT32_W      = 32;
+
+  // ==========================================================================
+  // DSP number formats
+  // ==========================================================================
+
+  localparam int LAMBDA_W    = 16;  // signed Q4.11
+  localparam int LAMBDA_FRAC = 11;
+  localparam int AMB_W       = 22;  // unsigned sum of up to 64 lambda values
+  localparam int LIVE_W      = 12;
+  localparam int K_W         = 8;   // unsigned Q4.4
+  localparam int RADIUS_W    = 4;
+
+  typedef logic [TS_W-1:0]       tstamp_t;
+  typedef logic [HBIN_W-1:0]     hbin_t;
+  typedef logic [COUNT_W-1:0]    count_t;
+  typedef logic [LIVE_W-1:0]     live_t;
+  typedef logic signed [LAMBDA_W-1:0] lambda_t;
+  typedef logic [AMB_W-1:0]      amb_t;
+
+  // ==========================================================================
+  // Column context
+  // ==========================================================================
+
+  typedef struct packed {
+    logic [9:0] skew;        // LSB subtracted from the timestamp
+    logic [9:0] gate_start;  // first range bin of the range gate
+    logic [9:0] gate_end;    // last range bin, inclusive
+    logic       enable;
+  } chan_cfg_t;
+
+  typedef struct packed {
+    chan_cfg_t [NUM_CH_MAX-1:0] chan;
+    logic [SHOTS_W-1:0]   shots_coarse;  // 1..4095
+    logic [SHOTS_W-1:0]   shots_zoom;    // 1..4095
+    logic [6:0]           columns;       // 1..64
+    logic [G_W-1:0]       g;             // 0..4
+    logic [QUANTUM_W-1:0] quantum;       // 1..15
+    logic [9:0]           hist_start;    // LSB
+    logic [DEAD_W-1:0]    dead_time;     // LSB, 0..512
+    logic [13:0]          ref_start;     // LSB
+    logic [COUNT_W-1:0]   ref_min;       // counts
+    logic                 ref_enable;
+    logic [2:0]           pre_len_log2;  // 0..6
+    logic [5:0]           guard;         // bins
+    logic [LIVE_W-1:0]    live_floor;    // shots
+    logic [K_W-1:0]       k;             // Q4.4
+    logic [RADIUS_W-1:0]  radius;        // 1..15
+  } ctx_t;
+
+  // ==========================================================================
+  // Sequencer to datapath
+  // ==========================================================================
+
+  // A marker with live low ends the previous shot without starting one, so
+  // the last shot before a stop or an abort is still finalized.
+  typedef struct packed {
+    logic             live;    // a shot starts
+    logic             zoom;    // pass of the shot
+    logic             parity;  // shot parity
+    logic             bank;    // bank of the period
+    logic [CTX_W-1:0] ctx;     // context of the shot's column
+    logic             first;   // first shot of the period
+  } shot_t;
+
+  typedef struct packed {
+    logic [COL_W-1:0] addr;
+    logic [15:0]      seq;
+    logic [CTX_W-1:0] ctx;
+    logic             bank;
+    logic             drop;    // aborted, read and clear only
+    logic             overrun; // trigger was held during the pass
+  } col_info_t;
+
+  // ==========================================================================
+  // Event path
+  // ==========================================================================
+
+  // offered event, ingress to admission
+  typedef struct packed {
+    hbin_t bin;     // event-layout bin
+    logic  parity;  // shot parity
+    logic  bank;
+  } offer_t;
+
+  typedef enum logic [2:0] {
+    REGION_SPAN  = 3'd0,
+    REGION_GATE  = 3'd1,
+    REGION_ZOOM0 = 3'd2,
+    REGION_ZOOM1 = 3'd3,
+    REGION_ZOOM2 = 3'd4
+  } region_e;
+
+  // entry record, ingress to admission
+  typedef struct packed {
+    region_e region;
+    hbin_t   start;   // event-layout bin where the region starts
+    logic [4:0] slot; // live-from offset minus one
+    logic    parity;
+    logic    bank;
+  } entry_t;
+
+  // histogram update, admission to engine (either layout)
+  typedef struct packed {
+    logic                bank;
+    logic [ENG_CH_W-1:0] ch;
+    hbin_t               bin;
+  } hupd_t;
+
+  typedef struct packed {
+    logic                 bank;
+    logic [REF_BIN_W-1:0] bin;
+  } ref_upd_t;
+
+  // ==========================================================================
+  // DSP stream
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    JOB_REF    = 2'd0,
+    JOB_COARSE = 2'd1,
+    JOB_ZOOM   = 2'd2
+  } job_kind_e;
+
+  typedef struct packed {
+    job_kind_e        kind;
+    logic [CH_W-1:0]  ch;
+    logic [CTX_W-1:0] ctx;
+    logic             drop;
+    logic             no_ref;
+    logic             overrun;
+    logic             col_first;
+    logic             col_last;
+    logic [COL_W-1:0] col_addr;
+    logic [15:0]      col_seq;
+  } job_t;
+
+  typedef enum logic [1:0] {
+    SEG_SPAN_ENTRY = 2'd0,
+    SEG_GATE_ENTRY = 2'd1,
+    SEG_BINS       = 2'd2
+  } seg_e;
+
+  // bank reader to pile-up
+  typedef struct packed {
+    job_t            job;
+    seg_e            seg;
+    logic [PAIR_W-1:0] pair;   // pair index within the segment
+    count_t [1:0]    hist;     // [0] even bin, [1] odd bin
+    count_t [1:0]    trunc;    // truncation or entry counts
+    logic            last;     // last beat of the job
+  } rd_beat_t;
+
+  // pile-up to peak detector
+  typedef struct packed {
+    job_t              job;
+    logic [PAIR_W-1:0] pair;
+    lambda_t [1:0]     lambda;
+    live_t [1:0]       live;
+    logic [1:0]        nodata;
+    logic [1:0]        sat;
+    amb_t              amb_sum;
+    logic              last;
+  } lam_beat_t;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  typedef enum logic [1:0] {
+    REC_START    = 2'd0,
+    REC_ECHO     = 2'd1,
+    REC_END      = 2'd2,
+    REC_END_DROP = 2'd3
+  } rec_kind_e;
+
+  localparam logic [1:0] BEAT_ECHO   = 2'b01;
+  localparam logic [1:0] BEAT_HEADER = 2'b10;
+
+  localparam int REC_BEATS_MAX = 129;
+  localparam int RANGE_W       = 19;
+
+  typedef struct packed {
+    logic [1:0]        beat;        // BEAT_ECHO
+    logic [CH_W-1:0]   ch;
+    logic [1:0]        index;
+    logic              double_talk;
+    logic              no_ref;
+    logic              saturated;
+    logic              coarse_only;
+    logic signed [RANGE_W-1:0] range;  // 1/16 TDC LSB
+    logic [15:0]       intensity;
+    logic [7:0]        confidence;
+    logic [7:0]        rsvd;
+  } echo_rec_t;
+
+  typedef struct packed {
+    logic [1:0]       beat;         // BEAT_HEADER
+    logic [COL_W-1:0] col_addr;
+    logic [7:0]       count;
+    logic [15:0]      col_seq;
+    logic [29:0]      rsvd;
+    logic             overrun;
+    logic             no_ref;
+  } header_rec_t;
+
+  // ==========================================================================
+  // Sequencer state, as read in STATUS
+  // ==========================================================================
+
+  typedef enum logic [2:0] {
+    SEQ_INIT     = 3'd0,
+    SEQ_IDLE     = 3'd1,
+    SEQ_RUN      = 3'd2,
+    SEQ_STOPPING = 3'd3,
+    SEQ_ABORTING = 3'd4
+  } seq_state_e;
+
+  // ==========================================================================
+  // Register map (byte addresses)
+  // ==========================================================================
+
+  localparam int REG_ADDR_W = 12;
+
+  localparam logic [11:0] REG_ID          = 12'h000;
+  localparam logic [11:0] REG_CTRL        = 12'h004;
+  localparam logic [11:0] REG_STATUS      = 12'h008;
+  localparam logic [11:0] REG_IRQ_RAW     = 12'h00C;
+  localparam logic [11:0] REG_IRQ_EN      = 12'h010;
+  localparam logic [11:0] REG_IRQ_STATUS  = 12'h014;
+  localparam logic [11:0] REG_DITHER      = 12'h018;
+  localparam logic [11:0] REG_LASER_IDLE  = 12'h020;
+  localparam logic [11:0] REG_OVERRUNS    = 12'h024;
+  localparam logic [11:0] REG_COL_DROPS   = 12'h028;
+  localparam logic [11:0] REG_COL_DONE    = 12'h02C;
+  localparam logic [11:0] REG_CNT_SEL     = 12'h030;
+  localparam logic [11:0] REG_CNT_OFFERED = 12'h034;
+  localparam logic [11:0] REG_CNT_ACCEPT  = 12'h038;
+  localparam logic [11:0] REG_CNT_TRUNC   = 12'h03C;
+  localparam logic [11:0] REG_CNT_NOTKEPT = 12'h040;
+  localparam logic [11:0] REG_CNT_ORDER   = 12'h044;
+  localparam logic [11:0] REG_CNT_PORT    = 12'h048;
+  localparam logic [11:0] REG_CNT_CLEAR   = 12'h04C;
+
+  localparam logic [11:0] REG_SHOTS       = 12'h100;
+  localparam logic [11:0] REG_COLUMNS     = 12'h104;
+  localparam logic [11:0] REG_ADMIT       = 12'h108;
+  localparam logic [11:0] REG_TIMING      = 12'h10C;
+  localparam logic [11:0] REG_REF         = 12'h110;
+  localparam logic [11:0] REG_AMBIENT     = 12'h114;
+  localparam logic [11:0] REG_PEAK        = 12'h118;
+  localparam logic [11:0] REG_CHAN_EN     = 12'h11C;
+  localparam logic [11:0] REG_CHAN_BASE   = 12'h200;  // 8 bytes per channel
+  localparam logic [11:0] REG_CHAN_SKEW   = 12'h000;  // offset in the pair
+  localparam logic [11:0] REG_CHAN_GATE   = 12'h004;
+
+  localparam logic [31:0] ID_VALUE = 32'h424B_0100;
+
+  // CTRL bits
+  localparam int CTRL_ENABLE = 0;
+  localparam int CTRL_STOP   = 1;
+  localparam int CTRL_ABORT  = 2;
+  localparam int CTRL_COMMIT = 3;
+
+  // interrupt bits
+  localparam int IRQ_W          = 6;
+  localparam int IRQ_COL_READY  = 0;
+  localparam int IRQ_COL_DROP   = 1;
+  localparam int IRQ_OVERRUN    = 2;
+  localparam int IRQ_STOPPED    = 3;
+  localparam int IRQ_PORT_ERR   = 4;
+  localparam int IRQ_COMMIT     = 5;
+
+  // ==========================================================================
+  // Per-column shot-rate limit defaults (synthesis parameters)
+  // ==========================================================================
+
+  localparam int RATE_MIN_INTERVAL = 224;
+  localparam int RATE_BUCKET_DEPTH = 64;
+  localparam int RATE_REFILL_CYC   = 256;
+
+endpackage
