@@ -260,8 +260,10 @@ For coarse bin ``i`` of channel ``c`` with ``N = shots_coarse``:
 * ``h_i`` is the event count and ``t_i`` the truncation count of the bin,
 * ``T_i`` is the sum of ``t_j`` for ``j < i`` (truncations strictly before the
   bin),
-* ``S_i`` is the sum of ``h_j`` for ``max(0, i - Dbin) <= j < i`` with
-  ``Dbin = D >> 4``,
+* ``S_i`` is the sum of ``h_j`` for ``max(0, i - W) <= j < i`` with
+  ``W = max(0, (D >> 4) - 1)``. An event leaves the rest of its own bin and
+  about ``D / 16 - 0.5`` further bins dead, so the bin that holds the end of
+  the dead time is counted as live,
 * ``E_i`` is the number of shots still dead at the bin from entry records:
   for a bin ``d`` bins after the start of a region, the sum of the region's
   entry counts of slots ``d`` to 31 (offsets ``o > d``), and zero 32 or more

@@ -117,7 +117,8 @@ Bits       Field        Description
 63:62      kind         ``2'b10``
 61:56      column       emitter column address
 55:48      count        number of echo beats that follow, 0 to 128
-47:32      sequence     column sequence number, counted from 0 after reset
+47:32      sequence     column sequence number, counted from 0 after reset,
+                        one per started column, dropped columns included
 31:2       reserved     zero
 1          overrun      a boundary of this column's pass was held
 0          no_ref       reference below ``ref_min`` or disabled
@@ -153,6 +154,9 @@ act at once. Shadow registers (0x100 and above) are written into a shadow set
 and become part of a column context only through a commit. Reads of a shadow
 register return the shadow value. Out-of-range values are clamped when the
 shadow set is committed, and reads return the value as written.
+``hist_start`` is clamped to at least the dead time, because the lane does
+not carry the last event of one shot into the next, and an event just before
+the trigger leaves the detector dead for up to the dead time after it.
 
 6.1 Live registers
 ------------------
@@ -204,12 +208,12 @@ context in use after reset.
 =======  ===========  ==============  =============  ==========================
 Offset   Name         Field           Reset          Range and clamp
 =======  ===========  ==============  =============  ==========================
-0x100    SHOTS        11:0 coarse     128            1 to 4095, 0 reads as 1
-                      27:16 zoom      128            1 to 4095, 0 reads as 1
+0x100    SHOTS        11:0 coarse     128            1 to 4095, 0 clamps to 1
+                      27:16 zoom      128            1 to 4095, 0 clamps to 1
 0x104    COLUMNS      6:0 columns     1              1 to 64
 0x108    ADMIT        2:0 G           4              0 to 4
                       11:8 quantum    1              1 to 15
-0x10C    TIMING       9:0 hist_start  256            0 to 1023 LSB
+0x10C    TIMING       9:0 hist_start  512            dead to 1023 LSB
                       25:16 dead      512            0 to 512 LSB
 0x110    REF          13:0 ref_start  768            LSB
                       27:16 ref_min   4              counts

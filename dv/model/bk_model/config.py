@@ -1,0 +1,244 @@
+# =============================================================================
+# config.py : column context and register map
+# =============================================================================
+
+from dataclasses import dataclass, field, replace
+
+# =============================================================================
+# Geometry
+# =============================================================================
+
+NUM_CH         = 32
+COARSE_BINS    = 768
+PRE_BINS       = 64
+RANGE_BINS     = 704
+ENTRY_SLOTS    = 32
+REF_BINS       = 64
+COUNT_MAX      = 4095
+CAP            = 16
+FIFO_DEPTH     = 8
+SLOTS_PER_SHOT = 112
+LAMBDA_FRAC    = 11
+SPAN_LSB       = COARSE_BINS * 16
+
+# =============================================================================
+# Register map (byte addresses)
+# =============================================================================
+
+REG_ID          = 0x000
+REG_CTRL        = 0x004
+REG_STATUS      = 0x008
+REG_IRQ_RAW     = 0x00C
+REG_IRQ_EN      = 0x010
+REG_IRQ_STATUS  = 0x014
+REG_DITHER      = 0x018
+REG_LASER_IDLE  = 0x020
+REG_OVERRUNS    = 0x024
+REG_COL_DROPS   = 0x028
+REG_COL_DONE    = 0x02C
+REG_CNT_SEL     = 0x030
+REG_CNT_OFFERED = 0x034
+REG_CNT_ACCEPT  = 0x038
+REG_CNT_TRUNC   = 0x03C
+REG_CNT_NOTKEPT = 0x040
+REG_CNT_ORDER   = 0x044
+REG_CNT_PORT    = 0x048
+REG_CNT_CLEAR   = 0x04C
+
+REG_SHOTS       = 0x100
+REG_COLUMNS     = 0x104
+REG_ADMIT       = 0x108
+REG_TIMING      = 0x10C
+REG_REF         = 0x110
+REG_AMBIENT     = 0x114
+REG_PEAK        = 0x118
+REG_CHAN_EN     = 0x11C
+REG_CHAN_BASE   = 0x200
+REG_CHAN_SKEW   = 0x000
+REG_CHAN_GATE   = 0x004
+
+ID_VALUE        = 0x424B0100
+
+CTRL_ENABLE = 0
+CTRL_STOP   = 1
+CTRL_ABORT  = 2
+CTRL_COMMIT = 3
+
+IRQ_COL_READY = 0
+IRQ_COL_DROP  = 1
+IRQ_OVERRUN   = 2
+IRQ_STOPPED   = 3
+IRQ_PORT_ERR  = 4
+IRQ_COMMIT    = 5
+
+
+def reg_skew(ch):
+    """Byte address of CHn_SKEW."""
+    return REG_CHAN_BASE + 8 * ch + REG_CHAN_SKEW
+
+
+def reg_gate(ch):
+    """Byte address of CHn_GATE."""
+    return REG_CHAN_BASE + 8 * ch + REG_CHAN_GATE
+
+
+# shadow register reset values
+SHADOW_RESET = {
+    REG_SHOTS:   (128 << 16) | 128,
+    REG_COLUMNS: 1,
+    REG_ADMIT:   (1 << 8) | 4,
+    REG_TIMING:  (512 << 16) | 512,
+    REG_REF:     (1 << 31) | (4 << 16) | 768,
+    REG_AMBIENT: (8 << 16) | (0 << 8) | 6,
+    REG_PEAK:    (2 << 8) | 0x50,
+    REG_CHAN_EN: 0xFFFFFFFF,
+}
+SHADOW_RESET.update({reg_skew(ch): 0 for ch in range(NUM_CH)})
+SHADOW_RESET.update({reg_gate(ch): (RANGE_BINS - 1) << 16 for ch in range(NUM_CH)})
+
+
+def _field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def _clamp(value, low, high):
+    return max(low, min(high, value))
+
+
+# =============================================================================
+# Context
+# =============================================================================
+
+@dataclass
+class ChanCfg:
+    """Per-channel context fields (chan_cfg_t)."""
+    skew:       int = 0
+    gate_start: int = 0
+    gate_end:   int = 703
+    enable:     bool = True
+
+
+@dataclass
+class Context:
+    """One committed column context (ctx_t), values after the commit clamps."""
+    chan:         list = field(default_factory=lambda: [ChanCfg() for _ in range(NUM_CH)])
+    shots_coarse: int = 128
+    shots_zoom:   int = 128
+    columns:      int = 1
+    g:            int = 4
+    quantum:      int = 1
+    hist_start:   int = 512
+    dead_time:    int = 512
+    ref_start:    int = 768
+    ref_min:      int = 4
+    ref_enable:   bool = True
+    pre_len_log2: int = 6
+    guard:        int = 0
+    live_floor:   int = 8
+    k:            int = 0x50
+    radius:       int = 2
+    num_ch:       int = NUM_CH
+
+    # -------------------------------------------------------------------------
+    @classmethod
+    def reset(cls, num_ch=NUM_CH):
+        """Context in use after reset (the shadow reset values)."""
+        return cls.from_registers({}, num_ch=num_ch)
+
+    @classmethod
+    def from_registers(cls, regs, num_ch=NUM_CH):
+        """Context committed from shadow values.
+
+        regs maps byte address to the 32-bit value as written; addresses not
+        given take their reset value. The clamps of the shadow register table
+        are applied here, as the commit applies them.
+        """
+        values = dict(SHADOW_RESET)
+        values.update({address: value & 0xFFFFFFFF for address, value in regs.items()})
+
+        shots   = values[REG_SHOTS]
+        admit   = values[REG_ADMIT]
+        timing  = values[REG_TIMING]
+        ref     = values[REG_REF]
+        ambient = values[REG_AMBIENT]
+        peak    = values[REG_PEAK]
+        enables = values[REG_CHAN_EN]
+
+        pre_len_log2 = min(_field(ambient, 0, 3), 6)
+        chan = []
+        for ch in range(NUM_CH):
+            skew = values[reg_skew(ch)]
+            gate = values[reg_gate(ch)]
+            chan.append(ChanCfg(
+                skew=_field(skew, 0, 10),
+                gate_start=min(_field(gate, 0, 10), RANGE_BINS - 1),
+                gate_end=min(_field(gate, 16, 10), RANGE_BINS - 1),
+                enable=bool((enables >> ch) & 1) and ch < num_ch,
+            ))
+
+        return cls(
+            chan=chan,
+            shots_coarse=max(_field(shots, 0, 12), 1),
+            shots_zoom=max(_field(shots, 16, 12), 1),
+            columns=_clamp(_field(values[REG_COLUMNS], 0, 7), 1, 64),
+            g=min(_field(admit, 0, 3), 4),
+            quantum=max(_field(admit, 8, 4), 1),
+            hist_start=max(_field(timing, 0, 10), min(_field(timing, 16, 10), 512)),
+            dead_time=min(_field(timing, 16, 10), 512),
+            ref_start=_field(ref, 0, 14),
+            ref_min=_field(ref, 16, 12),
+            ref_enable=bool((ref >> 31) & 1),
+            pre_len_log2=pre_len_log2,
+            guard=min(_field(ambient, 8, 6), 64 - (1 << pre_len_log2)),
+            live_floor=_field(ambient, 16, 12),
+            k=_field(peak, 0, 8),
+            radius=max(_field(peak, 8, 4), 1),
+            num_ch=num_ch,
+        )
+
+    # -------------------------------------------------------------------------
+    @property
+    def eng_ch(self):
+        """Channels per histogram engine."""
+        return self.num_ch // 2
+
+    @property
+    def pool(self):
+        """Pool slots per engine and shot, 112 - ENG_CH * G."""
+        return SLOTS_PER_SHOT - self.eng_ch * self.g
+
+    @property
+    def pre_len(self):
+        """Pre-pulse gate length P in bins."""
+        return 1 << self.pre_len_log2
+
+    @property
+    def dead_bins(self):
+        """Dbin = D >> 4."""
+        return self.dead_time >> 4
+
+    @property
+    def dead_window(self):
+        """W = max(0, Dbin - 1), bins of the dead-time sum S."""
+        return max(0, self.dead_bins - 1)
+
+    def gate_region(self, ch):
+        """Event-layout start bin of the gate region, or None if it does not exist."""
+        cfg = self.chan[ch]
+        if cfg.gate_start > 0 and cfg.gate_end >= cfg.gate_start:
+            return PRE_BINS + cfg.gate_start
+        return None
+
+    def in_gate(self, ch, coarse_bin):
+        """True for a pre-pulse bin or a range bin inside the channel's gate."""
+        if coarse_bin < PRE_BINS:
+            return True
+        cfg = self.chan[ch]
+        return PRE_BINS + cfg.gate_start <= coarse_bin <= PRE_BINS + cfg.gate_end
+
+    def copy(self, **changes):
+        """Copy with fields replaced; the channel list is copied too."""
+        fresh = replace(self, chan=[replace(c) for c in self.chan])
+        for name, value in changes.items():
+            setattr(fresh, name, value)
+        return fresh
