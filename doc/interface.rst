@@ -163,37 +163,36 @@ the trigger leaves the detector dead for up to the dead time after it.
 
 The live registers are listed below.
 
-=======  ===============  ====  =====  =======================================
-Offset   Name             Type  Reset  Description
-=======  ===============  ====  =====  =======================================
+=======  ===============  ====  ==========  ============================================
+Offset   Name             Type  Reset       Description
+=======  ===============  ====  ==========  ============================================
 0x000    ID               RO    0x424B0100  block identifier
-0x004    CTRL             RW    0      bit 0 ENABLE (W1, start from idle),
-                                       bit 1 STOP (W1), bit 2 ABORT (W1),
-                                       bit 3 COMMIT (W1, reads 1 while the
-                                       commit is pending)
-0x008    STATUS           RO    --     bits 2:0 sequencer state, bits 5:4
-                                       banks cleared, bits 11:8 contexts in
-                                       use, bits 13:12 current context, bit 16
-                                       init clear done
-0x00C    IRQ_RAW          W1C   0      raw interrupt events
-0x010    IRQ_EN           RW    0      interrupt enables
-0x014    IRQ_STATUS       RO    0      ``IRQ_RAW & IRQ_EN``
-0x018    DITHER           RW    0x10000  bit 0 enable, bits 31:16 LFSR seed
-                                       (zero loads as one), sampled at ENABLE
-0x020    LASER_IDLE       RO    0      laser idle cycles, saturating
-0x024    OVERRUNS         RO    0      held boundaries, saturating
-0x028    COL_DROPS        RO    0      columns dropped whole, saturating
-0x02C    COL_DONE         RO    0      columns delivered whole, saturating
-0x030    CNT_SEL          RW    0      bits 5:0 channel for the counters
-                                       below, 32 selects the reference lane
-0x034    CNT_OFFERED      RO    0      offered events of the channel
-0x038    CNT_ACCEPTED     RO    0      accepted events of the channel
-0x03C    CNT_TRUNC        RO    0      truncated shots of the channel
-0x040    CNT_NOTKEPT      RO    0      events not kept of the channel
-0x044    CNT_ORDER        RO    0      order errors of the channel
-0x048    CNT_PORT         RO    0      port-contract errors of the channel
-0x04C    CNT_CLEAR        W1    0      bit 0 clears every event counter
-=======  ===============  ====  =====  =======================================
+0x004    CTRL             RW    0           bit 0 ENABLE (W1, start from idle), bit 1
+                                            STOP (W1), bit 2 ABORT (W1), bit 3 COMMIT
+                                            (W1, reads 1 while the commit is pending)
+0x008    STATUS           RO    --          bits 2:0 sequencer state, bits 5:4 banks
+                                            cleared, bits 11:8 contexts in use, bits
+                                            13:12 current context, bit 16 init clear
+                                            done
+0x00C    IRQ_RAW          W1C   0           raw interrupt events
+0x010    IRQ_EN           RW    0           interrupt enables
+0x014    IRQ_STATUS       RO    0           ``IRQ_RAW & IRQ_EN``
+0x018    DITHER           RW    0x00010000  bit 0 enable, bits 31:16 LFSR seed (zero
+                                            loads as one), sampled at ENABLE
+0x020    LASER_IDLE       RO    0           laser idle cycles, saturating
+0x024    OVERRUNS         RO    0           held boundaries, saturating
+0x028    COL_DROPS        RO    0           columns dropped whole, saturating
+0x02C    COL_DONE         RO    0           columns delivered whole, saturating
+0x030    CNT_SEL          RW    0           bits 5:0 channel for the counters below, 32
+                                            selects the reference lane
+0x034    CNT_OFFERED      RO    0           offered events of the channel
+0x038    CNT_ACCEPTED     RO    0           accepted events of the channel
+0x03C    CNT_TRUNC        RO    0           truncated shots of the channel
+0x040    CNT_NOTKEPT      RO    0           events not kept of the channel
+0x044    CNT_ORDER        RO    0           order errors of the channel
+0x048    CNT_PORT         RO    0           port-contract errors of the channel
+0x04C    CNT_CLEAR        W1    0           bit 0 clears every event counter
+=======  ===============  ====  ==========  ============================================
 
 The sequencer states in ``STATUS`` are 0 init clear, 1 idle, 2 running,
 3 stopping and 4 aborting. The per-channel counters are 32-bit saturating and
@@ -263,33 +262,39 @@ sequencer is idle a pending commit is applied at once.
 The outcome of every case in which two requests meet on one cycle, address or
 resource is listed below.
 
-=============================================  ===============================
-Case                                           Outcome
-=============================================  ===============================
-Shadow write in the boundary-strobe cycle      The copy holds the value before
-                                               the write, so the write goes to
-                                               the next commit.
-``CTRL.COMMIT`` written in the strobe cycle    Pending from the next cycle, so
-                                               it applies at the next
-                                               boundary.
-``CTRL.COMMIT`` written before the strobe      Applied at the strobe. The
-                                               column that starts two cycles
-                                               later uses it.
-TDC event in the trigger cycle                 Belongs to the ending shot.
-Update to a histogram word in flight           Forwarded, no update is lost,
-                                               counts saturate at 4095.
-Same-bin updates across a bank swap            Each lands in its own shot's
-                                               bank, no forwarding across
-                                               banks.
-Stop in a boundary-strobe cycle                The column of that boundary
-                                               starts and is the last one.
-Abort in a trigger cycle                       The trigger fires, its shot is
-                                               the last one, and every column
-                                               in flight is dropped whole.
-Stop and abort in one cycle                    Abort wins.
-ENABLE while not idle                          Ignored.
-IRQ event and W1C of the same bit in one cycle The event wins, the bit stays
-                                               set.
-Counter increment and CNT_CLEAR in one cycle   The clear wins.
-Column start while no record slot is free      Column dropped whole.
-=============================================  ===============================
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Outcome
+   * - Shadow write in the boundary-strobe cycle
+     - The copy holds the value before the write, so the write goes to the next commit.
+   * - ``CTRL.COMMIT`` written in the strobe cycle
+     - Pending from the next cycle, so it applies at the next boundary.
+   * - ``CTRL.COMMIT`` written before the strobe
+     - Applied at the strobe. The column that starts two cycles later uses it.
+   * - TDC event in the trigger cycle
+     - Belongs to the ending shot.
+   * - Update to a histogram word in flight
+     - Forwarded, no update is lost, counts saturate at 4095.
+   * - Same-bin updates across a bank swap
+     - Each lands in its own shot's bank, no forwarding across banks.
+   * - Stop in a boundary-strobe cycle
+     - The column of that boundary starts and is the last one.
+   * - Abort in a trigger cycle
+     - The trigger fires, its shot is the last one, and every column in flight is dropped whole.
+   * - Stop and abort in one cycle
+     - Abort wins.
+   * - ENABLE while not idle
+     - Ignored.
+   * - IRQ event and W1C of the same bit in one cycle
+     - The event wins, the bit stays set.
+   * - Counter increment and CNT_CLEAR in one cycle
+     - The clear wins.
+   * - Column start while no record slot is free
+     - Column dropped whole.
+   * - Column start in the cycle the last beat of a full buffer is accepted
+     - The freed slot is reused and the column kept.
+   * - Abort of a column already dropped at its start
+     - Counted once.

@@ -1,0 +1,319 @@
+.. ============================================================================
+.. host.rst : host unit
+.. ============================================================================
+
+==========================
+Host unit (bk_host)
+==========================
+
+1 Design
+========
+
+``bk_host`` is the software side of the core. It holds the register file with
+the shadow set and the four column contexts, raises the interrupt, counts
+columns, and buffers point records until the stream can take them. It is
+reached through a register bus that answers in the request cycle, and
+``bk_apb_slave`` maps APB4 onto that bus in the sensor-die variant. The
+register map, the record layouts and the rules for requests that meet are
+those of the interface specification, sections 4 to 8. This document gives
+the behaviour that the interface specification leaves to the unit.
+
+The unit is built from the modules below.
+
+=================  ===========================================================
+Module             Contents
+=================  ===========================================================
+``bk_host``        unit top, connects the two modules below
+``bk_host_regs``   address decode, read mux, shadow set, live registers,
+                   interrupts, column counters, contexts and commit
+``bk_rec_buf``     two-column record buffer on one ``bk_ram_2p`` (512 x 64),
+                   ready queue, output FIFO, stream handshake
+``bk_apb_slave``   APB4 to register bus, instantiated by the top level
+=================  ===========================================================
+
+1.1 Ports of bk_host
+--------------------
+
+The ports of ``bk_host`` are listed below. Types are those of ``bk_pkg``.
+
+===================  =====  ====================  ============================
+Port                 Dir    Type                  Description
+===================  =====  ====================  ============================
+``i_clk``            in     logic                 clock
+``i_rst_n``          in     logic                 synchronous reset, active low
+``i_reg_req``        in     logic                 register access this cycle
+``i_reg_write``      in     logic                 write when high, read when low
+``i_reg_addr``       in     logic [11:0]          byte address
+``i_reg_wdata``      in     logic [31:0]          write data
+``i_reg_strb``       in     logic [3:0]           byte strobes of a write
+``o_reg_rdata``      out    logic [31:0]          read data, same cycle
+``o_reg_err``        out    logic                 address not mapped, same cycle
+``o_rec_tvalid``     out    logic                 record beat valid
+``i_rec_tready``     in     logic                 record beat taken
+``o_rec_tdata``      out    logic [63:0]          record beat
+``o_rec_tlast``      out    logic                 last beat of a column
+``o_irq``            out    logic                 level interrupt
+``o_ctx``            out    ctx_t [3:0]           context slots
+``o_ctx_cur``        out    logic [1:0]           current context
+``i_col_boundary``   in     logic                 column-boundary strobe
+``i_ctx_busy``       in     logic [3:0]           slots used by columns in flight
+``o_enable``         out    logic                 CTRL.ENABLE pulse
+``o_stop``           out    logic                 CTRL.STOP pulse
+``o_abort``          out    logic                 CTRL.ABORT pulse
+``o_dither_en``      out    logic                 DITHER bit 0
+``o_dither_seed``    out    logic [15:0]          DITHER seed, zero given as one
+``i_seq_state``      in     seq_state_e           sequencer state
+``i_bank_clear``     in     logic [1:0]           banks cleared
+``i_idle_cycles``    in     logic [31:0]          laser idle cycles
+``i_overrun``        in     logic                 held boundary, pulse
+``i_stopped``        in     logic                 idle after stop or abort, pulse
+``i_port_err``       in     logic                 order or port error, pulse
+``i_rec_valid``      in     logic                 record from the DSP path
+``i_rec_kind``       in     rec_kind_e            START, ECHO, END or END_DROP
+``i_rec_data``       in     logic [63:0]          header template or echo beat
+``o_cnt_sel``        out    logic [5:0]           CNT_SEL
+``o_cnt_clear``      out    logic                 CNT_CLEAR pulse
+``i_cnt_*``          in     logic [31:0]          selected channel counters
+===================  =====  ====================  ============================
+
+1.2 Ports of bk_apb_slave
+-------------------------
+
+The APB side carries the signals of the interface specification, section
+1.1. The register side carries the first seven register-bus ports above with
+the opposite direction. ``i_pprot`` is not used.
+
+2 Register bus
+==============
+
+An access is one cycle long. ``o_reg_rdata`` and ``o_reg_err`` are
+combinational from the registers and the address, and a write is applied at
+the clock edge that ends the cycle. ``bk_apb_slave`` raises ``o_reg_req`` for
+``psel & penable`` while ``i_rst_n`` is high, so the register bus sees exactly
+one request per APB transfer and none during reset. ``o_pready`` follows
+``i_rst_n`` combinationally. It is therefore low in every reset cycle and high
+in the first cycle after reset, in which an access completes normally.
+``o_pslverr`` is ``o_reg_err`` during the access phase. Read data is driven
+only in the access phase of a read, and write strobes are forced to zero for
+reads.
+
+3 Registers
+===========
+
+The map, fields and reset values are those of the interface specification,
+section 6. The host stores only the field bits of each register, so unused
+bits read as zero, and byte strobes apply to every write, including the
+write-one bits of ``CTRL``, ``IRQ_RAW`` and ``CNT_CLEAR``.
+
+An address is mapped when it is one of the listed offsets or a channel
+register of a channel below ``NUM_CH``. Every other address raises the error,
+including an address that is not word aligned and the channel registers of
+channels ``NUM_CH`` to 31. Context fields of channels at or above ``NUM_CH``
+hold their reset values, and their ``CHAN_EN`` bits are stored but not used.
+
+The write-one bits of ``CTRL`` and ``CNT_CLEAR`` act in the cycle after the
+access phase. ``o_enable``, ``o_stop``, ``o_abort`` and ``o_cnt_clear`` are
+one-cycle pulses in that cycle, and the commit is pending from that cycle.
+``CTRL`` bits 0 to 2 and ``CNT_CLEAR`` read as zero.
+
+``OVERRUNS``, ``COL_DROPS`` and ``COL_DONE`` are 32-bit counters that stop at
+``0xFFFFFFFF``. They are cleared only by reset. ``LASER_IDLE`` and the
+per-channel counters are read straight from their inputs, which are
+registered upstream.
+
+``STATUS`` is assembled as follows.
+
+=========  ==================================================================
+Bits       Source
+=========  ==================================================================
+2:0        ``i_seq_state``
+5:4        ``i_bank_clear``
+11:8       ``i_ctx_busy`` with the bit of the current context set
+13:12      current context
+16         ``i_seq_state`` is not ``SEQ_INIT``
+=========  ==================================================================
+
+4 Commits and contexts
+======================
+
+The four context slots are flops. Reset loads every slot with the reset
+values and makes slot 0 current. A commit is applied in a cycle in which
+``CTRL.COMMIT`` is pending, at least one slot is free, and either
+``i_col_boundary`` is high or ``i_seq_state`` is ``SEQ_IDLE``. A slot is free
+when it is neither current nor marked in ``i_ctx_busy``. The lowest free slot
+receives the clamped shadow set, ``o_ctx_cur`` points to it from the next
+cycle, the pending bit clears and the ``COMMIT`` interrupt is raised in the
+same edge.
+
+The copy uses the shadow words as they stand at the start of the cycle, so a
+shadow write in the strobe cycle goes to the next commit. A ``CTRL.COMMIT``
+write in the strobe cycle sets the pending bit at the end of that cycle and
+is applied at the next boundary. A ``CTRL.COMMIT`` write in the cycle in
+which a commit is applied leaves the bit pending for the next boundary. A slot
+is written only while it is free, so ``o_ctx`` of a busy or current slot
+never changes.
+
+The clamps of the interface specification, section 6.2, are applied on the
+way into the slot. They are listed below with the value used for each case.
+
+==================  ===============================  =========================
+Field               Written value                    Value in the context
+==================  ===============================  =========================
+coarse, zoom        0                                1
+columns             0, above 64                      1, 64
+G                   above 4                          4
+quantum             0                                1
+dead                above 512                        512
+pre_len             7                                6
+guard               above ``64 - 2^pre_len``         ``64 - 2^pre_len``, with
+                                                     the clamped pre_len
+radius              0                                1
+gate start, end     above 703                        703
+==================  ===============================  =========================
+
+5 Interrupts
+============
+
+``IRQ_RAW`` collects the events of the interface specification, section 6.3,
+one cycle after they occur. A write of ones clears the bits with byte lane 0
+enabled, and an event in the same cycle keeps its bit set. ``o_irq`` is the
+OR of ``IRQ_RAW & IRQ_EN`` from flops. The sources are listed below.
+
+=============  ==============================================================
+Bit            Source
+=============  ==============================================================
+COL_READY      END of a kept column
+COL_DROP       START with no free slot, or END_DROP of a kept column
+OVERRUN        ``i_overrun``, also counted in ``OVERRUNS``
+STOPPED        ``i_stopped``
+PORT_ERR       ``i_port_err``
+COMMIT         commit applied
+=============  ==============================================================
+
+6 Record buffer
+===============
+
+6.1 Columns in
+--------------
+
+The DSP path sends the records of one column at a time, at most one per
+cycle and never stalled. A column is START, up to 128 ECHO records and then
+END or END_DROP. The buffer has two slots of 256 words, and a slot holds the
+header at word 0 and echo ``n`` at word ``n + 1``.
+
+At START the header template is held in flops and the lower free slot is
+taken. When neither slot is free, the column is dropped. It counts once in
+``COL_DROPS``, and its records up to its END or END_DROP are ignored. Each
+ECHO of a kept column is written at the next word. At END the header is
+written to word 0 with its count field (bits 55:48) set to the number of
+echoes, and the column joins the ready queue. At END_DROP the slot is
+released at once and the column counts as a drop. An echo past the 128th is
+not written and fails an assertion.
+
+A slot is free again in the cycle in which the last beat of its column is
+accepted on the stream. A START in that same cycle may take it, so the
+column is kept.
+
+6.2 Columns out
+---------------
+
+Columns leave in the order of their END records. The reader fetches one word
+per cycle from the head of the ready queue into a three-entry output FIFO, and
+it issues a read only when the FIFO, counting the read in flight, has room.
+The stream therefore carries one beat per cycle while ``i_rec_tready`` is high,
+also across column boundaries, and ``o_rec_tdata`` and ``o_rec_tlast`` come
+from FIFO flops, stable while a beat waits. The header of a column appears on
+the stream three cycles after its END record when the FIFO is empty.
+``o_rec_tlast`` marks the last echo, or the header of a column without echoes.
+``COL_DONE`` counts a column when its last beat is accepted.
+
+6.3 Requests that meet
+----------------------
+
+The outcomes that the unit adds to the interface specification, section 8,
+are listed below.
+
+===================================================  =========================
+Case                                                 Outcome
+===================================================  =========================
+START in the cycle the last beat of a full buffer    Slot reused, column kept
+is accepted
+END_DROP of a column already dropped at START        Counted once
+COMMIT pending, boundary strobe and idle state       One commit
+together
+``CTRL.COMMIT`` write in the cycle a commit is       Stays pending, next
+applied                                              boundary commits again
+===================================================  =========================
+
+7 Reset
+=======
+
+Reset clears every control flop of the unit, loads the shadow set and all four
+slots with the reset values, and empties the buffer, so columns in flight are
+lost without being counted. ``o_rec_tvalid`` and ``o_pready`` are gated with
+``i_rst_n`` and are low in every reset cycle, including the first. RAM
+contents are not cleared, because no word is read before it is written.
+
+8 Assertions
+============
+
+The assertions of the unit are listed below. They are compiled unless
+``SYNTHESIS`` is defined.
+
+==========================  ==================================================
+Module                      Property
+==========================  ==================================================
+``bk_apb_slave``            penable only with psel, setup followed by access,
+                            address, direction, data and strobes stable from
+                            setup to access, controls known
+``bk_host_regs``            commit only into a free slot, busy slot unchanged
+                            in the next cycle, request and address known
+``bk_rec_buf``              beat and last held while stalled, beat known when
+                            valid, START only between columns, ECHO and END
+                            only inside one, at most 128 echoes, filling and
+                            queued slots owned, slot count covers the filling
+                            and queued columns, released slot owned, FIFO
+                            never overfilled
+==========================  ==================================================
+
+9 Verification
+==============
+
+The unit testbench (``dv/unit/host``) runs ``bk_apb_slave`` and ``bk_host``
+together under cocotb on Verilator with assertions on. APB transfers come from
+the cocotbext-apb master, or from a cycle-exact driver where a transfer must
+meet another event in its access phase. The stream is taken by the
+cocotbext-axi sink with random backpressure. Register expectations come from
+a field model written from the register tables, and stream expectations from
+a cycle model of the buffer rules above, which decides drops from the
+handshakes seen on the ports. The tests are listed below. All of them pass at
+``NUM_CH = 32``, and the four register tests also run at ``NUM_CH = 8``.
+
+========================  ====================================================
+Test                      Checks
+========================  ====================================================
+reset_values              every register, every context slot and the outputs
+                          after reset
+register_strobes          300 random writes with random strobes, read back
+unmapped_addresses        PSLVERR on gaps, unaligned and absent channels,
+                          writes to them ignored
+counters_and_commands     command pulses, CNT_SEL, counter reads, DITHER,
+                          STATUS
+commit_at_boundary        clamps, shadow write and COMMIT write in the strobe
+                          cycle, COMMIT written the cycle before the strobe
+commit_waits_for_slot     no free slot at a boundary, one slot freed, idle
+                          commit with and without a free slot
+irq_w1c                   W1C with a same-cycle event, strobes, IRQ_EN, o_irq
+column_full               128 echoes at one beat per cycle, empty column
+back_to_back              24 columns of 0 to 128 echoes, backpressure
+drop_when_full            third column dropped whole, later columns kept
+start_on_release          START in the cycle the last beat is taken
+end_drop                  END_DROP release and drop counts
+random_columns            60 random columns with drops and END_DROP
+reset_midstream           reset under traffic, access in the first cycle after
+                          reset, then clean columns
+first_cycle_write         write in the first cycle after reset
+========================  ====================================================
+
+The saturation of the 32-bit counters is not simulated, because it needs
+2^32 events.

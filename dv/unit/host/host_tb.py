@@ -1,0 +1,918 @@
+# =============================================================================
+# host_tb.py : cocotb tests of the host unit
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotbext.apb import ApbBus, ApbMaster
+from cocotbext.axi import AxiStreamBus, AxiStreamSink
+
+from bk_model.records import Echo, Header, encode_echo, encode_header
+
+# =============================================================================
+# Register map, as specified
+# =============================================================================
+
+REG_ID, REG_CTRL, REG_STATUS = 0x000, 0x004, 0x008
+REG_IRQ_RAW, REG_IRQ_EN, REG_IRQ_STATUS = 0x00C, 0x010, 0x014
+REG_DITHER, REG_LASER_IDLE = 0x018, 0x020
+REG_OVERRUNS, REG_COL_DROPS, REG_COL_DONE = 0x024, 0x028, 0x02C
+REG_CNT_SEL, REG_CNT_CLEAR = 0x030, 0x04C
+CNT_REGS = {0x034: "i_cnt_offered", 0x038: "i_cnt_accepted", 0x03C: "i_cnt_trunc",
+            0x040: "i_cnt_notkept", 0x044: "i_cnt_order", 0x048: "i_cnt_port"}
+
+CTRL_ENABLE, CTRL_STOP, CTRL_ABORT, CTRL_COMMIT = 1, 2, 4, 8
+IRQ_COL_READY, IRQ_COL_DROP, IRQ_OVERRUN = 1, 2, 4
+IRQ_STOPPED, IRQ_PORT_ERR, IRQ_COMMIT = 8, 16, 32
+
+SEQ_INIT, SEQ_IDLE, SEQ_RUN = 0, 1, 2
+REC_START, REC_ECHO, REC_END, REC_END_DROP = 0, 1, 2, 3
+
+ID_VALUE = 0x424B0100
+
+# shadow registers: offset -> [(field, lsb, width, reset)]
+SHADOW = {
+    0x100: [("shots_coarse", 0, 12, 128), ("shots_zoom", 16, 12, 128)],
+    0x104: [("columns", 0, 7, 1)],
+    0x108: [("g", 0, 3, 4), ("quantum", 8, 4, 1)],
+    0x10C: [("hist_start", 0, 10, 512), ("dead_time", 16, 10, 512)],
+    0x110: [("ref_start", 0, 14, 768), ("ref_min", 16, 12, 4), ("ref_enable", 31, 1, 1)],
+    0x114: [("pre_len_log2", 0, 3, 6), ("guard", 8, 6, 0), ("live_floor", 16, 12, 8)],
+    0x118: [("k", 0, 8, 0x50), ("radius", 8, 4, 2)],
+    0x11C: [("chan_en", 0, 32, 0xFFFFFFFF)],
+}
+CHAN_SKEW = [("skew", 0, 10, 0)]
+CHAN_GATE = [("gate_start", 0, 10, 0), ("gate_end", 16, 10, 703)]
+
+# live read-write registers: offset -> (mask, reset)
+LIVE_RW = {REG_IRQ_EN: (0x3F, 0), REG_DITHER: (0xFFFF0001, 0x10000), REG_CNT_SEL: (0x3F, 0)}
+
+
+def field_mask(fields):
+    return sum(((1 << w) - 1) << lsb for _, lsb, w, _ in fields)
+
+
+def field_reset(fields):
+    return sum(rst << lsb for _, lsb, _, rst in fields)
+
+
+def field_get(word, fields, name):
+    for fname, lsb, w, _ in fields:
+        if fname == name:
+            return (word >> lsb) & ((1 << w) - 1)
+    raise KeyError(name)
+
+
+def strobe_merge(old, new, strb, mask):
+    lanes = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+    return ((old & ~lanes) | (new & lanes)) & mask
+
+
+class RegModel:
+    """Shadow and live register values as written."""
+
+    def __init__(self, num_ch):
+        self.num_ch = num_ch
+        self.words = {}
+        self.masks = {}
+        for off, fields in SHADOW.items():
+            self.words[off] = field_reset(fields)
+            self.masks[off] = field_mask(fields)
+        for ch in range(num_ch):
+            for off, fields in ((0x200 + 8 * ch, CHAN_SKEW), (0x204 + 8 * ch, CHAN_GATE)):
+                self.words[off] = field_reset(fields)
+                self.masks[off] = field_mask(fields)
+        for off, (mask, rst) in LIVE_RW.items():
+            self.words[off] = rst
+            self.masks[off] = mask
+
+    def write(self, off, data, strb=0xF):
+        if off in self.words:
+            self.words[off] = strobe_merge(self.words[off], data, strb, self.masks[off])
+
+    def context(self):
+        """Context a commit must produce, with the clamps of the register table."""
+        w = self.words
+        ctx = {}
+        for off, fields in SHADOW.items():
+            for name, _, _, _ in fields:
+                ctx[name] = field_get(w[off], fields, name)
+        ctx["shots_coarse"] = ctx["shots_coarse"] or 1
+        ctx["shots_zoom"] = ctx["shots_zoom"] or 1
+        ctx["columns"] = min(max(ctx["columns"], 1), 64)
+        ctx["g"] = min(ctx["g"], 4)
+        ctx["quantum"] = max(ctx["quantum"], 1)
+        ctx["dead_time"] = min(ctx["dead_time"], 512)
+        ctx["hist_start"] = max(ctx["hist_start"], ctx["dead_time"])
+        ctx["pre_len_log2"] = min(ctx["pre_len_log2"], 6)
+        ctx["guard"] = min(ctx["guard"], 64 - (1 << ctx["pre_len_log2"]))
+        ctx["radius"] = max(ctx["radius"], 1)
+        chan_en = ctx.pop("chan_en")
+        chans = []
+        for ch in range(32):
+            if ch < self.num_ch:
+                skew = w[0x200 + 8 * ch] & 0x3FF
+                gate = w[0x204 + 8 * ch]
+            else:
+                skew, gate = 0, 703 << 16
+            chans.append({"skew": skew,
+                          "gate_start": min(gate & 0x3FF, 703),
+                          "gate_end": min((gate >> 16) & 0x3FF, 703),
+                          "enable": chan_en >> ch & 1})
+        ctx["chan"] = chans
+        return ctx
+
+
+# context layout of the package, most significant field first
+CTX_TAIL = [("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7), ("g", 3),
+            ("quantum", 4), ("hist_start", 10), ("dead_time", 10), ("ref_start", 14),
+            ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
+            ("live_floor", 12), ("k", 8), ("radius", 4)]
+CHAN_LAYOUT = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
+CHAN_BITS = sum(w for _, w in CHAN_LAYOUT)
+CTX_BITS = 32 * CHAN_BITS + sum(w for _, w in CTX_TAIL)
+
+
+def unpack(value, layout):
+    out = {}
+    for name, width in reversed(layout):
+        out[name] = value & ((1 << width) - 1)
+        value >>= width
+    return out, value
+
+
+def decode_ctx(value):
+    ctx, rest = unpack(value, CTX_TAIL)
+    ctx["chan"] = []
+    for _ in range(32):
+        chan, rest = unpack(rest, CHAN_LAYOUT)
+        ctx["chan"].append(chan)
+    return ctx
+
+
+# =============================================================================
+# Testbench
+# =============================================================================
+
+class Tb:
+    def __init__(self, dut):
+        self.dut = dut
+        self.num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+        self.model = RegModel(self.num_ch)
+        cocotb.start_soon(Clock(dut.i_clk, 15625, unit="ps", period_high=7812).start())
+        self.apb = ApbMaster(ApbBus.from_prefix(dut, "s_apb"), dut.i_clk)
+        self.sink = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.i_clk,
+                                  dut.i_rst_n, reset_active_level=False, byte_size=64)
+        for name in ("i_col_boundary", "i_ctx_busy", "i_bank_clear", "i_idle_cycles",
+                     "i_overrun", "i_stopped", "i_port_err", "i_rec_valid", "i_rec_kind",
+                     "i_rec_data", *CNT_REGS.values()):
+            getattr(dut, name).value = 0
+        dut.i_seq_state.value = SEQ_RUN
+        dut.i_rst_n.value = 0
+        self.stream = StreamModel(self)
+        self.frames = []
+        cocotb.start_soon(self.stream.run())
+
+    async def reset(self, cycles=4):
+        self.dut.i_rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        await RisingEdge(self.dut.i_clk)
+
+    async def cycles(self, n):
+        for _ in range(n):
+            await RisingEdge(self.dut.i_clk)
+
+    async def settle(self):
+        # The bus driver returns inside the access phase and releases the bus
+        # on the next edge, so wait until the write has landed and the bus is
+        # free before driving anything else.
+        await RisingEdge(self.dut.i_clk)
+        await Timer(1, unit="ns")
+
+    async def read(self, addr):
+        data = await self.apb.read(addr)
+        await self.settle()
+        return int.from_bytes(data, "little")
+
+    async def write(self, addr, data, strb=0xF):
+        await self.apb.write(addr, data, strb=strb)
+        await self.settle()
+        self.model.write(addr, data, strb)
+
+    def pulse(self, name, value=1):
+        """Drive a port for the current cycle only."""
+        sig = getattr(self.dut, name)
+        sig.value = value
+
+        async def drop():
+            await RisingEdge(self.dut.i_clk)
+            sig.value = 0
+
+        cocotb.start_soon(drop())
+
+    async def manual(self, addr, write, data=0, strb=0xF, hook=None):
+        """One APB transfer driven cycle by cycle; hook runs in the access phase."""
+        d = self.dut
+        d.s_apb_psel.value = 1
+        d.s_apb_penable.value = 0
+        d.s_apb_pwrite.value = int(write)
+        d.s_apb_paddr.value = addr
+        d.s_apb_pwdata.value = data
+        d.s_apb_pstrb.value = strb if write else 0
+        await RisingEdge(d.i_clk)
+        d.s_apb_penable.value = 1
+        if hook:
+            hook()
+        await ReadOnly()
+        result = (int(d.s_apb_prdata.value), int(d.s_apb_pslverr.value),
+                  int(d.s_apb_pready.value))
+        await RisingEdge(d.i_clk)
+        d.s_apb_psel.value = 0
+        d.s_apb_penable.value = 0
+        d.s_apb_pwrite.value = 0
+        d.s_apb_paddr.value = 0
+        d.s_apb_pwdata.value = 0
+        d.s_apb_pstrb.value = 0
+        if write and result[2] and not result[1]:
+            self.model.write(addr, data, strb)
+        return result
+
+    def ctx(self, slot):
+        value = int(self.dut.o_ctx.value)
+        return decode_ctx(value >> (slot * CTX_BITS) & ((1 << CTX_BITS) - 1))
+
+    def cur(self):
+        return int(self.dut.o_ctx_cur.value)
+
+
+class StreamModel:
+    """Cycle model of the record buffer from the interface specification."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.clear()
+
+    def clear(self):
+        self.held = 0
+        self.column = None
+        self.expected = []
+        self.drops = 0
+        self.done = 0
+        self.ready = 0
+        self.beat_cycles = []
+        self.cycle = 0
+        self.last_stall = None
+
+    async def run(self):
+        d = self.tb.dut
+        # sample mid-cycle, after every testbench write of the cycle
+        while True:
+            await FallingEdge(d.i_clk)
+            await ReadOnly()
+            self.cycle += 1
+            if not int(d.i_rst_n.value):
+                assert not int(d.m_axis_tvalid.value), "stream valid during reset"
+                self.held = 0
+                self.column = None
+                self.last_stall = None
+                continue
+            valid = int(d.m_axis_tvalid.value)
+            ready = int(d.m_axis_tready.value)
+            if valid:
+                beat = (int(d.m_axis_tdata.value), int(d.m_axis_tlast.value))
+                if self.last_stall is not None:
+                    assert beat == self.last_stall, "stream beat changed while stalled"
+                self.last_stall = None if ready else beat
+            else:
+                assert self.last_stall is None, "stream valid dropped while stalled"
+            if valid and ready:
+                self.beat_cycles.append(self.cycle)
+                if int(d.m_axis_tlast.value):
+                    self.held -= 1
+                    self.done += 1
+            if int(d.i_rec_valid.value):
+                self.record(int(d.i_rec_kind.value), int(d.i_rec_data.value))
+
+    def record(self, kind, data):
+        if kind == REC_START:
+            assert self.column is None, "testbench sent START inside a column"
+            if self.held < 2:
+                self.held += 1
+                self.column = [data]
+            else:
+                self.column = "drop"
+                self.drops += 1
+        elif kind == REC_ECHO:
+            if isinstance(self.column, list):
+                self.column.append(data)
+        elif kind == REC_END:
+            if isinstance(self.column, list):
+                header = self.column[0] & ~(0xFF << 48) | (len(self.column) - 1) << 48
+                self.expected.append([header] + self.column[1:])
+                self.ready += 1
+            self.column = None
+        elif kind == REC_END_DROP:
+            if isinstance(self.column, list):
+                self.held -= 1
+                self.drops += 1
+            self.column = None
+
+
+def make_column(rng, seq, count):
+    header = encode_header(Header(column=rng.randrange(64), count=0, sequence=seq,
+                                  overrun=rng.random() < 0.2, no_ref=rng.random() < 0.2))
+    echoes = []
+    for i in range(count):
+        echoes.append(encode_echo(Echo(channel=i // 4, index=i % 4,
+                                       range=rng.randrange(1 << 19),
+                                       intensity=rng.randrange(1 << 16),
+                                       confidence=rng.randrange(256),
+                                       saturated=rng.random() < 0.5,
+                                       coarse_only=rng.random() < 0.5)))
+    return header, echoes
+
+
+async def send_records(tb, records):
+    """Drive (kind, data) records, one per cycle; None leaves a cycle idle."""
+    d = tb.dut
+    for rec in records:
+        if rec is None:
+            d.i_rec_valid.value = 0
+        else:
+            d.i_rec_valid.value = 1
+            d.i_rec_kind.value = rec[0]
+            d.i_rec_data.value = rec[1]
+        await RisingEdge(d.i_clk)
+    d.i_rec_valid.value = 0
+
+
+def column_records(header, echoes, rng=None, gap=0.0, end=REC_END):
+    recs = [(REC_START, header)]
+    for echo in echoes:
+        while rng and rng.random() < gap:
+            recs.append(None)
+        recs.append((REC_ECHO, echo))
+    recs.append((end, 0))
+    return recs
+
+
+def random_pauses(rng, p):
+    while True:
+        yield rng.random() < p
+
+
+async def collect(tb, n, limit=20000):
+    for _ in range(limit):
+        while not tb.sink.empty():
+            frame = tb.sink.recv_nowait()
+            tb.frames.append([int(x) for x in frame.tdata])
+        if len(tb.frames) >= n:
+            break
+        await RisingEdge(tb.dut.i_clk)
+    return tb.frames
+
+
+async def check_stream(tb, extra_cycles=50):
+    await tb.cycles(extra_cycles)
+    await collect(tb, len(tb.stream.expected))
+    await tb.cycles(extra_cycles)
+    frames = await collect(tb, 0, limit=1)
+    assert len(frames) == len(tb.stream.expected), \
+        f"{len(frames)} columns delivered, {len(tb.stream.expected)} expected"
+    for i, (got, exp) in enumerate(zip(frames, tb.stream.expected)):
+        assert got == exp, f"column {i}: got {len(got)} beats {got[:2]}, expected {exp[:2]}"
+    assert await tb.read(REG_COL_DROPS) == tb.stream.drops
+    assert await tb.read(REG_COL_DONE) == tb.stream.done
+    return frames
+
+
+async def start(dut):
+    tb = Tb(dut)
+    await tb.reset()
+    return tb
+
+
+# =============================================================================
+# Registers
+# =============================================================================
+
+@cocotb.test()
+async def reset_values(dut):
+    """Every register reads its specified reset value."""
+    tb = await start(dut)
+    dut.i_seq_state.value = SEQ_INIT
+    await tb.cycles(1)
+    assert await tb.read(REG_ID) == ID_VALUE
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(REG_STATUS) == 1 << 8
+    for off in (REG_IRQ_RAW, REG_IRQ_EN, REG_IRQ_STATUS, REG_LASER_IDLE, REG_OVERRUNS,
+                REG_COL_DROPS, REG_COL_DONE, REG_CNT_SEL, REG_CNT_CLEAR, *CNT_REGS):
+        assert await tb.read(off) == 0, f"register 0x{off:03x}"
+    assert await tb.read(REG_DITHER) == 0x10000
+    for off, fields in SHADOW.items():
+        assert await tb.read(off) == field_reset(fields), f"register 0x{off:03x}"
+    for ch in range(tb.num_ch):
+        assert await tb.read(0x200 + 8 * ch) == 0
+        assert await tb.read(0x204 + 8 * ch) == 703 << 16
+    reset_ctx = RegModel(tb.num_ch).context()
+    for slot in range(4):
+        assert tb.ctx(slot) == reset_ctx, f"slot {slot}"
+    assert tb.cur() == 0
+    assert int(dut.o_irq.value) == 0
+    assert int(dut.o_dither_en.value) == 0
+    assert int(dut.o_dither_seed.value) == 1
+    assert int(dut.m_axis_tvalid.value) == 0
+
+
+@cocotb.test()
+async def register_strobes(dut):
+    """Read-write registers take byte strobes and keep only their fields."""
+    tb = await start(dut)
+    rng = random.Random(11)
+    offsets = list(SHADOW) + list(LIVE_RW)
+    offsets += [0x200 + 8 * ch + k for ch in range(tb.num_ch) for k in (0, 4)]
+    for _ in range(300):
+        off = rng.choice(offsets)
+        data = rng.getrandbits(32)
+        strb = rng.randrange(16)
+        await tb.write(off, data, strb)
+        if rng.random() < 0.5:
+            probe = rng.choice(offsets)
+            assert await tb.read(probe) == tb.model.words[probe], f"0x{probe:03x}"
+    for off in offsets:
+        assert await tb.read(off) == tb.model.words[off], f"0x{off:03x}"
+
+    # read-only registers ignore writes without an error
+    for off in (REG_ID, REG_STATUS, REG_IRQ_STATUS, REG_LASER_IDLE, REG_COL_DONE, 0x034):
+        before = await tb.read(off)
+        await tb.write(off, 0xFFFFFFFF)
+        assert await tb.read(off) == before
+
+
+@cocotb.test()
+async def unmapped_addresses(dut):
+    """Addresses outside the map raise PSLVERR and writes to them do nothing."""
+    tb = await start(dut)
+    unmapped = [0x01C, 0x050, 0x0FC, 0x120, 0x1FC, 0x200 + 8 * tb.num_ch, 0x3FC, 0x400,
+                0xFFC, 0x002, 0x101, 0x203]
+    before = {off: await tb.read(off) for off in list(SHADOW) + list(LIVE_RW)}
+    for off in unmapped:
+        await tb.apb.write(off, 0xFFFFFFFF, error_expected=True)
+        await tb.settle()
+        await tb.apb.read(off, error_expected=True)
+        await tb.settle()
+        rdata, err, ready = await tb.manual(off, False)
+        assert err == 1 and ready == 1
+    for off, value in before.items():
+        assert await tb.read(off) == value
+    # mapped addresses answer without an error
+    for off in (REG_ID, 0x11C, 0x204 + 8 * (tb.num_ch - 1)):
+        rdata, err, ready = await tb.manual(off, False)
+        assert err == 0 and ready == 1
+
+
+@cocotb.test()
+async def counters_and_commands(dut):
+    """Command pulses, counter selection, dither outputs and status fields."""
+    tb = await start(dut)
+    seen = {"o_enable": 0, "o_stop": 0, "o_abort": 0, "o_cnt_clear": 0}
+
+    async def count_pulses():
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            for name in seen:
+                seen[name] += int(getattr(dut, name).value)
+
+    cocotb.start_soon(count_pulses())
+    await tb.write(REG_CTRL, CTRL_ENABLE)
+    await tb.write(REG_CTRL, CTRL_STOP | CTRL_ABORT)
+    await tb.write(REG_CTRL, CTRL_ENABLE, strb=0x2)
+    await tb.write(REG_CNT_CLEAR, 1)
+    await tb.write(REG_CNT_CLEAR, 2)
+    await tb.cycles(3)
+    assert seen == {"o_enable": 1, "o_stop": 1, "o_abort": 1, "o_cnt_clear": 1}, seen
+    assert await tb.read(REG_CTRL) == 0
+
+    await tb.write(REG_CNT_SEL, 0xFFFFFF20 | 1)
+    assert int(dut.o_cnt_sel.value) == 33
+    for i, (off, name) in enumerate(CNT_REGS.items()):
+        getattr(dut, name).value = 0x1000 * (i + 1) + 7
+    dut.i_idle_cycles.value = 0xDEADBEEF
+    await tb.cycles(1)
+    for i, off in enumerate(CNT_REGS):
+        assert await tb.read(off) == 0x1000 * (i + 1) + 7
+    assert await tb.read(REG_LASER_IDLE) == 0xDEADBEEF
+
+    await tb.write(REG_DITHER, 0x00000001)
+    assert int(dut.o_dither_en.value) == 1
+    assert int(dut.o_dither_seed.value) == 1
+    assert await tb.read(REG_DITHER) == 1
+    await tb.write(REG_DITHER, 0xBEEF0000)
+    assert int(dut.o_dither_en.value) == 0
+    assert int(dut.o_dither_seed.value) == 0xBEEF
+
+    dut.i_seq_state.value = 3
+    dut.i_bank_clear.value = 2
+    dut.i_ctx_busy.value = 0b0100
+    await tb.cycles(1)
+    assert await tb.read(REG_STATUS) == 3 | 2 << 4 | 0b0101 << 8 | 0 << 12 | 1 << 16
+    dut.i_seq_state.value = SEQ_INIT
+    await tb.cycles(1)
+    assert await tb.read(REG_STATUS) == 0 | 2 << 4 | 0b0101 << 8
+
+
+# =============================================================================
+# Commits and contexts
+# =============================================================================
+
+async def write_odd_shadow(tb):
+    """Shadow values that need every clamp of the register table."""
+    await tb.write(0x100, 0x00000000)
+    await tb.write(0x104, 100)
+    await tb.write(0x108, 0x0007)
+    await tb.write(0x10C, 0x03FF0123)
+    await tb.write(0x110, 0x0FFF3FFF)
+    await tb.write(0x114, 0x0ABC0507)
+    await tb.write(0x118, 0x00000077)
+    await tb.write(0x11C, 0xA5A55A5A)
+    await tb.write(0x200 + 8 * 5, 0x3FF)
+    await tb.write(0x204 + 8 * 5, 1000 << 16 | 800)
+    await tb.write(0x204 + 8 * 6, 12 << 16 | 700)
+
+
+@cocotb.test()
+async def commit_at_boundary(dut):
+    """A commit applies at the boundary strobe, with the strobe-cycle rules."""
+    tb = await start(dut)
+    reset_ctx = RegModel(tb.num_ch).context()
+
+    # pending commit applied at the strobe, clamped, reads as written
+    await write_odd_shadow(tb)
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await tb.cycles(5)
+    assert await tb.read(REG_CTRL) == CTRL_COMMIT
+    assert tb.cur() == 0 and tb.ctx(0) == reset_ctx
+    await RisingEdge(dut.i_clk)
+    tb.pulse("i_col_boundary")
+    await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    first = tb.cur()
+    assert first != 0
+    assert tb.ctx(first) == tb.model.context()
+    assert tb.ctx(0) == reset_ctx
+    await RisingEdge(dut.i_clk)
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT
+    assert await tb.read(0x104) == 100
+    assert await tb.read(0x100) == 0
+
+    # shadow write in the strobe cycle goes to the next commit
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    expected = tb.model.context()
+    await tb.manual(0x100, True, 0x00400020, hook=lambda: tb.pulse("i_col_boundary"))
+    await ReadOnly()
+    second = tb.cur()
+    assert second not in (first,)
+    assert tb.ctx(second) == expected
+    assert tb.ctx(second)["shots_coarse"] == 1
+    await RisingEdge(dut.i_clk)
+    assert await tb.read(REG_CTRL) == 0
+
+    # commit written in the strobe cycle waits for the next boundary
+    await tb.manual(REG_CTRL, True, CTRL_COMMIT, hook=lambda: tb.pulse("i_col_boundary"))
+    await ReadOnly()
+    assert tb.cur() == second
+    await RisingEdge(dut.i_clk)
+    assert await tb.read(REG_CTRL) == CTRL_COMMIT
+    await tb.cycles(3)
+    assert tb.cur() == second
+
+    # commit written the cycle before the strobe applies at it
+    await RisingEdge(dut.i_clk)
+    tb.pulse("i_col_boundary")
+    await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    third = tb.cur()
+    assert third != second
+    assert tb.ctx(third)["shots_coarse"] == 0x20
+    assert tb.ctx(third)["shots_zoom"] == 0x40
+    await RisingEdge(dut.i_clk)
+
+    await tb.write(0x108, 0x0302)
+    await tb.manual(REG_CTRL, True, CTRL_COMMIT)
+    tb.pulse("i_col_boundary")
+    await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    fourth = tb.cur()
+    assert fourth != third
+    assert tb.ctx(fourth)["g"] == 2 and tb.ctx(fourth)["quantum"] == 3
+
+
+@cocotb.test()
+async def commit_waits_for_slot(dut):
+    """A commit stays pending while every slot is current or busy."""
+    tb = await start(dut)
+    await tb.write(0x104, 7)
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    dut.i_ctx_busy.value = 0b1111
+    before = [tb.ctx(s) for s in range(4)]
+    for _ in range(3):
+        await RisingEdge(dut.i_clk)
+        tb.pulse("i_col_boundary")
+        await tb.cycles(4)
+    assert tb.cur() == 0
+    assert [tb.ctx(s) for s in range(4)] == before
+    assert await tb.read(REG_CTRL) == CTRL_COMMIT
+    assert await tb.read(REG_IRQ_RAW) & IRQ_COMMIT == 0
+
+    # only slot 2 frees up
+    dut.i_ctx_busy.value = 0b1011
+    await RisingEdge(dut.i_clk)
+    tb.pulse("i_col_boundary")
+    await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    assert tb.cur() == 2
+    assert tb.ctx(2)["columns"] == 7
+    for s in (0, 1, 3):
+        assert tb.ctx(s) == before[s]
+    await RisingEdge(dut.i_clk)
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(REG_IRQ_RAW) & IRQ_COMMIT
+
+    # idle applies at once, but still needs a free slot
+    dut.i_seq_state.value = SEQ_IDLE
+    dut.i_ctx_busy.value = 0b1111
+    await tb.write(0x104, 9)
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await tb.cycles(5)
+    assert tb.cur() == 2
+    assert await tb.read(REG_CTRL) == CTRL_COMMIT
+    dut.i_ctx_busy.value = 0
+    await tb.cycles(2)
+    assert tb.cur() != 2
+    assert tb.ctx(tb.cur())["columns"] == 9
+    assert await tb.read(REG_CTRL) == 0
+
+
+# =============================================================================
+# Interrupts
+# =============================================================================
+
+@cocotb.test()
+async def irq_w1c(dut):
+    """IRQ_RAW clears by writing ones, and an event in the clear cycle wins."""
+    tb = await start(dut)
+    events = [("i_overrun", IRQ_OVERRUN), ("i_stopped", IRQ_STOPPED),
+              ("i_port_err", IRQ_PORT_ERR)]
+    for name, bit in events:
+        await RisingEdge(dut.i_clk)
+        tb.pulse(name)
+        await tb.cycles(2)
+        assert await tb.read(REG_IRQ_RAW) & bit
+    assert int(dut.o_irq.value) == 0
+    await tb.write(REG_IRQ_EN, IRQ_OVERRUN)
+    assert int(dut.o_irq.value) == 1
+    assert await tb.read(REG_IRQ_STATUS) == IRQ_OVERRUN
+
+    # clear with a same-cycle event on one of the bits
+    raw = IRQ_OVERRUN | IRQ_STOPPED | IRQ_PORT_ERR
+    await tb.manual(REG_IRQ_RAW, True, raw, hook=lambda: tb.pulse("i_overrun"))
+    assert await tb.read(REG_IRQ_RAW) == IRQ_OVERRUN
+    assert int(dut.o_irq.value) == 1
+
+    # strobe lane 0 off, nothing clears
+    await tb.write(REG_IRQ_RAW, raw, strb=0xE)
+    assert await tb.read(REG_IRQ_RAW) == IRQ_OVERRUN
+    await tb.write(REG_IRQ_RAW, IRQ_OVERRUN)
+    assert await tb.read(REG_IRQ_RAW) == 0
+    assert int(dut.o_irq.value) == 0
+    assert await tb.read(REG_OVERRUNS) == 2
+
+    # event in the clear cycle of another bit leaves both right
+    await RisingEdge(dut.i_clk)
+    tb.pulse("i_stopped")
+    await tb.cycles(2)
+    await tb.manual(REG_IRQ_RAW, True, IRQ_STOPPED, hook=lambda: tb.pulse("i_port_err"))
+    assert await tb.read(REG_IRQ_RAW) == IRQ_PORT_ERR
+
+
+# =============================================================================
+# Record buffer
+# =============================================================================
+
+@cocotb.test()
+async def column_full(dut):
+    """A column of 128 echoes leaves whole at one beat per cycle."""
+    tb = await start(dut)
+    rng = random.Random(3)
+    await tb.write(REG_IRQ_EN, IRQ_COL_READY)
+    header, echoes = make_column(rng, 1, 128)
+    await send_records(tb, column_records(header, echoes))
+    frames = await check_stream(tb)
+    assert len(frames) == 1 and len(frames[0]) == 129
+    assert frames[0][0] >> 48 & 0xFF == 128
+    cycles = tb.stream.beat_cycles
+    assert cycles[-1] - cycles[0] == 128, "stream not at one beat per cycle"
+    assert await tb.read(REG_IRQ_RAW) & IRQ_COL_READY
+
+    # empty column, tlast on the header
+    header, _ = make_column(rng, 2, 0)
+    await send_records(tb, column_records(header, []))
+    frames = await check_stream(tb)
+    assert frames[-1] == [header]
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Back-to-back columns under random backpressure arrive in order."""
+    tb = await start(dut)
+    rng = random.Random(5)
+    tb.sink.set_pause_generator(random_pauses(rng, 0.3))
+    records = []
+    for seq in range(24):
+        count = rng.choice([0, 1, 2, 4, 31, 64, 127, 128])
+        header, echoes = make_column(rng, seq, count)
+        records += column_records(header, echoes, rng, gap=0.1)
+        records += [None] * rng.choice([0, 0, 1, 40, 200])
+    await send_records(tb, records)
+    await check_stream(tb, extra_cycles=400)
+    assert tb.stream.ready == len(tb.stream.expected)
+
+
+@cocotb.test()
+async def drop_when_full(dut):
+    """With both slots held, a column is dropped whole, never in part."""
+    tb = await start(dut)
+    rng = random.Random(7)
+    await tb.write(REG_IRQ_EN, IRQ_COL_DROP)
+    tb.sink.pause = True
+    cols = [make_column(rng, seq, n) for seq, n in enumerate((10, 128, 50, 3))]
+    records = []
+    for header, echoes in cols[:3]:
+        records += column_records(header, echoes)
+    await send_records(tb, records)
+    assert tb.stream.drops == 1
+    assert int(dut.o_irq.value) == 1
+
+    # third column went whole; the stream resumes, then a new column fits
+    tb.sink.pause = False
+    await tb.cycles(300)
+    await send_records(tb, column_records(*cols[3]))
+    frames = await check_stream(tb)
+    assert [f[0] >> 32 & 0xFFFF for f in frames] == [0, 1, 3]
+    assert await tb.read(REG_COL_DROPS) == 1
+
+    # a column starting while the buffer drains
+    tb.sink.pause = True
+    for seq in (4, 5):
+        await send_records(tb, column_records(*make_column(rng, seq, 2)))
+    header, echoes = make_column(rng, 6, 5)
+    tb.sink.pause = False
+    await send_records(tb, [None] * 2 + column_records(header, echoes))
+    await check_stream(tb)
+
+
+@cocotb.test()
+async def start_on_release(dut):
+    """A START in the cycle that the last beat of a full buffer is taken keeps its column."""
+    tb = await start(dut)
+    rng = random.Random(19)
+    tb.sink.pause = True
+    await send_records(tb, column_records(*make_column(rng, 0, 0)))
+    await send_records(tb, column_records(*make_column(rng, 1, 6)))
+    await tb.cycles(10)
+    assert int(dut.m_axis_tvalid.value) and int(dut.m_axis_tlast.value)
+    tb.sink.pause = False
+    header, echoes = make_column(rng, 2, 4)
+    for _ in range(20):
+        await RisingEdge(dut.i_clk)
+        await Timer(1, unit="ns")
+        if int(dut.m_axis_tready.value):
+            break
+    assert int(dut.m_axis_tvalid.value) and int(dut.m_axis_tlast.value)
+    await send_records(tb, column_records(header, echoes))
+    assert tb.stream.drops == 0
+    frames = await check_stream(tb)
+    assert [f[0] >> 32 & 0xFFFF for f in frames] == [0, 1, 2]
+
+
+@cocotb.test()
+async def end_drop(dut):
+    """END_DROP frees the slot and counts one drop."""
+    tb = await start(dut)
+    rng = random.Random(9)
+    await tb.write(REG_IRQ_EN, IRQ_COL_DROP)
+    header, echoes = make_column(rng, 0, 20)
+    await send_records(tb, column_records(header, echoes, end=REC_END_DROP))
+    assert tb.stream.drops == 1
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COL_DROP
+    await tb.write(REG_IRQ_RAW, 0x3F)
+
+    # both slots usable afterwards
+    tb.sink.pause = True
+    for seq in (1, 2):
+        await send_records(tb, column_records(*make_column(rng, seq, 5)))
+    assert tb.stream.drops == 1
+    # a dropped column ending in END_DROP is counted once
+    await send_records(tb, column_records(*make_column(rng, 3, 5), end=REC_END_DROP))
+    assert tb.stream.drops == 2
+    tb.sink.pause = False
+    frames = await check_stream(tb)
+    assert [f[0] >> 32 & 0xFFFF for f in frames] == [1, 2]
+
+
+@cocotb.test()
+async def random_columns(dut):
+    """Random columns, drops and backpressure against the cycle model."""
+    tb = await start(dut)
+    rng = random.Random(13)
+    tb.sink.set_pause_generator(random_pauses(rng, 0.6))
+    records = []
+    for seq in range(60):
+        count = rng.choice([0, 1, 3, 8, 60, 128])
+        end = REC_END_DROP if rng.random() < 0.15 else REC_END
+        records += column_records(*make_column(rng, seq, count), rng, gap=0.3, end=end)
+        records += [None] * rng.choice([0, 1, 5, 20])
+    await send_records(tb, records)
+    await check_stream(tb, extra_cycles=2000)
+    assert tb.stream.drops > 0, "stimulus never filled the buffer"
+
+
+# =============================================================================
+# Reset
+# =============================================================================
+
+@cocotb.test()
+async def reset_midstream(dut):
+    """Reset in mid-stream, then an APB access in the first cycle after it."""
+    tb = await start(dut)
+    rng = random.Random(17)
+    tb.sink.set_pause_generator(random_pauses(rng, 0.5))
+    await tb.write(0x104, 33)
+    await tb.write(REG_IRQ_EN, 0x3F)
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    records = []
+    for seq in range(3):
+        records += column_records(*make_column(rng, seq, 100))
+    sender = cocotb.start_soon(send_records(tb, records))
+    await tb.cycles(250)
+    sender.cancel()
+    assert int(dut.m_axis_tvalid.value) or tb.stream.beat_cycles
+
+    for first_access in ("write", "read"):
+        # reset with an APB setup phase in its last cycle
+        dut.i_rst_n.value = 0
+        dut.i_rec_valid.value = 0
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            assert int(dut.s_apb_pready.value) == 0
+            assert int(dut.m_axis_tvalid.value) == 0
+        await RisingEdge(dut.i_clk)
+        if first_access == "write":
+            rdata, err, ready = await tb.manual(REG_IRQ_EN, True, 0x2A,
+                                                hook=lambda: setattr(dut.i_rst_n, "value", 1))
+        else:
+            rdata, err, ready = await tb.manual(REG_ID, False,
+                                                hook=lambda: setattr(dut.i_rst_n, "value", 1))
+            assert rdata == ID_VALUE
+        assert ready == 1 and err == 0
+        tb.sink.clear()
+        tb.stream.clear()
+        tb.frames = []
+
+    # reset state, then the write from the first cycle of the first reset is gone
+    assert await tb.read(REG_IRQ_EN) == 0
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(0x104) == 1
+    assert tb.cur() == 0
+    assert await tb.read(REG_COL_DONE) == 0
+    await tb.manual(REG_IRQ_EN, True, 0x15)
+    assert await tb.read(REG_IRQ_EN) == 0x15
+
+    # buffer starts empty
+    tb.sink.set_pause_generator(random_pauses(rng, 0.2))
+    records = []
+    for seq in range(4):
+        records += column_records(*make_column(rng, seq, 40))
+    await send_records(tb, records)
+    await check_stream(tb, extra_cycles=300)
+
+
+@cocotb.test()
+async def first_cycle_write(dut):
+    """A write in the first cycle after reset takes effect."""
+    tb = await start(dut)
+    dut.i_rst_n.value = 0
+    await tb.cycles(3)
+    rdata, err, ready = await tb.manual(REG_IRQ_EN, True, 0x2A,
+                                        hook=lambda: setattr(dut.i_rst_n, "value", 1))
+    assert ready == 1 and err == 0
+    assert await tb.read(REG_IRQ_EN) == 0x2A

@@ -1,0 +1,65 @@
+# =============================================================================
+# test_host.py : pytest entry for the host unit testbench
+# =============================================================================
+
+import sys
+from pathlib import Path
+
+import pytest
+
+# The cocotb runner hands the simulator this process's sys.path, so the
+# shared model package goes on it here.
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from bk_runner import REPO, run  # noqa: E402
+
+SOURCES = [
+    REPO / "rtl" / "pkg" / "bk_pkg.sv",
+    REPO / "rtl" / "common" / "bk_ram_2p.sv",
+    REPO / "rtl" / "host" / "bk_host_regs.sv",
+    REPO / "rtl" / "host" / "bk_rec_buf.sv",
+    REPO / "rtl" / "host" / "bk_host.sv",
+    REPO / "rtl" / "host" / "bk_apb_slave.sv",
+    REPO / "dv" / "unit" / "host" / "tb_host.sv",
+]
+
+TESTS = [
+    "reset_values",
+    "register_strobes",
+    "unmapped_addresses",
+    "counters_and_commands",
+    "commit_at_boundary",
+    "commit_waits_for_slot",
+    "irq_w1c",
+    "column_full",
+    "back_to_back",
+    "drop_when_full",
+    "start_on_release",
+    "end_drop",
+    "random_columns",
+    "reset_midstream",
+    "first_cycle_write",
+]
+
+
+# register tests repeated at the layout channel count
+TESTS_8CH = [
+    "reset_values",
+    "register_strobes",
+    "unmapped_addresses",
+    "commit_at_boundary",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_host(testcase):
+    run(toplevel="tb_host", sources=SOURCES, test_module="host_tb",
+        build_name="host", testcase=testcase)
+
+
+@pytest.mark.parametrize("testcase", TESTS_8CH)
+def test_host_8ch(testcase):
+    run(toplevel="tb_host", sources=SOURCES, test_module="host_tb",
+        build_name="host/ch8", parameters={"NUM_CH": 8}, testcase=testcase,
+        extra_env={"BK_NUM_CH": "8"})

@@ -1,0 +1,95 @@
+// ============================================================================
+// bk_apb_slave.sv : APB4 slave onto the register bus
+// ============================================================================
+
+module bk_apb_slave
+  import bk_pkg::*;
+(
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+
+  input  logic                        i_psel,
+  input  logic                        i_penable,
+  input  logic                        i_pwrite,
+  input  logic [REG_ADDR_W-1:0]       i_paddr,
+  input  logic [31:0]                 i_pwdata,
+  input  logic [3:0]                  i_pstrb,
+  input  logic [2:0]                  i_pprot,
+  output logic [31:0]                 o_prdata,
+  output logic                        o_pready,
+  output logic                        o_pslverr,
+
+  output logic                        o_reg_req,
+  output logic                        o_reg_write,
+  output logic [REG_ADDR_W-1:0]       o_reg_addr,
+  output logic [31:0]                 o_reg_wdata,
+  output logic [3:0]                  o_reg_strb,
+  input  logic [31:0]                 i_reg_rdata,
+  input  logic                        i_reg_err
+);
+
+  logic access;
+
+  // ==========================================================================
+  // Access phase
+  // ==========================================================================
+
+  // No wait states, so the register bus sees exactly the access phase. Ready
+  // follows the reset input directly so that it is low in every reset cycle
+  // and high again in the first cycle after reset.
+  assign access      = i_psel & i_penable & i_rst_n;
+
+  assign o_reg_req   = access;
+  assign o_reg_write = i_pwrite;
+  assign o_reg_addr  = i_paddr;
+  assign o_reg_wdata = i_pwdata;
+  assign o_reg_strb  = i_pwrite ? i_pstrb : 4'b0000;
+
+  assign o_prdata    = (access & ~i_pwrite) ? i_reg_rdata : 32'd0;
+  assign o_pready    = i_rst_n;
+  assign o_pslverr   = access & i_reg_err;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic unused_prot;
+  assign unused_prot = ^i_pprot;
+
+  logic setup_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_r <= 1'b0;
+    end else begin
+      setup_r <= i_psel & ~i_penable;
+    end
+  end
+
+  // master behaviour assumed by the slave
+  a_enable_needs_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
+
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_r |-> i_psel & i_penable);
+
+  a_access_then_idle_or_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> ~i_penable);
+
+  a_stable_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup_r |-> $stable(i_paddr) && $stable(i_pwrite));
+
+  a_stable_wdata :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    setup_r && i_pwrite |-> $stable(i_pwdata) && $stable(i_pstrb));
+
+  a_known_controls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_psel, i_penable}));
+`else
+  logic unused_prot;
+  assign unused_prot = ^{i_clk, i_pprot};
+`endif
+
+endmodule

@@ -1,0 +1,371 @@
+// ============================================================================
+// bk_rec_buf.sv : two-column record buffer and record stream
+// ============================================================================
+
+module bk_rec_buf
+  import bk_pkg::*;
+(
+  input  logic                        i_clk,
+  input  logic                        i_rst_n,
+
+  // records from the DSP path, never stalled
+  input  logic                        i_rec_valid,
+  input  rec_kind_e                   i_rec_kind,
+  input  logic [63:0]                 i_rec_data,
+
+  // record stream
+  output logic                        o_tvalid,
+  input  logic                        i_tready,
+  output logic [63:0]                 o_tdata,
+  output logic                        o_tlast,
+
+  // column events, one-cycle pulses
+  output logic                        o_col_ready,
+  output logic                        o_col_drop,
+  output logic                        o_col_done
+);
+
+  // ==========================================================================
+  // Geometry
+  // ==========================================================================
+
+  localparam int NUM_SLOTS  = 2;
+  localparam int WORD_W     = 8;                 // word index within a slot
+  localparam int RAM_DEPTH  = 512;
+  localparam int RAM_ADDR_W = 9;
+  localparam int ECHO_MAX   = REC_BEATS_MAX - 1;
+  localparam int OUT_DEPTH = 3;
+  localparam int OUT_PTR_W = 2;
+  localparam int COUNT_LSB  = 48;                // header count field
+
+  localparam logic [WORD_W-1:0]    ECHO_LIMIT = ECHO_MAX[WORD_W-1:0];
+  localparam logic [OUT_PTR_W-1:0] OUT_FULL   = OUT_DEPTH[OUT_PTR_W-1:0];
+  localparam logic [OUT_PTR_W-1:0] OUT_LAST   = OUT_FULL - 1'b1;
+
+  // ==========================================================================
+  // Declarations
+  // ==========================================================================
+
+  // write side
+  logic                            wr_active_r;
+  logic                            wr_drop_r;
+  logic                            wr_slot_r;
+  logic [WORD_W-1:0]               wr_count_r;
+  logic [63:COUNT_LSB+WORD_W]      header_hi_r;
+  logic [COUNT_LSB-1:0]            header_lo_r;
+
+  // slots and ready queue
+  logic [NUM_SLOTS-1:0]            slot_alloc_r;
+  logic [NUM_SLOTS-1:0][WORD_W-1:0] slot_count_r;
+  logic [1:0]                      q_count_r;
+  logic                            q_first_r;
+
+  // read side
+  logic [WORD_W-1:0]               rd_word_r;
+  logic                            inflight_r;
+  logic                            inflight_last_r;
+  logic                            inflight_slot_r;
+
+  // output FIFO
+  logic [OUT_DEPTH-1:0][63:0]     fifo_data_r;
+  logic [OUT_DEPTH-1:0]           fifo_last_r;
+  logic [OUT_DEPTH-1:0]           fifo_slot_r;
+  logic [OUT_PTR_W-1:0]           fifo_wr_ptr_r;
+  logic [OUT_PTR_W-1:0]           fifo_rd_ptr_r;
+  logic [OUT_PTR_W-1:0]           fifo_count_r;
+
+  logic                            rec_start;
+  logic                            rec_echo;
+  logic                            rec_end;
+  logic                            rec_end_drop;
+  logic [NUM_SLOTS-1:0]            slot_free;
+  logic                            alloc_slot;
+  logic                            start_ok;
+  logic                            start_drop;
+  logic                            echo_write;
+  logic                            end_ok;
+  logic                            end_drop;
+  logic [63:0]                     header_final;
+
+  logic                            ram_a_en;
+  logic [RAM_ADDR_W-1:0]           ram_a_addr;
+  logic [63:0]                     ram_a_wdata;
+  logic [63:0]                     ram_a_rdata;
+  logic [RAM_ADDR_W-1:0]           ram_b_addr;
+  logic [63:0]                     ram_b_rdata;
+
+  logic                            rd_slot;
+  logic                            rd_last;
+  logic                            rd_go;
+  logic                            q_pop;
+  logic                            out_valid;
+  logic                            out_pop;
+  logic                            out_last;
+  logic                            out_slot;
+  logic                            release_col;
+  logic [NUM_SLOTS-1:0]            release_mask;
+  logic [NUM_SLOTS-1:0]            drop_mask;
+  logic [NUM_SLOTS-1:0]            alloc_mask;
+
+  // ==========================================================================
+  // Record decode
+  // ==========================================================================
+
+  assign rec_start    = i_rec_valid && (i_rec_kind == REC_START);
+  assign rec_echo     = i_rec_valid && (i_rec_kind == REC_ECHO);
+  assign rec_end      = i_rec_valid && (i_rec_kind == REC_END);
+  assign rec_end_drop = i_rec_valid && (i_rec_kind == REC_END_DROP);
+
+  // A slot whose last beat leaves in this cycle can take a new column at once.
+  assign slot_free    = ~slot_alloc_r | release_mask;
+  assign alloc_slot   = ~slot_free[0];
+  assign start_ok     = rec_start && (|slot_free);
+  assign start_drop   = rec_start && !(|slot_free);
+
+  assign echo_write   = rec_echo && wr_active_r && !wr_drop_r &&
+                        (wr_count_r < ECHO_LIMIT);
+  assign end_ok       = rec_end && wr_active_r && !wr_drop_r;
+  assign end_drop     = rec_end_drop && wr_active_r && !wr_drop_r;
+
+  assign header_final = {header_hi_r, wr_count_r, header_lo_r};
+
+  // ==========================================================================
+  // Column writer
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_active_r <= 1'b0;
+      wr_drop_r   <= 1'b0;
+      wr_slot_r   <= 1'b0;
+      wr_count_r  <= '0;
+      header_hi_r <= '0;
+      header_lo_r <= '0;
+    end else begin
+      if (rec_start) begin
+        wr_active_r <= 1'b1;
+        wr_drop_r   <= start_drop;
+        wr_slot_r   <= alloc_slot;
+        wr_count_r  <= '0;
+        header_hi_r <= i_rec_data[63:COUNT_LSB+WORD_W];
+        header_lo_r <= i_rec_data[COUNT_LSB-1:0];
+      end else if (rec_end || rec_end_drop) begin
+        wr_active_r <= 1'b0;
+        wr_drop_r   <= 1'b0;
+      end else if (echo_write) begin
+        wr_count_r <= wr_count_r + 1'b1;
+      end
+    end
+  end
+
+  // Echoes go after word 0, and the header with its final count goes to
+  // word 0 when the column ends.
+  assign ram_a_en    = echo_write || end_ok;
+  assign ram_a_addr  = {wr_slot_r, echo_write ? (wr_count_r + 1'b1) : WORD_W'(0)};
+  assign ram_a_wdata = echo_write ? i_rec_data : header_final;
+
+  // ==========================================================================
+  // Slot ownership and ready queue
+  // ==========================================================================
+
+  assign alloc_mask = start_ok ? NUM_SLOTS'(1) << alloc_slot : '0;
+  assign drop_mask  = end_drop ? NUM_SLOTS'(1) << wr_slot_r : '0;
+
+  assign rd_slot    = q_first_r;
+  assign rd_last    = (rd_word_r == slot_count_r[rd_slot]);
+  assign rd_go      = (q_count_r != 2'd0) &&
+                      ((fifo_count_r + OUT_PTR_W'(inflight_r)) < OUT_FULL);
+  assign q_pop      = rd_go && rd_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_alloc_r <= '0;
+      slot_count_r <= '0;
+      q_count_r    <= '0;
+      q_first_r    <= 1'b0;
+    end else begin
+      slot_alloc_r <= (slot_alloc_r & ~release_mask & ~drop_mask) | alloc_mask;
+
+      if (end_ok) begin
+        slot_count_r[wr_slot_r] <= wr_count_r;
+      end
+
+      // both slots queued means neither is filling, so a push meets at most
+      // one queued column
+      case ({end_ok, q_pop})
+        2'b10: begin
+          q_count_r <= q_count_r + 2'd1;
+          if (q_count_r == 2'd0) begin
+            q_first_r <= wr_slot_r;
+          end
+        end
+        2'b01: begin
+          q_count_r <= q_count_r - 2'd1;
+          q_first_r <= ~q_first_r;
+        end
+        2'b11: begin
+          if (q_count_r == 2'd1) begin
+            q_first_r <= wr_slot_r;
+          end else begin
+            q_first_r <= ~q_first_r;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Column reader
+  // ==========================================================================
+
+  // Reads run ahead of the stream by the RAM latency. The FIFO is deep enough
+  // that the credit check needs only registered state, with one beat per
+  // cycle under continuous ready.
+  assign ram_b_addr = {rd_slot, rd_word_r};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_word_r       <= '0;
+      inflight_r      <= 1'b0;
+      inflight_last_r <= 1'b0;
+      inflight_slot_r <= 1'b0;
+    end else begin
+      if (rd_go) begin
+        rd_word_r <= rd_last ? '0 : rd_word_r + 1'b1;
+      end
+      inflight_r      <= rd_go;
+      inflight_last_r <= rd_last;
+      inflight_slot_r <= rd_slot;
+    end
+  end
+
+  bk_ram_2p #(
+    .DEPTH (RAM_DEPTH),
+    .WIDTH (64)
+  ) u_ram (
+    .i_clk     (i_clk),
+    .i_a_en    (ram_a_en),
+    .i_a_we    (ram_a_en),
+    .i_a_addr  (ram_a_addr),
+    .i_a_wdata (ram_a_wdata),
+    .o_a_rdata (ram_a_rdata),
+    .i_b_en    (rd_go),
+    .i_b_we    (1'b0),
+    .i_b_addr  (ram_b_addr),
+    .i_b_wdata (64'd0),
+    .o_b_rdata (ram_b_rdata)
+  );
+
+  // ==========================================================================
+  // Output FIFO
+  // ==========================================================================
+
+  function automatic logic [OUT_PTR_W-1:0] ptr_inc(input logic [OUT_PTR_W-1:0] ptr);
+    return (ptr == OUT_LAST) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign out_valid    = (fifo_count_r != '0);
+  assign out_pop      = out_valid && i_tready;
+  assign out_last     = fifo_last_r[fifo_rd_ptr_r];
+  assign out_slot     = fifo_slot_r[fifo_rd_ptr_r];
+  assign release_col  = out_pop && out_last;
+  assign release_mask = release_col ? NUM_SLOTS'(1) << out_slot : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fifo_wr_ptr_r <= '0;
+      fifo_rd_ptr_r <= '0;
+      fifo_count_r  <= '0;
+    end else begin
+      if (inflight_r) begin
+        fifo_wr_ptr_r <= ptr_inc(fifo_wr_ptr_r);
+      end
+      if (out_pop) begin
+        fifo_rd_ptr_r <= ptr_inc(fifo_rd_ptr_r);
+      end
+      fifo_count_r <= fifo_count_r + OUT_PTR_W'(inflight_r) - OUT_PTR_W'(out_pop);
+    end
+  end
+
+  // FIFO storage needs no reset, because the count qualifies it
+  always_ff @(posedge i_clk) begin
+    if (inflight_r) begin
+      fifo_data_r[fifo_wr_ptr_r] <= ram_b_rdata;
+      fifo_last_r[fifo_wr_ptr_r] <= inflight_last_r;
+      fifo_slot_r[fifo_wr_ptr_r] <= inflight_slot_r;
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign o_tvalid    = out_valid && i_rst_n;
+  assign o_tdata     = fifo_data_r[fifo_rd_ptr_r];
+  assign o_tlast     = out_last;
+
+  assign o_col_ready = end_ok;
+  assign o_col_drop  = start_drop || end_drop;
+  assign o_col_done  = release_col;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic unused_rdata;
+  assign unused_rdata = ^ram_a_rdata;
+
+  // stream handshake
+  a_stream_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tvalid && !i_tready |=> o_tvalid && $stable(o_tdata) && $stable(o_tlast));
+
+  a_stream_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tvalid |-> !$isunknown({o_tdata, o_tlast}));
+
+  // record protocol from the DSP path
+  a_start_while_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_start |-> !wr_active_r);
+
+  a_echo_in_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_echo || rec_end |-> wr_active_r);
+
+  a_echo_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_echo && !wr_drop_r |-> wr_count_r < ECHO_LIMIT);
+
+  // slot accounting
+  a_filling_slot_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_active_r && !wr_drop_r |-> slot_alloc_r[wr_slot_r]);
+
+  a_queued_slots_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (q_count_r != 2'd0 |-> slot_alloc_r[q_first_r]) and
+    (q_count_r == 2'd2 |-> slot_alloc_r == 2'b11));
+
+  a_filling_not_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wr_active_r && !wr_drop_r && q_count_r != 2'd0 |->
+      q_count_r == 2'd1 && q_first_r != wr_slot_r);
+
+  a_slot_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(slot_alloc_r) >= int'(q_count_r) + int'(wr_active_r && !wr_drop_r));
+
+  a_release_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    release_col |-> slot_alloc_r[out_slot]);
+
+  a_fifo_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    int'(fifo_count_r) + int'(inflight_r) <= OUT_DEPTH);
+
+  a_drop_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_drop && end_drop));
+`endif
+
+endmodule

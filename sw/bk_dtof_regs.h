@@ -1,0 +1,239 @@
+/* ========================================================================== */
+/* bk_dtof_regs.h : Brisket-dToF registers and record fields                   */
+/* ========================================================================== */
+
+#ifndef BK_DTOF_REGS_H
+#define BK_DTOF_REGS_H
+
+#include <stdint.h>
+
+/* ========================================================================== */
+/* Field access                                                               */
+/* ========================================================================== */
+
+/* Mask macros are right-aligned, so a field is (word >> SHIFT) & MASK. */
+#define BK_FIELD_GET(word, name)     (((word) >> name##_SHIFT) & name##_MASK)
+#define BK_FIELD_PREP(name, value)   (((uint32_t)(value) & name##_MASK) << name##_SHIFT)
+
+/* ========================================================================== */
+/* Live registers                                                             */
+/* ========================================================================== */
+
+#define BK_REG_ID                    0x000u
+#define BK_REG_CTRL                  0x004u
+#define BK_REG_STATUS                0x008u
+#define BK_REG_IRQ_RAW               0x00Cu
+#define BK_REG_IRQ_EN                0x010u
+#define BK_REG_IRQ_STATUS            0x014u
+#define BK_REG_DITHER                0x018u
+#define BK_REG_LASER_IDLE            0x020u
+#define BK_REG_OVERRUNS              0x024u
+#define BK_REG_COL_DROPS             0x028u
+#define BK_REG_COL_DONE              0x02Cu
+#define BK_REG_CNT_SEL               0x030u
+#define BK_REG_CNT_OFFERED           0x034u
+#define BK_REG_CNT_ACCEPTED          0x038u
+#define BK_REG_CNT_TRUNC             0x03Cu
+#define BK_REG_CNT_NOTKEPT           0x040u
+#define BK_REG_CNT_ORDER             0x044u
+#define BK_REG_CNT_PORT              0x048u
+#define BK_REG_CNT_CLEAR             0x04Cu
+
+#define BK_ID_VALUE                  0x424B0100u
+
+/* CTRL, write one to act */
+#define BK_CTRL_ENABLE               (1u << 0)
+#define BK_CTRL_STOP                 (1u << 1)
+#define BK_CTRL_ABORT                (1u << 2)
+#define BK_CTRL_COMMIT               (1u << 3)
+
+/* STATUS */
+#define BK_STATUS_SEQ_SHIFT          0u
+#define BK_STATUS_SEQ_MASK           0x7u
+#define BK_STATUS_BANKS_SHIFT        4u
+#define BK_STATUS_BANKS_MASK         0x3u
+#define BK_STATUS_CTX_USED_SHIFT     8u
+#define BK_STATUS_CTX_USED_MASK      0xFu
+#define BK_STATUS_CTX_CUR_SHIFT      12u
+#define BK_STATUS_CTX_CUR_MASK       0x3u
+#define BK_STATUS_INIT_DONE          (1u << 16)
+
+/* sequencer states in STATUS */
+#define BK_SEQ_INIT                  0u
+#define BK_SEQ_IDLE                  1u
+#define BK_SEQ_RUN                   2u
+#define BK_SEQ_STOPPING              3u
+#define BK_SEQ_ABORTING              4u
+
+/* IRQ_RAW, IRQ_EN and IRQ_STATUS */
+#define BK_IRQ_COL_READY             (1u << 0)
+#define BK_IRQ_COL_DROP              (1u << 1)
+#define BK_IRQ_OVERRUN               (1u << 2)
+#define BK_IRQ_STOPPED               (1u << 3)
+#define BK_IRQ_PORT_ERR              (1u << 4)
+#define BK_IRQ_COMMIT                (1u << 5)
+#define BK_IRQ_ALL                   0x3Fu
+
+/* DITHER */
+#define BK_DITHER_EN                 (1u << 0)
+#define BK_DITHER_SEED_SHIFT         16u
+#define BK_DITHER_SEED_MASK          0xFFFFu
+
+/* CNT_SEL and CNT_CLEAR */
+#define BK_CNT_SEL_SHIFT             0u
+#define BK_CNT_SEL_MASK              0x3Fu
+#define BK_CNT_SEL_REF               32u
+#define BK_CNT_CLEAR_ALL             (1u << 0)
+
+/* live reset values */
+#define BK_RST_CTRL                  0x00000000u
+#define BK_RST_IRQ_RAW               0x00000000u
+#define BK_RST_IRQ_EN                0x00000000u
+#define BK_RST_DITHER                0x00010000u
+#define BK_RST_CNT_SEL               0x00000000u
+
+/* ========================================================================== */
+/* Shadow registers                                                           */
+/* ========================================================================== */
+
+#define BK_REG_SHOTS                 0x100u
+#define BK_REG_COLUMNS               0x104u
+#define BK_REG_ADMIT                 0x108u
+#define BK_REG_TIMING                0x10Cu
+#define BK_REG_REF                   0x110u
+#define BK_REG_AMBIENT               0x114u
+#define BK_REG_PEAK                  0x118u
+#define BK_REG_CHAN_EN               0x11Cu
+#define BK_REG_CHAN_SKEW(n)          (0x200u + 8u * (uint32_t)(n))
+#define BK_REG_CHAN_GATE(n)          (0x204u + 8u * (uint32_t)(n))
+
+/* SHOTS */
+#define BK_SHOTS_COARSE_SHIFT        0u
+#define BK_SHOTS_COARSE_MASK         0xFFFu
+#define BK_SHOTS_ZOOM_SHIFT          16u
+#define BK_SHOTS_ZOOM_MASK           0xFFFu
+
+/* COLUMNS */
+#define BK_COLUMNS_COUNT_SHIFT       0u
+#define BK_COLUMNS_COUNT_MASK        0x7Fu
+
+/* ADMIT */
+#define BK_ADMIT_G_SHIFT             0u
+#define BK_ADMIT_G_MASK              0x7u
+#define BK_ADMIT_QUANTUM_SHIFT       8u
+#define BK_ADMIT_QUANTUM_MASK        0xFu
+
+/* TIMING */
+#define BK_TIMING_HIST_START_SHIFT   0u
+#define BK_TIMING_HIST_START_MASK    0x3FFu
+#define BK_TIMING_DEAD_SHIFT         16u
+#define BK_TIMING_DEAD_MASK          0x3FFu
+
+/* REF */
+#define BK_REF_START_SHIFT           0u
+#define BK_REF_START_MASK            0x3FFFu
+#define BK_REF_MIN_SHIFT             16u
+#define BK_REF_MIN_MASK              0xFFFu
+#define BK_REF_ENABLE_SHIFT          31u
+#define BK_REF_ENABLE_MASK           0x1u
+
+/* AMBIENT */
+#define BK_AMBIENT_PRE_LEN_SHIFT     0u
+#define BK_AMBIENT_PRE_LEN_MASK      0x7u
+#define BK_AMBIENT_GUARD_SHIFT       8u
+#define BK_AMBIENT_GUARD_MASK        0x3Fu
+#define BK_AMBIENT_FLOOR_SHIFT       16u
+#define BK_AMBIENT_FLOOR_MASK        0xFFFu
+
+/* PEAK */
+#define BK_PEAK_K_SHIFT              0u
+#define BK_PEAK_K_MASK               0xFFu
+#define BK_PEAK_RADIUS_SHIFT         8u
+#define BK_PEAK_RADIUS_MASK          0xFu
+
+/* CHn_SKEW and CHn_GATE */
+#define BK_CHAN_SKEW_SHIFT           0u
+#define BK_CHAN_SKEW_MASK            0x3FFu
+#define BK_CHAN_GATE_START_SHIFT     0u
+#define BK_CHAN_GATE_START_MASK      0x3FFu
+#define BK_CHAN_GATE_END_SHIFT       16u
+#define BK_CHAN_GATE_END_MASK        0x3FFu
+
+/* shadow reset values, the context in use after reset */
+#define BK_RST_SHOTS                 0x00800080u
+#define BK_RST_COLUMNS               0x00000001u
+#define BK_RST_ADMIT                 0x00000104u
+#define BK_RST_TIMING                0x02000200u
+#define BK_RST_REF                   0x80040300u
+#define BK_RST_AMBIENT               0x00080006u
+#define BK_RST_PEAK                  0x00000250u
+#define BK_RST_CHAN_EN               0xFFFFFFFFu
+#define BK_RST_CHAN_SKEW             0x00000000u
+#define BK_RST_CHAN_GATE             0x02BF0000u
+
+/* limits applied when a commit copies the shadow set */
+#define BK_SHOTS_MAX                 4095u
+#define BK_COLUMNS_MAX               64u
+#define BK_G_MAX                     4u
+#define BK_QUANTUM_MAX               15u
+#define BK_DEAD_MAX                  512u
+#define BK_PRE_LEN_MAX               6u
+#define BK_RADIUS_MAX                15u
+#define BK_RANGE_BIN_MAX             703u
+
+/* ========================================================================== */
+/* Record beats                                                               */
+/* ========================================================================== */
+
+#define BK_REC_KIND_SHIFT            62u
+#define BK_REC_KIND_MASK             0x3u
+#define BK_REC_KIND_ECHO             0x1u
+#define BK_REC_KIND_HEADER           0x2u
+#define BK_REC_BEATS_MAX             129u
+
+#define BK_REC_KIND(beat) \
+  ((uint32_t)(((uint64_t)(beat) >> BK_REC_KIND_SHIFT) & BK_REC_KIND_MASK))
+#define BK_REC_IS_HEADER(beat)       (BK_REC_KIND(beat) == BK_REC_KIND_HEADER)
+#define BK_REC_IS_ECHO(beat)         (BK_REC_KIND(beat) == BK_REC_KIND_ECHO)
+
+/* header beat */
+#define BK_HDR_COLUMN_SHIFT          56u
+#define BK_HDR_COLUMN_MASK           0x3Fu
+#define BK_HDR_COUNT_SHIFT           48u
+#define BK_HDR_COUNT_MASK            0xFFu
+#define BK_HDR_SEQ_SHIFT             32u
+#define BK_HDR_SEQ_MASK              0xFFFFu
+#define BK_HDR_OVERRUN_SHIFT         1u
+#define BK_HDR_OVERRUN_MASK          0x1u
+#define BK_HDR_NO_REF_SHIFT          0u
+#define BK_HDR_NO_REF_MASK           0x1u
+
+/* echo beat */
+#define BK_ECHO_CHANNEL_SHIFT        57u
+#define BK_ECHO_CHANNEL_MASK         0x1Fu
+#define BK_ECHO_INDEX_SHIFT          55u
+#define BK_ECHO_INDEX_MASK           0x3u
+#define BK_ECHO_DOUBLE_TALK_SHIFT    54u
+#define BK_ECHO_DOUBLE_TALK_MASK     0x1u
+#define BK_ECHO_NO_REF_SHIFT         53u
+#define BK_ECHO_NO_REF_MASK          0x1u
+#define BK_ECHO_SATURATED_SHIFT      52u
+#define BK_ECHO_SATURATED_MASK       0x1u
+#define BK_ECHO_COARSE_ONLY_SHIFT    51u
+#define BK_ECHO_COARSE_ONLY_MASK     0x1u
+#define BK_ECHO_RANGE_SHIFT          32u
+#define BK_ECHO_RANGE_MASK           0x7FFFFu
+#define BK_ECHO_RANGE_SIGN           0x40000u
+#define BK_ECHO_INTENSITY_SHIFT      16u
+#define BK_ECHO_INTENSITY_MASK       0xFFFFu
+#define BK_ECHO_CONFIDENCE_SHIFT     8u
+#define BK_ECHO_CONFIDENCE_MASK      0xFFu
+
+/* 64-bit beat field, as an unsigned 32-bit value */
+#define BK_REC_GET(beat, name)       ((uint32_t)(((uint64_t)(beat) >> name##_SHIFT) & name##_MASK))
+
+/* Echo range in 1/16 TDC LSB from the start of range bin 0, sign-extended. */
+#define BK_ECHO_RANGE(beat) \
+  ((int32_t)(BK_REC_GET(beat, BK_ECHO_RANGE) ^ BK_ECHO_RANGE_SIGN) - (int32_t)BK_ECHO_RANGE_SIGN)
+
+#endif /* BK_DTOF_REGS_H */
