@@ -1,0 +1,577 @@
+# =============================================================================
+# ingress_tb.py : directed and random tests of bk_ingress
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bk_model import ChanCfg, Context, ingress_shot, ref_shot
+
+NUM_CH = int(os.environ.get("BK_NUM_CH", "32"))
+REF = NUM_CH
+NUM_CTX = 4
+LANE_LATENCY = 2
+
+# =============================================================================
+# Packing of bk_pkg records, fields MSB first
+# =============================================================================
+
+CHAN_CFG = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
+CTX_TAIL = [
+    ("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7), ("g", 3),
+    ("quantum", 4), ("hist_start", 10), ("dead_time", 10), ("ref_start", 14),
+    ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
+    ("live_floor", 12), ("k", 8), ("radius", 4),
+]
+CTX_W = 32 * 31 + sum(w for _, w in CTX_TAIL)
+OFFER_W = 12
+ENTRY_W = 20
+
+
+def pack(fields, values):
+    word = 0
+    for name, w in fields:
+        value = int(values[name])
+        assert 0 <= value < (1 << w), f"{name}={value}"
+        word = (word << w) | value
+    return word
+
+
+def pack_ctx(ctx):
+    word = 0
+    for ch in reversed(range(32)):
+        cfg = ctx.chan[ch]
+        word = (word << 31) | pack(CHAN_CFG, {
+            "skew": cfg.skew, "gate_start": cfg.gate_start,
+            "gate_end": cfg.gate_end, "enable": int(cfg.enable)})
+    tail = {name: getattr(ctx, name) for name, _ in CTX_TAIL}
+    tail["ref_enable"] = int(ctx.ref_enable)
+    return (word << sum(w for _, w in CTX_TAIL)) | pack(CTX_TAIL, tail)
+
+
+def pack_ctx_array(ctxs):
+    word = 0
+    for ctx in reversed(ctxs):
+        word = (word << CTX_W) | pack_ctx(ctx)
+    return word
+
+
+def pack_shot(live, zoom, parity, bank, ctx, first=0):
+    return (live << 6) | (zoom << 5) | (parity << 4) | (bank << 3) | (ctx << 1) | first
+
+
+# =============================================================================
+# Harness
+# =============================================================================
+
+class Shot:
+    def __init__(self, cycle, live, ctx, parity, bank, zoom=0):
+        self.cycle = cycle
+        self.live = live
+        self.ctx = ctx
+        self.parity = parity
+        self.bank = bank
+        self.zoom = zoom
+
+
+class Expected:
+    def __init__(self, offered, entries):
+        self.offered = offered
+        self.entries = entries
+
+
+class Harness:
+    """Drives markers and events at falling edges and records every output."""
+
+    def __init__(self, dut, ctxs):
+        self.dut = dut
+        self.ctxs = ctxs
+        self.shots = []          # Shot, in cycle order
+        self.events = {}         # cycle -> list of (lane, ts)
+        self.cycle = 0
+        self.out_markers = []
+        self.offers = []         # (cycle, ch, bin, parity, bank)
+        self.entries = []        # (cycle, ch, region, start, slot, parity, bank)
+        self.refs = []           # (cycle, bin, bank)
+        self.port_err_pulses = 0
+        self.errors = []
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        dut.i_rst_n.value = 0
+        self.idle_inputs()
+        dut.i_ctx.value = pack_ctx_array(self.ctxs)
+        for _ in range(3):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        self.cycle = 0
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.i_tdc_valid.value = 0
+        dut.i_tdc_time.value = 0
+        dut.i_ref_valid.value = 0
+        dut.i_ref_time.value = 0
+        dut.i_shot_start.value = 0
+        dut.i_shot.value = 0
+        dut.i_cnt_sel.value = 0
+        dut.i_cnt_clear.value = 0
+
+    def add_shot(self, cycle, live=1, ctx=0, parity=0, bank=0, zoom=0):
+        self.shots.append(Shot(cycle, live, ctx, parity, bank, zoom))
+        self.shots.sort(key=lambda s: s.cycle)
+
+    def add_event(self, cycle, lane, ts):
+        self.events.setdefault(cycle, []).append((lane, ts))
+
+    def drive(self, cycle):
+        dut = self.dut
+        marker = [s for s in self.shots if s.cycle == cycle]
+        if marker:
+            s = marker[0]
+            dut.i_shot_start.value = 1
+            dut.i_shot.value = pack_shot(s.live, s.zoom, s.parity, s.bank, s.ctx)
+        else:
+            dut.i_shot_start.value = 0
+        valid = 0
+        times = 0
+        ref_valid = 0
+        for lane, ts in self.events.get(cycle, []):
+            if lane == REF:
+                ref_valid = 1
+                dut.i_ref_time.value = ts
+            else:
+                valid |= 1 << lane
+                times |= ts << (16 * lane)
+        dut.i_tdc_valid.value = valid
+        dut.i_tdc_time.value = times
+        dut.i_ref_valid.value = ref_valid
+
+    def sample(self, cycle):
+        dut = self.dut
+        if int(dut.o_shot_start.value):
+            self.out_markers.append(cycle)
+        pending = int(dut.o_pending.value)
+        offer_valid = int(dut.o_offer_valid.value)
+        entry_valid = int(dut.o_entry_valid.value)
+        if offer_valid:
+            word = int(dut.o_offer.value)
+            for ch in range(NUM_CH):
+                if (offer_valid >> ch) & 1:
+                    field = (word >> (OFFER_W * ch)) & 0xFFF
+                    bank = field & 1
+                    self.offers.append((cycle, ch, field >> 2, (field >> 1) & 1, bank))
+                    if not (pending >> bank) & 1:
+                        self.errors.append(f"cycle {cycle}: offer of bank {bank} not pending")
+        if entry_valid:
+            word = int(dut.o_entry.value)
+            for ch in range(NUM_CH):
+                if (entry_valid >> ch) & 1:
+                    field = (word >> (ENTRY_W * ch)) & 0xFFFFF
+                    bank = field & 1
+                    self.entries.append((cycle, ch, field >> 17, (field >> 7) & 0x3FF,
+                                         (field >> 2) & 0x1F, (field >> 1) & 1, bank))
+                    if not (pending >> bank) & 1:
+                        self.errors.append(f"cycle {cycle}: entry of bank {bank} not pending")
+        if int(dut.o_ref_valid.value):
+            word = int(dut.o_ref_upd.value)
+            self.refs.append((cycle, word & 0x7F, word >> 7))
+        if int(dut.o_port_err.value):
+            self.port_err_pulses += 1
+
+    async def run(self, cycles):
+        end = self.cycle + cycles
+        while self.cycle < end:
+            self.sample(self.cycle)
+            self.drive(self.cycle)
+            await FallingEdge(self.dut.i_clk)
+            self.cycle += 1
+        self.idle_inputs()
+
+    async def read_counters(self, lane):
+        dut = self.dut
+        dut.i_cnt_sel.value = lane
+        await FallingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        self.cycle += 2
+        return int(dut.o_cnt_order.value), int(dut.o_cnt_port.value)
+
+    # -------------------------------------------------------------------------
+    def expected(self):
+        """Model outcome per (shot index, lane), plus error totals per lane."""
+        result = {}
+        prev = [None] * (NUM_CH + 1)
+        totals = [[0, 0] for _ in range(NUM_CH + 1)]
+        for index, shot in enumerate(self.shots):
+            if not shot.live or index + 1 >= len(self.shots):
+                continue
+            stop = self.shots[index + 1].cycle
+            window = [c for c in sorted(self.events) if shot.cycle < c <= stop]
+            ctx = self.ctxs[shot.ctx]
+            for lane in range(NUM_CH + 1):
+                evs = [(c, ts) for c in window for ln, ts in self.events[c] if ln == lane]
+                if lane == REF:
+                    lane_result = ref_shot(ctx, evs, prev[lane])
+                    offered = [] if shot.zoom else list(lane_result)
+                    entries = []
+                else:
+                    lane_result = ingress_shot(ctx, lane, evs, prev[lane])
+                    offered = [] if shot.zoom else list(lane_result.offered)
+                    entries = [] if shot.zoom else list(lane_result.entries)
+                prev[lane] = lane_result.last_arrival
+                totals[lane][0] += lane_result.order_errors
+                totals[lane][1] += lane_result.port_errors
+                lane_result = Expected(offered, entries)
+                result[(index, lane)] = lane_result
+        return result, totals
+
+    def shot_of_output(self, cycle):
+        """Shot index of an output in this cycle, by the marker rule."""
+        return sum(1 for m in self.out_markers if m < cycle) - 1
+
+    def check(self):
+        """Compares the recorded outputs with the model, returns a list of faults."""
+        faults = list(self.errors)
+        result, _ = self.expected()
+
+        # forwarded markers
+        want = [s.cycle + LANE_LATENCY for s in self.shots]
+        if self.out_markers != want[:len(self.out_markers)] or len(self.out_markers) != len(want):
+            faults.append(f"markers out {self.out_markers}, expected {want}")
+
+        got_offers = {}
+        for cycle, ch, bin_, parity, bank in self.offers:
+            index = self.shot_of_output(cycle)
+            if index < 0:
+                faults.append(f"offer before any shot at cycle {cycle}")
+                continue
+            shot = self.shots[index]
+            if (parity, bank) != (shot.parity, shot.bank):
+                faults.append(f"offer ch {ch} cycle {cycle} tagged {parity}/{bank}, shot {index}")
+            if not any(ln == ch for ln, _ in self.events.get(cycle - LANE_LATENCY, [])):
+                faults.append(f"offer ch {ch} cycle {cycle} has no event {LANE_LATENCY} cycles before")
+            got_offers.setdefault((index, ch), []).append(bin_)
+
+        got_entries = {}
+        for cycle, ch, region, start, slot, parity, bank in self.entries:
+            index = self.shot_of_output(cycle)
+            if index >= 0 and self.shots[index].parity != parity:
+                index -= 1
+            if index < 0 or (self.shots[index].parity, self.shots[index].bank) != (parity, bank):
+                faults.append(f"entry ch {ch} cycle {cycle} tagged {parity}/{bank} matches no shot")
+                continue
+            got_entries.setdefault((index, ch), []).append((region, start, slot))
+
+        got_refs = {}
+        for cycle, bin_, bank in self.refs:
+            index = self.shot_of_output(cycle)
+            if index < 0 or self.shots[index].bank != bank:
+                faults.append(f"reference update cycle {cycle} bank {bank} matches no shot")
+                continue
+            got_refs.setdefault(index, []).append(bin_)
+
+        for (index, lane), res in result.items():
+            if lane == REF:
+                if got_refs.get(index, []) != res.offered:
+                    faults.append(f"shot {index} reference bins {got_refs.get(index, [])}, "
+                                  f"expected {res.offered}")
+                continue
+            if got_offers.get((index, lane), []) != res.offered:
+                faults.append(f"shot {index} ch {lane} offers {got_offers.get((index, lane), [])}, "
+                              f"expected {res.offered}")
+            want_entries = sorted((e.region, e.start_bin, e.slot) for e in res.entries)
+            if sorted(got_entries.get((index, lane), [])) != want_entries:
+                faults.append(f"shot {index} ch {lane} entries {got_entries.get((index, lane), [])}, "
+                              f"expected {want_entries}")
+
+        for key in got_offers:
+            if key not in result:
+                faults.append(f"offers for shot/channel {key} that the model does not expect")
+        for key in got_entries:
+            if key not in result:
+                faults.append(f"entries for shot/channel {key} that the model does not expect")
+        return faults
+
+    async def check_counters(self):
+        faults = []
+        _, totals = self.expected()
+        for lane in range(NUM_CH + 1):
+            order, port = await self.read_counters(lane)
+            if [order, port] != totals[lane]:
+                faults.append(f"lane {lane} counters order {order} port {port}, "
+                              f"expected {totals[lane]}")
+        return faults, totals
+
+
+def default_ctxs():
+    return [Context() for _ in range(NUM_CTX)]
+
+
+def report(dut, faults):
+    for fault in faults[:40]:
+        dut._log.error(fault)
+    assert not faults, f"{len(faults)} mismatches"
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test()
+async def entry_records_directed(dut):
+    """Span and gate entry records with values worked out by hand."""
+    ctx = Context()
+    ctx.hist_start = 256
+    ctx.dead_time = 256
+    ctx.chan[0] = ChanCfg(skew=0, gate_start=100, gate_end=200, enable=True)
+    ctx.chan[1] = ChanCfg(skew=40, gate_start=0, gate_end=703, enable=True)
+    h = Harness(dut, [ctx] + default_ctxs()[1:])
+    await h.start()
+
+    h.add_shot(10, parity=1, bank=0)
+    # channel 0: before the span, pre-pulse, range before the gate, inside it
+    h.add_event(12, 0, 100)
+    h.add_event(20, 0, 600)
+    h.add_event(30, 0, 2680)
+    h.add_event(40, 0, 3000)
+    # channel 1: last event before the span ends the shot dead into it
+    h.add_event(14, 1, 250)
+    h.add_shot(130, parity=0, bank=0)
+    h.add_shot(250, live=0)
+    await h.run(270)
+
+    faults = h.check()
+    # span: t_last 100, o = (100 + 256 - 256 + 15) >> 4 = 7
+    # gate: R = 256 + 164 * 16 = 2880, o = (2680 + 256 - 2880 + 15) >> 4 = 4
+    # channel 1 at the shot end: t = 210, o = (210 + 256 - 256 + 15) >> 4 = 14
+    want = {
+        0: [(0, 0, 6), (1, 164, 3)],
+        1: [(0, 0, 13)],
+    }
+    for ch, records in want.items():
+        got = sorted((r, s, o) for _, c, r, s, o, _, _ in h.entries if c == ch)
+        if got != records:
+            faults.append(f"ch {ch} entries {got}, worked example {records}")
+    offers = [(c, b) for _, c, b, _, _ in h.offers]
+    if offers != [(0, 21), (0, 171)]:
+        faults.append(f"offers {offers}, worked example [(0, 21), (0, 171)]")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def trigger_cycle_attribution(dut):
+    """An event in the trigger cycle belongs to the ending shot."""
+    ctx = Context()
+    ctx.hist_start = 512
+    ctx.dead_time = 512
+    h = Harness(dut, [ctx] + default_ctxs()[1:])
+    await h.start()
+
+    h.add_shot(5, parity=0, bank=0)
+    h.add_event(20, 3, 100)
+    h.add_event(117, 3, 1000)       # trigger cycle of the next shot
+    h.add_event(118, 3, 2000)       # first cycle of the new shot
+    h.add_event(117, 4, 200)        # span entry due at the shot end
+    h.add_shot(117, parity=1, bank=1)
+    h.add_event(122, 5, 400)
+    h.add_event(200, 5, 900)        # passes the span region
+    h.add_shot(230, live=0)         # end marker, no shot follows
+    h.add_event(231, 3, 700)        # ignored
+    h.add_event(240, 3, 800)        # ignored
+    await h.run(260)
+
+    faults = h.check()
+    tags = [(c, p, b) for _, c, _, p, b in h.offers if c == 3]
+    if tags != [(3, 0, 0), (3, 1, 1)]:
+        faults.append(f"channel 3 offers tagged {tags}, expected ending then new shot")
+    if not any(c == 4 for _, c, *_ in h.entries):
+        faults.append("no end-of-shot entry record for channel 4")
+    if int(dut.o_pending.value) != 0:
+        faults.append("pending still set after the drain")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def error_counters(dut):
+    """Order and port-contract counts, reference selection, clear."""
+    h = Harness(dut, default_ctxs())
+    await h.start()
+
+    h.add_shot(2, parity=0, bank=0)
+    h.add_event(10, 7, 500)
+    h.add_event(12, 7, 400)         # order error, not too close to an accepted one
+    h.add_event(13, 7, 600)         # 3 cycles after 10: port error
+    h.add_event(30, 7, 900)
+    h.add_event(31, 7, 950)         # port error
+    h.add_event(10, REF, 800)
+    h.add_event(11, REF, 900)       # port error on the reference lane
+    h.add_event(20, REF, 850)       # order error
+    h.add_shot(115, parity=1, bank=0)
+    h.add_event(116, 7, 100)        # new shot: 100 after 950 is in order
+    h.add_shot(230, live=0)
+    await h.run(250)
+
+    faults = h.check()
+    counter_faults, totals = await h.check_counters()
+    faults += counter_faults
+    if totals[7] != [1, 2] or totals[REF] != [1, 1]:
+        faults.append(f"model totals {totals[7]} {totals[REF]} differ from the worked case")
+    if h.port_err_pulses == 0:
+        faults.append("o_port_err never pulsed")
+
+    # clear wins and empties every counter
+    dut.i_cnt_clear.value = 1
+    await FallingEdge(dut.i_clk)
+    dut.i_cnt_clear.value = 0
+    for lane in (7, REF):
+        order, port = await h.read_counters(lane)
+        if order or port:
+            faults.append(f"lane {lane} counters {order} {port} after clear")
+    # unused selection reads zero
+    order, port = await h.read_counters(40)
+    if order or port:
+        faults.append("selection 40 reads non-zero")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def zoom_and_disabled(dut):
+    """Disabled lanes and zoom shots offer nothing and count nothing."""
+    ctx = Context()
+    ctx.chan[2] = ChanCfg(skew=0, gate_start=0, gate_end=703, enable=False)
+    ctx.ref_enable = False
+    h = Harness(dut, [ctx] + default_ctxs()[1:])
+    await h.start()
+
+    h.add_shot(3, parity=0, bank=1)
+    h.add_event(10, 2, 500)
+    h.add_event(11, 2, 400)         # would be an order and a port error
+    h.add_event(10, REF, 800)
+    h.add_event(10, 6, 600)
+    h.add_shot(118, parity=1, bank=1, zoom=1)
+    h.add_event(120, 6, 100)
+    h.add_event(130, 6, 2000)
+    h.add_event(131, 6, 1990)       # order error in a zoom shot
+    h.add_event(132, 6, 2100)       # port error in a zoom shot
+    h.add_shot(240, live=0)
+    await h.run(260)
+
+    faults = h.check()
+    if any(c == 2 for _, c, *_ in h.offers) or h.refs:
+        faults.append("disabled lane produced output")
+    if any(c == 6 and cyc > 120 for cyc, c, *_ in h.offers):
+        faults.append("zoom shot offered an event")
+    counter_faults, totals = await h.check_counters()
+    faults += counter_faults
+    if totals[2] != [0, 0] or totals[6] != [1, 1]:
+        faults.append(f"model totals {totals[2]} {totals[6]} differ from the worked case")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def reset_midstream(dut):
+    """Reset in mid-shot, then a marker and an event in the first cycle after it."""
+    ctx = Context()
+    ctx.hist_start = 256
+    ctx.dead_time = 256
+    h = Harness(dut, [ctx] * NUM_CTX)
+    await h.start()
+    h.add_shot(2, parity=0, bank=0)
+    for cycle in range(10, 60, 3):
+        h.add_event(cycle, 9, cycle * 40)
+        h.add_event(cycle, REF, 100)
+    await h.run(40)
+
+    dut.i_rst_n.value = 0
+    h.idle_inputs()
+    for _ in range(2):
+        await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    faults = []
+    # first cycle after reset: an event without a live shot and a marker
+    dut.i_tdc_valid.value = 1 << 9
+    dut.i_tdc_time.value = 1000 << (16 * 9)
+    dut.i_shot_start.value = 1
+    dut.i_shot.value = pack_shot(1, 0, 1, 1, 0)
+    await FallingEdge(dut.i_clk)
+    dut.i_shot_start.value = 0
+    dut.i_tdc_valid.value = 1 << 9
+    dut.i_tdc_time.value = 1500 << (16 * 9)
+    seen = []
+    for cycle in range(6):
+        await FallingEdge(dut.i_clk)
+        dut.i_tdc_valid.value = 0
+        if int(dut.o_offer_valid.value):
+            seen.append((cycle, int(dut.o_offer.value) >> (OFFER_W * 9) & 0xFFF))
+        if int(dut.o_entry_valid.value):
+            faults.append("entry record after reset")
+    # only the event of the new shot: bin (1500 - 256) >> 4 = 77, parity 1, bank 1
+    if seen != [(1, (77 << 2) | 3)]:
+        faults.append(f"offers after reset {seen}")
+    for lane in (9, REF):
+        order, port = await h.read_counters(lane)
+        if order or port:
+            faults.append(f"lane {lane} counters not cleared by reset")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def random_shots(dut):
+    """Random contexts and events on every lane against the model."""
+    rng = random.Random(20261220)
+    ctxs = []
+    for _ in range(NUM_CTX):
+        ctx = Context()
+        ctx.dead_time = rng.choice([0, 16, 200, 512, rng.randrange(0, 513)])
+        ctx.hist_start = rng.randrange(ctx.dead_time, 1024)
+        ctx.ref_start = rng.randrange(0, 3000)
+        ctx.ref_enable = rng.random() < 0.8
+        for ch in range(NUM_CH):
+            start = rng.choice([0, 0, rng.randrange(0, 704)])
+            end = rng.choice([703, rng.randrange(0, 704)])
+            ctx.chan[ch] = ChanCfg(skew=rng.randrange(0, 1024), gate_start=start,
+                                   gate_end=end, enable=rng.random() < 0.9)
+        ctxs.append(ctx)
+    h = Harness(dut, ctxs)
+    await h.start()
+
+    cycle = 2
+    parity = 0
+    bank = 0
+    for shot in range(14):
+        live = 0 if shot == 7 else 1
+        h.add_shot(cycle, live=live, ctx=rng.randrange(NUM_CTX), parity=parity, bank=bank)
+        length = 112 + rng.randrange(8)
+        for lane in range(NUM_CH + 1):
+            arrival = cycle + rng.randrange(0, 6)
+            ts = rng.randrange(0, 600)
+            while True:
+                arrival += rng.choice([1, 2, 3, 4, 5, 8, 12, 20])
+                if arrival > cycle + length:
+                    break
+                ts += rng.choice([-30, 0, 40, 130, 300, 600, 1500])
+                ts = max(0, min(65535, ts))
+                h.add_event(arrival, lane, ts)
+        cycle += length
+        parity ^= 1
+        if rng.random() < 0.3:
+            bank ^= 1
+    h.add_shot(cycle, live=0)
+    await h.run(cycle + 20)
+
+    faults = h.check()
+    counter_faults, totals = await h.check_counters()
+    faults += counter_faults
+    if sum(t[0] for t in totals) == 0 or sum(t[1] for t in totals) == 0:
+        faults.append("random stimulus produced no order or no port errors")
+    if not h.entries:
+        faults.append("random stimulus produced no entry records")
+    dut._log.info(f"offers {len(h.offers)}, entries {len(h.entries)}, "
+                  f"reference updates {len(h.refs)}")
+    report(dut, faults)

@@ -1,0 +1,402 @@
+// ============================================================================
+// bk_peak.sv : threshold, non-maximum suppression and echo list
+// ============================================================================
+
+module bk_peak
+  import bk_pkg::*;
+  import bk_peak_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input ctx_t [NUM_CTX-1:0] i_ctx,
+
+    input  logic      i_valid,
+    output logic      o_ready,
+    input  lam_beat_t i_beat,
+
+    // records to the host, never stalled
+    output logic             o_rec_valid,
+    output rec_kind_e        o_rec_kind,
+    output logic      [63:0] o_rec_data
+);
+
+  // The last pair of a job leaves the window eleven steps after it is taken.
+  localparam logic [3:0] FLUSH_STEPS = 4'd11;
+
+  // ==========================================================================
+  // Input handshake and job tracking
+  // ==========================================================================
+
+  logic       in_job_r;
+  logic       tag_r;
+  logic [1:0] in_use_r;
+  logic [3:0] flush_r;
+  logic       hold;
+  logic       first_blocked;
+  logic       accept;
+  logic       first;
+  logic       bubble;
+  logic       advance;
+  logic       job_coarse;
+  logic       echo_done;
+  logic       echo_done_tag;
+
+  // A job needs a free tag. The first job of a column also waits until every
+  // record of the previous column is out, so the start record cannot pass
+  // them.
+  assign first         = !in_job_r;
+  assign first_blocked = first && (in_use_r[tag_r] || (i_beat.job.col_first && (in_use_r != '0)));
+  assign o_ready       = i_rst_n && !hold && !first_blocked;
+  assign accept        = i_valid && o_ready;
+  assign job_coarse    = (i_beat.job.kind == JOB_COARSE);
+
+  // Between jobs the window is pushed on with empty steps so that the last
+  // bins of a job are decided without waiting for the next job.
+  assign bubble        = !accept && !hold && !in_job_r && (flush_r != '0);
+  assign advance       = accept || bubble;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_job_r <= 1'b0;
+      tag_r    <= 1'b0;
+      in_use_r <= '0;
+      flush_r  <= '0;
+    end else begin
+      if (accept) begin
+        in_job_r <= !i_beat.last;
+        if (i_beat.last) begin
+          tag_r <= !tag_r;
+        end
+      end
+
+      for (int t = 0; t < 2; t++) begin
+        if (accept && first && (tag_r == t[0])) begin
+          in_use_r[t] <= 1'b1;
+        end else if (echo_done && (echo_done_tag == t[0])) begin
+          in_use_r[t] <= 1'b0;
+        end
+      end
+
+      if (accept && i_beat.last) begin
+        flush_r <= FLUSH_STEPS;
+      end else if (advance && (flush_r != '0)) begin
+        flush_r <= flush_r - 4'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Context of the beat
+  // ==========================================================================
+
+  // Clamp as the commit does, so that P and the radius stay in range even
+  // for a context that was not written through the host.
+  logic [         2:0] beat_pre_len_log2;
+  logic [RADIUS_W-1:0] beat_radius;
+
+  always_comb begin
+    beat_pre_len_log2 = i_ctx[i_beat.job.ctx].pre_len_log2;
+    if (beat_pre_len_log2 > PRE_LEN_LOG2_MAX) begin
+      beat_pre_len_log2 = PRE_LEN_LOG2_MAX;
+    end
+    beat_radius = i_ctx[i_beat.job.ctx].radius;
+    if (beat_radius == '0) begin
+      beat_radius = RADIUS_MIN;
+    end
+  end
+
+  // ==========================================================================
+  // Job table
+  // ==========================================================================
+
+  pk_job_t [1:0]            job_r;
+  logic    [1:0][KSQ_W-1:0] k_sq_r;
+  logic    [1:0][      2:0] pre_len_log2_r;
+  amb_t    [1:0]            amb_r;
+
+  always_ff @(posedge i_clk) begin
+    if (accept && first) begin
+      job_r[tag_r].ch <= i_beat.job.ch;
+      job_r[tag_r].coarse <= job_coarse;
+      job_r[tag_r].drop <= i_beat.job.drop;
+      job_r[tag_r].no_ref <= i_beat.job.no_ref;
+      job_r[tag_r].col_last <= i_beat.job.col_last;
+      job_r[tag_r].shots <= i_ctx[i_beat.job.ctx].shots_coarse;
+      job_r[tag_r].pre_len_log2 <= beat_pre_len_log2;
+      k_sq_r[tag_r] <= KSQ_W'(i_ctx[i_beat.job.ctx].k) * KSQ_W'(i_ctx[i_beat.job.ctx].k);
+      pre_len_log2_r[tag_r] <= beat_pre_len_log2;
+    end
+    if (accept && (i_beat.pair == PAIR_RANGE0)) begin
+      amb_r[tag_r] <= i_beat.amb_sum;
+    end
+  end
+
+  // ==========================================================================
+  // Start record
+  // ==========================================================================
+
+  logic               start_valid_r;
+  logic        [63:0] start_data_r;
+  header_rec_t        header;
+
+  always_comb begin
+    header          = '0;
+    header.beat     = BEAT_HEADER;
+    header.col_addr = i_beat.job.col_addr;
+    header.count    = '0;
+    header.col_seq  = i_beat.job.col_seq;
+    header.overrun  = i_beat.job.overrun;
+    header.no_ref   = i_beat.job.no_ref;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_valid_r <= 1'b0;
+    end else begin
+      start_valid_r <= accept && first && job_coarse && i_beat.job.col_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      start_data_r <= header;
+    end
+  end
+
+  // ==========================================================================
+  // Stage A : input register
+  // ==========================================================================
+
+  logic                   a_valid_r;
+  logic                   a_use_r;
+  logic    [  PAIR_W-1:0] a_pair_r;
+  lambda_t [         1:0] a_lambda_r;
+  live_t   [         1:0] a_live_r;
+  logic    [         1:0] a_nodata_r;
+  logic    [         1:0] a_sat_r;
+  amb_t                   a_amb_r;
+  logic                   a_last_r;
+  logic                   a_tag_r;
+  logic    [         2:0] a_pre_len_log2_r;
+  logic    [RADIUS_W-1:0] a_radius_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+      a_last_r  <= 1'b0;
+    end else if (advance) begin
+      a_valid_r <= accept;
+      a_last_r  <= accept && i_beat.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      a_use_r          <= job_coarse && !i_beat.job.drop;
+      a_pair_r         <= i_beat.pair;
+      a_lambda_r       <= i_beat.lambda;
+      a_live_r         <= i_beat.live;
+      a_nodata_r       <= i_beat.nodata;
+      a_sat_r          <= i_beat.sat;
+      a_amb_r          <= i_beat.amb_sum;
+      a_tag_r          <= tag_r;
+      a_pre_len_log2_r <= beat_pre_len_log2;
+      a_radius_r       <= beat_radius;
+    end
+  end
+
+  // ==========================================================================
+  // Stage B : ambient-removed value
+  // ==========================================================================
+
+  pk_bin_t [         1:0] b_bin_r;
+  logic    [  PAIR_W-1:0] b_pair_r;
+  logic                   b_last_r;
+  logic                   b_tag_r;
+  logic    [RADIUS_W-1:0] b_radius_r;
+  pk_bin_t [         1:0] b_bin_nxt;
+  logic                   a_range;
+
+  assign a_range = (a_pair_r >= PAIR_RANGE0);
+
+  always_comb begin
+    for (int x = 0; x < 2; x++) begin
+      b_bin_nxt[x].v    = (V_W'(a_lambda_r[x]) <<< a_pre_len_log2_r) - signed'(V_W'(a_amb_r));
+      b_bin_nxt[x].part = a_valid_r && a_use_r && a_range && !a_nodata_r[x];
+      b_bin_nxt[x].live = a_live_r[x];
+      b_bin_nxt[x].sat  = a_sat_r[x];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_bin_r[0].part <= 1'b0;
+      b_bin_r[1].part <= 1'b0;
+      b_last_r        <= 1'b0;
+    end else if (advance) begin
+      b_bin_r[0].part <= b_bin_nxt[0].part;
+      b_bin_r[1].part <= b_bin_nxt[1].part;
+      b_last_r        <= a_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      for (int x = 0; x < 2; x++) begin
+        b_bin_r[x].v    <= b_bin_nxt[x].v;
+        b_bin_r[x].live <= b_bin_nxt[x].live;
+        b_bin_r[x].sat  <= b_bin_nxt[x].sat;
+      end
+      b_pair_r   <= a_pair_r;
+      b_tag_r    <= a_tag_r;
+      b_radius_r <= a_radius_r;
+    end
+  end
+
+  // ==========================================================================
+  // Suppression window
+  // ==========================================================================
+
+  logic     cand_valid;
+  pk_cand_t cand;
+  logic     cand_tag;
+  logic     window_last;
+
+  bk_peak_nms u_nms (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_advance   (advance),
+      .i_radius    (b_radius_r),
+      .i_bin       (b_bin_r),
+      .i_pair      (b_pair_r),
+      .i_tag       (b_tag_r),
+      .i_last      (b_last_r),
+      .o_cand_valid(cand_valid),
+      .o_cand      (cand),
+      .o_tag       (cand_tag),
+      .o_last      (window_last)
+  );
+
+  // ==========================================================================
+  // Threshold and list
+  // ==========================================================================
+
+  logic                      list_load;
+  logic                      list_tag;
+  pk_echo_t [    ECHOES-1:0] list;
+  logic     [ECHO_CNT_W-1:0] list_count;
+  logic                      keep_busy;
+  logic                      echo_busy;
+
+  // The end of a job may leave the window only when the echo unit is free
+  // for its list.
+  assign hold = window_last && (echo_busy || keep_busy);
+
+  bk_peak_keep u_keep (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cand_valid  (advance && cand_valid),
+      .i_cand        (cand),
+      .i_end         (advance && window_last),
+      .i_tag         (cand_tag),
+      .i_k_sq        (k_sq_r),
+      .i_pre_len_log2(pre_len_log2_r),
+      .i_amb         (amb_r),
+      .o_load        (list_load),
+      .o_load_tag    (list_tag),
+      .o_list        (list),
+      .o_count       (list_count),
+      .o_busy        (keep_busy)
+  );
+
+  // ==========================================================================
+  // Echo records
+  // ==========================================================================
+
+  logic             echo_valid;
+  rec_kind_e        echo_kind;
+  logic      [63:0] echo_data;
+
+  bk_peak_echo u_echo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_load     (list_load),
+      .i_load_tag (list_tag),
+      .i_list     (list),
+      .i_count    (list_count),
+      .i_job      (job_r[list_tag]),
+      .i_amb      (amb_r[list_tag]),
+      .o_busy     (echo_busy),
+      .o_done     (echo_done),
+      .o_done_tag (echo_done_tag),
+      .o_rec_valid(echo_valid),
+      .o_rec_kind (echo_kind),
+      .o_rec_data (echo_data)
+  );
+
+  assign o_rec_valid = start_valid_r || echo_valid;
+  assign o_rec_kind  = start_valid_r ? REC_START : echo_kind;
+  assign o_rec_data  = start_valid_r ? start_data_r : echo_data;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic            col_open_r;
+  logic            rec_seen_r;
+  logic [CH_W-1:0] rec_ch_r;
+  logic [CH_W-1:0] out_ch;
+
+  // channel field of an echo beat
+  assign out_ch = o_rec_data[61:57];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_open_r <= 1'b0;
+      rec_seen_r <= 1'b0;
+    end else if (o_rec_valid) begin
+      col_open_r <= (o_rec_kind == REC_START) || (o_rec_kind == REC_ECHO);
+      rec_seen_r <= (o_rec_kind == REC_ECHO);
+      rec_ch_r   <= out_ch;
+    end
+  end
+
+  // upstream holds a beat until it is taken
+  a_beat_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_valid && !o_ready) |=> (i_valid && $stable(
+      i_beat
+  )));
+
+  a_no_take_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_ready);
+
+  a_start_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_valid_r && echo_valid));
+
+  a_start_opens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rec_valid && (o_rec_kind == REC_START)) |-> !col_open_r);
+
+  a_inside_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rec_valid && (o_rec_kind != REC_START)) |-> col_open_r);
+
+  a_channel_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_rec_valid && (o_rec_kind == REC_ECHO) && rec_seen_r) |-> (out_ch >= rec_ch_r));
+
+  a_first_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept && first && job_coarse) |-> (i_beat.pair == '0));
+
+  a_last_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept && job_coarse) |-> (i_beat.last == (i_beat.pair == PAIR_LAST)));
+
+  a_list_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_load |-> !echo_busy);
+`endif
+
+endmodule

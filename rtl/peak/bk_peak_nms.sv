@@ -1,0 +1,195 @@
+// ============================================================================
+// bk_peak_nms.sv : non-maximum suppression window, two bins per step
+// ============================================================================
+
+module bk_peak_nms
+  import bk_pkg::*;
+  import bk_peak_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // new pair, [0] even bin and [1] odd bin
+    input logic                   i_advance,
+    input logic    [RADIUS_W-1:0] i_radius,
+    input pk_bin_t [         1:0] i_bin,
+    input logic    [  PAIR_W-1:0] i_pair,
+    input logic                   i_tag,
+    input logic                   i_last,
+
+    // pair leaving the window (age 8)
+    output logic     o_cand_valid,
+    output pk_cand_t o_cand,
+    output logic     o_tag,
+    output logic     o_last
+);
+
+  // ==========================================================================
+  // Window
+  // ==========================================================================
+
+  // Bins are held newest first. Bin k of the window is the odd bin of pair
+  // age k/2 for even k and the even bin for odd k. A bin is final once 15
+  // newer bins have been compared with it, which is true from age 8.
+  localparam int BINS = 2 * WIN_PAIRS;
+  localparam int DIST = 15;
+  localparam int OLD_O = BINS - 2;
+  localparam int OLD_E = BINS - 1;
+
+  logic signed [      V_W-1:0]             v_r        [BINS];
+  logic        [     BINS-1:0]             part_r;
+  live_t       [     BINS-1:0]             live_r;
+  logic        [     BINS-1:0]             sat_r;
+  logic        [     BINS-1:0]             left_ok_r;
+  logic        [     BINS-1:0]             right_ok_r;
+  logic        [WIN_PAIRS-1:0][PAIR_W-1:0] pair_r;
+  logic        [WIN_PAIRS-1:0]             tag_r;
+  logic        [WIN_PAIRS-1:0]             last_r;
+
+  // ==========================================================================
+  // Compares of the new pair against the window
+  // ==========================================================================
+
+  // One compare per bin pair serves both sides: ge_even[k] is win[k] >= new
+  // even bin, so it clears the new bin's left test and passes win[k]'s right
+  // test.
+  logic        [     DIST-1:0]             ge_even;
+  logic        [     DIST-2:0]             ge_odd;
+  logic                                    ge_pair;
+  logic        [     DIST-1:0]             near_even;
+  logic        [     DIST-2:0]             near_odd;
+  logic                                    left_even;
+  logic                                    left_odd;
+  logic                                    right_even;
+  logic        [     BINS-1:0]             right_upd;
+
+  always_comb begin
+    for (int k = 0; k < DIST; k++) begin
+      ge_even[k]   = (v_r[k] >= i_bin[0].v);
+      near_even[k] = ((k + 1) <= int'(i_radius));
+    end
+    for (int k = 0; k < DIST - 1; k++) begin
+      ge_odd[k]   = (v_r[k] >= i_bin[1].v);
+      near_odd[k] = ((k + 2) <= int'(i_radius));
+    end
+    ge_pair   = (i_bin[0].v >= i_bin[1].v);
+
+    // strictly greater than every data bin before
+    left_even = 1'b1;
+    for (int k = 0; k < DIST; k++) begin
+      if (near_even[k] && part_r[k] && ge_even[k]) begin
+        left_even = 1'b0;
+      end
+    end
+    left_odd = !(i_bin[0].part && ge_pair);
+    for (int k = 0; k < DIST - 1; k++) begin
+      if (near_odd[k] && part_r[k] && ge_odd[k]) begin
+        left_odd = 1'b0;
+      end
+    end
+
+    // not less than every data bin after
+    right_even = !i_bin[1].part || ge_pair;
+    for (int k = 0; k < BINS; k++) begin
+      right_upd[k] = right_ok_r[k];
+      if (k < DIST) begin
+        if (near_even[k] && i_bin[0].part && !ge_even[k]) begin
+          right_upd[k] = 1'b0;
+        end
+      end
+      if (k < DIST - 1) begin
+        if (near_odd[k] && i_bin[1].part && !ge_odd[k]) begin
+          right_upd[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Shift
+  // ==========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_r <= '0;
+      last_r <= '0;
+    end else if (i_advance) begin
+      part_r <= {part_r[BINS-3:0], i_bin[0].part, i_bin[1].part};
+      last_r <= {last_r[WIN_PAIRS-2:0], i_last};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      v_r[0]        <= i_bin[1].v;
+      live_r[0]     <= i_bin[1].live;
+      sat_r[0]      <= i_bin[1].sat;
+      v_r[1]        <= i_bin[0].v;
+      live_r[1]     <= i_bin[0].live;
+      sat_r[1]      <= i_bin[0].sat;
+      left_ok_r[0]  <= left_odd;
+      left_ok_r[1]  <= left_even;
+      right_ok_r[0] <= 1'b1;
+      right_ok_r[1] <= right_even;
+      for (int k = 0; k < BINS - 2; k++) begin
+        v_r[k+2]        <= v_r[k];
+        live_r[k+2]     <= live_r[k];
+        sat_r[k+2]      <= sat_r[k];
+        left_ok_r[k+2]  <= left_ok_r[k];
+        right_ok_r[k+2] <= right_upd[k];
+      end
+      pair_r[0] <= i_pair;
+      for (int k = 0; k < WIN_PAIRS - 1; k++) begin
+        pair_r[k+1] <= pair_r[k];
+      end
+      tag_r <= {tag_r[WIN_PAIRS-2:0], i_tag};
+    end
+  end
+
+  // ==========================================================================
+  // Decision at age 8
+  // ==========================================================================
+
+  logic              peak_even;
+  logic              peak_odd;
+  logic [RBIN_W-1:0] coarse_bin;
+
+  assign peak_even = part_r[OLD_E] && left_ok_r[OLD_E] && right_ok_r[OLD_E]
+      && !v_r[OLD_E][V_W-1] && (v_r[OLD_E] != '0);
+  assign peak_odd  = part_r[OLD_O] && left_ok_r[OLD_O] && right_ok_r[OLD_O]
+      && !v_r[OLD_O][V_W-1] && (v_r[OLD_O] != '0);
+
+  always_comb begin
+    coarse_bin = {pair_r[WIN_PAIRS-1], !peak_even};
+    o_cand     = '0;
+    o_cand.bin = coarse_bin - BIN_RANGE0;
+    if (peak_even) begin
+      o_cand.v    = v_r[OLD_E][VPOS_W-1:0];
+      o_cand.live = live_r[OLD_E];
+      o_cand.sat  = sat_r[OLD_E];
+    end else begin
+      o_cand.v    = v_r[OLD_O][VPOS_W-1:0];
+      o_cand.live = live_r[OLD_O];
+      o_cand.sat  = sat_r[OLD_O];
+    end
+  end
+
+  assign o_cand_valid = peak_even || peak_odd;
+  assign o_tag        = tag_r[WIN_PAIRS-1];
+  assign o_last       = last_r[WIN_PAIRS-1];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // neighbours with data cannot both be maxima
+  a_one_peak_per_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(peak_even && peak_odd));
+
+  a_peak_is_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cand_valid |-> (pair_r[WIN_PAIRS-1] >= PAIR_RANGE0));
+`endif
+
+endmodule
