@@ -1,0 +1,20 @@
+# bk_hist_rmw forwarding loses no update: bounded, 4 words per bank, 2-bit bins, depth 25
+
+[options]
+mode bmc
+depth 25
+
+[engines]
+abc bmc3
+
+[script]
+read_slang -DSYNTHESIS -DFORMAL -G DEPTH=4 bk_pkg.sv bk_ram_2p.sv bk_hist_rmw.sv bk_hist_fv.sv --top bk_hist_fv
+prep -top bk_hist_fv
+memory_map
+opt -fast
+
+[files]
+../../rtl/pkg/bk_pkg.sv
+../../rtl/common/bk_ram_2p.sv
+../../rtl/hist/bk_hist_rmw.sv
+bk_hist_fv.sv
