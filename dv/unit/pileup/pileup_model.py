@@ -1,0 +1,305 @@
+# =============================================================================
+# pileup_model.py : pile-up reference models and histogram stimulus
+# =============================================================================
+
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+COARSE_BINS = 768
+PRE_BINS = 64
+ENTRY_SLOTS = 32
+COUNT_MAX = 4095
+LSB = 2048.0
+
+# =============================================================================
+# Packed layouts, most significant field first
+# =============================================================================
+
+JOB_FIELDS = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
+              ("overrun", 1), ("col_first", 1), ("col_last", 1),
+              ("col_addr", 6), ("col_seq", 16)]
+
+CHAN_FIELDS = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
+
+CTX_TAIL_FIELDS = [("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7),
+                   ("g", 3), ("quantum", 4), ("hist_start", 10),
+                   ("dead_time", 10), ("ref_start", 14), ("ref_min", 12),
+                   ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
+                   ("live_floor", 12), ("k", 8), ("radius", 4)]
+
+RD_BEAT_FIELDS = [("job", 36), ("seg", 2), ("pair", 9), ("hist1", 12),
+                  ("hist0", 12), ("trunc1", 12), ("trunc0", 12), ("last", 1)]
+
+LAM_BEAT_FIELDS = [("job", 36), ("pair", 9), ("lambda1", 16), ("lambda0", 16),
+                   ("live1", 12), ("live0", 12), ("nodata", 2), ("sat", 2),
+                   ("amb_sum", 22), ("last", 1)]
+
+JOB_COARSE = 1
+SEG_SPAN_ENTRY = 0
+SEG_GATE_ENTRY = 1
+SEG_BINS = 2
+
+
+def width(fields):
+    return sum(bits for _, bits in fields)
+
+
+def pack(values, fields):
+    result = 0
+    for name, bits in fields:
+        value = int(values.get(name, 0))
+        assert 0 <= value < (1 << bits), (name, value)
+        result = (result << bits) | value
+    return result
+
+
+def unpack(value, fields):
+    result = {}
+    position = width(fields)
+    for name, bits in fields:
+        position -= bits
+        result[name] = (value >> position) & ((1 << bits) - 1)
+    return result
+
+
+CTX_W = 32 * width(CHAN_FIELDS) + width(CTX_TAIL_FIELDS)
+
+
+@dataclass
+class Context:
+    shots_coarse: int = 128
+    dead_time: int = 512
+    pre_len_log2: int = 6
+    guard: int = 0
+    live_floor: int = 0
+    gates: list = field(default_factory=lambda: [(0, 703)] * 32)
+
+    def pack(self):
+        chans = 0
+        for ch in reversed(range(32)):
+            start, end = self.gates[ch]
+            chans = (chans << width(CHAN_FIELDS)) | pack(
+                {"gate_start": start, "gate_end": end, "enable": 1}, CHAN_FIELDS)
+        tail = pack({"shots_coarse": self.shots_coarse, "shots_zoom": 1,
+                     "columns": 1, "g": 4, "quantum": 1,
+                     "dead_time": self.dead_time,
+                     "pre_len_log2": self.pre_len_log2, "guard": self.guard,
+                     "live_floor": self.live_floor, "radius": 1},
+                    CTX_TAIL_FIELDS)
+        return (chans << width(CTX_TAIL_FIELDS)) | tail
+
+
+def pack_contexts(contexts):
+    value = 0
+    for ctx in reversed(contexts):
+        value = (value << CTX_W) | ctx.pack()
+    return value
+
+
+@dataclass
+class Job:
+    ch: int
+    ctx_index: int
+    hist: np.ndarray
+    trunc: np.ndarray
+    span: np.ndarray
+    gate: np.ndarray
+    seq: int = 0
+
+    def beats(self):
+        job = pack({"kind": JOB_COARSE, "ch": self.ch, "ctx": self.ctx_index,
+                    "col_addr": self.seq % 64, "col_seq": self.seq}, JOB_FIELDS)
+        beats = []
+        for seg, counts in ((SEG_SPAN_ENTRY, self.span), (SEG_GATE_ENTRY, self.gate)):
+            for pair in range(16):
+                beats.append(pack({"job": job, "seg": seg, "pair": pair,
+                                   "trunc0": counts[2 * pair],
+                                   "trunc1": counts[2 * pair + 1]}, RD_BEAT_FIELDS))
+        for pair in range(COARSE_BINS // 2):
+            beats.append(pack({"job": job, "seg": SEG_BINS, "pair": pair,
+                               "hist0": self.hist[2 * pair],
+                               "hist1": self.hist[2 * pair + 1],
+                               "trunc0": self.trunc[2 * pair],
+                               "trunc1": self.trunc[2 * pair + 1],
+                               "last": int(pair == COARSE_BINS // 2 - 1)},
+                              RD_BEAT_FIELDS))
+        return job, beats
+
+
+# =============================================================================
+# Float64 model of the bin equations
+# =============================================================================
+
+def float_model(job, ctx):
+    """Per-bin results of the live-shot count and corrected rate in float64."""
+    h = job.hist.astype(np.int64)
+    t = job.trunc.astype(np.int64)
+    n = ctx.shots_coarse
+    dbin = max(0, min(ctx.dead_time >> 4, 32) - 1)
+    gate_start, gate_end = ctx.gates[job.ch]
+    index = np.arange(COARSE_BINS)
+
+    trunc_before = np.concatenate(([0], np.cumsum(t)[:-1]))
+    prefix = np.concatenate(([0], np.cumsum(h)))
+    dead = prefix[index] - prefix[np.maximum(0, index - dbin)]
+
+    entry = np.zeros(COARSE_BINS, dtype=np.int64)
+    span_suffix = np.cumsum(job.span[::-1].astype(np.int64))[::-1]
+    gate_suffix = np.cumsum(job.gate[::-1].astype(np.int64))[::-1]
+    entry[:ENTRY_SLOTS] += span_suffix
+    if gate_start > 0 and gate_end >= gate_start:
+        start = PRE_BINS + gate_start
+        for offset in range(ENTRY_SLOTS):
+            if start + offset < COARSE_BINS:
+                entry[start + offset] += gate_suffix[offset]
+
+    hits = h + t
+    live = n - trunc_before - dead - entry
+    rbin = index - PRE_BINS
+    out_gate = (index >= PRE_BINS) & ((rbin < gate_start) | (rbin > gate_end))
+    nodata = out_gate | (live < max(ctx.live_floor, 1))
+    cover = hits >= live
+    sat = (h == COUNT_MAX) | (~nodata & cover)
+    rest = np.where(cover, 1, live - hits)
+    zero = nodata | (hits == 0)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        lam = np.where(zero, 0.0, np.log(np.maximum(live, 1) / np.maximum(rest, 1)))
+
+    pre_len = 1 << min(ctx.pre_len_log2, 6)
+    guard = min(ctx.guard, PRE_BINS - pre_len)
+    ambient = (index >= PRE_BINS - guard - pre_len) & (index < PRE_BINS - guard)
+
+    return {
+        "live": np.clip(live, 0, COUNT_MAX),
+        "live_raw": live,
+        "rest": rest,
+        "zero": zero,
+        "nodata": nodata,
+        "sat": sat,
+        "lambda": lam * LSB,
+        "ambient": ambient,
+        "amb_sum": float(np.sum(lam[ambient]) * LSB),
+        "hits": hits,
+    }
+
+
+# =============================================================================
+# Bit-exact logarithm of the unit document
+# =============================================================================
+
+SCHEDULE = [1, 2, 3, 4, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 13, 14, 15]
+ANGLE = {s: int(round(math.atanh(2.0 ** -s) * 2 ** 18)) for s in set(SCHEDULE)}
+LN2_Q17 = int(round(math.log(2) * 2 ** 17))
+
+
+def ln_fixed(live, rest):
+    """Q4.11 lambda of ln(live / rest) for integer arrays, 1 <= rest <= live."""
+    live = np.asarray(live, dtype=np.int64)
+    rest = np.asarray(rest, dtype=np.int64)
+    a = np.zeros_like(live)
+    b = np.zeros_like(rest)
+    for bit in range(12):
+        a = np.where((live >> bit) & 1 == 1, bit, a)
+        b = np.where((rest >> bit) & 1 == 1, bit, b)
+    mant_live = live << (11 - a)
+    mant_rest = rest << (11 - b)
+    x = (mant_live + mant_rest) << 7
+    y = (mant_live - mant_rest) << 7
+    z = np.zeros_like(x)
+    for shift in SCHEDULE:
+        up = y >= 0
+        xs = x >> shift
+        ys = y >> shift
+        x, y, z = (np.where(up, x - ys, x + ys), np.where(up, y - xs, y + xs),
+                   np.where(up, z + ANGLE[shift], z - ANGLE[shift]))
+    return ((a - b) * LN2_Q17 + z + 32) >> 6
+
+
+def exact_lambda(model):
+    zero = model["zero"]
+    live = np.where(zero, 1, model["live_raw"])
+    rest = np.where(zero, 1, model["rest"])
+    return np.where(zero, 0, ln_fixed(live, rest))
+
+
+# =============================================================================
+# Histogram stimulus
+# =============================================================================
+
+def photon_job(rng, ch, ctx_index, ctx, ambient_rate, targets, keep_limit,
+               lead_bins=32):
+    """Histograms of ctx.shots_coarse shots with bin-quantized dead time.
+
+    ambient_rate is the mean photon count per bin, targets a list of
+    (bin, mean count), keep_limit the events a shot may keep before its
+    next offered event truncates it. Events before bin 0 and range events
+    before the gate are detected but not offered.
+    """
+    n = ctx.shots_coarse
+    dbin = min(ctx.dead_time >> 4, 32)
+    gate_start, gate_end = ctx.gates[ch]
+    rate = np.full(COARSE_BINS + lead_bins, ambient_rate, dtype=float)
+    for position, mean in targets:
+        rate[position + lead_bins] += mean
+    detect = 1.0 - np.exp(-rate)
+
+    hist = np.zeros(COARSE_BINS, dtype=np.int64)
+    trunc = np.zeros(COARSE_BINS, dtype=np.int64)
+    span = np.zeros(ENTRY_SLOTS, dtype=np.int64)
+    gate = np.zeros(ENTRY_SLOTS, dtype=np.int64)
+
+    last = np.full(n, -10_000)
+    last_offered = np.zeros(n, dtype=bool)
+    kept = np.zeros(n, dtype=np.int64)
+    ended = np.zeros(n, dtype=bool)
+    limit = keep_limit if np.ndim(keep_limit) else np.full(n, keep_limit)
+    region_gate = gate_start > 0 and gate_end >= gate_start
+
+    def entry(start, counts):
+        dead = (~last_offered) & (last + dbin + 1 > start) & ~ended
+        offset = (last + dbin + 1 - start)[dead]
+        np.add.at(counts, offset - 1, 1)
+
+    for position in range(-lead_bins, COARSE_BINS):
+        if position == 0:
+            entry(0, span)
+        if region_gate and position == PRE_BINS + gate_start:
+            entry(position, gate)
+        live = (position > last + dbin) & ~ended
+        hit = live & (rng.random(n) < detect[position + lead_bins])
+        if not hit.any():
+            continue
+        offered = position >= 0 and (
+            position < PRE_BINS
+            or PRE_BINS + gate_start <= position <= PRE_BINS + gate_end)
+        last[hit] = position
+        last_offered[hit] = offered
+        if offered:
+            keep = hit & (kept < limit)
+            drop = hit & ~keep
+            hist[position] += keep.sum()
+            kept[keep] += 1
+            trunc[position] += drop.sum()
+            ended[drop] = True
+
+    return Job(ch=ch, ctx_index=ctx_index,
+               hist=np.minimum(hist, COUNT_MAX), trunc=np.minimum(trunc, COUNT_MAX),
+               span=np.minimum(span, COUNT_MAX), gate=np.minimum(gate, COUNT_MAX))
+
+
+def random_job(rng, ch, ctx_index, max_count=COUNT_MAX):
+    """Arbitrary counts, not physical, for the limits of the arithmetic."""
+    def counts(size, scale):
+        kind = rng.integers(4)
+        if kind == 0:
+            return np.zeros(size, dtype=np.int64)
+        if kind == 1:
+            return rng.integers(0, min(scale, max_count) + 1, size)
+        if kind == 2:
+            return np.where(rng.random(size) < 0.05, max_count, rng.integers(0, 4, size))
+        return rng.integers(0, max_count + 1, size)
+    return Job(ch=ch, ctx_index=ctx_index,
+               hist=counts(COARSE_BINS, 40), trunc=counts(COARSE_BINS, 3),
+               span=counts(ENTRY_SLOTS, 20), gate=counts(ENTRY_SLOTS, 20))

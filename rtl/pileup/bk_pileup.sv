@@ -1,0 +1,259 @@
+// ============================================================================
+// bk_pileup.sv : live-shot count, Coates correction and ambient
+// ============================================================================
+
+module bk_pileup
+  import bk_pkg::*;
+  import bk_pileup_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input ctx_t [NUM_CTX-1:0] i_ctx,
+
+    input  logic     i_valid,
+    output logic     o_ready,
+    input  rd_beat_t i_beat,
+
+    output logic      o_valid,
+    input  logic      i_ready,
+    output lam_beat_t o_beat
+);
+
+  // ==========================================================================
+  // Pipeline enable
+  // ==========================================================================
+
+  // Every stage advances together. The enable depends only on the skid
+  // occupancy, so no path runs from i_ready to o_ready. Nothing is taken
+  // while the reset is held.
+  localparam int SKID_DEPTH = 2;
+  localparam logic [1:0] SKID_FULL = 2'(unsigned'(SKID_DEPTH));
+
+  logic [1:0] skid_count_r;
+  logic       advance;
+
+  assign advance = (skid_count_r != SKID_FULL);
+  assign o_ready = advance && i_rst_n;
+
+  // ==========================================================================
+  // Live-shot count
+  // ==========================================================================
+
+  logic            operand_valid;
+  pair_tag_t       operand_tag;
+  mant_t     [1:0] operand_live;
+  mant_t     [1:0] operand_rest;
+  logic      [1:0] operand_zero;
+  bin_tag_t  [1:0] operand_bin;
+
+  bk_pileup_live u_live (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_ctx   (i_ctx),
+      .i_enable(advance),
+      .i_valid (i_valid),
+      .i_beat  (i_beat),
+      .o_valid (operand_valid),
+      .o_tag   (operand_tag),
+      .o_live  (operand_live),
+      .o_rest  (operand_rest),
+      .o_zero  (operand_zero),
+      .o_bin   (operand_bin)
+  );
+
+  // ==========================================================================
+  // Log lanes
+  // ==========================================================================
+
+  localparam int EVEN_TAG_W = $bits(pair_tag_t) + $bits(bin_tag_t);
+  localparam int ODD_TAG_W = $bits(bin_tag_t);
+
+  logic                       lane_valid [2];
+  lambda_t                    lane_lambda[2];
+  logic      [EVEN_TAG_W-1:0] even_tag;
+  logic      [ ODD_TAG_W-1:0] odd_tag;
+  pair_tag_t                  result_tag;
+  bin_tag_t  [           1:0] result_bin;
+
+  bk_cordic_ln #(
+      .TAG_W(EVEN_TAG_W)
+  ) u_lane_even (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_enable(advance),
+      .i_valid (operand_valid),
+      .i_live  (operand_live[0]),
+      .i_rest  (operand_rest[0]),
+      .i_zero  (operand_zero[0]),
+      .i_tag   ({operand_tag, operand_bin[0]}),
+      .o_valid (lane_valid[0]),
+      .o_lambda(lane_lambda[0]),
+      .o_tag   (even_tag)
+  );
+
+  bk_cordic_ln #(
+      .TAG_W(ODD_TAG_W)
+  ) u_lane_odd (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_enable(advance),
+      .i_valid (operand_valid),
+      .i_live  (operand_live[1]),
+      .i_rest  (operand_rest[1]),
+      .i_zero  (operand_zero[1]),
+      .i_tag   (operand_bin[1]),
+      .o_valid (lane_valid[1]),
+      .o_lambda(lane_lambda[1]),
+      .o_tag   (odd_tag)
+  );
+
+  assign {result_tag, result_bin[0]} = even_tag;
+  assign result_bin[1]               = odd_tag;
+
+  // ==========================================================================
+  // Ambient sum
+  // ==========================================================================
+
+  // The pair term is registered first and added at the next push. The beat
+  // of pair 32 therefore still sees the term of pair 31 through the total.
+  localparam int TERM_W = LAMBDA_W;
+
+  amb_t                   ambient_r;
+  amb_t                   ambient_total;
+  logic      [TERM_W-1:0] pending_r;
+  logic      [TERM_W-1:0] pending_next;
+  logic      [TERM_W-1:0] ambient_term  [2];
+  logic                   push;
+  lam_beat_t              result;
+
+  assign push = advance && lane_valid[0];
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      ambient_term[b] = result_bin[b].ambient ? {1'b0, lane_lambda[b][LAMBDA_W-2:0]} : '0;
+    end
+    pending_next  = ambient_term[0] + ambient_term[1];
+    ambient_total = ambient_r + amb_t'(pending_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ambient_r <= '0;
+      pending_r <= '0;
+    end else if (push) begin
+      ambient_r <= (result_tag.pair == '0) ? '0 : ambient_total;
+      pending_r <= pending_next;
+    end
+  end
+
+  always_comb begin
+    result.job     = result_tag.job;
+    result.pair    = result_tag.pair;
+    result.last    = result_tag.last;
+    result.amb_sum = (result_tag.pair >= AMB_PAIR_U) ? ambient_total : '0;
+    for (int b = 0; b < 2; b++) begin
+      result.lambda[b] = lane_lambda[b];
+      result.live[b]   = result_bin[b].live;
+      result.nodata[b] = result_bin[b].nodata;
+      result.sat[b]    = result_bin[b].sat;
+    end
+  end
+
+  // ==========================================================================
+  // Skid buffer
+  // ==========================================================================
+
+  lam_beat_t skid_r       [SKID_DEPTH];
+  logic      skid_write_r;
+  logic      skid_read_r;
+  logic      pop;
+
+  assign pop = o_valid && i_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      skid_count_r <= '0;
+      skid_write_r <= 1'b0;
+      skid_read_r  <= 1'b0;
+    end else begin
+      skid_count_r <= skid_count_r + 2'(push) - 2'(pop);
+      if (push) skid_write_r <= !skid_write_r;
+      if (pop) skid_read_r <= !skid_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      skid_r[skid_write_r] <= result;
+    end
+  end
+
+  assign o_valid = (skid_count_r != '0);
+  assign o_beat  = skid_r[skid_read_r];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  coarse_jobs_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_beat.job.kind == JOB_COARSE)
+  else $error("pile-up received a non-coarse job");
+
+  input_held_while_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !o_ready |=> i_valid && $stable(
+      i_beat
+  ))
+  else $error("input beat changed while stalled");
+
+  output_held_while_stalled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready |=> o_valid && $stable(
+      o_beat
+  ))
+  else $error("output beat changed while stalled");
+
+  skid_never_overflows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    skid_count_r <= SKID_FULL && !(push && skid_count_r == SKID_FULL))
+  else $error("skid buffer overflow");
+
+  lanes_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[0] == lane_valid[1])
+  else $error("log lanes out of step");
+
+  // beat order within a job
+  seg_e              expect_seg_r;
+  logic [PAIR_W-1:0] expect_pair_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_seg_r  <= SEG_SPAN_ENTRY;
+      expect_pair_r <= '0;
+    end else if (i_valid && o_ready) begin
+      if (i_beat.last) begin
+        expect_seg_r  <= SEG_SPAN_ENTRY;
+        expect_pair_r <= '0;
+      end else if (i_beat.seg != SEG_BINS && i_beat.pair == ENTRY_PAIRS_U - 1'b1) begin
+        expect_seg_r  <= (i_beat.seg == SEG_SPAN_ENTRY) ? SEG_GATE_ENTRY : SEG_BINS;
+        expect_pair_r <= '0;
+      end else begin
+        expect_pair_r <= i_beat.pair + 1'b1;
+      end
+    end
+  end
+
+  beats_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_beat.seg == expect_seg_r && i_beat.pair == expect_pair_r)
+  else $error("job beats out of order");
+
+  last_on_final_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_beat.last == (i_beat.seg == SEG_BINS && i_beat.pair == BIN_PAIRS_U - 1'b1))
+  else $error("last flag misplaced");
+`endif
+
+endmodule
