@@ -1,0 +1,360 @@
+# =============================================================================
+# admit_model.py : stimulus and rule checker for the admission unit
+# =============================================================================
+
+import random
+from dataclasses import dataclass, field
+
+# -----------------------------------------------------------------------------
+# Constants of the datapath specification
+# -----------------------------------------------------------------------------
+
+SLOTS_PER_SHOT = 112
+CAP = 16
+SHOT_CYC = 112
+TR_SPAN_BASE = 864
+TR_GATE_BASE = 896
+TR_ZENTRY_BASE = 928
+REGION_SPAN = 0
+REGION_GATE = 1
+ENTRY_LATE_MAX = 5   # entry records may trail the ending marker by this many cycles
+WRITE_TO_UPD = 2     # last o_upd cycle, after an offer, of a grant made before its write
+
+# -----------------------------------------------------------------------------
+# Packed layouts of bk_pkg
+# -----------------------------------------------------------------------------
+
+CTX_FIELDS = [
+    ("chan", 32 * 31), ("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7),
+    ("g", 3), ("quantum", 4), ("hist_start", 10), ("dead_time", 10),
+    ("ref_start", 14), ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3),
+    ("guard", 6), ("live_floor", 12), ("k", 8), ("radius", 4),
+]
+CTX_W = sum(w for _, w in CTX_FIELDS)
+
+
+def ctx_offsets():
+    offsets = {}
+    pos = CTX_W
+    for name, width in CTX_FIELDS:
+        pos -= width
+        offsets[name] = (pos, width)
+    return offsets
+
+
+CTX_OFF = ctx_offsets()
+
+
+def pack_ctx(ctx_list):
+    """ctx_list: four dicts with g and quantum."""
+    value = 0
+    for index, ctx in enumerate(ctx_list):
+        word = 0
+        for name in ("g", "quantum"):
+            pos, width = CTX_OFF[name]
+            word |= (ctx[name] & ((1 << width) - 1)) << pos
+        value |= word << (CTX_W * index)
+    return value
+
+
+def pack_shot(live, parity, bank, ctx, first=0, zoom=0):
+    return (live << 6) | (zoom << 5) | (parity << 4) | (bank << 3) | (ctx << 1) | first
+
+
+def pack_offer(bin_, parity, bank):
+    return (bin_ << 2) | (parity << 1) | bank
+
+
+def pack_entry(region, start, slot, parity, bank):
+    return (region << 17) | (start << 7) | (slot << 2) | (parity << 1) | bank
+
+
+def unpack_hupd(value):
+    return (value >> 14) & 1, (value >> 10) & 0xF, value & 0x3FF
+
+
+# -----------------------------------------------------------------------------
+# Stimulus
+# -----------------------------------------------------------------------------
+
+
+@dataclass
+class Shot:
+    index: int
+    marker: int          # cycle of the start marker
+    live: int
+    parity: int
+    bank: int
+    ctx: int
+    g: int = 0
+    quantum: int = 1
+    end: int = 0         # cycle of the next marker
+
+
+@dataclass
+class Offer:
+    cycle: int
+    ch: int
+    shot: int
+    idx: int
+    bin: int
+    bank: int
+    guaranteed: bool
+
+
+@dataclass
+class Entry:
+    cycle: int
+    ch: int
+    shot: int
+    region: int
+    start: int
+    slot: int
+    bank: int
+
+
+@dataclass
+class Stimulus:
+    eng_ch: int
+    ctx: list
+    shots: list = field(default_factory=list)
+    offers: list = field(default_factory=list)
+    entries: list = field(default_factory=list)
+    clears: list = field(default_factory=list)
+    length: int = 0
+
+
+class StimulusBuilder:
+    """Builds shot markers, offers and entry records on a cycle grid."""
+
+    def __init__(self, eng_ch, ctx, seed, start=20):
+        self.rng = random.Random(seed)
+        self.stim = Stimulus(eng_ch=eng_ch, ctx=ctx)
+        self.cycle = start
+        self.parity = 1
+        self.bank = 0
+        self.last_offer = [-100] * eng_ch
+        self.busy_entry = set()
+
+    def shot(self, ctx=0, live=1, period=None, bank=None, parity=None):
+        if period is None:
+            period = SHOT_CYC
+        if self.stim.shots:
+            self.stim.shots[-1].end = self.cycle
+        if live:
+            self.parity = (1 - self.parity) if parity is None else parity
+        if bank is not None:
+            self.bank = bank
+        shot = Shot(index=len(self.stim.shots), marker=self.cycle, live=live,
+                    parity=self.parity, bank=self.bank, ctx=ctx,
+                    g=self.stim.ctx[ctx]["g"], quantum=self.stim.ctx[ctx]["quantum"])
+        self.stim.shots.append(shot)
+        self.cycle += period
+        return shot
+
+    def finish(self, tail=400):
+        if self.stim.shots:
+            self.stim.shots[-1].end = self.cycle
+        self.stim.length = self.cycle + tail
+        self.stim.offers.sort(key=lambda o: (o.cycle, o.ch))
+        self.stim.entries.sort(key=lambda e: (e.cycle, e.ch))
+        # offer index and guaranteed marking within each channel's shot
+        count = {}
+        for offer in self.stim.offers:
+            key = (offer.ch, offer.shot)
+            offer.idx = count.get(key, 0)
+            offer.guaranteed = offer.idx < self.stim.shots[offer.shot].g
+            count[key] = offer.idx + 1
+        return self.stim
+
+    def shot_at(self, cycle):
+        """Shot an offer at this cycle belongs to (a marker cycle belongs to the ending shot)."""
+        owner = None
+        for shot in self.stim.shots:
+            if shot.marker < cycle:
+                owner = shot
+        return owner
+
+    def offer(self, ch, cycle, spacing=4):
+        owner = self.shot_at(cycle)
+        if owner is None or not owner.live:
+            return False
+        if cycle > owner.end and owner.end:
+            return False
+        if cycle - self.last_offer[ch] < spacing:
+            return False
+        self.last_offer[ch] = cycle
+        offset = cycle - owner.marker
+        bin_ = min(383, max(0, offset * 3 + self.rng.randrange(3))) * 2 + owner.parity
+        self.stim.offers.append(Offer(cycle=cycle, ch=ch, shot=owner.index, idx=0,
+                                      bin=bin_, bank=owner.bank, guaranteed=False))
+        return True
+
+    def entry(self, ch, shot, cycle, region, start, slot):
+        while (ch, cycle) in self.busy_entry:
+            cycle += 1
+        self.busy_entry.add((ch, cycle))
+        self.stim.entries.append(Entry(cycle=cycle, ch=ch, shot=shot.index, region=region,
+                                       start=start, slot=slot, bank=shot.bank))
+
+
+# -----------------------------------------------------------------------------
+# Checker
+# -----------------------------------------------------------------------------
+
+
+class Checker:
+    """Checks the admission rules from the offered stimulus and the outputs."""
+
+    def __init__(self, stim, log):
+        self.stim = stim
+        self.log = log
+        self.eng_ch = stim.eng_ch
+        self.errors = []
+        self.by_ch = [[o for o in stim.offers if o.ch == c] for c in range(self.eng_ch)]
+        self.first_offer = [{} for _ in range(self.eng_ch)]
+        for offer in stim.offers:
+            self.first_offer[offer.ch].setdefault(offer.shot, offer.cycle)
+        self.ptr = [0] * self.eng_ch
+        self.kept = {}
+        self.kept_offers = []
+        self.first_notkept = {}
+        self.closed = set()
+        self.tr_seen = [[] for _ in range(self.eng_ch)]
+        self.tr_times = [[] for _ in range(self.eng_ch)]
+        self.last_zero = [-1, -1]
+        self.pending_hist = bytearray()
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.log.error(text)
+        self.errors.append(text)
+
+    # outputs, sampled once per cycle
+    def cycle(self, t, upd, tr, pending):
+        if upd is not None:
+            self.on_upd(t, *unpack_hupd(upd))
+        if tr is not None:
+            bank, ch, bin_ = unpack_hupd(tr)
+            if ch >= self.eng_ch:
+                self.error(f"cycle {t}: o_tr for channel {ch} out of range")
+            else:
+                self.tr_seen[ch].append((bin_, bank))
+                self.tr_times[ch].append(t)
+        while len(self.pending_hist) < t:
+            self.pending_hist.append(3)
+        self.pending_hist.append(pending & 3)
+        for bank in range(2):
+            if not (pending >> bank) & 1:
+                self.last_zero[bank] = t
+
+    def on_upd(self, t, bank, ch, bin_):
+        if ch >= self.eng_ch:
+            self.error(f"cycle {t}: o_upd for channel {ch} out of range")
+            return
+        offers = self.by_ch[ch]
+        i = self.ptr[ch]
+        while i < len(offers):
+            offer = offers[i]
+            if offer.cycle >= t:
+                break
+            key = (ch, offer.shot)
+            if key not in self.closed and offer.bin == bin_ and offer.bank == bank:
+                self.kept[key] = self.kept.get(key, 0) + 1
+                self.kept_offers.append(offer)
+                later = [c for s, c in self.first_offer[ch].items() if s > offer.shot]
+                if later and not offer.guaranteed and t > min(later) + WRITE_TO_UPD:
+                    self.error(f"cycle {t}: ch {ch} shot {offer.shot} event kept after the "
+                               f"channel's first new-shot event (offered at {min(later)})")
+                self.ptr[ch] = i + 1
+                if self.last_zero[bank] > offer.cycle:
+                    self.error(f"cycle {t}: o_pending[{bank}] fell at {self.last_zero[bank]} "
+                               f"while the event offered at {offer.cycle} was queued")
+                return
+            self.not_kept(offer, t)
+            i += 1
+        self.error(f"cycle {t}: o_upd ch {ch} bin {bin_} bank {bank} is not the next "
+                   f"offered event of an open shot (prefix rule)")
+
+    def not_kept(self, offer, t):
+        key = (offer.ch, offer.shot)
+        if key not in self.closed:
+            self.closed.add(key)
+            self.first_notkept[key] = offer
+        if offer.guaranteed:
+            self.error(f"cycle {t}: guaranteed event not kept: ch {offer.ch} shot {offer.shot} "
+                       f"idx {offer.idx} offered at {offer.cycle}")
+
+    # end of test
+    def close(self):
+        for ch in range(self.eng_ch):
+            for offer in self.by_ch[ch][self.ptr[ch]:]:
+                self.not_kept(offer, self.stim.length)
+            self.ptr[ch] = len(self.by_ch[ch])
+
+    def expected_tr(self, ch):
+        items = []
+        shots = sorted({o.shot for o in self.stim.offers if o.ch == ch}
+                       | {e.shot for e in self.stim.entries if e.ch == ch})
+        for shot in shots:
+            first = self.first_notkept.get((ch, shot))
+            if first is not None:
+                items.append((first.bin, first.bank, shot))
+            for entry in self.stim.entries:
+                if entry.ch != ch or entry.shot != shot:
+                    continue
+                if first is not None and entry.start > first.bin:
+                    continue
+                base = TR_SPAN_BASE if entry.region == REGION_SPAN else TR_GATE_BASE
+                items.append((base + entry.slot, entry.bank, shot))
+        return items
+
+    def check_final(self):
+        self.close()
+        shots = self.stim.shots
+        for ch in range(self.eng_ch):
+            expect = self.expected_tr(ch)
+            if [(b, k) for b, k, _ in expect] != self.tr_seen[ch]:
+                self.error(f"ch {ch}: truncation and entry stream differs\n"
+                           f"  expected {[(b, k) for b, k, _ in expect][:12]}\n"
+                           f"  observed {self.tr_seen[ch][:12]}")
+                continue
+            # o_pending held from the shot's start until each item left
+            for (_, bank, shot), t in zip(expect, self.tr_times[ch]):
+                begin = shots[shot].marker + 2
+                low = [c for c in range(begin, t + 1)
+                       if c < len(self.pending_hist) and not (self.pending_hist[c] >> bank) & 1]
+                if low:
+                    self.error(f"ch {ch} shot {shot}: o_pending[{bank}] low at {low[0]} "
+                               f"before its item left at {t}")
+        # cap and pool
+        for shot in shots:
+            if not shot.live:
+                continue
+            pool = SLOTS_PER_SHOT - self.eng_ch * shot.g
+            pooled = 0
+            for ch in range(self.eng_ch):
+                kept = self.kept.get((ch, shot.index), 0)
+                offered = sum(1 for o in self.by_ch[ch] if o.shot == shot.index)
+                if kept > CAP:
+                    self.error(f"shot {shot.index} ch {ch}: {kept} kept, above the cap")
+                pooled += kept - min(kept, shot.g, offered)
+            if pooled > pool:
+                self.error(f"shot {shot.index}: {pooled} pool events kept, pool {pool}")
+
+    def counters(self, ch, since=None):
+        """Expected counters, counting only what was offered after cycle since."""
+        since = -1 if since is None else since
+        offered = sum(1 for o in self.by_ch[ch] if o.cycle > since)
+        accepted = sum(1 for o in self.kept_offers if o.ch == ch and o.cycle > since)
+        trunc = sum(1 for (c, shot) in self.first_notkept
+                    if c == ch and self.stim.shots[shot].marker > since)
+        return offered, accepted, trunc, offered - accepted
+
+    def shares(self, shots, channels):
+        """Mean kept events per shot for each channel over the given shots."""
+        result = []
+        for ch in channels:
+            total = sum(self.kept.get((ch, s), 0) for s in shots)
+            result.append(total / max(1, len(shots)))
+        return result

@@ -1,0 +1,450 @@
+# =============================================================================
+# admit_tb.py : cocotb tests of the admission arbiter
+# =============================================================================
+
+import os
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from unit.admit.admit_model import (
+    ENTRY_LATE_MAX, REGION_GATE, REGION_SPAN, Checker, StimulusBuilder,
+    pack_ctx, pack_entry, pack_offer, pack_shot,
+)
+
+ENG_CH = int(os.environ.get("ADMIT_ENG_CH", "16"))
+CH_BASE = int(os.environ.get("ADMIT_CH_BASE", "16"))
+OFFER_W = 12
+ENTRY_W = 20
+
+# -----------------------------------------------------------------------------
+# Driver
+# -----------------------------------------------------------------------------
+
+
+def schedule(stim):
+    """Per-cycle input words."""
+    markers = {s.marker: s for s in stim.shots}
+    offers = {}
+    for offer in stim.offers:
+        mask, word = offers.get(offer.cycle, (0, 0))
+        parity = stim.shots[offer.shot].parity
+        mask |= 1 << offer.ch
+        word |= pack_offer(offer.bin, parity, offer.bank) << (OFFER_W * offer.ch)
+        offers[offer.cycle] = (mask, word)
+    entries = {}
+    for entry in stim.entries:
+        mask, word = entries.get(entry.cycle, (0, 0))
+        parity = stim.shots[entry.shot].parity
+        assert not (mask >> entry.ch) & 1
+        mask |= 1 << entry.ch
+        word |= pack_entry(entry.region, entry.start, entry.slot, parity,
+                           entry.bank) << (ENTRY_W * entry.ch)
+        entries[entry.cycle] = (mask, word)
+    return markers, offers, entries
+
+
+def start_clock(dut):
+    cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+
+
+async def reset(dut):
+    await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    dut.i_shot_start.value = 0
+    dut.i_shot.value = 0
+    dut.i_offer_valid.value = 0
+    dut.i_offer.value = 0
+    dut.i_entry_valid.value = 0
+    dut.i_entry.value = 0
+    dut.i_cnt_sel.value = 0
+    dut.i_cnt_clear.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+
+async def play(dut, stim, clear_at=None):
+    """Drives the stimulus cycle by cycle and feeds the checker."""
+    checker = Checker(stim, dut._log)
+    await reset(dut)
+    dut.i_ctx.value = pack_ctx(stim.ctx)
+    markers, offers, entries = schedule(stim)
+    for t in range(stim.length):
+        await RisingEdge(dut.i_clk)
+        shot = markers.get(t)
+        dut.i_shot_start.value = 1 if shot else 0
+        if shot:
+            dut.i_shot.value = pack_shot(shot.live, shot.parity, shot.bank, shot.ctx)
+        mask, word = offers.get(t, (0, 0))
+        dut.i_offer_valid.value = mask
+        if mask:
+            dut.i_offer.value = word
+        mask, word = entries.get(t, (0, 0))
+        dut.i_entry_valid.value = mask
+        if mask:
+            dut.i_entry.value = word
+        dut.i_cnt_clear.value = 1 if t == clear_at else 0
+        await ReadOnly()
+        upd = dut.o_upd.value.to_unsigned() if dut.o_upd_valid.value == 1 else None
+        tr = dut.o_tr.value.to_unsigned() if dut.o_tr_valid.value == 1 else None
+        checker.cycle(t, upd, tr, dut.o_pending.value.to_unsigned())
+    await RisingEdge(dut.i_clk)
+    dut.i_offer_valid.value = 0
+    dut.i_entry_valid.value = 0
+    dut.i_shot_start.value = 0
+    dut.i_cnt_clear.value = 0
+    checker.check_final()
+    await ReadOnly()
+    if dut.o_pending.value.to_unsigned() != 0:
+        checker.error("o_pending still set after the drain")
+    return checker
+
+
+async def read_counters(dut, sel):
+    await RisingEdge(dut.i_clk)
+    dut.i_cnt_sel.value = sel
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    return (dut.o_cnt_offered.value.to_unsigned(), dut.o_cnt_accepted.value.to_unsigned(),
+            dut.o_cnt_trunc.value.to_unsigned(), dut.o_cnt_notkept.value.to_unsigned())
+
+
+async def check_counters(dut, checker, since=None):
+    for ch in range(ENG_CH):
+        got = await read_counters(dut, CH_BASE + ch)
+        expect = checker.counters(ch, since)
+        if got != expect:
+            checker.error(f"ch {ch}: counters (offered, accepted, trunc, not kept) "
+                          f"{got}, checker {expect}")
+    for sel in (CH_BASE - 1, CH_BASE + ENG_CH, 32):
+        if 0 <= sel < 64:
+            got = await read_counters(dut, sel)
+            if got != (0, 0, 0, 0):
+                checker.error(f"i_cnt_sel {sel} outside the engine reads {got}")
+
+
+def finish(checker):
+    assert not checker.errors, f"{len(checker.errors)} rule violations, first: {checker.errors[0]}"
+
+
+# -----------------------------------------------------------------------------
+# Stimulus helpers
+# -----------------------------------------------------------------------------
+
+
+def contexts(g=4, quantum=1):
+    return [{"g": g, "quantum": quantum} for _ in range(4)]
+
+
+def flood(builder, channels, spacing=4, phases=None):
+    first = builder.stim.shots[0].marker + 1
+    last = builder.stim.shots[-1].marker
+    for ch in channels:
+        phase = phases[ch] if phases else builder.rng.randrange(spacing)
+        t = first + phase
+        while t <= last:
+            builder.offer(ch, t, spacing)
+            t += spacing
+
+
+def light(builder, channels, count):
+    for shot in builder.stim.shots[:-1]:
+        if not shot.live:
+            continue
+        for ch in channels:
+            cycles = sorted(builder.rng.sample(range(shot.marker + 2, shot.end), count * 6))
+            placed = 0
+            for t in cycles:
+                if placed < count and builder.offer(ch, t):
+                    placed += 1
+
+
+def shot_run(builder, shots, ctx_of=lambda k: 0, dither=True):
+    for k in range(shots):
+        builder.shot(ctx=ctx_of(k), period=112 + (builder.rng.randrange(8) if dither else 0))
+    builder.shot(live=0)
+
+
+def report_shares(dut, name, checker, stim, channels):
+    steady = [s.index for s in stim.shots[2:-2] if s.live]
+    shares = checker.shares(steady, channels)
+    text = " ".join(f"{v:.2f}" for v in shares)
+    dut._log.info(f"shares {name}: channels {list(channels)} mean kept per shot: {text}")
+    return shares
+
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+
+@cocotb.test()
+async def flood_single(dut):
+    """One channel flooded, the rest idle."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(), "admit-flood-single")
+    shot_run(builder, 24)
+    flood(builder, [0])
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    report_shares(dut, "single", checker, stim, [0])
+    await check_counters(dut, checker)
+    finish(checker)
+
+
+@cocotb.test()
+async def flood_all(dut):
+    """Every channel flooded."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(), "admit-flood-all")
+    shot_run(builder, 24)
+    flood(builder, range(ENG_CH))
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    report_shares(dut, "all", checker, stim, range(ENG_CH))
+    await check_counters(dut, checker)
+    finish(checker)
+
+    # Events start 16 cycles after each trigger, as with a TDC latency and
+    # HIST_START ahead of the first bin.
+    builder = StimulusBuilder(ENG_CH, contexts(), "admit-flood-all-late")
+    shot_run(builder, 24)
+    for shot in builder.stim.shots[:-1]:
+        for ch in range(ENG_CH):
+            t = shot.marker + 17 + ch % 4
+            while t <= shot.end:
+                builder.offer(ch, t)
+                t += 4
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    report_shares(dut, "all, 16-cycle gap after the trigger", checker, stim, range(ENG_CH))
+    await check_counters(dut, checker)
+    finish(checker)
+
+
+@cocotb.test()
+async def flood_half(dut):
+    """Half the channels flooded, the others within G."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(), "admit-flood-half")
+    shot_run(builder, 24)
+    half = ENG_CH // 2
+    flood(builder, range(half))
+    light(builder, range(half, ENG_CH), 2)
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    report_shares(dut, "half", checker, stim, range(half))
+    await check_counters(dut, checker)
+    finish(checker)
+
+
+@cocotb.test()
+async def g_sweep(dut):
+    """G from 0 to 4 under full flood."""
+    start_clock(dut)
+    for g_set in ([0, 1, 2, 3], [4, 4, 4, 4]):
+        ctx = [{"g": g, "quantum": 1} for g in g_set]
+        builder = StimulusBuilder(ENG_CH, ctx, f"admit-g-sweep-{g_set[0]}")
+        shot_run(builder, 24, ctx_of=lambda k: k % 4)
+        flood(builder, range(ENG_CH))
+        stim = builder.finish()
+        checker = await play(dut, stim)
+        for g in sorted(set(g_set)):
+            shots = [s.index for s in stim.shots[2:-2] if s.live and s.g == g]
+            shares = checker.shares(shots, range(ENG_CH))
+            dut._log.info(f"shares G={g} all flooded: mean {sum(shares) / len(shares):.2f} "
+                          f"min {min(shares):.2f} max {max(shares):.2f}")
+        await check_counters(dut, checker)
+        finish(checker)
+
+
+@cocotb.test()
+async def quantum(dut):
+    """Deficit round robin with quantum above one."""
+    start_clock(dut)
+    for q in (1, 3, 15):
+        builder = StimulusBuilder(ENG_CH, contexts(g=2, quantum=q), f"admit-quantum-{q}")
+        shot_run(builder, 16)
+        half = ENG_CH // 2
+        flood(builder, range(half))
+        light(builder, range(half, ENG_CH), 3)
+        stim = builder.finish()
+        checker = await play(dut, stim)
+        report_shares(dut, f"quantum {q} G=2 half", checker, stim, range(half))
+        await check_counters(dut, checker)
+        finish(checker)
+
+
+@cocotb.test()
+async def marker_cycle(dut):
+    """Offers in the cycle of the shot marker and the cycle after."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(g=2), "admit-marker-cycle")
+    shot_run(builder, 12)
+    for shot in builder.stim.shots[1:]:
+        for ch in range(ENG_CH):
+            builder.offer(ch, shot.marker - 8)
+            if ch % 2 == 0:
+                builder.offer(ch, shot.marker)
+            else:
+                builder.offer(ch, shot.marker + 1)
+            builder.offer(ch, shot.marker + 5)
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    await check_counters(dut, checker)
+    finish(checker)
+
+
+@cocotb.test()
+async def end_marker(dut):
+    """A live=0 marker ends the run, then a restart on either parity."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(g=3), "admit-end-marker")
+    for _ in range(6):
+        builder.shot()
+    builder.shot(live=0, period=300)
+    builder.shot(parity=builder.parity, bank=1)
+    for _ in range(4):
+        builder.shot(bank=1)
+    builder.shot(live=0, period=200)
+    for _ in range(3):
+        builder.shot(bank=0)
+    builder.shot(live=0)
+    flood(builder, range(ENG_CH))
+    add_entries(builder, range(ENG_CH))
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    await check_counters(dut, checker)
+    finish(checker)
+
+
+@cocotb.test()
+async def fifo_full(dut):
+    """Back-to-back arrivals that fill one queue while the rest hold the engine."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(g=4), "admit-fifo-full")
+    shot_run(builder, 10)
+    for shot in builder.stim.shots[:-1]:
+        for ch in range(1, ENG_CH):
+            for k in range(6):
+                builder.offer(ch, shot.marker + 1 + 4 * k + (ch % 4))
+        for k in range(14):
+            builder.offer(0, shot.marker + 3 + k, spacing=1)
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    full = sum(1 for (c, _), o in checker.first_notkept.items() if c == 0 and o.idx < 12)
+    dut._log.info(f"fifo_full: channel 0 truncated early in {full} shots")
+    if full == 0:
+        checker.error("fifo_full stimulus never truncated channel 0 early")
+    await check_counters(dut, checker)
+    finish(checker)
+
+
+@cocotb.test()
+async def overlap(dut):
+    """Ending-shot tail served across the marker or discarded by a new-shot write."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(g=2), "admit-overlap")
+    shot_run(builder, 16, dither=False)
+    half = ENG_CH // 2
+    for shot in builder.stim.shots[:-1]:
+        for ch in range(ENG_CH):
+            if shot.index % 2 == 1 and ch < half:
+                builder.offer(ch, shot.marker + 4)
+                builder.offer(ch, shot.marker + 8)
+            # a burst closer than the port contract fills every queue at the marker
+            for t in range(shot.end - 7, shot.end + 1):
+                builder.offer(ch, t, spacing=1)
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    await check_counters(dut, checker)
+    finish(checker)
+
+
+def add_entries(builder, channels):
+    for shot in builder.stim.shots[:-1]:
+        if not shot.live:
+            continue
+        for ch in channels:
+            if builder.rng.random() < 0.7:
+                cycle = shot.end + builder.rng.randrange(ENTRY_LATE_MAX + 1)
+                builder.entry(ch, shot, cycle, REGION_SPAN, 0, builder.rng.randrange(32))
+            if builder.rng.random() < 0.6:
+                start = 64 + builder.rng.randrange(200)
+                cycle = shot.marker + 3 + builder.rng.randrange(shot.end - shot.marker
+                                                                + ENTRY_LATE_MAX - 3)
+                builder.entry(ch, shot, cycle, REGION_GATE, start, builder.rng.randrange(32))
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random rates, G, quantum, dither, banks, entries and stops on named seeds."""
+    start_clock(dut)
+    for seed in ("admit-random-1", "admit-random-2", "admit-random-3"):
+        builder = StimulusBuilder(ENG_CH, [], seed)
+        rng = builder.rng
+        builder.stim.ctx = [{"g": rng.randrange(5), "quantum": 1 + rng.randrange(15)}
+                            for _ in range(4)]
+        bank = 0
+        for k in range(60):
+            if k % 12 == 0:
+                bank ^= 1
+            if rng.random() < 0.05:
+                builder.shot(live=0, period=112 + rng.randrange(200))
+            builder.shot(ctx=rng.randrange(4), period=112 + rng.randrange(8), bank=bank)
+        builder.shot(live=0)
+        rates = [rng.choice([0.0, 0.05, 0.1, 0.25, 0.25]) for _ in range(ENG_CH)]
+        for ch in range(ENG_CH):
+            t = builder.stim.shots[0].marker + 1
+            while t <= builder.stim.shots[-1].marker:
+                if rng.random() < rates[ch] * 4 and builder.offer(ch, t):
+                    t += 4
+                else:
+                    t += 1
+        add_entries(builder, range(ENG_CH))
+        stim = builder.finish()
+        checker = await play(dut, stim)
+        dut._log.info(f"{seed}: contexts {stim.ctx}, {len(stim.offers)} offers, "
+                      f"{sum(checker.kept.values())} kept")
+        await check_counters(dut, checker)
+        finish(checker)
+
+
+@cocotb.test()
+async def counter_clear(dut):
+    """CNT_CLEAR between two bursts and in the middle of traffic."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(g=2), "admit-counter-clear")
+    for _ in range(6):
+        builder.shot()
+    builder.shot(live=0, period=200)
+    quiet_clear = builder.cycle - 100
+    for _ in range(6):
+        builder.shot(bank=1)
+    builder.shot(live=0)
+    flood(builder, range(ENG_CH))
+    add_entries(builder, range(ENG_CH))
+    stim = builder.finish()
+    checker = await play(dut, stim, clear_at=quiet_clear)
+    await check_counters(dut, checker, since=quiet_clear)
+    finish(checker)
+
+    # A clear in cycle k drops the increment landing in cycle k, which is that
+    # of an offer two cycles earlier, so offers from cycle k - 1 on are counted.
+    builder = StimulusBuilder(ENG_CH, contexts(g=2), "admit-counter-clear-busy")
+    shot_run(builder, 6)
+    flood(builder, range(ENG_CH), spacing=4, phases=[0] * ENG_CH)
+    stim = builder.finish()
+    busy_clear = stim.shots[3].marker + 5
+    while not any(o.cycle == busy_clear - 2 for o in stim.offers):
+        busy_clear += 1
+    checker = await play(dut, stim, clear_at=busy_clear)
+    for ch in range(ENG_CH):
+        got = (await read_counters(dut, CH_BASE + ch))[0]
+        expect = sum(1 for o in checker.by_ch[ch] if o.cycle >= busy_clear - 1)
+        if got != expect:
+            checker.error(f"ch {ch}: offered after a busy clear {got}, expected {expect}")
+    finish(checker)
