@@ -14,7 +14,7 @@ memory_map
 opt -fast
 
 [files]
-../../rtl/pkg/bk_pkg.sv
-../../rtl/common/bk_ram_2p.sv
-../../rtl/hist/bk_hist_rmw.sv
-bk_hist_fv.sv
+rtl/pkg/bk_pkg.sv
+rtl/common/bk_ram_2p.sv
+rtl/hist/bk_hist_rmw.sv
+formal/hist/bk_hist_fv.sv

@@ -488,6 +488,7 @@ module bk_admit
   end
 `endif
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   property p_g_range;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -542,12 +543,11 @@ module bk_admit
   assert property (p_pool_draw);
 
   property p_upd_known;
-    @(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> !$isunknown(
-        o_upd
-    );
+    @(posedge i_clk) disable iff (!i_rst_n) o_upd_valid |-> !$isunknown(o_upd);
   endproperty
   a_upd_known :
   assert property (p_upd_known);
 `endif
+// verilog_format: on
 
 endmodule

@@ -85,6 +85,7 @@ module bk_dsp_fifo
   // Assertions
   // ==========================================================================
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -93,9 +94,8 @@ module bk_dsp_fifo
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= (PTR_W + 1)'(DEPTH));
   a_hold_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
-      o_beat
-  ));
+    o_valid && !i_ready |=> o_valid && $stable(o_beat));
 `endif
+// verilog_format: on
 
 endmodule

@@ -5,27 +5,27 @@
 module bk_apb_slave
   import bk_pkg::*;
 (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  input  logic                        i_psel,
-  input  logic                        i_penable,
-  input  logic                        i_pwrite,
-  input  logic [REG_ADDR_W-1:0]       i_paddr,
-  input  logic [31:0]                 i_pwdata,
-  input  logic [3:0]                  i_pstrb,
-  input  logic [2:0]                  i_pprot,
-  output logic [31:0]                 o_prdata,
-  output logic                        o_pready,
-  output logic                        o_pslverr,
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [REG_ADDR_W-1:0] i_paddr,
+    input  logic [          31:0] i_pwdata,
+    input  logic [           3:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic [          31:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
 
-  output logic                        o_reg_req,
-  output logic                        o_reg_write,
-  output logic [REG_ADDR_W-1:0]       o_reg_addr,
-  output logic [31:0]                 o_reg_wdata,
-  output logic [3:0]                  o_reg_strb,
-  input  logic [31:0]                 i_reg_rdata,
-  input  logic                        i_reg_err
+    output logic                  o_reg_req,
+    output logic                  o_reg_write,
+    output logic [REG_ADDR_W-1:0] o_reg_addr,
+    output logic [          31:0] o_reg_wdata,
+    output logic [           3:0] o_reg_strb,
+    input  logic [          31:0] i_reg_rdata,
+    input  logic                  i_reg_err
 );
 
   logic access;
@@ -53,6 +53,7 @@ module bk_apb_slave
   // Assertions
   // ==========================================================================
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic unused_prot;
   assign unused_prot = ^i_pprot;
@@ -78,12 +79,10 @@ module bk_apb_slave
   assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> ~i_penable);
 
   a_stable_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup_r |-> $stable(i_paddr) && $stable(i_pwrite));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_r |-> $stable(i_paddr) && $stable(i_pwrite));
 
   a_stable_wdata :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    setup_r && i_pwrite |-> $stable(i_pwdata) && $stable(i_pstrb));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_r && i_pwrite |-> $stable(i_pwdata) && $stable(i_pstrb));
 
   a_known_controls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_psel, i_penable}));
@@ -91,5 +90,6 @@ module bk_apb_slave
   logic unused_prot;
   assign unused_prot = ^{i_clk, i_pprot};
 `endif
+// verilog_format: on
 
 endmodule

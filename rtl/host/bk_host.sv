@@ -5,61 +5,61 @@
 module bk_host
   import bk_pkg::*;
 #(
-  parameter int NUM_CH = 32
+    parameter int NUM_CH = 32
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // register bus, response in the request cycle
-  input  logic                        i_reg_req,
-  input  logic                        i_reg_write,
-  input  logic [REG_ADDR_W-1:0]       i_reg_addr,
-  input  logic [31:0]                 i_reg_wdata,
-  input  logic [3:0]                  i_reg_strb,
-  output logic [31:0]                 o_reg_rdata,
-  output logic                        o_reg_err,
+    // register bus, response in the request cycle
+    input  logic                  i_reg_req,
+    input  logic                  i_reg_write,
+    input  logic [REG_ADDR_W-1:0] i_reg_addr,
+    input  logic [          31:0] i_reg_wdata,
+    input  logic [           3:0] i_reg_strb,
+    output logic [          31:0] o_reg_rdata,
+    output logic                  o_reg_err,
 
-  // record stream out
-  output logic                        o_rec_tvalid,
-  input  logic                        i_rec_tready,
-  output logic [63:0]                 o_rec_tdata,
-  output logic                        o_rec_tlast,
+    // record stream out
+    output logic        o_rec_tvalid,
+    input  logic        i_rec_tready,
+    output logic [63:0] o_rec_tdata,
+    output logic        o_rec_tlast,
 
-  output logic                        o_irq,
+    output logic o_irq,
 
-  // contexts
-  output ctx_t [NUM_CTX-1:0]          o_ctx,
-  output logic [CTX_W-1:0]            o_ctx_cur,
-  input  logic                        i_col_boundary,
-  input  logic [NUM_CTX-1:0]          i_ctx_busy,
+    // contexts
+    output ctx_t [NUM_CTX-1:0] o_ctx,
+    output logic [  CTX_W-1:0] o_ctx_cur,
+    input  logic               i_col_boundary,
+    input  logic [NUM_CTX-1:0] i_ctx_busy,
 
-  // sequencer commands and status
-  output logic                        o_enable,
-  output logic                        o_stop,
-  output logic                        o_abort,
-  output logic                        o_dither_en,
-  output logic [15:0]                 o_dither_seed,
-  input  seq_state_e                  i_seq_state,
-  input  logic [1:0]                  i_bank_clear,
-  input  logic [CNT32_W-1:0]          i_idle_cycles,
-  input  logic                        i_overrun,
-  input  logic                        i_stopped,
-  input  logic                        i_port_err,
+    // sequencer commands and status
+    output logic                     o_enable,
+    output logic                     o_stop,
+    output logic                     o_abort,
+    output logic                     o_dither_en,
+    output logic       [       15:0] o_dither_seed,
+    input  seq_state_e               i_seq_state,
+    input  logic       [        1:0] i_bank_clear,
+    input  logic       [CNT32_W-1:0] i_idle_cycles,
+    input  logic                     i_overrun,
+    input  logic                     i_stopped,
+    input  logic                     i_port_err,
 
-  // records from the DSP path
-  input  logic                        i_rec_valid,
-  input  rec_kind_e                   i_rec_kind,
-  input  logic [63:0]                 i_rec_data,
+    // records from the DSP path
+    input logic             i_rec_valid,
+    input rec_kind_e        i_rec_kind,
+    input logic      [63:0] i_rec_data,
 
-  // per-channel counters
-  output logic [5:0]                  o_cnt_sel,
-  output logic                        o_cnt_clear,
-  input  logic [CNT32_W-1:0]          i_cnt_offered,
-  input  logic [CNT32_W-1:0]          i_cnt_accepted,
-  input  logic [CNT32_W-1:0]          i_cnt_trunc,
-  input  logic [CNT32_W-1:0]          i_cnt_notkept,
-  input  logic [CNT32_W-1:0]          i_cnt_order,
-  input  logic [CNT32_W-1:0]          i_cnt_port
+    // per-channel counters
+    output logic [        5:0] o_cnt_sel,
+    output logic               o_cnt_clear,
+    input  logic [CNT32_W-1:0] i_cnt_offered,
+    input  logic [CNT32_W-1:0] i_cnt_accepted,
+    input  logic [CNT32_W-1:0] i_cnt_trunc,
+    input  logic [CNT32_W-1:0] i_cnt_notkept,
+    input  logic [CNT32_W-1:0] i_cnt_order,
+    input  logic [CNT32_W-1:0] i_cnt_port
 );
 
   logic col_ready;
@@ -71,44 +71,44 @@ module bk_host
   // ==========================================================================
 
   bk_host_regs #(
-    .NUM_CH (NUM_CH)
+      .NUM_CH(NUM_CH)
   ) u_regs (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_reg_req      (i_reg_req),
-    .i_reg_write    (i_reg_write),
-    .i_reg_addr     (i_reg_addr),
-    .i_reg_wdata    (i_reg_wdata),
-    .i_reg_strb     (i_reg_strb),
-    .o_reg_rdata    (o_reg_rdata),
-    .o_reg_err      (o_reg_err),
-    .o_irq          (o_irq),
-    .o_ctx          (o_ctx),
-    .o_ctx_cur      (o_ctx_cur),
-    .i_col_boundary (i_col_boundary),
-    .i_ctx_busy     (i_ctx_busy),
-    .o_enable       (o_enable),
-    .o_stop         (o_stop),
-    .o_abort        (o_abort),
-    .o_dither_en    (o_dither_en),
-    .o_dither_seed  (o_dither_seed),
-    .i_seq_state    (i_seq_state),
-    .i_bank_clear   (i_bank_clear),
-    .i_idle_cycles  (i_idle_cycles),
-    .i_overrun      (i_overrun),
-    .i_stopped      (i_stopped),
-    .i_port_err     (i_port_err),
-    .i_col_ready    (col_ready),
-    .i_col_drop     (col_drop),
-    .i_col_done     (col_done),
-    .o_cnt_sel      (o_cnt_sel),
-    .o_cnt_clear    (o_cnt_clear),
-    .i_cnt_offered  (i_cnt_offered),
-    .i_cnt_accepted (i_cnt_accepted),
-    .i_cnt_trunc    (i_cnt_trunc),
-    .i_cnt_notkept  (i_cnt_notkept),
-    .i_cnt_order    (i_cnt_order),
-    .i_cnt_port     (i_cnt_port)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg_req     (i_reg_req),
+      .i_reg_write   (i_reg_write),
+      .i_reg_addr    (i_reg_addr),
+      .i_reg_wdata   (i_reg_wdata),
+      .i_reg_strb    (i_reg_strb),
+      .o_reg_rdata   (o_reg_rdata),
+      .o_reg_err     (o_reg_err),
+      .o_irq         (o_irq),
+      .o_ctx         (o_ctx),
+      .o_ctx_cur     (o_ctx_cur),
+      .i_col_boundary(i_col_boundary),
+      .i_ctx_busy    (i_ctx_busy),
+      .o_enable      (o_enable),
+      .o_stop        (o_stop),
+      .o_abort       (o_abort),
+      .o_dither_en   (o_dither_en),
+      .o_dither_seed (o_dither_seed),
+      .i_seq_state   (i_seq_state),
+      .i_bank_clear  (i_bank_clear),
+      .i_idle_cycles (i_idle_cycles),
+      .i_overrun     (i_overrun),
+      .i_stopped     (i_stopped),
+      .i_port_err    (i_port_err),
+      .i_col_ready   (col_ready),
+      .i_col_drop    (col_drop),
+      .i_col_done    (col_done),
+      .o_cnt_sel     (o_cnt_sel),
+      .o_cnt_clear   (o_cnt_clear),
+      .i_cnt_offered (i_cnt_offered),
+      .i_cnt_accepted(i_cnt_accepted),
+      .i_cnt_trunc   (i_cnt_trunc),
+      .i_cnt_notkept (i_cnt_notkept),
+      .i_cnt_order   (i_cnt_order),
+      .i_cnt_port    (i_cnt_port)
   );
 
   // ==========================================================================
@@ -116,18 +116,18 @@ module bk_host
   // ==========================================================================
 
   bk_rec_buf u_rec_buf (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_rec_valid (i_rec_valid),
-    .i_rec_kind  (i_rec_kind),
-    .i_rec_data  (i_rec_data),
-    .o_tvalid    (o_rec_tvalid),
-    .i_tready    (i_rec_tready),
-    .o_tdata     (o_rec_tdata),
-    .o_tlast     (o_rec_tlast),
-    .o_col_ready (col_ready),
-    .o_col_drop  (col_drop),
-    .o_col_done  (col_done)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rec_valid(i_rec_valid),
+      .i_rec_kind (i_rec_kind),
+      .i_rec_data (i_rec_data),
+      .o_tvalid   (o_rec_tvalid),
+      .i_tready   (i_rec_tready),
+      .o_tdata    (o_rec_tdata),
+      .o_tlast    (o_rec_tlast),
+      .o_col_ready(col_ready),
+      .o_col_drop (col_drop),
+      .o_col_done (col_done)
   );
 
 endmodule

@@ -5,93 +5,93 @@
 module bk_host_regs
   import bk_pkg::*;
 #(
-  parameter int NUM_CH = 32
+    parameter int NUM_CH = 32
 ) (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // register bus
-  input  logic                        i_reg_req,
-  input  logic                        i_reg_write,
-  input  logic [REG_ADDR_W-1:0]       i_reg_addr,
-  input  logic [31:0]                 i_reg_wdata,
-  input  logic [3:0]                  i_reg_strb,
-  output logic [31:0]                 o_reg_rdata,
-  output logic                        o_reg_err,
+    // register bus
+    input  logic                  i_reg_req,
+    input  logic                  i_reg_write,
+    input  logic [REG_ADDR_W-1:0] i_reg_addr,
+    input  logic [          31:0] i_reg_wdata,
+    input  logic [           3:0] i_reg_strb,
+    output logic [          31:0] o_reg_rdata,
+    output logic                  o_reg_err,
 
-  output logic                        o_irq,
+    output logic o_irq,
 
-  // contexts
-  output ctx_t [NUM_CTX-1:0]          o_ctx,
-  output logic [CTX_W-1:0]            o_ctx_cur,
-  input  logic                        i_col_boundary,
-  input  logic [NUM_CTX-1:0]          i_ctx_busy,
+    // contexts
+    output ctx_t [NUM_CTX-1:0] o_ctx,
+    output logic [  CTX_W-1:0] o_ctx_cur,
+    input  logic               i_col_boundary,
+    input  logic [NUM_CTX-1:0] i_ctx_busy,
 
-  // sequencer commands and status
-  output logic                        o_enable,
-  output logic                        o_stop,
-  output logic                        o_abort,
-  output logic                        o_dither_en,
-  output logic [15:0]                 o_dither_seed,
-  input  seq_state_e                  i_seq_state,
-  input  logic [1:0]                  i_bank_clear,
-  input  logic [CNT32_W-1:0]          i_idle_cycles,
-  input  logic                        i_overrun,
-  input  logic                        i_stopped,
-  input  logic                        i_port_err,
+    // sequencer commands and status
+    output logic                     o_enable,
+    output logic                     o_stop,
+    output logic                     o_abort,
+    output logic                     o_dither_en,
+    output logic       [       15:0] o_dither_seed,
+    input  seq_state_e               i_seq_state,
+    input  logic       [        1:0] i_bank_clear,
+    input  logic       [CNT32_W-1:0] i_idle_cycles,
+    input  logic                     i_overrun,
+    input  logic                     i_stopped,
+    input  logic                     i_port_err,
 
-  // record buffer events
-  input  logic                        i_col_ready,
-  input  logic                        i_col_drop,
-  input  logic                        i_col_done,
+    // record buffer events
+    input logic i_col_ready,
+    input logic i_col_drop,
+    input logic i_col_done,
 
-  // per-channel counters
-  output logic [5:0]                  o_cnt_sel,
-  output logic                        o_cnt_clear,
-  input  logic [CNT32_W-1:0]          i_cnt_offered,
-  input  logic [CNT32_W-1:0]          i_cnt_accepted,
-  input  logic [CNT32_W-1:0]          i_cnt_trunc,
-  input  logic [CNT32_W-1:0]          i_cnt_notkept,
-  input  logic [CNT32_W-1:0]          i_cnt_order,
-  input  logic [CNT32_W-1:0]          i_cnt_port
+    // per-channel counters
+    output logic [        5:0] o_cnt_sel,
+    output logic               o_cnt_clear,
+    input  logic [CNT32_W-1:0] i_cnt_offered,
+    input  logic [CNT32_W-1:0] i_cnt_accepted,
+    input  logic [CNT32_W-1:0] i_cnt_trunc,
+    input  logic [CNT32_W-1:0] i_cnt_notkept,
+    input  logic [CNT32_W-1:0] i_cnt_order,
+    input  logic [CNT32_W-1:0] i_cnt_port
 );
 
   // ==========================================================================
   // Field masks and reset values
   // ==========================================================================
 
-  localparam logic [31:0] MASK_SHOTS    = 32'h0FFF_0FFF;
-  localparam logic [31:0] MASK_COLUMNS  = 32'h0000_007F;
-  localparam logic [31:0] MASK_ADMIT    = 32'h0000_0F07;
-  localparam logic [31:0] MASK_TIMING   = 32'h03FF_03FF;
-  localparam logic [31:0] MASK_REF      = 32'h8FFF_3FFF;
-  localparam logic [31:0] MASK_AMBIENT  = 32'h0FFF_3F07;
-  localparam logic [31:0] MASK_PEAK     = 32'h0000_0FFF;
-  localparam logic [31:0] MASK_SKEW     = 32'h0000_03FF;
-  localparam logic [31:0] MASK_GATE     = 32'h03FF_03FF;
-  localparam logic [31:0] MASK_DITHER   = 32'hFFFF_0001;
-  localparam logic [31:0] MASK_IRQ      = 32'h0000_003F;
-  localparam logic [31:0] MASK_CNT_SEL  = 32'h0000_003F;
+  localparam logic [31:0] MASK_SHOTS = 32'h0FFF_0FFF;
+  localparam logic [31:0] MASK_COLUMNS = 32'h0000_007F;
+  localparam logic [31:0] MASK_ADMIT = 32'h0000_0F07;
+  localparam logic [31:0] MASK_TIMING = 32'h03FF_03FF;
+  localparam logic [31:0] MASK_REF = 32'h8FFF_3FFF;
+  localparam logic [31:0] MASK_AMBIENT = 32'h0FFF_3F07;
+  localparam logic [31:0] MASK_PEAK = 32'h0000_0FFF;
+  localparam logic [31:0] MASK_SKEW = 32'h0000_03FF;
+  localparam logic [31:0] MASK_GATE = 32'h03FF_03FF;
+  localparam logic [31:0] MASK_DITHER = 32'hFFFF_0001;
+  localparam logic [31:0] MASK_IRQ = 32'h0000_003F;
+  localparam logic [31:0] MASK_CNT_SEL = 32'h0000_003F;
 
-  localparam logic [31:0] RST_SHOTS     = 32'h0080_0080;
-  localparam logic [31:0] RST_COLUMNS   = 32'h0000_0001;
-  localparam logic [31:0] RST_ADMIT     = 32'h0000_0104;
-  localparam logic [31:0] RST_TIMING    = 32'h0200_0200;
-  localparam logic [31:0] RST_REF       = 32'h8004_0300;
-  localparam logic [31:0] RST_AMBIENT   = 32'h0008_0006;
-  localparam logic [31:0] RST_PEAK      = 32'h0000_0250;
-  localparam logic [31:0] RST_CHAN_EN   = 32'hFFFF_FFFF;
-  localparam logic [31:0] RST_SKEW      = 32'h0000_0000;
-  localparam logic [31:0] RST_GATE      = 32'h02BF_0000;
-  localparam logic [31:0] RST_DITHER    = 32'h0001_0000;
+  localparam logic [31:0] RST_SHOTS = 32'h0080_0080;
+  localparam logic [31:0] RST_COLUMNS = 32'h0000_0001;
+  localparam logic [31:0] RST_ADMIT = 32'h0000_0104;
+  localparam logic [31:0] RST_TIMING = 32'h0200_0200;
+  localparam logic [31:0] RST_REF = 32'h8004_0300;
+  localparam logic [31:0] RST_AMBIENT = 32'h0008_0006;
+  localparam logic [31:0] RST_PEAK = 32'h0000_0250;
+  localparam logic [31:0] RST_CHAN_EN = 32'hFFFF_FFFF;
+  localparam logic [31:0] RST_SKEW = 32'h0000_0000;
+  localparam logic [31:0] RST_GATE = 32'h02BF_0000;
+  localparam logic [31:0] RST_DITHER = 32'h0001_0000;
 
-  localparam int                             LAST_RANGE_BIN = RANGE_BINS - 1;
-  localparam logic [9:0]                     LAST_BIN       = LAST_RANGE_BIN[9:0];
-  localparam logic [6:0]                     COLUMNS_MAX    = COLS_MAX[6:0];
-  localparam logic [G_W-1:0]                 G_LIMIT        = G_MAX[G_W-1:0];
-  localparam logic [DEAD_W-1:0]              DEAD_LIMIT     = DEAD_MAX[DEAD_W-1:0];
-  localparam logic [5:0]                     CHAN_LIMIT     = NUM_CH[5:0];
-  localparam logic [NUM_CH_MAX-1:0][31:0]    RST_GATES      = '{default: RST_GATE};
+  localparam int LAST_RANGE_BIN = RANGE_BINS - 1;
+  localparam logic [9:0] LAST_BIN = LAST_RANGE_BIN[9:0];
+  localparam logic [6:0] COLUMNS_MAX = COLS_MAX[6:0];
+  localparam logic [G_W-1:0] G_LIMIT = G_MAX[G_W-1:0];
+  localparam logic [DEAD_W-1:0] DEAD_LIMIT = DEAD_MAX[DEAD_W-1:0];
+  localparam logic [5:0] CHAN_LIMIT = NUM_CH[5:0];
+  localparam logic [NUM_CH_MAX-1:0][31:0] RST_GATES = '{default: RST_GATE};
 
   // ==========================================================================
   // Helpers
@@ -99,8 +99,7 @@ module bk_host_regs
 
   function automatic logic [31:0] merge_strobes(input logic [31:0] old_value,
                                                 input logic [31:0] new_value,
-                                                input logic [3:0] strobes,
-                                                input logic [31:0] mask);
+                                                input logic [3:0] strobes, input logic [31:0] mask);
     logic [31:0] lanes;
     for (int b = 0; b < 4; b++) begin
       lanes[8*b+:8] = {8{strobes[b]}};
@@ -120,16 +119,11 @@ module bk_host_regs
   // the values as written, so only the copy into a slot is clamped. Only the
   // field bits of each word are read.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic ctx_t make_ctx(input logic [31:0] shots,
-                                    input logic [31:0] columns,
-                                    input logic [31:0] admit,
-                                    input logic [31:0] timing,
-                                    input logic [31:0] ref_word,
-                                    input logic [31:0] ambient,
-                                    input logic [31:0] peak,
-                                    input logic [31:0] chan_en,
-                                    input logic [NUM_CH_MAX-1:0][9:0] skew,
-                                    input logic [NUM_CH_MAX-1:0][31:0] gate);
+  function automatic ctx_t make_ctx(
+      input logic [31:0] shots, input logic [31:0] columns, input logic [31:0] admit,
+      input logic [31:0] timing, input logic [31:0] ref_word, input logic [31:0] ambient,
+      input logic [31:0] peak, input logic [31:0] chan_en, input logic [NUM_CH_MAX-1:0][9:0] skew,
+      input logic [NUM_CH_MAX-1:0][31:0] gate);
     ctx_t       ctx;
     logic [2:0] pre_len;
     logic [6:0] guard_max;
@@ -152,18 +146,18 @@ module bk_host_regs
       ctx.columns = columns[6:0];
     end
 
-    ctx.g       = (admit[2:0] > G_LIMIT) ? G_LIMIT : admit[2:0];
-    ctx.quantum = (admit[11:8] == '0) ? 4'd1 : admit[11:8];
+    ctx.g            = (admit[2:0] > G_LIMIT) ? G_LIMIT : admit[2:0];
+    ctx.quantum      = (admit[11:8] == '0) ? 4'd1 : admit[11:8];
 
-    ctx.dead_time  = (timing[25:16] > DEAD_LIMIT) ? DEAD_LIMIT : timing[25:16];
+    ctx.dead_time    = (timing[25:16] > DEAD_LIMIT) ? DEAD_LIMIT : timing[25:16];
 
     // The span must not start inside the dead time of the previous shot's
     // last event, which the lanes do not carry across the trigger.
-    ctx.hist_start = (timing[9:0] < ctx.dead_time) ? ctx.dead_time : timing[9:0];
+    ctx.hist_start   = (timing[9:0] < ctx.dead_time) ? ctx.dead_time : timing[9:0];
 
-    ctx.ref_start  = ref_word[13:0];
-    ctx.ref_min    = ref_word[27:16];
-    ctx.ref_enable = ref_word[31];
+    ctx.ref_start    = ref_word[13:0];
+    ctx.ref_min      = ref_word[27:16];
+    ctx.ref_enable   = ref_word[31];
 
     pre_len          = (ambient[2:0] > 3'd6) ? 3'd6 : ambient[2:0];
     guard_max        = 7'd64 - (7'd1 << pre_len);
@@ -171,8 +165,8 @@ module bk_host_regs
     ctx.guard        = ({1'b0, ambient[13:8]} > guard_max) ? guard_max[5:0] : ambient[13:8];
     ctx.live_floor   = ambient[27:16];
 
-    ctx.k      = peak[7:0];
-    ctx.radius = (peak[11:8] == '0) ? 4'd1 : peak[11:8];
+    ctx.k            = peak[7:0];
+    ctx.radius       = (peak[11:8] == '0) ? 4'd1 : peak[11:8];
     return ctx;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -182,55 +176,55 @@ module bk_host_regs
   // ==========================================================================
 
   // shadow set, as written
-  logic [31:0]                  shots_r;
-  logic [31:0]                  columns_r;
-  logic [31:0]                  admit_r;
-  logic [31:0]                  timing_r;
-  logic [31:0]                  ref_r;
-  logic [31:0]                  ambient_r;
-  logic [31:0]                  peak_r;
-  logic [31:0]                  chan_en_r;
-  logic [NUM_CH-1:0][9:0]       skew_r;
-  logic [NUM_CH-1:0][31:0]      gate_r;
+  logic [          31:0]       shots_r;
+  logic [          31:0]       columns_r;
+  logic [          31:0]       admit_r;
+  logic [          31:0]       timing_r;
+  logic [          31:0]       ref_r;
+  logic [          31:0]       ambient_r;
+  logic [          31:0]       peak_r;
+  logic [          31:0]       chan_en_r;
+  logic [    NUM_CH-1:0][ 9:0] skew_r;
+  logic [    NUM_CH-1:0][31:0] gate_r;
 
   // live registers
-  logic                         commit_pend_r;
-  logic [IRQ_W-1:0]             irq_raw_r;
-  logic [IRQ_W-1:0]             irq_en_r;
-  logic [31:0]                  dither_r;
-  logic [5:0]                   cnt_sel_r;
-  logic [CNT32_W-1:0]           overruns_r;
-  logic [CNT32_W-1:0]           col_drops_r;
-  logic [CNT32_W-1:0]           col_done_r;
-  logic                         enable_r;
-  logic                         stop_r;
-  logic                         abort_r;
-  logic                         cnt_clear_r;
+  logic                        commit_pend_r;
+  logic [     IRQ_W-1:0]       irq_raw_r;
+  logic [     IRQ_W-1:0]       irq_en_r;
+  logic [          31:0]       dither_r;
+  logic [           5:0]       cnt_sel_r;
+  logic [   CNT32_W-1:0]       overruns_r;
+  logic [   CNT32_W-1:0]       col_drops_r;
+  logic [   CNT32_W-1:0]       col_done_r;
+  logic                        enable_r;
+  logic                        stop_r;
+  logic                        abort_r;
+  logic                        cnt_clear_r;
 
   // contexts
-  ctx_t [NUM_CTX-1:0]           ctx_r;
-  logic [CTX_W-1:0]             ctx_cur_r;
+  ctx_t [   NUM_CTX-1:0]       ctx_r;
+  logic [     CTX_W-1:0]       ctx_cur_r;
 
   // decode
-  logic                         wr;
-  logic                         wr_ok;
-  logic                         mapped;
-  logic                         is_chan;
-  logic [5:0]                   chan_index;
-  logic                         chan_gate;
-  logic [31:0]                  chan_rdata;
+  logic                        wr;
+  logic                        wr_ok;
+  logic                        mapped;
+  logic                        is_chan;
+  logic [           5:0]       chan_index;
+  logic                        chan_gate;
+  logic [          31:0]       chan_rdata;
 
   // commit
-  ctx_t                         shadow_ctx;
-  logic [NUM_CH_MAX-1:0][9:0]   skew_full;
-  logic [NUM_CH_MAX-1:0][31:0]  gate_full;
-  logic [NUM_CTX-1:0]           slot_free;
-  logic [NUM_CTX-1:0]           ctx_in_use;
-  logic [CTX_W-1:0]             free_index;
-  logic                         commit_go;
-  logic                         commit_set;
-  logic [IRQ_W-1:0]             irq_event;
-  logic [IRQ_W-1:0]             irq_clear;
+  ctx_t                        shadow_ctx;
+  logic [NUM_CH_MAX-1:0][ 9:0] skew_full;
+  logic [NUM_CH_MAX-1:0][31:0] gate_full;
+  logic [   NUM_CTX-1:0]       slot_free;
+  logic [   NUM_CTX-1:0]       ctx_in_use;
+  logic [     CTX_W-1:0]       free_index;
+  logic                        commit_go;
+  logic                        commit_set;
+  logic [     IRQ_W-1:0]       irq_event;
+  logic [     IRQ_W-1:0]       irq_clear;
 
   // ==========================================================================
   // Address decode
@@ -343,8 +337,8 @@ module bk_host_regs
               if (chan_gate) begin
                 gate_r[c] <= merge_strobes(gate_r[c], i_reg_wdata, i_reg_strb, MASK_GATE);
               end else begin
-                skew_r[c] <= 10'(merge_strobes({22'd0, skew_r[c]}, i_reg_wdata, i_reg_strb,
-                                               MASK_SKEW));
+                skew_r[c] <=
+                    10'(merge_strobes({22'd0, skew_r[c]}, i_reg_wdata, i_reg_strb, MASK_SKEW));
               end
             end
           end
@@ -411,14 +405,10 @@ module bk_host_regs
       end
 
       // command pulses, one cycle after the access phase
-      enable_r    <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] &&
-                     i_reg_wdata[CTRL_ENABLE];
-      stop_r      <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] &&
-                     i_reg_wdata[CTRL_STOP];
-      abort_r     <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] &&
-                     i_reg_wdata[CTRL_ABORT];
-      cnt_clear_r <= wr_ok && i_reg_addr == REG_CNT_CLEAR && i_reg_strb[0] &&
-                     i_reg_wdata[0];
+      enable_r    <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] && i_reg_wdata[CTRL_ENABLE];
+      stop_r      <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] && i_reg_wdata[CTRL_STOP];
+      abort_r     <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] && i_reg_wdata[CTRL_ABORT];
+      cnt_clear_r <= wr_ok && i_reg_addr == REG_CNT_CLEAR && i_reg_strb[0] && i_reg_wdata[0];
     end
   end
 
@@ -438,8 +428,18 @@ module bk_host_regs
     end
   end
 
-  assign shadow_ctx = make_ctx(shots_r, columns_r, admit_r, timing_r, ref_r, ambient_r,
-                               peak_r, chan_en_r, skew_full, gate_full);
+  assign shadow_ctx = make_ctx(
+      shots_r,
+      columns_r,
+      admit_r,
+      timing_r,
+      ref_r,
+      ambient_r,
+      peak_r,
+      chan_en_r,
+      skew_full,
+      gate_full
+  );
 
   always_comb begin
     ctx_in_use = i_ctx_busy;
@@ -459,16 +459,25 @@ module bk_host_regs
 
   // A commit written in the strobe cycle is pending only from the next cycle,
   // and the copy reads the shadow words before any write of this cycle.
-  assign commit_go = commit_pend_r && (|slot_free) &&
-                     (i_col_boundary || i_seq_state == SEQ_IDLE);
+  assign commit_go = commit_pend_r && (|slot_free) && (i_col_boundary || i_seq_state == SEQ_IDLE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_pend_r <= 1'b0;
       ctx_cur_r     <= '0;
       for (int s = 0; s < NUM_CTX; s++) begin
-        ctx_r[s] <= make_ctx(RST_SHOTS, RST_COLUMNS, RST_ADMIT, RST_TIMING, RST_REF,
-                             RST_AMBIENT, RST_PEAK, RST_CHAN_EN, '0, RST_GATES);
+        ctx_r[s] <= make_ctx(
+            RST_SHOTS,
+            RST_COLUMNS,
+            RST_ADMIT,
+            RST_TIMING,
+            RST_REF,
+            RST_AMBIENT,
+            RST_PEAK,
+            RST_CHAN_EN,
+            '0,
+            RST_GATES
+        );
       end
     end else begin
       if (commit_set) begin
@@ -503,6 +512,7 @@ module bk_host_regs
   // Assertions
   // ==========================================================================
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   a_commit_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -511,8 +521,7 @@ module bk_host_regs
   // a slot in use by a column never changes
   for (genvar s = 0; s < NUM_CTX; s++) begin : g_ctx_stable
     a_busy_slot_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ctx_busy[s] |=> $stable(ctx_r[s]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_busy[s] |=> $stable(ctx_r[s]));
   end
 
   a_current_known :
@@ -522,8 +531,8 @@ module bk_host_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_reg_req));
 
   a_bus_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_reg_req |-> !$isunknown({i_reg_write, i_reg_addr}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_req |-> !$isunknown({i_reg_write, i_reg_addr}));
 `endif
+// verilog_format: on
 
 endmodule

@@ -5,107 +5,107 @@
 module bk_rec_buf
   import bk_pkg::*;
 (
-  input  logic                        i_clk,
-  input  logic                        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // records from the DSP path, never stalled
-  input  logic                        i_rec_valid,
-  input  rec_kind_e                   i_rec_kind,
-  input  logic [63:0]                 i_rec_data,
+    // records from the DSP path, never stalled
+    input logic             i_rec_valid,
+    input rec_kind_e        i_rec_kind,
+    input logic      [63:0] i_rec_data,
 
-  // record stream
-  output logic                        o_tvalid,
-  input  logic                        i_tready,
-  output logic [63:0]                 o_tdata,
-  output logic                        o_tlast,
+    // record stream
+    output logic        o_tvalid,
+    input  logic        i_tready,
+    output logic [63:0] o_tdata,
+    output logic        o_tlast,
 
-  // column events, one-cycle pulses
-  output logic                        o_col_ready,
-  output logic                        o_col_drop,
-  output logic                        o_col_done
+    // column events, one-cycle pulses
+    output logic o_col_ready,
+    output logic o_col_drop,
+    output logic o_col_done
 );
 
   // ==========================================================================
   // Geometry
   // ==========================================================================
 
-  localparam int NUM_SLOTS  = 2;
-  localparam int WORD_W     = 8;                 // word index within a slot
-  localparam int RAM_DEPTH  = 512;
+  localparam int NUM_SLOTS = 2;
+  localparam int WORD_W = 8;  // word index within a slot
+  localparam int RAM_DEPTH = 512;
   localparam int RAM_ADDR_W = 9;
-  localparam int ECHO_MAX   = REC_BEATS_MAX - 1;
+  localparam int ECHO_MAX = REC_BEATS_MAX - 1;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_PTR_W = 2;
-  localparam int COUNT_LSB  = 48;                // header count field
+  localparam int COUNT_LSB = 48;  // header count field
 
-  localparam logic [WORD_W-1:0]    ECHO_LIMIT = ECHO_MAX[WORD_W-1:0];
-  localparam logic [OUT_PTR_W-1:0] OUT_FULL   = OUT_DEPTH[OUT_PTR_W-1:0];
-  localparam logic [OUT_PTR_W-1:0] OUT_LAST   = OUT_FULL - 1'b1;
+  localparam logic [WORD_W-1:0] ECHO_LIMIT = ECHO_MAX[WORD_W-1:0];
+  localparam logic [OUT_PTR_W-1:0] OUT_FULL = OUT_DEPTH[OUT_PTR_W-1:0];
+  localparam logic [OUT_PTR_W-1:0] OUT_LAST = OUT_FULL - 1'b1;
 
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   // write side
-  logic                            wr_active_r;
-  logic                            wr_drop_r;
-  logic                            wr_slot_r;
-  logic [WORD_W-1:0]               wr_count_r;
-  logic [63:COUNT_LSB+WORD_W]      header_hi_r;
-  logic [COUNT_LSB-1:0]            header_lo_r;
+  logic                                   wr_active_r;
+  logic                                   wr_drop_r;
+  logic                                   wr_slot_r;
+  logic [         WORD_W-1:0]             wr_count_r;
+  logic [63:COUNT_LSB+WORD_W]             header_hi_r;
+  logic [      COUNT_LSB-1:0]             header_lo_r;
 
   // slots and ready queue
-  logic [NUM_SLOTS-1:0]            slot_alloc_r;
-  logic [NUM_SLOTS-1:0][WORD_W-1:0] slot_count_r;
-  logic [1:0]                      q_count_r;
-  logic                            q_first_r;
+  logic [      NUM_SLOTS-1:0]             slot_alloc_r;
+  logic [      NUM_SLOTS-1:0][WORD_W-1:0] slot_count_r;
+  logic [                1:0]             q_count_r;
+  logic                                   q_first_r;
 
   // read side
-  logic [WORD_W-1:0]               rd_word_r;
-  logic                            inflight_r;
-  logic                            inflight_last_r;
-  logic                            inflight_slot_r;
+  logic [         WORD_W-1:0]             rd_word_r;
+  logic                                   inflight_r;
+  logic                                   inflight_last_r;
+  logic                                   inflight_slot_r;
 
   // output FIFO
-  logic [OUT_DEPTH-1:0][63:0]     fifo_data_r;
-  logic [OUT_DEPTH-1:0]           fifo_last_r;
-  logic [OUT_DEPTH-1:0]           fifo_slot_r;
-  logic [OUT_PTR_W-1:0]           fifo_wr_ptr_r;
-  logic [OUT_PTR_W-1:0]           fifo_rd_ptr_r;
-  logic [OUT_PTR_W-1:0]           fifo_count_r;
+  logic [      OUT_DEPTH-1:0][      63:0] fifo_data_r;
+  logic [      OUT_DEPTH-1:0]             fifo_last_r;
+  logic [      OUT_DEPTH-1:0]             fifo_slot_r;
+  logic [      OUT_PTR_W-1:0]             fifo_wr_ptr_r;
+  logic [      OUT_PTR_W-1:0]             fifo_rd_ptr_r;
+  logic [      OUT_PTR_W-1:0]             fifo_count_r;
 
-  logic                            rec_start;
-  logic                            rec_echo;
-  logic                            rec_end;
-  logic                            rec_end_drop;
-  logic [NUM_SLOTS-1:0]            slot_free;
-  logic                            alloc_slot;
-  logic                            start_ok;
-  logic                            start_drop;
-  logic                            echo_write;
-  logic                            end_ok;
-  logic                            end_drop;
-  logic [63:0]                     header_final;
+  logic                                   rec_start;
+  logic                                   rec_echo;
+  logic                                   rec_end;
+  logic                                   rec_end_drop;
+  logic [      NUM_SLOTS-1:0]             slot_free;
+  logic                                   alloc_slot;
+  logic                                   start_ok;
+  logic                                   start_drop;
+  logic                                   echo_write;
+  logic                                   end_ok;
+  logic                                   end_drop;
+  logic [               63:0]             header_final;
 
-  logic                            ram_a_en;
-  logic [RAM_ADDR_W-1:0]           ram_a_addr;
-  logic [63:0]                     ram_a_wdata;
-  logic [63:0]                     ram_a_rdata;
-  logic [RAM_ADDR_W-1:0]           ram_b_addr;
-  logic [63:0]                     ram_b_rdata;
+  logic                                   ram_a_en;
+  logic [     RAM_ADDR_W-1:0]             ram_a_addr;
+  logic [               63:0]             ram_a_wdata;
+  logic [               63:0]             ram_a_rdata;
+  logic [     RAM_ADDR_W-1:0]             ram_b_addr;
+  logic [               63:0]             ram_b_rdata;
 
-  logic                            rd_slot;
-  logic                            rd_last;
-  logic                            rd_go;
-  logic                            q_pop;
-  logic                            out_valid;
-  logic                            out_pop;
-  logic                            out_last;
-  logic                            out_slot;
-  logic                            release_col;
-  logic [NUM_SLOTS-1:0]            release_mask;
-  logic [NUM_SLOTS-1:0]            drop_mask;
-  logic [NUM_SLOTS-1:0]            alloc_mask;
+  logic                                   rd_slot;
+  logic                                   rd_last;
+  logic                                   rd_go;
+  logic                                   q_pop;
+  logic                                   out_valid;
+  logic                                   out_pop;
+  logic                                   out_last;
+  logic                                   out_slot;
+  logic                                   release_col;
+  logic [      NUM_SLOTS-1:0]             release_mask;
+  logic [      NUM_SLOTS-1:0]             drop_mask;
+  logic [      NUM_SLOTS-1:0]             alloc_mask;
 
   // ==========================================================================
   // Record decode
@@ -122,8 +122,7 @@ module bk_rec_buf
   assign start_ok     = rec_start && (|slot_free);
   assign start_drop   = rec_start && !(|slot_free);
 
-  assign echo_write   = rec_echo && wr_active_r && !wr_drop_r &&
-                        (wr_count_r < ECHO_LIMIT);
+  assign echo_write   = rec_echo && wr_active_r && !wr_drop_r && (wr_count_r < ECHO_LIMIT);
   assign end_ok       = rec_end && wr_active_r && !wr_drop_r;
   assign end_drop     = rec_end_drop && wr_active_r && !wr_drop_r;
 
@@ -168,14 +167,13 @@ module bk_rec_buf
   // Slot ownership and ready queue
   // ==========================================================================
 
-  assign alloc_mask = start_ok ? NUM_SLOTS'(1) << alloc_slot : '0;
-  assign drop_mask  = end_drop ? NUM_SLOTS'(1) << wr_slot_r : '0;
+  assign alloc_mask  = start_ok ? NUM_SLOTS'(1) << alloc_slot : '0;
+  assign drop_mask   = end_drop ? NUM_SLOTS'(1) << wr_slot_r : '0;
 
-  assign rd_slot    = q_first_r;
-  assign rd_last    = (rd_word_r == slot_count_r[rd_slot]);
-  assign rd_go      = (q_count_r != 2'd0) &&
-                      ((fifo_count_r + OUT_PTR_W'(inflight_r)) < OUT_FULL);
-  assign q_pop      = rd_go && rd_last;
+  assign rd_slot     = q_first_r;
+  assign rd_last     = (rd_word_r == slot_count_r[rd_slot]);
+  assign rd_go       = (q_count_r != 2'd0) && ((fifo_count_r + OUT_PTR_W'(inflight_r)) < OUT_FULL);
+  assign q_pop       = rd_go && rd_last;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -192,7 +190,9 @@ module bk_rec_buf
 
       // both slots queued means neither is filling, so a push meets at most
       // one queued column
-      case ({end_ok, q_pop})
+      case ({
+        end_ok, q_pop
+      })
         2'b10: begin
           q_count_r <= q_count_r + 2'd1;
           if (q_count_r == 2'd0) begin
@@ -241,20 +241,20 @@ module bk_rec_buf
   end
 
   bk_ram_2p #(
-    .DEPTH (RAM_DEPTH),
-    .WIDTH (64)
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(64)
   ) u_ram (
-    .i_clk     (i_clk),
-    .i_a_en    (ram_a_en),
-    .i_a_we    (ram_a_en),
-    .i_a_addr  (ram_a_addr),
-    .i_a_wdata (ram_a_wdata),
-    .o_a_rdata (ram_a_rdata),
-    .i_b_en    (rd_go),
-    .i_b_we    (1'b0),
-    .i_b_addr  (ram_b_addr),
-    .i_b_wdata (64'd0),
-    .o_b_rdata (ram_b_rdata)
+      .i_clk    (i_clk),
+      .i_a_en   (ram_a_en),
+      .i_a_we   (ram_a_en),
+      .i_a_addr (ram_a_addr),
+      .i_a_wdata(ram_a_wdata),
+      .o_a_rdata(ram_a_rdata),
+      .i_b_en   (rd_go),
+      .i_b_we   (1'b0),
+      .i_b_addr (ram_b_addr),
+      .i_b_wdata(64'd0),
+      .o_b_rdata(ram_b_rdata)
   );
 
   // ==========================================================================
@@ -313,6 +313,7 @@ module bk_rec_buf
   // Assertions
   // ==========================================================================
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic unused_rdata;
   assign unused_rdata = ^ram_a_rdata;
@@ -323,8 +324,7 @@ module bk_rec_buf
     o_tvalid && !i_tready |=> o_tvalid && $stable(o_tdata) && $stable(o_tlast));
 
   a_stream_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tvalid |-> !$isunknown({o_tdata, o_tlast}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid |-> !$isunknown({o_tdata, o_tlast}));
 
   // record protocol from the DSP path
   a_start_while_idle :
@@ -353,12 +353,12 @@ module bk_rec_buf
       q_count_r == 2'd1 && q_first_r != wr_slot_r);
 
   a_slot_total :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $countones(slot_alloc_r) >= int'(q_count_r) + int'(wr_active_r && !wr_drop_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      slot_alloc_r
+  ) >= int'(q_count_r) + int'(wr_active_r && !wr_drop_r));
 
   a_release_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    release_col |-> slot_alloc_r[out_slot]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) release_col |-> slot_alloc_r[out_slot]);
 
   a_fifo_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -367,5 +367,6 @@ module bk_rec_buf
   a_drop_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_drop && end_drop));
 `endif
+// verilog_format: on
 
 endmodule

@@ -342,6 +342,7 @@ module bk_peak
   // Assertions
   // ==========================================================================
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic            col_open_r;
   logic            rec_seen_r;
@@ -365,9 +366,7 @@ module bk_peak
   // upstream holds a beat until it is taken
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_valid && !o_ready) |=> (i_valid && $stable(
-      i_beat
-  )));
+      (i_valid && !o_ready) |=> (i_valid && $stable(i_beat)));
 
   a_no_take_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ready);
@@ -398,5 +397,6 @@ module bk_peak
   a_list_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) list_load |-> !echo_busy);
 `endif
+// verilog_format: on
 
 endmodule

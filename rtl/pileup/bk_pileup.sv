@@ -195,6 +195,7 @@ module bk_pileup
   // Assertions
   // ==========================================================================
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   coarse_jobs_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -203,16 +204,12 @@ module bk_pileup
 
   input_held_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |=> i_valid && $stable(
-      i_beat
-  ))
+    i_valid && !o_ready |=> i_valid && $stable(i_beat))
   else $error("input beat changed while stalled");
 
   output_held_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(
-      o_beat
-  ))
+    o_valid && !i_ready |=> o_valid && $stable(o_beat))
   else $error("output beat changed while stalled");
 
   skid_never_overflows :
@@ -255,5 +252,6 @@ module bk_pileup
     i_valid |-> i_beat.last == (i_beat.seg == SEG_BINS && i_beat.pair == BIN_PAIRS_U - 1'b1))
   else $error("last flag misplaced");
 `endif
+// verilog_format: on
 
 endmodule

@@ -4,6 +4,9 @@
 
 package bk_pkg;
 
+  // constants and fields aligned by hand
+  // verilog_format: off
+
   // ==========================================================================
   // Channel organisation
   // ==========================================================================
@@ -366,5 +369,7 @@ package bk_pkg;
   localparam int RATE_MIN_INTERVAL = 224;
   localparam int RATE_BUCKET_DEPTH = 64;
   localparam int RATE_REFILL_CYC   = 256;
+
+  // verilog_format: on
 
 endpackage

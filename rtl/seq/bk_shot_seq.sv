@@ -193,8 +193,7 @@ module bk_shot_seq
   // column address from the context bound in this cycle
   assign columns_new = i_ctx[i_ctx_cur].columns;
   assign addr_inc = {1'b0, col_addr_r} + 1'b1;
-  assign addr_new    = (first_col_r || addr_inc >= (COL_W + 1)'(columns_new)) ? '0
-                       : addr_inc[COL_W-1:0];
+  assign addr_new = (first_col_r || addr_inc >= columns_new) ? '0 : addr_inc[COL_W-1:0];
 
   // triggers and the end marker
   assign first_go = (launch_r == LAUNCH_BIND) && !i_abort;

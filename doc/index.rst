@@ -1,0 +1,26 @@
+.. ============================================================================
+.. index.rst : documentation index
+.. ============================================================================
+
+====================
+Brisket-dToF
+====================
+
+.. toctree::
+   :maxdepth: 2
+   :numbered:
+
+   architecture
+   interface
+   datapath
+   units/ingress
+   units/admit
+   units/hist
+   units/seq
+   units/dsp_sched
+   units/pileup
+   units/peak
+   units/host
+   verification
+   verification_model
+   design_review

@@ -1,0 +1,459 @@
+// ============================================================================
+// bk_dtof_core.sv : histogramming and ranging core shared by both variants
+// ============================================================================
+
+module bk_dtof_core
+  import bk_pkg::*;
+#(
+    parameter int NUM_CH = 32
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // TDC ports
+    input logic    [NUM_CH-1:0] i_tdc_valid,
+    input tstamp_t [NUM_CH-1:0] i_tdc_time,
+    input logic                 i_ref_valid,
+    input tstamp_t              i_ref_time,
+
+    // laser
+    output logic             o_laser_trig,
+    output logic [COL_W-1:0] o_column,
+
+    // register bus
+    input  logic                  i_reg_req,
+    input  logic                  i_reg_write,
+    input  logic [REG_ADDR_W-1:0] i_reg_addr,
+    input  logic [          31:0] i_reg_wdata,
+    input  logic [           3:0] i_reg_strb,
+    output logic [          31:0] o_reg_rdata,
+    output logic                  o_reg_err,
+
+    // record stream
+    output logic        o_rec_tvalid,
+    input  logic        i_rec_tready,
+    output logic [63:0] o_rec_tdata,
+    output logic        o_rec_tlast,
+
+    output logic o_irq
+);
+
+  localparam int ENG_CH = NUM_CH / NUM_ENG;
+
+  // ==========================================================================
+  // Host side
+  // ==========================================================================
+
+  ctx_t       [NUM_CTX-1:0] ctx;
+  logic       [  CTX_W-1:0] ctx_cur;
+  logic       [NUM_CTX-1:0] ctx_busy;
+  logic       [NUM_CTX-1:0] seq_ctx_busy;
+  logic                     col_boundary;
+
+  logic                     seq_enable;
+  logic                     seq_stop;
+  logic                     seq_abort;
+  logic                     dither_en;
+  logic       [       15:0] dither_seed;
+  seq_state_e               seq_state;
+  logic       [CNT32_W-1:0] idle_cycles;
+  logic                     overrun;
+  logic                     stopped;
+  logic                     port_err;
+
+  logic                     rec_valid;
+  rec_kind_e                rec_kind;
+  logic       [       63:0] rec_data;
+
+  logic       [        5:0] cnt_sel;
+  logic                     cnt_clear;
+  logic       [CNT32_W-1:0] cnt_order;
+  logic       [CNT32_W-1:0] cnt_port;
+  logic       [CNT32_W-1:0] cnt_offered;
+  logic       [CNT32_W-1:0] cnt_accepted;
+  logic       [CNT32_W-1:0] cnt_trunc;
+  logic       [CNT32_W-1:0] cnt_notkept;
+
+  logic       [        1:0] bank_clear;
+
+  bk_host #(
+      .NUM_CH(NUM_CH)
+  ) u_host (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_reg_req     (i_reg_req),
+      .i_reg_write   (i_reg_write),
+      .i_reg_addr    (i_reg_addr),
+      .i_reg_wdata   (i_reg_wdata),
+      .i_reg_strb    (i_reg_strb),
+      .o_reg_rdata   (o_reg_rdata),
+      .o_reg_err     (o_reg_err),
+      .o_rec_tvalid  (o_rec_tvalid),
+      .i_rec_tready  (i_rec_tready),
+      .o_rec_tdata   (o_rec_tdata),
+      .o_rec_tlast   (o_rec_tlast),
+      .o_irq         (o_irq),
+      .o_ctx         (ctx),
+      .o_ctx_cur     (ctx_cur),
+      .i_col_boundary(col_boundary),
+      .i_ctx_busy    (ctx_busy),
+      .o_enable      (seq_enable),
+      .o_stop        (seq_stop),
+      .o_abort       (seq_abort),
+      .o_dither_en   (dither_en),
+      .o_dither_seed (dither_seed),
+      .i_seq_state   (seq_state),
+      .i_bank_clear  (bank_clear),
+      .i_idle_cycles (idle_cycles),
+      .i_overrun     (overrun),
+      .i_stopped     (stopped),
+      .i_port_err    (port_err),
+      .i_rec_valid   (rec_valid),
+      .i_rec_kind    (rec_kind),
+      .i_rec_data    (rec_data),
+      .o_cnt_sel     (cnt_sel),
+      .o_cnt_clear   (cnt_clear),
+      .i_cnt_offered (cnt_offered),
+      .i_cnt_accepted(cnt_accepted),
+      .i_cnt_trunc   (cnt_trunc),
+      .i_cnt_notkept (cnt_notkept),
+      .i_cnt_order   (cnt_order),
+      .i_cnt_port    (cnt_port)
+  );
+
+  // ==========================================================================
+  // Shot sequencer
+  // ==========================================================================
+
+  logic      init_done;
+  logic      seq_shot_start;
+  shot_t     seq_shot;
+  logic      acq_bank;
+  logic      col_done;
+  col_info_t col_info;
+
+  bk_shot_seq u_seq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_enable      (seq_enable),
+      .i_stop        (seq_stop),
+      .i_abort       (seq_abort),
+      .i_dither_en   (dither_en),
+      .i_dither_seed (dither_seed),
+      .i_ctx         (ctx),
+      .i_ctx_cur     (ctx_cur),
+      .o_ctx_busy    (seq_ctx_busy),
+      .o_col_boundary(col_boundary),
+      .i_init_done   (init_done),
+      .i_bank_clear  (bank_clear),
+      .o_laser_trig  (o_laser_trig),
+      .o_column      (o_column),
+      .o_shot_start  (seq_shot_start),
+      .o_shot        (seq_shot),
+      .o_acq_bank    (acq_bank),
+      .o_col_done    (col_done),
+      .o_col_info    (col_info),
+      .o_state       (seq_state),
+      .o_idle_cycles (idle_cycles),
+      .o_overrun     (overrun),
+      .o_stopped     (stopped)
+  );
+
+  // ==========================================================================
+  // Ingress
+  // ==========================================================================
+
+  logic                  ing_shot_start;
+  shot_t                 ing_shot;
+  logic     [NUM_CH-1:0] offer_valid;
+  offer_t   [NUM_CH-1:0] offer;
+  logic     [NUM_CH-1:0] entry_valid;
+  entry_t   [NUM_CH-1:0] entry;
+  logic                  ref_upd_valid;
+  ref_upd_t              ref_upd;
+  logic     [       1:0] ing_pending;
+
+  bk_ingress #(
+      .NUM_CH(NUM_CH)
+  ) u_ingress (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tdc_valid  (i_tdc_valid),
+      .i_tdc_time   (i_tdc_time),
+      .i_ref_valid  (i_ref_valid),
+      .i_ref_time   (i_ref_time),
+      .i_shot_start (seq_shot_start),
+      .i_shot       (seq_shot),
+      .i_ctx        (ctx),
+      .o_shot_start (ing_shot_start),
+      .o_shot       (ing_shot),
+      .o_offer_valid(offer_valid),
+      .o_offer      (offer),
+      .o_entry_valid(entry_valid),
+      .o_entry      (entry),
+      .o_ref_valid  (ref_upd_valid),
+      .o_ref_upd    (ref_upd),
+      .o_pending    (ing_pending),
+      .i_cnt_sel    (cnt_sel),
+      .i_cnt_clear  (cnt_clear),
+      .o_cnt_order  (cnt_order),
+      .o_cnt_port   (cnt_port),
+      .o_port_err   (port_err)
+  );
+
+  // ==========================================================================
+  // Admission and histogram engines
+  // ==========================================================================
+
+  logic   [ NUM_ENG-1:0][        1:0] eng_released;
+  logic   [ NUM_ENG-1:0][        1:0] eng_cleared;
+  logic   [ NUM_ENG-1:0]              eng_init_done;
+  logic   [ NUM_ENG-1:0][CNT32_W-1:0] eng_cnt_offered;
+  logic   [ NUM_ENG-1:0][CNT32_W-1:0] eng_cnt_accepted;
+  logic   [ NUM_ENG-1:0][CNT32_W-1:0] eng_cnt_trunc;
+  logic   [ NUM_ENG-1:0][CNT32_W-1:0] eng_cnt_notkept;
+
+  logic   [ NUM_ENG-1:0]              rd_req_valid;
+  logic                               rd_bank;
+  logic   [ENG_CH_W-1:0]              rd_ch;
+  logic   [  PAIR_W-1:0]              rd_pair;
+  logic   [ NUM_ENG-1:0]              rd_valid;
+  count_t [ NUM_ENG-1:0][        1:0] rd_hist;
+  count_t [ NUM_ENG-1:0][        1:0] rd_trunc;
+  logic   [         1:0]              bank_done;
+
+  for (genvar e = 0; e < NUM_ENG; e++) begin : g_engine
+    logic        upd_valid;
+    hupd_t       upd;
+    logic        tr_valid;
+    hupd_t       tr;
+    logic  [1:0] admit_pending;
+
+    bk_admit #(
+        .ENG_CH (ENG_CH),
+        .CH_BASE(e * ENG_CH)
+    ) u_admit (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_ctx         (ctx),
+        .i_shot_start  (ing_shot_start),
+        .i_shot        (ing_shot),
+        .i_offer_valid (offer_valid[e*ENG_CH+:ENG_CH]),
+        .i_offer       (offer[e*ENG_CH+:ENG_CH]),
+        .i_entry_valid (entry_valid[e*ENG_CH+:ENG_CH]),
+        .i_entry       (entry[e*ENG_CH+:ENG_CH]),
+        .o_upd_valid   (upd_valid),
+        .o_upd         (upd),
+        .o_tr_valid    (tr_valid),
+        .o_tr          (tr),
+        .o_pending     (admit_pending),
+        .i_cnt_sel     (cnt_sel),
+        .i_cnt_clear   (cnt_clear),
+        .o_cnt_offered (eng_cnt_offered[e]),
+        .o_cnt_accepted(eng_cnt_accepted[e]),
+        .o_cnt_trunc   (eng_cnt_trunc[e]),
+        .o_cnt_notkept (eng_cnt_notkept[e])
+    );
+
+    bk_hist #(
+        .ENG_CH(ENG_CH)
+    ) u_hist (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_acq_bank (acq_bank),
+        .i_upd_valid(upd_valid),
+        .i_upd      (upd),
+        .i_tr_valid (tr_valid),
+        .i_tr       (tr),
+        .i_pending  (admit_pending | ing_pending),
+        .o_released (eng_released[e]),
+        .i_bank_done(bank_done),
+        .o_cleared  (eng_cleared[e]),
+        .o_init_done(eng_init_done[e]),
+        .i_rd_valid (rd_req_valid[e]),
+        .i_rd_bank  (rd_bank),
+        .i_rd_ch    (rd_ch),
+        .i_rd_pair  (rd_pair),
+        .o_rd_valid (rd_valid[e]),
+        .o_rd_hist  (rd_hist[e]),
+        .o_rd_trunc (rd_trunc[e])
+    );
+  end
+
+  // counters of the unselected engine read as zero
+  assign cnt_offered  = eng_cnt_offered[0] | eng_cnt_offered[1];
+  assign cnt_accepted = eng_cnt_accepted[0] | eng_cnt_accepted[1];
+  assign cnt_trunc    = eng_cnt_trunc[0] | eng_cnt_trunc[1];
+  assign cnt_notkept  = eng_cnt_notkept[0] | eng_cnt_notkept[1];
+
+  // ==========================================================================
+  // Reference histogram
+  // ==========================================================================
+
+  logic   [           1:0] ref_released;
+  logic   [           1:0] ref_cleared;
+  logic                    ref_rd_req;
+  logic                    ref_rd_bank;
+  logic   [REF_PAIR_W-1:0] ref_rd_pair;
+  logic                    ref_rd_valid;
+  count_t [           1:0] ref_rd_hist;
+
+  bk_ref_hist u_ref_hist (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_acq_bank (acq_bank),
+      .i_upd_valid(ref_upd_valid),
+      .i_upd      (ref_upd),
+      .i_pending  (ing_pending),
+      .o_released (ref_released),
+      .i_bank_done(bank_done),
+      .o_cleared  (ref_cleared),
+      .i_rd_valid (ref_rd_req),
+      .i_rd_bank  (ref_rd_bank),
+      .i_rd_pair  (ref_rd_pair),
+      .o_rd_valid (ref_rd_valid),
+      .o_rd_hist  (ref_rd_hist)
+  );
+
+  // bank state over both engines and the reference
+  logic [1:0] released;
+
+  assign released   = eng_released[0] & eng_released[1] & ref_released;
+  assign bank_clear = eng_cleared[0] & eng_cleared[1] & ref_cleared;
+  assign init_done  = &eng_init_done;
+
+  // ==========================================================================
+  // DSP path
+  // ==========================================================================
+
+  logic      rd_beat_valid;
+  logic      rd_beat_ready;
+  rd_beat_t  rd_beat;
+  logic      lam_valid;
+  logic      lam_ready;
+  lam_beat_t lam_beat;
+  logic      dsp_busy;
+
+  bk_dsp_sched #(
+      .NUM_CH(NUM_CH)
+  ) u_dsp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctx         (ctx),
+      .i_abort       (seq_abort),
+      .i_col_done    (col_done),
+      .i_col_info    (col_info),
+      .i_released    (released),
+      .o_bank_done   (bank_done),
+      .o_rd_valid    (rd_req_valid),
+      .o_rd_bank     (rd_bank),
+      .o_rd_ch       (rd_ch),
+      .o_rd_pair     (rd_pair),
+      .i_rd_valid    (rd_valid),
+      .i_rd_hist     (rd_hist),
+      .i_rd_trunc    (rd_trunc),
+      .o_ref_rd_valid(ref_rd_req),
+      .o_ref_rd_bank (ref_rd_bank),
+      .o_ref_rd_pair (ref_rd_pair),
+      .i_ref_rd_valid(ref_rd_valid),
+      .i_ref_rd_hist (ref_rd_hist),
+      .o_valid       (rd_beat_valid),
+      .i_ready       (rd_beat_ready),
+      .o_beat        (rd_beat),
+      .o_busy        (dsp_busy)
+  );
+
+  bk_pileup u_pileup (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_ctx  (ctx),
+      .i_valid(rd_beat_valid),
+      .o_ready(rd_beat_ready),
+      .i_beat (rd_beat),
+      .o_valid(lam_valid),
+      .i_ready(lam_ready),
+      .o_beat (lam_beat)
+  );
+
+  // ==========================================================================
+  // Column in the DSP stream
+  // ==========================================================================
+
+  // The scheduler releases a bank as soon as its last word is read, while
+  // that column's beats are still in the pile-up and peak pipelines. Its
+  // context stays busy, and a late abort still drops it, until the peak
+  // detector closes the column.
+  logic                  stream_active_r;
+  logic      [CTX_W-1:0] stream_ctx_r;
+  logic                  stream_abort_r;
+  logic                  stream_open;
+  logic                  stream_close;
+  lam_beat_t             peak_beat;
+
+  assign stream_open  = rd_beat_valid && rd_beat_ready && rd_beat.job.col_first;
+  assign stream_close = rec_valid && (rec_kind == REC_END || rec_kind == REC_END_DROP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stream_active_r <= 1'b0;
+      stream_ctx_r    <= '0;
+      stream_abort_r  <= 1'b0;
+    end else begin
+      if (stream_close) begin
+        stream_active_r <= 1'b0;
+        stream_abort_r  <= 1'b0;
+      end else if (stream_open) begin
+        stream_active_r <= 1'b1;
+        stream_ctx_r    <= rd_beat.job.ctx;
+      end
+
+      if (seq_abort && (stream_active_r || stream_open)) begin
+        stream_abort_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    peak_beat = lam_beat;
+    peak_beat.job.drop = lam_beat.job.drop | stream_abort_r;
+  end
+
+  always_comb begin
+    ctx_busy = seq_ctx_busy;
+    if (stream_active_r) begin
+      ctx_busy[stream_ctx_r] = 1'b1;
+    end
+  end
+
+  bk_peak u_peak (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ctx      (ctx),
+      .i_valid    (lam_valid),
+      .o_ready    (lam_ready),
+      .i_beat     (peak_beat),
+      .o_rec_valid(rec_valid),
+      .o_rec_kind (rec_kind),
+      .o_rec_data (rec_data)
+  );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (NUM_CH % NUM_ENG == 0 && ENG_CH <= ENG_CH_MAX && NUM_CH <= NUM_CH_MAX)
+    else $fatal(1, "unsupported channel count %0d", NUM_CH);
+  end
+
+  // reads only from a released bank
+  a_read_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |rd_req_valid |-> released[rd_bank]);
+
+  // no trigger before the init clear is done
+  a_trigger_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_laser_trig |-> init_done);
+`endif
+
+endmodule

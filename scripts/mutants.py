@@ -1,0 +1,237 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draws and runs one-line RTL faults
+# =============================================================================
+"""Deliberate test bugs. Each row of dv/mutants/mutants.tsv is one fault that
+is applied to a copy of rtl/ and run against the test named in the row.
+
+  draw  adds rows for units that have none yet (lines drawn with shuf)
+  run   applies every active row to a copy and reports killed or survived
+"""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[1]
+TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
+SEED_TEXT = "brisket-mutants"
+
+# ----------------------------------------------------------------------------
+# Units, their share of the 30 and the test that must catch each fault
+# ----------------------------------------------------------------------------
+
+UNITS = {
+    "admit":   {"dir": "admit",   "share": 4, "test": "dv/unit/admit/test_admit.py"},
+    "hist":    {"dir": "hist",    "share": 3, "test": "dv/unit/hist/test_hist.py"},
+    "pileup":  {"dir": "pileup",  "share": 3, "test": "dv/unit/pileup/test_pileup.py"},
+    "ingress": {"dir": "ingress", "share": 3, "test": "dv/unit/ingress/test_ingress.py"},
+    "seq":     {"dir": "seq",     "share": 2, "test": "dv/unit/seq/test_shot_seq.py"},
+    "dsp":     {"dir": "dsp",     "share": 2, "test": "dv/unit/dsp/test_dsp_sched.py"},
+    "peak":    {"dir": "peak",    "share": 2, "test": "dv/unit/peak/test_peak.py"},
+    "host":    {"dir": "host",    "share": 3, "test": "dv/unit/host/test_host.py"},
+}
+
+# Units whose rows run in CI; a unit joins once its own tests pass
+ACTIVE = os.environ.get("BK_MUTANT_UNITS", "").split(",") if os.environ.get(
+    "BK_MUTANT_UNITS") else []
+
+CONTROL_NAMES = re.compile(
+    r"\b\w*(valid|ready|state|enable|pending|done|start|last|full|empty|"
+    r"sel|grant|busy|live|drop|hold|first|clear|req|ack)\w*\b")
+
+# Fault operators in a fixed order; the first that applies is taken
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (">=", ">"),
+    ("<=", "<"),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    ("+ 1", "- 1"),
+    ("- 1", "+ 1"),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open() as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, FIELDS, delimiter="\t",
+                                lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def logic_line(text):
+    """A line of logic, not a comment, declaration or assertion."""
+    stripped = text.strip()
+    if not stripped or stripped.startswith("//"):
+        return False
+    if re.match(r"(module|endmodule|import|parameter|localparam|input|output|"
+                r"logic|typedef|assert|assume|cover|a_|`|end|begin|else\s*$)",
+                stripped):
+        return False
+    return "<=" in stripped or "=" in stripped or stripped.startswith("if")
+
+
+def body_lines(path):
+    """Line numbers of logic lines before the assertion section."""
+    lines = path.read_text().splitlines()
+    result = []
+    for number, text in enumerate(lines, start=1):
+        if "ifndef SYNTHESIS" in text:
+            break
+        if logic_line(text.split("//")[0]):
+            result.append((number, text))
+    return result
+
+
+def mutate(text):
+    code, _, comment = text.partition("//")
+    for old, new in OPERATORS:
+        # keep nonblocking assignments intact
+        probe = code.replace("<=", "\0") if old in ("<=", "<") else code
+        if old in probe:
+            position = probe.index(old)
+            mutated = code[:position] + new + code[position + len(old):]
+            return text, mutated + (("//" + comment) if comment else "")
+    return None
+
+
+def shuf(items, count):
+    """Draw count items with shuf, seeded so the draw repeats."""
+    seed_file = REPO / "build" / "mutants" / "seed.bin"
+    seed_file.parent.mkdir(parents=True, exist_ok=True)
+    seed_file.write_bytes((SEED_TEXT * 4096).encode())
+    result = subprocess.run(
+        ["shuf", f"--random-source={seed_file}"],
+        input="\n".join(items), capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()[:count]
+
+
+def draw(_args):
+    rows = read_table()
+    drawn_units = {row["unit"] for row in rows}
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+
+    for unit, info in UNITS.items():
+        if unit in drawn_units:
+            continue
+        files = sorted((REPO / "rtl" / info["dir"]).glob("*.sv"))
+        control, data = [], []
+        for path in files:
+            for number, text in body_lines(path):
+                if mutate(text) is None:
+                    continue
+                key = f"{path.relative_to(REPO / 'rtl')}:{number}"
+                (control if CONTROL_NAMES.search(text) else data).append(key)
+
+        half = info["share"] // 2
+        picks = [("control", key) for key in shuf(control, info["share"] - half)]
+        picks += [("data", key) for key in shuf(data, half)]
+        for kind, key in picks:
+            file_name, number = key.rsplit(":", 1)
+            text = (REPO / "rtl" / file_name).read_text().splitlines()[int(number) - 1]
+            old, new = mutate(text)
+            rows.append({"id": str(next_id), "unit": unit, "kind": kind,
+                         "file": file_name, "line": number, "old": old.strip(),
+                         "new": new.strip(), "test": info["test"], "waiver": ""})
+            next_id += 1
+
+    write_table(rows)
+    print(f"mutants: {len(rows)} rows in {TABLE.relative_to(REPO)}")
+
+
+def run_one(row):
+    work = REPO / "build" / "mutants" / f"m{row['id']}"
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(REPO / "rtl", work / "rtl")
+
+    target = work / "rtl" / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    # the recorded line, or the nearest line with the same text
+    recorded = int(row["line"]) - 1
+    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return row, "line gone"
+    index = min(matches, key=lambda n: abs(n - recorded))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    lint = subprocess.run(
+        ["verilator", "--lint-only", "-Wno-fatal", "-f", "bk_dtof_sensor.f",
+         "--top-module", "bk_dtof_sensor"],
+        cwd=work / "rtl", capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "no build"
+
+    env = dict(os.environ, BK_RTL_ROOT=str(work / "rtl"),
+               BK_BUILD_ROOT=str(work / "build"))
+    test = subprocess.run(
+        [sys.executable, "-m", "pytest", row["test"], "-x", "-q",
+         "-p", "no:cacheprovider"],
+        cwd=REPO, env=env, capture_output=True, text=True)
+    (work / "test.log").write_text(test.stdout + test.stderr)
+    return row, "killed" if test.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in ACTIVE]
+    if not rows:
+        print("mutants: no active rows")
+        return 1
+
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(run_one, rows):
+            results.append((row, verdict))
+            print(f"mutant {row['id']:>3} {row['unit']:<8} {row['kind']:<7} "
+                  f"{row['file']}:{row['line']:<5} {verdict}")
+
+    survivors = [row for row, verdict in results
+                 if verdict == "survived" and not row["waiver"]]
+    broken = [row for row, verdict in results if verdict in ("no build", "line gone")]
+    waived = [row for row, verdict in results if verdict == "survived" and row["waiver"]]
+    killed = len(results) - len(survivors) - len(broken) - len(waived)
+    print(f"mutants: {killed} killed, {len(survivors)} survived, "
+          f"{len(waived)} waived, {len(broken)} not run (no build or line gone)")
+    return 1 if survivors or broken or len(waived) > 2 else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    sub.add_parser("draw")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main() or 0)
