@@ -232,8 +232,15 @@ engine pipeline. The DSP reads one word (two bins) per cycle from both
 memories at the same pair index and each word read is cleared one cycle later
 on port B. Pair indices 432 and above exist only in the truncation memory.
 The bank counts as cleared one cycle after the last clear write that follows
-the DSP's bank-done strobe. After reset every word of both banks is cleared
+the DSP's bank-done strobe, and stops counting as cleared when an update for
+it arrives. The sequencer sees a bank as ready only when it is cleared and no
+column of that bank is still in the DSP path, which ends when the peak
+detector closes the column. After reset every word of both banks is cleared
 before the sequencer may fire.
+
+After the last shot of a run (stop or abort) the acquisition bank moves off
+the last column's bank once the other bank is ready, so the engines can
+release the last bank without a new period.
 
 6 DSP path
 ==========

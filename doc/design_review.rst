@@ -31,28 +31,28 @@ the test or run that covers it.
      - Ingress tracks the last port event of every shot and emits entry
        records at the span start and the gate start. The pile-up unit
        subtracts the shots still dead at each bin.
-     - ``test_review_entry_ambient``
+     - ``test_pre_gate_ambient``
    * - 2
      - Bins with only one to four live shots turn a single ambient count into
        a spike above a real echo.
      - High
      - The live-shot count travels with each bin. Bins under the live floor
        carry no data and the threshold's noise term grows as ``N / L``.
-     - ``test_review_live_floor``
+     - ``test_flood_echo_live_floor``
    * - 3
      - The truncation memory of the engine read last was never cleared, so
        the boundary check deadlocked.
      - High
      - The truncation histogram is a second two-port read-modify-write core,
        cleared behind the reader like the event memory.
-     - ``test_review_many_columns``, ``test_hist`` (unit)
+     - ``test_clear_many_columns``, ``test_hist`` (unit)
    * - 4
      - A commit at a boundary changed the shot count, ``G`` or the gates of
        columns already in flight.
      - High
      - Every column carries its context, and a commit waits for a free one of
        four slots.
-     - ``test_review_commit_in_flight``
+     - ``test_context_in_flight``
    * - 5
      - Disabling the sequencer in mid-period stranded a bank, and a disabled
        channel with queued events blocked release.
@@ -60,7 +60,7 @@ the test or run that covers it.
      - Stop drains at a column boundary, abort drops whole columns at a shot
        boundary, enable starts only from idle, and channel enable gates
        ingress only.
-     - ``test_stop_abort``, ``test_review_disable_channel``
+     - ``test_stop_abort_reenable``, ``test_stop_disable_channel``
    * - 6
      - Two echoes one coarse bin apart merge after the matched filter.
      - High
@@ -74,13 +74,13 @@ the test or run that covers it.
      - Non-guaranteed events of the ending shot stay eligible against their
        own pool until the channel's first new event is written. The shares
        are measured, not assumed.
-     - ``test_flood_shares``, ``test_admit`` (unit)
+     - ``test_flood_all``, ``test_flood_eight``, ``test_flood_one``, ``test_admit`` (unit)
    * - 8
      - Corrected counts at 4,095 shots overflow a 16-bit operand.
      - High
      - Shots per pass are 1 to 4,095 and the stream carries lambda in Q4.11,
        independent of ``N``.
-     - ``test_retroreflector``
+     - ``test_retro_saturation``
    * - 9
      - A single column's ambient estimate at 20 Mcps has a spread near 8%.
      - Medium
@@ -109,7 +109,7 @@ against the design as it stands.
      - Where ``L`` is at least the live floor and ``H >= L``, the logarithm
        uses ``L - H = 1`` and the bin is flagged saturated and stays a peak
        candidate.
-     - ``test_review_bright_target``
+     - ``test_bright_saturated_echo``
    * - 2
      - The canceller learns a moderate near target as crosstalk over many
        columns and removes it.
@@ -124,14 +124,14 @@ against the design as it stands.
      - High
      - The hits of a bin include its truncations, and only truncations
        before the bin leave the live-shot count.
-     - ``test_review_flood_echo``
+     - ``test_flood_echo_live_floor``
    * - 4
      - A range gate that opens after the pulse removed the pre-pulse ambient,
        so every count passed the threshold.
      - High
      - Pre-pulse events are offered whatever the gate, and a second entry
        record marks the gate start.
-     - ``test_review_late_gate``
+     - ``test_late_gate``
    * - 5
      - The threshold ignores the shot noise of cancelled crosstalk, so
        phantom near targets appear.

@@ -139,8 +139,6 @@ module bk_hist
 
   logic [1:0] upd_in;
   logic [1:0] rd_in;
-  logic [1:0] acq_to;
-  logic       acq_bank_r;
   logic [1:0] done_pend_r;
   logic [1:0] cleared_r;
   logic [1:0] done_pend_nxt;
@@ -151,7 +149,6 @@ module bk_hist
 
     assign upd_in[b] = (i_upd_valid && i_upd.bank == BANK) || (i_tr_valid && i_tr.bank == BANK);
     assign rd_in[b] = i_rd_valid && i_rd_bank == BANK;
-    assign acq_to[b] = i_acq_bank == BANK && acq_bank_r != BANK;
 
     // Updates presented this cycle count as in the pipeline, because the
     // pending flags may already have dropped for them.
@@ -165,7 +162,8 @@ module bk_hist
 
   // A bank counts as cleared once the clear of the last word read before or
   // with the bank-done strobe is in its write cycle. It stops being cleared
-  // when acquisition moves to it or an update for it enters the engine.
+  // when an update for it enters the engine, the only way its contents can
+  // change.
   always_comb begin
     done_pend_nxt = done_pend_r | i_bank_done;
     cleared_nxt   = cleared_r;
@@ -174,7 +172,7 @@ module bk_hist
         cleared_nxt[b]   = 1'b1;
         done_pend_nxt[b] = 1'b0;
       end
-      if (acq_to[b] || upd_in[b]) begin
+      if (upd_in[b]) begin
         cleared_nxt[b]   = 1'b0;
         done_pend_nxt[b] = 1'b0;
       end
@@ -183,11 +181,9 @@ module bk_hist
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acq_bank_r  <= 1'b0;
       done_pend_r <= '0;
       cleared_r   <= '1;
     end else begin
-      acq_bank_r <= i_acq_bank;
       if (o_init_done) begin
         done_pend_r <= done_pend_nxt;
         cleared_r   <= cleared_nxt;

@@ -99,8 +99,6 @@ module bk_ref_hist
 
   logic [1:0] upd_in;
   logic [1:0] rd_in;
-  logic [1:0] acq_to;
-  logic       acq_bank_r;
   logic [1:0] done_pend_r;
   logic [1:0] cleared_r;
   logic [1:0] done_pend_nxt;
@@ -111,7 +109,6 @@ module bk_ref_hist
 
     assign upd_in[b] = i_upd_valid && i_upd.bank == BANK;
     assign rd_in[b] = i_rd_valid && i_rd_bank == BANK;
-    assign acq_to[b] = i_acq_bank == BANK && acq_bank_r != BANK;
 
     assign o_released[b] = i_acq_bank != BANK
                         && !i_pending[b]
@@ -128,7 +125,7 @@ module bk_ref_hist
         cleared_nxt[b]   = 1'b1;
         done_pend_nxt[b] = 1'b0;
       end
-      if (acq_to[b] || upd_in[b]) begin
+      if (upd_in[b]) begin
         cleared_nxt[b]   = 1'b0;
         done_pend_nxt[b] = 1'b0;
       end
@@ -137,11 +134,9 @@ module bk_ref_hist
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      acq_bank_r  <= 1'b0;
       done_pend_r <= '0;
       cleared_r   <= '1;
     end else begin
-      acq_bank_r  <= i_acq_bank;
       done_pend_r <= done_pend_nxt;
       cleared_r   <= cleared_nxt;
     end

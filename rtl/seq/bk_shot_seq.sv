@@ -106,6 +106,7 @@ module bk_shot_seq
   logic                                 shot_start_r;
   shot_t                                shot_r;
   logic                                 acq_bank_r;
+  logic                                 acq_move_r;
   logic                                 col_done_r;
   col_info_t                            col_info_r;
   logic       [ CNT32_W-1:0]            idle_r;
@@ -206,7 +207,7 @@ module bk_shot_seq
 
   // drained after a stop or an abort
   assign end_go = (stopping || aborting) && !col_active_r && (launch_r == LAUNCH_NONE)
-                  && !done_pend_r && !col_done_r && (i_bank_clear == 2'b11);
+                  && !done_pend_r && !col_done_r && !acq_move_r && (i_bank_clear == 2'b11);
 
   // The first trigger of a run has no earliest time, so idle cycles are
   // counted only between triggers of one run.
@@ -447,6 +448,7 @@ module bk_shot_seq
       shot_start_r <= 1'b0;
       shot_r       <= '0;
       acq_bank_r   <= 1'b0;
+      acq_move_r   <= 1'b0;
       col_done_r   <= 1'b0;
       col_info_r   <= '0;
       idle_r       <= '0;
@@ -479,7 +481,18 @@ module bk_shot_seq
         shot_r.bank   <= !col_bank_r;
         shot_r.ctx    <= col_ctx_r;
         shot_r.first  <= 1'b0;
-        acq_bank_r    <= !col_bank_r;
+      end
+
+      // After the last shot the acquisition bank moves off the last column's
+      // bank, so the engines can release it. The move waits until the other
+      // bank is cleared, because the DSP may still be reading it.
+      if (first_go) begin
+        acq_move_r <= 1'b0;
+      end else if (marker_go) begin
+        acq_move_r <= 1'b1;
+      end else if (acq_move_r && i_bank_clear[!acq_bank_r]) begin
+        acq_move_r <= 1'b0;
+        acq_bank_r <= !acq_bank_r;
       end
 
       // an abort in the cycle before col_done drops the finished column too

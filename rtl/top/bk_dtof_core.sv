@@ -318,9 +318,8 @@ module bk_dtof_core
   // bank state over both engines and the reference
   logic [1:0] released;
 
-  assign released   = eng_released[0] & eng_released[1] & ref_released;
-  assign bank_clear = eng_cleared[0] & eng_cleared[1] & ref_cleared;
-  assign init_done  = &eng_init_done;
+  assign released  = eng_released[0] & eng_released[1] & ref_released;
+  assign init_done = &eng_init_done;
 
   // ==========================================================================
   // DSP path
@@ -376,53 +375,80 @@ module bk_dtof_core
   );
 
   // ==========================================================================
-  // Column in the DSP stream
+  // Columns in the DSP path
   // ==========================================================================
 
-  // The scheduler releases a bank as soon as its last word is read, while
-  // that column's beats are still in the pile-up and peak pipelines. Its
-  // context stays busy, and a late abort still drops it, until the peak
-  // detector closes the column.
-  logic                  stream_active_r;
-  logic      [CTX_W-1:0] stream_ctx_r;
-  logic                  stream_abort_r;
-  logic                  stream_open;
-  logic                  stream_close;
-  lam_beat_t             peak_beat;
+  // A column stays in flight from its col_done until the peak detector
+  // closes it. Until then its context is busy and its bank does not count as
+  // cleared, because the scheduler frees the bank at its last read while the
+  // column's beats are still in the pile-up and peak pipelines. At most two
+  // columns are in flight: the next boundary waits for the older one.
+  localparam int FLIGHT = 2;
 
-  assign stream_open  = rd_beat_valid && rd_beat_ready && rd_beat.job.col_first;
-  assign stream_close = rec_valid && (rec_kind == REC_END || rec_kind == REC_END_DROP);
+  logic      [ FLIGHT-1:0]            flight_valid_r;
+  logic      [ FLIGHT-1:0][CTX_W-1:0] flight_ctx_r;
+  logic      [ FLIGHT-1:0]            flight_bank_r;
+  logic                               flight_abort_r;
+  logic                               flight_close;
+  logic      [        1:0]            flight_banks;
+  logic      [NUM_CTX-1:0]            flight_ctxs;
+  lam_beat_t                          peak_beat;
+
+  assign flight_close = rec_valid && (rec_kind == REC_END || rec_kind == REC_END_DROP);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stream_active_r <= 1'b0;
-      stream_ctx_r    <= '0;
-      stream_abort_r  <= 1'b0;
+      flight_valid_r <= '0;
+      flight_ctx_r   <= '0;
+      flight_bank_r  <= '0;
+      flight_abort_r <= 1'b0;
     end else begin
-      if (stream_close) begin
-        stream_active_r <= 1'b0;
-        stream_abort_r  <= 1'b0;
-      end else if (stream_open) begin
-        stream_active_r <= 1'b1;
-        stream_ctx_r    <= rd_beat.job.ctx;
+      // pop the oldest, then push behind what is left
+      if (flight_close) begin
+        flight_valid_r[0] <= flight_valid_r[1];
+        flight_ctx_r[0]   <= flight_ctx_r[1];
+        flight_bank_r[0]  <= flight_bank_r[1];
+        flight_valid_r[1] <= 1'b0;
       end
 
-      if (seq_abort && (stream_active_r || stream_open)) begin
-        stream_abort_r <= 1'b1;
+      if (col_done) begin
+        if (flight_close ? !flight_valid_r[1] : !flight_valid_r[0]) begin
+          flight_valid_r[0] <= 1'b1;
+          flight_ctx_r[0]   <= col_info.ctx;
+          flight_bank_r[0]  <= col_info.bank;
+        end else begin
+          flight_valid_r[1] <= 1'b1;
+          flight_ctx_r[1]   <= col_info.ctx;
+          flight_bank_r[1]  <= col_info.bank;
+        end
+      end
+
+      // an abort drops every column in flight, also beats past the scheduler
+      if (seq_abort && (|flight_valid_r || col_done)) begin
+        flight_abort_r <= 1'b1;
+      end else if (flight_valid_r == '0 && !col_done) begin
+        flight_abort_r <= 1'b0;
       end
     end
   end
+
+  always_comb begin
+    flight_banks = '0;
+    flight_ctxs  = '0;
+    for (int f = 0; f < FLIGHT; f++) begin
+      if (flight_valid_r[f]) begin
+        flight_banks[flight_bank_r[f]] = 1'b1;
+        flight_ctxs[flight_ctx_r[f]]   = 1'b1;
+      end
+    end
+  end
+
+  assign ctx_busy   = seq_ctx_busy | flight_ctxs;
+  assign bank_clear = eng_cleared[0] & eng_cleared[1] & ref_cleared & ~flight_banks;
 
   always_comb begin
     peak_beat = lam_beat;
-    peak_beat.job.drop = lam_beat.job.drop | stream_abort_r;
-  end
-
-  always_comb begin
-    ctx_busy = seq_ctx_busy;
-    if (stream_active_r) begin
-      ctx_busy[stream_ctx_r] = 1'b1;
-    end
+    peak_beat.job.drop = lam_beat.job.drop | flight_abort_r;
   end
 
   bk_peak u_peak (
@@ -450,6 +476,15 @@ module bk_dtof_core
   // reads only from a released bank
   a_read_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |rd_req_valid |-> released[rd_bank]);
+
+  // in-flight columns never exceed two
+  a_flight_depth :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    col_done && !flight_close |-> !flight_valid_r[1]);
+
+  // every closed column was in flight
+  a_flight_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_close |-> flight_valid_r[0]);
 
   // no trigger before the init clear is done
   a_trigger_after_init :

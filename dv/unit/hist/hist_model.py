@@ -99,7 +99,7 @@ class BankState:
             nxt = self.cleared[b]
             if pend and rd_bank != b:
                 nxt, pend = 1, 0
-            if (acq == b and self.acq_prev != b) or b in upd_banks:
+            if b in upd_banks:
                 nxt, pend = 0, 0
             self.cleared[b], self.done_pend[b] = nxt, int(pend)
         self.acq_prev = acq

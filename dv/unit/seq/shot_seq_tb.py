@@ -379,8 +379,8 @@ def check_marker(bench, dither=None):
     assert marker["cycle"] >= last + SHOT_CYC
     assert marker["cycle"] == last + SHOT_CYC + (dither or 0)
     assert marker["first"] == 0
-    assert marker["acq_bank"] != bench.live_shots()[-1]["bank"]
-    assert marker["bank"] == marker["acq_bank"]
+    # the acquisition bank moves off the last bank only once the other is clear
+    assert marker["bank"] != bench.live_shots()[-1]["bank"]
     assert bench.done[-1]["cycle"] == marker["cycle"] + 1
     return marker
 

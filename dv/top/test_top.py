@@ -1,0 +1,72 @@
+# =============================================================================
+# test_top.py : pytest entry for the sensor-die top-level tests
+# =============================================================================
+
+import os
+import sys
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+
+# The runner hands this process's sys.path to the simulator as PYTHONPATH.
+for _path in (DV, DV / "common", DV / "top", DV / "model"):
+    if str(_path) not in sys.path:
+        sys.path.insert(0, str(_path))
+
+from bk_runner import REPO, read_filelist, run  # noqa: E402
+
+NUM_CH     = int(os.environ.get("BK_NUM_CH", "32"))
+BUILD_NAME = f"top/ch{NUM_CH}"
+BUILD_DIR  = REPO / "build" / BUILD_NAME
+TB         = DV / "tb" / "tb_top.sv"
+
+# longest first, so parallel workers finish together
+TESTS = [
+    "test_retro_saturation",
+    "test_quiet_scene",
+    "test_flood_all",
+    "test_flood_eight",
+    "test_flood_one",
+    "test_trigger_cycle_event",
+    "test_bank_swap_same_bin",
+    "test_commit_on_boundary",
+    "test_host_stall_drop",
+    "test_stop_abort_reenable",
+    "test_reset_mid_traffic",
+    "test_pre_gate_ambient",
+    "test_flood_echo_live_floor",
+    "test_clear_many_columns",
+    "test_context_in_flight",
+    "test_stop_disable_channel",
+    "test_bright_saturated_echo",
+    "test_late_gate",
+]
+
+
+def _environment(testcase):
+    paths = [DV, DV / "common", DV / "top", DV / "model"]
+    existing = os.environ.get("PYTHONPATH", "")
+    return {
+        "PYTHONPATH": os.pathsep.join([str(p) for p in paths] + ([existing] if existing else [])),
+        "BK_NUM_CH": str(NUM_CH),
+        "BK_FIGURES_DIR": str(REPO / "build" / "top" / "figures"),
+    }
+
+
+def _sources():
+    return read_filelist("bk_dtof_sensor.f") + [TB]
+
+
+def _run(testcase, **options):
+    test_dir = BUILD_DIR / "runs" / testcase
+    test_dir.mkdir(parents=True, exist_ok=True)
+    run("tb_top", _sources(), "bk_top_tests", BUILD_NAME,
+        parameters={"NUM_CH": NUM_CH}, testcase=testcase,
+        extra_env=_environment(testcase), test_dir=test_dir, **options)
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_top(testcase):
+    _run(testcase)
