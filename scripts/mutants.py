@@ -40,8 +40,7 @@ UNITS = {
 }
 
 # Units whose rows run in CI; a unit joins once its own tests pass
-ACTIVE = os.environ.get("BK_MUTANT_UNITS", "").split(",") if os.environ.get(
-    "BK_MUTANT_UNITS") else []
+ACTIVE = ["admit", "hist", "pileup", "ingress", "seq", "dsp", "peak", "host"]
 
 CONTROL_NAMES = re.compile(
     r"\b\w*(valid|ready|state|enable|pending|done|start|last|full|empty|"
@@ -94,6 +93,9 @@ def logic_line(text):
     if re.match(r"(module|endmodule|import|parameter|localparam|input|output|"
                 r"logic|typedef|assert|assume|cover|a_|`|end|begin|else\s*$)",
                 stripped):
+        return False
+    # reset conditions and loop headers give trivial or unbuildable faults
+    if "i_rst_n" in stripped or stripped.startswith("for"):
         return False
     return "<=" in stripped or "=" in stripped or stripped.startswith("if")
 
