@@ -309,6 +309,8 @@ back_to_back              24 columns of 0 to 128 echoes, backpressure
 drop_when_full            third column dropped whole, later columns kept
 start_on_release          START in the cycle the last beat is taken
 end_drop                  END_DROP release and drop counts
+stall_then_backpressure   ready low over five columns, three dropped whole,
+                          then 30% backpressure from mid-column
 random_columns            60 random columns with drops and END_DROP
 reset_midstream           reset under traffic, access in the first cycle after
                           reset, then clean columns

@@ -46,6 +46,7 @@ SEED_CHANNEL_DISABLE = 116
 SEED_BRIGHT_128      = 117
 SEED_LATE_GATE       = 118
 SEED_FLOOD_ECHO      = 119
+SEED_PRE_GATE_WIDE   = 120
 
 
 def range_to_lsb(distance_m):

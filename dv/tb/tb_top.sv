@@ -229,13 +229,24 @@ module tb_top
   // sides agree on every transfer while the random draw stays out of Python.
   logic [ 7:0] bp_level;  // tready low when the draw is below this, 0 never
   logic [15:0] bp_seed;
+  logic        bp_hold;   // tready held low
+  logic [ 7:0] bp_level_r;
+  logic        bp_hold_r;
   logic [15:0] bp_lfsr_r;
   logic        bp_gate;
 
   initial begin
     bp_level  = '0;
     bp_seed   = 16'h1;
+    bp_hold   = 1'b0;
     bp_lfsr_r = 16'h1;
+  end
+
+  // Python writes land between edges, so they are registered here to change
+  // at an edge like every other input the sink samples.
+  always @(posedge clk) begin
+    bp_level_r <= bp_level;
+    bp_hold_r  <= bp_hold;
   end
 
   always @(posedge clk) begin
@@ -246,7 +257,7 @@ module tb_top
     end
   end
 
-  assign bp_gate     = (bp_lfsr_r[7:0] ^ bp_lfsr_r[15:8]) >= bp_level;
+  assign bp_gate     = !bp_hold_r && ((bp_lfsr_r[7:0] ^ bp_lfsr_r[15:8]) >= bp_level_r);
   assign dut_tready  = axis_tready && bp_gate;
   assign axis_tvalid = dut_tvalid && bp_gate;
 

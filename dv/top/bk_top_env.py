@@ -117,14 +117,14 @@ class TopEnv:
 
     def set_backpressure(self, probability):
         """Random tready low with the given probability per cycle, drawn in the harness."""
-        self.axis.pause = False
+        self.dut.bp_hold.value = 0
         self.dut.bp_seed.value = self.rng.randrange(1, 1 << 16)
         self.dut.bp_level.value = max(0, min(255, int(round(probability * 256))))
 
     def stall(self, on):
         """Hold tready low (on) or return to no backpressure."""
         self.dut.bp_level.value = 0
-        self.axis.pause = bool(on)
+        self.dut.bp_hold.value = int(bool(on))
 
     async def write(self, address, data, strobe=-1, error=False):
         await self.apb.write(address, data, strb=strobe, error_expected=error)

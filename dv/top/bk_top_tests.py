@@ -477,14 +477,26 @@ async def test_reset_mid_traffic(dut):
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_pre_gate_ambient(dut):
     """Entry records keep the pre-pulse ambient right at 20 Mcps."""
+    await _pre_gate_ambient(dut, "pre_gate_ambient", mc.SEED_PRE_GATE, stride=4,
+                            columns=2)
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_pre_gate_ambient_wide(dut):
+    """The same measurement on all 32 channels over three columns (96 samples)."""
+    await _pre_gate_ambient(dut, "pre_gate_ambient_wide", mc.SEED_PRE_GATE_WIDE,
+                            stride=1, columns=3)
+
+
+async def _pre_gate_ambient(dut, name, seed, stride, columns):
     hist_start = 1023
-    env = await start(dut, mc.SEED_PRE_GATE, base_regs(hist_start=hist_start),
-                      limit_cycles=150000)
-    flooded = set(range(0, env.num_ch, 4))
+    env = await start(dut, seed, base_regs(hist_start=hist_start),
+                      limit_cycles=(columns + 1) * 75000)
+    flooded = set(range(0, env.num_ch, stride))
     scene = scenes.flood_scene(env.num_ch, flooded, rate_mcps=scenes.BRIGHT_MCPS,
                                hist_start=hist_start)
-    await env.enable(mc_source(env, scene, mc.SEED_PRE_GATE))
-    await env.run_columns(2, 3 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await env.enable(mc_source(env, scene, seed))
+    await env.run_columns(columns, (columns + 1) * CYCLES_COLUMN, DRAIN_CYCLES)
 
     truth = scenes.BRIGHT_MCPS * 1e6 * 16 * mc.LSB_S   # photons per bin and shot
     measured, without_entries, bound_errors = [], [], []
@@ -505,7 +517,7 @@ async def test_pre_gate_ambient(dut):
     error = float(np.mean(measured)) / truth - 1.0
     error_plain = float(np.mean(without_entries)) / truth - 1.0
     spread = float(np.std(measured)) / truth
-    record_figures("pre_gate_ambient", {"truth_per_bin": truth,
+    record_figures(name, {"truth_per_bin": truth,
                                         "mean_error": round(error, 4),
                                         "spread": round(spread, 4),
                                         "error_without_entries": round(error_plain, 4),

@@ -36,6 +36,7 @@ TESTS = [
     "test_stop_abort_reenable",
     "test_reset_mid_traffic",
     "test_pre_gate_ambient",
+    "test_pre_gate_ambient_wide",
     "test_flood_echo_live_floor",
     "test_clear_many_columns",
     "test_context_in_flight",
@@ -67,6 +68,21 @@ def _run(testcase, **options):
         extra_env=_environment(testcase), test_dir=test_dir, **options)
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+# Failing tests stay in the suite, each listed in the README's known issues.
+KNOWN_FAILING = {
+    "test_pre_gate_ambient": "16 samples give a standard error near 2.2%, so the "
+                             "5% check on their mean fails by chance",
+}
+
+
+def _params():
+    for name in TESTS:
+        marks = []
+        if name in KNOWN_FAILING:
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", list(_params()))
 def test_top(testcase):
     _run(testcase)

@@ -829,6 +829,41 @@ async def end_drop(dut):
 
 
 @cocotb.test()
+async def stall_then_backpressure(dut):
+    """tready low over five columns, then random backpressure from mid-column."""
+    tb = await start(dut)
+    rng = random.Random(23)
+    await tb.write(REG_IRQ_EN, IRQ_COL_DROP)
+    tb.sink.pause = True
+
+    # an empty column and one of 61 echoes fill both slots, the next three are dropped
+    records = []
+    for seq, count in enumerate((0, 61, 60, 0, 67)):
+        records += column_records(*make_column(rng, seq, count), rng, gap=0.5)
+        records += [None] * 200
+    await send_records(tb, records)
+    assert tb.stream.drops == 3
+    assert tb.stream.ready == 2
+    assert int(dut.o_irq.value) == 1
+    assert int(dut.m_axis_tvalid.value) == 1
+    assert int(dut.m_axis_tdata.value) >> 62 == 0b10
+
+    # the stream resumes while the next column is coming in
+    records = []
+    for seq, count in enumerate((64, 0, 128, 5), start=5):
+        records += column_records(*make_column(rng, seq, count), rng, gap=0.5)
+        records += [None] * rng.choice([0, 20])
+    sender = cocotb.start_soon(send_records(tb, records))
+    await tb.cycles(40)
+    tb.sink.set_pause_generator(random_pauses(rng, 0.3))
+    await sender
+    frames = await check_stream(tb, extra_cycles=600)
+    sequences = [f[0] >> 32 & 0xFFFF for f in frames]
+    assert sequences[:2] == [0, 1] and sequences[-1] == 8
+    assert all(f[0] >> 62 == 0b10 for f in frames)
+
+
+@cocotb.test()
 async def random_columns(dut):
     """Random columns, drops and backpressure against the cycle model."""
     tb = await start(dut)

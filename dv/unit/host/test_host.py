@@ -37,6 +37,7 @@ TESTS = [
     "drop_when_full",
     "start_on_release",
     "end_drop",
+    "stall_then_backpressure",
     "random_columns",
     "reset_midstream",
     "first_cycle_write",
