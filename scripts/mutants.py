@@ -203,7 +203,8 @@ def run_one(row):
 
 
 def run(args):
-    rows = [row for row in read_table() if row["unit"] in ACTIVE]
+    rows = [row for row in read_table() if row["unit"] in ACTIVE
+            and (not args.ids or row["id"] in args.ids.split(","))]
     if not rows:
         print("mutants: no active rows")
         return 1
@@ -231,6 +232,7 @@ def main():
     sub.add_parser("draw")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--ids", default="", help="comma-separated rows, all when empty")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

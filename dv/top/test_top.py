@@ -15,11 +15,11 @@ for _path in (DV, DV / "common", DV / "top", DV / "model"):
     if str(_path) not in sys.path:
         sys.path.insert(0, str(_path))
 
-from bk_runner import REPO, read_filelist, run  # noqa: E402
+from bk_runner import BUILD, REPO, read_filelist, run  # noqa: E402
 
 NUM_CH     = int(os.environ.get("BK_NUM_CH", "32"))
 BUILD_NAME = f"top/ch{NUM_CH}"
-BUILD_DIR  = REPO / "build" / BUILD_NAME
+BUILD_DIR  = BUILD / BUILD_NAME
 TB         = DV / "tb" / "tb_top.sv"
 
 # longest first, so parallel workers finish together
@@ -52,7 +52,7 @@ def _environment(testcase):
     return {
         "PYTHONPATH": os.pathsep.join([str(p) for p in paths] + ([existing] if existing else [])),
         "BK_NUM_CH": str(NUM_CH),
-        "BK_FIGURES_DIR": str(REPO / "build" / "top" / "figures"),
+        "BK_FIGURES_DIR": str(BUILD / "top" / "figures"),
     }
 
 

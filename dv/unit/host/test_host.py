@@ -12,15 +12,15 @@ import pytest
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from bk_runner import REPO, run  # noqa: E402
+from bk_runner import REPO, RTL, run  # noqa: E402
 
 SOURCES = [
-    REPO / "rtl" / "pkg" / "bk_pkg.sv",
-    REPO / "rtl" / "common" / "bk_ram_2p.sv",
-    REPO / "rtl" / "host" / "bk_host_regs.sv",
-    REPO / "rtl" / "host" / "bk_rec_buf.sv",
-    REPO / "rtl" / "host" / "bk_host.sv",
-    REPO / "rtl" / "host" / "bk_apb_slave.sv",
+    RTL / "pkg" / "bk_pkg.sv",
+    RTL / "common" / "bk_ram_2p.sv",
+    RTL / "host" / "bk_host_regs.sv",
+    RTL / "host" / "bk_rec_buf.sv",
+    RTL / "host" / "bk_host.sv",
+    RTL / "host" / "bk_apb_slave.sv",
     REPO / "dv" / "unit" / "host" / "tb_host.sv",
 ]
 

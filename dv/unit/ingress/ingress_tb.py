@@ -68,6 +68,10 @@ def pack_shot(live, zoom, parity, bank, ctx, first=0):
 # Harness
 # =============================================================================
 
+# cycles after which an idle lane has nothing left in flight
+QUIET_CYCLES = 6
+
+
 class Shot:
     def __init__(self, cycle, live, ctx, parity, bank, zoom=0):
         self.cycle = cycle
@@ -99,6 +103,7 @@ class Harness:
         self.refs = []           # (cycle, bin, bank)
         self.port_err_pulses = 0
         self.errors = []
+        self.last_activity = -100
 
     async def start(self):
         dut = self.dut
@@ -133,6 +138,8 @@ class Harness:
     def drive(self, cycle):
         dut = self.dut
         marker = [s for s in self.shots if s.cycle == cycle]
+        if marker or cycle in self.events:
+            self.last_activity = cycle
         if marker:
             s = marker[0]
             dut.i_shot_start.value = 1
@@ -158,6 +165,9 @@ class Harness:
         if int(dut.o_shot_start.value):
             self.out_markers.append(cycle)
         pending = int(dut.o_pending.value)
+        # nothing in flight a few cycles after the last event or marker
+        if pending and cycle - self.last_activity > QUIET_CYCLES:
+            self.errors.append(f"cycle {cycle}: pending {pending:02b} with nothing in flight")
         offer_valid = int(dut.o_offer_valid.value)
         entry_valid = int(dut.o_entry_valid.value)
         if offer_valid:
