@@ -193,10 +193,10 @@ inside the wrapper. The macro choice is listed below.
 ===============  ====================================================
 Wrapper          Macro choice
 ===============  ====================================================
-``bk_ram_2p``    width 32 when ``WIDTH`` > 16, else 16, and depth 1,024
-                 when ``DEPTH`` > 512, 512 when ``DEPTH`` > 256, else 256
-``bk_ram_1p``    width 64 when ``WIDTH`` > 32, 32 when > 16, else 16,
-                 and depth as for ``bk_ram_2p``
+``bk_ram_2p``    RM_IHPSG13_2P_1024x32 when ``DEPTH`` > 512, else
+                 RM_IHPSG13_2P_512x32
+``bk_ram_1p``    RM_IHPSG13_1P_512x64 when ``WIDTH`` > 32, else
+                 RM_IHPSG13_1P_1024x32
 ===============  ====================================================
 
 ========================  ============  =======================  ======
@@ -216,9 +216,9 @@ plus two 512 x 8 macros for the same 24-bit word.
 
 The mapping was compiled with the macro Verilog models of the PDK (functional
 mode) and run against a reference array for every geometry in the table,
-random reads and writes on both ports, plus 200 x 12 on ``bk_ram_2p`` and
-1,024 x 32, 3,000 x 40 and 256 x 16 on ``bk_ram_1p``. It has not been through
-synthesis or layout.
+random reads and writes on both ports. The mapping now keeps only the macro
+shapes above, and the trimmed wrapper was compiled against the macro models
+again but not rerun. It has not been through synthesis or layout.
 
 9 Assertions
 ============

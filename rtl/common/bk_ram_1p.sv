@@ -21,8 +21,9 @@ module bk_ram_1p #(
   // IHP SG13G2 single-port macro tiling
   // ==========================================================================
 
-  localparam int MACRO_W = (WIDTH > 32) ? 64 : (WIDTH > 16) ? 32 : 16;
-  localparam int MACRO_D = (DEPTH > 512) ? 1024 : (DEPTH > 256) ? 512 : 256;
+  // Two macro shapes cover narrow deep and wide shallow memories.
+  localparam int MACRO_W = (WIDTH > 32) ? 64 : 32;
+  localparam int MACRO_D = (WIDTH > 32) ? 512 : 1024;
   localparam int MACRO_AW = $clog2(MACRO_D);
   localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
@@ -75,48 +76,8 @@ module bk_ram_1p #(
   // macro array
   for (genvar r = 0; r < ROWS; r++) begin : g_row
     for (genvar c = 0; c < COLS; c++) begin : g_col
-      if (MACRO_D == 1024 && MACRO_W == 64) begin : g_1024x64
-        RM_IHPSG13_1P_1024x64_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (men[r]),
-            .A_WEN      (wen),
-            .A_REN      (ren),
-            .A_ADDR     (maddr),
-            .A_DIN      (mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 1024 && MACRO_W == 32) begin : g_1024x32
+      if (MACRO_D == 1024 && MACRO_W == 32) begin : g_1024x32
         RM_IHPSG13_1P_1024x32_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (men[r]),
-            .A_WEN      (wen),
-            .A_REN      (ren),
-            .A_ADDR     (maddr),
-            .A_DIN      (mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 1024 && MACRO_W == 16) begin : g_1024x16
-        RM_IHPSG13_1P_1024x16_c2_bm_bist u_macro (
             .A_CLK      (i_clk),
             .A_MEN      (men[r]),
             .A_WEN      (wen),
@@ -137,106 +98,6 @@ module bk_ram_1p #(
         );
       end else if (MACRO_D == 512 && MACRO_W == 64) begin : g_512x64
         RM_IHPSG13_1P_512x64_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (men[r]),
-            .A_WEN      (wen),
-            .A_REN      (ren),
-            .A_ADDR     (maddr),
-            .A_DIN      (mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 512 && MACRO_W == 32) begin : g_512x32
-        RM_IHPSG13_1P_512x32_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (men[r]),
-            .A_WEN      (wen),
-            .A_REN      (ren),
-            .A_ADDR     (maddr),
-            .A_DIN      (mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 512 && MACRO_W == 16) begin : g_512x16
-        RM_IHPSG13_1P_512x16_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (men[r]),
-            .A_WEN      (wen),
-            .A_REN      (ren),
-            .A_ADDR     (maddr),
-            .A_DIN      (mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 256 && MACRO_W == 64) begin : g_256x64
-        RM_IHPSG13_1P_256x64_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (men[r]),
-            .A_WEN      (wen),
-            .A_REN      (ren),
-            .A_ADDR     (maddr),
-            .A_DIN      (mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 256 && MACRO_W == 32) begin : g_256x32
-        RM_IHPSG13_1P_256x32_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (men[r]),
-            .A_WEN      (wen),
-            .A_REN      (ren),
-            .A_ADDR     (maddr),
-            .A_DIN      (mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 256 && MACRO_W == 16) begin : g_256x16
-        RM_IHPSG13_1P_256x16_c2_bm_bist u_macro (
             .A_CLK      (i_clk),
             .A_MEN      (men[r]),
             .A_WEN      (wen),

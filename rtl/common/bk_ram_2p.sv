@@ -28,8 +28,9 @@ module bk_ram_2p #(
   // IHP SG13G2 two-port macro tiling
   // ==========================================================================
 
-  localparam int MACRO_W = (WIDTH > 16) ? 32 : 16;
-  localparam int MACRO_D = (DEPTH > 512) ? 1024 : (DEPTH > 256) ? 512 : 256;
+  // The design uses two macro sizes, so only these are mapped.
+  localparam int MACRO_W = 32;
+  localparam int MACRO_D = (DEPTH > 512) ? 1024 : 512;
   localparam int MACRO_AW = $clog2(MACRO_D);
   localparam int ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam int COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
@@ -140,156 +141,8 @@ module bk_ram_2p #(
             .B_BIST_DIN ('0),
             .B_BIST_BM  ('0)
         );
-      end else if (MACRO_D == 1024 && MACRO_W == 16) begin : g_1024x16
-        RM_IHPSG13_2P_1024x16_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (a_men[r]),
-            .A_WEN      (a_wen),
-            .A_REN      (a_ren),
-            .A_ADDR     (a_maddr),
-            .A_DIN      (a_mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (i_clk),
-            .B_MEN      (b_men[r]),
-            .B_WEN      (b_wen),
-            .B_REN      (b_ren),
-            .B_ADDR     (b_maddr),
-            .B_DIN      (b_mdin[c]),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_mdout[r][c]),
-            .B_BM       (mask[c]),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-        );
       end else if (MACRO_D == 512 && MACRO_W == 32) begin : g_512x32
         RM_IHPSG13_2P_512x32_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (a_men[r]),
-            .A_WEN      (a_wen),
-            .A_REN      (a_ren),
-            .A_ADDR     (a_maddr),
-            .A_DIN      (a_mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (i_clk),
-            .B_MEN      (b_men[r]),
-            .B_WEN      (b_wen),
-            .B_REN      (b_ren),
-            .B_ADDR     (b_maddr),
-            .B_DIN      (b_mdin[c]),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_mdout[r][c]),
-            .B_BM       (mask[c]),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 512 && MACRO_W == 16) begin : g_512x16
-        RM_IHPSG13_2P_512x16_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (a_men[r]),
-            .A_WEN      (a_wen),
-            .A_REN      (a_ren),
-            .A_ADDR     (a_maddr),
-            .A_DIN      (a_mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (i_clk),
-            .B_MEN      (b_men[r]),
-            .B_WEN      (b_wen),
-            .B_REN      (b_ren),
-            .B_ADDR     (b_maddr),
-            .B_DIN      (b_mdin[c]),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_mdout[r][c]),
-            .B_BM       (mask[c]),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 256 && MACRO_W == 32) begin : g_256x32
-        RM_IHPSG13_2P_256x32_c2_bm_bist u_macro (
-            .A_CLK      (i_clk),
-            .A_MEN      (a_men[r]),
-            .A_WEN      (a_wen),
-            .A_REN      (a_ren),
-            .A_ADDR     (a_maddr),
-            .A_DIN      (a_mdin[c]),
-            .A_DLY      (1'b1),
-            .A_DOUT     (a_mdout[r][c]),
-            .A_BM       (mask[c]),
-            .A_BIST_CLK (1'b0),
-            .A_BIST_EN  (1'b0),
-            .A_BIST_MEN (1'b0),
-            .A_BIST_WEN (1'b0),
-            .A_BIST_REN (1'b0),
-            .A_BIST_ADDR('0),
-            .A_BIST_DIN ('0),
-            .A_BIST_BM  ('0),
-            .B_CLK      (i_clk),
-            .B_MEN      (b_men[r]),
-            .B_WEN      (b_wen),
-            .B_REN      (b_ren),
-            .B_ADDR     (b_maddr),
-            .B_DIN      (b_mdin[c]),
-            .B_DLY      (1'b1),
-            .B_DOUT     (b_mdout[r][c]),
-            .B_BM       (mask[c]),
-            .B_BIST_CLK (1'b0),
-            .B_BIST_EN  (1'b0),
-            .B_BIST_MEN (1'b0),
-            .B_BIST_WEN (1'b0),
-            .B_BIST_REN (1'b0),
-            .B_BIST_ADDR('0),
-            .B_BIST_DIN ('0),
-            .B_BIST_BM  ('0)
-        );
-      end else if (MACRO_D == 256 && MACRO_W == 16) begin : g_256x16
-        RM_IHPSG13_2P_256x16_c2_bm_bist u_macro (
             .A_CLK      (i_clk),
             .A_MEN      (a_men[r]),
             .A_WEN      (a_wen),
