@@ -216,77 +216,58 @@ Gate entry records                          ``test_late_gate``
 5 Results
 =========
 
-The results below are from one run of ``pytest -n 8 dv/top/test_top.py`` at
-32 channels on the RTL of that run, with seed 12345. The suite took 4 min 36 s
-of wall time on 8 cores, build included. A test fails when any check of
-section 2 or any of its own checks fails, and all its failures are listed.
+The results below are from one run of ``make test`` (pytest with eight
+workers) at 32 channels, seed 12345. The whole suite, unit and top-level
+tests together, took 4 min 55 s of wall time on 8 cores, builds included. A
+test fails when any check of section 2 or any of its own checks fails.
 
-==============================  ======  ==========  ======  =====================================
-Test                            Result  Simulated   Wall    Failures and measured figures
-==============================  ======  ==========  ======  =====================================
-``test_quiet_scene``            fail    1.33 ms     21 s    Records exact in 3 columns, every
-                                                            target found. Stop not idle.
-``test_flood_all``              pass    1.10 ms     24 s    7.00 kept per channel and shot
-                                                            (21.0 offered)
-``test_flood_eight``            pass    1.10 ms     20 s    9.83 kept per channel and shot
-``test_flood_one``              pass    1.10 ms     24 s    16.00 kept per shot
-``test_retro_saturation``       fail    16.79 ms    199 s   Bin at 4,095, echo saturated,
-                                                            records exact. Stop not idle.
-``test_trigger_cycle_event``    fail    1.10 ms     22 s    125 shots with a trigger-cycle
-                                                            event, 1 at a boundary, counts
-                                                            exact. Stop not idle.
-``test_bank_swap_same_bin``     fail    1.32 ms     26 s    Counts exact in 3 columns. Stop not
-                                                            idle.
-``test_commit_on_boundary``     fail    3.48 ms     70 s    All three cases met a strobe (one
-                                                            retry), shot counts follow the
-                                                            context model. Stop not idle.
-``test_host_stall_drop``        fail    3.03 ms     62 s    1 column dropped and counted (column
-                                                            2). Column 0 arrived without its
-                                                            header beat. Stop not idle.
-``test_stop_abort_reenable``    fail    1.68 ms     22 s    Stop not idle, so abort and
-                                                            re-enable did not run.
-``test_reset_mid_traffic``      fail    1.50 ms     33 s    APB read and TDC event in the first
-                                                            cycle after reset correct, records
-                                                            exact after reset. Stop not idle.
-``test_pre_gate_ambient``       fail    1.10 ms     19 s    Ambient +6.0% against truth (spread
-                                                            8.9%, 16 channel-columns), -15.8%
-                                                            without entry records. Stop not
-                                                            idle.
-``test_flood_echo_live_floor``  fail    1.55 ms     36 s    100 m echo found in 32 of 32, no
-                                                            echo under the live floor, 15 other
-                                                            echoes (model 15). Stop not idle.
-``test_clear_many_columns``     fail    1.60 ms     30 s    ``a_rd_released`` in engine 1 fired
-                                                            after the stop, simulation ended.
-``test_context_in_flight``      fail    1.55 ms     34 s    Shots per column 64, 96, 96 as
-                                                            committed. Stop not idle.
-``test_stop_disable_channel``   fail    1.83 ms     29 s    Stop not idle, re-enable did not
-                                                            run.
-``test_bright_saturated_echo``  fail    1.55 ms     24 s    Saturated echo reported in both
-                                                            columns. Stop not idle.
-``test_late_gate``              fail    1.10 ms     16 s    No echo before the gate, ambient and
-                                                            gate entries present. Stop not idle.
-==============================  ======  ==========  ======  =====================================
+==============================  ======  ==============================================
+Test                            Result  Measured figures
+==============================  ======  ==============================================
+``test_quiet_scene``            pass    Records exact in 3 columns, every target found,
+                                        7 echoes on target-free channels (model agrees)
+``test_flood_all``              pass    7.00 kept per channel and shot (21.0 offered)
+``test_flood_eight``            pass    9.83 kept per channel and shot
+``test_flood_one``              pass    16.00 kept per shot
+``test_retro_saturation``       pass    Bin at 4,095, one echo, flagged saturated
+``test_trigger_cycle_event``    pass    125 shots with a trigger-cycle event, one at a
+                                        column boundary, counts exact
+``test_bank_swap_same_bin``     pass    Counts exact in 3 columns
+``test_commit_on_boundary``     pass    Write and commit in the strobe cycle and a
+                                        commit before it, shots per column 128, 136
+``test_host_stall_drop``        pass    1 column dropped whole and counted, the rest
+                                        whole
+``test_stop_abort_reenable``    pass    Stop delivered 2 columns, abort dropped 2 whole,
+                                        re-enable delivered the next ones
+``test_reset_mid_traffic``      pass    APB read and TDC event in the first cycle after
+                                        reset, records exact after reset
+``test_pre_gate_ambient``       xfail   +6.0% against truth over 16 channel-columns
+                                        (spread 8.9%), -15.8% without entry records
+``test_pre_gate_ambient_wide``  pass    +0.9% against truth over 96 channel-columns
+                                        (spread 13.7%), -18.9% without entry records
+``test_flood_echo_live_floor``  pass    100 m echo found in 32 of 32, no echo under the
+                                        live floor, 15 further echoes (model 15)
+``test_clear_many_columns``     pass    8 columns with every boundary held, about 370
+                                        truncations and 420 span entries per column
+``test_context_in_flight``      pass    Shots per column 64, 96, 96 as committed
+``test_stop_disable_channel``   pass    Disabled flooded channels release the bank
+``test_bright_saturated_echo``  pass    Saturated echo reported in both columns
+``test_late_gate``              pass    No echo before the gate, ambient and gate
+                                        entries present
+==============================  ======  ==============================================
 
-"Stop not idle" means that every started column was delivered after
-``CTRL.STOP``, but ``STATUS`` stayed in state 3 (stopping) with one bank not
-reported cleared for 20,000 cycles. In every run the bank-read histograms,
-truncation and entry counts, admission prefixes, guarantees and pool bounds
-matched the model. The known issues are listed below.
+``test_pre_gate_ambient`` is a known failure and stays in the suite as an
+expected failure. Its 16 samples have a standard error near 2.2%, so the 5%
+check on their mean is too weak to decide. ``test_pre_gate_ambient_wide``
+makes the same measurement on 96 samples. The reference model alone, run on
+800 trials of the same stimulus outside the suite, gives +1.9% with a standard
+error of 0.3%. The 5% target of the requirements is a mean over 100 trials of
+the zoom pass, which this suite does not run.
 
-==============================================  ===================================
-Issue                                           Seen in
-==============================================  ===================================
-Sequencer stays in STOPPING after the last      15 of 18 tests
-column, one bank not reported cleared
-Column delivered without its header beat        ``test_host_stall_drop`` (column 0)
-``a_rd_released`` fires in engine 1 after a     ``test_clear_many_columns``
-stop with every boundary held
-Pre-pulse ambient mean error above 5%           ``test_pre_gate_ambient``
-==============================================  ===================================
-
-The ambient figure comes from 16 channel-columns, so its standard error is
-about 2.2%. The 5% target of the requirements is a mean over 100 trials,
-which this suite does not run.
+At 20 Mcps on every channel the detector reports 15 echoes besides the target
+over 32 channel-columns, and the model agrees, so the threshold's variance
+term (ambient scaled by ``N / L``) underestimates the noise where few shots are
+live. This is listed as a known weakness.
 
 6 Not covered
 =============
@@ -295,14 +276,15 @@ The zoom pass, the crosstalk canceller, the MAC array, the range estimator
 and the DMA variant are not in this build and are not tested. The items below
 are not checked by these tests.
 
-* The reference histogram, because the reference job did not appear on the
-  bank read stream in any run.
+* The reference histogram contents, because the reference job is read inside
+  the scheduler and does not appear on the bank read stream. Its outcome, the
+  no-reference flag of the records, is compared with the model.
 * The per-channel counters (``CNT_*``) against the model, apart from the
   offered count after a reset.
 * The overrun flag of the header, which is taken from the sequencer's column
   information rather than predicted.
-* The 8-channel configuration, which the harness supports
-  (``BK_NUM_CH=8``) but which was not run.
+* The 8-channel configuration beyond the four tests that ``test_top_8ch``
+  runs (quiet scene, one flooded channel, stop and abort, host stall).
 * The range, bias and isolation targets of the requirements.
 
 The kept events of a shot are found by splitting each channel's update
@@ -311,3 +293,24 @@ event has the bin of an earlier shot's next event, two splits can explain the
 same stream. The truncation stream must then match as well, and the split
 that is kept satisfies every rule, but it need not be the one the design
 took.
+
+7 Planned tests
+===============
+
+The cases below belong to units that are not built yet. They are part of the
+plan and run once the units exist.
+
+====================================  =========================================
+Case                                  Planned check
+====================================  =========================================
+A moderate near target (0.2 photons   The residual freeze keeps the weights
+per shot at range bin 8) present in   unchanged and the target stays detected
+every column with a cover-glass       over 40 columns.
+return of 0.3 at bin 1
+Perfect cancellation of a 0.25        Over 100 target-free columns the first
+photons-per-shot glass return at      ``R`` bins cross the threshold in no more
+2 Mcps                                than the false-alarm rate set by ``k``.
+Two echoes one coarse bin apart       Both reported from one zoom window.
+Range bias and spread, ambient at     Measured at 128 coarse and 128 zoom shots
+20 Mcps, isolation, latency           per column as the requirements state.
+====================================  =========================================

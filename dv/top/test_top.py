@@ -18,8 +18,6 @@ for _path in (DV, DV / "common", DV / "top", DV / "model"):
 from bk_runner import BUILD, REPO, read_filelist, run  # noqa: E402
 
 NUM_CH     = int(os.environ.get("BK_NUM_CH", "32"))
-BUILD_NAME = f"top/ch{NUM_CH}"
-BUILD_DIR  = BUILD / BUILD_NAME
 TB         = DV / "tb" / "tb_top.sv"
 
 # longest first, so parallel workers finish together
@@ -46,12 +44,12 @@ TESTS = [
 ]
 
 
-def _environment(testcase):
+def _environment(testcase, num_ch=NUM_CH):
     paths = [DV, DV / "common", DV / "top", DV / "model"]
     existing = os.environ.get("PYTHONPATH", "")
     return {
         "PYTHONPATH": os.pathsep.join([str(p) for p in paths] + ([existing] if existing else [])),
-        "BK_NUM_CH": str(NUM_CH),
+        "BK_NUM_CH": str(num_ch),
         "BK_FIGURES_DIR": str(BUILD / "top" / "figures"),
     }
 
@@ -60,12 +58,13 @@ def _sources():
     return read_filelist("bk_dtof_sensor.f") + [TB]
 
 
-def _run(testcase, **options):
-    test_dir = BUILD_DIR / "runs" / testcase
+def _run(testcase, num_ch=NUM_CH, **options):
+    build_name = f"top/ch{num_ch}"
+    test_dir = BUILD / build_name / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
-    run("tb_top", _sources(), "bk_top_tests", BUILD_NAME,
-        parameters={"NUM_CH": NUM_CH}, testcase=testcase,
-        extra_env=_environment(testcase), test_dir=test_dir, **options)
+    run("tb_top", _sources(), "bk_top_tests", build_name,
+        parameters={"NUM_CH": num_ch}, testcase=testcase,
+        extra_env=_environment(testcase, num_ch), test_dir=test_dir, **options)
 
 
 # Failing tests stay in the suite, each listed in the README's known issues.
@@ -86,3 +85,17 @@ def _params():
 @pytest.mark.parametrize("testcase", list(_params()))
 def test_top(testcase):
     _run(testcase)
+
+
+# the layout configuration, two engines of four channels
+TESTS_8CH = [
+    "test_quiet_scene",
+    "test_flood_one",
+    "test_stop_abort_reenable",
+    "test_host_stall_drop",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS_8CH)
+def test_top_8ch(testcase):
+    _run(testcase, num_ch=8)
