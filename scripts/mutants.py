@@ -213,8 +213,9 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(run_one, rows):
             results.append((row, verdict))
+            note = " (waived)" if verdict == "survived" and row["waiver"] else ""
             print(f"mutant {row['id']:>3} {row['unit']:<8} {row['kind']:<7} "
-                  f"{row['file']}:{row['line']:<5} {verdict}")
+                  f"{row['file']}:{row['line']:<5} {verdict}{note}")
 
     survivors = [row for row, verdict in results
                  if verdict == "survived" and not row["waiver"]]
