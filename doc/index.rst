@@ -21,6 +21,7 @@ Brisket-dToF
    units/pileup
    units/peak
    units/host
+   synthesis
    verification
    verification_model
    design_review

@@ -126,49 +126,76 @@ the units then listed in ``rtl/bk_dtof_sensor.f``. Cells are standard
 cells, the macros are counted apart, and areas are cell areas from the
 typical Liberty files.
 
-=================  =========  =======  ======  ======  ===============
-Unit               Instances  Cells    Flops   Macros  Cell area (um2)
-=================  =========  =======  ======  ======  ===============
-``bk_admit``       2          96,528   16,454  0       1,716,304
-``bk_ingress``     1          67,082   8,178   0       1,042,500
-``bk_pileup``      1          41,977   6,311   0       725,400
-``bk_host``        1          29,837   5,991   2       505,400
-``bk_peak``        1          27,618   2,640   0       392,600
-``bk_ref_hist``    1          16,303   2,351   0       283,000
-``bk_shot_seq``    1          9,034    1,187   0       136,740
-``bk_hist``        2          6,464    666     60      104,860
-``bk_dsp_sched``   1          2,729    604     0       55,110
-``bk_dtof_core``   1          168      4       0       1,700
-``bk_apb_slave``   1          126      0       0       1,200
-Total                         297,866  44,386  62      4,964,814
-=================  =========  =======  ======  ======  ===============
+================  =========  =======  ======  ======  ===============
+Unit              Instances  Cells    Flops   Macros  Cell area (um2)
+================  =========  =======  ======  ======  ===============
+``bk_admit``      2          90,726   16,454  0       1,686,504
+``bk_ingress``    1          78,263   8,242   0       1,142,500
+``bk_pileup``     1          42,196   6,311   0       729,400
+``bk_host``       1          29,838   5,991   2       505,400
+``bk_peak``       1          27,638   2,640   0       392,700
+``bk_ref_hist``   1          12,424   2,350   0       249,000
+``bk_shot_seq``   1          9,135    1,188   0       137,740
+``bk_hist``       2          6,362    664     60      104,738
+``bk_dsp_sched``  1          2,757    604     0       55,000
+``bk_dtof_core``  1          207      9       0       2,310
+``bk_apb_slave``  1          126      0       0       1,200
+Total                        299,672  44,453  62      5,006,492
+================  =========  =======  ======  ======  ===============
 
 The ``bk_dtof_core`` row holds only the logic outside its units. The netlist
 contains no latch. The macros are listed below.
 
-========================  =====  ==========
-Macro                     Count  Area (um2)
-========================  =====  ==========
+=========================  =====  ==========
+Macro                      Count  Area (um2)
+=========================  =====  ==========
 ``RM_IHPSG13_2P_1024x32``  60     15,840,000
 ``RM_IHPSG13_2P_512x32``   2      301,000
-Total                     62     16,141,000
-========================  =====  ==========
+Total                      62     16,141,000
+=========================  =====  ==========
 
-The slack at each corner is listed below. A negative hold slack before the
-clock tree is expected and is repaired by the layout run. Every hold
-failure here is a flop that feeds a macro data input or another flop
-directly.
+The standard cells take 5.01 mm2 and the macros 16.14 mm2.
 
-======  ===============  ===============  ==============  ==============
-Corner  Worst setup (ns) Failing setup    Worst hold (ns) Failing hold
-======  ===============  ===============  ==============  ==============
-slow    3.594            0 of 47,356      -0.614          1,534 of 47,356
-fast    4.999            0 of 47,356      -0.250          2,064 of 47,356
-======  ===============  ===============  ==============  ==============
+The slack at each corner is listed below.
 
-The worst setup path into each unit at the slow corner is listed below.
+======  ================  =============  ===============  ===============
+Corner  Worst setup (ns)  Setup failing  Worst hold (ns)  Hold failing
+======  ================  =============  ===============  ===============
+slow    3.594             0 of 47,423    -0.614           1,528 of 47,423
+fast    4.999             0 of 47,423    -0.250           2,062 of 47,423
+======  ================  =============  ===============  ===============
 
-WORSTPATHS
+A negative hold slack before the clock tree is expected, and the layout run
+repairs it. At the slow corner every failing hold check is a macro address
+or data input driven straight from a flop. At the fast corner the TDC time
+inputs, which go straight into the first flop of each ingress lane, fail as
+well.
+
+The worst setup path into each unit at the slow corner is listed below,
+with the module of its start and end point.
+
+================  ==========  =================================  =====================================
+Unit              Slack (ns)  Start (module)                     End (module)
+================  ==========  =================================  =====================================
+ports             3.594       ``i_paddr[6]``                     ``o_prdata[5]``
+``bk_admit``      4.810       ``o_queued[0]`` (bk_admit_fifo)    ``item_valid_r[1]`` (bk_admit_lane)
+``bk_hist``       5.526       ``macro A_DOUT[12]`` (bk_ram_2p)   ``s3_word_r[10]`` (bk_hist_rmw)
+``bk_host``       8.093       ``i_paddr[9]``                     ``shadow_ctx[395]`` (bk_host_regs)
+``bk_peak``       8.199       ``index_r[0]`` (bk_peak_echo)      ``product_r[30]`` (bk_peak_echo)
+``bk_ingress``    8.806       ``marker_shot_r[1]`` (bk_ingress)  ``gate_base_r[12]`` (bk_ingress_lane)
+``bk_pileup``     9.233       ``rd_ptr_r[0]`` (bk_dsp_fifo)      ``count_bin_r[8]`` (bk_pileup_live)
+``bk_dsp_sched``  9.525       ``bank_r`` (bk_ingress)            ``pair_r[3]`` (bk_dsp_reader)
+``bk_shot_seq``   10.381      ``wait_r[21]`` (bk_seq_rate)       ``token_r[20]`` (bk_seq_rate)
+``bk_ref_hist``   11.771      ``upd_bank_r`` (bk_ref_hist)       ``count_r[104]`` (bk_ref_hist)
+``bk_dtof_core``  13.431      ``start_valid_r`` (bk_peak)        ``flight_bank_r[1]`` (bk_dtof_core)
+================  ==========  =================================  =====================================
+
+No path fails setup before placement. The worst is APB read data, which
+depends on the address within the access cycle through ``bk_apb_slave``
+and the read select of ``bk_host_regs``, and so has only the 40 % of the
+period left between the port budgets. The worst internal path runs from
+the FIFO of one admission lane through the arbitration in ``bk_admit`` to
+another lane within one cycle.
 
 5 Layout set-up
 ===============

@@ -1,0 +1,43 @@
+# =============================================================================
+# constraint.sdc : 64 MHz clock and port budgets for bk_dtof_sensor
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+
+set clk_period 15.625
+set clk_name   clk
+set clk_port   [get_ports i_clk]
+
+create_clock -name $clk_name -period $clk_period $clk_port
+# Setup margin covers jitter and the skew still unknown before the clock
+# tree. Hold margin is added by the flow's hold repair instead.
+set_clock_uncertainty -setup 0.25 [get_clocks $clk_name]
+set_clock_uncertainty -hold 0.05 [get_clocks $clk_name]
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+
+# The TDC die, the APB master and the stream sink are each assumed to launch
+# from a flop on the same clock and to use at most 70 % of the period, so 30 %
+# is left to the outside at either end. The minimum of 0 ns is the earliest a
+# neighbouring flop can change, which makes every port a hold check.
+set io_max [expr {0.30 * $clk_period}]
+set io_min 0.0
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+set_input_delay  -max $io_max -clock $clk_name $data_inputs
+set_input_delay  -min $io_min -clock $clk_name $data_inputs
+set_output_delay -max $io_max -clock $clk_name $data_outputs
+set_output_delay -min $io_min -clock $clk_name $data_outputs
+
+# -----------------------------------------------------------------------------
+# Port electrical
+# -----------------------------------------------------------------------------
+
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.01 $data_outputs

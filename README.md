@@ -102,6 +102,9 @@ pass and are not measured yet.
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 22 of the 30 drawn so far | 21 killed, 1 waived with its reason | `make mutants` |
 | Lint and elaboration at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
+| Synthesis at 32 channels, IHP SG13G2 | 299,672 cells, 44,453 flops, 62 two-port SRAM macros (16.14 mm²) plus 5.01 mm² of standard cells, no latch | `make synth` |
+| Worst setup slack at 64 MHz before placement, slow and fast corner | +3.594 ns and +4.999 ns, no failing endpoint | `make synth` |
+| Worst hold slack before the clock tree, slow and fast corner | −0.614 ns and −0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 
 
 ## Known issues
@@ -126,11 +129,12 @@ failing test or a weakness found by test or by reasoning.
 5. At 20 Mcps on every channel, 15 echoes besides the target appear over 32
    channel-columns (the model agrees). The threshold's variance term
    underestimates the noise where few shots are live.
-6. Synthesis and static timing are not run to closure. Quick checks during
-   design found the ingress context select 2.5 ns short at 8 channels
-   (unplaced, slow corner), about 42 gate levels in the pile-up unit's
-   live-count stage and a long path from the SRAM read through forwarding in
-   the histogram engine.
+6. Layout (`make pnr`) has not been run. The 8-channel netlist has about
+   157,000 cells, because the pile-up, peak, host, reference histogram and
+   sequencer do not shrink with the channel count, which is above the
+   40,000 cells at which the layout must go unit by unit or at reduced size.
+   Timing so far is before placement, without wires, and hold is met only
+   after the layout's repair.
 7. Line and branch coverage is not measured yet, and the 8-channel
    configuration runs only four of the top-level tests.
 8. The top-level checker infers which events of a shot were kept by splitting
