@@ -80,6 +80,8 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 | `make formal` | SymbiYosys proofs of admission and histogram forwarding |
 | `make mutants` | the active rows of the mutant table against their tests |
 | `make ci` | all of the above |
+| `make synth` | synthesis and static timing at the slow and fast corners, outside CI (needs OpenROAD-flow-scripts in `$FLOW_HOME` and the IHP SG13G2 PDK in `$PDK_ROOT`) |
+| `make pnr` | layout at 8 channels from the same configuration and SDC, prepared but not yet run |
 
 ## Measured results
 
