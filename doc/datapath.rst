@@ -249,15 +249,25 @@ release the last bank without a new period.
 -------------
 
 When a column's coarse pass ends and its bank is released, the scheduler runs
-the reference job and then one coarse job per channel in channel order. A
-coarse job reads, for its channel, the 16 pairs of span entry counts, the 16
-pairs of gate entry counts and the 384 pairs of coarse bins. The beats carry
-the job descriptor, the segment and the pair index. An aborted column is read
-and cleared in the same order with the drop flag set and produces no records.
+the reference job and then one coarse job per channel in channel order. The
+reference job reads the 32 pairs of the reference coarse histogram and streams
+them as ``JOB_REF`` beats. A coarse job reads, for its channel, the 16 pairs
+of span entry counts, the 16 pairs of gate entry counts and the 384 pairs of
+coarse bins. The beats carry the job descriptor, the segment and the pair
+index. An aborted column is read and cleared in the same order with the drop
+flag set and produces no records and no canceller update.
 
-The reference job reads the 32 pairs of the reference coarse histogram. Its
-result is the largest reference count. The column is flagged no-reference when
-that count is below ``ref_min`` or the reference channel is disabled.
+The reader also finds the largest reference count. The column is flagged
+no-reference when that count is below ``ref_min`` or the reference channel is
+disabled.
+
+The stream passes the pile-up unit, the crosstalk canceller, the matched
+filter and the peak detector in that order. The pile-up unit sends the
+corrected rates of the 64 reference bins and of the 768 coarse bins of every
+channel to the canceller. The canceller keeps the reference bins and forwards
+only the 352 range pairs of each coarse job. After the last coarse job of a
+column the canceller runs its adaptation batch (section 7.5), and it takes
+the next column's reference job only when the batch is done.
 
 6.2 Live-shot count and corrected rate
 --------------------------------------
@@ -294,6 +304,11 @@ A bin whose event count ``h_i`` is 4095 is also flagged saturated. The carried
 ``lambda`` is a signed Q4.11 value produced by the CORDIC lanes described in
 the pile-up unit section. The float64 NumPy model sets its error bound.
 
+The reference bins of a ``JOB_REF`` beat use the same rules with
+``N = shots_coarse``, no truncation and no entry counts, so
+``L_j = N - S_j`` with ``S_j`` summed over the reference counts of the
+``W`` bins before bin ``j``. Their ``amb_sum`` is zero.
+
 6.3 Ambient
 -----------
 
@@ -303,50 +318,195 @@ pre-pulse gate is coarse bins ``64 - g - P`` to ``64 - g - 1``. The ambient sum
 no-data bin as zero. The ambient rate is ``A = A_sum / (P * 2^11)`` per bin
 and shot.
 
-6.4 Detection
+6.3 Ambient
+-----------
+
+With ``P = 2^pre_len_log2`` and guard ``g`` (clamped to ``64 - P``), the
+pre-pulse gate is coarse bins ``64 - g - P`` to ``64 - g - 1``. The ambient sum
+``A_sum`` is the sum of the Q4.11 lambda values over the gate, treating a
+no-data bin as zero. The ambient rate per bin and shot, in Q4.11, is
+
+``A = (A_sum + P / 2) >> pre_len_log2`` (``A = A_sum`` when ``P = 1``).
+
+6.4 Residual stream
+-------------------
+
+For range bin ``r`` (0 to 703) the canceller forwards the residual and the
+variance base below, with ``y_r`` the crosstalk prediction of section 7.2
+(zero for ``r >= R``, where ``R = min(xt_range, 32)``):
+
+* ``e_r = sat16(lambda_r - A - y_r)``, or 0 for a no-data bin,
+* ``b_r = min(65535, A + max(0, y_r))``, the expected rate under the square
+  root of the threshold, which adds the predicted crosstalk in the first
+  ``R`` bins,
+* ``L_r``, the no-data flag and the saturated flag of the bin.
+
+``sat16`` clamps to -32768..32767.
+
+6.5 Matched filter
+------------------
+
+The filter correlates the residual with the coarse template ``t[0..15]``
+(signed Q2.14, context field ``tmpl_coarse``):
+
+``F_r = (sum over k of t[k] * e[r + k - 7] + 2^13) >>> 14``
+
+where ``e`` is zero outside range bins 0 to 703. ``F_r`` is a signed Q12.11
+value in 24 bits and never overflows. Output ``r`` carries ``b_r``, ``L_r``
+and the flags of bin ``r``. Per job the filter also forwards the template
+energy ``S2 = (sum over k of t[k]^2 + 2^13) >> 14`` (Q7.14) and the largest
+tap magnitude ``T = max |t[k]|`` (Q2.14, with ``|-32768| = 32768`` clamped to
+32767). The default template has ``t[7] = 1.0`` and ``t[6] = t[8] = 0.5``.
+
+6.6 Detection
 -------------
 
-For a range bin ``i`` that carries data, the ambient-removed value is
-``v_i = P * lambda_i - A_sum`` (integer, Q4.11 scaled by ``P``). The bin
-passes the threshold when
+The test is made in the count domain, where a bin's expected ambient count
+is small late in the range. For a range bin that carries data, with
+``kq`` the unsigned Q4.4 context field ``k``:
 
-``v_i > 0`` and ``L_i * v_i^2 > k^2 * A_sum * P * 8``,
+* ``X_r = F_r * L_r``, the excess count in Q.11,
+* ``Mg = (kq^2 * T) >> 13``, a margin of ``k^2 / 4`` counts scaled by the
+  largest tap,
+* ``M_r = X_r - Mg``.
 
-with ``k`` the unsigned Q4.4 context field. This is the test
-``lambda - A > k * sqrt(A / L_i)`` squared and multiplied out.
+The bin passes the threshold when
 
-A bin is a peak when it passes the threshold, its ``v`` is greater than the
-``v`` of every data bin in the ``radius`` bins before it and not less than the
-``v`` of every data bin in the ``radius`` bins after it. Bins without data
-and bins outside the range bins take no part in the comparison. The four peaks
-with the largest ``v`` are kept, ties to the lower bin, and are then reported
-in order of increasing bin.
+``M_r > 0`` and ``M_r^2 * 2^11 > kq^2 * S2 * b_r * L_r``.
 
-6.5 Echo values
+For a single-tap template this is ``H - mu > k sqrt(mu) + k^2 / 4`` with
+``mu`` the expected count ``L (A + y)``, the square-root (Anscombe) form of a
+Poisson upper bound. For large ``mu`` it tends to the Gaussian test
+``lambda - A > k sqrt(A / L)``, and for ``mu`` near zero it needs at least
+``k^2 / 4`` hits. The false-echo probability per bin is therefore at most the
+one-sided Gaussian tail of ``k``, about 2.9e-7 at ``k = 5`` and 1.3e-3 at
+``k = 3``, and far below it where ``mu`` is small. With a longer template the
+terms are correlated over neighbouring bins, and the figure holds per
+independent group of bins. ``M_r`` values of ``2^31`` or more pass without the
+square.
+
+A bin is a peak when it passes the threshold, its ``F`` is greater than the
+``F`` of every data bin in the ``radius`` bins before it and not less than the
+``F`` of every data bin in the ``radius`` bins after it. Bins without data
+take no part in the comparison. The four peaks with the largest ``F`` are
+kept, ties to the lower bin, and are then reported in order of increasing
+bin.
+
+6.7 Echo values
 ---------------
 
 For a peak at range bin ``r`` (coarse bin ``64 + r``):
 
-* ``intensity = min(65535, (N * v) >> (pre_len_log2 + 11))``,
+* ``intensity = min(65535, (N * F_r) >> 11)``,
 * ``confidence`` is the largest ``c`` in 0 to 255 with
-  ``c^2 * A_sum * P * 2^11 <= L * v^2``, and 255 when ``A_sum = 0``,
+  ``c^2 * S2 * b_r * L_r <= M_r^2 * 2^11`` (``c`` on the Q4.4 scale of
+  ``k``, so an echo at the threshold has a confidence near ``kq``), and 255
+  when ``b_r = 0``,
 * the coarse range is ``r * 256 + 128`` in units of 1/16 TDC LSB, measured
   from the start of range bin 0, and the record is flagged coarse-only,
-* the saturated flag is the flag of the peak bin.
+* the saturated flag is the flag of the peak bin,
+* the double-talk flag is the channel's detector result of section 7.4 for
+  the column.
 
-7 Crosstalk canceller rules
-===========================
+7 Crosstalk canceller
+=====================
 
-The canceller is not part of this release. The following rules bind its
-design.
+7.1 Regressor
+-------------
 
-* Adaptation of a channel is frozen for the column, and for the hold-over
-  columns, when any ambient-removed rate in the crosstalk region exceeds the
-  double-talk multiple of the largest regressor value, or when the residual
-  ``lambda_i - A - y_i`` of any bin in the region exceeds that bin's
-  detection threshold.
-* Weights are learned from zero only while the host has issued the
-  calibration command with the scene known to be free of near targets.
-* In the first ``R`` range bins the detection threshold uses
-  ``A + y_i`` instead of ``A`` under the square root, scaled through the
-  matched filter in the same way as the ambient.
+The regressor is the corrected reference coarse histogram, aligned so that
+reference bin ``xt_align`` lies under range bin 0:
+
+``x[m] = lambda_ref[xt_align + m]`` for ``m`` in -15 to 31,
+
+and ``x[m] = 0`` where ``xt_align + m`` is outside 0 to 63 or the reference
+bin carries no data. ``x`` is Q4.11. ``x_max`` is the largest ``x[m]`` for
+``m`` in -15 to ``R - 1``.
+
+From the regressor the reference job derives, for every sample ``i`` in 0 to
+``R - 1``:
+
+* the energy ``p_i = sum over k of x[i-k]^2`` (Q8.22, exact),
+* ``den_i = (xt_eps << 8) + p_i``, which is at least 256 because ``xt_eps``
+  is clamped to at least 1,
+* the shift ``z_i`` in 0 to 37 that puts the leading one of ``den_i << z_i``
+  at bit 37, and ``dn_i = (den_i << z_i) >> 22``, in 2^15 to 2^16 - 1,
+* the quotient ``q_i = floor(xt_mu * 2^16 / dn_i)``, in 0 to 2^17 - 1, from
+  a sequential restoring divider.
+
+This represents the normalized step ``nu_i = mu / (eps + p_i)`` as
+``q_i * 2^(z_i - 31)`` in units of 1/lambda^2.
+
+7.2 Prediction
+--------------
+
+Each channel ``c`` has 16 weights ``w_c[k]`` (signed Q1.14), kept across
+columns. For the first ``R`` range bins the prediction is
+
+``y_r = sat16((sum over k of w_c[k] * x[r-k] + 2^13) >>> 14)`` (Q4.11).
+
+The weights are those left by the previous column's adaptation batch. A
+channel that has not been calibrated since reset has all weights zero.
+
+7.3 Freeze rules
+----------------
+
+Two detectors look at a channel's first ``R`` range bins in each coarse job.
+The double-talk (Geigel) detector fires when any data bin has
+
+``(lambda_r - A) * 16 > xt_dt_gain * x_max``,
+
+and is off when ``xt_dt_gain`` is zero. The residual detector fires when any
+data bin's residual passes the single-bin form of the detection threshold,
+``M = e_r * L_r - 2 kq^2 > 0`` and ``M^2 > 8 kq^2 * b_r * L_r``, which is
+section 6.6 with ``t[7] = 1.0`` alone. A glass return that is predicted well
+therefore never freezes its own channel, while a target in the region does,
+before it can be learned as crosstalk.
+
+7.4 Calibration and hold-over
+-----------------------------
+
+Weights are learned from zero only under the calibration command. Writing 1
+to ``CTRL.CAL`` latches the command with the column count in ``XT_CAL``
+(0 counts as 1). The reference job of the next column that is not dropped
+sets every weight to zero, and that column and the following ``XT_CAL - 1``
+processed columns are calibration columns, during which every channel
+adapts and neither detector freezes it. After the last calibration column
+``STATUS.XT_CALIBRATED`` is set and the ``CAL_DONE`` interrupt is raised.
+
+Outside calibration a channel adapts in column ``j`` only when the column is
+not dropped and not flagged no-reference, the canceller has been calibrated,
+``xt_adapt`` is set, neither detector fired in column ``j``, and its
+hold-over count is zero. At the end of column ``j`` the hold-over count
+becomes ``xt_hold`` when a detector fired, or else decreases by one unless it
+is zero. The record's double-talk flag is set for a channel when either
+detector fired in the column. Calibration columns clear the hold-over counts.
+A channel whose weights are all zero and that does not adapt predicts zero.
+
+7.5 Adaptation batch
+--------------------
+
+The batch takes, for every channel ``c`` and sample ``i`` in 0 to ``R - 1``,
+the ambient-removed rate ``d_{c,i} = lambda_i - A`` that the stream carried
+(0 for a no-data bin), in the order sample-major, channel-minor, so two
+samples of one channel are ``NUM_CH`` pairs apart. For each pair of an
+adapting channel:
+
+* ``y = (sum over k of w_c[k] * x[i-k] + 2^13) >>> 14``, with the weights
+  as updated by the channel's previous samples,
+* ``e = sat16(d_{c,i} - y)``,
+* ``g = sat16(round(q_i * e * 2^(z_i - 24)))``, where a right shift rounds
+  half up (``(v + 2^(s-1)) >>> s``) and a left shift is exact before the
+  saturation,
+* ``w_c[k] = sat16(w_c[k] + ((g * x[i-k] + 2^14) >>> 15))`` for every ``k``.
+
+This is the NLMS update ``w[k] += mu e_i x[i-k] / (eps + sum x^2)``. Because
+``mu`` is clamped to (0, 2), the normalized step-size bound holds (thesis on
+the FPGA implementation of LMS and QRD-RLS adaptive filters, section 2.5, The
+Normalised LMS Filter), and the weights also saturate at their format limits,
+so they stay bounded for every input.
+
+With the pipeline of the filter, the error and the update shorter than
+``NUM_CH`` pairs, the interleave hides the recursion latency. A build whose
+channel count is below that latency inserts idle slots so that a channel's
+samples stay at least that many cycles apart.

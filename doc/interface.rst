@@ -169,11 +169,14 @@ Offset   Name             Type  Reset       Description
 0x000    ID               RO    0x424B0100  block identifier
 0x004    CTRL             RW    0           bit 0 ENABLE (W1, start from idle), bit 1
                                             STOP (W1), bit 2 ABORT (W1), bit 3 COMMIT
-                                            (W1, reads 1 while the commit is pending)
+                                            (W1, reads 1 while the commit is pending),
+                                            bit 4 CAL (W1, calibration command, reads 1
+                                            until the canceller takes it)
 0x008    STATUS           RO    --          bits 2:0 sequencer state, bits 5:4 banks
                                             cleared, bits 11:8 contexts in use, bits
                                             13:12 current context, bit 16 init clear
-                                            done
+                                            done, bit 17 XT_CALIBRATED, bit 18
+                                            calibration running
 0x00C    IRQ_RAW          W1C   0           raw interrupt events
 0x010    IRQ_EN           RW    0           interrupt enables
 0x014    IRQ_STATUS       RO    0           ``IRQ_RAW & IRQ_EN``
@@ -192,6 +195,13 @@ Offset   Name             Type  Reset       Description
 0x044    CNT_ORDER        RO    0           order errors of the channel
 0x048    CNT_PORT         RO    0           port-contract errors of the channel
 0x04C    CNT_CLEAR        W1    0           bit 0 clears every event counter
+0x050    XT_CAL           RW    1           bits 7:0 calibration columns (0 counts as 1)
+0x054    XT_WSEL          RW    0           bits 4:0 channel, bits 11:8 tap of the
+                                            weight to read, a write starts the fetch
+0x058    XT_WDATA         RO    0           bits 15:0 the selected weight (Q1.14), bit
+                                            31 set once the fetch after the last
+                                            XT_WSEL write is done
+0x05C    REC_ERRS         RO    0           record-stream protocol errors, saturating
 =======  ===============  ====  ==========  ============================================
 
 The sequencer states in ``STATUS`` are 0 init clear, 1 idle, 2 running,
@@ -223,11 +233,28 @@ Offset   Name         Field           Reset          Range and clamp
 0x118    PEAK         7:0 k           0x50           unsigned Q4.4
                       11:8 radius     2              1 to 15
 0x11C    CHAN_EN      31:0            0xFFFFFFFF     channel enables
+0x120    XT_CTRL      5:0 range R     32             0 to 32
+                      8 adapt         1
+                      19:16 hold      4              columns
+                      31:24 dt_gain   0x08           unsigned Q4.4, 0 is off
+0x124    XT_STEP      15:0 mu         0x2000         Q1.15, 0 clamps to 1
+                      31:16 eps       0x0100         ``2^-14`` lambda^2, 0 clamps
+                                                     to 1
+0x128    XT_ALIGN     5:0 align       32             reference bin under range
+                                                     bin 0
+0x140    TMPL_C n     15:0 tap 2n     see below      coarse template, Q2.14,
+                      31:16 tap 2n+1                 ``0x140 + 4n``, n 0 to 7
+0x160    TMPL_Z n     15:0 tap 2n     see below      zoom template, Q2.14,
+                      31:16 tap 2n+1                 ``0x160 + 4n``, n 0 to 7
 0x200    CHn_SKEW     9:0 skew        0              LSB, channel n at
                                                      ``0x200 + 8n``
 0x204    CHn_GATE     9:0 start       0              range bin 0 to 703
                       25:16 end       703            range bin 0 to 703
 =======  ===========  ==============  =============  ==========================
+
+The coarse template resets to ``0x2000`` at taps 6 and 8, ``0x4000`` at tap 7
+and zero elsewhere. The zoom template resets to ``0x4000`` at taps 6 to 9 and
+zero elsewhere.
 
 6.3 Interrupts
 --------------
@@ -244,6 +271,8 @@ Bit   Name         Set when
 3     STOPPED      the sequencer reaches idle after a stop or an abort
 4     PORT_ERR     an order or port-contract error is counted
 5     COMMIT       a commit is applied
+6     REC_ERR      a record-stream protocol error dropped an open column
+7     CAL_DONE     the last calibration column is processed
 ====  ===========  ===================================================
 
 7 Commits and contexts

@@ -102,6 +102,41 @@ package bk_pkg;
   localparam int K_W         = 8;   // unsigned Q4.4
   localparam int RADIUS_W    = 4;
 
+  // matched filter and MAC array
+  localparam int TAPS        = 16;
+  localparam int TAP_W       = 16;  // signed Q2.14
+  localparam int TAP_FRAC    = 14;
+  localparam int TAP_CENTER  = 7;
+  localparam int MF_W        = 24;  // signed, lambda units Q12.11
+  localparam int BASE_W      = 16;  // unsigned Q5.11, variance base
+  localparam int S2_W        = 21;  // unsigned Q7.14, template energy
+  localparam int MAC_A_W     = 16;
+  localparam int MAC_P_W     = 32;
+  localparam int MAC_GUARD   = 4;
+  localparam int MAC_ACC_W   = MAC_P_W + MAC_GUARD;
+  localparam int MAC_TAG_W   = 16;
+
+  // one beat of a MAC client, per half of the array
+  typedef struct packed {
+    logic [1:0]           first;  // clear the half's accumulators
+    logic [1:0]           last;   // the half's result leaves with this beat
+    logic [MAC_TAG_W-1:0] tag;    // returned with the result
+  } mac_ctl_t;
+
+  // crosstalk canceller
+  localparam int XT_R_MAX    = 32;
+  localparam int XT_R_W      = 6;
+  localparam int XT_X_MIN    = -(TAPS - 1);  // first regressor index
+  localparam int XT_X_LEN    = XT_R_MAX + TAPS - 1;
+  localparam int W_W         = 16;  // signed Q1.14 weight
+  localparam int W_FRAC      = 14;
+  localparam int MU_W        = 16;  // unsigned Q1.15
+  localparam int EPS_W       = 16;  // unsigned, lambda^2 in 2^-14 units
+  localparam int DT_W        = 8;   // unsigned Q4.4
+  localparam int HOLD_W      = 4;
+  localparam int ALIGN_W     = 6;
+  localparam int CAL_W       = 8;
+
   typedef logic [TS_W-1:0]       tstamp_t;
   typedef logic [HBIN_W-1:0]     hbin_t;
   typedef logic [COUNT_W-1:0]    count_t;
@@ -120,8 +155,11 @@ package bk_pkg;
     logic       enable;
   } chan_cfg_t;
 
+  typedef logic signed [TAP_W-1:0] tap_t;
+
+  // The per-channel part of a context is a separate array sized by the
+  // channel count of the build (chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0]).
   typedef struct packed {
-    chan_cfg_t [NUM_CH_MAX-1:0] chan;
     logic [SHOTS_W-1:0]   shots_coarse;  // 1..4095
     logic [SHOTS_W-1:0]   shots_zoom;    // 1..4095
     logic [6:0]           columns;       // 1..64
@@ -137,6 +175,15 @@ package bk_pkg;
     logic [LIVE_W-1:0]    live_floor;    // shots
     logic [K_W-1:0]       k;             // Q4.4
     logic [RADIUS_W-1:0]  radius;        // 1..15
+    tap_t [TAPS-1:0]      tmpl_coarse;   // Q2.14, tap 7 is the centre
+    tap_t [TAPS-1:0]      tmpl_zoom;     // Q2.14
+    logic [XT_R_W-1:0]    xt_range;      // R, 0..32 range bins
+    logic                 xt_adapt;      // tracking adaptation allowed
+    logic [HOLD_W-1:0]    xt_hold;       // hold-over columns
+    logic [DT_W-1:0]      xt_dt_gain;    // Q4.4, 0 disables the detector
+    logic [MU_W-1:0]      xt_mu;         // Q1.15, 1..65535
+    logic [EPS_W-1:0]     xt_eps;        // 1..65535
+    logic [ALIGN_W-1:0]   xt_align;      // reference bin under range bin 0
   } ctx_t;
 
   // ==========================================================================
@@ -242,7 +289,7 @@ package bk_pkg;
     logic            last;     // last beat of the job
   } rd_beat_t;
 
-  // pile-up to peak detector
+  // pile-up to canceller (JOB_REF beats carry the reference bins)
   typedef struct packed {
     job_t              job;
     logic [PAIR_W-1:0] pair;
@@ -253,6 +300,40 @@ package bk_pkg;
     amb_t              amb_sum;
     logic              last;
   } lam_beat_t;
+
+  localparam int RANGE_PAIRS = RANGE_BINS / 2;
+  localparam int PRE_PAIRS   = PRE_BINS / 2;
+
+  typedef logic signed [MF_W-1:0] mf_t;
+  typedef logic [BASE_W-1:0]      base_t;
+
+  // canceller to matched filter, range pairs only
+  typedef struct packed {
+    job_t                    job;
+    logic [PAIR_W-1:0]       pair;         // range pair, 0..351
+    lambda_t [1:0]           resid;        // lambda - A - y, Q4.11
+    base_t [1:0]             base;         // A + max(0, y), Q5.11
+    live_t [1:0]             live;
+    logic [1:0]              nodata;
+    logic [1:0]              sat;
+    logic                    double_talk;  // final from pair R/2 on
+    logic                    last;
+  } xt_beat_t;
+
+  // matched filter to peak detector, range pairs only
+  typedef struct packed {
+    job_t                          job;
+    logic [PAIR_W-1:0]             pair;
+    mf_t [1:0]                     mf;       // filtered residual, Q12.11
+    base_t [1:0]                   base;
+    live_t [1:0]                   live;
+    logic [1:0]                    nodata;
+    logic [1:0]                    sat;
+    logic [S2_W-1:0]               energy;   // template energy, Q7.14
+    logic [TAP_W-1:0]              tap_max;  // largest tap magnitude, Q2.14
+    logic                          double_talk;
+    logic                          last;
+  } mf_beat_t;
 
   // ==========================================================================
   // Records
@@ -332,6 +413,10 @@ package bk_pkg;
   localparam logic [11:0] REG_CNT_ORDER   = 12'h044;
   localparam logic [11:0] REG_CNT_PORT    = 12'h048;
   localparam logic [11:0] REG_CNT_CLEAR   = 12'h04C;
+  localparam logic [11:0] REG_XT_CAL      = 12'h050;
+  localparam logic [11:0] REG_XT_WSEL     = 12'h054;
+  localparam logic [11:0] REG_XT_WDATA    = 12'h058;
+  localparam logic [11:0] REG_REC_ERRS    = 12'h05C;
 
   localparam logic [11:0] REG_SHOTS       = 12'h100;
   localparam logic [11:0] REG_COLUMNS     = 12'h104;
@@ -341,6 +426,11 @@ package bk_pkg;
   localparam logic [11:0] REG_AMBIENT     = 12'h114;
   localparam logic [11:0] REG_PEAK        = 12'h118;
   localparam logic [11:0] REG_CHAN_EN     = 12'h11C;
+  localparam logic [11:0] REG_XT_CTRL     = 12'h120;
+  localparam logic [11:0] REG_XT_STEP     = 12'h124;
+  localparam logic [11:0] REG_XT_ALIGN    = 12'h128;
+  localparam logic [11:0] REG_TMPL_COARSE = 12'h140;  // 8 words, 2 taps each
+  localparam logic [11:0] REG_TMPL_ZOOM   = 12'h160;  // 8 words, 2 taps each
   localparam logic [11:0] REG_CHAN_BASE   = 12'h200;  // 8 bytes per channel
   localparam logic [11:0] REG_CHAN_SKEW   = 12'h000;  // offset in the pair
   localparam logic [11:0] REG_CHAN_GATE   = 12'h004;
@@ -352,15 +442,18 @@ package bk_pkg;
   localparam int CTRL_STOP   = 1;
   localparam int CTRL_ABORT  = 2;
   localparam int CTRL_COMMIT = 3;
+  localparam int CTRL_CAL    = 4;
 
   // interrupt bits
-  localparam int IRQ_W          = 6;
+  localparam int IRQ_W          = 8;
   localparam int IRQ_COL_READY  = 0;
   localparam int IRQ_COL_DROP   = 1;
   localparam int IRQ_OVERRUN    = 2;
   localparam int IRQ_STOPPED    = 3;
   localparam int IRQ_PORT_ERR   = 4;
   localparam int IRQ_COMMIT     = 5;
+  localparam int IRQ_REC_ERR    = 6;
+  localparam int IRQ_CAL_DONE   = 7;
 
   // ==========================================================================
   // Per-column shot-rate limit defaults (synthesis parameters)

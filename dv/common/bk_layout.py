@@ -1,0 +1,101 @@
+# =============================================================================
+# bk_layout.py : bit layouts of the bk_pkg records for testbenches
+# =============================================================================
+
+# Fields are listed MSB first, as in the packed structs of bk_pkg.
+
+NUM_CTX = 4
+TAPS = 16
+
+CHAN_CFG = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
+CHAN_CFG_W = sum(w for _, w in CHAN_CFG)
+
+CTX = [
+    ("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7), ("g", 3),
+    ("quantum", 4), ("hist_start", 10), ("dead_time", 10), ("ref_start", 14),
+    ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
+    ("live_floor", 12), ("k", 8), ("radius", 4),
+    ("tmpl_coarse", 16 * TAPS), ("tmpl_zoom", 16 * TAPS),
+    ("xt_range", 6), ("xt_adapt", 1), ("xt_hold", 4), ("xt_dt_gain", 8),
+    ("xt_mu", 16), ("xt_eps", 16), ("xt_align", 6),
+]
+CTX_W = sum(w for _, w in CTX)
+
+CTX_DEFAULT = {
+    "shots_coarse": 128, "shots_zoom": 128, "columns": 1, "g": 4,
+    "quantum": 1, "hist_start": 512, "dead_time": 512, "ref_start": 768,
+    "ref_min": 4, "ref_enable": 1, "pre_len_log2": 6, "guard": 0,
+    "live_floor": 8, "k": 0x50, "radius": 2,
+    "tmpl_coarse": [0] * 6 + [0x2000, 0x4000, 0x2000] + [0] * 7,
+    "tmpl_zoom": [0] * 6 + [0x4000] * 4 + [0] * 6,
+    "xt_range": 32, "xt_adapt": 1, "xt_hold": 4, "xt_dt_gain": 0x08,
+    "xt_mu": 0x2000, "xt_eps": 0x0100, "xt_align": 32,
+}
+
+CHAN_DEFAULT = {"skew": 0, "gate_start": 0, "gate_end": 703, "enable": 1}
+
+JOB = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
+       ("overrun", 1), ("col_first", 1), ("col_last", 1), ("col_addr", 6),
+       ("col_seq", 16)]
+JOB_W = sum(w for _, w in JOB)
+
+SHOT = [("live", 1), ("zoom", 1), ("parity", 1), ("bank", 1), ("ctx", 2),
+        ("first", 1)]
+
+
+def taps_word(taps):
+    """Pack 16 signed taps, tap 0 in the low bits (tap_t [TAPS-1:0])."""
+    word = 0
+    for tap in reversed(list(taps)):
+        word = (word << 16) | (int(tap) & 0xFFFF)
+    return word
+
+
+def pack(fields, values):
+    """Pack a dict (missing fields are zero) into an integer, MSB first."""
+    word = 0
+    for name, width in fields:
+        value = values.get(name, 0)
+        if isinstance(value, (list, tuple)):
+            value = taps_word(value)
+        value = int(value)
+        assert 0 <= value < (1 << width), f"{name}={value} exceeds {width} bits"
+        word = (word << width) | value
+    return word
+
+
+def unpack(fields, word):
+    """Inverse of pack."""
+    values = {}
+    for name, width in reversed(fields):
+        values[name] = word & ((1 << width) - 1)
+        word >>= width
+    return values
+
+
+def ctx_word(**changes):
+    """One ctx_t word from the defaults and the changes given."""
+    values = dict(CTX_DEFAULT)
+    values.update(changes)
+    return pack(CTX, values)
+
+
+def ctx_array(words):
+    """ctx_t [NUM_CTX-1:0] from a list of ctx_t words, slot 0 first."""
+    words = list(words) + [words[-1]] * (NUM_CTX - len(words))
+    value = 0
+    for word in reversed(words):
+        value = (value << CTX_W) | word
+    return value
+
+
+def chan_array(per_ctx, num_ch):
+    """chan_cfg_t [NUM_CTX-1:0][num_ch-1:0] from per-context lists of dicts."""
+    per_ctx = list(per_ctx) + [per_ctx[-1]] * (NUM_CTX - len(per_ctx))
+    value = 0
+    for chans in reversed(per_ctx):
+        for ch in reversed(range(num_ch)):
+            cfg = dict(CHAN_DEFAULT)
+            cfg.update(chans[ch] if ch < len(chans) else {})
+            value = (value << CHAN_CFG_W) | pack(CHAN_CFG, cfg)
+    return value
