@@ -19,6 +19,8 @@ Brisket-dToF
    units/seq
    units/dsp_sched
    units/pileup
+   units/xtalk
+   units/mac
    units/peak
    units/host
    synthesis
