@@ -1,0 +1,144 @@
+.. ============================================================================
+.. dma.rst : host-attached DMA, export and AXI4-Lite slave
+.. ============================================================================
+
+=====================================
+DMA and export unit (bk_dtof_host)
+=====================================
+
+1 Design
+========
+
+The host-attached variant places an AXI4-Lite slave, two descriptor-ring
+engines, a histogram export buffer and an AXI4 port arbiter around the
+unchanged core. The register map, descriptor format, export beat, interrupts
+and error rules are those of the interface specification, section 9. This
+document gives the structure and the behaviour that the interface leaves to
+the unit.
+
+The unit is built from the modules below.
+
+==================  ==========================================================
+Module              Contents
+==================  ==========================================================
+``bk_dtof_host``    top level, core, address split between core and DMA
+                    registers, interrupt OR
+``bk_axil_slave``   AXI4-Lite to the single-cycle register bus, one request
+                    held per channel, read before write
+``bk_dma_regs``     DMA registers at 0x300 to 0x3FF, ring indices, ownership
+                    counts, interrupts and counters
+``bk_dma_ring``     one ring engine (descriptor read, burst split, status
+                    write-back, drain), instantiated for each ring
+``bk_dma_axi``      AXI4 manager port: read and write address arbitration,
+                    write data order queue, response routing by ID
+``bk_export``       export admission, export buffer on ``bk_ram_2p``
+                    (1,024 x 64), read-ahead FIFO
+``bk_dma_pkg``      widths, register offsets, descriptor and status fields
+==================  ==========================================================
+
+2 Register bus
+==============
+
+``bk_axil_slave`` holds at most one write address, one write datum and one
+read address. A held write with both parts and a held read are performed on
+the register bus from flops, so the core's request port sees no path from an
+AXI4-Lite input. When both are ready the read goes first, and because a read
+cannot be performed in two successive cycles (its address register is empty
+for a cycle after each access) a waiting write is performed in the next
+cycle. Responses are registered. The ready outputs are the inverted hold
+flags gated by ``i_rst_n``, and the response valids are gated by it as well,
+so every valid and ready output is low in the first reset cycle too.
+
+``bk_dtof_host`` sends addresses 0x300 to 0x3FF to ``bk_dma_regs`` and every
+other address to the core. The core's response and the DMA registers'
+response are selected by the same address bit pattern in the request cycle.
+
+3 Ring engine
+=============
+
+Each ring engine works on one job at a time: a column of records or one
+channel's export. It sees the job's first beat on its source stream together
+with the job's beat count (``count + 1`` for a column, 416 for an export) and
+decides at once whether to write or to drain it.
+
+A written job goes through the steps below.
+
+1. Descriptor read: one two-beat read at ``BASE + 16 HEAD``.
+2. Length check: a buffer shorter than the job goes to step 5 with ``short``
+   set and no data written.
+3. Data: write addresses are issued while fewer than eight bursts of the ring
+   are outstanding. Each burst has ``min(16, beats left, beats to the next
+   4 KB boundary)`` beats. The write data come straight from the source
+   stream in address order.
+4. Wait until every data burst has its response.
+5. Status write-back: one beat at ``BASE + 16 HEAD + 8``, then ``HEAD``
+   advances when its response is ``OKAY``.
+6. Drain: beats of the job not yet taken are taken and discarded. For a
+   written job nothing remains.
+
+A bus error in steps 1, 3 or 5 sets the ring's halt flag. In step 3 the
+engine stops issuing addresses but sends the data of every burst already
+addressed, and after the last outstanding response it drains the rest of
+the job.
+
+The record ring's source is the core's record stream. There is no second
+column buffer, because the core's record buffer already holds two whole
+columns and releases a column only when it is complete, so the stream never
+waits on the DSP once a header has appeared. The stream is held while the
+descriptor is read and whenever the bus holds write data.
+
+4 Export buffer
+===============
+
+``bk_export`` watches the core's bank-read tap, which has no backpressure. At
+the first beat of a coarse job (segment 0, pair 0, drop flag clear) it
+decides whether the channel is taken, and then writes every beat of a taken
+job into the buffer at one word per cycle. The decision reserves 416 words,
+so a taken job always fits. The reservation is returned word by word as the
+ring engine reads the buffer, and a job is taken only when at most 608 words
+are reserved and the export ring owns more descriptors than there are open
+exports. Up to three exports can be open at once: two whose words are
+still in the buffer and one whose words have all been read while its last
+responses and write-back are outstanding. Their column, sequence and channel
+wait in a four-entry queue for the status word.
+
+The buffer is one ``bk_ram_2p`` of 1,024 x 64 bits (two 1,024 x 32 macros),
+written on port A and read on port B. A read is issued while the read-ahead
+FIFO behind port B and the read in flight hold fewer than three words, which
+hides the one-cycle read latency, so the ring engine can take one beat per
+cycle.
+
+5 Port arbiter
+==============
+
+``bk_dma_axi`` registers the read and write address channels. When both
+rings request an address in one cycle the ring that was not served last is
+served. Every write address pushes its ring and beat count into a four-entry
+queue, and the write data channel sends the beats of the head entry from that
+ring's source and marks the last one, so write data always follow the
+address order across rings. Read and write responses go to the ring named by
+their ID. ``bready`` and ``rready`` are high out of reset. The registered
+``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready`` are gated by
+``i_rst_n``, because a synchronous reset would otherwise leave them high in
+its first cycle.
+
+The write data channel takes its valid and data from the ring's source
+registers through a multiplexer, and ``i_axi_wready`` reaches only the
+source's pop logic, so there is no combinational path from an input port to
+an output port.
+
+6 Assertions
+============
+
+The modules carry concurrent assertions on the AXI4 and AXI4-Lite handshakes
+(valid held and payload stable until ready), on burst length and 4 KB
+boundaries, on the write order queue (never pushed when full, never popped
+when empty), on the export reservation (never above 1,024 words) and on the
+outstanding-burst counters.
+
+7 Verification status
+=====================
+
+The variant has no testbench in the repository yet. Lint and elaboration
+cover its modules, and the behaviour of the interface specification,
+section 9, is not yet verified by a committed test.
