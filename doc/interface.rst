@@ -106,6 +106,17 @@ free, the column is dropped whole, ``COL_DROPS`` counts it and the
 ``COL_DROP`` interrupt is raised. A column that has started to leave is always
 completed. The DSP path never waits for the stream.
 
+Inside the block the DSP path hands each column to the buffer as a start
+record, its echo records and an end record. A start record inside an open
+column, or an echo or end record outside any column, is a protocol error.
+``REC_ERRS`` counts each such record and the ``REC_ERR`` interrupt is raised.
+A start record inside an open column drops that column whole (counted in
+``COL_DROPS`` unless it was already dropped at its own start), and the new
+column is then taken like any other start, so it is kept when a slot is free.
+The slot of the dropped column counts as free for it. An echo or end record
+outside a column is ignored. Queued columns and the column leaving the stream
+are not affected.
+
 5.1 Header beat
 ---------------
 
@@ -200,7 +211,8 @@ Offset   Name             Type  Reset       Description
                                             weight to read, a write starts the fetch
 0x058    XT_WDATA         RO    0           bits 15:0 the selected weight (Q1.14), bit
                                             31 set once the fetch after the last
-                                            XT_WSEL write is done
+                                            XT_WSEL write is done, a channel at or
+                                            above ``NUM_CH`` reads 0
 0x05C    REC_ERRS         RO    0           record-stream protocol errors, saturating
 =======  ===============  ====  ==========  ============================================
 
@@ -271,7 +283,7 @@ Bit   Name         Set when
 3     STOPPED      the sequencer reaches idle after a stop or an abort
 4     PORT_ERR     an order or port-contract error is counted
 5     COMMIT       a commit is applied
-6     REC_ERR      a record-stream protocol error dropped an open column
+6     REC_ERR      a record-stream protocol error is counted in ``REC_ERRS``
 7     CAL_DONE     the last calibration column is processed
 ====  ===========  ===================================================
 
@@ -327,3 +339,363 @@ resource is listed below.
      - The freed slot is reused and the column kept.
    * - Abort of a column already dropped at its start
      - Counted once.
+   * - Column start inside an open column
+     - The open column is dropped whole, and the new column is kept in the slot it freed.
+   * - Echo or end record outside a column
+     - Ignored, counted in ``REC_ERRS``.
+   * - ``XT_WSEL`` written while an earlier fetch is outstanding
+     - Only the answer to the last write is kept, and bit 31 rises with it.
+   * - ``CTRL.CAL`` read in the cycles after the write
+     - Reads 1 until the canceller takes the command.
+9 Host-attached variant
+=======================
+
+``bk_dtof_host`` is the host-attached top level. It contains the same core as
+``bk_dtof_sensor`` and replaces the APB4 slave and the record stream with an
+AXI4-Lite slave for the registers and a 64-bit AXI4 manager. The manager runs
+two descriptor rings in host memory: the record ring takes every column of
+point records, and the export ring takes the raw coarse and truncation
+histograms of the channels selected in ``EXP_MASK``. The TDC, laser and
+interrupt ports, the clock, the reset and the ``NUM_CH`` parameter are those
+of section 1. ``o_irq`` is high while the core interrupt of section 6.3 or the
+DMA interrupt of section 9.7 is high.
+
+9.1 Ports
+---------
+
+The ports of ``bk_dtof_host`` that differ from ``bk_dtof_sensor`` are listed
+below. The AXI4 manager uses the ID ``0`` for the record ring and ``1`` for
+the export ring, on reads and writes.
+
+======================  =====  =====  ==========================================
+Port                    Dir    Width  Description
+======================  =====  =====  ==========================================
+``i_axil_awvalid``      in     1      AXI4-Lite write address valid
+``o_axil_awready``      out    1      write address ready
+``i_axil_awaddr``       in     12     write byte address
+``i_axil_awprot``       in     3      ignored
+``i_axil_wvalid``       in     1      write data valid
+``o_axil_wready``       out    1      write data ready
+``i_axil_wdata``        in     32     write data
+``i_axil_wstrb``        in     4      write strobes
+``o_axil_bvalid``       out    1      write response valid
+``i_axil_bready``       in     1      write response ready
+``o_axil_bresp``        out    2      ``OKAY`` or ``SLVERR``
+``i_axil_arvalid``      in     1      read address valid
+``o_axil_arready``      out    1      read address ready
+``i_axil_araddr``       in     12     read byte address
+``i_axil_arprot``       in     3      ignored
+``o_axil_rvalid``       out    1      read data valid
+``i_axil_rready``       in     1      read data ready
+``o_axil_rdata``        out    32     read data, zero with ``SLVERR``
+``o_axil_rresp``        out    2      ``OKAY`` or ``SLVERR``
+``o_axi_awid``          out    1      write ID, ring of the write
+``o_axi_awaddr``        out    32     write byte address
+``o_axi_awlen``         out    8      beats minus one, 0 to 15
+``o_axi_awsize``        out    3      ``3'b011`` (8 bytes)
+``o_axi_awburst``       out    2      ``2'b01`` (INCR)
+``o_axi_awlock``        out    1      ``0``
+``o_axi_awcache``       out    4      ``4'b0011`` (normal, non-cacheable,
+                                      bufferable)
+``o_axi_awprot``        out    3      ``3'b010`` (unprivileged, non-secure,
+                                      data)
+``o_axi_awvalid``       out    1      write address valid
+``i_axi_awready``       in     1      write address ready
+``o_axi_wdata``         out    64     write data
+``o_axi_wstrb``         out    8      ``8'hFF`` on every beat
+``o_axi_wlast``         out    1      last beat of a burst
+``o_axi_wvalid``        out    1      write data valid
+``i_axi_wready``        in     1      write data ready
+``i_axi_bid``           in     1      response ID
+``i_axi_bresp``         in     2      write response
+``i_axi_bvalid``        in     1      write response valid
+``o_axi_bready``        out    1      write response ready
+``o_axi_arid``          out    1      read ID, ring of the read
+``o_axi_araddr``        out    32     read byte address
+``o_axi_arlen``         out    8      ``1`` (two beats)
+``o_axi_arsize``        out    3      ``3'b011``
+``o_axi_arburst``       out    2      ``2'b01``
+``o_axi_arlock``        out    1      ``0``
+``o_axi_arcache``       out    4      ``4'b0011``
+``o_axi_arprot``        out    3      ``3'b010``
+``o_axi_arvalid``       out    1      read address valid
+``i_axi_arready``       in     1      read address ready
+``i_axi_rid``           in     1      read ID
+``i_axi_rdata``         in     64     read data
+``i_axi_rresp``         in     2      read response
+``i_axi_rlast``         in     1      last read beat
+``i_axi_rvalid``        in     1      read data valid
+``o_axi_rready``        out    1      read data ready
+======================  =====  =====  ==========================================
+
+Writes are always whole 8-byte beats at 8-byte aligned addresses. A burst
+has at most 16 beats and never crosses a 4 KB boundary. The manager accepts
+every response: ``o_axi_bready`` and ``o_axi_rready`` are high in every cycle
+out of reset. Any response other than ``OKAY`` is a bus error (section 9.8).
+
+9.2 Reset
+---------
+
+While ``i_rst_n`` is low, ``o_axil_awready``, ``o_axil_wready``,
+``o_axil_arready``, ``o_axil_bvalid``, ``o_axil_rvalid``, ``o_axi_awvalid``,
+``o_axi_wvalid``, ``o_axi_arvalid``, ``o_axi_bready`` and ``o_axi_rready``
+are low, and every register of sections 6 and 9.4 returns to its reset value.
+The three AXI4-Lite ready outputs are high again in the first cycle after
+``i_rst_n`` rises, so an access presented in that cycle is taken. The
+manager's ``bready`` and ``rready`` rise one cycle later.
+
+A reset in the middle of a DMA transfer abandons it. Bursts whose address was
+sent may have sent part or none of their data, no write-back follows, and the
+memory holds whatever was written before the reset. The subordinate must be
+reset together with the block, as AXI4 requires. After reset both rings are
+stopped with ``HEAD`` and ``TAIL`` at 0, the export buffer is empty, and the
+core's record buffer is empty (section 1.2).
+
+9.3 AXI4-Lite slave
+-------------------
+
+The slave carries the register map of section 6 at 0x000 to 0x2FF and the DMA
+registers of section 9.4 at 0x300 to 0x3FF. Each register is 32 bits at a
+word-aligned byte address. An address that is not in either map, including
+one whose bits 1:0 are not zero, gets ``SLVERR``, and a write to it has no
+effect. Writes to read-only registers are ignored with ``OKAY``. Byte strobes
+apply as in section 4, and a W1 or W1C bit acts only when its byte strobe is
+set.
+
+A write is performed once both its address and its data have been taken,
+which may happen in either order or in one cycle. A read is performed once
+its address has been taken. The slave holds one write address, one write
+datum and one read address. A held request can be taken while the previous
+response of its channel is still waiting, but it is performed only once that
+response has been accepted. A write takes effect at the end of the cycle in which it is
+performed, ``o_axil_bvalid`` rises in the next cycle, and a read returns the
+value of the register in the cycle in which it is performed. When a read and
+a write can both be performed in one cycle, the read is performed first and
+the write one cycle later (section 9.9).
+
+9.4 DMA registers
+-----------------
+
+The DMA registers are live registers. They are listed below.
+
+=======  ===============  ====  ==========  ============================================
+Offset   Name             Type  Reset       Description
+=======  ===============  ====  ==========  ============================================
+0x300    DMA_CTRL         RW    0           bit 0 REC_RUN, bit 1 EXP_RUN, bit 8
+                                            REC_RESTART (W1), bit 9 EXP_RESTART (W1),
+                                            bits 8 and 9 read 0
+0x304    DMA_STATUS       RO    0           bit 0 REC_BUSY, bit 1 REC_HALTED, bits 3:2
+                                            REC_ERR_SRC, bits 5:4 REC_ERR_RESP, bit 8
+                                            EXP_BUSY, bit 9 EXP_HALTED, bits 11:10
+                                            EXP_ERR_SRC, bits 13:12 EXP_ERR_RESP
+0x308    DMA_IRQ_RAW      W1C   0           raw DMA interrupt events (section 9.7)
+0x30C    DMA_IRQ_EN       RW    0           DMA interrupt enables
+0x310    DMA_IRQ_STATUS   RO    0           ``DMA_IRQ_RAW & DMA_IRQ_EN``
+0x314    REC_DROPS        RO    0           columns not written whole to the record
+                                            ring, saturating
+0x318    EXP_DROPS        RO    0           channel histograms not exported whole,
+                                            saturating
+0x31C    EXP_MASK         RW    0           channels to export, bits ``NUM_CH-1:0``,
+                                            higher bits read 0
+0x320    REC_BASE         RW    0           bits 31:4 record ring base address, bits
+                                            3:0 read 0
+0x324    REC_SIZE         RW    0           bits 15:0 descriptors in the record ring
+0x328    REC_HEAD         RO    0           bits 15:0 next record descriptor to use
+0x32C    REC_TAIL         RW    0           bits 15:0 first record descriptor not
+                                            given to the DMA
+0x330    EXP_BASE         RW    0           export ring base address, as REC_BASE
+0x334    EXP_SIZE         RW    0           export ring size, as REC_SIZE
+0x338    EXP_HEAD         RO    0           export ring head, as REC_HEAD
+0x33C    EXP_TAIL         RW    0           export ring tail, as REC_TAIL
+0x340    REC_DESCS        RO    0           record descriptors written back,
+                                            saturating
+0x344    EXP_DESCS        RO    0           export descriptors written back,
+                                            saturating
+=======  ===============  ====  ==========  ============================================
+
+A ring's busy bit is set while it works on a column or an export, from the
+first beat until the column is written back or drained. ``ERR_SRC`` names the
+transfer that halted the ring (0 none, 1 descriptor read, 2 data write, 3
+status write-back), and ``ERR_RESP`` holds its response (2 ``SLVERR``, 3
+``DECERR``, 1 ``EXOKAY``) of the first error. Both are kept until the ring
+is restarted.
+
+A write to a ring's ``BASE`` or ``SIZE`` is performed only while that ring's
+``RUN`` bit is 0 and its busy bit is clear, and it sets the ring's ``HEAD``
+and ``TAIL`` to 0. At other times it is ignored. A write to ``TAIL`` with a
+value not below ``SIZE`` is ignored.
+
+9.5 Descriptor rings
+--------------------
+
+A ring is an array of ``SIZE`` descriptors of 16 bytes at ``BASE``. The DMA
+owns the descriptors from ``HEAD`` up to but not including ``TAIL``, counted
+modulo ``SIZE``, so it owns none when ``HEAD`` equals ``TAIL`` and at most
+``SIZE - 1``. Software hands descriptors to the DMA by writing ``TAIL``, and
+the DMA returns each one by writing back its status word and then advancing
+``HEAD`` by one, modulo ``SIZE``. Descriptor ``n`` is at ``BASE + 16 n``.
+
+The descriptor as prepared by software is laid out as follows, in
+little-endian 64-bit words.
+
+=======  =======  ===========  ===============================================
+Word     Bits     Field        Description
+=======  =======  ===========  ===============================================
+0        31:0     address      buffer byte address, bits 2:0 ignored
+0        63:32    reserved     ignored
+1        31:0     length       buffer length in bytes, bits 2:0 ignored
+1        63:32    status       zero
+=======  =======  ===========  ===============================================
+
+The DMA reads both words with one two-beat burst when it takes the descriptor
+into use, writes the buffer from its start, and then replaces word 1 with the
+status word below in one beat. Software must therefore write the length again
+before it hands a used descriptor back.
+
+=======  ===========  =======================================================
+Bits     Field        Description
+=======  ===========  =======================================================
+63       done         1
+62       short        the buffer was too short, nothing was written
+61       kind         0 record ring, 1 export ring
+60:45    reserved     zero
+44:40    channel      exported channel, zero in the record ring
+39:38    reserved     zero
+37:32    column       emitter column address
+31:16    sequence     column sequence number (section 5.1)
+15:0     beats        64-bit beats written, or needed when ``short`` is set
+=======  ===========  =======================================================
+
+A column needs ``count + 1`` beats (1 to 129, at most 1,032 bytes) and an
+export needs 416 beats (3,328 bytes). When the length holds fewer beats, the
+descriptor is written back with ``short`` set, ``HEAD`` advances, the column
+or export is dropped and counted, and both ``DONE`` and ``DROP`` events of
+the ring are raised.
+
+9.6 Record ring and export ring
+-------------------------------
+
+Every column leaves the core as in section 5 and is offered to the record
+ring. When the ring sees a column's header beat it decides at once. If
+``REC_RUN`` is 1, the ring is not halted and it owns a descriptor, it reads
+the descriptor at ``HEAD``, writes the header and echo beats in stream order
+to the buffer, waits for the responses of every data burst, writes back the
+status word, advances ``HEAD`` and raises ``REC_DONE``. Otherwise the column
+is drained from the stream, dropped whole, counted in ``REC_DROPS``, and
+``REC_DROP`` is raised. Accumulation never waits for the DMA. The stream is
+held only while the ring reads a descriptor, writes data or finishes the
+previous column, and a column that starts while the core's record buffer is
+full is dropped by the core (``COL_DROPS``, section 5).
+
+The export ring takes the bank-read stream of coarse jobs (datapath
+specification, section 6.1). For every channel a coarse job delivers 416
+beats: 16 pairs of span entry counts, 16 pairs of gate entry counts and 384
+pairs of coarse bins, in that order. At the first beat of a coarse job whose
+channel is set in ``EXP_MASK``, the channel's histogram is taken into the
+export buffer when ``EXP_RUN`` is 1, the ring is not halted, the buffer has
+room for 416 beats and the ring owns more descriptors than there are exports
+taken and not yet finished. Otherwise it is dropped whole for that channel and
+column, counted in ``EXP_DROPS``, and ``EXP_DROP`` is raised. The buffer
+holds 1,024 beats. Jobs of aborted columns and
+channels not in the mask are not exported and not counted. The bank-read
+stream is never stalled. Each taken export is written to the next export
+descriptor like a column, and ``EXP_DONE`` is raised.
+
+An export beat is laid out as follows. In the two entry segments the
+histogram fields are zero.
+
+=========  ============  ===================================================
+Bits       Field         Description
+=========  ============  ===================================================
+63:59      channel       channel 0 to 31
+58:57      segment       0 span entries, 1 gate entries, 2 coarse bins
+56:48      pair          pair index within the segment
+47:36      trunc_odd     truncation or entry count of the odd bin
+35:24      trunc_even    truncation or entry count of the even bin
+23:12      hist_odd      event count of the odd bin
+11:0       hist_even     event count of the even bin
+=========  ============  ===================================================
+
+9.7 DMA interrupts
+------------------
+
+The DMA interrupt is high while ``DMA_IRQ_RAW & DMA_IRQ_EN`` is not zero. The
+bits are listed below.
+
+====  ===========  ===================================================
+Bit   Name         Set when
+====  ===========  ===================================================
+0     REC_DONE     a record descriptor is written back
+1     REC_DROP     a column is not written whole to the record ring
+2     REC_ERR      a bus error halts the record ring
+4     EXP_DONE     an export descriptor is written back
+5     EXP_DROP     a channel histogram is not exported whole
+6     EXP_ERR      a bus error halts the export ring
+====  ===========  ===================================================
+
+9.8 Bus errors
+--------------
+
+A response other than ``OKAY`` halts the ring that issued the transfer and
+raises its ``ERR`` event. The column or export in progress counts as dropped
+(``DROPS`` and the ``DROP`` event). Bursts already addressed still send all
+their data and their responses are awaited, no further burst is started, and
+the rest of the column or export is drained. While a ring is halted every
+later column or export is dropped whole and counted. Writing its
+``RESTART`` bit once the ring is no longer busy clears ``HALTED``,
+``ERR_SRC`` and ``ERR_RESP``, and the next
+column or export starts again with the descriptor at ``HEAD``. What the ring
+holds after each kind of error is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Failed transfer
+     - Ring and memory afterwards
+   * - Descriptor read
+     - Nothing written. ``HEAD`` points to the descriptor whose read failed.
+   * - Data write
+     - Part of the buffer may be written, the descriptor is not written back and ``HEAD`` points to it.
+   * - Status write-back
+     - The buffer holds the whole column or export. The status word may or may not be in memory, and ``HEAD`` points to the descriptor.
+
+Because the status word is written only after every data burst of the
+descriptor has an ``OKAY`` response, software that sees ``done`` set can read
+the buffer.
+
+9.9 Requests that meet
+----------------------
+
+The outcome of every case of the host-attached variant in which two requests
+meet on one cycle, address or resource is listed below. Section 8 applies to
+the core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case
+     - Outcome
+   * - AXI4-Lite read and write ready to be performed in one cycle, any addresses
+     - The read is performed first and returns the value before the write. The write is performed in the next cycle.
+   * - AXI4-Lite write address taken without write data, or data without address
+     - Held until the other arrives, no register access meanwhile.
+   * - DMA event and W1C of the same ``DMA_IRQ_RAW`` bit in one cycle
+     - The event wins, the bit stays set.
+   * - ``TAIL`` written in the cycle the ring checks for a descriptor
+     - The check uses the old ``TAIL``.
+   * - ``RUN`` cleared while a column or export is in progress
+     - It is finished and written back. Later ones are dropped and counted.
+   * - ``RESTART`` while the ring is not halted, or halted and still busy
+     - Ignored.
+   * - ``BASE`` or ``SIZE`` written while ``RUN`` is 1 or the ring is busy
+     - Ignored.
+   * - ``EXP_MASK`` written during a channel's export
+     - The mask is sampled at the first beat of each channel's job.
+   * - Record and export bursts ready in one cycle
+     - Write addresses alternate between the rings burst by burst, and write data follow the order of the addresses.
+   * - A column's header arrives while the previous column is being written back
+     - The header waits in the stream until the write-back response.
+   * - Reset during a burst
+     - The burst is abandoned (section 9.2).

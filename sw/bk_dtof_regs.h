@@ -38,6 +38,10 @@
 #define BK_REG_CNT_ORDER             0x044u
 #define BK_REG_CNT_PORT              0x048u
 #define BK_REG_CNT_CLEAR             0x04Cu
+#define BK_REG_XT_CAL                0x050u
+#define BK_REG_XT_WSEL               0x054u
+#define BK_REG_XT_WDATA              0x058u
+#define BK_REG_REC_ERRS              0x05Cu
 
 #define BK_ID_VALUE                  0x424B0100u
 
@@ -46,6 +50,7 @@
 #define BK_CTRL_STOP                 (1u << 1)
 #define BK_CTRL_ABORT                (1u << 2)
 #define BK_CTRL_COMMIT               (1u << 3)
+#define BK_CTRL_CAL                  (1u << 4)
 
 /* STATUS */
 #define BK_STATUS_SEQ_SHIFT          0u
@@ -57,6 +62,8 @@
 #define BK_STATUS_CTX_CUR_SHIFT      12u
 #define BK_STATUS_CTX_CUR_MASK       0x3u
 #define BK_STATUS_INIT_DONE          (1u << 16)
+#define BK_STATUS_XT_CALIBRATED      (1u << 17)
+#define BK_STATUS_CAL_RUNNING        (1u << 18)
 
 /* sequencer states in STATUS */
 #define BK_SEQ_INIT                  0u
@@ -72,7 +79,9 @@
 #define BK_IRQ_STOPPED               (1u << 3)
 #define BK_IRQ_PORT_ERR              (1u << 4)
 #define BK_IRQ_COMMIT                (1u << 5)
-#define BK_IRQ_ALL                   0x3Fu
+#define BK_IRQ_REC_ERR               (1u << 6)
+#define BK_IRQ_CAL_DONE              (1u << 7)
+#define BK_IRQ_ALL                   0xFFu
 
 /* DITHER */
 #define BK_DITHER_EN                 (1u << 0)
@@ -85,12 +94,32 @@
 #define BK_CNT_SEL_REF               32u
 #define BK_CNT_CLEAR_ALL             (1u << 0)
 
+/* XT_CAL, zero counts as one column */
+#define BK_XT_CAL_COLS_SHIFT         0u
+#define BK_XT_CAL_COLS_MASK          0xFFu
+
+/* XT_WSEL, a write starts the fetch */
+#define BK_XT_WSEL_CH_SHIFT          0u
+#define BK_XT_WSEL_CH_MASK           0x1Fu
+#define BK_XT_WSEL_TAP_SHIFT         8u
+#define BK_XT_WSEL_TAP_MASK          0xFu
+
+/* XT_WDATA, the weight is signed Q1.14 */
+#define BK_XT_WDATA_WEIGHT_SHIFT     0u
+#define BK_XT_WDATA_WEIGHT_MASK      0xFFFFu
+#define BK_XT_WDATA_DONE             (1u << 31)
+#define BK_XT_WDATA_WEIGHT(word)     ((int16_t)(uint16_t)((word) & BK_XT_WDATA_WEIGHT_MASK))
+
 /* live reset values */
 #define BK_RST_CTRL                  0x00000000u
 #define BK_RST_IRQ_RAW               0x00000000u
 #define BK_RST_IRQ_EN                0x00000000u
 #define BK_RST_DITHER                0x00010000u
 #define BK_RST_CNT_SEL               0x00000000u
+#define BK_RST_XT_CAL                0x00000001u
+#define BK_RST_XT_WSEL               0x00000000u
+#define BK_RST_XT_WDATA              0x00000000u
+#define BK_RST_REC_ERRS              0x00000000u
 
 /* ========================================================================== */
 /* Shadow registers                                                           */
@@ -104,6 +133,11 @@
 #define BK_REG_AMBIENT               0x114u
 #define BK_REG_PEAK                  0x118u
 #define BK_REG_CHAN_EN               0x11Cu
+#define BK_REG_XT_CTRL               0x120u
+#define BK_REG_XT_STEP               0x124u
+#define BK_REG_XT_ALIGN              0x128u
+#define BK_REG_TMPL_C(n)             (0x140u + 4u * (uint32_t)(n))
+#define BK_REG_TMPL_Z(n)             (0x160u + 4u * (uint32_t)(n))
 #define BK_REG_CHAN_SKEW(n)          (0x200u + 8u * (uint32_t)(n))
 #define BK_REG_CHAN_GATE(n)          (0x204u + 8u * (uint32_t)(n))
 
@@ -151,6 +185,35 @@
 #define BK_PEAK_RADIUS_SHIFT         8u
 #define BK_PEAK_RADIUS_MASK          0xFu
 
+/* XT_CTRL */
+#define BK_XT_CTRL_RANGE_SHIFT       0u
+#define BK_XT_CTRL_RANGE_MASK        0x3Fu
+#define BK_XT_CTRL_ADAPT_SHIFT       8u
+#define BK_XT_CTRL_ADAPT_MASK        0x1u
+#define BK_XT_CTRL_HOLD_SHIFT        16u
+#define BK_XT_CTRL_HOLD_MASK         0xFu
+#define BK_XT_CTRL_DT_GAIN_SHIFT     24u
+#define BK_XT_CTRL_DT_GAIN_MASK      0xFFu
+
+/* XT_STEP */
+#define BK_XT_STEP_MU_SHIFT          0u
+#define BK_XT_STEP_MU_MASK           0xFFFFu
+#define BK_XT_STEP_EPS_SHIFT         16u
+#define BK_XT_STEP_EPS_MASK          0xFFFFu
+
+/* XT_ALIGN */
+#define BK_XT_ALIGN_SHIFT            0u
+#define BK_XT_ALIGN_MASK             0x3Fu
+
+/* TMPL_C n and TMPL_Z n, signed Q2.14 taps 2n and 2n+1 */
+#define BK_TMPL_WORDS                8u
+#define BK_TMPL_TAPS                 16u
+#define BK_TMPL_CENTER               7u
+#define BK_TMPL_EVEN_SHIFT           0u
+#define BK_TMPL_EVEN_MASK            0xFFFFu
+#define BK_TMPL_ODD_SHIFT            16u
+#define BK_TMPL_ODD_MASK             0xFFFFu
+
 /* CHn_SKEW and CHn_GATE */
 #define BK_CHAN_SKEW_SHIFT           0u
 #define BK_CHAN_SKEW_MASK            0x3FFu
@@ -170,6 +233,15 @@
 #define BK_RST_CHAN_EN               0xFFFFFFFFu
 #define BK_RST_CHAN_SKEW             0x00000000u
 #define BK_RST_CHAN_GATE             0x02BF0000u
+#define BK_RST_XT_CTRL               0x08040120u
+#define BK_RST_XT_STEP               0x01002000u
+#define BK_RST_XT_ALIGN              0x00000020u
+
+/* template words after reset, words not listed are zero */
+#define BK_RST_TMPL_C3               0x40002000u
+#define BK_RST_TMPL_C4               0x00002000u
+#define BK_RST_TMPL_Z3               0x40004000u
+#define BK_RST_TMPL_Z4               0x40004000u
 
 /* limits applied when a commit copies the shadow set */
 #define BK_SHOTS_MAX                 4095u
@@ -180,6 +252,7 @@
 #define BK_PRE_LEN_MAX               6u
 #define BK_RADIUS_MAX                15u
 #define BK_RANGE_BIN_MAX             703u
+#define BK_XT_RANGE_MAX              32u
 
 /* ========================================================================== */
 /* Record beats                                                               */

@@ -320,3 +320,12 @@ proved together with the property. The tasks take about two minutes in all
 when run in parallel. The same rules run as concurrent assertions in every
 unit test (``a_guarantee_space``, ``a_no_push_after_end``,
 ``a_removal_clears_slot``).
+
+The prefix property itself is also a concurrent assertion in every
+simulation, ``a_accepted_prefix`` in ``bk_admit_lane``. It does not read the
+queue. An observer records the first 16 offers of each shot slot in arrival
+order and counts the grants of the slot, and every grant must carry the bin
+and bank of the offer whose index equals the number of earlier grants in its
+shot. Once an event of a shot is not kept, no later event of that shot can
+therefore be accepted. The observer is excluded from synthesis and from the
+formal runs, which prove the same property on ``o_upd``.

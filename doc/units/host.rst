@@ -25,7 +25,8 @@ Module             Contents
 =================  ===========================================================
 ``bk_host``        unit top, connects the two modules below
 ``bk_host_regs``   address decode, read mux, shadow set, live registers,
-                   interrupts, column counters, contexts and commit
+                   interrupts, column counters, contexts and commit,
+                   canceller command and weight read-back
 ``bk_rec_buf``     two-column record buffer on one ``bk_ram_2p`` (512 x 64),
                    ready queue, output FIFO, stream handshake
 ``bk_apb_slave``   APB4 to register bus, instantiated by the top level
@@ -54,6 +55,8 @@ Port                 Dir    Type                  Description
 ``o_rec_tlast``      out    logic                 last beat of a column
 ``o_irq``            out    logic                 level interrupt
 ``o_ctx``            out    ctx_t [3:0]           context slots
+``o_chan_ctx``       out    chan_cfg_t            channel part of the context
+                            [3:0][NUM_CH-1:0]     slots
 ``o_ctx_cur``        out    logic [1:0]           current context
 ``i_col_boundary``   in     logic                 column-boundary strobe
 ``i_ctx_busy``       in     logic [3:0]           slots used by columns in flight
@@ -74,6 +77,19 @@ Port                 Dir    Type                  Description
 ``o_cnt_sel``        out    logic [5:0]           CNT_SEL
 ``o_cnt_clear``      out    logic                 CNT_CLEAR pulse
 ``i_cnt_*``          in     logic [31:0]          selected channel counters
+``o_cal``            out    logic                 CTRL.CAL pulse
+``o_cal_cols``       out    logic [7:0]           XT_CAL, zero given as one
+``i_cal_pending``    in     logic                 calibration command not yet
+                                                  taken
+``i_calibrated``     in     logic                 STATUS.XT_CALIBRATED
+``i_cal_busy``       in     logic                 calibration running
+``i_cal_done``       in     logic                 last calibration column
+                                                  processed, pulse
+``o_wsel_write``     out    logic                 weight fetch, pulse
+``o_wsel_ch``        out    logic [4:0]           XT_WSEL channel
+``o_wsel_tap``       out    logic [3:0]           XT_WSEL tap
+``i_wdata``          in     logic signed [15:0]   fetched weight, Q1.14
+``i_wdata_valid``    in     logic                 ``i_wdata`` valid, pulse
 ===================  =====  ====================  ============================
 
 1.2 Ports of bk_apb_slave
@@ -105,19 +121,20 @@ section 6. The host stores only the field bits of each register, so unused
 bits read as zero, and byte strobes apply to every write, including the
 write-one bits of ``CTRL``, ``IRQ_RAW`` and ``CNT_CLEAR``.
 
-An address is mapped when it is one of the listed offsets or a channel
-register of a channel below ``NUM_CH``. Every other address raises the error,
-including an address that is not word aligned and the channel registers of
-channels ``NUM_CH`` to 31. Context fields of channels at or above ``NUM_CH``
-hold their reset values, and their ``CHAN_EN`` bits are stored but not used.
+An address is mapped when it is one of the listed offsets, one of the 16
+template words, or a channel register of a channel below ``NUM_CH``. Every
+other address raises the error, including an address that is not word aligned
+and the channel registers of channels ``NUM_CH`` to 31. The shadow set and
+the context slots hold channel entries only for the channels of the build,
+and the ``CHAN_EN`` bits of absent channels are stored but not used.
 
 The write-one bits of ``CTRL`` and ``CNT_CLEAR`` act in the cycle after the
-access phase. ``o_enable``, ``o_stop``, ``o_abort`` and ``o_cnt_clear`` are
-one-cycle pulses in that cycle, and the commit is pending from that cycle.
-``CTRL`` bits 0 to 2 and ``CNT_CLEAR`` read as zero.
+access phase. ``o_enable``, ``o_stop``, ``o_abort``, ``o_cal`` and
+``o_cnt_clear`` are one-cycle pulses in that cycle, and the commit is pending
+from that cycle. ``CTRL`` bits 0 to 2 and ``CNT_CLEAR`` read as zero.
 
-``OVERRUNS``, ``COL_DROPS`` and ``COL_DONE`` are 32-bit counters that stop at
-``0xFFFFFFFF``. They are cleared only by reset. ``LASER_IDLE`` and the
+``OVERRUNS``, ``COL_DROPS``, ``COL_DONE`` and ``REC_ERRS`` are 32-bit counters
+that stop at ``0xFFFFFFFF``. They are cleared only by reset. ``LASER_IDLE`` and the
 per-channel counters are read straight from their inputs, which are
 registered upstream.
 
@@ -131,7 +148,30 @@ Bits       Source
 11:8       ``i_ctx_busy`` with the bit of the current context set
 13:12      current context
 16         ``i_seq_state`` is not ``SEQ_INIT``
+17         ``i_calibrated``
+18         ``i_cal_busy``
 =========  ==================================================================
+
+3.1 Canceller registers
+-----------------------
+
+``CTRL.CAL`` reads ``o_cal | i_cal_pending``. The canceller must raise
+``i_cal_pending`` in the cycle after the ``o_cal`` pulse and hold it until it
+takes the command, so the bit reads 1 without a gap from the cycle after the
+write. A second ``CAL`` write while one is pending gives a second pulse, and
+whether it starts a second calibration is left to the canceller.
+``o_cal_cols`` is the ``XT_CAL`` field, with zero given as one, and is read by
+the canceller when it takes the command.
+
+A write to ``XT_WSEL`` stores the field bits, clears ``XT_WDATA`` bit 31 and
+gives an ``o_wsel_write`` pulse in the next cycle with the stored channel and
+tap on ``o_wsel_ch`` and ``o_wsel_tap``, which hold until the next write. The
+canceller must answer every pulse with exactly one ``i_wdata_valid`` pulse, in
+order and any number of cycles later, and at most three fetches may be
+outstanding. The host counts the outstanding fetches and takes only the answer
+to the last write, so an answer to an earlier write never sets bit 31. The
+answer is stored in ``XT_WDATA`` bits 15:0 and bit 31 is set. A channel at or
+above ``NUM_CH`` reads zero, whatever the canceller returns.
 
 4 Commits and contexts
 ======================
@@ -169,7 +209,13 @@ guard               above ``64 - 2^pre_len``         ``64 - 2^pre_len``, with
                                                      the clamped pre_len
 radius              0                                1
 gate start, end     above 703                        703
+xt_range            above 32                         32
+xt_mu, xt_eps       0                                1
 ==================  ===============================  =========================
+
+The template words are copied tap by tap, tap ``2n`` from bits 15:0 of word
+``n`` and tap ``2n + 1`` from bits 31:16. The channel entries go to
+``o_chan_ctx`` of the same slot in the same edge.
 
 5 Interrupts
 ============
@@ -183,11 +229,14 @@ OR of ``IRQ_RAW & IRQ_EN`` from flops. The sources are listed below.
 Bit            Source
 =============  ==============================================================
 COL_READY      END of a kept column
-COL_DROP       START with no free slot, or END_DROP of a kept column
+COL_DROP       START with no free slot, END_DROP of a kept column, or START
+               inside a kept column
 OVERRUN        ``i_overrun``, also counted in ``OVERRUNS``
 STOPPED        ``i_stopped``
 PORT_ERR       ``i_port_err``
 COMMIT         commit applied
+REC_ERR        record-stream protocol error, also counted in ``REC_ERRS``
+CAL_DONE       ``i_cal_done``
 =============  ==============================================================
 
 6 Record buffer
@@ -209,6 +258,22 @@ written to word 0 with its count field (bits 55:48) set to the number of
 echoes, and the column joins the ready queue. At END_DROP the slot is
 released at once and the column counts as a drop. An echo past the 128th is
 not written and fails an assertion.
+
+A START inside an open column and an ECHO, END or END_DROP outside any column
+break the record protocol. Each such record counts once in ``REC_ERRS`` and
+raises ``REC_ERR``, and the buffer recovers as follows:
+
+* A START inside an open kept column drops that column whole. Its slot is
+  released, it counts once in ``COL_DROPS`` and raises ``COL_DROP``. The START
+  is then taken as a new column in the same cycle and may take the released
+  slot, so it is kept.
+* A START inside a column that was dropped at its own START counts nothing
+  further in ``COL_DROPS``. The new column is kept when a slot is free and
+  dropped otherwise.
+* An ECHO, END or END_DROP outside any column is ignored.
+
+A protocol error never touches a column that is queued or leaving the
+stream, so a column that has started to leave is always completed.
 
 A slot is free again in the cycle in which the last beat of its column is
 accepted on the stream. A START in that same cycle may take it, so the
@@ -243,6 +308,10 @@ COMMIT pending, boundary strobe and idle state       One commit
 together
 ``CTRL.COMMIT`` write in the cycle a commit is       Stays pending, next
 applied                                              boundary commits again
+START inside a kept column while the other slot is   Open column dropped, new
+held                                                 column kept in its slot
+``XT_WSEL`` write in the cycle an answer arrives     Answer discarded, bit 31
+                                                     stays clear
 ===================================================  =========================
 
 7 Reset
@@ -266,15 +335,23 @@ Module                      Property
 ``bk_apb_slave``            penable only with psel, setup followed by access,
                             address, direction, data and strobes stable from
                             setup to access, controls known
-``bk_host_regs``            commit only into a free slot, busy slot unchanged
-                            in the next cycle, request and address known
+``bk_host_regs``            commit only into a free slot, busy slot (both
+                            parts) unchanged in the next cycle, weight answer
+                            only while a fetch is outstanding, at most three
+                            outstanding, request and address known
 ``bk_rec_buf``              beat and last held while stalled, beat known when
-                            valid, START only between columns, ECHO and END
-                            only inside one, at most 128 echoes, filling and
-                            queued slots owned, slot count covers the filling
-                            and queued columns, released slot owned, FIFO
-                            never overfilled
+                            valid, every protocol error counted, a START
+                            inside a kept column drops it and is kept, at most
+                            128 echoes, filling and queued slots owned, slot
+                            count covers the filling and queued columns,
+                            released slot owned, every held slot owned by the
+                            filling, a queued or the leaving column, one drop
+                            per cycle, FIFO never overfilled
 ==========================  ==================================================
+
+Protocol errors are recovered, so they are covers rather than assertions
+(START inside a kept column, ECHO or END outside a column), and a fault
+injection test runs with every assertion on.
 
 9 Verification
 ==============
@@ -286,20 +363,23 @@ meet another event in its access phase. The stream is taken by the
 cocotbext-axi sink with random backpressure. Register expectations come from
 a field model written from the register tables, and stream expectations from
 a cycle model of the buffer rules above, which decides drops from the
-handshakes seen on the ports. The tests are listed below. All of them pass at
-``NUM_CH = 32``, and the four register tests also run at ``NUM_CH = 8``.
+handshakes seen on the ports, including the protocol-error rules. A stand-in
+for the canceller answers weight fetches with a weight computed from the
+channel and tap after a chosen latency. The tests are listed below. All of
+them pass at ``NUM_CH = 32``, and the six tests marked 8 also run at
+``NUM_CH = 8``.
 
 ========================  ====================================================
 Test                      Checks
 ========================  ====================================================
-reset_values              every register, every context slot and the outputs
-                          after reset
-register_strobes          300 random writes with random strobes, read back
-unmapped_addresses        PSLVERR on gaps, unaligned and absent channels,
+reset_values (8)          every register, every context slot with both
+                          templates, and the outputs after reset
+register_strobes (8)      300 random writes with random strobes, read back
+unmapped_addresses (8)    PSLVERR on gaps, unaligned and absent channels,
                           writes to them ignored
 counters_and_commands     command pulses, CNT_SEL, counter reads, DITHER,
                           STATUS
-commit_at_boundary        clamps, shadow write and COMMIT write in the strobe
+commit_at_boundary (8)    clamps, shadow write and COMMIT write in the strobe
                           cycle, COMMIT written the cycle before the strobe
 commit_waits_for_slot     no free slot at a boundary, one slot freed, idle
                           commit with and without a free slot
@@ -312,6 +392,19 @@ end_drop                  END_DROP release and drop counts
 stall_then_backpressure   ready low over five columns, three dropped whole,
                           then 30% backpressure from mid-column
 random_columns            60 random columns with drops and END_DROP
+protocol_fault            START inside an open column while another column
+                          leaves, END, ECHO and END_DROP outside a column,
+                          START inside a column dropped for space, next
+                          columns whole, COL_DROPS, REC_ERRS, interrupts
+random_faults             60 random columns, a fifth losing their end, stray
+                          records between columns, backpressure
+xt_context (8)            XT_CTRL, XT_STEP, XT_ALIGN and template words with
+                          strobes, clamps and commit into a slot
+cal_handshake             XT_CAL, CTRL.CAL pulse, read without a gap while
+                          pending, STATUS bits 17 and 18, CAL_DONE
+weight_readback (8)       fetch and answer for random channels and taps,
+                          strobes, absent channels, a second write before the
+                          first answer
 reset_midstream           reset under traffic, access in the first cycle after
                           reset, then clean columns
 first_cycle_write         write in the first cycle after reset

@@ -38,6 +38,9 @@ Port               Dir    Type                    Description
 ``i_shot_start``   in     logic                   trigger cycle marker
 ``i_shot``         in     shot_t                  shot that the marker starts
 ``i_ctx``          in     ctx_t [NUM_CTX-1:0]     column contexts
+``i_chan_ctx``     in     chan_cfg_t              channel part of the column
+                          [NUM_CTX-1:0]           contexts
+                          [NUM_CH-1:0]
 ``o_shot_start``   out    logic                   marker, 2 cycles after the input
 ``o_shot``         out    shot_t                  shot of the forwarded marker
 ``o_offer_valid``  out    logic [NUM_CH-1:0]      offered event per channel
@@ -67,8 +70,8 @@ The marker (``i_shot_start`` with ``i_shot``) is registered together with the
 events of its cycle. In the following cycle those events are processed with
 the ending shot's state, and at the end of that cycle the current-shot
 registers (live, zoom, parity, bank) take the new shot and every lane loads
-its settings from ``i_ctx[shot.ctx]``. The context is therefore selected once
-per shot, and events from the cycle after the trigger use the new shot.
+its settings from ``i_ctx[shot.ctx]`` and ``i_chan_ctx[shot.ctx]``. The
+context is therefore selected once per shot, and events from the cycle after the trigger use the new shot.
 
 ``o_shot_start`` and ``o_shot`` are the marker delayed by 2 cycles, the
 latency of every lane. An offer or reference update in the cycle of

@@ -491,6 +491,64 @@ module bk_admit_lane
 `endif
 
 `ifndef SYNTHESIS
+  // ==========================================================================
+  // Prefix check on the accepted events
+  // ==========================================================================
+
+  // Independent of the queue, the first CAP offers of each shot slot are
+  // kept, and the n-th grant of a shot must be its n-th offer. Once an event
+  // is not kept, no later event of its shot can then be accepted.
+  localparam int SEEN_W = $clog2(CAP + 1);
+  localparam int SEEN_IDX_W = $clog2(CAP);
+  localparam logic [SEEN_W-1:0] SEEN_CAP = SEEN_W'(CAP);
+
+  offer_t [           1:0][   CAP-1:0] seen_offer_r;
+  logic   [           1:0][SEEN_W-1:0] seen_offered_r;
+  logic   [           1:0][SEEN_W-1:0] seen_granted_r;
+  logic                                seen_slot;
+  logic   [SEEN_IDX_W-1:0]             seen_next;
+  logic                                seen_store;
+
+  assign seen_slot = i_offer.parity;
+  assign seen_store = i_offer_valid && !i_start[seen_slot] && (seen_offered_r[seen_slot] < SEEN_CAP);
+  assign seen_next = SEEN_IDX_W'(seen_granted_r[head.slot]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seen_offered_r <= '0;
+      seen_granted_r <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (i_start[s]) begin
+          seen_offered_r[s] <= '0;
+          seen_granted_r[s] <= '0;
+        end else begin
+          if (seen_store && (seen_slot == s[0])) begin
+            seen_offered_r[s] <= seen_offered_r[s] + 1'b1;
+          end
+          if (i_grant && (head.slot == s[0]) && (seen_granted_r[s] != SEEN_CAP)) begin
+            seen_granted_r[s] <= seen_granted_r[s] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seen_store) begin
+      seen_offer_r[seen_slot][SEEN_IDX_W'(seen_offered_r[seen_slot])] <= i_offer;
+    end
+  end
+
+  property p_accepted_prefix;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_grant |-> (seen_granted_r[head.slot] < seen_offered_r[head.slot])
+                  && (seen_offer_r[head.slot][seen_next].bin == head.bin)
+                  && (seen_offer_r[head.slot][seen_next].bank == head.bank);
+  endproperty
+  a_accepted_prefix :
+  assert property (p_accepted_prefix);
+
   logic removal_slot;
   assign removal_slot = head.slot;
 

@@ -28,10 +28,11 @@ module bk_host
     output logic o_irq,
 
     // contexts
-    output ctx_t [NUM_CTX-1:0] o_ctx,
-    output logic [  CTX_W-1:0] o_ctx_cur,
-    input  logic               i_col_boundary,
-    input  logic [NUM_CTX-1:0] i_ctx_busy,
+    output ctx_t      [NUM_CTX-1:0]             o_ctx,
+    output chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] o_chan_ctx,
+    output logic      [  CTX_W-1:0]             o_ctx_cur,
+    input  logic                                i_col_boundary,
+    input  logic      [NUM_CTX-1:0]             i_ctx_busy,
 
     // sequencer commands and status
     output logic                     o_enable,
@@ -45,6 +46,19 @@ module bk_host
     input  logic                     i_overrun,
     input  logic                     i_stopped,
     input  logic                     i_port_err,
+
+    // crosstalk canceller
+    output logic                    o_cal,
+    output logic        [CAL_W-1:0] o_cal_cols,
+    input  logic                    i_cal_pending,
+    input  logic                    i_calibrated,
+    input  logic                    i_cal_busy,
+    input  logic                    i_cal_done,
+    output logic                    o_wsel_write,
+    output logic        [ CH_W-1:0] o_wsel_ch,
+    output logic        [      3:0] o_wsel_tap,
+    input  logic signed [  W_W-1:0] i_wdata,
+    input  logic                    i_wdata_valid,
 
     // records from the DSP path
     input logic             i_rec_valid,
@@ -65,6 +79,7 @@ module bk_host
   logic col_ready;
   logic col_drop;
   logic col_done;
+  logic rec_err;
 
   // ==========================================================================
   // Register file and contexts
@@ -84,6 +99,7 @@ module bk_host
       .o_reg_err     (o_reg_err),
       .o_irq         (o_irq),
       .o_ctx         (o_ctx),
+      .o_chan_ctx    (o_chan_ctx),
       .o_ctx_cur     (o_ctx_cur),
       .i_col_boundary(i_col_boundary),
       .i_ctx_busy    (i_ctx_busy),
@@ -101,6 +117,18 @@ module bk_host
       .i_col_ready   (col_ready),
       .i_col_drop    (col_drop),
       .i_col_done    (col_done),
+      .i_rec_err     (rec_err),
+      .o_cal         (o_cal),
+      .o_cal_cols    (o_cal_cols),
+      .i_cal_pending (i_cal_pending),
+      .i_calibrated  (i_calibrated),
+      .i_cal_busy    (i_cal_busy),
+      .i_cal_done    (i_cal_done),
+      .o_wsel_write  (o_wsel_write),
+      .o_wsel_ch     (o_wsel_ch),
+      .o_wsel_tap    (o_wsel_tap),
+      .i_wdata       (i_wdata),
+      .i_wdata_valid (i_wdata_valid),
       .o_cnt_sel     (o_cnt_sel),
       .o_cnt_clear   (o_cnt_clear),
       .i_cnt_offered (i_cnt_offered),
@@ -127,7 +155,8 @@ module bk_host
       .o_tlast    (o_rec_tlast),
       .o_col_ready(col_ready),
       .o_col_drop (col_drop),
-      .o_col_done (col_done)
+      .o_col_done (col_done),
+      .o_rec_err  (rec_err)
   );
 
 endmodule

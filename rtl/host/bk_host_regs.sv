@@ -22,10 +22,11 @@ module bk_host_regs
     output logic o_irq,
 
     // contexts
-    output ctx_t [NUM_CTX-1:0] o_ctx,
-    output logic [  CTX_W-1:0] o_ctx_cur,
-    input  logic               i_col_boundary,
-    input  logic [NUM_CTX-1:0] i_ctx_busy,
+    output ctx_t      [NUM_CTX-1:0]             o_ctx,
+    output chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] o_chan_ctx,
+    output logic      [  CTX_W-1:0]             o_ctx_cur,
+    input  logic                                i_col_boundary,
+    input  logic      [NUM_CTX-1:0]             i_ctx_busy,
 
     // sequencer commands and status
     output logic                     o_enable,
@@ -44,6 +45,20 @@ module bk_host_regs
     input logic i_col_ready,
     input logic i_col_drop,
     input logic i_col_done,
+    input logic i_rec_err,
+
+    // crosstalk canceller
+    output logic                    o_cal,
+    output logic        [CAL_W-1:0] o_cal_cols,
+    input  logic                    i_cal_pending,
+    input  logic                    i_calibrated,
+    input  logic                    i_cal_busy,
+    input  logic                    i_cal_done,
+    output logic                    o_wsel_write,
+    output logic        [ CH_W-1:0] o_wsel_ch,
+    output logic        [      3:0] o_wsel_tap,
+    input  logic signed [  W_W-1:0] i_wdata,
+    input  logic                    i_wdata_valid,
 
     // per-channel counters
     output logic [        5:0] o_cnt_sel,
@@ -70,8 +85,12 @@ module bk_host_regs
   localparam logic [31:0] MASK_SKEW = 32'h0000_03FF;
   localparam logic [31:0] MASK_GATE = 32'h03FF_03FF;
   localparam logic [31:0] MASK_DITHER = 32'hFFFF_0001;
-  localparam logic [31:0] MASK_IRQ = 32'h0000_003F;
+  localparam logic [31:0] MASK_IRQ = 32'h0000_00FF;
   localparam logic [31:0] MASK_CNT_SEL = 32'h0000_003F;
+  localparam logic [31:0] MASK_XT_CTRL = 32'hFF0F_013F;
+  localparam logic [31:0] MASK_XT_ALIGN = 32'h0000_003F;
+  localparam logic [31:0] MASK_XT_CAL = 32'h0000_00FF;
+  localparam logic [31:0] MASK_XT_WSEL = 32'h0000_0F1F;
 
   localparam logic [31:0] RST_SHOTS = 32'h0080_0080;
   localparam logic [31:0] RST_COLUMNS = 32'h0000_0001;
@@ -84,6 +103,23 @@ module bk_host_regs
   localparam logic [31:0] RST_SKEW = 32'h0000_0000;
   localparam logic [31:0] RST_GATE = 32'h02BF_0000;
   localparam logic [31:0] RST_DITHER = 32'h0001_0000;
+  localparam logic [31:0] RST_XT_CTRL = 32'h0804_0120;
+  localparam logic [31:0] RST_XT_STEP = 32'h0100_2000;
+  localparam logic [31:0] RST_XT_ALIGN = 32'h0000_0020;
+  localparam logic [31:0] RST_XT_CAL = 32'h0000_0001;
+
+  // two taps per template word, tap 2n in the low half
+  localparam int TMPL_WORDS = TAPS / 2;
+  localparam logic [TMPL_WORDS-1:0][31:0] RST_TMPL_COARSE = '{
+      3: 32'h4000_2000,
+      4: 32'h0000_2000,
+      default: 32'h0000_0000
+  };
+  localparam logic [TMPL_WORDS-1:0][31:0] RST_TMPL_ZOOM = '{
+      3: 32'h4000_4000,
+      4: 32'h4000_4000,
+      default: 32'h0000_0000
+  };
 
   localparam int LAST_RANGE_BIN = RANGE_BINS - 1;
   localparam logic [9:0] LAST_BIN = LAST_RANGE_BIN[9:0];
@@ -91,7 +127,9 @@ module bk_host_regs
   localparam logic [G_W-1:0] G_LIMIT = G_MAX[G_W-1:0];
   localparam logic [DEAD_W-1:0] DEAD_LIMIT = DEAD_MAX[DEAD_W-1:0];
   localparam logic [5:0] CHAN_LIMIT = NUM_CH[5:0];
-  localparam logic [NUM_CH_MAX-1:0][31:0] RST_GATES = '{default: RST_GATE};
+  localparam logic [XT_R_W-1:0] XT_RANGE_LIMIT = XT_R_MAX[XT_R_W-1:0];
+  localparam logic [6:0] TMPL_COARSE_PAGE = REG_TMPL_COARSE[11:5];
+  localparam logic [6:0] TMPL_ZOOM_PAGE = REG_TMPL_ZOOM[11:5];
 
   // ==========================================================================
   // Helpers
@@ -122,18 +160,12 @@ module bk_host_regs
   function automatic ctx_t make_ctx(
       input logic [31:0] shots, input logic [31:0] columns, input logic [31:0] admit,
       input logic [31:0] timing, input logic [31:0] ref_word, input logic [31:0] ambient,
-      input logic [31:0] peak, input logic [31:0] chan_en, input logic [NUM_CH_MAX-1:0][9:0] skew,
-      input logic [NUM_CH_MAX-1:0][31:0] gate);
+      input logic [31:0] peak, input logic [31:0] xt_ctrl, input logic [31:0] xt_step,
+      input logic [31:0] xt_align, input logic [TMPL_WORDS-1:0][31:0] tmpl_coarse,
+      input logic [TMPL_WORDS-1:0][31:0] tmpl_zoom);
     ctx_t       ctx;
     logic [2:0] pre_len;
     logic [6:0] guard_max;
-
-    for (int c = 0; c < NUM_CH_MAX; c++) begin
-      ctx.chan[c].skew       = skew[c];
-      ctx.chan[c].gate_start = clamp_bin(gate[c][9:0]);
-      ctx.chan[c].gate_end   = clamp_bin(gate[c][25:16]);
-      ctx.chan[c].enable     = chan_en[c];
-    end
 
     ctx.shots_coarse = (shots[11:0] == '0) ? 12'd1 : shots[11:0];
     ctx.shots_zoom   = (shots[27:16] == '0) ? 12'd1 : shots[27:16];
@@ -167,7 +199,32 @@ module bk_host_regs
 
     ctx.k            = peak[7:0];
     ctx.radius       = (peak[11:8] == '0) ? 4'd1 : peak[11:8];
+
+    for (int n = 0; n < TMPL_WORDS; n++) begin
+      ctx.tmpl_coarse[2*n]   = tmpl_coarse[n][15:0];
+      ctx.tmpl_coarse[2*n+1] = tmpl_coarse[n][31:16];
+      ctx.tmpl_zoom[2*n]     = tmpl_zoom[n][15:0];
+      ctx.tmpl_zoom[2*n+1]   = tmpl_zoom[n][31:16];
+    end
+
+    ctx.xt_range   = (xt_ctrl[5:0] > XT_RANGE_LIMIT) ? XT_RANGE_LIMIT : xt_ctrl[5:0];
+    ctx.xt_adapt   = xt_ctrl[8];
+    ctx.xt_hold    = xt_ctrl[19:16];
+    ctx.xt_dt_gain = xt_ctrl[31:24];
+    ctx.xt_mu      = (xt_step[15:0] == '0) ? 16'd1 : xt_step[15:0];
+    ctx.xt_eps     = (xt_step[31:16] == '0) ? 16'd1 : xt_step[31:16];
+    ctx.xt_align   = xt_align[5:0];
     return ctx;
+  endfunction
+
+  function automatic chan_cfg_t make_chan(input logic [9:0] skew, input logic [31:0] gate,
+                                          input logic enable);
+    chan_cfg_t cfg;
+    cfg.skew       = skew;
+    cfg.gate_start = clamp_bin(gate[9:0]);
+    cfg.gate_end   = clamp_bin(gate[25:16]);
+    cfg.enable     = enable;
+    return cfg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -176,64 +233,89 @@ module bk_host_regs
   // ==========================================================================
 
   // shadow set, as written
-  logic [          31:0]       shots_r;
-  logic [          31:0]       columns_r;
-  logic [          31:0]       admit_r;
-  logic [          31:0]       timing_r;
-  logic [          31:0]       ref_r;
-  logic [          31:0]       ambient_r;
-  logic [          31:0]       peak_r;
-  logic [          31:0]       chan_en_r;
-  logic [    NUM_CH-1:0][ 9:0] skew_r;
-  logic [    NUM_CH-1:0][31:0] gate_r;
+  logic      [          31:0]             shots_r;
+  logic      [          31:0]             columns_r;
+  logic      [          31:0]             admit_r;
+  logic      [          31:0]             timing_r;
+  logic      [          31:0]             ref_r;
+  logic      [          31:0]             ambient_r;
+  logic      [          31:0]             peak_r;
+  logic      [          31:0]             chan_en_r;
+  logic      [          31:0]             xt_ctrl_r;
+  logic      [          31:0]             xt_step_r;
+  logic      [          31:0]             xt_align_r;
+  logic      [TMPL_WORDS-1:0][      31:0] tmpl_coarse_r;
+  logic      [TMPL_WORDS-1:0][      31:0] tmpl_zoom_r;
+  logic      [    NUM_CH-1:0][       9:0] skew_r;
+  logic      [    NUM_CH-1:0][      31:0] gate_r;
 
   // live registers
-  logic                        commit_pend_r;
-  logic [     IRQ_W-1:0]       irq_raw_r;
-  logic [     IRQ_W-1:0]       irq_en_r;
-  logic [          31:0]       dither_r;
-  logic [           5:0]       cnt_sel_r;
-  logic [   CNT32_W-1:0]       overruns_r;
-  logic [   CNT32_W-1:0]       col_drops_r;
-  logic [   CNT32_W-1:0]       col_done_r;
-  logic                        enable_r;
-  logic                        stop_r;
-  logic                        abort_r;
-  logic                        cnt_clear_r;
+  logic                                   commit_pend_r;
+  logic      [     IRQ_W-1:0]             irq_raw_r;
+  logic      [     IRQ_W-1:0]             irq_en_r;
+  logic      [          31:0]             dither_r;
+  logic      [           5:0]             cnt_sel_r;
+  logic      [   CNT32_W-1:0]             overruns_r;
+  logic      [   CNT32_W-1:0]             col_drops_r;
+  logic      [   CNT32_W-1:0]             col_done_r;
+  logic      [   CNT32_W-1:0]             rec_errs_r;
+  logic      [     CAL_W-1:0]             xt_cal_r;
+  logic      [          31:0]             wsel_r;
+  logic      [       W_W-1:0]             wdata_r;
+  logic                                   wdata_done_r;
+  logic      [           1:0]             wsel_wait_r;
+  logic                                   enable_r;
+  logic                                   stop_r;
+  logic                                   abort_r;
+  logic                                   cnt_clear_r;
+  logic                                   cal_r;
+  logic                                   wsel_write_r;
 
   // contexts
-  ctx_t [   NUM_CTX-1:0]       ctx_r;
-  logic [     CTX_W-1:0]       ctx_cur_r;
+  ctx_t      [   NUM_CTX-1:0]             ctx_r;
+  chan_cfg_t [   NUM_CTX-1:0][NUM_CH-1:0] chan_ctx_r;
+  logic      [     CTX_W-1:0]             ctx_cur_r;
 
   // decode
-  logic                        wr;
-  logic                        wr_ok;
-  logic                        mapped;
-  logic                        is_chan;
-  logic [           5:0]       chan_index;
-  logic                        chan_gate;
-  logic [          31:0]       chan_rdata;
+  logic                                   wr;
+  logic                                   wr_ok;
+  logic                                   ctrl_wr;
+  logic                                   mapped;
+  logic                                   is_chan;
+  logic      [           5:0]             chan_index;
+  logic                                   chan_gate;
+  logic      [          31:0]             chan_rdata;
+  logic                                   is_tmpl_coarse;
+  logic                                   is_tmpl_zoom;
+  logic      [           2:0]             tmpl_index;
 
   // commit
-  ctx_t                        shadow_ctx;
-  logic [NUM_CH_MAX-1:0][ 9:0] skew_full;
-  logic [NUM_CH_MAX-1:0][31:0] gate_full;
-  logic [   NUM_CTX-1:0]       slot_free;
-  logic [   NUM_CTX-1:0]       ctx_in_use;
-  logic [     CTX_W-1:0]       free_index;
-  logic                        commit_go;
-  logic                        commit_set;
-  logic [     IRQ_W-1:0]       irq_event;
-  logic [     IRQ_W-1:0]       irq_clear;
+  ctx_t                                   shadow_ctx;
+  chan_cfg_t [    NUM_CH-1:0]             shadow_chan;
+  logic      [   NUM_CTX-1:0]             slot_free;
+  logic      [   NUM_CTX-1:0]             ctx_in_use;
+  logic      [     CTX_W-1:0]             free_index;
+  logic                                   commit_go;
+  logic                                   commit_set;
+  logic      [     IRQ_W-1:0]             irq_event;
+  logic      [     IRQ_W-1:0]             irq_clear;
+
+  // weight read-back
+  logic                                   wsel_set;
+  logic      [          31:0]             wsel_new;
+  logic                                   wdata_take;
 
   // ==========================================================================
   // Address decode
   // ==========================================================================
 
-  assign wr         = i_reg_req & i_reg_write;
-  assign is_chan    = (i_reg_addr[11:9] == 3'b001) & (i_reg_addr[1:0] == 2'b00);
-  assign chan_index = i_reg_addr[8:3];
-  assign chan_gate  = i_reg_addr[2];
+  assign wr             = i_reg_req & i_reg_write;
+  assign is_chan        = (i_reg_addr[11:9] == 3'b001) & (i_reg_addr[1:0] == 2'b00);
+  assign chan_index     = i_reg_addr[8:3];
+  assign chan_gate      = i_reg_addr[2];
+  assign is_tmpl_coarse = (i_reg_addr[11:5] == TMPL_COARSE_PAGE) & (i_reg_addr[1:0] == 2'b00);
+  assign is_tmpl_zoom   = (i_reg_addr[11:5] == TMPL_ZOOM_PAGE) & (i_reg_addr[1:0] == 2'b00);
+  assign tmpl_index     = i_reg_addr[4:2];
 
   always_comb begin
     mapped = 1'b1;
@@ -241,15 +323,17 @@ module bk_host_regs
       REG_ID, REG_CTRL, REG_STATUS, REG_IRQ_RAW, REG_IRQ_EN, REG_IRQ_STATUS, REG_DITHER,
       REG_LASER_IDLE, REG_OVERRUNS, REG_COL_DROPS, REG_COL_DONE, REG_CNT_SEL,
       REG_CNT_OFFERED, REG_CNT_ACCEPT, REG_CNT_TRUNC, REG_CNT_NOTKEPT, REG_CNT_ORDER,
-      REG_CNT_PORT, REG_CNT_CLEAR, REG_SHOTS, REG_COLUMNS, REG_ADMIT, REG_TIMING, REG_REF,
-      REG_AMBIENT, REG_PEAK, REG_CHAN_EN:
+      REG_CNT_PORT, REG_CNT_CLEAR, REG_XT_CAL, REG_XT_WSEL, REG_XT_WDATA, REG_REC_ERRS,
+      REG_SHOTS, REG_COLUMNS, REG_ADMIT, REG_TIMING, REG_REF, REG_AMBIENT, REG_PEAK,
+      REG_CHAN_EN, REG_XT_CTRL, REG_XT_STEP, REG_XT_ALIGN:
       mapped = 1'b1;
-      default: mapped = is_chan && (chan_index < CHAN_LIMIT);
+      default: mapped = (is_chan && (chan_index < CHAN_LIMIT)) || is_tmpl_coarse || is_tmpl_zoom;
     endcase
   end
 
   assign o_reg_err = i_reg_req & ~mapped;
   assign wr_ok     = wr & mapped;
+  assign ctrl_wr   = wr_ok && (i_reg_addr == REG_CTRL) && i_reg_strb[0];
 
   // ==========================================================================
   // Read data
@@ -268,13 +352,18 @@ module bk_host_regs
     o_reg_rdata = '0;
     case (i_reg_addr)
       REG_ID:          o_reg_rdata = ID_VALUE;
-      REG_CTRL:        o_reg_rdata[CTRL_COMMIT] = commit_pend_r;
+      REG_CTRL: begin
+        o_reg_rdata[CTRL_COMMIT] = commit_pend_r;
+        o_reg_rdata[CTRL_CAL]    = cal_r | i_cal_pending;
+      end
       REG_STATUS: begin
         o_reg_rdata[2:0]   = i_seq_state;
         o_reg_rdata[5:4]   = i_bank_clear;
         o_reg_rdata[11:8]  = ctx_in_use;
         o_reg_rdata[13:12] = ctx_cur_r;
         o_reg_rdata[16]    = (i_seq_state != SEQ_INIT);
+        o_reg_rdata[17]    = i_calibrated;
+        o_reg_rdata[18]    = i_cal_busy;
       end
       REG_IRQ_RAW:     o_reg_rdata[IRQ_W-1:0] = irq_raw_r;
       REG_IRQ_EN:      o_reg_rdata[IRQ_W-1:0] = irq_en_r;
@@ -291,6 +380,10 @@ module bk_host_regs
       REG_CNT_NOTKEPT: o_reg_rdata = i_cnt_notkept;
       REG_CNT_ORDER:   o_reg_rdata = i_cnt_order;
       REG_CNT_PORT:    o_reg_rdata = i_cnt_port;
+      REG_XT_CAL:      o_reg_rdata[CAL_W-1:0] = xt_cal_r;
+      REG_XT_WSEL:     o_reg_rdata = wsel_r;
+      REG_XT_WDATA:    o_reg_rdata = {wdata_done_r, 15'd0, wdata_r};
+      REG_REC_ERRS:    o_reg_rdata = rec_errs_r;
       REG_SHOTS:       o_reg_rdata = shots_r;
       REG_COLUMNS:     o_reg_rdata = columns_r;
       REG_ADMIT:       o_reg_rdata = admit_r;
@@ -299,7 +392,18 @@ module bk_host_regs
       REG_AMBIENT:     o_reg_rdata = ambient_r;
       REG_PEAK:        o_reg_rdata = peak_r;
       REG_CHAN_EN:     o_reg_rdata = chan_en_r;
-      default:         o_reg_rdata = (is_chan && mapped) ? chan_rdata : 32'd0;
+      REG_XT_CTRL:     o_reg_rdata = xt_ctrl_r;
+      REG_XT_STEP:     o_reg_rdata = xt_step_r;
+      REG_XT_ALIGN:    o_reg_rdata = xt_align_r;
+      default: begin
+        if (is_tmpl_coarse) begin
+          o_reg_rdata = tmpl_coarse_r[tmpl_index];
+        end else if (is_tmpl_zoom) begin
+          o_reg_rdata = tmpl_zoom_r[tmpl_index];
+        end else if (is_chan && mapped) begin
+          o_reg_rdata = chan_rdata;
+        end
+      end
     endcase
   end
 
@@ -309,29 +413,46 @@ module bk_host_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      shots_r   <= RST_SHOTS;
-      columns_r <= RST_COLUMNS;
-      admit_r   <= RST_ADMIT;
-      timing_r  <= RST_TIMING;
-      ref_r     <= RST_REF;
-      ambient_r <= RST_AMBIENT;
-      peak_r    <= RST_PEAK;
-      chan_en_r <= RST_CHAN_EN;
+      shots_r       <= RST_SHOTS;
+      columns_r     <= RST_COLUMNS;
+      admit_r       <= RST_ADMIT;
+      timing_r      <= RST_TIMING;
+      ref_r         <= RST_REF;
+      ambient_r     <= RST_AMBIENT;
+      peak_r        <= RST_PEAK;
+      chan_en_r     <= RST_CHAN_EN;
+      xt_ctrl_r     <= RST_XT_CTRL;
+      xt_step_r     <= RST_XT_STEP;
+      xt_align_r    <= RST_XT_ALIGN;
+      tmpl_coarse_r <= RST_TMPL_COARSE;
+      tmpl_zoom_r   <= RST_TMPL_ZOOM;
       for (int c = 0; c < NUM_CH; c++) begin
         skew_r[c] <= RST_SKEW[9:0];
         gate_r[c] <= RST_GATE;
       end
     end else if (wr_ok) begin
       case (i_reg_addr)
-        REG_SHOTS:   shots_r <= merge_strobes(shots_r, i_reg_wdata, i_reg_strb, MASK_SHOTS);
+        REG_SHOTS: shots_r <= merge_strobes(shots_r, i_reg_wdata, i_reg_strb, MASK_SHOTS);
         REG_COLUMNS: columns_r <= merge_strobes(columns_r, i_reg_wdata, i_reg_strb, MASK_COLUMNS);
-        REG_ADMIT:   admit_r <= merge_strobes(admit_r, i_reg_wdata, i_reg_strb, MASK_ADMIT);
-        REG_TIMING:  timing_r <= merge_strobes(timing_r, i_reg_wdata, i_reg_strb, MASK_TIMING);
-        REG_REF:     ref_r <= merge_strobes(ref_r, i_reg_wdata, i_reg_strb, MASK_REF);
+        REG_ADMIT: admit_r <= merge_strobes(admit_r, i_reg_wdata, i_reg_strb, MASK_ADMIT);
+        REG_TIMING: timing_r <= merge_strobes(timing_r, i_reg_wdata, i_reg_strb, MASK_TIMING);
+        REG_REF: ref_r <= merge_strobes(ref_r, i_reg_wdata, i_reg_strb, MASK_REF);
         REG_AMBIENT: ambient_r <= merge_strobes(ambient_r, i_reg_wdata, i_reg_strb, MASK_AMBIENT);
-        REG_PEAK:    peak_r <= merge_strobes(peak_r, i_reg_wdata, i_reg_strb, MASK_PEAK);
+        REG_PEAK: peak_r <= merge_strobes(peak_r, i_reg_wdata, i_reg_strb, MASK_PEAK);
         REG_CHAN_EN: chan_en_r <= merge_strobes(chan_en_r, i_reg_wdata, i_reg_strb, '1);
+        REG_XT_CTRL: xt_ctrl_r <= merge_strobes(xt_ctrl_r, i_reg_wdata, i_reg_strb, MASK_XT_CTRL);
+        REG_XT_STEP: xt_step_r <= merge_strobes(xt_step_r, i_reg_wdata, i_reg_strb, '1);
+        REG_XT_ALIGN:
+        xt_align_r <= merge_strobes(xt_align_r, i_reg_wdata, i_reg_strb, MASK_XT_ALIGN);
         default: begin
+          if (is_tmpl_coarse) begin
+            tmpl_coarse_r[tmpl_index] <=
+                merge_strobes(tmpl_coarse_r[tmpl_index], i_reg_wdata, i_reg_strb, '1);
+          end
+          if (is_tmpl_zoom) begin
+            tmpl_zoom_r[tmpl_index] <=
+                merge_strobes(tmpl_zoom_r[tmpl_index], i_reg_wdata, i_reg_strb, '1);
+          end
           for (int c = 0; c < NUM_CH; c++) begin
             if (is_chan && chan_index == c[5:0]) begin
               if (chan_gate) begin
@@ -354,8 +475,7 @@ module bk_host_regs
   assign irq_clear = (wr_ok && i_reg_addr == REG_IRQ_RAW && i_reg_strb[0]) ?
                      i_reg_wdata[IRQ_W-1:0] : '0;
 
-  assign commit_set = wr_ok && (i_reg_addr == REG_CTRL) && i_reg_strb[0] &&
-                      i_reg_wdata[CTRL_COMMIT];
+  assign commit_set = ctrl_wr && i_reg_wdata[CTRL_COMMIT];
 
   always_comb begin
     irq_event                = '0;
@@ -365,6 +485,8 @@ module bk_host_regs
     irq_event[IRQ_STOPPED]   = i_stopped;
     irq_event[IRQ_PORT_ERR]  = i_port_err;
     irq_event[IRQ_COMMIT]    = commit_go;
+    irq_event[IRQ_REC_ERR]   = i_rec_err;
+    irq_event[IRQ_CAL_DONE]  = i_cal_done;
   end
 
   always_ff @(posedge i_clk) begin
@@ -373,13 +495,16 @@ module bk_host_regs
       irq_en_r    <= '0;
       dither_r    <= RST_DITHER;
       cnt_sel_r   <= '0;
+      xt_cal_r    <= RST_XT_CAL[CAL_W-1:0];
       overruns_r  <= '0;
       col_drops_r <= '0;
       col_done_r  <= '0;
+      rec_errs_r  <= '0;
       enable_r    <= 1'b0;
       stop_r      <= 1'b0;
       abort_r     <= 1'b0;
       cnt_clear_r <= 1'b0;
+      cal_r       <= 1'b0;
     end else begin
       // an event in the clear cycle keeps its bit set
       irq_raw_r <= (irq_raw_r & ~irq_clear) | irq_event;
@@ -393,6 +518,9 @@ module bk_host_regs
       if (wr_ok && i_reg_addr == REG_CNT_SEL) begin
         cnt_sel_r <= 6'(merge_strobes(32'(cnt_sel_r), i_reg_wdata, i_reg_strb, MASK_CNT_SEL));
       end
+      if (wr_ok && i_reg_addr == REG_XT_CAL) begin
+        xt_cal_r <= CAL_W'(merge_strobes(32'(xt_cal_r), i_reg_wdata, i_reg_strb, MASK_XT_CAL));
+      end
 
       if (i_overrun) begin
         overruns_r <= sat_inc(overruns_r);
@@ -403,30 +531,53 @@ module bk_host_regs
       if (i_col_done) begin
         col_done_r <= sat_inc(col_done_r);
       end
+      if (i_rec_err) begin
+        rec_errs_r <= sat_inc(rec_errs_r);
+      end
 
       // command pulses, one cycle after the access phase
-      enable_r    <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] && i_reg_wdata[CTRL_ENABLE];
-      stop_r      <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] && i_reg_wdata[CTRL_STOP];
-      abort_r     <= wr_ok && i_reg_addr == REG_CTRL && i_reg_strb[0] && i_reg_wdata[CTRL_ABORT];
+      enable_r    <= ctrl_wr && i_reg_wdata[CTRL_ENABLE];
+      stop_r      <= ctrl_wr && i_reg_wdata[CTRL_STOP];
+      abort_r     <= ctrl_wr && i_reg_wdata[CTRL_ABORT];
+      cal_r       <= ctrl_wr && i_reg_wdata[CTRL_CAL];
       cnt_clear_r <= wr_ok && i_reg_addr == REG_CNT_CLEAR && i_reg_strb[0] && i_reg_wdata[0];
+    end
+  end
+
+  // ==========================================================================
+  // Weight read-back
+  // ==========================================================================
+
+  // Every fetch is answered once and in order. Only the answer to the last
+  // XT_WSEL write is kept, and a channel the build does not have reads 0.
+  assign wsel_set   = wr_ok && (i_reg_addr == REG_XT_WSEL);
+  assign wsel_new   = merge_strobes(wsel_r, i_reg_wdata, i_reg_strb, MASK_XT_WSEL);
+  assign wdata_take = i_wdata_valid && (wsel_wait_r == 2'd1) && !wsel_set;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wsel_r       <= '0;
+      wdata_r      <= '0;
+      wdata_done_r <= 1'b0;
+      wsel_wait_r  <= '0;
+      wsel_write_r <= 1'b0;
+    end else begin
+      wsel_write_r <= wsel_set;
+      // a stray answer must not wrap the count, which would hide later answers
+      wsel_wait_r  <= wsel_wait_r + 2'(wsel_set) - 2'(i_wdata_valid && (wsel_wait_r != 2'd0));
+      if (wsel_set) begin
+        wsel_r       <= wsel_new;
+        wdata_done_r <= 1'b0;
+      end else if (wdata_take) begin
+        wdata_r      <= ({1'b0, wsel_r[4:0]} < CHAN_LIMIT) ? i_wdata : '0;
+        wdata_done_r <= 1'b1;
+      end
     end
   end
 
   // ==========================================================================
   // Contexts and commit
   // ==========================================================================
-
-  always_comb begin
-    for (int c = 0; c < NUM_CH_MAX; c++) begin
-      if (c < NUM_CH) begin
-        skew_full[c] = skew_r[c];
-        gate_full[c] = gate_r[c];
-      end else begin
-        skew_full[c] = RST_SKEW[9:0];
-        gate_full[c] = RST_GATE;
-      end
-    end
-  end
 
   assign shadow_ctx = make_ctx(
       shots_r,
@@ -436,10 +587,18 @@ module bk_host_regs
       ref_r,
       ambient_r,
       peak_r,
-      chan_en_r,
-      skew_full,
-      gate_full
+      xt_ctrl_r,
+      xt_step_r,
+      xt_align_r,
+      tmpl_coarse_r,
+      tmpl_zoom_r
   );
+
+  always_comb begin
+    for (int c = 0; c < NUM_CH; c++) begin
+      shadow_chan[c] = make_chan(skew_r[c], gate_r[c], chan_en_r[c]);
+    end
+  end
 
   always_comb begin
     ctx_in_use = i_ctx_busy;
@@ -474,10 +633,15 @@ module bk_host_regs
             RST_REF,
             RST_AMBIENT,
             RST_PEAK,
-            RST_CHAN_EN,
-            '0,
-            RST_GATES
+            RST_XT_CTRL,
+            RST_XT_STEP,
+            RST_XT_ALIGN,
+            RST_TMPL_COARSE,
+            RST_TMPL_ZOOM
         );
+        for (int c = 0; c < NUM_CH; c++) begin
+          chan_ctx_r[s][c] <= make_chan(RST_SKEW[9:0], RST_GATE, RST_CHAN_EN[c]);
+        end
       end
     end else begin
       if (commit_set) begin
@@ -487,8 +651,9 @@ module bk_host_regs
       end
 
       if (commit_go) begin
-        ctx_r[free_index] <= shadow_ctx;
-        ctx_cur_r         <= free_index;
+        ctx_r[free_index]      <= shadow_ctx;
+        chan_ctx_r[free_index] <= shadow_chan;
+        ctx_cur_r              <= free_index;
       end
     end
   end
@@ -498,6 +663,7 @@ module bk_host_regs
   // ==========================================================================
 
   assign o_ctx         = ctx_r;
+  assign o_chan_ctx    = chan_ctx_r;
   assign o_ctx_cur     = ctx_cur_r;
   assign o_irq         = |(irq_raw_r & irq_en_r);
   assign o_enable      = enable_r;
@@ -507,6 +673,11 @@ module bk_host_regs
   assign o_dither_seed = (dither_r[31:16] == '0) ? 16'd1 : dither_r[31:16];
   assign o_cnt_sel     = cnt_sel_r;
   assign o_cnt_clear   = cnt_clear_r;
+  assign o_cal         = cal_r;
+  assign o_cal_cols    = (xt_cal_r == '0) ? CAL_W'(1) : xt_cal_r;
+  assign o_wsel_write  = wsel_write_r;
+  assign o_wsel_ch     = wsel_r[CH_W-1:0];
+  assign o_wsel_tap    = wsel_r[11:8];
 
   // ==========================================================================
   // Assertions
@@ -521,8 +692,17 @@ module bk_host_regs
   // a slot in use by a column never changes
   for (genvar s = 0; s < NUM_CTX; s++) begin : g_ctx_stable
     a_busy_slot_stable :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctx_busy[s] |=> $stable(ctx_r[s]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ctx_busy[s] |=> $stable(ctx_r[s]) && $stable(chan_ctx_r[s]));
   end
+
+  // weight fetches, answered once each and in order
+  a_wdata_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wdata_valid |-> wsel_wait_r != 2'd0);
+
+  a_wsel_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wsel_set && !i_wdata_valid |-> wsel_wait_r != 2'd3);
 
   a_current_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(ctx_cur_r));

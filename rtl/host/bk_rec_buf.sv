@@ -22,7 +22,8 @@ module bk_rec_buf
     // column events, one-cycle pulses
     output logic o_col_ready,
     output logic o_col_drop,
-    output logic o_col_done
+    output logic o_col_done,
+    output logic o_rec_err
 );
 
   // ==========================================================================
@@ -78,6 +79,9 @@ module bk_rec_buf
   logic                                   rec_echo;
   logic                                   rec_end;
   logic                                   rec_end_drop;
+  logic                                   err_start;
+  logic                                   err_orphan;
+  logic                                   err_drop;
   logic [      NUM_SLOTS-1:0]             slot_free;
   logic                                   alloc_slot;
   logic                                   start_ok;
@@ -106,6 +110,7 @@ module bk_rec_buf
   logic [      NUM_SLOTS-1:0]             release_mask;
   logic [      NUM_SLOTS-1:0]             drop_mask;
   logic [      NUM_SLOTS-1:0]             alloc_mask;
+  logic [      NUM_SLOTS-1:0]             abort_mask;
 
   // ==========================================================================
   // Record decode
@@ -116,15 +121,24 @@ module bk_rec_buf
   assign rec_end      = i_rec_valid && (i_rec_kind == REC_END);
   assign rec_end_drop = i_rec_valid && (i_rec_kind == REC_END_DROP);
 
+  // A start inside an open column drops that column whole and frees its slot
+  // for the new one. An echo or end outside a column is ignored. Both are
+  // counted as protocol errors, and neither touches a column already queued.
+  assign err_start    = rec_start && wr_active_r;
+  assign err_orphan   = (rec_echo || rec_end || rec_end_drop) && !wr_active_r;
+  assign err_drop     = err_start && !wr_drop_r;
+  assign abort_mask   = err_drop ? NUM_SLOTS'(1) << wr_slot_r : '0;
+
   // A slot whose last beat leaves in this cycle can take a new column at once.
-  assign slot_free    = ~slot_alloc_r | release_mask;
+  assign slot_free    = ~slot_alloc_r | release_mask | abort_mask;
   assign alloc_slot   = ~slot_free[0];
   assign start_ok     = rec_start && (|slot_free);
   assign start_drop   = rec_start && !(|slot_free);
 
   assign echo_write   = rec_echo && wr_active_r && !wr_drop_r && (wr_count_r < ECHO_LIMIT);
   assign end_ok       = rec_end && wr_active_r && !wr_drop_r;
-  assign end_drop     = rec_end_drop && wr_active_r && !wr_drop_r;
+  // a start inside an open column ends it as a drop
+  assign end_drop     = (rec_end_drop || rec_start) && wr_active_r && !wr_drop_r;
 
   assign header_final = {header_hi_r, wr_count_r, header_lo_r};
 
@@ -308,6 +322,7 @@ module bk_rec_buf
   assign o_col_ready = end_ok;
   assign o_col_drop  = start_drop || end_drop;
   assign o_col_done  = release_col;
+  assign o_rec_err   = err_start || err_orphan;
 
   // ==========================================================================
   // Assertions
@@ -326,16 +341,25 @@ module bk_rec_buf
   a_stream_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tvalid |-> !$isunknown({o_tdata, o_tlast}));
 
-  // record protocol from the DSP path
-  a_start_while_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_start |-> !wr_active_r);
+  // record protocol errors are recovered, so they are covered and counted
+  c_start_in_column :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) rec_start && wr_active_r && !wr_drop_r);
 
-  a_echo_in_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_echo || rec_end |-> wr_active_r);
+  c_record_outside_column :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (rec_echo || rec_end) && !wr_active_r);
+
+  a_error_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rec_start && wr_active_r) || ((rec_echo || rec_end || rec_end_drop) && !wr_active_r)
+      |-> o_rec_err);
+
+  a_error_drops_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_start && wr_active_r && !wr_drop_r |-> o_col_drop && start_ok);
 
   a_echo_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_echo && !wr_drop_r |-> wr_count_r < ECHO_LIMIT);
+    rec_echo && wr_active_r && !wr_drop_r |-> wr_count_r < ECHO_LIMIT);
 
   // slot accounting
   a_filling_slot_owned :
@@ -366,6 +390,27 @@ module bk_rec_buf
 
   a_drop_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_drop && end_drop));
+
+  // Every held slot belongs to the filling column, a queued column or the
+  // column leaving the stream, so no closed column keeps a slot.
+  logic [NUM_SLOTS-1:0] draining_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      draining_r <= '0;
+    end else begin
+      draining_r <= (draining_r & ~release_mask) | (q_pop ? NUM_SLOTS'(1) << rd_slot : '0);
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_owner
+    a_slot_has_owner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_alloc_r[s] |->
+        (wr_active_r && !wr_drop_r && wr_slot_r == s[0]) ||
+        (q_count_r == 2'd2) || (q_count_r == 2'd1 && q_first_r == s[0]) ||
+        draining_r[s]);
+  end
 `endif
 // verilog_format: on
 

@@ -17,9 +17,10 @@ module bk_ingress
     input tstamp_t              i_ref_time,
 
     // shot timing from the sequencer
-    input logic                i_shot_start,
-    input shot_t               i_shot,
-    input ctx_t  [NUM_CTX-1:0] i_ctx,
+    input logic                                i_shot_start,
+    input shot_t                               i_shot,
+    input ctx_t      [NUM_CTX-1:0]             i_ctx,
+    input chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
 
     // to admission, shot marker aligned with the lane outputs
     output logic                o_shot_start,
@@ -111,7 +112,7 @@ module bk_ingress
         .i_parity     (parity_r),
         .i_bank       (bank_r),
         .i_marker     (marker_r),
-        .i_cfg        (i_ctx[marker_shot_r.ctx].chan[c]),
+        .i_cfg        (i_chan_ctx[marker_shot_r.ctx][c]),
         .i_hist_start (i_ctx[marker_shot_r.ctx].hist_start),
         .i_dead       (i_ctx[marker_shot_r.ctx].dead_time),
         .o_offer_valid(o_offer_valid[c]),

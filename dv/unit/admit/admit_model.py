@@ -5,6 +5,8 @@
 import random
 from dataclasses import dataclass, field
 
+import bk_layout
+
 # -----------------------------------------------------------------------------
 # Constants of the datapath specification
 # -----------------------------------------------------------------------------
@@ -24,12 +26,7 @@ WRITE_TO_UPD = 2     # last o_upd cycle, after an offer, of a grant made before 
 # Packed layouts of bk_pkg
 # -----------------------------------------------------------------------------
 
-CTX_FIELDS = [
-    ("chan", 32 * 31), ("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7),
-    ("g", 3), ("quantum", 4), ("hist_start", 10), ("dead_time", 10),
-    ("ref_start", 14), ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3),
-    ("guard", 6), ("live_floor", 12), ("k", 8), ("radius", 4),
-]
+CTX_FIELDS = bk_layout.CTX
 CTX_W = sum(w for _, w in CTX_FIELDS)
 
 

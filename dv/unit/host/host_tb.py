@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
+import bk_layout
 from bk_model.records import Echo, Header, encode_echo, encode_header
 
 # =============================================================================
@@ -22,17 +23,30 @@ REG_IRQ_RAW, REG_IRQ_EN, REG_IRQ_STATUS = 0x00C, 0x010, 0x014
 REG_DITHER, REG_LASER_IDLE = 0x018, 0x020
 REG_OVERRUNS, REG_COL_DROPS, REG_COL_DONE = 0x024, 0x028, 0x02C
 REG_CNT_SEL, REG_CNT_CLEAR = 0x030, 0x04C
+REG_XT_CAL, REG_XT_WSEL, REG_XT_WDATA, REG_REC_ERRS = 0x050, 0x054, 0x058, 0x05C
 CNT_REGS = {0x034: "i_cnt_offered", 0x038: "i_cnt_accepted", 0x03C: "i_cnt_trunc",
             0x040: "i_cnt_notkept", 0x044: "i_cnt_order", 0x048: "i_cnt_port"}
 
-CTRL_ENABLE, CTRL_STOP, CTRL_ABORT, CTRL_COMMIT = 1, 2, 4, 8
+CTRL_ENABLE, CTRL_STOP, CTRL_ABORT, CTRL_COMMIT, CTRL_CAL = 1, 2, 4, 8, 16
 IRQ_COL_READY, IRQ_COL_DROP, IRQ_OVERRUN = 1, 2, 4
 IRQ_STOPPED, IRQ_PORT_ERR, IRQ_COMMIT = 8, 16, 32
+IRQ_REC_ERR, IRQ_CAL_DONE = 64, 128
+IRQ_ALL = 0xFF
+STATUS_CALIBRATED, STATUS_CAL_RUNNING = 1 << 17, 1 << 18
 
 SEQ_INIT, SEQ_IDLE, SEQ_RUN = 0, 1, 2
 REC_START, REC_ECHO, REC_END, REC_END_DROP = 0, 1, 2, 3
 
 ID_VALUE = 0x424B0100
+
+REG_TMPL_C, REG_TMPL_Z = 0x140, 0x160
+TMPL_RESET_C = [0] * 6 + [0x2000, 0x4000, 0x2000] + [0] * 7
+TMPL_RESET_Z = [0] * 6 + [0x4000] * 4 + [0] * 6
+
+
+def tmpl_fields(name, taps, n):
+    return [(f"{name}{2 * n}", 0, 16, taps[2 * n]), (f"{name}{2 * n + 1}", 16, 16, taps[2 * n + 1])]
+
 
 # shadow registers: offset -> [(field, lsb, width, reset)]
 SHADOW = {
@@ -44,12 +58,20 @@ SHADOW = {
     0x114: [("pre_len_log2", 0, 3, 6), ("guard", 8, 6, 0), ("live_floor", 16, 12, 8)],
     0x118: [("k", 0, 8, 0x50), ("radius", 8, 4, 2)],
     0x11C: [("chan_en", 0, 32, 0xFFFFFFFF)],
+    0x120: [("xt_range", 0, 6, 32), ("xt_adapt", 8, 1, 1), ("xt_hold", 16, 4, 4),
+            ("xt_dt_gain", 24, 8, 0x08)],
+    0x124: [("xt_mu", 0, 16, 0x2000), ("xt_eps", 16, 16, 0x0100)],
+    0x128: [("xt_align", 0, 6, 32)],
 }
+for _n in range(8):
+    SHADOW[REG_TMPL_C + 4 * _n] = tmpl_fields("tc", TMPL_RESET_C, _n)
+    SHADOW[REG_TMPL_Z + 4 * _n] = tmpl_fields("tz", TMPL_RESET_Z, _n)
 CHAN_SKEW = [("skew", 0, 10, 0)]
 CHAN_GATE = [("gate_start", 0, 10, 0), ("gate_end", 16, 10, 703)]
 
 # live read-write registers: offset -> (mask, reset)
-LIVE_RW = {REG_IRQ_EN: (0x3F, 0), REG_DITHER: (0xFFFF0001, 0x10000), REG_CNT_SEL: (0x3F, 0)}
+LIVE_RW = {REG_IRQ_EN: (0xFF, 0), REG_DITHER: (0xFFFF0001, 0x10000), REG_CNT_SEL: (0x3F, 0),
+           REG_XT_CAL: (0xFF, 1), REG_XT_WSEL: (0x0F1F, 0)}
 
 
 def field_mask(fields):
@@ -111,14 +133,16 @@ class RegModel:
         ctx["pre_len_log2"] = min(ctx["pre_len_log2"], 6)
         ctx["guard"] = min(ctx["guard"], 64 - (1 << ctx["pre_len_log2"]))
         ctx["radius"] = max(ctx["radius"], 1)
+        ctx["xt_range"] = min(ctx["xt_range"], 32)
+        ctx["xt_mu"] = ctx["xt_mu"] or 1
+        ctx["xt_eps"] = ctx["xt_eps"] or 1
+        ctx["tmpl_coarse"] = bk_layout.taps_word([ctx.pop(f"tc{t}") for t in range(16)])
+        ctx["tmpl_zoom"] = bk_layout.taps_word([ctx.pop(f"tz{t}") for t in range(16)])
         chan_en = ctx.pop("chan_en")
         chans = []
-        for ch in range(32):
-            if ch < self.num_ch:
-                skew = w[0x200 + 8 * ch] & 0x3FF
-                gate = w[0x204 + 8 * ch]
-            else:
-                skew, gate = 0, 703 << 16
+        for ch in range(self.num_ch):
+            skew = w[0x200 + 8 * ch] & 0x3FF
+            gate = w[0x204 + 8 * ch]
             chans.append({"skew": skew,
                           "gate_start": min(gate & 0x3FF, 703),
                           "gate_end": min((gate >> 16) & 0x3FF, 703),
@@ -127,31 +151,59 @@ class RegModel:
         return ctx
 
 
-# context layout of the package, most significant field first
-CTX_TAIL = [("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7), ("g", 3),
-            ("quantum", 4), ("hist_start", 10), ("dead_time", 10), ("ref_start", 14),
-            ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
-            ("live_floor", 12), ("k", 8), ("radius", 4)]
-CHAN_LAYOUT = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
-CHAN_BITS = sum(w for _, w in CHAN_LAYOUT)
-CTX_BITS = 32 * CHAN_BITS + sum(w for _, w in CTX_TAIL)
+def taps_of(word):
+    """Signed taps of a tap_t [15:0] word, tap 0 first."""
+    taps = []
+    for t in range(16):
+        tap = word >> (16 * t) & 0xFFFF
+        taps.append(tap - 0x10000 if tap & 0x8000 else tap)
+    return taps
 
 
-def unpack(value, layout):
-    out = {}
-    for name, width in reversed(layout):
-        out[name] = value & ((1 << width) - 1)
-        value >>= width
-    return out, value
+# =============================================================================
+# Canceller stand-in
+# =============================================================================
+
+def weight_of(ch, tap):
+    """Signed weight the stand-in returns for a channel and tap."""
+    value = (ch * 2741 + tap * 977 + 0x1234) & 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
 
 
-def decode_ctx(value):
-    ctx, rest = unpack(value, CTX_TAIL)
-    ctx["chan"] = []
-    for _ in range(32):
-        chan, rest = unpack(rest, CHAN_LAYOUT)
-        ctx["chan"].append(chan)
-    return ctx
+class Responder:
+    """Answers every weight fetch once and in order, after a chosen latency."""
+
+    def __init__(self, dut, latency=3):
+        self.dut = dut
+        self.latency = latency
+        self.fetches = []
+        dut.i_wdata.value = 0
+        dut.i_wdata_valid.value = 0
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        d = self.dut
+        due = []
+        cycle = 0
+        while True:
+            await RisingEdge(d.i_clk)
+            await ReadOnly()
+            cycle += 1
+            fetch = int(d.i_rst_n.value) and int(d.o_wsel_write.value)
+            if fetch:
+                ch, tap = int(d.o_wsel_ch.value), int(d.o_wsel_tap.value)
+                self.fetches.append((ch, tap))
+                latency = self.latency() if callable(self.latency) else self.latency
+                due.append((max(cycle + latency, due[-1][0] + 1 if due else 0), ch, tap))
+            await FallingEdge(d.i_clk)
+            if not int(d.i_rst_n.value):
+                due = []
+            if due and due[0][0] <= cycle:
+                _, ch, tap = due.pop(0)
+                d.i_wdata.value = weight_of(ch, tap) & 0xFFFF
+                d.i_wdata_valid.value = 1
+            else:
+                d.i_wdata_valid.value = 0
 
 
 # =============================================================================
@@ -169,10 +221,12 @@ class Tb:
                                   dut.i_rst_n, reset_active_level=False, byte_size=64)
         for name in ("i_col_boundary", "i_ctx_busy", "i_bank_clear", "i_idle_cycles",
                      "i_overrun", "i_stopped", "i_port_err", "i_rec_valid", "i_rec_kind",
-                     "i_rec_data", *CNT_REGS.values()):
+                     "i_rec_data", "i_cal_pending", "i_calibrated", "i_cal_busy",
+                     "i_cal_done", *CNT_REGS.values()):
             getattr(dut, name).value = 0
         dut.i_seq_state.value = SEQ_RUN
         dut.i_rst_n.value = 0
+        self.responder = Responder(dut)
         self.stream = StreamModel(self)
         self.frames = []
         cocotb.start_soon(self.stream.run())
@@ -244,8 +298,15 @@ class Tb:
         return result
 
     def ctx(self, slot):
-        value = int(self.dut.o_ctx.value)
-        return decode_ctx(value >> (slot * CTX_BITS) & ((1 << CTX_BITS) - 1))
+        """Context slot as the model's dict, channel entries under "chan"."""
+        value = int(self.dut.o_ctx.value) >> (slot * bk_layout.CTX_W)
+        ctx = bk_layout.unpack(bk_layout.CTX, value & ((1 << bk_layout.CTX_W) - 1))
+        chans = int(self.dut.o_chan_ctx.value) >> (slot * self.num_ch * bk_layout.CHAN_CFG_W)
+        ctx["chan"] = []
+        for ch in range(self.num_ch):
+            word = chans >> (ch * bk_layout.CHAN_CFG_W) & ((1 << bk_layout.CHAN_CFG_W) - 1)
+            ctx["chan"].append(bk_layout.unpack(bk_layout.CHAN_CFG, word))
+        return ctx
 
     def cur(self):
         return int(self.dut.o_ctx_cur.value)
@@ -263,6 +324,7 @@ class StreamModel:
         self.column = None
         self.expected = []
         self.drops = 0
+        self.errors = 0
         self.done = 0
         self.ready = 0
         self.beat_cycles = []
@@ -300,8 +362,18 @@ class StreamModel:
                 self.record(int(d.i_rec_kind.value), int(d.i_rec_data.value))
 
     def record(self, kind, data):
+        # A protocol error drops the open column whole, then the record is
+        # taken as if no column were open. A record outside a column is lost.
+        if kind == REC_START and self.column is not None:
+            self.errors += 1
+            if isinstance(self.column, list):
+                self.held -= 1
+                self.drops += 1
+            self.column = None
+        elif kind != REC_START and self.column is None:
+            self.errors += 1
+            return
         if kind == REC_START:
-            assert self.column is None, "testbench sent START inside a column"
             if self.held < 2:
                 self.held += 1
                 self.column = [data]
@@ -389,6 +461,7 @@ async def check_stream(tb, extra_cycles=50):
         assert got == exp, f"column {i}: got {len(got)} beats {got[:2]}, expected {exp[:2]}"
     assert await tb.read(REG_COL_DROPS) == tb.stream.drops
     assert await tb.read(REG_COL_DONE) == tb.stream.done
+    assert await tb.read(REG_REC_ERRS) == tb.stream.errors
     return frames
 
 
@@ -412,9 +485,12 @@ async def reset_values(dut):
     assert await tb.read(REG_CTRL) == 0
     assert await tb.read(REG_STATUS) == 1 << 8
     for off in (REG_IRQ_RAW, REG_IRQ_EN, REG_IRQ_STATUS, REG_LASER_IDLE, REG_OVERRUNS,
-                REG_COL_DROPS, REG_COL_DONE, REG_CNT_SEL, REG_CNT_CLEAR, *CNT_REGS):
+                REG_COL_DROPS, REG_COL_DONE, REG_CNT_SEL, REG_CNT_CLEAR, *CNT_REGS,
+                REG_XT_WSEL, REG_XT_WDATA, REG_REC_ERRS):
         assert await tb.read(off) == 0, f"register 0x{off:03x}"
     assert await tb.read(REG_DITHER) == 0x10000
+    assert await tb.read(REG_XT_CAL) == 1
+    assert int(dut.o_cal_cols.value) == 1
     for off, fields in SHADOW.items():
         assert await tb.read(off) == field_reset(fields), f"register 0x{off:03x}"
     for ch in range(tb.num_ch):
@@ -423,6 +499,9 @@ async def reset_values(dut):
     reset_ctx = RegModel(tb.num_ch).context()
     for slot in range(4):
         assert tb.ctx(slot) == reset_ctx, f"slot {slot}"
+    assert taps_of(tb.ctx(0)["tmpl_coarse"]) == TMPL_RESET_C
+    assert taps_of(tb.ctx(0)["tmpl_zoom"]) == TMPL_RESET_Z
+    assert tb.ctx(0)["xt_range"] == 32 and tb.ctx(0)["xt_mu"] == 0x2000
     assert tb.cur() == 0
     assert int(dut.o_irq.value) == 0
     assert int(dut.o_dither_en.value) == 0
@@ -449,7 +528,8 @@ async def register_strobes(dut):
         assert await tb.read(off) == tb.model.words[off], f"0x{off:03x}"
 
     # read-only registers ignore writes without an error
-    for off in (REG_ID, REG_STATUS, REG_IRQ_STATUS, REG_LASER_IDLE, REG_COL_DONE, 0x034):
+    for off in (REG_ID, REG_STATUS, REG_IRQ_STATUS, REG_LASER_IDLE, REG_COL_DONE, 0x034,
+                REG_XT_WDATA, REG_REC_ERRS):
         before = await tb.read(off)
         await tb.write(off, 0xFFFFFFFF)
         assert await tb.read(off) == before
@@ -459,8 +539,9 @@ async def register_strobes(dut):
 async def unmapped_addresses(dut):
     """Addresses outside the map raise PSLVERR and writes to them do nothing."""
     tb = await start(dut)
-    unmapped = [0x01C, 0x050, 0x0FC, 0x120, 0x1FC, 0x200 + 8 * tb.num_ch, 0x3FC, 0x400,
-                0xFFC, 0x002, 0x101, 0x203]
+    unmapped = [0x01C, 0x060, 0x0FC, 0x12C, 0x13C, 0x142, 0x180, 0x1FC,
+                0x200 + 8 * tb.num_ch, 0x204 + 8 * tb.num_ch, 0x3FC, 0x400, 0xFFC, 0x002,
+                0x101, 0x203]
     before = {off: await tb.read(off) for off in list(SHADOW) + list(LIVE_RW)}
     for off in unmapped:
         await tb.apb.write(off, 0xFFFFFFFF, error_expected=True)
@@ -545,6 +626,12 @@ async def write_odd_shadow(tb):
     await tb.write(0x200 + 8 * 5, 0x3FF)
     await tb.write(0x204 + 8 * 5, 1000 << 16 | 800)
     await tb.write(0x204 + 8 * 6, 12 << 16 | 700)
+    await tb.write(0x120, 0xA50F013F)
+    await tb.write(0x124, 0x00000000)
+    await tb.write(0x128, 0xFFFFFFFF)
+    for n in range(8):
+        await tb.write(REG_TMPL_C + 4 * n, (0x8001 + 0x1111 * n) << 16 | (0x7FFF - 0x0F0F * n))
+        await tb.write(REG_TMPL_Z + 4 * n, (0xC000 - 0x0101 * n) << 16 | (0x0123 * n))
 
 
 @cocotb.test()
@@ -813,7 +900,7 @@ async def end_drop(dut):
     await send_records(tb, column_records(header, echoes, end=REC_END_DROP))
     assert tb.stream.drops == 1
     assert await tb.read(REG_IRQ_RAW) == IRQ_COL_DROP
-    await tb.write(REG_IRQ_RAW, 0x3F)
+    await tb.write(REG_IRQ_RAW, IRQ_ALL)
 
     # both slots usable afterwards
     tb.sink.pause = True
@@ -880,6 +967,233 @@ async def random_columns(dut):
     assert tb.stream.drops > 0, "stimulus never filled the buffer"
 
 
+@cocotb.test()
+async def protocol_fault(dut):
+    """A START inside an open column and records outside a column, in mid-traffic."""
+    tb = await start(dut)
+    rng = random.Random(29)
+    await tb.write(REG_IRQ_EN, IRQ_REC_ERR)
+    tb.sink.set_pause_generator(random_pauses(rng, 0.5))
+    cols = [make_column(rng, seq, n) for seq, n in enumerate((40, 7, 12, 3, 0, 9, 4))]
+
+    # column 1 loses its end, column 2 starts inside it while column 0 leaves
+    records = column_records(*cols[0])
+    records += column_records(*cols[1])[:-1]
+    records += column_records(*cols[2], rng, gap=0.3)
+    assert tb.stream.errors == 0
+    await send_records(tb, records)
+    assert tb.stream.errors == 1 and tb.stream.drops == 1
+    assert int(dut.m_axis_tvalid.value), "column 0 no longer leaving"
+    await tb.cycles(2)
+    assert int(dut.o_irq.value) == 1
+    assert await tb.read(REG_IRQ_RAW) & (IRQ_REC_ERR | IRQ_COL_DROP) == IRQ_REC_ERR | IRQ_COL_DROP
+    assert await tb.read(REG_REC_ERRS) == 1
+    await tb.write(REG_IRQ_RAW, IRQ_ALL)
+    assert int(dut.o_irq.value) == 0
+
+    # an end and an echo with no open column are counted and lost
+    await send_records(tb, [(REC_END, 0), None, (REC_ECHO, cols[3][1][0]), None,
+                            (REC_END_DROP, 0)])
+    await tb.cycles(300)
+    await send_records(tb, column_records(*cols[3]))
+    await tb.cycles(2)
+    assert int(dut.o_irq.value) == 1
+    frames = await check_stream(tb, extra_cycles=300)
+    assert [f[0] >> 32 & 0xFFFF for f in frames] == [0, 2, 3]
+    assert await tb.read(REG_REC_ERRS) == 4
+    assert await tb.read(REG_COL_DROPS) == 1
+
+    # a START inside a column already dropped for space drops nothing more
+    tb.sink.pause = True
+    tb.sink.set_pause_generator(None)
+    await send_records(tb, column_records(*cols[4]) + column_records(*cols[5]))
+    await send_records(tb, column_records(*cols[6])[:-1])
+    assert tb.stream.drops == 2
+    header, echoes = make_column(rng, 7, 2)
+    await send_records(tb, column_records(header, echoes))
+    assert tb.stream.drops == 3 and tb.stream.errors == 5
+    tb.sink.pause = False
+    frames = await check_stream(tb, extra_cycles=300)
+    assert [f[0] >> 32 & 0xFFFF for f in frames[3:]] == [4, 5]
+
+    # both slots still serve whole columns
+    header, echoes = make_column(rng, 8, 128)
+    await send_records(tb, column_records(header, echoes))
+    frames = await check_stream(tb)
+    assert len(frames[-1]) == 129
+
+
+@cocotb.test()
+async def random_faults(dut):
+    """Random columns with missing ends and stray records against the cycle model."""
+    tb = await start(dut)
+    rng = random.Random(31)
+    tb.sink.set_pause_generator(random_pauses(rng, 0.5))
+    records = []
+    for seq in range(60):
+        count = rng.choice([0, 1, 5, 30, 128])
+        recs = column_records(*make_column(rng, seq, count), rng, gap=0.2,
+                              end=REC_END_DROP if rng.random() < 0.1 else REC_END)
+        # a column that loses its end takes no stray record, which could
+        # push it past 128 echoes
+        truncated = rng.random() < 0.2
+        if truncated:
+            recs = recs[:rng.randrange(1, len(recs))]
+        records += recs
+        for _ in range(rng.choice([0, 0, 1, 2])):
+            records.append(None)
+            if not truncated and rng.random() < 0.3:
+                records.append((rng.choice([REC_ECHO, REC_END, REC_END_DROP]),
+                                rng.getrandbits(64)))
+        records += [None] * rng.choice([0, 3, 30])
+    records.append((REC_END, 0))
+    await send_records(tb, records)
+    await check_stream(tb, extra_cycles=2000)
+    assert tb.stream.errors > 10, "stimulus made too few protocol errors"
+    assert tb.stream.drops > 0
+
+
+# =============================================================================
+# Canceller registers
+# =============================================================================
+
+@cocotb.test()
+async def xt_context(dut):
+    """Canceller fields and template words clamp and commit into a context."""
+    tb = await start(dut)
+    rng = random.Random(37)
+    dut.i_seq_state.value = SEQ_IDLE
+    for xt_range, mu, eps in ((0, 0, 0), (31, 1, 0xFFFF), (32, 0xFFFF, 1), (33, 0x8000, 0),
+                              (63, 0, 0x0100)):
+        await tb.write(0x120, rng.getrandbits(32) & ~0x3F | xt_range)
+        await tb.write(0x124, eps << 16 | mu)
+        await tb.write(0x128, rng.getrandbits(32))
+        for n in range(8):
+            await tb.write(rng.choice([REG_TMPL_C, REG_TMPL_Z]) + 4 * n, rng.getrandbits(32),
+                           strb=rng.choice([0xF, 0x3, 0xC, 0x5]))
+        await tb.write(REG_CTRL, CTRL_COMMIT)
+        await tb.cycles(2)
+        ctx = tb.ctx(tb.cur())
+        assert ctx == tb.model.context()
+        assert ctx["xt_range"] == min(xt_range, 32)
+        assert ctx["xt_mu"] == (mu or 1) and ctx["xt_eps"] == (eps or 1)
+        assert await tb.read(0x120) & 0x3F == xt_range
+        assert await tb.read(0x124) == eps << 16 | mu
+        for n in range(8):
+            word = await tb.read(REG_TMPL_C + 4 * n)
+            assert taps_of(ctx["tmpl_coarse"])[2 * n] == taps_of(word)[0]
+            assert taps_of(ctx["tmpl_coarse"])[2 * n + 1] == taps_of(word)[1]
+
+
+@cocotb.test()
+async def cal_handshake(dut):
+    """CTRL.CAL pulses once, reads 1 until taken, and the status and interrupt follow."""
+    tb = await start(dut)
+    pulses = []
+
+    async def canceller():
+        # takes the command after a while, runs, then reports
+        cycle = 0
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            cycle += 1
+            if int(dut.o_cal.value):
+                pulses.append((cycle, int(dut.o_cal_cols.value)))
+                await FallingEdge(dut.i_clk)
+                dut.i_cal_pending.value = 1
+                for _ in range(12):
+                    await RisingEdge(dut.i_clk)
+                await FallingEdge(dut.i_clk)
+                dut.i_cal_pending.value = 0
+                dut.i_cal_busy.value = 1
+                for _ in range(30):
+                    await RisingEdge(dut.i_clk)
+                await FallingEdge(dut.i_clk)
+                dut.i_cal_busy.value = 0
+                dut.i_calibrated.value = 1
+                tb.pulse("i_cal_done")
+                cycle += 43
+
+    cocotb.start_soon(canceller())
+    await tb.write(REG_IRQ_EN, IRQ_CAL_DONE)
+    await tb.write(REG_XT_CAL, 0)
+    assert int(dut.o_cal_cols.value) == 1
+    await tb.write(REG_XT_CAL, 0x1FF)
+    assert int(dut.o_cal_cols.value) == 0xFF
+    await tb.write(REG_XT_CAL, 6)
+    assert await tb.read(REG_XT_CAL) == 6
+
+    # lane 0 off, no command
+    await tb.write(REG_CTRL, CTRL_CAL, strb=0xE)
+    await tb.cycles(3)
+    assert pulses == []
+
+    # the read right after the write already sees the command
+    await tb.manual(REG_CTRL, True, CTRL_CAL)
+    rdata, _, _ = await tb.manual(REG_CTRL, False)
+    assert rdata == CTRL_CAL
+    assert len(pulses) == 1 and pulses[0][1] == 6
+    assert await tb.read(REG_STATUS) & (STATUS_CALIBRATED | STATUS_CAL_RUNNING) == 0
+    await tb.cycles(14)
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(REG_STATUS) & (STATUS_CALIBRATED | STATUS_CAL_RUNNING) == \
+        STATUS_CAL_RUNNING
+    assert int(dut.o_irq.value) == 0
+    await tb.cycles(35)
+    assert await tb.read(REG_STATUS) & (STATUS_CALIBRATED | STATUS_CAL_RUNNING) == \
+        STATUS_CALIBRATED
+    assert await tb.read(REG_IRQ_RAW) == IRQ_CAL_DONE
+    assert int(dut.o_irq.value) == 1
+    assert len(pulses) == 1
+
+
+@cocotb.test()
+async def weight_readback(dut):
+    """XT_WSEL starts a fetch, and XT_WDATA holds the answer to the last one."""
+    tb = await start(dut)
+    rng = random.Random(41)
+
+    def expected(ch, tap):
+        return (weight_of(ch, tap) & 0xFFFF) if ch < tb.num_ch else 0
+
+    async def wait_done(limit=40):
+        for _ in range(limit):
+            value = await tb.read(REG_XT_WDATA)
+            if value >> 31:
+                return value
+        raise AssertionError("XT_WDATA never reported done")
+
+    tb.responder.latency = 5
+    await tb.manual(REG_XT_WSEL, True, 3 << 8 | 7)
+    rdata, _, _ = await tb.manual(REG_XT_WDATA, False)
+    assert rdata >> 31 == 0
+    assert await wait_done() == 1 << 31 | expected(7, 3)
+    assert tb.responder.fetches == [(7, 3)]
+    assert await tb.read(REG_XT_WSEL) == 3 << 8 | 7
+
+    # strobes, lane 1 only moves the tap and still fetches
+    await tb.write(REG_XT_WSEL, 0xFFFF0F1F, strb=0x2)
+    assert await tb.read(REG_XT_WSEL) == 15 << 8 | 7
+    assert await wait_done() == 1 << 31 | expected(7, 15)
+
+    # random selections, every channel of the 5-bit field
+    for _ in range(24):
+        tb.responder.latency = rng.choice([0, 1, 2, 7])
+        ch, tap = rng.randrange(32), rng.randrange(16)
+        await tb.write(REG_XT_WSEL, rng.getrandbits(32) & ~0x0F1F | tap << 8 | ch)
+        assert await wait_done() == 1 << 31 | expected(ch, tap), (ch, tap)
+
+    # a second write before the first answer keeps only the second answer
+    tb.responder.latency = 6
+    await tb.manual(REG_XT_WSEL, True, 2 << 8 | 1)
+    await tb.manual(REG_XT_WSEL, True, 9 << 8 | 4)
+    assert await wait_done() == 1 << 31 | expected(4, 9)
+    await tb.cycles(10)
+    assert await tb.read(REG_XT_WDATA) == 1 << 31 | expected(4, 9)
+    assert tb.responder.fetches[-2:] == [(1, 2), (4, 9)]
+
+
 # =============================================================================
 # Reset
 # =============================================================================
@@ -891,7 +1205,7 @@ async def reset_midstream(dut):
     rng = random.Random(17)
     tb.sink.set_pause_generator(random_pauses(rng, 0.5))
     await tb.write(0x104, 33)
-    await tb.write(REG_IRQ_EN, 0x3F)
+    await tb.write(REG_IRQ_EN, IRQ_ALL)
     await tb.write(REG_CTRL, CTRL_COMMIT)
     records = []
     for seq in range(3):

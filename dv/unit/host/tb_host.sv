@@ -30,10 +30,11 @@ module tb_host
 
     output logic o_irq,
 
-    output logic [NUM_CTX*$bits(ctx_t)-1:0] o_ctx,
-    output logic [               CTX_W-1:0] o_ctx_cur,
-    input  logic                            i_col_boundary,
-    input  logic [             NUM_CTX-1:0] i_ctx_busy,
+    output logic [            NUM_CTX*$bits(ctx_t)-1:0] o_ctx,
+    output logic [NUM_CTX*NUM_CH*$bits(chan_cfg_t)-1:0] o_chan_ctx,
+    output logic [                           CTX_W-1:0] o_ctx_cur,
+    input  logic                                        i_col_boundary,
+    input  logic [                         NUM_CTX-1:0] i_ctx_busy,
 
     output logic               o_enable,
     output logic               o_stop,
@@ -46,6 +47,18 @@ module tb_host
     input  logic               i_overrun,
     input  logic               i_stopped,
     input  logic               i_port_err,
+
+    output logic             o_cal,
+    output logic [CAL_W-1:0] o_cal_cols,
+    input  logic             i_cal_pending,
+    input  logic             i_calibrated,
+    input  logic             i_cal_busy,
+    input  logic             i_cal_done,
+    output logic             o_wsel_write,
+    output logic [ CH_W-1:0] o_wsel_ch,
+    output logic [      3:0] o_wsel_tap,
+    input  logic [  W_W-1:0] i_wdata,
+    input  logic             i_wdata_valid,
 
     input logic        i_rec_valid,
     input logic [ 1:0] i_rec_kind,
@@ -61,16 +74,18 @@ module tb_host
     input  logic [CNT32_W-1:0] i_cnt_port
 );
 
-  logic                  reg_req;
-  logic                  reg_write;
-  logic [REG_ADDR_W-1:0] reg_addr;
-  logic [          31:0] reg_wdata;
-  logic [           3:0] reg_strb;
-  logic [          31:0] reg_rdata;
-  logic                  reg_err;
-  ctx_t [   NUM_CTX-1:0] ctx;
+  logic                                   reg_req;
+  logic                                   reg_write;
+  logic      [REG_ADDR_W-1:0]             reg_addr;
+  logic      [          31:0]             reg_wdata;
+  logic      [           3:0]             reg_strb;
+  logic      [          31:0]             reg_rdata;
+  logic                                   reg_err;
+  ctx_t      [   NUM_CTX-1:0]             ctx;
+  chan_cfg_t [   NUM_CTX-1:0][NUM_CH-1:0] chan_ctx;
 
-  assign o_ctx = ctx;
+  assign o_ctx      = ctx;
+  assign o_chan_ctx = chan_ctx;
 
   bk_apb_slave u_apb (
       .i_clk      (i_clk),
@@ -112,6 +127,7 @@ module tb_host
       .o_rec_tlast   (m_axis_tlast),
       .o_irq         (o_irq),
       .o_ctx         (ctx),
+      .o_chan_ctx    (chan_ctx),
       .o_ctx_cur     (o_ctx_cur),
       .i_col_boundary(i_col_boundary),
       .i_ctx_busy    (i_ctx_busy),
@@ -126,6 +142,17 @@ module tb_host
       .i_overrun     (i_overrun),
       .i_stopped     (i_stopped),
       .i_port_err    (i_port_err),
+      .o_cal         (o_cal),
+      .o_cal_cols    (o_cal_cols),
+      .i_cal_pending (i_cal_pending),
+      .i_calibrated  (i_calibrated),
+      .i_cal_busy    (i_cal_busy),
+      .i_cal_done    (i_cal_done),
+      .o_wsel_write  (o_wsel_write),
+      .o_wsel_ch     (o_wsel_ch),
+      .o_wsel_tap    (o_wsel_tap),
+      .i_wdata       (i_wdata),
+      .i_wdata_valid (i_wdata_valid),
       .i_rec_valid   (i_rec_valid),
       .i_rec_kind    (rec_kind_e'(i_rec_kind)),
       .i_rec_data    (i_rec_data),

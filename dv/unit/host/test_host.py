@@ -39,6 +39,11 @@ TESTS = [
     "end_drop",
     "stall_then_backpressure",
     "random_columns",
+    "protocol_fault",
+    "random_faults",
+    "xt_context",
+    "cal_handshake",
+    "weight_readback",
     "reset_midstream",
     "first_cycle_write",
 ]
@@ -50,6 +55,8 @@ TESTS_8CH = [
     "register_strobes",
     "unmapped_addresses",
     "commit_at_boundary",
+    "xt_context",
+    "weight_readback",
 ]
 
 

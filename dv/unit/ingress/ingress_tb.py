@@ -9,6 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
+import bk_layout
 from bk_model import ChanCfg, Context, ingress_shot, ref_shot
 
 NUM_CH = int(os.environ.get("BK_NUM_CH", "32"))
@@ -17,47 +18,30 @@ NUM_CTX = 4
 LANE_LATENCY = 2
 
 # =============================================================================
-# Packing of bk_pkg records, fields MSB first
+# Packing of bk_pkg records
 # =============================================================================
 
-CHAN_CFG = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
-CTX_TAIL = [
-    ("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7), ("g", 3),
-    ("quantum", 4), ("hist_start", 10), ("dead_time", 10), ("ref_start", 14),
-    ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
-    ("live_floor", 12), ("k", 8), ("radius", 4),
-]
-CTX_W = 32 * 31 + sum(w for _, w in CTX_TAIL)
 OFFER_W = 12
 ENTRY_W = 20
 
 
-def pack(fields, values):
-    word = 0
-    for name, w in fields:
-        value = int(values[name])
-        assert 0 <= value < (1 << w), f"{name}={value}"
-        word = (word << w) | value
-    return word
+def ctx_fields(ctx):
+    """ctx_t word of a model context; fields the ingress does not read keep their defaults."""
+    return bk_layout.ctx_word(hist_start=ctx.hist_start, dead_time=ctx.dead_time,
+                              ref_start=ctx.ref_start, ref_enable=int(ctx.ref_enable))
 
 
-def pack_ctx(ctx):
-    word = 0
-    for ch in reversed(range(32)):
-        cfg = ctx.chan[ch]
-        word = (word << 31) | pack(CHAN_CFG, {
-            "skew": cfg.skew, "gate_start": cfg.gate_start,
-            "gate_end": cfg.gate_end, "enable": int(cfg.enable)})
-    tail = {name: getattr(ctx, name) for name, _ in CTX_TAIL}
-    tail["ref_enable"] = int(ctx.ref_enable)
-    return (word << sum(w for _, w in CTX_TAIL)) | pack(CTX_TAIL, tail)
+def chan_fields(ctx):
+    return [{"skew": cfg.skew, "gate_start": cfg.gate_start, "gate_end": cfg.gate_end,
+             "enable": int(cfg.enable)} for cfg in ctx.chan[:NUM_CH]]
 
 
 def pack_ctx_array(ctxs):
-    word = 0
-    for ctx in reversed(ctxs):
-        word = (word << CTX_W) | pack_ctx(ctx)
-    return word
+    return bk_layout.ctx_array([ctx_fields(ctx) for ctx in ctxs])
+
+
+def pack_chan_array(ctxs):
+    return bk_layout.chan_array([chan_fields(ctx) for ctx in ctxs], NUM_CH)
 
 
 def pack_shot(live, zoom, parity, bank, ctx, first=0):
@@ -111,6 +95,7 @@ class Harness:
         dut.i_rst_n.value = 0
         self.idle_inputs()
         dut.i_ctx.value = pack_ctx_array(self.ctxs)
+        dut.i_chan_ctx.value = pack_chan_array(self.ctxs)
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
