@@ -315,15 +315,6 @@ The reference bins of a ``JOB_REF`` beat use the same rules with
 With ``P = 2^pre_len_log2`` and guard ``g`` (clamped to ``64 - P``), the
 pre-pulse gate is coarse bins ``64 - g - P`` to ``64 - g - 1``. The ambient sum
 ``A_sum`` is the sum of the Q4.11 lambda values over the gate, treating a
-no-data bin as zero. The ambient rate is ``A = A_sum / (P * 2^11)`` per bin
-and shot.
-
-6.3 Ambient
------------
-
-With ``P = 2^pre_len_log2`` and guard ``g`` (clamped to ``64 - P``), the
-pre-pulse gate is coarse bins ``64 - g - P`` to ``64 - g - 1``. The ambient sum
-``A_sum`` is the sum of the Q4.11 lambda values over the gate, treating a
 no-data bin as zero. The ambient rate per bin and shot, in Q4.11, is
 
 ``A = (A_sum + P / 2) >> pre_len_log2`` (``A = A_sum`` when ``P = 1``).
@@ -456,7 +447,8 @@ The double-talk (Geigel) detector fires when any data bin has
 
 ``(lambda_r - A) * 16 > xt_dt_gain * x_max``,
 
-and is off when ``xt_dt_gain`` is zero. The residual detector fires when any
+and is off when ``xt_dt_gain`` is zero or ``x_max`` is not positive (no
+reference light, where the comparison would fire on noise). The residual detector fires when any
 data bin's residual passes the single-bin form of the detection threshold,
 ``M = e_r * L_r - 2 kq^2 > 0`` and ``M^2 > 8 kq^2 * b_r * L_r``, which is
 section 6.6 with ``t[7] = 1.0`` alone. A glass return that is predicted well

@@ -13,11 +13,13 @@ Brisket-dToF reference model (bk_model)
 of the sensor-die block, written from the datapath specification, the
 interface specification and the pile-up unit specification. It works on one
 column at a time. Per-shot event lists of every channel and of the reference
-lane go in, and the expected coarse histograms, counters, echoes and record
-beats come out. It has no notion of cycles except the arrival cycle of each
-event, which the order, port-contract and attribution rules need. A float64
-NumPy model beside it sets the error limits of the logarithm and of the
-corrected rate.
+lane go in, and the expected coarse histograms, counters, residual streams,
+echoes and record beats come out. The crosstalk canceller is the only part
+with state across columns, and it is kept in its own object. The model has
+no notion of cycles except the arrival cycle of each event, which the order,
+port-contract and attribution rules need. A float64 NumPy model beside it
+sets the error limits of the logarithm, the corrected rate and the NLMS
+canceller.
 
 The modules are listed below.
 
@@ -35,13 +37,111 @@ Module             Content
 ``cordic``         the hyperbolic CORDIC logarithm, scalar and vectorized
 ``pileup``         ``T``, ``S``, ``E``, ``L``, ``H``, corrected rate, flags,
                    ambient sum and the expected output beats of a coarse job
-``float_model``    float64 logarithm and corrected rate, error limits
-``peak``           threshold, suppression, four strongest, echo values
+``float_model``    float64 logarithm, corrected rate and NLMS canceller, error
+                   limits
+``stream``         ambient rate ``A`` and the residual stream of a coarse job
+``xtalk``          ``Canceller``: regressor, step terms, prediction, freeze
+                   detectors, calibration, hold-over and adaptation batch
+``peak``           matched filter, count-domain threshold, suppression, four
+                   strongest, echo values
 ``records``        header and echo beats, stream splitting and structure checks
 ``column``         ``ColumnModel`` tying the above together per column
+``glass``          cover-glass scene drawn at histogram level
+``false_echo``     vectorized ambient-only path for long false-echo counts
 =================  ===========================================================
 
-2 Exact predictions
+2 Detection interface
+=====================
+
+The residual stream and the detection functions work on NumPy arrays over the
+704 range bins of one channel and one column. They are listed below.
+
+==================================================  ==========================================
+Call                                                Result
+==================================================  ==========================================
+``ambient(ctx, amb_sum)``                           ``A`` in Q4.11
+``residual(ctx, pileup_out, amb_sum, ...)``         ``Residual`` with ``resid`` (``e_r``),
+                                                    ``base`` (``b_r``), ``live``, ``nodata``,
+                                                    ``sat`` and ``double_talk``. The keywords
+                                                    ``prediction`` (``y_r`` of the first ``R``
+                                                    bins) and ``double_talk`` are optional.
+``correlate(resid, taps)``                          ``F`` array, zero padding outside the range
+``template_energy(taps)``, ``tap_max(taps)``        ``S2`` and ``T``
+``matched_filter(ctx, residual)``                   ``Filtered`` with ``mf``, ``base``,
+                                                    ``live``, ``nodata``, ``sat``, ``energy``,
+                                                    ``tap_max``, ``double_talk``
+``passes_threshold(k, mf, base, live, ...)``        threshold of one bin in integers, with
+                                                    ``energy`` and ``tap_mag`` last
+``passes_array(...)``                               the same over arrays
+``confidence(...)``, ``intensity(shots, mf)``       echo values of one bin
+``detect_filtered(ctx, filtered)``                  up to four ``PeakEcho`` in order of bin
+``detect(ctx, residual)``                           ``matched_filter`` then ``detect_filtered``
+==================================================  ==========================================
+
+``Residual.pair(n)`` and ``Filtered.pair(n)`` return the fields of range pair
+``n`` in the order of ``xt_beat_t`` and ``mf_beat_t``, so a testbench compares
+beats directly. A ``PeakEcho`` holds the bin, ``F``, ``L``, ``b``, the coarse
+range, intensity, confidence and the saturated, coarse-only and double-talk
+flags. ``ColumnModel.channel_stream(ch)`` returns the pile-up output,
+``A_sum`` and the residual of a channel, and ``ColumnModel.channel_dsp(ch)``
+the pile-up output, ``A_sum`` and the echoes.
+
+``passes_array`` compares both sides of the threshold in float64 and decides
+every bin whose sides lie within a relative ``1e-9`` again in integers,
+because the products reach ``2^75``.
+
+3 Canceller interface
+=====================
+
+``Canceller(num_ch)`` holds the weights ``weights[channel, tap]``, the
+hold-over counts, the calibration state and a latched calibration command.
+One column is run by the calls below, in this order, or by ``column()``
+which makes them all.
+
+==================================================  ==========================================
+Call                                                Effect and result
+==================================================  ==========================================
+``calibrate(columns)``                              ``CTRL.CAL`` with ``XT_CAL = columns``
+                                                    (0 counts as 1), latched in
+                                                    ``cal_pending``
+``reference(ctx, ref_lambda, ref_nodata, ...)``     reference job, with the keywords ``drop``
+                                                    and ``no_ref``. A column that is not
+                                                    dropped takes a pending command and
+                                                    clears every weight. Returns the
+                                                    ``ColumnResult`` being filled.
+``coarse(ch, pileup_out, amb_sum)``                 coarse job of one channel, returns its
+                                                    ``Residual`` with the prediction
+                                                    subtracted and ``double_talk`` set
+``batch()``                                         adaptation batch, hold-over update and
+                                                    calibration count, returns the
+                                                    ``ColumnResult``
+``column(ctx, ref_lambda, ref_nodata, channels)``   all of the above, ``channels`` mapping
+                                                    channel to ``(PileupOut, A_sum)``, with
+                                                    the keywords ``drop`` and ``no_ref``
+``weight(ch, tap)``                                 the 16-bit value ``XT_WDATA`` returns
+==================================================  ==========================================
+
+A ``ColumnResult`` holds the ``Regressor`` (``x[-15..31]``, ``x_max``,
+``p_i``, ``den_i``, ``z_i``, ``dn_i``, ``q_i``), the residual of every
+channel, the detector results ``fired[ch] = (double_talk, residual)``, the
+adapting channels, the ambient-removed rates ``d_{c,i}`` of the batch, the
+flags ``calibrating``, ``cal_start`` and ``cal_done``, and the weights after
+the batch. The attributes ``calibrated``, ``calibrating`` and ``cal_pending``
+give the ``STATUS`` bits 17 and 18 and the ``CTRL.CAL`` read value.
+``corrected_ref(ctx, ref_counts)`` and ``ref_beats(ctx, ref_counts)`` give
+the corrected reference bins and the ``JOB_REF`` beats of the pile-up unit.
+``ColumnModel.cancel(canceller, drop=False)`` runs a modelled column through
+a canceller, and its echoes then carry the residuals and double-talk flags.
+
+``FloatNLMS(num_ch).follow(ctx, result)`` repeats the prediction and the
+batch of a ``ColumnResult`` in float64 with the same inputs, the same
+adapting channels and the same order, and returns the residuals
+``d - y`` of the first ``R`` bins. ``GlassScene`` draws columns of
+cover-glass crosstalk through a per-channel impulse response, with a laser
+energy that varies per column, flat ambient light and optional targets, and
+gives the shot-noise floor of the residual at the true weights.
+
+4 Exact predictions
 ===================
 
 The model predicts the values below exactly, so a testbench compares them for
@@ -65,12 +165,17 @@ Per-channel event counters             as above
 Reference counts and no-reference      always
 ``lambda``, ``live`` and flags         from the column counts
 ``A_sum``                              from the column counts
-Echoes and record beats                from the column counts, with the
-                                       column address, sequence number and
-                                       overrun flag supplied by the testbench
+Regressor, step terms, prediction,     from the corrected reference bins and
+residual stream, detector results      the canceller state
+Weights after every batch              from the sequence of columns since
+                                       reset, with the calibration commands
+Echoes and record beats                from the column counts and the
+                                       canceller state, with the column
+                                       address, sequence number and overrun
+                                       flag supplied by the testbench
 =====================================  =======================================
 
-3 Rule checks
+5 Rule checks
 =============
 
 Admission under contention depends on cycle timing that the model does not
@@ -100,12 +205,15 @@ to the number of echo beats, ``tlast`` on the final beat only, reserved bits
 zero, echoes ordered by channel and index, and the echo ``no_ref`` equal to
 the header's.
 
-4 Bounds
+6 Bounds
 ========
 
-The logarithm is the only inexact step of the coarse path, because ``L``,
-``H`` and ``M`` are exact integers. The limits below come from the float64
-model.
+6.1 Logarithm and threshold
+---------------------------
+
+The logarithm is the only inexact step from the counts to the threshold,
+because ``L``, ``H`` and ``M`` are exact integers. The limits below come from
+the float64 model.
 
 =======================  =============  ======================================
 Quantity                 Limit          Basis
@@ -117,7 +225,9 @@ Quantity                 Limit          Basis
 ``A_sum``                ``P`` x 0.70   sum of ``P`` bins
                          LSB
 Threshold, confidence    exact          the integer forms agree with the float
-                                        forms except on the boundary itself
+                                        Poisson form ``H - mu > k sqrt(mu) +
+                                        k^2 / 4`` for a single tap, except on
+                                        the boundary itself
 =======================  =============  ======================================
 
 The bit-exact model and the float model were compared over all 8,386,560
@@ -125,7 +235,81 @@ operand pairs with the vectorized lane. The self-tests repeat the comparison
 on 200,000 random pairs and every ``L`` with ``M = 1`` and ``M = L - 1``, and
 they check that ``x``, ``y`` and ``z`` stay inside 20, 21 and 20 bits.
 
-5 Decisions
+6.2 NLMS canceller
+------------------
+
+The bit-exact canceller departs from float64 NLMS in four places. The
+prediction is rounded to 1 LSB of Q4.11 (0.29 LSB RMS), the step
+``q_i 2^(z_i - 31)`` carries a 16-bit mantissa (relative error below
+``2^-14``), every weight update is rounded to 1 LSB of Q1.14, and ``g`` is
+saturated at 16 bits. The last limits a weight step to about ``x / 2^14``
+when ``|e| > p_i / (mu 2^14)``, which on the cover-glass scene is a noise
+excursion of 4 to 6 standard deviations in the first bins. After such a
+clip the two weight sets stay apart for a few columns until the NLMS
+contraction closes the gap. Rounding alone gives well under 1 LSB, so the
+bounds are set on the clips. The float64 model itself sits above the
+shot-noise floor by the NLMS misadjustment, ``mu / (2 - mu)`` in variance,
+which is 7 % in RMS at the reset step of 0.25.
+
+The bounds below hold from 20 columns after the last calibration column,
+over the first six range bins of every channel, with the floor the RMS of
+the residual that the true weights would leave
+(``GlassScene.noise_floor``).
+
+===============================================  ========  ==================
+Quantity                                         Bound     Measured
+===============================================  ========  ==================
+RMS of bit-exact minus float64 residual          0.10 x    0.021 to 0.050
+                                                 floor     (model, 8 seeds),
+                                                           0.026 (RTL)
+``|RMS bit-exact / RMS float64 - 1|``            0.01      0.0011 to 0.0041,
+                                                           0.0020 (RTL)
+RMS float64 residual                             1.25 x    1.025 to 1.128,
+                                                           1.018 (RTL)
+                                                 floor
+===============================================  ========  ==================
+
+The scene has eight channels with glass taps of 0.25 to 0.35, 0 to 0.12 and
+0 to 0.05, a reference pulse of 0.05, 0.45, 0.30 and 0.08 per shot, a laser
+energy within 10 % per column, 0.004 ambient per bin and shot, 128 shots, no
+dead time, ``dt_gain`` of 1.0 and 20 calibration columns. The floor is
+about 50 LSB. ``nlms_within_bounds`` applies the table.
+
+7 Detection statistics
+======================
+
+The false-echo rate of section 6.6 was counted on ambient light alone with
+the reset context (128 shots, default template, ``k`` of 5.0 and 3.0,
+``live_floor`` 8, dead time 512 LSB). ``false_echo`` draws the port stamps
+with the law of the photon Monte Carlo, a Poisson process with a
+non-paralysable dead time from the integer stamp. It then applies the lane
+rules for a channel with zero skew and the full gate, and an admission that
+keeps the first ``G + pool / ENG_CH`` (7) offered events of a shot, which
+is an even share of the budget when every channel sees the same light. From
+the counts on, it is the model's own pile-up, ambient, residual, filter and
+threshold arithmetic, vectorized, without the canceller. The self-tests check
+the shortcut against the photon Monte Carlo and ``ColumnModel`` channel by
+channel. ``python -m bk_model.false_echo --columns 60000`` in ``dv/model``
+reproduces the table below in about 15 minutes.
+
+=======  =====  =========  ==========  =========  ==========  =========
+Mcps     k      Data bins  Crossings   Per bin    Echoes per  Gaussian
+                                                  bin         tail
+=======  =====  =========  ==========  =========  ==========  =========
+2        5.0    4.22e7     0           below      0           2.9e-7
+                                       7.1e-8
+2        3.0    4.22e7     5,741       1.4e-4     1.2e-4      1.3e-3
+20       5.0    2.83e7     1           3.5e-8     3.5e-8      2.9e-7
+20       3.0    2.83e7     11,111      3.9e-4     3.5e-4      1.3e-3
+=======  =====  =========  ==========  =========  ==========  =========
+
+Every figure is below the bound of the specification, and well below it
+where the expected count is small. A crossing is a data bin that passes the
+threshold and an echo is a reported peak. The bound for no crossing is the
+95 % limit ``3 / bins``. At 20 Mcps a third of the range bins carry no data,
+because the truncations leave fewer than 8 live shots late in the range.
+
+8 Decisions
 ===========
 
 Where the specification leaves a choice open, the model takes the reading
@@ -174,25 +358,84 @@ Sequence number of a dropped column        Supplied by the testbench, so the
                                            it per column, which suggests that
                                            a dropped column consumes its
                                            number.
+Ambient rate (section 6.3 appears twice)   The second text, ``A = (A_sum``
+                                           ``+ P / 2) >> pre_len_log2``.
+Detectors outside calibration state        They run in every column that is
+                                           not dropped. In calibration they
+                                           do not freeze, but the stream and
+                                           the record still report them.
+Calibration column flagged no-reference    Every channel adapts.
+Hold-over, no reference or calibration     Updated as in any processed
+                                           column.
+Dropped column in the canceller            Predicts zero, sets no detector,
+                                           takes no command and changes no
+                                           state.
+``STATUS.XT_CALIBRATED``                   Cleared by reset only, not by a
+                                           new command.
+Second command before the first is taken   It replaces the count.
+``y`` in the batch                         Not saturated, as written, while
+                                           the prediction of the stream is.
+``d_{c,i}``                                Not saturated (18 bits at most).
 =========================================  ===================================
 
-6 Limits
+9 Limits
 ========
 
-The model leaves out the zoom pass, the crosstalk canceller, the matched
-filter, the range estimator and the DMA variant, which do not exist yet. It
-does not model cycle timing of admission, the shot sequencer, bank release and
-clear, the record buffer drop decision or register read timing. The
-testbench supplies the trigger cycles, the column address, sequence number
-and overrun flag, and the admission outcome of every heavily loaded channel.
+The model leaves out the zoom pass, the range estimator and the DMA
+variant. It does not model cycle timing of admission, the shot sequencer,
+bank release and clear, the record buffer drop decision, register read
+timing, or the cycle in which the canceller takes a calibration command.
+The testbench supplies the trigger cycles, the column address, sequence
+number and overrun flag, the admission outcome of every heavily loaded
+channel, and the column whose reference job takes each command.
 
-7 Self-tests
-============
+10 Self-tests
+=============
 
-``python3 -m pytest dv/model -q`` runs the self-tests in about three seconds
+``python3 -m pytest dv/model -q`` runs the self-tests in about 20 seconds
 without a simulator. They cover the bin formula and gate, entry offsets at
 their boundaries, order and port-contract errors, the admission rule checks,
 saturation at 4095, the live-shot terms, the saturated and no-data rules, the
 ambient gate with its guard clamp, the logarithm against float64, the
-threshold and confidence against their float forms, suppression ties, record
-encoding and column assembly.
+residual stream, the matched filter against a direct sum, the threshold and
+confidence against their Poisson and float forms, suppression ties, the
+canceller's regressor, step terms, rounding, a hand-worked update, freezes,
+hold-over, calibration, saturation at a step near 2, convergence against
+float64, the glass-scene bounds, the counting shortcut, record encoding and
+column assembly.
+
+11 Canceller unit testbench
+===========================
+
+``dv/unit/xtalk`` runs ``bk_xtalk`` on client 1 of ``bk_mac_arb`` in the
+wrapper ``bk_xtalk_tb``. Client 0 of the arbiter is a stand-in that offers
+sequences of zero operands while ``i_load`` is high, to take array time from
+the canceller. The harness drives ``lam_beat_t`` beats, compares every
+``xt_beat_t`` beat field by field with ``Canceller`` (``double_talk``
+against the first bin where a detector fired), reads every weight through
+the weight read port after each batch, checks the calibration status bits
+and ``CAL_DONE`` pulses, and checks the canceller's MAC beats against the
+array's limit of 16 beats from a ``first``. The tests are listed below.
+
+======================  ======================================================
+Test                    Content
+======================  ======================================================
+``random_columns``      14 columns with random contexts as written (``R`` 0 to
+                        63, ``mu`` and ``eps`` 0 to 65535, ``pre_len`` 7),
+                        random reference and stream values, calibration
+                        commands, dropped and no-reference columns
+``glass_scene``         70 cover-glass columns after 20 calibration columns,
+                        every beat against the model and the residual against
+                        ``FloatNLMS`` with the bounds of section 6.2
+``large_step``          ``mu = 0xFFFF``, ``eps = 1``, a large regressor and
+                        then a small one that drives weights to +32767
+``freezes``             both detectors together, each alone, weights kept,
+                        hold-over of two columns
+``backpressure``        random output stalls, input gaps and a busy array
+``reset_midcolumn``     reset inside a coarse job, then a column offered in the
+                        first cycle after reset and a new calibration
+======================  ======================================================
+
+The builds are 32 channels at 32 lanes, 8 channels at 32 lanes and 8
+channels at 8 lanes. ``python3 -m pytest dv/unit/xtalk -n 2`` runs them in
+about ten minutes.

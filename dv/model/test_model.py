@@ -4,9 +4,15 @@
 
 import math
 import random
+import sys
+from pathlib import Path
 
 import numpy as np
 import pytest
+
+DV = Path(__file__).resolve().parents[1]
+if str(DV) not in sys.path:
+    sys.path.insert(0, str(DV))
 
 import bk_model as bk
 from bk_model import config, cordic, float_model, peak, pileup
@@ -47,6 +53,23 @@ def test_reset_context():
     assert ctx.pool == 48
     assert bk.Context.reset(num_ch=8).pool == 96
     assert ctx.chan[31].gate_end == 703 and ctx.chan[31].enable
+
+
+def test_canceller_and_template_registers():
+    ctx = bk.Context.reset()
+    assert ctx.tmpl_coarse == config.TMPL_COARSE_RESET and ctx.tmpl_zoom == config.TMPL_ZOOM_RESET
+    assert (ctx.xt_range, ctx.xt_adapt, ctx.xt_hold, ctx.xt_dt_gain) == (32, True, 4, 0x08)
+    assert (ctx.xt_mu, ctx.xt_eps, ctx.xt_align) == (0x2000, 0x0100, 32)
+    taps = [(-1) ** n * (1000 * n) for n in range(16)]
+    regs = {config.REG_XT_CTRL: (0xFF << 24) | (0xF << 16) | 63, config.REG_XT_STEP: 0,
+            config.REG_XT_ALIGN: 0xFF}
+    regs.update({config.reg_tmpl(config.REG_TMPL_COARSE, n): word
+                 for n, word in enumerate(config.tmpl_words(taps))})
+    ctx = bk.Context.from_registers(regs)
+    assert list(ctx.tmpl_coarse) == taps
+    assert (ctx.xt_range, ctx.xt_adapt, ctx.xt_hold, ctx.xt_dt_gain) == (32, False, 15, 0xFF)
+    assert (ctx.xt_mu, ctx.xt_eps, ctx.xt_align, ctx.xt_bins) == (1, 1, 63, 32)
+    assert bk.Context.from_registers({config.REG_XT_CTRL: 5}).xt_bins == 5
 
 
 def test_register_clamps():
@@ -339,82 +362,561 @@ def test_corrected_against_float():
 
 
 # =============================================================================
-# Peak detection
+# Residual stream
 # =============================================================================
 
-def test_threshold_boundary():
-    ctx = bk.Context.reset().copy(pre_len_log2=0, k=0x10)
-    assert not peak.passes_threshold(ctx, 4096 - 2048, 1, 2048)
-    assert peak.passes_threshold(ctx, 4096 - 2048, 2, 2048)
-    assert not peak.passes_threshold(ctx, 0, 100, 0)
-    assert peak.passes_threshold(ctx, 1, 1, 0)
+SINGLE_TAP = (0,) * 7 + (0x4000,) + (0,) * 8
 
 
-def test_threshold_against_float():
+def filtered(mf, live=100, base=0, nodata=(), sat=(), taps=SINGLE_TAP, double_talk=False):
+    """Filtered stream with given F values from range bin 0 on."""
+    values = np.zeros(config.RANGE_BINS, dtype=np.int64)
+    values[:len(mf)] = mf
+    missing = np.zeros(config.RANGE_BINS, dtype=bool)
+    missing[list(nodata)] = True
+    flags = np.zeros(config.RANGE_BINS, dtype=bool)
+    flags[list(sat)] = True
+    return peak.Filtered(values, np.full(config.RANGE_BINS, base, np.int64),
+                         np.full(config.RANGE_BINS, live, np.int64), missing, flags,
+                         peak.template_energy(taps), peak.tap_max(taps), double_talk)
+
+
+def test_ambient_rounding():
+    ctx = bk.Context.reset()
+    assert bk.ambient(ctx, 64 * 100 + 31) == 100
+    assert bk.ambient(ctx, 64 * 100 + 32) == 101
+    assert bk.ambient(ctx.copy(pre_len_log2=0), 77) == 77
+    assert bk.ambient(ctx.copy(pre_len_log2=1), 5) == 3
+
+
+def test_residual_stream():
+    ctx = bk.Context.reset().copy(pre_len_log2=0)
+    out = flat_pileup([100, 40000 % 32768, 5, 7, 9], nodata=[3])
+    out.lambda_q[65] = 32767
+    stream = bk.residual(ctx, out, 10, prediction=[20, -40000, -3, 50])
+    assert list(stream.resid[:6]) == [70, 32767, -2, 0, -1, -10]
+    assert list(stream.base[:6]) == [30, 10, 10, 60, 10, 10]
+    assert stream.nodata[3] and not stream.nodata[2]
+    assert bk.residual(ctx, out, 70000).base[0] == 65535
+    assert bk.sat16(-40000) == -32768 and bk.sat16(np.array([40000]))[0] == 32767
+    beat = stream.pair(0)
+    assert beat["resid"] == [70, 32767] and not beat["last"] and stream.pair(351)["last"]
+
+
+# =============================================================================
+# Matched filter
+# =============================================================================
+
+def test_template_energy_and_tap_max():
+    default = bk.Context.reset().tmpl_coarse
+    assert peak.template_energy(default) == 24576 and peak.tap_max(default) == 16384
+    assert peak.template_energy(SINGLE_TAP) == 16384
+    assert peak.tap_max([-32768] + [0] * 15) == 32767
+    assert peak.template_energy([-32768] * 16) == 1 << 20
+    assert peak.template_energy([1] * 16) == 0 and peak.template_energy([64] * 16) == 4
+
+
+def test_correlate_against_direct_sum():
+    rng = np.random.default_rng(3)
+    for trial in range(20):
+        e = rng.integers(-32768, 32768, config.RANGE_BINS)
+        taps = rng.integers(-32768, 32768, 16)
+        result = peak.correlate(e, taps)
+        for r in list(range(10)) + list(range(694, 704)) + list(rng.integers(0, 704, 20)):
+            total = sum(int(taps[k]) * int(e[r + k - 7]) for k in range(16) if 0 <= r + k - 7 < 704)
+            assert result[r] == (total + 8192) >> 14
+
+    # the extreme inputs stay inside 24 bits
+    worst = peak.correlate(np.full(704, -32768), [-32768] * 16)
+    assert worst.max() == 1 << 20 and worst.max() < 1 << 23
+    assert peak.correlate(np.full(704, 32767), [-32768] * 16).min() >= -(1 << 23)
+
+
+def test_matched_filter_passes_fields():
+    ctx = bk.Context.reset().copy(pre_len_log2=0)
+    out = flat_pileup([0, 0, 0, 2048, 0], nodata=[1])
+    out.sat[64 + 3] = True
+    result = bk.matched_filter(ctx, bk.residual(ctx, out, 0, double_talk=True))
+    assert list(result.mf[:6]) == [0, 0, 1024, 2048, 1024, 0]
+    assert result.energy == 24576 and result.tap_max == 16384 and result.double_talk
+    assert result.sat[3] and result.nodata[1] and result.pair(1)["mf"] == [1024, 2048]
+
+
+# =============================================================================
+# Detection
+# =============================================================================
+
+def test_threshold_single_tap_against_poisson_form():
+    energy, tap = peak.template_energy(SINGLE_TAP), peak.tap_max(SINGLE_TAP)
     rng = random.Random(5)
-    for _ in range(3000):
-        ctx = bk.Context.reset().copy(pre_len_log2=rng.randrange(7), k=rng.randrange(256))
-        length = ctx.pre_len
-        amb_sum = rng.randrange(1, 1200 * length)
-        lambda_q = rng.randrange(0, 2000)
+    checked = 0
+    for _ in range(4000):
+        k = rng.randrange(256)
         live = rng.randrange(1, 4096)
-        v = length * lambda_q - amb_sum
-        rate, ambient = lambda_q / 2048, amb_sum / (length * 2048)
-        margin = (rate - ambient) - ctx.k / 16 * math.sqrt(ambient / live)
-        if abs(margin) > 1e-9:
-            assert peak.passes_threshold(ctx, v, live, amb_sum) == (margin > 0)
+        base = rng.randrange(0, 4000)
+        mf = rng.randrange(-200, 3000)
+        excess = mf * live / 2048
+        mu = live * base / 2048
+        kf = k / 16
+        margin = excess - kf * kf / 4
+        float_pass = margin > 0 and margin * margin > kf * kf * mu
+        distance = abs(margin * margin - kf * kf * mu) if margin > 0 else abs(margin)
+        if distance > 1e-6:
+            assert peak.passes_threshold(k, mf, base, live, energy, tap) == float_pass
+            checked += 1
+    assert checked > 3500
+
+
+def test_threshold_boundary_exact():
+    energy, tap = peak.template_energy(SINGLE_TAP), peak.tap_max(SINGLE_TAP)
+
+    # k = 1.0: M = F * L - 512 (2 * 16^2), so b = 0 needs F * L > 512
+    assert not peak.passes_threshold(16, 512, 0, 1, energy, tap)
+    assert peak.passes_threshold(16, 513, 0, 1, energy, tap)
+    assert not peak.passes_threshold(16, 128, 0, 4, energy, tap)
+    assert peak.passes_threshold(16, 129, 0, 4, energy, tap)
+    # k = 0: any positive F passes, zero does not
+    assert peak.passes_threshold(0, 1, 65535, 4095, energy, tap)
+    assert not peak.passes_threshold(0, 0, 0, 4095, energy, tap)
+    # M^2 = 8 kq^2 b L exactly fails, one more count passes: kq = 16, L = 1,
+    # b = 2048: 8 * 256 * 2048 = 2048^2, so M = 2048 fails and 2049 passes
+    assert not peak.passes_threshold(16, 2048 + 512, 2048, 1, energy, tap)
+    assert peak.passes_threshold(16, 2049 + 512, 2048, 1, energy, tap)
+
+
+def test_threshold_bypass_above_two_to_31():
+    # the largest right side is below 2^73, so the bypass never changes a result
+    taps = [-32768] * 16
+    energy, tap = peak.template_energy(taps), peak.tap_max(taps)
+    assert 255 * 255 * energy * 65535 * 4095 < 1 << 73
+    mg = peak.margin(255, tap)
+    mf = -(-((1 << 31) + mg) // 4095)
+    assert peak.excess(255, mf, 4095, tap) >= 1 << 31
+    assert peak.excess(255, mf - 1, 4095, tap) < 1 << 31
+    for value in (mf - 1, mf, 1 << 20):
+        assert peak.passes_threshold(255, value, 65535, 4095, energy, tap)
+
+
+def test_passes_array_matches_scalar():
+    rng = np.random.default_rng(8)
+    for taps in (SINGLE_TAP, bk.Context.reset().tmpl_coarse, [-32768] * 16):
+        energy, tap = peak.template_energy(taps), peak.tap_max(taps)
+        for k in (0, 16, 0x50, 255):
+            mf = rng.integers(-1000, 1 << 20, 3000)
+            base = rng.integers(0, 65536, 3000)
+            live = rng.integers(0, 4096, 3000)
+            # sides equal in integers, so the float path must defer to them
+            mf[:2] = [2048 + 512, 2049 + 512]
+            base[:2], live[:2] = 2048, 1
+            if k == 16 and taps is SINGLE_TAP:
+                assert list(peak.passes_array(k, mf[:2], base[:2], live[:2], energy, tap)) == [False, True]
+            vector = peak.passes_array(k, mf, base, live, energy, tap)
+            scalar = [peak.passes_threshold(k, int(f), int(b), int(l), energy, tap)
+                      for f, b, l in zip(mf, base, live)]
+            assert list(vector) == scalar
+
+
+def test_confidence_against_float():
+    energy, tap = peak.template_energy(SINGLE_TAP), peak.tap_max(SINGLE_TAP)
+    rng = random.Random(11)
+    for _ in range(3000):
+        k = rng.randrange(256)
+        base = rng.randrange(1, 1 << 16)
+        live = rng.randrange(1, 4096)
+        mf = rng.randrange(1, 1 << 16)
+        m = peak.excess(k, mf, live, tap)
+        if m <= 0:
+            continue
+        figure = m * math.sqrt(2048 / (energy * base * live))
+        result = peak.confidence(k, mf, base, live, energy, tap)
+        if figure >= 255:
+            assert result == 255
+        elif abs(figure - round(figure)) > 1e-9:
+            assert result == math.floor(figure)
+    assert peak.confidence(0x50, 1000, 0, 100, energy, tap) == 255
+
+
+def test_confidence_near_k_at_threshold():
+    energy, tap = peak.template_energy(SINGLE_TAP), peak.tap_max(SINGLE_TAP)
+    for k in (0x30, 0x50, 0x80):
+        for live, base in ((128, 600), (1000, 4000), (4000, 50)):
+            mf = 0
+            while not peak.passes_threshold(k, mf, base, live, energy, tap):
+                mf += 1
+            assert peak.confidence(k, mf, base, live, energy, tap) >= k
+            if peak.excess(k, mf - 1, live, tap) > 0:
+                assert peak.confidence(k, mf - 1, base, live, energy, tap) <= k
 
 
 def test_nms_ties():
     ctx = bk.Context.reset().copy(radius=2, k=0)
 
+    def bins(values, **kwargs):
+        return [echo.bin for echo in bk.detect_filtered(ctx, filtered(values, **kwargs))]
+
     # plateau keeps its lowest bin
-    out = flat_pileup([0, 5, 9, 9, 3, 0])
-    assert [echo.bin for echo in bk.detect(ctx, 0, out, 0)] == [2]
-
+    assert bins([0, 5, 9, 9, 3, 0]) == [2]
     # a larger value just outside the radius does not suppress
-    out = flat_pileup([9, 0, 0, 7, 0, 0, 9])
-    assert [echo.bin for echo in bk.detect(ctx, 0, out, 0)] == [0, 3, 6]
-
+    assert bins([9, 0, 0, 7, 0, 0, 9]) == [0, 3, 6]
     # no-data neighbours take no part
-    out = flat_pileup([0, 20, 8, 0], nodata=[1])
-    assert [echo.bin for echo in bk.detect(ctx, 0, out, 0)] == [2]
-
+    assert bins([0, 20, 8, 0], nodata=[1]) == [2]
+    # a no-data bin is never a peak however large
+    assert bins([0, 20, 0, 0], nodata=[1]) == []
     # four strongest, ties to the lower bin, reported by bin
-    out = flat_pileup([5, 0, 0, 8, 0, 0, 5, 0, 0, 9, 0, 0, 5, 0, 0, 5])
-    assert [echo.bin for echo in bk.detect(ctx, 0, out, 0)] == [0, 3, 6, 9]
-
+    assert bins([5, 0, 0, 8, 0, 0, 5, 0, 0, 9, 0, 0, 5, 0, 0, 5]) == [0, 3, 6, 9]
     # last range bin and radius 1
-    out = flat_pileup([0] * 702 + [3, 3])
-    assert [echo.bin for echo in bk.detect(ctx.copy(radius=1), 0, out, 0)] == [702]
+    ctx = ctx.copy(radius=1)
+    assert bins([0] * 702 + [3, 3]) == [702]
+    # negative F never passes
+    assert bins([-5, -9, -5]) == []
 
 
 def test_echo_values():
-    ctx = bk.Context.reset().copy(pre_len_log2=0, k=0, shots_coarse=128)
-    out = flat_pileup([0, 0, 4096], live=50)
-    out.sat[66] = True
-    echo = bk.detect(ctx, 0, out, 2048)[0]
-    v = 4096 - 2048
-    assert (echo.bin, echo.v, echo.range, echo.saturated) == (2, v, 2 * 256 + 128, True)
-    assert echo.intensity == (128 * v) >> 11 == 128
-    assert echo.confidence == math.isqrt(50 * v * v // (2048 * 2048)) == 7
-    assert peak.intensity(ctx.copy(shots_coarse=4095), 65535 * 64) == 65535
-    assert peak.confidence(ctx, 5, 1, 0) == 255
+    ctx = bk.Context.reset().copy(k=0x20, shots_coarse=128)
+    stream = filtered([0, 0, 3000], live=50, base=300, sat=[2], double_talk=True)
+    echo = bk.detect_filtered(ctx, stream)[0]
+    m = 3000 * 50 - 2 * 0x20 * 0x20
+    assert (echo.bin, echo.mf, echo.range, echo.saturated, echo.double_talk) == \
+        (2, 3000, 2 * 256 + 128, True, True)
+    assert echo.intensity == (128 * 3000) >> 11 == 187
+    assert math.isqrt(m * m * 2048 // (16384 * 300 * 50)) > 255 and echo.confidence == 255
+    assert peak.intensity(4095, 1 << 20) == 65535
+    stream = filtered([0, 0, 600], live=50, base=300)
+    m = 600 * 50 - 2048
+    assert bk.detect_filtered(ctx, stream)[0].confidence == math.isqrt(m * m * 2048 // (16384 * 300 * 50))
 
 
-def test_confidence_against_float():
-    rng = random.Random(11)
-    for _ in range(3000):
-        ctx = bk.Context.reset().copy(pre_len_log2=rng.randrange(7))
-        amb_sum = rng.randrange(1, 1 << 16)
-        v = rng.randrange(1, 1 << 20)
-        live = rng.randrange(1, 4096)
-        figure = v * math.sqrt(live) / math.sqrt(amb_sum * ctx.pre_len * 2048)
-        result = peak.confidence(ctx, v, live, amb_sum)
-        if figure >= 255:
-            assert result == 255
-        elif abs(figure - round(figure)) > 1e-9:
-            assert result == math.floor(figure)
+def test_detection_from_pileup():
+    ctx = bk.Context.reset().copy(shots_coarse=128)
+    lambdas = np.full(704, 100)
+    lambdas[300:303] = [600, 2400, 700]
+    out = flat_pileup(lambdas, live=120)
+    out.lambda_q[:64] = 100
+    amb_sum = bk.ambient_sum(ctx, out)
+    stream = bk.residual(ctx, out, amb_sum)
+    assert stream.base[0] == 100 and stream.resid[301] == 2300
+    echoes = bk.detect(ctx, stream)
+    assert [echo.bin for echo in echoes] == [301]
+    f = (2300 * 16384 + 500 * 8192 + 600 * 8192 + 8192) >> 14
+    assert echoes[0].mf == f and echoes[0].intensity == (128 * f) >> 11
+
+
+# =============================================================================
+# Crosstalk canceller
+# =============================================================================
+
+from bk_model import xtalk
+from bk_model.glass import GlassScene
+
+
+def ref_pulse(values, align=32, nodata=()):
+    """Reference lambdas with values from bin align on, and no-data flags."""
+    lam = np.zeros(64, dtype=np.int64)
+    lam[align:align + len(values)] = values
+    missing = np.zeros(64, dtype=bool)
+    missing[list(nodata)] = True
+    return lam, missing
+
+
+def channel_out(range_values, amb=0, live=128, nodata=()):
+    """PileupOut with pre-pulse lambda amb and the given range lambdas, A_sum to go with it."""
+    out = flat_pileup(range_values, live=live, nodata=nodata)
+    out.lambda_q[:64] = amb
+    return out, 64 * amb
+
+
+def test_regressor_alignment_and_x_max():
+    ctx = bk.Context.reset().copy(xt_align=3, xt_range=4)
+    lam = np.arange(64) * 10 + 1
+    missing = np.zeros(64, dtype=bool)
+    missing[5] = True
+    regressor = bk.reference_job(ctx, lam, missing)
+    assert regressor.at(-15) == 0 and regressor.at(-3) == 1 and regressor.at(-1) == 21
+    assert regressor.at(2) == 0 and regressor.at(31) == lam[34] and regressor.at(32) == 0
+    assert regressor.x_max == lam[3 + 3]
+    assert len(regressor.q) == 4
+    near_end = bk.reference_job(ctx.copy(xt_align=60, xt_range=32), lam, missing)
+    assert near_end.at(3) == lam[63] and near_end.at(4) == 0 and near_end.x_max == lam[63]
+    # R = 0 still looks at x[-15..-1] for x_max
+    assert bk.reference_job(ctx.copy(xt_range=0), lam, missing).x_max == lam[2]
+
+
+def test_step_terms():
+    rng = np.random.default_rng(12)
+    for trial in range(300):
+        ctx = bk.Context.reset().copy(xt_mu=int(rng.integers(1, 65536)),
+                                      xt_eps=int(rng.integers(1, 65536)))
+        scale = int(rng.choice([0, 1, 40, 2048, 32767]))
+        lam = rng.integers(0, scale + 1, 64)
+        regressor = bk.reference_job(ctx, lam, np.zeros(64, bool))
+        for i in range(32):
+            window = regressor.window(i)
+            assert regressor.p[i] == sum(x * x for x in window)
+            assert regressor.den[i] >= 256 and 0 <= regressor.z[i] <= 37
+            assert (regressor.den[i] << regressor.z[i]).bit_length() == 38
+            assert 1 << 15 <= regressor.dn[i] < 1 << 16
+            assert 0 <= regressor.q[i] < 1 << 17
+            nu = (ctx.xt_mu / 2 ** 15) / (ctx.xt_eps / 2 ** 14 + regressor.p[i] / 2 ** 22)
+            nu_fixed = regressor.q[i] * 2.0 ** (regressor.z[i] - 31)
+            assert abs(nu_fixed - nu) <= nu * 2.0 ** -13 + 2.0 ** (regressor.z[i] - 31)
+
+
+def test_step_gain_rounding():
+    assert xtalk.round_shift(5, 2) == 20
+    assert xtalk.round_shift(5, -1) == 3 and xtalk.round_shift(-5, -1) == -2
+    assert xtalk.round_shift(-6, -2) == -1 and xtalk.round_shift(6, -2) == 2
+    assert xtalk.step_gain(1 << 16, 24, 1) == 32767
+    assert xtalk.step_gain(1 << 16, 24, -1) == -32768
+    assert xtalk.step_gain(3, 25, 4000) == 24000
+    assert xtalk.update([32767, -32768, 0], 32767, [32767, 32767, -1]) == [32767, -2, -1]
+
+
+def test_single_update_by_hand():
+    # x[0] = 1.0, eps = 1, mu = 0.5, d = 0.125: den = 2^22 + 256, z = 15,
+    # dn = 32770, q = 32766, g = 16383 and w[0] = 1024 (0.0625 = 0.5 * 0.125)
+    ctx = bk.Context.reset().copy(xt_range=1, xt_eps=1, xt_mu=0x4000, xt_dt_gain=0, k=0)
+    canceller = bk.Canceller(2)
+    canceller.calibrate(1)
+    lam, missing = ref_pulse([2048])
+    result = canceller.column(ctx, lam, missing, {0: channel_out([256]), 1: channel_out([0])})
+    assert (result.regressor.z[0], result.regressor.dn[0], result.regressor.q[0]) == (15, 32770, 32766)
+    assert list(canceller.weights[0]) == [1024] + [0] * 15
+    assert not canceller.weights[1].any()
+    assert result.cal_start and result.cal_done and canceller.calibrated
+
+
+def test_prediction_and_residual_stream():
+    ctx = bk.Context.reset().copy(xt_range=3, xt_dt_gain=0, k=0x50, pre_len_log2=6)
+    canceller = bk.Canceller(1)
+    canceller.weights[0, :2] = [8192, -16384]
+    lam, missing = ref_pulse([2048, 1000, -3, 32767])
+    canceller.reference(ctx, lam, missing)
+    out, amb_sum = channel_out([1500, 900, 50, 400], amb=10, nodata=[2])
+    stream = canceller.coarse(0, out, amb_sum)
+    y = [(8192 * 2048 + 8192) >> 14,
+         (8192 * 1000 - 16384 * 2048 + 8192) >> 14,
+         (8192 * -3 - 16384 * 1000 + 8192) >> 14]
+    assert y == [1024, -1548, -1001]
+    assert list(stream.resid[:4]) == [1500 - 10 - 1024, 900 - 10 + 1548, 0, 400 - 10]
+    assert list(stream.base[:4]) == [10 + 1024, 10, 10, 10]
+    assert canceller.batch().adapting == []
+
+
+def test_prediction_saturates():
+    ctx = bk.Context.reset().copy(xt_range=2, xt_dt_gain=0)
+    canceller = bk.Canceller(1)
+    canceller.weights[0, :] = 32767
+    lam, missing = ref_pulse([32767] * 4, align=16)
+    canceller.reference(ctx.copy(xt_align=16), lam, missing)
+    stream = canceller.coarse(0, *channel_out([0, 0]))
+    assert list(stream.resid[:3]) == [-32767, -32767, 0] and stream.base[0] == 32767
+
+
+def adapt_ctx(**changes):
+    values = dict(xt_range=4, xt_dt_gain=0x10, xt_hold=2, k=0x50, xt_mu=0x4000)
+    values.update(changes)
+    return bk.Context.reset().copy(**values)
+
+
+def calibrated(ctx, num_ch=2):
+    canceller = bk.Canceller(num_ch)
+    canceller.calibrate(1)
+    lam, missing = ref_pulse([2048, 1024])
+    canceller.column(ctx, lam, missing, {ch: channel_out([0] * 4) for ch in range(num_ch)})
+    assert canceller.calibrated and not canceller.weights.any()
+    return canceller
+
+
+def test_calibration_command():
+    ctx = adapt_ctx()
+    lam, missing = ref_pulse([2048, 1024])
+    glass = {0: channel_out([600, 300]), 1: channel_out([200, 100])}
+    canceller = bk.Canceller(2)
+
+    # uncalibrated: no adaptation, zero prediction
+    result = canceller.column(ctx, lam, missing, glass)
+    assert result.adapting == [] and not canceller.weights.any()
+
+    # latched, skipped by a dropped column, taken by the next one
+    canceller.calibrate(0)
+    assert canceller.cal_pending == 1
+    result = canceller.column(ctx, lam, missing, glass, drop=True)
+    assert canceller.cal_pending == 1 and not result.calibrating
+    canceller.calibrate(3)
+    results = [canceller.column(ctx, lam, missing, glass, no_ref=(n == 1)) for n in range(4)]
+    assert [r.calibrating for r in results] == [True, True, True, False]
+    assert [r.cal_done for r in results] == [False, False, True, False]
+    assert results[1].adapting == [0, 1]
+    assert canceller.calibrated and canceller.cal_done_count == 1
+
+    # a new command zeroes the weights at its reference job
+    assert canceller.weights.any()
+    canceller.calibrate(1)
+    result = canceller.reference(ctx, lam, missing)
+    assert result.cal_start and not canceller.weights.any()
+
+
+def test_freeze_and_hold_over():
+    ctx = adapt_ctx()
+    canceller = calibrated(ctx)
+    lam, missing = ref_pulse([2048, 1024])
+    quiet = channel_out([0] * 4)
+
+    # a target above x_max (dt_gain 1.0) fires both detectors
+    target = channel_out([0, 0, 2100, 0])
+    result = canceller.column(ctx, lam, missing, {0: target, 1: quiet})
+    assert result.fired[0] == (True, True) and result.adapting == [1]
+    assert result.residuals[0].double_talk and not result.residuals[1].double_talk
+    assert canceller.hold == [2, 0]
+    frozen = canceller.weights[0].copy()
+
+    # hold-over for two columns, then adapting again
+    for hold in (1, 0):
+        result = canceller.column(ctx, lam, missing, {0: quiet, 1: quiet})
+        assert 0 not in result.adapting and canceller.hold[0] == hold
+        assert (canceller.weights[0] == frozen).all()
+    assert 0 in canceller.column(ctx, lam, missing, {0: quiet, 1: quiet}).adapting
+
+    # the Geigel detector alone, then off with dt_gain = 0
+    weak = channel_out([0, 2100, 0, 0], live=4)
+    assert canceller.column(ctx, lam, missing, {0: weak, 1: quiet}).fired[0] == (True, False)
+    assert canceller.column(ctx.copy(xt_dt_gain=0), lam, missing,
+                            {0: weak, 1: quiet}).fired[0] == (False, False)
+
+    # the residual detector alone
+    canceller.hold = [0, 0]
+    excess = channel_out([0, 0, 0, 900], live=4000)
+    result = canceller.column(ctx.copy(xt_dt_gain=0), lam, missing, {0: excess, 1: quiet})
+    assert result.fired[0] == (False, True) and 0 not in result.adapting
+
+    # a target past R fires neither
+    late = channel_out([0] * 4 + [5000])
+    assert canceller.column(ctx, lam, missing, {0: late, 1: quiet}).fired[0] == (False, False)
+
+
+def test_adaptation_gates():
+    ctx = adapt_ctx()
+    lam, missing = ref_pulse([2048, 1024])
+    quiet = {0: channel_out([0] * 4), 1: channel_out([0] * 4)}
+    assert calibrated(ctx).column(ctx, lam, missing, quiet, no_ref=True).adapting == []
+    assert calibrated(ctx).column(ctx.copy(xt_adapt=False), lam, missing, quiet).adapting == []
+    assert calibrated(ctx).column(ctx, lam, missing, quiet, drop=True).adapting == []
+
+    # a dropped column predicts zero, sets no detector and keeps every state
+    canceller = calibrated(ctx)
+    canceller.weights[0, 0] = 8192
+    canceller.hold = [1, 0]
+    result = canceller.column(ctx, lam, missing, {0: channel_out([5000, 0, 0, 0]), 1: quiet[1]},
+                              drop=True)
+    assert result.residuals[0].resid[0] == 5000 and not result.residuals[0].double_talk
+    assert result.fired == {} and canceller.hold == [1, 0] and canceller.weights[0, 0] == 8192
+    assert calibrated(ctx).column(ctx, lam, missing, quiet).adapting == [0, 1]
+
+    # calibration columns adapt through the detectors and clear the hold-over
+    canceller = calibrated(ctx)
+    canceller.hold = [3, 1]
+    canceller.calibrate(1)
+    result = canceller.column(ctx, lam, missing, {0: channel_out([0, 0, 5000, 0]), 1: quiet[1]})
+    assert result.fired[0] == (True, True) and result.adapting == [0, 1]
+    assert canceller.hold == [0, 0]
+
+
+def test_batch_order_and_weights_persist():
+    # two channels adapting in one batch give the same weights as each alone
+    ctx = adapt_ctx(xt_range=8, xt_dt_gain=0, k=0)
+    lam, missing = ref_pulse([1500, 2500, 700, 100])
+    first = channel_out([400, 700, 300, 80, 10, 0, 0, 0])
+    second = channel_out([100, 90, 60, 20, 0, 0, 0, 0])
+    both = bk.Canceller(2)
+    both.calibrate(2)
+    for _ in range(2):
+        both.column(ctx, lam, missing, {0: first, 1: second})
+    for ch, out in ((0, first), (1, second)):
+        alone = bk.Canceller(1)
+        alone.calibrate(2)
+        for _ in range(2):
+            alone.column(ctx, lam, missing, {0: out})
+        assert (alone.weights[0] == both.weights[ch]).all()
+    assert both.weight(1, 0) == int(both.weights[1, 0]) & 0xFFFF
+
+
+def test_weights_bounded_at_large_step():
+    ctx = adapt_ctx(xt_range=32, xt_dt_gain=0, k=0, xt_mu=0xFFFF, xt_eps=1)
+    rng = np.random.default_rng(21)
+    canceller = bk.Canceller(2)
+    canceller.calibrate(60)
+    for column in range(60):
+        lam = rng.integers(0, 32768, 64)
+        channels = {ch: channel_out(list(rng.integers(-32768, 32768, 32)))
+                    for ch in range(2)}
+        canceller.column(ctx, lam, np.zeros(64, bool), channels)
+        assert canceller.weights.min() >= -32768 and canceller.weights.max() <= 32767
+
+
+def test_large_step_converges():
+    # mu near 2 still converges on a consistent scene, with g saturation
+    ctx = adapt_ctx(xt_range=32, xt_dt_gain=0, k=0, xt_mu=0xF000, xt_eps=1)
+    rng = np.random.default_rng(22)
+    taps = np.array([0.3, -0.2, 0.1])
+    canceller = bk.Canceller(1)
+    canceller.calibrate(40)
+    errors = []
+    for column in range(40):
+        lam = np.zeros(64, dtype=np.int64)
+        lam[28:44] = rng.integers(0, 16000, 16)
+        x = lam / 2048.0
+        d = [sum(taps[k] * x[32 + r - k] for k in range(3)) for r in range(32)]
+        result = canceller.column(ctx, lam, np.zeros(64, bool),
+                                  {0: channel_out([round(v * 2048) for v in d])})
+        errors.append(np.abs(result.residuals[0].resid[:32]).max())
+    assert errors[0] > 2000 and max(errors[-5:]) < errors[0] / 50
+    assert np.abs(canceller.weights[0, :3] / 16384 - taps).max() < 5e-3
+
+
+def test_float_nlms_converges_to_taps():
+    ctx = adapt_ctx(xt_range=32, xt_dt_gain=0, k=0, xt_mu=0x6000)
+    rng = np.random.default_rng(23)
+    taps = np.array([0.3, 0.1, -0.05])
+    canceller, reference = bk.Canceller(1), bk.FloatNLMS(1)
+    canceller.calibrate(30)
+    for column in range(30):
+        lam = np.zeros(64, dtype=np.int64)
+        lam[24:50] = rng.integers(0, 4000, 26)
+        d = [round(2048 * sum(taps[k] * lam[32 + r - k] / 2048 for k in range(3))) for r in range(32)]
+        reference.follow(ctx, canceller.column(ctx, lam, np.zeros(64, bool), {0: channel_out(d)}))
+    assert np.abs(reference.weights[0, :3] - taps).max() < 1e-3
+    assert np.abs(reference.weights[0] - canceller.weights[0] / 16384).max() < 2e-3
+
+
+def glass_run(columns, calibration, seed=7, num_ch=8):
+    ctx = bk.Context.reset().copy(dead_time=0, xt_dt_gain=0x10)
+    rng = np.random.default_rng(seed)
+    taps = {ch: [0.25 + 0.1 * rng.random(), 0.12 * rng.random(), 0.05 * rng.random()]
+            for ch in range(num_ch)}
+    scene = GlassScene(ctx, taps, seed=seed)
+    canceller, reference = bk.Canceller(num_ch), bk.FloatNLMS(num_ch)
+    canceller.calibrate(calibration)
+    exact, floating, adapting = [], [], []
+    for column in range(columns):
+        drawn = scene.column(num_ch)
+        result = canceller.column(ctx, drawn.ref_out.lambda_q, drawn.ref_out.nodata, drawn.channels)
+        residuals = reference.follow(ctx, result)
+        exact.append([result.residuals[ch].resid[:ctx.xt_bins] for ch in range(num_ch)])
+        floating.append([residuals[ch] * 2048 for ch in range(num_ch)])
+        adapting.append(len(result.adapting))
+    floor = np.mean([scene.noise_floor(ch, 6) for ch in range(num_ch)])
+    return np.array(exact, float), np.array(floating), adapting, np.sqrt(floor) * 2048
+
+
+def test_glass_scene_against_float():
+    exact, floating, adapting, floor = glass_run(columns=100, calibration=20)
+    steady = slice(40, None)
+    glass = slice(0, 6)
+    assert float_model.nlms_within_bounds(exact[steady, :, glass], floating[steady, :, glass],
+                                          floor) == []
+    # the glass return before calibration is far above the floor
+    assert np.sqrt(np.mean(exact[0, :, glass] ** 2)) > 3 * floor
+    assert min(adapting[steady]) >= 6
 
 
 # =============================================================================
@@ -435,8 +937,8 @@ def test_record_round_trip():
 
 
 def test_column_beats_and_split():
-    echoes = {5: [peak.PeakEcho(10, 1, 1, 2688, 7, 9, False)],
-              2: [peak.PeakEcho(1, 1, 1, 384, 1, 2, True), peak.PeakEcho(4, 1, 1, 1152, 3, 4, False)]}
+    echoes = {5: [peak.PeakEcho(10, 1, 1, 0, 2688, 7, 9, False)],
+              2: [peak.PeakEcho(1, 1, 1, 0, 384, 1, 2, True), peak.PeakEcho(4, 1, 1, 0, 1152, 3, 4, False)]}
     beats = bk.column_beats(bk.ColumnInfo(addr=4, seq=9), True, echoes)
     assert len(beats) == 4 and bk.decode_header(beats[0]).count == 3
     assert [bk.decode_echo(b).channel for b in beats[1:]] == [2, 2, 5]
@@ -524,3 +1026,97 @@ def test_unknown_channel_and_lam_beats():
     assert len(stream) == 384 and stream[-1]["last"] and stream[31]["amb_sum"] == 0
     assert stream[(64 + 136) // 2]["lambda"][0] == bk.cordic_ln(4, 1)
     assert stream[(64 + 136) // 2]["sat"] == [True, False]
+
+
+def test_column_model_with_canceller():
+    ctx = bk.Context.reset().copy(hist_start=256, shots_coarse=16, k=0x20, xt_dt_gain=0)
+    canceller = bk.Canceller(4)
+    canceller.calibrate(30)
+    for column in range(32):
+        model = bk.ColumnModel(ctx.copy(num_ch=4))
+        for shot in range(16):
+            base = 200 * shot
+            events = {ch: [(base + 40, 256 + 16 * (64 + 1) + 3)] for ch in range(4)}
+            model.add_shot(events, [(base + 5, 768 + 16 * 32 + 3)])
+        result = model.cancel(canceller)
+        echoes = model.echoes()
+        if column == 0:
+            # first calibration column: the glass at range bin 1 is still reported
+            assert result.cal_start and sorted(echoes) == [0, 1, 2, 3]
+            assert [e.range for e in echoes[2]] == [1 * 256 + 128]
+        elif column >= 30:
+            assert result.adapting == [0, 1, 2, 3] and echoes == {}
+    assert canceller.weights[:, 1].min() > 0
+
+
+# =============================================================================
+# False-echo counting path
+# =============================================================================
+
+from bk_model import false_echo
+
+
+def photon_stamps(mcps, shots, seed):
+    """Stamps of one channel from the photon Monte Carlo, shots x 64, -1 padded."""
+    from stim import photon_mc
+    scene = photon_mc.Scene(channels={0: photon_mc.Channel(ambient_mcps=mcps)})
+    source = photon_mc.PhotonMC(scene, seed)
+    stamps = np.full((shots, 64), -1, dtype=np.int64)
+    for shot in range(shots):
+        found = source.detect(source.photon_times(0, scene.channels[0]))
+        stamps[shot, :len(found)] = found
+    return stamps
+
+
+@pytest.mark.parametrize("mcps, kept_max", [(2.0, 16), (20.0, 7)])
+def test_counting_path_matches_model(mcps, kept_max):
+    ctx = bk.Context.reset().copy(k=0x30)
+    shots = ctx.shots_coarse
+    stamps = photon_stamps(mcps, shots, seed=40 + int(mcps))
+    counts = false_echo.histograms(ctx, stamps, 1, kept_max)
+
+    # the model's own ingress, kept prefix and histograms
+    model = bk.ColumnModel(ctx)
+    for shot in range(shots):
+        row = [int(v) for v in stamps[shot] if v >= 0]
+        events = [(200 * shot + 4 + ts // 125, ts) for ts in row]
+        model.add_shot({0: events}, observed={0: kept_max})
+    assert model.errors == []
+    assert (model.hist.events[0] == counts.events[0]).all()
+    assert (model.hist.trunc[0] == counts.trunc[0]).all()
+    assert (model.hist.span[0] == counts.span[0]).all()
+    assert counts.trunc.sum() > 0 or mcps < 10
+
+    rate, live, nodata = false_echo.corrected_batch(ctx, counts)
+    out = bk.corrected(ctx, 0, model.hist)
+    assert (rate[0] == out.lambda_q).all() and (live[0] == out.live).all()
+    assert (nodata[0] == out.nodata).all()
+
+    passing, echoes, data = false_echo.detect_batch(ctx, counts)
+    _, _, stream = model.channel_stream(0)
+    filtered = bk.matched_filter(ctx, stream)
+    expected = bk.passes_array(ctx.k, filtered.mf, filtered.base, filtered.live,
+                               filtered.energy, filtered.tap_max) & ~filtered.nodata
+    assert (passing[0] == expected).all()
+    assert echoes[0] == len(bk.detect(ctx, stream)) and data[0] == (~filtered.nodata).sum()
+
+
+def test_detection_generator_matches_photon_mc():
+    rng = np.random.default_rng(9)
+    for mcps in (2.0, 20.0):
+        fast = false_echo.detections(rng, 4000, mcps, (112 - 4) * 125, 512)
+        slow = photon_stamps(mcps, 4000, seed=77)
+        fast_count, slow_count = (fast >= 0).sum(axis=1), (slow >= 0).sum(axis=1)
+        spread = np.sqrt(fast_count.var() / 4000 + slow_count.var() / 4000)
+        assert abs(fast_count.mean() - slow_count.mean()) < 4 * spread
+        fast_first = np.where(fast[:, 0] >= 0, fast[:, 0], 0).mean()
+        slow_first = np.where(slow[:, 0] >= 0, slow[:, 0], 0).mean()
+        assert abs(fast_first - slow_first) < 0.1 * slow_first
+
+
+def test_false_echo_rates_short():
+    ctx = bk.Context.reset()
+    rates = false_echo.false_echo_rates(ctx, 20.0, (0x30, 0x50), columns=200, seed=5)
+    assert rates[0x30].data_bins > 50000
+    assert rates[0x30].crossing_rate <= 1.35e-3
+    assert rates[0x50].crossing_rate <= rates[0x30].crossing_rate

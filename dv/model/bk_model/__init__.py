@@ -7,11 +7,15 @@ from .admission import (Outcome, check_pool, check_shot, entries_due,
 from .column import REF_LANE, ColumnInfo, ColumnModel, Counters, ShotResult
 from .config import ChanCfg, Context, reg_gate, reg_skew
 from .cordic import cordic_ln
-from .float_model import LAMBDA_BOUND_LSB, corrected_float, lambda_float
+from .float_model import LAMBDA_BOUND_LSB, FloatNLMS, corrected_float, lambda_float
 from .hist import ColumnHist, pack_words, unpack_words
 from .ingress import (REGION_GATE, REGION_SPAN, Entry, LaneResult, attribute_shots, coarse_bin,
                       entry_offset, ingress_shot, ref_shot)
-from .peak import PeakEcho, confidence, detect, intensity, passes_threshold
-from .pileup import PileupOut, ambient_gate, ambient_sum, corrected, lam_beats
+from .peak import (Filtered, PeakEcho, confidence, correlate, detect, detect_filtered, intensity,
+                   matched_filter, passes_array, passes_threshold, tap_max, template_energy)
+from .pileup import (PileupOut, ambient_gate, ambient_sum, corrected, corrected_from_counts,
+                     corrected_ref, lam_beats, ref_beats)
+from .stream import Residual, ambient, residual, sat16
+from .xtalk import Canceller, ColumnResult, Regressor, reference_job
 from .records import (Echo, Header, check_column, column_beats, decode_echo,
                       decode_header, encode_echo, encode_header, split_columns)

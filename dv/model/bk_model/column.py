@@ -9,8 +9,9 @@ from .config import NUM_CH
 from .hist import ColumnHist
 from .ingress import ingress_shot, ref_shot
 from .peak import detect
-from .pileup import ambient_sum, corrected
+from .pileup import ambient_sum, corrected, corrected_ref
 from .records import column_beats
+from .stream import residual
 
 REF_LANE = 32
 CNT_MAX  = (1 << 32) - 1
@@ -70,6 +71,7 @@ class ColumnModel:
         self.shots = 0
         self.errors = []
         self.unknown = set()
+        self.residuals = None
 
     # -------------------------------------------------------------------------
     def add_shot(self, events, ref_events=(), observed=None):
@@ -148,11 +150,35 @@ class ColumnModel:
         """Reference job result: largest count below ref_min, or reference disabled."""
         return (not self.ctx.ref_enable) or self.ref_max() < self.ctx.ref_min
 
+    def cancel(self, canceller, drop=False):
+        """Run the column through a Canceller; later echoes use its residuals."""
+        ref_out = corrected_ref(self.ctx, self.hist.ref)
+        channels = {}
+        for ch in range(self.num_ch):
+            pileup_out = corrected(self.ctx, ch, self.hist)
+            channels[ch] = (pileup_out, ambient_sum(self.ctx, pileup_out))
+        result = canceller.column(self.ctx, ref_out.lambda_q, ref_out.nodata, channels,
+                                  drop=drop, no_ref=self.no_ref())
+        self.residuals = result.residuals
+        return result
+
     def channel_dsp(self, ch):
         """Pile-up output, ambient sum and echoes of one channel."""
+        pileup_out, amb_sum, stream = self.channel_stream(ch)
+        return pileup_out, amb_sum, detect(self.ctx, stream)
+
+    def channel_stream(self, ch):
+        """Pile-up output, ambient sum and residual stream of one channel.
+
+        The residual is the one set in self.residuals by a canceller run, or
+        the stream of a canceller that predicts zero when there is none.
+        """
         pileup_out = corrected(self.ctx, ch, self.hist)
         amb_sum = ambient_sum(self.ctx, pileup_out)
-        return pileup_out, amb_sum, detect(self.ctx, ch, pileup_out, amb_sum)
+        stream = self.residuals.get(ch) if self.residuals else None
+        if stream is None:
+            stream = residual(self.ctx, pileup_out, amb_sum)
+        return pileup_out, amb_sum, stream
 
     def echoes(self):
         """Echo lists of every known channel of the column that has echoes."""

@@ -44,6 +44,10 @@ REG_CNT_NOTKEPT = 0x040
 REG_CNT_ORDER   = 0x044
 REG_CNT_PORT    = 0x048
 REG_CNT_CLEAR   = 0x04C
+REG_XT_CAL      = 0x050
+REG_XT_WSEL     = 0x054
+REG_XT_WDATA    = 0x058
+REG_REC_ERRS    = 0x05C
 
 REG_SHOTS       = 0x100
 REG_COLUMNS     = 0x104
@@ -53,6 +57,11 @@ REG_REF         = 0x110
 REG_AMBIENT     = 0x114
 REG_PEAK        = 0x118
 REG_CHAN_EN     = 0x11C
+REG_XT_CTRL     = 0x120
+REG_XT_STEP     = 0x124
+REG_XT_ALIGN    = 0x128
+REG_TMPL_COARSE = 0x140
+REG_TMPL_ZOOM   = 0x160
 REG_CHAN_BASE   = 0x200
 REG_CHAN_SKEW   = 0x000
 REG_CHAN_GATE   = 0x004
@@ -63,6 +72,7 @@ CTRL_ENABLE = 0
 CTRL_STOP   = 1
 CTRL_ABORT  = 2
 CTRL_COMMIT = 3
+CTRL_CAL    = 4
 
 IRQ_COL_READY = 0
 IRQ_COL_DROP  = 1
@@ -70,11 +80,36 @@ IRQ_OVERRUN   = 2
 IRQ_STOPPED   = 3
 IRQ_PORT_ERR  = 4
 IRQ_COMMIT    = 5
+IRQ_REC_ERR   = 6
+IRQ_CAL_DONE  = 7
+
+# template and canceller geometry
+TAPS       = 16
+TAP_CENTER = 7
+XT_R_MAX   = 32
+
+TMPL_COARSE_RESET = (0,) * 6 + (0x2000, 0x4000, 0x2000) + (0,) * 7
+TMPL_ZOOM_RESET   = (0,) * 6 + (0x4000,) * 4 + (0,) * 6
 
 
 def reg_skew(ch):
     """Byte address of CHn_SKEW."""
     return REG_CHAN_BASE + 8 * ch + REG_CHAN_SKEW
+
+
+def reg_tmpl(base, pair):
+    """Byte address of template word n (taps 2n and 2n + 1)."""
+    return base + 4 * pair
+
+
+def tmpl_words(taps):
+    """Eight template register words from 16 signed taps."""
+    return [(taps[2 * n] & 0xFFFF) | ((taps[2 * n + 1] & 0xFFFF) << 16) for n in range(TAPS // 2)]
+
+
+def _signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
 
 
 def reg_gate(ch):
@@ -92,7 +127,14 @@ SHADOW_RESET = {
     REG_AMBIENT: (8 << 16) | (0 << 8) | 6,
     REG_PEAK:    (2 << 8) | 0x50,
     REG_CHAN_EN: 0xFFFFFFFF,
+    REG_XT_CTRL: (0x08 << 24) | (4 << 16) | (1 << 8) | 32,
+    REG_XT_STEP: (0x0100 << 16) | 0x2000,
+    REG_XT_ALIGN: 32,
 }
+SHADOW_RESET.update({reg_tmpl(REG_TMPL_COARSE, n): word
+                     for n, word in enumerate(tmpl_words(TMPL_COARSE_RESET))})
+SHADOW_RESET.update({reg_tmpl(REG_TMPL_ZOOM, n): word
+                     for n, word in enumerate(tmpl_words(TMPL_ZOOM_RESET))})
 SHADOW_RESET.update({reg_skew(ch): 0 for ch in range(NUM_CH)})
 SHADOW_RESET.update({reg_gate(ch): (RANGE_BINS - 1) << 16 for ch in range(NUM_CH)})
 
@@ -137,6 +179,15 @@ class Context:
     live_floor:   int = 8
     k:            int = 0x50
     radius:       int = 2
+    tmpl_coarse:  tuple = TMPL_COARSE_RESET
+    tmpl_zoom:    tuple = TMPL_ZOOM_RESET
+    xt_range:     int = 32
+    xt_adapt:     bool = True
+    xt_hold:      int = 4
+    xt_dt_gain:   int = 0x08
+    xt_mu:        int = 0x2000
+    xt_eps:       int = 0x0100
+    xt_align:     int = 32
     num_ch:       int = NUM_CH
 
     # -------------------------------------------------------------------------
@@ -163,6 +214,12 @@ class Context:
         ambient = values[REG_AMBIENT]
         peak    = values[REG_PEAK]
         enables = values[REG_CHAN_EN]
+        xt_ctrl = values[REG_XT_CTRL]
+        xt_step = values[REG_XT_STEP]
+
+        def taps(base):
+            words = [values[reg_tmpl(base, n)] for n in range(TAPS // 2)]
+            return tuple(_signed16(word >> (16 * (tap & 1))) for word in words for tap in range(2))
 
         pre_len_log2 = min(_field(ambient, 0, 3), 6)
         chan = []
@@ -193,6 +250,15 @@ class Context:
             live_floor=_field(ambient, 16, 12),
             k=_field(peak, 0, 8),
             radius=max(_field(peak, 8, 4), 1),
+            tmpl_coarse=taps(REG_TMPL_COARSE),
+            tmpl_zoom=taps(REG_TMPL_ZOOM),
+            xt_range=min(_field(xt_ctrl, 0, 6), XT_R_MAX),
+            xt_adapt=bool((xt_ctrl >> 8) & 1),
+            xt_hold=_field(xt_ctrl, 16, 4),
+            xt_dt_gain=_field(xt_ctrl, 24, 8),
+            xt_mu=max(_field(xt_step, 0, 16), 1),
+            xt_eps=max(_field(xt_step, 16, 16), 1),
+            xt_align=_field(values[REG_XT_ALIGN], 0, 6),
             num_ch=num_ch,
         )
 
@@ -221,6 +287,11 @@ class Context:
     def dead_window(self):
         """W = max(0, Dbin - 1), bins of the dead-time sum S."""
         return max(0, self.dead_bins - 1)
+
+    @property
+    def xt_bins(self):
+        """R = min(xt_range, 32), range bins covered by the canceller."""
+        return min(self.xt_range, XT_R_MAX)
 
     def gate_region(self, ch):
         """Event-layout start bin of the gate region, or None if it does not exist."""

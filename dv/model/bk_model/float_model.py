@@ -4,7 +4,7 @@
 
 import numpy as np
 
-from .config import COARSE_BINS, LAMBDA_FRAC
+from .config import COARSE_BINS, LAMBDA_FRAC, NUM_CH, TAPS
 from .cordic import cordic_ln_array
 from .pileup import live_terms
 
@@ -95,3 +95,80 @@ def corrected_error_lsb(ctx, ch, colhist, lambda_q):
     if not data.any():
         return 0.0
     return float(np.abs(np.asarray(lambda_q, np.float64)[data] - rate[data] / LSB).max())
+
+
+# =============================================================================
+# NLMS canceller
+# =============================================================================
+
+# Bounds after convergence, over the crosstalk bins of every channel, with the
+# floor the shot-noise RMS of the residual at the true weights (glass.py):
+#   RMS of (bit-exact - float64) residual  <= NLMS_DIFF_FLOOR x floor
+#   |RMS bit-exact - RMS float64|           <= NLMS_RMS_RATIO x RMS float64
+#   RMS float64 residual                     <= NLMS_FLOOR_RATIO x floor
+NLMS_DIFF_FLOOR  = 0.10
+NLMS_RMS_RATIO   = 0.01
+NLMS_FLOOR_RATIO = 1.25
+
+
+def nlms_figures(exact, floating, floor):
+    """(difference RMS / floor, |RMS ratio - 1|, float RMS / floor) of residual arrays."""
+    exact = np.asarray(exact, dtype=np.float64)
+    floating = np.asarray(floating, dtype=np.float64)
+    rms_exact = np.sqrt(np.mean(exact ** 2))
+    rms_float = np.sqrt(np.mean(floating ** 2))
+    diff = np.sqrt(np.mean((exact - floating) ** 2))
+    return diff / floor, abs(rms_exact / rms_float - 1.0), rms_float / floor
+
+
+def nlms_within_bounds(exact, floating, floor):
+    """Faults of nlms_figures against the three bounds, as text."""
+    diff, ratio, level = nlms_figures(exact, floating, floor)
+    faults = []
+    if diff > NLMS_DIFF_FLOOR:
+        faults.append(f"difference RMS {diff:.3f} x floor above {NLMS_DIFF_FLOOR}")
+    if ratio > NLMS_RMS_RATIO:
+        faults.append(f"RMS ratio off by {ratio:.4f}, above {NLMS_RMS_RATIO}")
+    if level > NLMS_FLOOR_RATIO:
+        faults.append(f"float64 RMS {level:.3f} x floor above {NLMS_FLOOR_RATIO}")
+    return faults
+
+
+class FloatNLMS:
+    """float64 NLMS with real weights, following the decisions of a Canceller.
+
+    follow() takes the bit-exact ColumnResult of a column (regressor,
+    ambient-removed rates, adapting channels, calibration start) and runs
+    the same prediction and sample-major batch in float64, with
+    mu = xt_mu / 2^15 and eps = xt_eps / 2^14. Inputs are the quantized
+    Q4.11 values the bit-exact model saw, so the difference between the two
+    is the canceller's own arithmetic.
+    """
+
+    def __init__(self, num_ch=NUM_CH):
+        self.weights = np.zeros((num_ch, TAPS))
+
+    def follow(self, ctx, result):
+        """Residuals d - y of the first R bins, in lambda units, per channel."""
+        if result.cal_start:
+            self.weights[:] = 0.0
+        regressor = result.regressor
+        bins = regressor.bins
+        windows = [np.array(regressor.window(i), dtype=np.float64) * LSB for i in range(bins)]
+        desired = {ch: np.array(values, dtype=np.float64) * LSB
+                   for ch, values in result.desired.items()}
+
+        residuals = {}
+        for ch, d in desired.items():
+            prediction = np.array([self.weights[ch] @ window for window in windows])
+            residuals[ch] = d - prediction if bins else np.zeros(0)
+
+        mu = ctx.xt_mu / 2.0 ** 15
+        eps = ctx.xt_eps / 2.0 ** 14
+        adapting = sorted(result.adapting)
+        for i, window in enumerate(windows):
+            step = mu / (eps + window @ window)
+            for ch in adapting:
+                error = desired[ch][i] - self.weights[ch] @ window
+                self.weights[ch] += step * error * window
+        return residuals

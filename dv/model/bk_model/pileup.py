@@ -6,7 +6,7 @@ from dataclasses import dataclass
 
 import numpy as np
 
-from .config import COARSE_BINS, COUNT_MAX, ENTRY_SLOTS, PRE_BINS
+from .config import COARSE_BINS, COUNT_MAX, ENTRY_SLOTS, PRE_BINS, REF_BINS
 from .cordic import cordic_ln_array
 
 
@@ -100,6 +100,41 @@ def corrected_from_counts(ctx, ch, h, t, span, gate):
 
     live = np.clip(live_raw, 0, COUNT_MAX)
     return PileupOut(lambda_q, live, nodata, sat, live_raw)
+
+
+def corrected_ref(ctx, ref_counts):
+    """Pile-up output of the 64 reference bins (no truncation, no entries, no gate)."""
+    h = np.asarray(ref_counts, dtype=np.int64)[:REF_BINS]
+    cum_h = np.concatenate(([0], np.cumsum(h)))
+    index = np.arange(REF_BINS)
+    low = np.maximum(0, index - ctx.dead_window)
+    live_raw = ctx.shots_coarse - (cum_h[index] - cum_h[low])
+
+    nodata = live_raw < max(ctx.live_floor, 1)
+    full = ~nodata & (h >= live_raw)
+    sat = (h >= COUNT_MAX) | full
+    active = ~nodata & (h > 0)
+    remain = np.where(full, 1, live_raw - h)
+    lambda_q = np.zeros(REF_BINS, dtype=np.int64)
+    if active.any():
+        lambda_q[active] = cordic_ln_array(live_raw[active], remain[active])
+    return PileupOut(lambda_q, np.clip(live_raw, 0, COUNT_MAX), nodata, sat, live_raw)
+
+
+def ref_beats(ctx, ref_counts):
+    """Expected pile-up output beats of the reference job, one dict per pair."""
+    out = corrected_ref(ctx, ref_counts)
+    beats = []
+    for pair in range(REF_BINS // 2):
+        even, odd = out[2 * pair], out[2 * pair + 1]
+        beats.append({"pair": pair,
+                      "lambda": [even[0], odd[0]],
+                      "live": [even[1], odd[1]],
+                      "nodata": [even[2], odd[2]],
+                      "sat": [even[3], odd[3]],
+                      "amb_sum": 0,
+                      "last": pair == REF_BINS // 2 - 1})
+    return beats
 
 
 def ambient_gate(ctx):

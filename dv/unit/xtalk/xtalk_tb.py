@@ -1,0 +1,633 @@
+# =============================================================================
+# xtalk_tb.py : cocotb tests of the crosstalk canceller
+# =============================================================================
+
+import os
+import random
+
+import cocotb
+import numpy as np
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+import bk_layout
+import bk_model as bk
+from bk_model.config import COARSE_BINS, PRE_BINS, RANGE_BINS, REF_BINS
+from bk_model.float_model import FloatNLMS, nlms_figures, nlms_within_bounds
+from bk_model.glass import GlassScene
+from bk_model.pileup import PileupOut
+
+NUM_CH = int(os.environ.get("BK_NUM_CH", "32"))
+NUM_CTX = 4
+REF_PAIRS = REF_BINS // 2
+COARSE_PAIRS = COARSE_BINS // 2
+RANGE_PAIRS = RANGE_BINS // 2
+JOB_REF, JOB_COARSE = 0, 1
+
+# =============================================================================
+# Beat layouts, fields MSB first
+# =============================================================================
+
+JOB_W = bk_layout.JOB_W
+LAM_BEAT = [("job", JOB_W), ("pair", 9), ("lambda", 32), ("live", 24), ("nodata", 2),
+            ("sat", 2), ("amb_sum", 22), ("last", 1)]
+XT_BEAT = [("job", JOB_W), ("pair", 9), ("resid", 32), ("base", 32), ("live", 24),
+           ("nodata", 2), ("sat", 2), ("double_talk", 1), ("last", 1)]
+
+
+def pair_word(values, width):
+    """[even, odd] into a packed [1:0] array, element 1 high."""
+    mask = (1 << width) - 1
+    return ((int(values[1]) & mask) << width) | (int(values[0]) & mask)
+
+
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def split_pair(word, width, is_signed=False):
+    even, odd = word & ((1 << width) - 1), word >> width
+    if is_signed:
+        return [signed(even, width), signed(odd, width)]
+    return [even, odd]
+
+
+def ctx_fields(ctx):
+    """ctx_t field values of a model Context."""
+    names = [name for name, _ in bk_layout.CTX]
+    values = {name: getattr(ctx, name) for name in names if hasattr(ctx, name)}
+    values["tmpl_coarse"] = list(ctx.tmpl_coarse)
+    values["tmpl_zoom"] = list(ctx.tmpl_zoom)
+    values["ref_enable"] = int(ctx.ref_enable)
+    values["xt_adapt"] = int(ctx.xt_adapt)
+    return values
+
+
+# =============================================================================
+# Columns
+# =============================================================================
+
+class Column:
+    """Pile-up output of one column as the canceller receives it."""
+
+    def __init__(self, ctx, ctx_index, ref_out, channels, drop=False, no_ref=False,
+                 addr=0, seq=0, raw=None):
+        self.ctx = ctx
+        self.ctx_index = ctx_index
+        self.ref_out = ref_out
+        self.channels = channels
+        self.drop = drop
+        self.no_ref = no_ref
+        self.addr = addr
+        self.seq = seq
+        self.raw = raw or {}
+
+    def job(self, kind, ch, last_channel):
+        return bk_layout.pack(bk_layout.JOB, {
+            "kind": kind, "ch": ch, "ctx": self.ctx_index, "drop": int(self.drop),
+            "no_ref": int(self.no_ref), "overrun": 0,
+            "col_first": int(kind == JOB_REF), "col_last": int(last_channel),
+            "col_addr": self.addr, "col_seq": self.seq})
+
+    def ref_beats(self):
+        job = self.job(JOB_REF, 0, False)
+        out = self.ref_out
+        for pair in range(REF_PAIRS):
+            bins = (2 * pair, 2 * pair + 1)
+            yield bk_layout.pack(LAM_BEAT, {
+                "job": job, "pair": pair,
+                "lambda": pair_word([out.lambda_q[b] for b in bins], 16),
+                "live": pair_word([out.live[b] for b in bins], 12),
+                "nodata": pair_word([out.nodata[b] for b in bins], 1),
+                "sat": pair_word([out.sat[b] for b in bins], 1),
+                "amb_sum": 0, "last": int(pair == REF_PAIRS - 1)})
+
+    def coarse_beats(self, ch):
+        job = self.job(JOB_COARSE, ch, ch == NUM_CH - 1)
+        out, amb_sum = self.channels[ch]
+        for pair in range(COARSE_PAIRS):
+            bins = (2 * pair, 2 * pair + 1)
+            yield bk_layout.pack(LAM_BEAT, {
+                "job": job, "pair": pair,
+                "lambda": pair_word([out.lambda_q[b] for b in bins], 16),
+                "live": pair_word([out.live[b] for b in bins], 12),
+                "nodata": pair_word([out.nodata[b] for b in bins], 1),
+                "sat": pair_word([out.sat[b] for b in bins], 1),
+                "amb_sum": amb_sum if pair >= PRE_BINS // 2 else 0,
+                "last": int(pair == COARSE_PAIRS - 1)})
+
+    def beats(self):
+        yield from self.ref_beats()
+        for ch in range(NUM_CH):
+            yield from self.coarse_beats(ch)
+
+
+def random_pileup(rng, scale, nodata_rate=0.03):
+    """Random pile-up output of 768 bins with an ambient sum that fits 22 bits."""
+    amb = rng.choice([0, 3, 40, 300, rng.randrange(0, 4000)]) if scale is None else scale
+    noise = 1 + amb // 4
+    rate = np.array([max(0, min(32767, amb + int(rng.gauss(0, noise)))) for _ in range(COARSE_BINS)],
+                    dtype=np.int64)
+    for _ in range(rng.randrange(0, 4)):
+        rate[PRE_BINS + rng.randrange(0, 40)] = rng.choice([500, 3000, 20000, 32767])
+    live = np.array([rng.choice([128, 4095, rng.randrange(0, 4096)]) for _ in range(COARSE_BINS)],
+                    dtype=np.int64)
+    nodata = np.array([rng.random() < nodata_rate for _ in range(COARSE_BINS)])
+    sat = np.array([rng.random() < 0.02 for _ in range(COARSE_BINS)])
+    rate[nodata] = 0
+    out = PileupOut(rate, live, nodata, sat, live)
+    amb_sum = int(np.where(nodata, 0, rate)[:PRE_BINS].sum())
+    if rng.random() < 0.1:
+        amb_sum = rng.randrange(0, 1 << 22)
+    return out, amb_sum
+
+
+def random_ref(rng):
+    """Random corrected reference bins with a pulse somewhere."""
+    rate = np.zeros(REF_BINS, dtype=np.int64)
+    centre = rng.randrange(0, REF_BINS)
+    height = rng.choice([300, 2048, 9000, 32767])
+    for offset in range(-3, 4):
+        j = centre + offset
+        if 0 <= j < REF_BINS:
+            rate[j] = max(0, min(32767, height - abs(offset) * height // 3 + rng.randrange(-50, 50)))
+    for j in range(REF_BINS):
+        if rng.random() < 0.2:
+            rate[j] = rng.randrange(0, 400)
+    live = np.array([rng.randrange(0, 4096) for _ in range(REF_BINS)], dtype=np.int64)
+    nodata = np.array([rng.random() < 0.05 for _ in range(REF_BINS)])
+    sat = np.array([rng.random() < 0.05 for _ in range(REF_BINS)])
+    rate[nodata] = 0
+    return PileupOut(rate, live, nodata, sat, live)
+
+
+def random_ctx(rng):
+    """Context with random canceller and ambient fields, values as written."""
+    raw = {
+        "xt_range": rng.choice([0, 1, 5, 16, 31, 32, 32, 40, 63]),
+        "xt_adapt": rng.random() < 0.8,
+        "xt_hold": rng.randrange(0, 16),
+        "xt_dt_gain": rng.choice([0, 0x08, 0x10, rng.randrange(256)]),
+        "xt_mu": rng.choice([0, 1, 0x2000, 0x8000, 0xFFFF, rng.randrange(1 << 16)]),
+        "xt_eps": rng.choice([0, 1, 0x100, 0xFFFF, rng.randrange(1 << 16)]),
+        "xt_align": rng.randrange(0, 64),
+        "pre_len_log2": rng.choice([0, 1, 6, 6, 7]),
+        "k": rng.choice([0, 0x30, 0x50, rng.randrange(256)]),
+    }
+    model = bk.Context.reset().copy(**raw)
+    model.xt_range = min(raw["xt_range"], 32)
+    model.xt_mu = max(raw["xt_mu"], 1)
+    model.xt_eps = max(raw["xt_eps"], 1)
+    model.pre_len_log2 = min(raw["pre_len_log2"], 6)
+    return model, raw
+
+
+# =============================================================================
+# Harness
+# =============================================================================
+
+class Harness:
+    """Drives columns, collects the output and keeps the model in step."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = bk.Canceller(NUM_CH)
+        self.ctx_words = [bk_layout.ctx_word()] * NUM_CTX
+        self.out = []
+        self.faults = []
+        self.ready_rate = 1.0
+        self.rng = random.Random(int(os.environ.get("BK_SEED", "1")))
+        self.cal_done_pulses = 0
+        self.input_stalls = 0
+        self.mac_fault = None
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        for name in ("i_valid", "i_beat", "i_cal", "i_cal_cols", "i_wsel_write", "i_wsel_ch",
+                     "i_wsel_tap", "i_load"):
+            getattr(dut, name).value = 0
+        dut.i_ready.value = 1
+        dut.i_ctx.value = bk_layout.ctx_array(self.ctx_words)
+        await self.reset()
+        cocotb.start_soon(self.monitor())
+        cocotb.start_soon(self.mac_monitor())
+
+    async def reset(self, cycles=3):
+        """Reset from a falling edge; the next beat may be offered at once."""
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_valid.value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_ready.value) or int(dut.o_valid.value) or int(dut.o_mac_valid.value):
+                self.faults.append("o_ready, o_valid or o_mac_valid high in reset")
+        dut.i_rst_n.value = 1
+        self.model = bk.Canceller(NUM_CH)
+
+    def set_ctx(self, index, values):
+        self.ctx_words[index] = bk_layout.ctx_word(**values)
+        self.dut.i_ctx.value = bk_layout.ctx_array(self.ctx_words)
+
+    async def monitor(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.i_clk)
+            ready = int(self.rng.random() < self.ready_rate)
+            dut.i_ready.value = ready
+            await Timer(1, unit="ns")
+            if not int(dut.i_rst_n.value):
+                continue
+            if int(dut.o_cal_done.value):
+                self.cal_done_pulses += 1
+            if ready and int(dut.o_valid.value):
+                self.out.append(int(dut.o_beat.value))
+
+    async def mac_monitor(self):
+        """The canceller's MAC beats against the array contract (16 beats from first)."""
+        dut = self.dut
+        count = [None, None]
+        recent = []
+        while True:
+            await FallingEdge(dut.i_clk)
+            await Timer(1, unit="ns")
+            if not int(dut.i_rst_n.value):
+                count = [None, None]
+                continue
+            if not (int(dut.o_mac_valid.value) and int(dut.xt_mac_ready.value)):
+                continue
+            ctl = int(dut.xt_mac_ctl.value)
+            first, last, tag = (ctl >> 18) & 3, (ctl >> 16) & 3, ctl & 0xFFFF
+            recent = (recent + [f"first {first:02b} last {last:02b} kind {tag >> 14} "
+                                f"tag {tag & 0x3FFF:#06x}"])[-8:]
+            for half in range(2):
+                if (first >> half) & 1:
+                    count[half] = 1
+                elif count[half] is None:
+                    count[half] = 17
+                else:
+                    count[half] += 1
+                if count[half] > 16 and not self.mac_fault:
+                    self.mac_fault = (f"MAC half {half}: beat without first after reset or "
+                                      f"past 16 beats; last beats: {'; '.join(recent)}")
+                    self.faults.append(self.mac_fault)
+                    self.dut._log.error(self.mac_fault)
+
+    # -------------------------------------------------------------------------
+    async def send(self, beats, gap=0.0):
+        dut = self.dut
+        for beat in beats:
+            while gap and self.rng.random() < gap:
+                dut.i_valid.value = 0
+                await FallingEdge(dut.i_clk)
+            dut.i_valid.value = 1
+            dut.i_beat.value = beat
+            while True:
+                await Timer(1, unit="ns")
+                ready = int(dut.o_ready.value)
+                await FallingEdge(dut.i_clk)
+                if ready:
+                    break
+                self.input_stalls += 1
+        dut.i_valid.value = 0
+
+    async def wait_output(self, count, limit=200000):
+        for _ in range(limit):
+            if len(self.out) >= count:
+                return True
+            await FallingEdge(self.dut.i_clk)
+        return False
+
+    async def wait_idle(self, limit=20000):
+        dut = self.dut
+        for _ in range(4):
+            await FallingEdge(dut.i_clk)
+        for _ in range(limit):
+            if not int(dut.o_busy.value):
+                # the monitor samples 1 ns after the edge, so let it see the last cycles
+                for _ in range(2):
+                    await FallingEdge(dut.i_clk)
+                await Timer(2, unit="ns")
+                return True
+            await FallingEdge(dut.i_clk)
+        return False
+
+    async def calibrate(self, columns):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_cal.value = 1
+        dut.i_cal_cols.value = columns
+        await FallingEdge(dut.i_clk)
+        dut.i_cal.value = 0
+        self.model.calibrate(columns)
+
+    async def read_weight(self, ch, tap, limit=5000):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_wsel_write.value = 1
+        dut.i_wsel_ch.value = ch
+        dut.i_wsel_tap.value = tap
+        await FallingEdge(dut.i_clk)
+        dut.i_wsel_write.value = 0
+        for _ in range(limit):
+            await FallingEdge(dut.i_clk)
+            if int(dut.o_wdata_valid.value):
+                return signed(int(dut.o_wdata.value), 16)
+        self.faults.append(f"weight read ({ch}, {tap}) never completed")
+        return None
+
+    async def check_weights(self, label, channels=None):
+        channels = range(NUM_CH) if channels is None else channels
+        for ch in channels:
+            for tap in range(16):
+                got = await self.read_weight(ch, tap)
+                want = int(self.model.weights[ch, tap])
+                if got != want:
+                    self.faults.append(f"{label}: weight ({ch}, {tap}) read {got}, model {want}")
+
+    def check_status(self, label):
+        dut = self.dut
+        got = (int(dut.o_cal_pending.value), int(dut.o_calibrated.value), int(dut.o_cal_busy.value))
+        want = (int(self.model.cal_pending is not None), int(self.model.calibrated),
+                int(self.model.calibrating))
+        if got != want:
+            self.faults.append(f"{label}: (cal_pending, calibrated, cal_busy) {got}, model {want}")
+        if self.cal_done_pulses != self.model.cal_done_count:
+            self.faults.append(f"{label}: {self.cal_done_pulses} CAL_DONE pulses, "
+                               f"model {self.model.cal_done_count}")
+
+    # -------------------------------------------------------------------------
+    async def run_column(self, column, gap=0.0, weights=True, label=None):
+        """Send a column, compare every output beat, then the weights; returns the ColumnResult."""
+        label = label or f"column {column.seq}"
+        start = len(self.out)
+        await self.send(column.beats(), gap)
+        result = self.model.column(column.ctx, column.ref_out.lambda_q, column.ref_out.nodata,
+                                   column.channels, drop=column.drop, no_ref=column.no_ref)
+        if not await self.wait_output(start + NUM_CH * RANGE_PAIRS):
+            self.faults.append(f"{label}: {len(self.out) - start} of {NUM_CH * RANGE_PAIRS} "
+                               "output beats")
+            return result
+        if not await self.wait_idle():
+            self.faults.append(f"{label}: o_busy stays high after the column")
+        self.compare(column, result, self.out[start:start + NUM_CH * RANGE_PAIRS], label)
+        if weights:
+            await self.check_weights(label)
+        self.check_status(label)
+        return result
+
+    def compare(self, column, result, beats, label):
+        faults = []
+        bins = column.ctx.xt_bins
+        for index, word in enumerate(beats):
+            ch, pair = divmod(index, RANGE_PAIRS)
+            got = bk_layout.unpack(XT_BEAT, word)
+            want = result.residuals[ch].pair(pair)
+            if got["job"] != column.job(JOB_COARSE, ch, ch == NUM_CH - 1):
+                faults.append(f"ch {ch} pair {pair}: job {got['job']:#x}")
+            fields = {
+                "pair": (got["pair"], pair),
+                "resid": (split_pair(got["resid"], 16, True), want["resid"]),
+                "base": (split_pair(got["base"], 16), want["base"]),
+                "live": (split_pair(got["live"], 12), want["live"]),
+                "nodata": (split_pair(got["nodata"], 1), [int(v) for v in want["nodata"]]),
+                "sat": (split_pair(got["sat"], 1), [int(v) for v in want["sat"]]),
+                "last": (got["last"], int(pair == RANGE_PAIRS - 1)),
+            }
+            first = result.first_fire.get(ch)
+            talk = int(first is not None and first <= 2 * pair + 1)
+            fields["double_talk"] = (got["double_talk"], talk)
+            for name, (seen, expected) in fields.items():
+                if seen != expected:
+                    faults.append(f"ch {ch} pair {pair} ({2 * pair}, {2 * pair + 1}) {name}: "
+                                  f"got {seen}, model {expected} (R {bins})")
+        for text in faults[:40]:
+            self.faults.append(f"{label}: {text}")
+        if len(faults) > 40:
+            self.faults.append(f"{label}: {len(faults) - 40} more beat faults")
+
+    def report(self):
+        for fault in self.faults[:60]:
+            self.dut._log.error(fault)
+        assert not self.faults, f"{len(self.faults)} faults"
+
+
+def make_column(rng, ctx, ctx_index, seq, drop=False, no_ref=False, scale=None):
+    channels = {ch: random_pileup(rng, scale) for ch in range(NUM_CH)}
+    return Column(ctx, ctx_index, random_ref(rng), channels, drop, no_ref, seq % 64, seq)
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test()
+async def random_columns(dut):
+    """Reference job and stream of random columns; every beat and every weight."""
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(31)
+    plan = [dict(cal=1), {}, dict(cal=3), {}, dict(drop=True), {}, dict(no_ref=True), {},
+            dict(cal=0, drop=True), {}, {}, dict(drop=True, cal=2), {}, {}]
+    for seq, step in enumerate(plan):
+        ctx, raw = random_ctx(rng)
+        ctx_index = seq % NUM_CTX
+        h.set_ctx(ctx_index, {**ctx_fields(ctx), **raw})
+        if "cal" in step:
+            await h.calibrate(step["cal"])
+            h.check_status(f"column {seq} command")
+        column = make_column(rng, ctx, ctx_index, seq, drop=step.get("drop", False),
+                             no_ref=step.get("no_ref", False))
+        result = await h.run_column(column)
+        dut._log.info(f"column {seq}: R {ctx.xt_bins}, adapting {len(result.adapting)}, "
+                      f"fired {sum(any(f) for f in result.fired.values())}, "
+                      f"calibrating {result.calibrating}")
+    h.report()
+
+
+@cocotb.test()
+async def glass_scene(dut):
+    """Cover glass after calibration against the float64 NLMS and its bound."""
+    h = Harness(dut)
+    await h.start()
+    ctx = bk.Context.reset().copy(dead_time=0, xt_dt_gain=0x10)
+    h.set_ctx(0, ctx_fields(ctx))
+    rng = np.random.default_rng(7)
+    taps = {ch: [0.25 + 0.1 * rng.random(), 0.12 * rng.random(), 0.05 * rng.random()]
+            for ch in range(NUM_CH)}
+    scene = GlassScene(ctx, taps, seed=7)
+    reference = FloatNLMS(NUM_CH)
+    calibration, columns = 20, int(os.environ.get("BK_GLASS_COLUMNS", "70"))
+    await h.calibrate(calibration)
+    exact, floating = [], []
+    for seq in range(columns):
+        drawn = scene.column(NUM_CH)
+        column = Column(ctx, 0, drawn.ref_out, drawn.channels, seq=seq)
+        result = await h.run_column(column, weights=seq in (0, calibration - 1, columns - 1))
+        residuals = reference.follow(ctx, result)
+        start = len(h.out) - NUM_CH * RANGE_PAIRS
+        observed = []
+        for ch in range(NUM_CH):
+            values = []
+            for pair in range(3):
+                word = h.out[start + ch * RANGE_PAIRS + pair]
+                values += split_pair(bk_layout.unpack(XT_BEAT, word)["resid"], 16, True)
+            observed.append(values)
+        exact.append(observed)
+        floating.append([residuals[ch][:6] * 2048 for ch in range(NUM_CH)])
+    floor = np.sqrt(np.mean([scene.noise_floor(ch, 6) for ch in range(NUM_CH)])) * 2048
+    steady = slice(calibration + 20, None)
+    faults = nlms_within_bounds(np.array(exact, float)[steady], np.array(floating)[steady], floor)
+    h.faults += [f"glass bound: {text}" for text in faults]
+    dut._log.info("glass figures (difference / floor, RMS ratio, float / floor): %s",
+                  nlms_figures(np.array(exact, float)[steady], np.array(floating)[steady], floor))
+    h.report()
+
+
+@cocotb.test()
+async def large_step(dut):
+    """mu near 2 and eps 1: a large regressor, then a small one that saturates weights."""
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(5)
+    ctx = bk.Context.reset().copy(xt_mu=0xFFFF, xt_eps=1, xt_dt_gain=0, k=0, xt_align=20)
+    h.set_ctx(1, ctx_fields(ctx))
+    await h.calibrate(8)
+    for seq in range(8):
+        small = seq >= 2
+        channels = {}
+        for ch in range(NUM_CH):
+            if small:
+                rate = np.full(COARSE_BINS, 32767, np.int64)
+            else:
+                rate = np.array([rng.randrange(-32768, 32768) for _ in range(COARSE_BINS)], np.int64)
+            rate[:PRE_BINS] = 0
+            live = np.full(COARSE_BINS, 4095, np.int64)
+            flags = np.zeros(COARSE_BINS, bool)
+            channels[ch] = (PileupOut(rate, live, flags, flags.copy(), live), 0)
+        low, high = (1, 400) if small else (20000, 32768)
+        ref_rate = np.array([rng.randrange(low, high) for _ in range(REF_BINS)], np.int64)
+        flags = np.zeros(REF_BINS, bool)
+        ref = PileupOut(ref_rate, np.full(REF_BINS, 4095, np.int64), flags, flags.copy(),
+                        np.full(REF_BINS, 4095, np.int64))
+        await h.run_column(Column(ctx, 1, ref, channels, seq=seq))
+    limit = int((h.model.weights >= 32767).sum())
+    dut._log.info(f"weights at +32767 after the batches: {limit}")
+    if limit == 0:
+        h.faults.append("stimulus: no weight reached its format limit")
+    h.report()
+
+
+@cocotb.test()
+async def freezes(dut):
+    """Double-talk and residual freezes keep the weights, then hold-over."""
+    h = Harness(dut)
+    await h.start()
+    ctx = bk.Context.reset().copy(xt_dt_gain=0x10, xt_hold=2, xt_range=8, k=0x40, xt_mu=0x4000)
+    h.set_ctx(0, ctx_fields(ctx))
+
+    def channels(extra=None):
+        result = {}
+        for ch in range(NUM_CH):
+            rate = np.full(COARSE_BINS, 40, np.int64)
+            rate[PRE_BINS:PRE_BINS + 4] += [300 + 10 * ch, 200, 50, 0]
+            for bin_, value in (extra or {}).get(ch, ()):
+                rate[PRE_BINS + bin_] = value
+            live = np.full(COARSE_BINS, 128, np.int64)
+            flags = np.zeros(COARSE_BINS, bool)
+            result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), 40 * 64)
+        return result
+
+    ref_rate = np.zeros(REF_BINS, np.int64)
+    ref_rate[31:35] = [100, 1000, 700, 150]
+    live = np.full(REF_BINS, 128, np.int64)
+    flags = np.zeros(REF_BINS, bool)
+    ref = PileupOut(ref_rate, live, flags, flags.copy(), live)
+
+    await h.calibrate(6)
+    seq = 0
+    for _ in range(6):
+        await h.run_column(Column(ctx, 0, ref, channels(), seq=seq), weights=False)
+        seq += 1
+    await h.check_weights("after calibration")
+
+    def frozen(result, before, cases):
+        for ch, want in cases.items():
+            if result.fired[ch] != want:
+                h.faults.append(f"stimulus: channel {ch} fired {result.fired[ch]}, meant {want}")
+            if (h.model.weights[ch] != before[ch]).any():
+                h.faults.append(f"model: frozen channel {ch} changed its weights")
+
+    # a target above x_max fires both detectors, one below it the residual alone
+    before = h.model.weights.copy()
+    result = await h.run_column(Column(ctx, 0, ref, channels({1: [(2, 3000)], 3: [(6, 900)]}),
+                                       seq=seq))
+    seq += 1
+    frozen(result, before, {1: (True, True), 3: (False, True)})
+    if 0 not in result.adapting:
+        h.faults.append("stimulus: channel 0 should adapt in the freeze column")
+
+    # a low Geigel gain fires on the predicted glass of every channel alone
+    ctx_dt = ctx.copy(xt_dt_gain=0x04)
+    h.set_ctx(1, ctx_fields(ctx_dt))
+    before = h.model.weights.copy()
+    result = await h.run_column(Column(ctx_dt, 1, ref, channels(), seq=seq))
+    seq += 1
+    frozen(result, before, {ch: (True, False) for ch in range(NUM_CH)})
+
+    # hold-over of two columns, then every channel adapts again
+    for hold in range(3):
+        result = await h.run_column(Column(ctx, 0, ref, channels(), seq=seq))
+        seq += 1
+        want = list(range(NUM_CH)) if hold == 2 else []
+        if result.adapting != want:
+            h.faults.append(f"model: hold-over column {hold} adapts {result.adapting}")
+    h.report()
+
+
+@cocotb.test()
+async def backpressure(dut):
+    """Random output stalls and a busy MAC array from the other client."""
+    h = Harness(dut)
+    await h.start()
+    h.ready_rate = 0.55
+    dut.i_load.value = 1
+    rng = random.Random(12)
+    for seq, cal in enumerate((2, None, None, 1)):
+        ctx, raw = random_ctx(rng)
+        ctx = ctx.copy(xt_adapt=True)
+        raw["xt_adapt"] = 1
+        h.set_ctx(seq % NUM_CTX, {**ctx_fields(ctx), **raw})
+        if cal is not None:
+            await h.calibrate(cal)
+        await h.run_column(make_column(rng, ctx, seq % NUM_CTX, seq), gap=0.1)
+    dut._log.info(f"input stalls {h.input_stalls}")
+    h.report()
+
+
+@cocotb.test()
+async def reset_midcolumn(dut):
+    """Reset in the middle of a coarse job, then a column from the first cycle after it."""
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(14)
+    ctx = bk.Context.reset().copy(xt_dt_gain=0, k=0x50)
+    h.set_ctx(0, ctx_fields(ctx))
+    await h.calibrate(1)
+    await h.run_column(make_column(rng, ctx, 0, 0))
+    if not h.model.weights.any():
+        h.faults.append("stimulus: no weight learned before the reset")
+
+    # stop in the middle of channel 1's job
+    column = make_column(rng, ctx, 0, 1)
+    beats = list(column.beats())
+    await h.send(beats[:REF_PAIRS + COARSE_PAIRS + 100])
+    await h.reset(cycles=2)
+    h.out.clear()
+    h.cal_done_pulses = 0
+
+    # the next column starts in the first cycle after reset
+    await h.run_column(make_column(rng, ctx, 0, 2), label="column after reset")
+    await h.calibrate(1)
+    await h.run_column(make_column(rng, ctx, 0, 3), label="calibration after reset")
+    h.report()
