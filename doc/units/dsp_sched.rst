@@ -15,7 +15,8 @@ stream of job beats for the pile-up unit. Reading a word also clears it, so
 the engines and the reference histogram clear behind the reader. The unit
 contains a two-entry column queue, the bank reader (``bk_dsp_reader``) and a
 four-entry output FIFO (``bk_dsp_fifo``). In the present build a column
-produces one reference job and one coarse job per channel.
+produces one reference job and one coarse job per channel, and both kinds
+of job stream beats.
 
 1.1 Ports
 ---------
@@ -73,7 +74,7 @@ the next cycle.
 ==============================
 
 The reference job comes first and reads pairs 0 to 31 of the reference
-histogram. Then channels 0 to ``NUM_CH - 1`` are read in order, each with the
+coarse histogram. Then channels 0 to ``NUM_CH - 1`` are read in order, each with the
 segments below, on the engine of the channel with its local channel number.
 
 ==================  ============  ===========  ==================================
@@ -85,40 +86,47 @@ Segment             Beats         Read pair    Beat ``pair``
 ==================  ============  ===========  ==================================
 
 Reads have a fixed latency of ``HIST_RD_LAT`` (2) cycles and cannot be
-stalled. A bin read is issued only while the FIFO entries plus the reads in
-flight are fewer than four, so a beat always finds room. With ``i_ready``
-high the reader sustains one read and one beat per cycle. Reference reads
-produce no beat and do not wait for the FIFO. The zoom regions and the
+stalled. Every read, of the reference histogram or of an engine, produces one
+beat. A read is issued only while the FIFO entries plus the reads in flight
+are fewer than four, so a beat always finds room. With ``i_ready`` high the
+reader sustains one read and one beat per cycle. The zoom regions and the
 reference zoom window are not read, because no zoom shot exists yet.
 
 4 Beats
 =======
 
-The reference job streams nothing. It finds whether any reference count
-reaches ``ref_min``, which is the same as comparing the largest count, and
-every beat of the column carries the result as ``no_ref``. The fields of a
-coarse beat are listed below.
+The reference job streams 32 beats of kind ``JOB_REF``, one per reference
+pair, ahead of the coarse jobs of its column. While they pass, the reader
+finds whether any reference count reaches ``ref_min``, which is the same as
+comparing the largest count, and every coarse beat of the column carries the
+result as ``no_ref``. The fields of both kinds of beat are listed below.
 
-=================  ============================================================
-Field              Value
-=================  ============================================================
-``job.kind``       ``JOB_COARSE``
-``job.ch``         channel of the job
-``job.ctx``        context slot of the column
-``job.drop``       column dropped, section 5
-``job.no_ref``     no reference count reaches ``ref_min``, or ``ref_enable``
-                   is 0
-``job.overrun``    from the column record
-``job.col_first``  1 on every beat of channel 0
-``job.col_last``   1 on every beat of channel ``NUM_CH - 1``
-``job.col_addr``   column address
-``job.col_seq``    column sequence number
-``seg``            segment
-``pair``           pair within the segment
-``hist``           event counts of the pair, 0 in the two entry segments
-``trunc``          truncation counts, or entry counts in the entry segments
-``last``           1 on the final beat of the job (``SEG_BINS`` pair 383)
-=================  ============================================================
+=================  ==================================  ==========================
+Field              Coarse beat                         Reference beat
+=================  ==================================  ==========================
+``job.kind``       ``JOB_COARSE``                      ``JOB_REF``
+``job.ch``         channel of the job                  0
+``job.ctx``        context slot of the column          as coarse
+``job.drop``       column dropped, section 5           as coarse
+``job.no_ref``     no reference count reaches          0, the result is not known
+                   ``ref_min``, or ``ref_enable`` is   yet
+                   0
+``job.overrun``    from the column record              as coarse
+``job.col_first``  1 on every beat of channel 0        0
+``job.col_last``   1 on every beat of channel          0
+                   ``NUM_CH - 1``
+``job.col_addr``   column address                      as coarse
+``job.col_seq``    column sequence number              as coarse
+``seg``            segment                             ``SEG_BINS``
+``pair``           pair within the segment             reference pair, 0 to 31
+``hist``           event counts of the pair, 0 in the  reference counts of bins
+                   two entry segments                  ``2 pair`` and
+                                                       ``2 pair + 1``
+``trunc``          truncation counts, or entry counts  0
+                   in the entry segments
+``last``           1 on the final beat of the job      1 on pair 31
+                   (``SEG_BINS`` pair 383)
+=================  ==================================  ==========================
 
 The entry segments return 0 for ``hist`` because pairs 432 and above exist
 only in the truncation memory.
@@ -148,8 +156,11 @@ Channels    Cycles to bank done    Share of the 28,672-cycle column period
 8           3,365                  12%
 ==========  =====================  ===========================================
 
-The last beat leaves two cycles after ``o_bank_done``. A stalled ``i_ready``
-adds its stall cycles one for one.
+A column carries ``32 + 416 NUM_CH`` beats (13,344 at 32 channels). The
+reference beats pass under the same credit as the coarse beats, so with
+``i_ready`` high they cost no cycle beyond the 32 reference reads. The last
+beat leaves two cycles after ``o_bank_done``. A stalled ``i_ready`` adds its
+stall cycles one for one.
 
 7 Verification
 ==============
@@ -158,7 +169,7 @@ The cocotb testbench models the two engines and the reference histogram in
 Python. Each returns known data per bank, engine, channel and pair, with the
 fixed read latency, and the data of a bank changes once its bank-done strobe
 has been seen, as after a clear. The expected reads and beats come from that
-model and from the job order above.
+model and from the job order above, reference beats included.
 
 The tests are listed below. All of them passed on Verilator 5.052 with
 assertions on, at 8 channels, and ``order_and_contents`` also at 32.
@@ -166,8 +177,9 @@ assertions on, at 8 channels, and ``order_and_contents`` also at 32.
 =====================  =======================================================
 Test                   Checks
 =====================  =======================================================
-order_and_contents     read order and addresses, reference reads, every beat,
-                       one beat per cycle, bank-done timing, cycle budget
+order_and_contents     read order and addresses, reference reads, every beat
+                       of both kinds, one beat per cycle, bank-done timing,
+                       cycle budget
 backpressure           ``i_ready`` high 55% of cycles over two queued columns,
                        every beat in order, ``no_ref`` for ``ref_min`` 0 and
                        for a disabled reference

@@ -11,8 +11,9 @@ Pile-up and ambient unit (bk_pileup)
 
 ``bk_pileup`` turns the bank reader's stream of a coarse job into the
 corrected rate ``lambda`` of every coarse bin, together with the live-shot
-count, the no-data and saturated flags and the ambient sum. The bin
-arithmetic (``T``, ``S``, ``E``, ``L``, ``H``) follows the datapath
+count, the no-data and saturated flags and the ambient sum. The reference job
+of a column passes the same arithmetic and leaves as the corrected rates of
+the 64 reference bins. The bin arithmetic (``T``, ``S``, ``E``, ``L``, ``H``) follows the datapath
 specification, sections 6.2 and 6.3. The logarithm ``ln(L / M)`` with
 ``M = L - H`` runs on two ``bk_cordic_ln`` lanes, one for the even and one
 for the odd bin of each pair, and each lane accepts one operand pair per
@@ -23,31 +24,42 @@ cycle.
 
 The ports are listed below. Types are those of ``bk_pkg``.
 
-=============  =====  ===================  ==================================
-Port           Dir    Type                 Description
-=============  =====  ===================  ==================================
-``i_clk``      in     logic                clock
-``i_rst_n``    in     logic                synchronous reset, active low
-``i_ctx``      in     ctx_t [NUM_CTX-1:0]  column contexts
-``i_valid``    in     logic                input beat valid
-``o_ready``    out    logic                input beat accepted when high
-``i_beat``     in     rd_beat_t            bank reader beat
-``o_valid``    out    logic                output beat valid
-``i_ready``    in     logic                output beat taken when high
-``o_beat``     out    lam_beat_t           corrected pair
-=============  =====  ===================  ==================================
+================  =====  ====================================  ==========================
+Port              Dir    Type                                  Description
+================  =====  ====================================  ==========================
+``i_clk``         in     logic                                 clock
+``i_rst_n``       in     logic                                 synchronous reset, active
+                                                               low
+``i_ctx``         in     ctx_t [NUM_CTX-1:0]                   column contexts
+``i_chan_ctx``    in     chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0]  per-channel part of the
+                                                               contexts
+``i_valid``       in     logic                                 input beat valid
+``o_ready``       out    logic                                 input beat accepted when
+                                                               high
+``i_beat``        in     rd_beat_t                             bank reader beat
+``o_valid``       out    logic                                 output beat valid
+``i_ready``       in     logic                                 output beat taken when
+                                                               high
+``o_beat``        out    lam_beat_t                            corrected pair
+================  =====  ====================================  ==========================
+
+The parameter ``NUM_CH`` (32 or 8) sets the channel count of the build. A
+coarse beat reads its gate from ``i_chan_ctx[job.ctx][job.ch]``.
 
 1.2 Input and output beats
 --------------------------
 
 A coarse job arrives as 16 beats of span entry counts, 16 beats of gate entry
 counts and 384 beats of bins, in that order. An entry beat of pair ``k``
-carries slots ``2k`` and ``2k + 1`` in ``trunc[0]`` and ``trunc[1]``. Only
-beats of kind ``JOB_COARSE`` may be offered, and a beat must be held
-unchanged while ``o_ready`` is low. Entry beats produce no output. Every bin
-beat (pair ``p``, bins ``2p`` and ``2p + 1``) produces exactly one output
-beat, in order, with the job descriptor, the pair index and ``last`` copied
-from it.
+carries slots ``2k`` and ``2k + 1`` in ``trunc[0]`` and ``trunc[1]``. A
+reference job arrives as 32 beats of kind ``JOB_REF`` in segment
+``SEG_BINS``, pairs 0 to 31 with ``last`` on pair 31, and ``hist`` holding
+reference bins ``2p`` and ``2p + 1``. Beats of kind ``JOB_ZOOM`` may not be
+offered, and a beat must be held unchanged while ``o_ready`` is low. Entry
+beats produce no output. Every bin beat (pair ``p``, bins ``2p`` and
+``2p + 1``) produces exactly one output beat, in order, with the job
+descriptor, the pair index and ``last`` copied from it, so a reference job
+leaves as 32 beats of kind ``JOB_REF``.
 
 The output fields are listed below, per bin.
 
@@ -68,6 +80,14 @@ starts at coarse bin ``64 + gate_start`` and is used only when
 ``gate_start > 0`` and ``gate_end >= gate_start``. The span region starts at
 bin 0. The truncation sum ``T_i`` saturates at 8191, which cannot change an
 output because such a bin already has ``L_i < 0``.
+
+A reference bin uses the same rules with ``T_j = 0`` and ``E_j = 0``, so
+``L_j = N - S_j`` with ``S_j`` summed over the reference counts. The
+``trunc`` fields of a reference beat are ignored, and no reference bin is out
+of a gate or in the pre-pulse gate, so ``amb_sum`` is zero on every
+reference beat. The running sums and the dead-time history restart at the
+first entry beat of a coarse job and after the last beat of every job, so
+nothing carries from one job into the next.
 
 2 Logarithm
 ===========
@@ -248,8 +268,10 @@ after reset is accepted.
 
 The unit testbench drives the unit with random gaps on ``i_valid`` and
 random stalls on ``i_ready`` and checks every output field. Expected values
-come from a float64 NumPy model of the datapath equations and from a
-bit-exact model of section 2. Assertions are on. The results below were
+come from a float64 NumPy model of the datapath equations, which covers the
+reference bins of section 6.2 of the datapath specification, and from a
+bit-exact model of section 2. The contexts are packed with the shared
+record layouts of the testbenches. Assertions are on. The results below were
 measured on this revision of the RTL.
 
 ======================  ===================================================  ==========
@@ -257,6 +279,10 @@ Test                    Stimulus                                             Max
 ======================  ===================================================  ==========
 ``exhaustive_sweep``    one lane, every ``1 <= M <= L <= 4095`` and the      0.667 LSB
                         bypass on ``M = L``, random enable stalls
+``reference_jobs``      reference jobs with pulses of 0 to 80 counts per     0.620 LSB
+                        shot and junk ``trunc`` fields, each followed by a
+                        coarse job ending on large counts, all counts at
+                        4095, at 32 and 8 channels
 ``log_grid``            40 shot counts, ``h`` over 0 to ``N + 3``            0.638 LSB
 ``log_random``          ``N = 4095``, random truncations and counts          0.629 LSB
 ``photon_histograms``   Poisson ambient and targets with dead time, keep     0.629 LSB

@@ -92,7 +92,7 @@ module bk_dsp_reader
   logic                     ref_end;
 
   assign credit = (fifo_count + inflight_r) < CNT_W'(SKID_DEPTH);
-  assign issue_ref = (phase_r == PHASE_REF);
+  assign issue_ref = (phase_r == PHASE_REF) && credit;
   assign issue_bin = (phase_r == PHASE_COARSE) && credit;
 
   assign ref_end = (pair_r == PAIR_W'(REF_PAIRS - 1));
@@ -125,15 +125,17 @@ module bk_dsp_reader
           end
         end
         PHASE_REF: begin
-          if (ref_end) begin
-            phase_r <= PHASE_COARSE;
-            eng_r   <= 1'b0;
-            local_r <= '0;
-            ch_r    <= '0;
-            seg_r   <= SEG_SPAN_ENTRY;
-            pair_r  <= '0;
-          end else begin
-            pair_r <= pair_r + 1'b1;
+          if (issue_ref) begin
+            if (ref_end) begin
+              phase_r <= PHASE_COARSE;
+              eng_r   <= 1'b0;
+              local_r <= '0;
+              ch_r    <= '0;
+              seg_r   <= SEG_SPAN_ENTRY;
+              pair_r  <= '0;
+            end else begin
+              pair_r <= pair_r + 1'b1;
+            end
           end
         end
         PHASE_COARSE: begin
@@ -207,7 +209,7 @@ module bk_dsp_reader
     tag_in.ch       = ch_r;
     tag_in.seg      = seg_r;
     tag_in.pair     = pair_r;
-    tag_in.last     = job_end;
+    tag_in.last     = issue_ref ? ref_end : job_end;
     tag_in.col      = col_r;
     tag_in.col.drop = col_r.drop || i_abort;
   end
@@ -226,16 +228,16 @@ module bk_dsp_reader
 
   assign tag_out = tag_r[HIST_RD_LAT-1];
 
-  // bin reads in flight, from issue until written to the FIFO
+  // reads in flight, from issue until written to the FIFO
   logic push;
 
-  assign push = tag_out.valid && !tag_out.is_ref;
+  assign push = tag_out.valid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_r <= '0;
     end else begin
-      inflight_r <= inflight_r + CNT_W'(issue_bin) - CNT_W'(push);
+      inflight_r <= inflight_r + CNT_W'(issue_ref || issue_bin) - CNT_W'(push);
     end
   end
 
@@ -267,25 +269,32 @@ module bk_dsp_reader
   rd_beat_t beat_in;
 
   always_comb begin
-    beat_in               = '0;
-    beat_in.job.kind      = JOB_COARSE;
-    beat_in.job.ch        = tag_out.ch;
-    beat_in.job.ctx       = tag_out.col.ctx;
-    beat_in.job.drop      = tag_out.col.drop || i_abort;
-    beat_in.job.no_ref    = !ref_found_r || !i_ctx[tag_out.col.ctx].ref_enable;
-    beat_in.job.overrun   = tag_out.col.overrun;
-    beat_in.job.col_first = (tag_out.ch == '0);
-    beat_in.job.col_last  = (tag_out.ch == CH_W'(NUM_CH - 1));
-    beat_in.job.col_addr  = tag_out.col.addr;
-    beat_in.job.col_seq   = tag_out.col.seq;
-    beat_in.seg           = tag_out.seg;
-    beat_in.pair          = tag_out.pair;
-    beat_in.trunc         = i_rd_trunc[tag_out.eng];
-    beat_in.last          = tag_out.last;
+    beat_in              = '0;
+    beat_in.job.ctx      = tag_out.col.ctx;
+    beat_in.job.drop     = tag_out.col.drop || i_abort;
+    beat_in.job.overrun  = tag_out.col.overrun;
+    beat_in.job.col_addr = tag_out.col.addr;
+    beat_in.job.col_seq  = tag_out.col.seq;
+    beat_in.seg          = tag_out.seg;
+    beat_in.pair         = tag_out.pair;
+    beat_in.last         = tag_out.last;
 
-    // entry pairs exist only in the truncation memory
-    if (tag_out.seg == SEG_BINS) begin
-      beat_in.hist = i_rd_hist[tag_out.eng];
+    if (tag_out.is_ref) begin
+      beat_in.job.kind = JOB_REF;
+      beat_in.seg      = SEG_BINS;
+      beat_in.hist     = i_ref_rd_hist;
+    end else begin
+      beat_in.job.kind      = JOB_COARSE;
+      beat_in.job.ch        = tag_out.ch;
+      beat_in.job.no_ref    = !ref_found_r || !i_ctx[tag_out.col.ctx].ref_enable;
+      beat_in.job.col_first = (tag_out.ch == '0);
+      beat_in.job.col_last  = (tag_out.ch == CH_W'(NUM_CH - 1));
+      beat_in.trunc         = i_rd_trunc[tag_out.eng];
+
+      // entry pairs exist only in the truncation memory
+      if (tag_out.seg == SEG_BINS) begin
+        beat_in.hist = i_rd_hist[tag_out.eng];
+      end
     end
   end
 

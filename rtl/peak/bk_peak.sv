@@ -10,9 +10,9 @@ module bk_peak
     input logic               i_rst_n,
     input ctx_t [NUM_CTX-1:0] i_ctx,
 
-    input  logic      i_valid,
-    output logic      o_ready,
-    input  lam_beat_t i_beat,
+    input  logic     i_valid,
+    output logic     o_ready,
+    input  mf_beat_t i_beat,
 
     // records to the host, never stalled
     output logic             o_rec_valid,
@@ -89,45 +89,42 @@ module bk_peak
   // Context of the beat
   // ==========================================================================
 
-  // Clamp as the commit does, so that P and the radius stay in range even
-  // for a context that was not written through the host.
-  logic [         2:0] beat_pre_len_log2;
+  // Clamp as the commit and the filter do, so that the radius and T stay in
+  // range even for values that did not pass through them.
   logic [RADIUS_W-1:0] beat_radius;
+  logic [  TMAG_W-1:0] beat_t_max;
+  logic [   K_W-1:0]   beat_k;
 
   always_comb begin
-    beat_pre_len_log2 = i_ctx[i_beat.job.ctx].pre_len_log2;
-    if (beat_pre_len_log2 > PRE_LEN_LOG2_MAX) begin
-      beat_pre_len_log2 = PRE_LEN_LOG2_MAX;
-    end
     beat_radius = i_ctx[i_beat.job.ctx].radius;
     if (beat_radius == '0) begin
       beat_radius = RADIUS_MIN;
     end
+    beat_t_max = i_beat.tap_max[TAP_W-1] ? '1 : i_beat.tap_max[TMAG_W-1:0];
+    beat_k     = i_ctx[i_beat.job.ctx].k;
   end
 
   // ==========================================================================
   // Job table
   // ==========================================================================
 
-  pk_job_t [1:0]            job_r;
-  logic    [1:0][KSQ_W-1:0] k_sq_r;
-  logic    [1:0][      2:0] pre_len_log2_r;
-  amb_t    [1:0]            amb_r;
+  pk_job_t   [1:0] job_r;
+  pk_limit_t [1:0] limit_r;
 
   always_ff @(posedge i_clk) begin
     if (accept && first) begin
-      job_r[tag_r].ch <= i_beat.job.ch;
-      job_r[tag_r].coarse <= job_coarse;
-      job_r[tag_r].drop <= i_beat.job.drop;
-      job_r[tag_r].no_ref <= i_beat.job.no_ref;
+      job_r[tag_r].ch       <= i_beat.job.ch;
+      job_r[tag_r].coarse   <= job_coarse;
+      job_r[tag_r].drop     <= i_beat.job.drop;
+      job_r[tag_r].no_ref   <= i_beat.job.no_ref;
       job_r[tag_r].col_last <= i_beat.job.col_last;
-      job_r[tag_r].shots <= i_ctx[i_beat.job.ctx].shots_coarse;
-      job_r[tag_r].pre_len_log2 <= beat_pre_len_log2;
-      k_sq_r[tag_r] <= KSQ_W'(i_ctx[i_beat.job.ctx].k) * KSQ_W'(i_ctx[i_beat.job.ctx].k);
-      pre_len_log2_r[tag_r] <= beat_pre_len_log2;
+      job_r[tag_r].shots    <= i_ctx[i_beat.job.ctx].shots_coarse;
+      limit_r[tag_r].k_sq   <= KSQ_W'(beat_k) * KSQ_W'(beat_k);
+      limit_r[tag_r].t_max  <= beat_t_max;
+      limit_r[tag_r].energy <= i_beat.energy;
     end
-    if (accept && (i_beat.pair == PAIR_RANGE0)) begin
-      amb_r[tag_r] <= i_beat.amb_sum;
+    if (accept && i_beat.last) begin
+      job_r[tag_r].double_talk <= i_beat.double_talk;
     end
   end
 
@@ -167,18 +164,17 @@ module bk_peak
   // Stage A : input register
   // ==========================================================================
 
-  logic                   a_valid_r;
-  logic                   a_use_r;
-  logic    [  PAIR_W-1:0] a_pair_r;
-  lambda_t [         1:0] a_lambda_r;
-  live_t   [         1:0] a_live_r;
-  logic    [         1:0] a_nodata_r;
-  logic    [         1:0] a_sat_r;
-  amb_t                   a_amb_r;
-  logic                   a_last_r;
-  logic                   a_tag_r;
-  logic    [         2:0] a_pre_len_log2_r;
-  logic    [RADIUS_W-1:0] a_radius_r;
+  logic                 a_valid_r;
+  logic                 a_use_r;
+  logic  [  PAIR_W-1:0] a_pair_r;
+  mf_t   [         1:0] a_mf_r;
+  base_t [         1:0] a_base_r;
+  live_t [         1:0] a_live_r;
+  logic  [         1:0] a_nodata_r;
+  logic  [         1:0] a_sat_r;
+  logic                 a_last_r;
+  logic                 a_tag_r;
+  logic  [RADIUS_W-1:0] a_radius_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -192,21 +188,20 @@ module bk_peak
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      a_use_r          <= job_coarse && !i_beat.job.drop;
-      a_pair_r         <= i_beat.pair;
-      a_lambda_r       <= i_beat.lambda;
-      a_live_r         <= i_beat.live;
-      a_nodata_r       <= i_beat.nodata;
-      a_sat_r          <= i_beat.sat;
-      a_amb_r          <= i_beat.amb_sum;
-      a_tag_r          <= tag_r;
-      a_pre_len_log2_r <= beat_pre_len_log2;
-      a_radius_r       <= beat_radius;
+      a_use_r    <= job_coarse && !i_beat.job.drop;
+      a_pair_r   <= i_beat.pair;
+      a_mf_r     <= i_beat.mf;
+      a_base_r   <= i_beat.base;
+      a_live_r   <= i_beat.live;
+      a_nodata_r <= i_beat.nodata;
+      a_sat_r    <= i_beat.sat;
+      a_tag_r    <= tag_r;
+      a_radius_r <= beat_radius;
     end
   end
 
   // ==========================================================================
-  // Stage B : ambient-removed value
+  // Stage B : bins that take part
   // ==========================================================================
 
   pk_bin_t [         1:0] b_bin_r;
@@ -215,15 +210,13 @@ module bk_peak
   logic                   b_tag_r;
   logic    [RADIUS_W-1:0] b_radius_r;
   pk_bin_t [         1:0] b_bin_nxt;
-  logic                   a_range;
-
-  assign a_range = (a_pair_r >= PAIR_RANGE0);
 
   always_comb begin
     for (int x = 0; x < 2; x++) begin
-      b_bin_nxt[x].v    = (V_W'(a_lambda_r[x]) <<< a_pre_len_log2_r) - signed'(V_W'(a_amb_r));
-      b_bin_nxt[x].part = a_valid_r && a_use_r && a_range && !a_nodata_r[x];
+      b_bin_nxt[x].f    = a_mf_r[x];
+      b_bin_nxt[x].part = a_valid_r && a_use_r && !a_nodata_r[x];
       b_bin_nxt[x].live = a_live_r[x];
+      b_bin_nxt[x].base = a_base_r[x];
       b_bin_nxt[x].sat  = a_sat_r[x];
     end
   end
@@ -243,8 +236,9 @@ module bk_peak
   always_ff @(posedge i_clk) begin
     if (advance) begin
       for (int x = 0; x < 2; x++) begin
-        b_bin_r[x].v    <= b_bin_nxt[x].v;
+        b_bin_r[x].f    <= b_bin_nxt[x].f;
         b_bin_r[x].live <= b_bin_nxt[x].live;
+        b_bin_r[x].base <= b_bin_nxt[x].base;
         b_bin_r[x].sat  <= b_bin_nxt[x].sat;
       end
       b_pair_r   <= a_pair_r;
@@ -293,20 +287,18 @@ module bk_peak
   assign hold = window_last && (echo_busy || keep_busy);
 
   bk_peak_keep u_keep (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cand_valid  (advance && cand_valid),
-      .i_cand        (cand),
-      .i_end         (advance && window_last),
-      .i_tag         (cand_tag),
-      .i_k_sq        (k_sq_r),
-      .i_pre_len_log2(pre_len_log2_r),
-      .i_amb         (amb_r),
-      .o_load        (list_load),
-      .o_load_tag    (list_tag),
-      .o_list        (list),
-      .o_count       (list_count),
-      .o_busy        (keep_busy)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cand_valid(advance && cand_valid),
+      .i_cand      (cand),
+      .i_end       (advance && window_last),
+      .i_tag       (cand_tag),
+      .i_limit     (limit_r),
+      .o_load      (list_load),
+      .o_load_tag  (list_tag),
+      .o_list      (list),
+      .o_count     (list_count),
+      .o_busy      (keep_busy)
   );
 
   // ==========================================================================
@@ -325,7 +317,6 @@ module bk_peak
       .i_list     (list),
       .i_count    (list_count),
       .i_job      (job_r[list_tag]),
-      .i_amb      (amb_r[list_tag]),
       .o_busy     (echo_busy),
       .o_done     (echo_done),
       .o_done_tag (echo_done_tag),

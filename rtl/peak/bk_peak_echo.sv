@@ -15,7 +15,6 @@ module bk_peak_echo
     input pk_echo_t [    ECHOES-1:0] i_list,
     input logic     [ECHO_CNT_W-1:0] i_count,
     input pk_job_t                   i_job,
-    input amb_t                      i_amb,
 
     output logic o_busy,
     output logic o_done,
@@ -31,12 +30,13 @@ module bk_peak_echo
   // Widths and states
   // ==========================================================================
 
-  localparam int CONF_W = 57;
-  localparam int PROD_W = SHOTS_W + VPOS_W;
+  // The largest trial is 255^2 Q, below 2^65, and R is clamped below 2^66.
+  localparam int CONF_W = R_W + 1;
+  localparam int PROD_W = SHOTS_W + FPOS_W;
   localparam int SEL_W = 2;
 
-  localparam logic [5:0] STEP_SHIFT = 6'd25;  // 11 for Q, 14 for bit 7
-  localparam logic [4:0] SCALE_SHIFT = 5'd11;
+  localparam int STEP_SHIFT = 14;  // Q 2^(2i) for bit 7
+  localparam int SCALE_SHIFT = 11;
   localparam logic [15:0] INTENSITY_MAX = 16'hFFFF;
 
   typedef enum logic [2:0] {
@@ -60,27 +60,25 @@ module bk_peak_echo
   logic                                 coarse_r;
   logic                                 drop_r;
   logic                                 no_ref_r;
+  logic                                 double_talk_r;
   logic                                 col_last_r;
   logic     [   SHOTS_W-1:0]            shots_r;
-  logic     [           2:0]            pre_len_log2_r;
-  amb_t                                 amb_r;
   logic                                 tag_r;
   logic     [    ECHOES-1:0][SEL_W-1:0] rank_r;
   logic     [     SEL_W-1:0]            index_r;
 
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_IDLE) && i_load) begin
-      list_r         <= i_list;
-      count_r        <= i_count;
-      ch_r           <= i_job.ch;
-      coarse_r       <= i_job.coarse;
-      drop_r         <= i_job.drop;
-      no_ref_r       <= i_job.no_ref;
-      col_last_r     <= i_job.col_last;
-      shots_r        <= i_job.shots;
-      pre_len_log2_r <= i_job.pre_len_log2;
-      amb_r          <= i_amb;
-      tag_r          <= i_load_tag;
+      list_r        <= i_list;
+      count_r       <= i_count;
+      ch_r          <= i_job.ch;
+      coarse_r      <= i_job.coarse;
+      drop_r        <= i_job.drop;
+      no_ref_r      <= i_job.no_ref;
+      double_talk_r <= i_job.double_talk;
+      col_last_r    <= i_job.col_last;
+      shots_r       <= i_job.shots;
+      tag_r         <= i_load_tag;
     end
   end
 
@@ -113,7 +111,7 @@ module bk_peak_echo
 
   pk_echo_t              pick;
   logic     [RBIN_W-1:0] cur_bin_r;
-  logic     [   M_W-1:0] cur_m_r;
+  logic     [   R_W-1:0] cur_r_r;
   logic                  cur_sat_r;
   logic     [PROD_W-1:0] product_r;
 
@@ -129,9 +127,9 @@ module bk_peak_echo
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SETUP) begin
       cur_bin_r <= pick.bin;
-      cur_m_r   <= pick.m;
+      cur_r_r   <= pick.r;
       cur_sat_r <= pick.sat;
-      product_r <= PROD_W'(shots_r) * PROD_W'(pick.v);
+      product_r <= PROD_W'(shots_r) * PROD_W'(pick.f);
     end
   end
 
@@ -140,7 +138,7 @@ module bk_peak_echo
   // ==========================================================================
 
   // Bit i of c is tried with (c + 2^i)^2 Q = S + U + A, where S = c^2 Q,
-  // U = c Q 2^(i+1) and A = Q 2^(2i) with Q = A_sum P 2^11. S, U and A are
+  // U = c Q 2^(i+1) and A = Q 2^(2i) with Q = S2 b L. S, U and A are
   // updated by shifts and adds only, so the search needs no multiplier.
   logic [CONF_W-1:0] sum_r;
   logic [CONF_W-1:0] cross_r;
@@ -155,7 +153,7 @@ module bk_peak_echo
 
   // The compare is one four-operand sum beside the trial sum, rather than an
   // adder followed by a comparator, to keep the step inside one cycle.
-  assign margin   = (CONF_W + 1)'(cur_m_r) - (CONF_W + 1)'(sum_r) - (CONF_W + 1)'(cross_r)
+  assign margin   = (CONF_W + 1)'(cur_r_r) - (CONF_W + 1)'(sum_r) - (CONF_W + 1)'(cross_r)
       - (CONF_W + 1)'(step_r);
   assign take_bit = !margin[CONF_W];
 
@@ -163,7 +161,7 @@ module bk_peak_echo
     if (state_r == ST_SETUP) begin
       sum_r   <= '0;
       cross_r <= '0;
-      step_r  <= CONF_W'(amb_r) << (6'(pre_len_log2_r) + STEP_SHIFT);
+      step_r  <= CONF_W'(pick.q) << STEP_SHIFT;
       conf_r  <= '0;
       bit_r   <= 3'd7;
     end else if (state_r == ST_SEARCH) begin
@@ -187,7 +185,7 @@ module bk_peak_echo
   logic      [      15:0] intensity;
   echo_rec_t              echo;
 
-  assign scaled    = product_r >> (5'(pre_len_log2_r) + SCALE_SHIFT);
+  assign scaled    = product_r >> SCALE_SHIFT;
   assign intensity = (scaled > PROD_W'(INTENSITY_MAX)) ? INTENSITY_MAX : scaled[15:0];
 
   always_comb begin
@@ -195,7 +193,7 @@ module bk_peak_echo
     echo.beat        = BEAT_ECHO;
     echo.ch          = ch_r;
     echo.index       = index_r;
-    echo.double_talk = 1'b0;
+    echo.double_talk = double_talk_r;
     echo.no_ref      = no_ref_r;
     echo.saturated   = cur_sat_r;
     echo.coarse_only = 1'b1;

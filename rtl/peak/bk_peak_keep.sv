@@ -15,10 +15,8 @@ module bk_peak_keep
     input logic     i_end,
     input logic     i_tag,
 
-    // job values by tag
-    input logic [1:0][KSQ_W-1:0] i_k_sq,
-    input logic [1:0][      2:0] i_pre_len_log2,
-    input amb_t [1:0]            i_amb,
+    // threshold constants by tag
+    input pk_limit_t [1:0] i_limit,
 
     // finished list of a job
     output logic                      o_load,
@@ -27,6 +25,11 @@ module bk_peak_keep
     output logic     [ECHO_CNT_W-1:0] o_count,
     output logic                      o_busy
 );
+
+  localparam int MARGIN_SHIFT = 13;
+  localparam int SCALE_SHIFT = 11;
+  localparam logic [MC_W-1:0] MC_MAX = '1;
+  localparam logic [R_W-1:0] R_MAX = '1;
 
   // ==========================================================================
   // Stage 1 : candidate register
@@ -53,15 +56,25 @@ module bk_peak_keep
   end
 
   // ==========================================================================
-  // Stage 2 : v^2 and k^2 * A_sum
+  // Stage 2 : F * L, b * L, the margin and kq^2 * S2
   // ==========================================================================
 
-  logic                  s2_valid_r;
-  logic                  s2_end_r;
-  logic                  s2_tag_r;
-  pk_cand_t              s2_cand_r;
-  logic     [  SQ_W-1:0] s2_sq_r;
-  logic     [KAMB_W-1:0] s2_kamb_r;
+  logic                         s2_valid_r;
+  logic                         s2_end_r;
+  logic                         s2_tag_r;
+  logic      [      RBIN_W-1:0] s2_bin_r;
+  logic      [      FPOS_W-1:0] s2_f_r;
+  logic                         s2_sat_r;
+  logic      [         X_W-1:0] s2_x_r;
+  logic      [        BL_W-1:0] s2_bl_r;
+  logic      [        MG_W-1:0] s2_mg_r;
+  logic      [        KS_W-1:0] s2_ks_r;
+  logic      [        S2_W-1:0] s2_energy_r;
+  pk_limit_t                    s1_limit;
+  logic      [KSQ_W+TMAG_W-1:0] s1_margin;
+
+  assign s1_limit  = i_limit[s1_tag_r];
+  assign s1_margin = (KSQ_W + TMAG_W)'(s1_limit.k_sq) * (KSQ_W + TMAG_W)'(s1_limit.t_max);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -74,24 +87,41 @@ module bk_peak_keep
   end
 
   always_ff @(posedge i_clk) begin
-    s2_tag_r  <= s1_tag_r;
-    s2_cand_r <= s1_cand_r;
-    s2_sq_r   <= SQ_W'(s1_cand_r.v) * SQ_W'(s1_cand_r.v);
-    s2_kamb_r <= KAMB_W'(i_k_sq[s1_tag_r]) * KAMB_W'(i_amb[s1_tag_r]);
+    s2_tag_r    <= s1_tag_r;
+    s2_bin_r    <= s1_cand_r.bin;
+    s2_f_r      <= s1_cand_r.f;
+    s2_sat_r    <= s1_cand_r.sat;
+    s2_x_r      <= X_W'(s1_cand_r.f) * X_W'(s1_cand_r.live);
+    s2_bl_r     <= BL_W'(s1_cand_r.base) * BL_W'(s1_cand_r.live);
+    s2_mg_r     <= MG_W'(s1_margin >> MARGIN_SHIFT);
+    s2_ks_r     <= KS_W'(s1_limit.k_sq) * KS_W'(s1_limit.energy);
+    s2_energy_r <= s1_limit.energy;
   end
 
   // ==========================================================================
-  // Stage 3 : L * v^2 and the scaled threshold
+  // Stage 3 : M = F * L - Mg
   // ==========================================================================
 
+  // M is clamped below 2^31. M^2 * 2^11 then still exceeds every right-hand
+  // side and every confidence trial, so the clamp changes no result.
   logic              s3_valid_r;
   logic              s3_end_r;
   logic              s3_tag_r;
   logic [RBIN_W-1:0] s3_bin_r;
-  logic [VPOS_W-1:0] s3_v_r;
+  logic [FPOS_W-1:0] s3_f_r;
   logic              s3_sat_r;
-  logic [   M_W-1:0] s3_m_r;
-  logic [   C_W-1:0] s3_c_r;
+  logic              s3_pos_r;
+  logic [  MC_W-1:0] s3_mc_r;
+  logic [  BL_W-1:0] s3_bl_r;
+  logic [  KS_W-1:0] s3_ks_r;
+  logic [  S2_W-1:0] s3_energy_r;
+  logic [   X_W-1:0] s2_m;
+  logic              s2_pos;
+  logic              s2_big;
+
+  assign s2_pos = (s2_x_r > X_W'(s2_mg_r));
+  assign s2_m   = s2_x_r - X_W'(s2_mg_r);
+  assign s2_big = (s2_m[X_W-1:MC_W] != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -104,47 +134,123 @@ module bk_peak_keep
   end
 
   always_ff @(posedge i_clk) begin
-    s3_tag_r <= s2_tag_r;
-    s3_bin_r <= s2_cand_r.bin;
-    s3_v_r   <= s2_cand_r.v;
-    s3_sat_r <= s2_cand_r.sat;
-    s3_m_r   <= M_W'(s2_cand_r.live) * M_W'(s2_sq_r);
-    s3_c_r   <= C_W'(s2_kamb_r) << ({1'b0, i_pre_len_log2[s2_tag_r]} + 4'd3);
+    s3_tag_r    <= s2_tag_r;
+    s3_bin_r    <= s2_bin_r;
+    s3_f_r      <= s2_f_r;
+    s3_sat_r    <= s2_sat_r;
+    s3_pos_r    <= s2_pos;
+    s3_mc_r     <= s2_big ? MC_MAX : s2_m[MC_W-1:0];
+    s3_bl_r     <= s2_bl_r;
+    s3_ks_r     <= s2_ks_r;
+    s3_energy_r <= s2_energy_r;
   end
 
   // ==========================================================================
-  // Stage 4 : threshold
+  // Stages 4 and 5 : M^2, kq^2 * S2 * b * L and S2 * b * L
   // ==========================================================================
 
-  logic     s4_pass_r;
-  logic     s4_end_r;
-  logic     s4_tag_r;
-  pk_echo_t s4_echo_r;
+  logic [MSQ_W-1:0] s5_msq;
+  logic [LIM_W-1:0] s5_lim;
+  logic [  Q_W-1:0] s5_q;
+
+  bk_peak_mul #(
+      .A_W  (MC_W),
+      .B_W  (MC_W),
+      .PARTS(3)
+  ) u_square (
+      .i_clk    (i_clk),
+      .i_a      (s3_mc_r),
+      .i_b      (s3_mc_r),
+      .o_product(s5_msq)
+  );
+
+  bk_peak_mul #(
+      .A_W  (KS_W),
+      .B_W  (BL_W),
+      .PARTS(3)
+  ) u_limit (
+      .i_clk    (i_clk),
+      .i_a      (s3_ks_r),
+      .i_b      (s3_bl_r),
+      .o_product(s5_lim)
+  );
+
+  bk_peak_mul #(
+      .A_W  (S2_W),
+      .B_W  (BL_W),
+      .PARTS(3)
+  ) u_scale (
+      .i_clk    (i_clk),
+      .i_a      (s3_energy_r),
+      .i_b      (s3_bl_r),
+      .o_product(s5_q)
+  );
+
+  logic [1:0]             side_valid_r;
+  logic [1:0]             side_end_r;
+  logic [1:0]             side_tag_r;
+  logic [1:0][RBIN_W-1:0] side_bin_r;
+  logic [1:0][FPOS_W-1:0] side_f_r;
+  logic [1:0]             side_sat_r;
+  logic [1:0]             side_pos_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s4_pass_r <= 1'b0;
-      s4_end_r  <= 1'b0;
+      side_valid_r <= '0;
+      side_end_r   <= '0;
     end else begin
-      s4_pass_r <= s3_valid_r && (s3_m_r > M_W'(s3_c_r));
-      s4_end_r  <= s3_end_r;
+      side_valid_r <= {side_valid_r[0], s3_valid_r};
+      side_end_r   <= {side_end_r[0], s3_end_r};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s4_tag_r      <= s3_tag_r;
-    s4_echo_r.bin <= s3_bin_r;
-    s4_echo_r.v   <= s3_v_r;
-    s4_echo_r.m   <= s3_m_r;
-    s4_echo_r.sat <= s3_sat_r;
+    side_tag_r <= {side_tag_r[0], s3_tag_r};
+    side_bin_r <= {side_bin_r[0], s3_bin_r};
+    side_f_r   <= {side_f_r[0], s3_f_r};
+    side_sat_r <= {side_sat_r[0], s3_sat_r};
+    side_pos_r <= {side_pos_r[0], s3_pos_r};
   end
 
   // ==========================================================================
-  // Four strongest, sorted by v
+  // Stage 6 : threshold
   // ==========================================================================
 
-  // Entries are kept in decreasing v. A new peak goes behind entries of equal
-  // v, because it has the higher bin and ties go to the lower bin.
+  localparam int RW_W = MSQ_W + SCALE_SHIFT;
+
+  logic                s6_pass_r;
+  logic                s6_end_r;
+  logic                s6_tag_r;
+  pk_echo_t            s6_echo_r;
+  logic     [RW_W-1:0] s5_r_wide;
+
+  assign s5_r_wide = RW_W'(s5_msq) << SCALE_SHIFT;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s6_pass_r <= 1'b0;
+      s6_end_r  <= 1'b0;
+    end else begin
+      s6_pass_r <= side_valid_r[1] && side_pos_r[1] && (s5_r_wide > RW_W'(s5_lim));
+      s6_end_r  <= side_end_r[1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s6_tag_r      <= side_tag_r[1];
+    s6_echo_r.bin <= side_bin_r[1];
+    s6_echo_r.f   <= side_f_r[1];
+    s6_echo_r.r   <= (s5_r_wide[RW_W-1:R_W] != '0) ? R_MAX : s5_r_wide[R_W-1:0];
+    s6_echo_r.q   <= s5_q;
+    s6_echo_r.sat <= side_sat_r[1];
+  end
+
+  // ==========================================================================
+  // Four strongest, sorted by F
+  // ==========================================================================
+
+  // Entries are kept in decreasing F. A new peak goes behind entries of equal
+  // F, because it has the higher bin and ties go to the lower bin.
   pk_echo_t [    ECHOES-1:0] list_r;
   logic     [    ECHOES-1:0] used_r;
   pk_echo_t [    ECHOES-1:0] list_nxt;
@@ -154,16 +260,16 @@ module bk_peak_keep
 
   always_comb begin
     for (int k = 0; k < ECHOES; k++) begin
-      beats[k] = !used_r[k] || (s4_echo_r.v > list_r[k].v);
+      beats[k] = !used_r[k] || (s6_echo_r.f > list_r[k].f);
     end
 
     list_nxt = list_r;
     used_nxt = used_r;
-    if (s4_pass_r) begin
+    if (s6_pass_r) begin
       for (int k = 0; k < ECHOES; k++) begin
         if (beats[k]) begin
           if ((k == 0) || !beats[k-1]) begin
-            list_nxt[k] = s4_echo_r;
+            list_nxt[k] = s6_echo_r;
           end else begin
             list_nxt[k] = list_r[k-1];
           end
@@ -181,7 +287,7 @@ module bk_peak_keep
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       used_r <= '0;
-    end else if (s4_end_r) begin
+    end else if (s6_end_r) begin
       used_r <= '0;
     end else begin
       used_r <= used_nxt;
@@ -192,11 +298,11 @@ module bk_peak_keep
     list_r <= list_nxt;
   end
 
-  assign o_load     = s4_end_r;
-  assign o_load_tag = s4_tag_r;
+  assign o_load     = s6_end_r;
+  assign o_load_tag = s6_tag_r;
   assign o_list     = list_nxt;
   assign o_count    = count_nxt;
-  assign o_busy     = s1_end_r || s2_end_r || s3_end_r || s4_end_r;
+  assign o_busy     = s1_end_r || s2_end_r || s3_end_r || (side_end_r != '0) || s6_end_r;
 
   // ==========================================================================
   // Assertions
@@ -205,9 +311,9 @@ module bk_peak_keep
 `ifndef SYNTHESIS
   a_list_sorted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (!used_r[1] || (list_r[0].v >= list_r[1].v))
-      && (!used_r[2] || (list_r[1].v >= list_r[2].v))
-      && (!used_r[3] || (list_r[2].v >= list_r[3].v)));
+      (!used_r[1] || (list_r[0].f >= list_r[1].f))
+      && (!used_r[2] || (list_r[1].f >= list_r[2].f))
+      && (!used_r[3] || (list_r[2].f >= list_r[3].f)));
 
   a_list_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -215,8 +321,16 @@ module bk_peak_keep
 
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {s1_end_r, s2_end_r, s3_end_r, s4_end_r}
+      {s1_end_r, s2_end_r, s3_end_r, side_end_r, s6_end_r}
   ));
+
+  // a passing candidate has M > 0, so its F is positive
+  a_pass_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s6_pass_r |-> s6_echo_r.f != '0);
+
+  a_margin_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r |-> (s1_margin >> MARGIN_SHIFT) < (KSQ_W + TMAG_W)'(2 ** MG_W));
 `endif
 
 endmodule

@@ -36,15 +36,16 @@ module bk_peak_nms
   localparam int OLD_O = BINS - 2;
   localparam int OLD_E = BINS - 1;
 
-  logic signed [      V_W-1:0]             v_r        [BINS];
-  logic        [     BINS-1:0]             part_r;
-  live_t       [     BINS-1:0]             live_r;
-  logic        [     BINS-1:0]             sat_r;
-  logic        [     BINS-1:0]             left_ok_r;
-  logic        [     BINS-1:0]             right_ok_r;
-  logic        [WIN_PAIRS-1:0][PAIR_W-1:0] pair_r;
-  logic        [WIN_PAIRS-1:0]             tag_r;
-  logic        [WIN_PAIRS-1:0]             last_r;
+  mf_t                               f_r        [BINS];
+  logic  [     BINS-1:0]             part_r;
+  live_t [     BINS-1:0]             live_r;
+  base_t [     BINS-1:0]             base_r;
+  logic  [     BINS-1:0]             sat_r;
+  logic  [     BINS-1:0]             left_ok_r;
+  logic  [     BINS-1:0]             right_ok_r;
+  logic  [WIN_PAIRS-1:0][PAIR_W-1:0] pair_r;
+  logic  [WIN_PAIRS-1:0]             tag_r;
+  logic  [WIN_PAIRS-1:0]             last_r;
 
   // ==========================================================================
   // Compares of the new pair against the window
@@ -52,27 +53,28 @@ module bk_peak_nms
 
   // One compare per bin pair serves both sides: ge_even[k] is win[k] >= new
   // even bin, so it clears the new bin's left test and passes win[k]'s right
-  // test.
-  logic        [     DIST-1:0]             ge_even;
-  logic        [     DIST-2:0]             ge_odd;
-  logic                                    ge_pair;
-  logic        [     DIST-1:0]             near_even;
-  logic        [     DIST-2:0]             near_odd;
-  logic                                    left_even;
-  logic                                    left_odd;
-  logic                                    right_even;
-  logic        [     BINS-1:0]             right_upd;
+  // test. Jobs follow each other without a gap, so a window bin of the
+  // previous job is kept out of both tests by its tag.
+  logic  [     DIST-1:0]             ge_even;
+  logic  [     DIST-2:0]             ge_odd;
+  logic                              ge_pair;
+  logic  [     DIST-1:0]             near_even;
+  logic  [     DIST-2:0]             near_odd;
+  logic                              left_even;
+  logic                              left_odd;
+  logic                              right_even;
+  logic  [     BINS-1:0]             right_upd;
 
   always_comb begin
     for (int k = 0; k < DIST; k++) begin
-      ge_even[k]   = (v_r[k] >= i_bin[0].v);
-      near_even[k] = ((k + 1) <= int'(i_radius));
+      ge_even[k]   = (f_r[k] >= i_bin[0].f);
+      near_even[k] = ((k + 1) <= int'(i_radius)) && (tag_r[k/2] == i_tag);
     end
     for (int k = 0; k < DIST - 1; k++) begin
-      ge_odd[k]   = (v_r[k] >= i_bin[1].v);
-      near_odd[k] = ((k + 2) <= int'(i_radius));
+      ge_odd[k]   = (f_r[k] >= i_bin[1].f);
+      near_odd[k] = ((k + 2) <= int'(i_radius)) && (tag_r[k/2] == i_tag);
     end
-    ge_pair   = (i_bin[0].v >= i_bin[1].v);
+    ge_pair   = (i_bin[0].f >= i_bin[1].f);
 
     // strictly greater than every data bin before
     left_even = 1'b1;
@@ -121,19 +123,22 @@ module bk_peak_nms
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      v_r[0]        <= i_bin[1].v;
+      f_r[0]        <= i_bin[1].f;
       live_r[0]     <= i_bin[1].live;
+      base_r[0]     <= i_bin[1].base;
       sat_r[0]      <= i_bin[1].sat;
-      v_r[1]        <= i_bin[0].v;
+      f_r[1]        <= i_bin[0].f;
       live_r[1]     <= i_bin[0].live;
+      base_r[1]     <= i_bin[0].base;
       sat_r[1]      <= i_bin[0].sat;
       left_ok_r[0]  <= left_odd;
       left_ok_r[1]  <= left_even;
       right_ok_r[0] <= 1'b1;
       right_ok_r[1] <= right_even;
       for (int k = 0; k < BINS - 2; k++) begin
-        v_r[k+2]        <= v_r[k];
+        f_r[k+2]        <= f_r[k];
         live_r[k+2]     <= live_r[k];
+        base_r[k+2]     <= base_r[k];
         sat_r[k+2]      <= sat_r[k];
         left_ok_r[k+2]  <= left_ok_r[k];
         right_ok_r[k+2] <= right_upd[k];
@@ -150,26 +155,28 @@ module bk_peak_nms
   // Decision at age 8
   // ==========================================================================
 
-  logic              peak_even;
-  logic              peak_odd;
-  logic [RBIN_W-1:0] coarse_bin;
+  // The threshold needs F * L > Mg >= 0, so a maximum with F <= 0 is not
+  // passed on.
+  logic peak_even;
+  logic peak_odd;
 
   assign peak_even = part_r[OLD_E] && left_ok_r[OLD_E] && right_ok_r[OLD_E]
-      && !v_r[OLD_E][V_W-1] && (v_r[OLD_E] != '0);
+      && !f_r[OLD_E][MF_W-1] && (f_r[OLD_E] != '0);
   assign peak_odd  = part_r[OLD_O] && left_ok_r[OLD_O] && right_ok_r[OLD_O]
-      && !v_r[OLD_O][V_W-1] && (v_r[OLD_O] != '0);
+      && !f_r[OLD_O][MF_W-1] && (f_r[OLD_O] != '0);
 
   always_comb begin
-    coarse_bin = {pair_r[WIN_PAIRS-1], !peak_even};
     o_cand     = '0;
-    o_cand.bin = coarse_bin - BIN_RANGE0;
+    o_cand.bin = {pair_r[WIN_PAIRS-1], !peak_even};
     if (peak_even) begin
-      o_cand.v    = v_r[OLD_E][VPOS_W-1:0];
+      o_cand.f    = f_r[OLD_E][FPOS_W-1:0];
       o_cand.live = live_r[OLD_E];
+      o_cand.base = base_r[OLD_E];
       o_cand.sat  = sat_r[OLD_E];
     end else begin
-      o_cand.v    = v_r[OLD_O][VPOS_W-1:0];
+      o_cand.f    = f_r[OLD_O][FPOS_W-1:0];
       o_cand.live = live_r[OLD_O];
+      o_cand.base = base_r[OLD_O];
       o_cand.sat  = sat_r[OLD_O];
     end
   end
@@ -189,7 +196,7 @@ module bk_peak_nms
 
   a_peak_is_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cand_valid |-> (pair_r[WIN_PAIRS-1] >= PAIR_RANGE0));
+      o_cand_valid |-> (pair_r[WIN_PAIRS-1] <= PAIR_LAST));
 `endif
 
 endmodule

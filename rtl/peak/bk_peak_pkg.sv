@@ -10,13 +10,18 @@ package bk_peak_pkg;
   // Widths
   // ==========================================================================
 
-  localparam int V_W = 24;  // signed P * lambda - A_sum
-  localparam int VPOS_W = 21;  // v of a bin that passed v > 0
-  localparam int SQ_W = 42;  // v^2
-  localparam int M_W = 54;  // L * v^2
-  localparam int KSQ_W = 16;  // k^2
-  localparam int KAMB_W = 38;  // k^2 * A_sum
-  localparam int C_W = 48;  // k^2 * A_sum * P * 8
+  localparam int FPOS_W = MF_W - 1;  // F of a bin with F > 0
+  localparam int KSQ_W = 2 * K_W;  // kq^2
+  localparam int TMAG_W = TAP_W - 1;  // largest tap, at most 32767
+  localparam int X_W = FPOS_W + LIVE_W;  // F * L
+  localparam int MG_W = KSQ_W + TMAG_W - 13;  // (kq^2 * T) >> 13
+  localparam int BL_W = BASE_W + LIVE_W;  // b * L
+  localparam int KS_W = KSQ_W + S2_W;  // kq^2 * S2
+  localparam int MC_W = 31;  // M, clamped below 2^31
+  localparam int MSQ_W = 2 * MC_W;  // M^2
+  localparam int LIM_W = KS_W + BL_W;  // kq^2 * S2 * b * L
+  localparam int Q_W = S2_W + BL_W;  // S2 * b * L
+  localparam int R_W = 66;  // M^2 * 2^11, clamped
   localparam int RBIN_W = 10;  // range bin
   localparam int ECHOES = 4;
   localparam int ECHO_CNT_W = 3;
@@ -27,11 +32,8 @@ package bk_peak_pkg;
 
   localparam int WIN_PAIRS = 9;  // suppression window, pair ages 0 to 8
 
-  localparam logic [PAIR_W-1:0] PAIR_RANGE0 = 9'd32;  // first range pair
-  localparam logic [PAIR_W-1:0] PAIR_LAST = 9'd383;
-  localparam logic [RBIN_W-1:0] BIN_RANGE0 = 10'd64;
+  localparam logic [PAIR_W-1:0] PAIR_LAST = PAIR_W'(unsigned'(RANGE_PAIRS - 1));
   localparam logic [ECHO_CNT_W-1:0] ECHO_LIMIT = 3'd4;
-  localparam logic [2:0] PRE_LEN_LOG2_MAX = 3'd6;
   localparam logic [RADIUS_W-1:0] RADIUS_MIN = 4'd1;
 
   // ==========================================================================
@@ -40,25 +42,28 @@ package bk_peak_pkg;
 
   // one bin in the suppression window
   typedef struct packed {
-    logic signed [V_W-1:0] v;
-    logic                  part;  // range bin with data
-    live_t                 live;
-    logic                  sat;
+    mf_t   f;
+    logic  part;  // bin with data in a coarse job
+    live_t live;
+    base_t base;
+    logic  sat;
   } pk_bin_t;
 
   // local maximum leaving the window
   typedef struct packed {
     logic [RBIN_W-1:0] bin;
-    logic [VPOS_W-1:0] v;
+    logic [FPOS_W-1:0] f;
     live_t             live;
+    base_t             base;
     logic              sat;
   } pk_cand_t;
 
   // kept echo
   typedef struct packed {
     logic [RBIN_W-1:0] bin;
-    logic [VPOS_W-1:0] v;
-    logic [M_W-1:0]    m;    // L * v^2
+    logic [FPOS_W-1:0] f;
+    logic [R_W-1:0]    r;    // M^2 * 2^11
+    logic [Q_W-1:0]    q;    // S2 * b * L
     logic              sat;
   } pk_echo_t;
 
@@ -68,9 +73,16 @@ package bk_peak_pkg;
     logic               coarse;
     logic               drop;
     logic               no_ref;
+    logic               double_talk;
     logic               col_last;
     logic [SHOTS_W-1:0] shots;
-    logic [2:0]         pre_len_log2;
   } pk_job_t;
+
+  // threshold constants of a job
+  typedef struct packed {
+    logic [KSQ_W-1:0]  k_sq;
+    logic [TMAG_W-1:0] t_max;
+    logic [S2_W-1:0]   energy;
+  } pk_limit_t;
 
 endpackage

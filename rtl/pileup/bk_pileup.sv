@@ -5,10 +5,13 @@
 module bk_pileup
   import bk_pkg::*;
   import bk_pileup_pkg::*;
-(
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
+#(
+    parameter int NUM_CH = 32
+) (
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input ctx_t      [NUM_CTX-1:0]             i_ctx,
+    input chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
 
     input  logic     i_valid,
     output logic     o_ready,
@@ -46,19 +49,22 @@ module bk_pileup
   logic      [1:0] operand_zero;
   bin_tag_t  [1:0] operand_bin;
 
-  bk_pileup_live u_live (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_ctx   (i_ctx),
-      .i_enable(advance),
-      .i_valid (i_valid),
-      .i_beat  (i_beat),
-      .o_valid (operand_valid),
-      .o_tag   (operand_tag),
-      .o_live  (operand_live),
-      .o_rest  (operand_rest),
-      .o_zero  (operand_zero),
-      .o_bin   (operand_bin)
+  bk_pileup_live #(
+      .NUM_CH(NUM_CH)
+  ) u_live (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ctx     (i_ctx),
+      .i_chan_ctx(i_chan_ctx),
+      .i_enable  (advance),
+      .i_valid   (i_valid),
+      .i_beat    (i_beat),
+      .o_valid   (operand_valid),
+      .o_tag     (operand_tag),
+      .o_live    (operand_live),
+      .o_rest    (operand_rest),
+      .o_zero    (operand_zero),
+      .o_bin     (operand_bin)
   );
 
   // ==========================================================================
@@ -197,10 +203,10 @@ module bk_pileup
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  coarse_jobs_only :
+  known_job_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.job.kind == JOB_COARSE)
-  else $error("pile-up received a non-coarse job");
+    i_valid |-> i_beat.job.kind inside {JOB_REF, JOB_COARSE})
+  else $error("pile-up received a zoom job");
 
   input_held_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -222,21 +228,29 @@ module bk_pileup
   else $error("log lanes out of step");
 
   // beat order within a job
+  logic              expect_start_r;
   seg_e              expect_seg_r;
   logic [PAIR_W-1:0] expect_pair_r;
+  logic              in_ref;
+  seg_e              want_seg;
+  logic [PAIR_W-1:0] want_pair;
+
+  assign in_ref    = (i_beat.job.kind == JOB_REF);
+  assign want_seg  = expect_start_r ? (in_ref ? SEG_BINS : SEG_SPAN_ENTRY) : expect_seg_r;
+  assign want_pair = expect_start_r ? '0 : expect_pair_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      expect_seg_r  <= SEG_SPAN_ENTRY;
-      expect_pair_r <= '0;
+      expect_start_r <= 1'b1;
+      expect_seg_r   <= SEG_SPAN_ENTRY;
+      expect_pair_r  <= '0;
     end else if (i_valid && o_ready) begin
-      if (i_beat.last) begin
-        expect_seg_r  <= SEG_SPAN_ENTRY;
-        expect_pair_r <= '0;
-      end else if (i_beat.seg != SEG_BINS && i_beat.pair == ENTRY_PAIRS_U - 1'b1) begin
+      expect_start_r <= i_beat.last;
+      if (i_beat.seg != SEG_BINS && i_beat.pair == ENTRY_PAIRS_U - 1'b1) begin
         expect_seg_r  <= (i_beat.seg == SEG_SPAN_ENTRY) ? SEG_GATE_ENTRY : SEG_BINS;
         expect_pair_r <= '0;
       end else begin
+        expect_seg_r  <= i_beat.seg;
         expect_pair_r <= i_beat.pair + 1'b1;
       end
     end
@@ -244,13 +258,30 @@ module bk_pileup
 
   beats_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.seg == expect_seg_r && i_beat.pair == expect_pair_r)
+    i_valid |-> i_beat.seg == want_seg && i_beat.pair == want_pair)
   else $error("job beats out of order");
 
   last_on_final_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.last == (i_beat.seg == SEG_BINS && i_beat.pair == BIN_PAIRS_U - 1'b1))
+    i_valid |-> i_beat.last == (i_beat.seg == SEG_BINS
+                                && i_beat.pair == (in_ref ? REF_PAIRS_U : BIN_PAIRS_U) - 1'b1))
   else $error("last flag misplaced");
+
+  // a job keeps its descriptor
+  job_kind_e       job_kind_r;
+  logic [CH_W-1:0] job_ch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid && o_ready) begin
+      job_kind_r <= i_beat.job.kind;
+      job_ch_r   <= i_beat.job.ch;
+    end
+  end
+
+  job_kind_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && !expect_start_r |-> i_beat.job.kind == job_kind_r && i_beat.job.ch == job_ch_r)
+  else $error("job changed inside a job");
 `endif
 // verilog_format: on
 

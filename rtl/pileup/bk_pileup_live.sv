@@ -5,11 +5,14 @@
 module bk_pileup_live
   import bk_pkg::*;
   import bk_pileup_pkg::*;
-(
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
-    input logic               i_enable,
+#(
+    parameter int NUM_CH = 32
+) (
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input ctx_t      [NUM_CTX-1:0]             i_ctx,
+    input chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
+    input logic                                i_enable,
 
     input logic     i_valid,
     input rd_beat_t i_beat,
@@ -26,13 +29,18 @@ module bk_pileup_live
   // Beat context
   // ==========================================================================
 
+  localparam int CH_SEL_W = $clog2(NUM_CH);
+
   // only the pile-up fields of the context are read
   /* verilator lint_off UNUSEDSIGNAL */
   ctx_t                   ctx;
   chan_cfg_t              chan;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                   is_ref;
+  count_t    [       1:0] beat_trunc;
   logic                   take_entry;
   logic                   take_bins;
+  logic                   take_end;
   logic      [DBIN_W-1:0] dead_bins;
   logic                   gate_region;
   logic      [       6:0] pre_len;
@@ -41,9 +49,12 @@ module bk_pileup_live
   logic      [       6:0] ambient_start;
 
   assign ctx        = i_ctx[i_beat.job.ctx];
-  assign chan       = ctx.chan[i_beat.job.ch];
+  assign chan       = i_chan_ctx[i_beat.job.ctx][i_beat.job.ch[CH_SEL_W-1:0]];
+  assign is_ref     = (i_beat.job.kind == JOB_REF);
+  assign beat_trunc = is_ref ? '0 : i_beat.trunc;
   assign take_entry = i_enable && i_valid && (i_beat.seg != SEG_BINS);
   assign take_bins  = i_enable && i_valid && (i_beat.seg == SEG_BINS);
+  assign take_end   = take_bins && i_beat.last;
 
   // The bin that holds the end of the dead time is counted as live, because
   // on average only half of it is dead.
@@ -121,19 +132,20 @@ module bk_pileup_live
   endfunction
 
   // The pair sums are formed first to keep one adder in each recurrence.
-  assign pair_trunc = hits_t'(i_beat.trunc[0]) + hits_t'(i_beat.trunc[1]);
+  assign pair_trunc = hits_t'(beat_trunc[0]) + hits_t'(beat_trunc[1]);
   assign pair_hist  = hits_t'(i_beat.hist[0]) + hits_t'(i_beat.hist[1]);
-  assign trunc_mid  = trunc_add(trunc_sum_r, hits_t'(i_beat.trunc[0]));
+  assign trunc_mid  = trunc_add(trunc_sum_r, hits_t'(beat_trunc[0]));
   assign trunc_end  = trunc_add(trunc_sum_r, pair_trunc);
   assign prefix_mid = prefix_r + prefix_t'(i_beat.hist[0]);
   assign prefix_end = prefix_r + prefix_t'(pair_hist);
 
-  // Entry beats always lead a job, so they restart the running sums.
+  // Entry beats lead a coarse job and restart the running sums. A reference
+  // job has no entry beats, so the last beat of every job clears them too.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trunc_sum_r <= '0;
       prefix_r    <= '0;
-    end else if (take_entry) begin
+    end else if (take_entry || take_end) begin
       trunc_sum_r <= '0;
       prefix_r    <= '0;
     end else if (take_bins) begin
@@ -184,7 +196,7 @@ module bk_pileup_live
         even_history_r[q] <= '0;
         odd_history_r[q]  <= '0;
       end
-    end else if (take_entry) begin
+    end else if (take_entry || take_end) begin
       for (int q = 1; q <= HISTORY; q++) begin
         even_history_r[q] <= '0;
         odd_history_r[q]  <= '0;
@@ -219,12 +231,17 @@ module bk_pileup_live
       gate_offset             = {1'b0, bin} - PRE_BINS_U11 - {1'b0, chan.gate_start};
 
       count_bin[b].hist       = i_beat.hist[b];
-      count_bin[b].trunc      = i_beat.trunc[b];
+      count_bin[b].trunc      = beat_trunc[b];
       count_bin[b].trunc_sum  = (b == 0) ? trunc_sum_r : trunc_mid;
       count_bin[b].prefix     = (b == 0) ? prefix_r : prefix_mid;
       count_bin[b].prefix_old = window_old[b];
 
-      if (bin < SLOTS_U) begin
+      // reference bins have no entry counts, gate or ambient
+      if (is_ref) begin
+        count_bin[b].entry_use  = 1'b0;
+        count_bin[b].entry_gate = 1'b0;
+        count_bin[b].entry_slot = '0;
+      end else if (bin < SLOTS_U) begin
         count_bin[b].entry_use  = 1'b1;
         count_bin[b].entry_gate = 1'b0;
         count_bin[b].entry_slot = bin[SLOT_W-1:0];
@@ -234,10 +251,11 @@ module bk_pileup_live
         count_bin[b].entry_slot = gate_offset[SLOT_W-1:0];
       end
 
-      count_bin[b].out_gate = (bin >= PRE_BINS_U)
+      count_bin[b].out_gate = !is_ref && (bin >= PRE_BINS_U)
                            && ((bin - PRE_BINS_U < chan.gate_start)
                             || (bin - PRE_BINS_U > chan.gate_end));
-      count_bin[b].ambient = (bin >= CBIN_W'(ambient_start)) && (bin < CBIN_W'(ambient_end));
+      count_bin[b].ambient = !is_ref && (bin >= CBIN_W'(ambient_start))
+                          && (bin < CBIN_W'(ambient_end));
     end
   end
 
@@ -433,6 +451,18 @@ module bk_pileup_live
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     take_entry |-> i_beat.pair < ENTRY_PAIRS_U)
   else $error("entry beat pair out of range");
+
+  ref_pair_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_bins && is_ref |-> i_beat.pair < REF_PAIRS_U)
+  else $error("reference beat pair out of range");
+
+  if (NUM_CH < NUM_CH_MAX) begin : g_narrow
+    channel_in_build :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid |-> is_ref || i_beat.job.ch < CH_W'(NUM_CH))
+    else $error("channel outside the build");
+  end
 
   bins_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take_bins |-> i_beat.pair < BIN_PAIRS_U)

@@ -23,6 +23,7 @@ package bk_pileup_pkg;
   localparam int HISTORY_W = 5;
   localparam int ENTRY_PAIRS = 16;
   localparam int BIN_PAIRS = 384;
+  localparam int REF_PAIRS = 32;
   localparam int AMB_PAIR_MIN = 32;  // first pair of range bin 0
 
   // unsigned forms for compares
@@ -34,6 +35,7 @@ package bk_pileup_pkg;
   localparam logic [CBIN_W:0] SLOTS_U11 = (CBIN_W + 1)'(unsigned'(ENTRY_SLOTS));
   localparam logic [PAIR_W-1:0] ENTRY_PAIRS_U = PAIR_W'(unsigned'(ENTRY_PAIRS));
   localparam logic [PAIR_W-1:0] BIN_PAIRS_U = PAIR_W'(unsigned'(BIN_PAIRS));
+  localparam logic [PAIR_W-1:0] REF_PAIRS_U = PAIR_W'(unsigned'(REF_PAIRS));
   localparam logic [PAIR_W-1:0] AMB_PAIR_U = PAIR_W'(unsigned'(AMB_PAIR_MIN));
 
   typedef logic [PREFIX_W-1:0] prefix_t;

@@ -8,9 +8,14 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from unit.seq.bk_fields import (COL_INFO, JOB_COARSE, SEG_BINS,
-                                SEG_GATE_ENTRY, SEG_SPAN_ENTRY, default_ctx,
-                                pack, pack_ctx_array, unpack_beat)
+from bk_layout import JOB, JOB_W, ctx_array, ctx_word, pack, unpack
+
+JOB_REF, JOB_COARSE = 0, 1
+SEG_SPAN_ENTRY, SEG_GATE_ENTRY, SEG_BINS = range(3)
+COL_INFO = [("addr", 6), ("seq", 16), ("ctx", 2), ("bank", 1), ("drop", 1),
+            ("overrun", 1)]
+RD_BEAT = [("job", JOB_W), ("seg", 2), ("pair", 9), ("hist1", 12),
+           ("hist0", 12), ("trunc1", 12), ("trunc0", 12), ("last", 1)]
 
 HIST_RD_LAT = 2
 RELEASE_WAIT = 4
@@ -18,6 +23,12 @@ REF_PAIRS = 32
 SEGMENTS = [(SEG_SPAN_ENTRY, 432, 16), (SEG_GATE_ENTRY, 448, 16),
             (SEG_BINS, 0, 384)]
 BEATS_PER_CH = 416
+
+
+def unpack_beat(word):
+    beat = unpack(RD_BEAT, word)
+    beat["job"] = unpack(JOB, beat["job"])
+    return beat
 
 
 # =============================================================================
@@ -52,9 +63,17 @@ class Engines:
             values[peak[1]] = peak[2]
         return values
 
-    def expected(self, info, ctx, no_ref):
+    def expected(self, info, no_ref):
         half = self.num_ch // 2
         beats, reads = [], []
+        for pair in range(REF_PAIRS):
+            hist = self.ref_word(info["bank"], pair)
+            job = dict(kind=JOB_REF, ch=0, ctx=info["ctx"], no_ref=0,
+                       overrun=info["overrun"], col_first=0, col_last=0,
+                       col_addr=info["addr"], col_seq=info["seq"])
+            beats.append(dict(job=job, seg=SEG_BINS, pair=pair,
+                              hist0=hist[0], hist1=hist[1], trunc0=0,
+                              trunc1=0, last=int(pair == REF_PAIRS - 1)))
         for ch in range(self.num_ch):
             eng, local = divmod(ch, half)
             for seg, base, count in SEGMENTS:
@@ -87,8 +106,9 @@ class Bench:
         self.dut = dut
         self.num_ch = num_ch
         self.model = Engines(num_ch)
-        self.ctxs = [default_ctx(), default_ctx(ref_min=4),
-                     default_ctx(ref_enable=0), default_ctx(ref_min=0)]
+        self.ctxs = [ctx_word(), ctx_word(),
+                     ctx_word(ref_enable=0),
+                     ctx_word(ref_min=0)]
         self.rng = random.Random(seed)
         self.ready_prob = ready_prob
         self.cycle = 0
@@ -107,7 +127,7 @@ class Bench:
     async def reset(self):
         dut = self.dut
         dut.i_rst_n.value = 0
-        dut.i_ctx.value = pack_ctx_array(self.ctxs)
+        dut.i_ctx.value = ctx_array(self.ctxs)
         dut.i_abort.value = 0
         dut.i_col_done.value = 0
         dut.i_col_info.value = 0
@@ -243,7 +263,7 @@ def check_column(bench, info, no_ref, generation):
     """Compare reads and beats of one column with the engine model."""
     saved = bench.model.generation[info["bank"]]
     bench.model.generation[info["bank"]] = generation
-    beats, reads = bench.model.expected(info, bench.ctxs[info["ctx"]], no_ref)
+    beats, reads = bench.model.expected(info, no_ref)
     bench.model.generation[info["bank"]] = saved
     got = [strip(b) for b in column_beats(bench, info["seq"])]
     assert len(got) == len(beats), (len(got), len(beats))
@@ -312,7 +332,7 @@ async def backpressure(dut):
     reads0, expect0 = check_column(bench, first, no_ref=0, generation=0)
     reads1, expect1 = check_column(bench, second, no_ref=1, generation=0)
     assert reads0 == expect0 and reads1 == expect1
-    assert len(bench.beats) == 2 * num_ch * BEATS_PER_CH
+    assert len(bench.beats) == 2 * (REF_PAIRS + num_ch * BEATS_PER_CH)
 
 
 @cocotb.test()
@@ -394,6 +414,6 @@ async def reset_mid_column(dut):
     bench.post(bench.cycle + 1, info)
     await bench.idle()
     assert max(bench.col_done) == bench.reset_outputs[-1][0] + 1
-    assert len(bench.beats) == beats_before + num_ch * BEATS_PER_CH
+    assert len(bench.beats) == beats_before + REF_PAIRS + num_ch * BEATS_PER_CH
     assert [b for _, b in bench.bank_done] == [1]
     check_column(bench, info, no_ref=1, generation=0)

@@ -2,6 +2,7 @@
 # peak_tb.py : directed and random tests of bk_peak
 # =============================================================================
 
+import math
 import random
 
 import cocotb
@@ -9,52 +10,27 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from bk_model import Context, PileupOut, detect
+from bk_layout import JOB, JOB_W, ctx_array, ctx_word, pack
+from bk_model import Context, Filtered, detect_filtered, tap_max, template_energy
 from bk_model.records import Echo, Header, encode_echo, encode_header
 
 NUM_CTX = 4
-PAIRS = 384
+PAIRS = 352
 BINS = 2 * PAIRS
-RANGE_PAIR0 = 32
+MF_MAX = (1 << 23) - 1
+MF_MIN = -(1 << 23)
 
 REC_START, REC_ECHO, REC_END, REC_END_DROP = range(4)
 KIND_NAMES = {REC_START: "START", REC_ECHO: "ECHO", REC_END: "END", REC_END_DROP: "END_DROP"}
 JOB_REF, JOB_COARSE, JOB_ZOOM = range(3)
 
-# =============================================================================
-# Packing of bk_pkg records, fields MSB first
-# =============================================================================
+# mf_beat_t, fields MSB first
+BEAT = [("job", JOB_W), ("pair", 9), ("mf1", 24), ("mf0", 24), ("base1", 16), ("base0", 16),
+        ("live1", 12), ("live0", 12), ("nodata", 2), ("sat", 2), ("energy", 21),
+        ("tap_max", 16), ("double_talk", 1), ("last", 1)]
 
-CHAN_CFG_W = 31
-CTX_TAIL = [
-    ("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7), ("g", 3),
-    ("quantum", 4), ("hist_start", 10), ("dead_time", 10), ("ref_start", 14),
-    ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
-    ("live_floor", 12), ("k", 8), ("radius", 4),
-]
-CTX_W = 32 * CHAN_CFG_W + sum(w for _, w in CTX_TAIL)
-JOB = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
-       ("overrun", 1), ("col_first", 1), ("col_last", 1), ("col_addr", 6),
-       ("col_seq", 16)]
-BEAT = [("job", sum(w for _, w in JOB)), ("pair", 9), ("lambda1", 16), ("lambda0", 16),
-        ("live1", 12), ("live0", 12), ("nodata", 2), ("sat", 2), ("amb", 22), ("last", 1)]
-
-
-def pack(fields, values):
-    word = 0
-    for name, w in fields:
-        value = int(values.get(name, 0))
-        assert 0 <= value < (1 << w), f"{name}={value}"
-        word = (word << w) | value
-    return word
-
-
-def pack_ctx_array(ctxs):
-    word = 0
-    for ctx in reversed(ctxs):
-        tail = {name: int(getattr(ctx, name)) for name, _ in CTX_TAIL}
-        word = (word << CTX_W) | pack(CTX_TAIL, tail)
-    return word
+SINGLE_TAP = (0,) * 7 + (0x4000,) + (0,) * 8
+DEFAULT_TAPS = (0,) * 6 + (0x2000, 0x4000, 0x2000) + (0,) * 7
 
 
 # =============================================================================
@@ -62,17 +38,21 @@ def pack_ctx_array(ctxs):
 # =============================================================================
 
 class Job:
-    """One coarse job: the pile-up output of one channel and its descriptor."""
+    """One coarse job: the matched-filter output of one channel and its descriptor."""
 
-    def __init__(self, ch, ctx, ctx_index, amb, lam, live, nodata, sat, **desc):
+    def __init__(self, ch, ctx, ctx_index, mf, base, live, nodata, sat, taps=DEFAULT_TAPS,
+                 double_talk=0, **desc):
         self.ch = ch
         self.ctx = ctx
         self.ctx_index = ctx_index
-        self.amb = amb
-        self.lam = lam
-        self.live = live
-        self.nodata = nodata
-        self.sat = sat
+        self.mf = list(mf)
+        self.base = list(base)
+        self.live = list(live)
+        self.nodata = list(nodata)
+        self.sat = list(sat)
+        self.energy = template_energy(taps)
+        self.tap_max = tap_max(taps)
+        self.double_talk = double_talk
         self.kind = desc.get("kind", JOB_COARSE)
         self.drop = desc.get("drop", 0)
         self.no_ref = desc.get("no_ref", 0)
@@ -89,67 +69,88 @@ class Job:
             "no_ref": self.no_ref, "overrun": self.overrun, "col_first": self.col_first,
             "col_last": self.col_last, "col_addr": self.col_addr, "col_seq": self.col_seq})
         even, odd = 2 * pair, 2 * pair + 1
-        # the ambient sum is valid from the first range pair only
-        amb = self.amb if pair >= RANGE_PAIR0 else self.junk.randrange(1 << 22)
+        last = pair == PAIRS - 1
+        # only the last beat's double-talk flag counts
+        double_talk = self.double_talk if last else self.junk.randrange(2)
         return pack(BEAT, {
             "job": job, "pair": pair,
-            "lambda1": self.lam[odd] & 0xFFFF, "lambda0": self.lam[even] & 0xFFFF,
+            "mf1": self.mf[odd] & 0xFFFFFF, "mf0": self.mf[even] & 0xFFFFFF,
+            "base1": self.base[odd], "base0": self.base[even],
             "live1": self.live[odd], "live0": self.live[even],
             "nodata": (self.nodata[odd] << 1) | self.nodata[even],
             "sat": (self.sat[odd] << 1) | self.sat[even],
-            "amb": amb, "last": int(pair == PAIRS - 1)})
+            "energy": self.energy, "tap_max": self.tap_max,
+            "double_talk": double_talk, "last": int(last)})
+
+    def filtered(self):
+        return Filtered(mf=np.array(self.mf, dtype=np.int64),
+                        base=np.array(self.base, dtype=np.int64),
+                        live=np.array(self.live, dtype=np.int64),
+                        nodata=np.array(self.nodata, dtype=bool),
+                        sat=np.array(self.sat, dtype=bool),
+                        energy=self.energy, tap_max=self.tap_max,
+                        double_talk=bool(self.double_talk))
 
     def expected(self):
         """Echo beats of this job from the reference model."""
         if self.drop or self.kind != JOB_COARSE:
             return []
-        out = PileupOut(
-            lambda_q=np.array(self.lam, dtype=np.int64),
-            live=np.array(self.live, dtype=np.int64),
-            nodata=np.array(self.nodata, dtype=bool),
-            sat=np.array(self.sat, dtype=bool),
-            live_raw=np.array(self.live, dtype=np.int64))
         beats = []
-        for index, echo in enumerate(detect(self.ctx, self.ch, out, self.amb)):
+        for index, echo in enumerate(detect_filtered(self.ctx, self.filtered())):
             beats.append((REC_ECHO, encode_echo(Echo(
                 channel=self.ch, index=index, range=echo.range, intensity=echo.intensity,
                 confidence=echo.confidence, saturated=echo.saturated,
-                coarse_only=True, no_ref=bool(self.no_ref), double_talk=False))))
+                coarse_only=True, no_ref=bool(self.no_ref),
+                double_talk=echo.double_talk))))
         return beats
 
 
-def flat_job(ch, ctx, ctx_index, base=100, amb=None, live=128, **desc):
-    lam = [base] * BINS
-    amb = ctx.pre_len * base if amb is None else amb
-    return Job(ch, ctx, ctx_index, amb, lam, [live] * BINS, [0] * BINS, [0] * BINS, **desc)
+def flat_job(ch, ctx, ctx_index, level=0, base=100, live=128, **desc):
+    return Job(ch, ctx, ctx_index, [level] * BINS, [base] * BINS, [live] * BINS,
+               [0] * BINS, [0] * BINS, **desc)
 
 
 def add_bump(job, range_bin, height, width=1):
-    centre = 64 + range_bin
     for offset in range(-width, width + 1):
-        index = centre + offset
-        if 64 <= index < BINS:
-            job.lam[index] += height // (1 + abs(offset))
+        index = range_bin + offset
+        if 0 <= index < BINS:
+            job.mf[index] = clamp_mf(job.mf[index] + height // (1 + abs(offset)))
+
+
+def clamp_mf(value):
+    return max(MF_MIN, min(MF_MAX, value))
+
+
+def random_taps(rng):
+    kind = rng.randrange(4)
+    if kind == 0:
+        return DEFAULT_TAPS
+    if kind == 1:
+        return SINGLE_TAP
+    if kind == 2:
+        return tuple(rng.randrange(-32768, 32768) for _ in range(16))
+    return tuple(rng.choice([0, 0, rng.randrange(-8000, 20000)]) for _ in range(16))
 
 
 def random_job(rng, ch, ctx, ctx_index, **desc):
-    base = rng.choice([0, 20, 150, 400, rng.randrange(0, 2000)])
-    lam = [max(-32768, min(32767, base + int(rng.gauss(0, 1 + base // 8)))) for _ in range(BINS)]
-    amb = max(0, ctx.pre_len * base + rng.randrange(-50, 50))
-    amb = min(amb, (1 << 22) - 1)
-    live = [rng.choice([ctx.shots_coarse, rng.randrange(0, 4096)]) for _ in range(BINS)]
+    level = rng.choice([0, 20, 150, 400, rng.randrange(0, 2000)])
+    spread = 1 + level // 4
+    mf = [clamp_mf(int(rng.gauss(0, spread))) for _ in range(BINS)]
+    base = [rng.choice([0, level, rng.randrange(0, 65536), rng.randrange(0, 300)])
+            for _ in range(BINS)]
+    live = [rng.choice([ctx.shots_coarse, rng.randrange(1, 4096), 4095]) for _ in range(BINS)]
     nodata = [int(rng.random() < 0.03) for _ in range(BINS)]
     sat = [int(rng.random() < 0.02) for _ in range(BINS)]
-    job = Job(ch, ctx, ctx_index, amb, lam, live, nodata, sat, **desc)
+    job = Job(ch, ctx, ctx_index, mf, base, live, nodata, sat, taps=random_taps(rng),
+              double_talk=rng.randrange(2), **desc)
     for _ in range(rng.randrange(0, 8)):
-        add_bump(job, rng.randrange(704), rng.choice([50, 300, 2000, 12000]), rng.randrange(0, 3))
-    for i in range(BINS):
-        job.lam[i] = max(-32768, min(32767, job.lam[i]))
+        add_bump(job, rng.randrange(BINS), rng.choice([50, 300, 2000, 12000, 200000]),
+                 rng.randrange(0, 3))
     if rng.random() < 0.2:
         # plateau of equal values, ties are resolved by bin
-        start = 64 + rng.randrange(600)
+        start = rng.randrange(BINS - 30)
         for i in range(start, start + rng.randrange(2, 30)):
-            job.lam[i] = base + 500
+            job.mf[i] = level + 500
     return job
 
 
@@ -198,7 +199,8 @@ class Harness:
         dut.i_rst_n.value = 0
         dut.i_valid.value = 0
         dut.i_beat.value = 0
-        dut.i_ctx.value = pack_ctx_array(self.ctxs)
+        dut.i_ctx.value = ctx_array([ctx_word(shots_coarse=ctx.shots_coarse, k=ctx.k,
+                                              radius=ctx.radius) for ctx in self.ctxs])
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -257,13 +259,16 @@ def describe(record):
     return f"{KIND_NAMES[kind]} {data:016x}"
 
 
-def make_ctx(k=0x50, radius=2, pre_len_log2=6, shots=128):
+def make_ctx(k=0x50, radius=2, shots=128):
     ctx = Context()
     ctx.k = k
     ctx.radius = radius
-    ctx.pre_len_log2 = pre_len_log2
     ctx.shots_coarse = shots
     return ctx
+
+
+def echo_count(records):
+    return sum(1 for kind, _ in records if kind == REC_ECHO)
 
 
 def report(dut, faults):
@@ -277,25 +282,81 @@ def report(dut, faults):
 # =============================================================================
 
 @cocotb.test()
-async def single_peak(dut):
-    """One echo in one channel, with values worked out by hand."""
+async def worked_example(dut):
+    """Threshold and confidence boundaries with values worked out by hand."""
     ctxs = [make_ctx() for _ in range(NUM_CTX)]
     h = Harness(dut, ctxs)
     await h.start()
-    job = flat_job(5, ctxs[0], 0, base=100, live=128)
-    add_bump(job, 300, 2000)
+    # Single tap: S2 = 16384, T = 16384, kq = 80, so Mg = 6400 * 16384 >> 13
+    # = 12800. With L = 128 and F = 200, M = 25600 - 12800 = 12800 and
+    # M^2 * 2^11 = 625 * 2^29, while c^2 * S2 * b * L = c^2 * b * 2^21.
+    job = flat_job(5, ctxs[0], 0, level=0, base=16, live=128, taps=SINGLE_TAP)
+    # b = 16: c^2 * 16 <= 160000 up to c = 100, equality at 100
+    job.mf[300] = 200
+    # b = 25: kq^2 * 25 = 160000 equals the left side, so no echo
+    job.mf[500] = 200
+    job.base[500] = 25
+    # b = 24: passes, c^2 * 24 <= 160000 up to c = 81
+    job.mf[600] = 200
+    job.base[600] = 24
+    # F = 100 gives M = 0, so no echo
+    job.mf[100] = 100
     jobs = column([job], col_addr=3, col_seq=9, no_ref=1)
     await h.send(jobs)
     await h.drain()
 
     faults = h.compare(jobs)
-    # v = 64 * 2100 - 6400 = 128000, intensity = 128 * 128000 >> 17 = 125,
-    # confidence: c^2 * 6400 * 64 * 2048 <= 128 * 128000^2 holds up to c = 50,
-    # with equality at 50
-    word = encode_echo(Echo(channel=5, index=0, range=300 * 256 + 128, intensity=125,
-                            confidence=50, no_ref=True))
-    if (REC_ECHO, word) not in h.records:
-        faults.append("worked example echo missing")
+    # intensity = 128 * 200 >> 11 = 12
+    want = [encode_echo(Echo(channel=5, index=0, range=300 * 256 + 128, intensity=12,
+                             confidence=100, no_ref=True)),
+            encode_echo(Echo(channel=5, index=1, range=600 * 256 + 128, intensity=12,
+                             confidence=81, no_ref=True))]
+    got = [data for kind, data in h.records if kind == REC_ECHO]
+    if got != want:
+        faults.append(f"worked example: got {[hex(w) for w in got]}, "
+                      f"expected {[hex(w) for w in want]}")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def threshold_boundary(dut):
+    """Isolated peaks one step below, at and above the threshold and confidence edges."""
+    rng = random.Random(4242)
+    ctxs = [make_ctx(k=rng.randrange(1, 256), radius=1, shots=rng.randrange(1, 4096))
+            for _ in range(NUM_CTX)]
+    h = Harness(dut, ctxs)
+    await h.start()
+    jobs = []
+    tried = 0
+    for number in range(24):
+        ctx_index = number % NUM_CTX
+        ctx = ctxs[ctx_index]
+        job = flat_job(number % 32, ctx, ctx_index, level=0, taps=random_taps(rng))
+        energy, tmag = job.energy, job.tap_max
+        margin = (ctx.k * ctx.k * tmag) >> 13
+        # four peaks per job, so that every decision shows in the records
+        for centre in rng.sample(range(2, BINS - 2, 8), 4):
+            live = rng.choice([1, 7, 128, rng.randrange(1, 4096), 4095])
+            base = rng.choice([1, rng.randrange(1, 65536), 65535])
+            c = rng.choice([ctx.k, ctx.k, rng.randrange(256)])
+            # M with M^2 * 2^11 near c^2 * S2 * b * L, then F from M
+            m = math.isqrt((c * c * energy * base * live) >> 11)
+            f = (m + margin) // live + rng.choice([-1, 0, 0, 1])
+            job.mf[centre] = clamp_mf(max(f, 1))
+            job.live[centre] = live
+            job.base[centre] = base
+            tried += 1
+        jobs.append(job)
+    for col in range(0, len(jobs), 4):
+        column(jobs[col:col + 4], col_addr=col, col_seq=col)
+    await h.send(jobs)
+    await h.drain(400)
+    faults = h.compare(jobs)
+    passed = sum(len(job.expected()) for job in jobs)
+    dut._log.info(f"{passed} of {tried} boundary peaks pass in the model, "
+                  f"echo records {echo_count(h.records)}")
+    if not 0 < passed < tried:
+        faults.append("boundary peaks all pass or all fail")
     report(dut, faults)
 
 
@@ -307,9 +368,10 @@ async def echoes_one_bin_apart(dut):
     await h.start()
     jobs = []
     for ctx_index in (0, 1):
-        job = flat_job(ctx_index, ctxs[ctx_index], ctx_index, base=50)
-        for r, height in ((100, 900), (102, 800), (200, 700), (201, 700), (400, 600), (403, 650)):
-            job.lam[64 + r] += height
+        job = flat_job(ctx_index, ctxs[ctx_index], ctx_index, level=50)
+        for r, height in ((100, 900), (102, 800), (200, 700), (201, 700), (400, 600),
+                          (403, 650)):
+            job.mf[r] += height
         jobs.append(job)
     jobs = column(jobs, col_addr=1, col_seq=2)
     await h.send(jobs)
@@ -325,16 +387,19 @@ async def ties_and_plateaus(dut):
     await h.start()
     jobs = []
     for ctx_index in range(3):
-        job = flat_job(ctx_index, ctxs[ctx_index], ctx_index, base=30)
+        job = flat_job(ctx_index, ctxs[ctx_index], ctx_index, level=30)
         for r in (50, 90, 130, 170, 210, 250):
-            job.lam[64 + r] += 1000
+            job.mf[r] += 1000
         for r in range(400, 420):
-            job.lam[64 + r] += 1000
-        job.nodata[64 + 600] = 1
-        job.lam[64 + 601] += 1000
-        job.lam[64 + 599] += 1000
+            job.mf[r] += 1000
+        job.nodata[600] = 1
+        job.mf[601] += 1000
+        job.mf[599] += 1000
+        # first and last range bins, with no bin beyond them
+        job.mf[0] += 1000
+        job.mf[703] += 1000
         jobs.append(job)
-    jobs.append(flat_job(3, ctxs[0], 0, base=200))
+    jobs.append(flat_job(3, ctxs[0], 0, level=200))
     jobs = column(jobs, col_addr=4, col_seq=5)
     await h.send(jobs)
     await h.drain()
@@ -342,30 +407,55 @@ async def ties_and_plateaus(dut):
 
 
 @cocotb.test()
-async def no_ambient_and_saturation(dut):
-    """Zero ambient gives confidence 255, large N and v give the largest intensity."""
-    ctxs = [make_ctx(shots=4095, k=0xFF), make_ctx(pre_len_log2=0, k=0x10), make_ctx(), make_ctx()]
+async def wide_values(dut):
+    """Largest F, N, kq, S2 and b: intensity clamp, M of 2^31 and more, b = 0."""
+    ctxs = [make_ctx(shots=4095, k=0xFF), make_ctx(k=0x10, shots=4095), make_ctx(), make_ctx()]
     h = Harness(dut, ctxs)
     await h.start()
-    job = flat_job(7, ctxs[0], 0, base=0, amb=0, live=4095)
-    add_bump(job, 10, 32767)
-    add_bump(job, 700, 200)
-    job.sat[64 + 10] = 1
-    job2 = flat_job(8, ctxs[1], 1, base=300, live=4095)
-    add_bump(job2, 20, 32000)
-    job2.lam[64 + 703] = 32767
-    job2.sat[64 + 703] = 1
-    jobs = column([job, job2], col_addr=63, col_seq=0xFFFF, overrun=1)
+    loud = (32767,) * 16
+    job = flat_job(7, ctxs[0], 0, level=0, base=0, live=4095, taps=loud)
+    job.mf[10] = MF_MAX
+    job.sat[10] = 1
+    job.mf[700] = 300
+    job2 = flat_job(8, ctxs[1], 1, level=0, base=65535, live=4095, taps=loud)
+    job2.mf[20] = 5000
+    job2.mf[200] = 600000
+    job2.mf[703] = MF_MAX
+    job2.sat[703] = 1
+    job3 = flat_job(9, ctxs[0], 0, level=-1000, base=65535, live=4095,
+                    taps=(-32768,) + (0,) * 15)
+    job3.mf[400] = MF_MAX
+    job3.mf[401] = MF_MIN
+    jobs = column([job, job2, job3], col_addr=63, col_seq=0xFFFF, overrun=1)
     await h.send(jobs)
     await h.drain()
     faults = h.compare(jobs)
     echoes = [data for kind, data in h.records if kind == REC_ECHO]
-    # N * v stays below 65536 << (pre_len_log2 + 11) for every legal N and
-    # lambda, so the clamp cannot be reached; the largest values are checked
-    if not any(((data >> 16) & 0xFFFF) >= 63000 for data in echoes):
-        faults.append("no intensity near the top of the range seen")
+    if not any(((data >> 16) & 0xFFFF) == 0xFFFF for data in echoes):
+        faults.append("no clamped intensity seen")
     if not any(((data >> 8) & 0xFF) == 255 for data in echoes):
         faults.append("no confidence of 255 seen")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def double_talk_flag(dut):
+    """The double-talk flag comes from the last beat of the job."""
+    ctxs = [make_ctx() for _ in range(NUM_CTX)]
+    h = Harness(dut, ctxs)
+    await h.start()
+    jobs = []
+    for ch, flag in enumerate((1, 0, 1)):
+        job = flat_job(ch, ctxs[0], 0, level=0, double_talk=flag)
+        add_bump(job, 100 + 50 * ch, 20000)
+        jobs.append(job)
+    jobs = column(jobs, col_addr=2, col_seq=3)
+    await h.send(jobs)
+    await h.drain()
+    faults = h.compare(jobs)
+    flags = [(data >> 54) & 1 for kind, data in h.records if kind == REC_ECHO]
+    if flags != [1, 0, 1]:
+        faults.append(f"double-talk flags {flags}")
     report(dut, faults)
 
 
@@ -399,18 +489,16 @@ async def back_to_back_columns(dut):
     faults = h.compare(jobs)
     if h.stalls:
         faults.append(f"{h.stalls} stall cycles inside columns")
-    dut._log.info(f"start-of-column waits {h.first_stalls}, "
-                  f"echo records {sum(1 for k, _ in h.records if k == REC_ECHO)}")
+    dut._log.info(f"start-of-column waits {h.first_stalls}, echo records {echo_count(h.records)}")
     report(dut, faults)
 
 
 @cocotb.test()
 async def random_jobs(dut):
-    """Random contexts, data and input gaps against the model."""
+    """Random contexts, templates, data and input gaps against the model."""
     rng = random.Random(20261220)
     ctxs = [make_ctx(k=rng.randrange(256), radius=rng.randrange(1, 16),
-                     pre_len_log2=rng.randrange(7), shots=rng.randrange(1, 4096))
-            for _ in range(NUM_CTX)]
+                     shots=rng.randrange(1, 4096)) for _ in range(NUM_CTX)]
     h = Harness(dut, ctxs)
     await h.start()
     jobs = []
@@ -423,7 +511,7 @@ async def random_jobs(dut):
     await h.send(jobs, rng=rng, gap=0.2)
     await h.drain()
     faults = h.compare(jobs)
-    dut._log.info(f"echo records {sum(1 for k, _ in h.records if k == REC_ECHO)}")
+    dut._log.info(f"echo records {echo_count(h.records)}")
     report(dut, faults)
 
 
@@ -435,7 +523,7 @@ async def reset_midstream(dut):
     await h.start()
     rng = random.Random(5)
     first = column([random_job(rng, 1, ctxs[0], 0)], 1, 1)
-    add_bump(first[0], 50, 5000)
+    add_bump(first[0], 50, 50000)
     driver = cocotb.start_soon(h.send(first))
     for _ in range(150):
         await FallingEdge(dut.i_clk)
@@ -451,7 +539,7 @@ async def reset_midstream(dut):
     h.records.clear()
     dut.i_rst_n.value = 1
     jobs = column([random_job(rng, ch, ctxs[0], 0) for ch in (2, 3)], 2, 2)
-    add_bump(jobs[0], 100, 5000)
+    add_bump(jobs[0], 100, 50000)
     await h.send(jobs)
     await h.drain()
     faults += h.compare(jobs)
@@ -462,8 +550,8 @@ async def reset_midstream(dut):
 async def random_dense(dut):
     """Many peaks per job, every radius, no input gaps."""
     rng = random.Random(77)
-    ctxs = [make_ctx(k=rng.randrange(0, 64), radius=r, pre_len_log2=rng.randrange(7),
-                     shots=rng.randrange(1, 4096)) for r in (1, 5, 9, 15)]
+    ctxs = [make_ctx(k=rng.randrange(0, 64), radius=r, shots=rng.randrange(1, 4096))
+            for r in (1, 5, 9, 15)]
     h = Harness(dut, ctxs)
     await h.start()
     jobs = []
@@ -471,13 +559,12 @@ async def random_dense(dut):
     for col in range(6):
         picks = sorted(rng.sample(range(32), rng.randrange(2, 6)))
         col_jobs = []
-        for i, ch in enumerate(picks):
+        for ch in picks:
             ctx_index = rng.randrange(NUM_CTX)
             job = random_job(rng, ch, ctxs[ctx_index], ctx_index)
             for _ in range(rng.randrange(5, 25)):
-                add_bump(job, rng.randrange(704), rng.choice([400, 800, 1600]), rng.randrange(0, 2))
-            for index in range(BINS):
-                job.lam[index] = max(-32768, min(32767, job.lam[index]))
+                add_bump(job, rng.randrange(BINS), rng.choice([4000, 8000, 16000]),
+                         rng.randrange(0, 2))
             col_jobs.append(job)
             crowded += int(len(job.expected()) == 4)
         jobs += column(col_jobs, col_addr=col, col_seq=col)
@@ -486,8 +573,9 @@ async def random_dense(dut):
     faults = h.compare(jobs)
     if h.stalls:
         faults.append(f"{h.stalls} stall cycles inside columns")
-    dut._log.info(f"jobs with four echoes {crowded}, "
-                  f"echo records {sum(1 for k, _ in h.records if k == REC_ECHO)}")
+    if crowded == 0:
+        faults.append("no job kept four echoes")
+    dut._log.info(f"jobs with four echoes {crowded}, echo records {echo_count(h.records)}")
     report(dut, faults)
 
 
@@ -500,7 +588,7 @@ async def other_job_kinds(dut):
     rng = random.Random(9)
     jobs = [random_job(rng, ch, ctxs[0], 0) for ch in range(3)]
     for job in jobs:
-        add_bump(job, rng.randrange(704), 4000)
+        add_bump(job, rng.randrange(BINS), 40000)
     jobs = column(jobs, col_addr=12, col_seq=13)
     jobs[1].kind = JOB_ZOOM
     await h.send(jobs)

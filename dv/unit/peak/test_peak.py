@@ -15,6 +15,7 @@ from bk_runner import RTL, run  # noqa: E402
 SOURCES = [
     RTL / "pkg" / "bk_pkg.sv",
     RTL / "peak" / "bk_peak_pkg.sv",
+    RTL / "peak" / "bk_peak_mul.sv",
     RTL / "peak" / "bk_peak_nms.sv",
     RTL / "peak" / "bk_peak_keep.sv",
     RTL / "peak" / "bk_peak_echo.sv",
@@ -22,10 +23,12 @@ SOURCES = [
 ]
 
 TESTS = [
-    "single_peak",
+    "worked_example",
+    "threshold_boundary",
     "echoes_one_bin_apart",
     "ties_and_plateaus",
-    "no_ambient_and_saturation",
+    "wide_values",
+    "double_talk_flag",
     "dropped_column",
     "back_to_back_columns",
     "random_jobs",

@@ -6,6 +6,7 @@ import math
 from dataclasses import dataclass, field
 
 import numpy as np
+from bk_layout import CTX_W, chan_array, ctx_word
 
 COARSE_BINS = 768
 PRE_BINS = 64
@@ -21,14 +22,6 @@ JOB_FIELDS = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
               ("overrun", 1), ("col_first", 1), ("col_last", 1),
               ("col_addr", 6), ("col_seq", 16)]
 
-CHAN_FIELDS = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
-
-CTX_TAIL_FIELDS = [("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7),
-                   ("g", 3), ("quantum", 4), ("hist_start", 10),
-                   ("dead_time", 10), ("ref_start", 14), ("ref_min", 12),
-                   ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
-                   ("live_floor", 12), ("k", 8), ("radius", 4)]
-
 RD_BEAT_FIELDS = [("job", 36), ("seg", 2), ("pair", 9), ("hist1", 12),
                   ("hist0", 12), ("trunc1", 12), ("trunc0", 12), ("last", 1)]
 
@@ -36,6 +29,8 @@ LAM_BEAT_FIELDS = [("job", 36), ("pair", 9), ("lambda1", 16), ("lambda0", 16),
                    ("live1", 12), ("live0", 12), ("nodata", 2), ("sat", 2),
                    ("amb_sum", 22), ("last", 1)]
 
+REF_BINS = 64
+JOB_REF = 0
 JOB_COARSE = 1
 SEG_SPAN_ENTRY = 0
 SEG_GATE_ENTRY = 1
@@ -64,9 +59,6 @@ def unpack(value, fields):
     return result
 
 
-CTX_W = 32 * width(CHAN_FIELDS) + width(CTX_TAIL_FIELDS)
-
-
 @dataclass
 class Context:
     shots_coarse: int = 128
@@ -76,26 +68,28 @@ class Context:
     live_floor: int = 0
     gates: list = field(default_factory=lambda: [(0, 703)] * 32)
 
-    def pack(self):
-        chans = 0
-        for ch in reversed(range(32)):
-            start, end = self.gates[ch]
-            chans = (chans << width(CHAN_FIELDS)) | pack(
-                {"gate_start": start, "gate_end": end, "enable": 1}, CHAN_FIELDS)
-        tail = pack({"shots_coarse": self.shots_coarse, "shots_zoom": 1,
-                     "columns": 1, "g": 4, "quantum": 1,
-                     "dead_time": self.dead_time,
-                     "pre_len_log2": self.pre_len_log2, "guard": self.guard,
-                     "live_floor": self.live_floor, "radius": 1},
-                    CTX_TAIL_FIELDS)
-        return (chans << width(CTX_TAIL_FIELDS)) | tail
+    def word(self):
+        return ctx_word(shots_coarse=self.shots_coarse, shots_zoom=1,
+                        dead_time=self.dead_time,
+                        pre_len_log2=self.pre_len_log2, guard=self.guard,
+                        live_floor=self.live_floor, radius=1)
+
+    def chans(self):
+        return [{"gate_start": start, "gate_end": end}
+                for start, end in self.gates]
 
 
 def pack_contexts(contexts):
+    """ctx_t [NUM_CTX-1:0] of the contexts, slot 0 first."""
     value = 0
     for ctx in reversed(contexts):
-        value = (value << CTX_W) | ctx.pack()
+        value = (value << CTX_W) | ctx.word()
     return value
+
+
+def pack_channels(contexts, num_ch):
+    """chan_cfg_t [NUM_CTX-1:0][num_ch-1:0] of the contexts."""
+    return chan_array([ctx.chans() for ctx in contexts], num_ch)
 
 
 @dataclass
@@ -128,28 +122,61 @@ class Job:
         return job, beats
 
 
+@dataclass
+class RefJob:
+    """Reference job: the 64 reference counts, with junk in the trunc fields."""
+    ctx_index: int
+    hist: np.ndarray
+    junk: np.ndarray = None
+    seq: int = 0
+    ch: int = 0
+    ref: bool = True
+
+    def beats(self):
+        job = pack({"kind": JOB_REF, "ctx": self.ctx_index,
+                    "col_addr": self.seq % 64, "col_seq": self.seq}, JOB_FIELDS)
+        junk = np.zeros(REF_BINS, dtype=np.int64) if self.junk is None else self.junk
+        beats = []
+        for pair in range(REF_BINS // 2):
+            beats.append(pack({"job": job, "seg": SEG_BINS, "pair": pair,
+                               "hist0": self.hist[2 * pair],
+                               "hist1": self.hist[2 * pair + 1],
+                               "trunc0": junk[2 * pair],
+                               "trunc1": junk[2 * pair + 1],
+                               "last": int(pair == REF_BINS // 2 - 1)},
+                              RD_BEAT_FIELDS))
+        return job, beats
+
+
 # =============================================================================
 # Float64 model of the bin equations
 # =============================================================================
 
 def float_model(job, ctx):
-    """Per-bin results of the live-shot count and corrected rate in float64."""
+    """Per-bin results of the live-shot count and corrected rate in float64.
+
+    A reference job has no truncation, entry counts, gate or ambient, so only
+    the dead-time window is taken from its counts.
+    """
+    ref = getattr(job, "ref", False)
+    bins = REF_BINS if ref else COARSE_BINS
     h = job.hist.astype(np.int64)
-    t = job.trunc.astype(np.int64)
+    t = np.zeros(bins, dtype=np.int64) if ref else job.trunc.astype(np.int64)
     n = ctx.shots_coarse
     dbin = max(0, min(ctx.dead_time >> 4, 32) - 1)
-    gate_start, gate_end = ctx.gates[job.ch]
-    index = np.arange(COARSE_BINS)
+    gate_start, gate_end = (0, bins) if ref else ctx.gates[job.ch]
+    index = np.arange(bins)
 
     trunc_before = np.concatenate(([0], np.cumsum(t)[:-1]))
     prefix = np.concatenate(([0], np.cumsum(h)))
     dead = prefix[index] - prefix[np.maximum(0, index - dbin)]
 
-    entry = np.zeros(COARSE_BINS, dtype=np.int64)
-    span_suffix = np.cumsum(job.span[::-1].astype(np.int64))[::-1]
-    gate_suffix = np.cumsum(job.gate[::-1].astype(np.int64))[::-1]
-    entry[:ENTRY_SLOTS] += span_suffix
-    if gate_start > 0 and gate_end >= gate_start:
+    entry = np.zeros(bins, dtype=np.int64)
+    if not ref:
+        span_suffix = np.cumsum(job.span[::-1].astype(np.int64))[::-1]
+        gate_suffix = np.cumsum(job.gate[::-1].astype(np.int64))[::-1]
+        entry[:ENTRY_SLOTS] += span_suffix
+    if not ref and gate_start > 0 and gate_end >= gate_start:
         start = PRE_BINS + gate_start
         for offset in range(ENTRY_SLOTS):
             if start + offset < COARSE_BINS:
@@ -158,7 +185,7 @@ def float_model(job, ctx):
     hits = h + t
     live = n - trunc_before - dead - entry
     rbin = index - PRE_BINS
-    out_gate = (index >= PRE_BINS) & ((rbin < gate_start) | (rbin > gate_end))
+    out_gate = (~np.bool_(ref)) & (index >= PRE_BINS) & ((rbin < gate_start) | (rbin > gate_end))
     nodata = out_gate | (live < max(ctx.live_floor, 1))
     cover = hits >= live
     sat = (h == COUNT_MAX) | (~nodata & cover)
@@ -170,6 +197,8 @@ def float_model(job, ctx):
     pre_len = 1 << min(ctx.pre_len_log2, 6)
     guard = min(ctx.guard, PRE_BINS - pre_len)
     ambient = (index >= PRE_BINS - guard - pre_len) & (index < PRE_BINS - guard)
+    if ref:
+        ambient[:] = False
 
     return {
         "live": np.clip(live, 0, COUNT_MAX),
@@ -180,7 +209,7 @@ def float_model(job, ctx):
         "sat": sat,
         "lambda": lam * LSB,
         "ambient": ambient,
-        "amb_sum": float(np.sum(lam[ambient]) * LSB),
+        "amb_sum": float(np.sum(lam[ambient]) * LSB) if ambient.any() else 0.0,
         "hits": hits,
     }
 
@@ -287,6 +316,30 @@ def photon_job(rng, ch, ctx_index, ctx, ambient_rate, targets, keep_limit,
     return Job(ch=ch, ctx_index=ctx_index,
                hist=np.minimum(hist, COUNT_MAX), trunc=np.minimum(trunc, COUNT_MAX),
                span=np.minimum(span, COUNT_MAX), gate=np.minimum(gate, COUNT_MAX))
+
+
+def reference_job(rng, ctx_index, ctx, pulse_bin, pulse, ambient_rate=0.002):
+    """Reference counts of ctx.shots_coarse shots with a laser pulse.
+
+    The reference lane sees the outgoing pulse near pulse_bin with a mean
+    count of pulse per shot. Dead time is bin-quantized as in photon_job.
+    """
+    n = ctx.shots_coarse
+    dbin = min(ctx.dead_time >> 4, 32)
+    rate = np.full(REF_BINS, ambient_rate, dtype=float)
+    for offset, share in ((-1, 0.2), (0, 1.0), (1, 0.4), (2, 0.1)):
+        if 0 <= pulse_bin + offset < REF_BINS:
+            rate[pulse_bin + offset] += pulse * share
+    detect = 1.0 - np.exp(-rate)
+    hist = np.zeros(REF_BINS, dtype=np.int64)
+    last = np.full(n, -10_000)
+    for position in range(REF_BINS):
+        live = position > last + dbin
+        hit = live & (rng.random(n) < detect[position])
+        last[hit] = position
+        hist[position] += hit.sum()
+    junk = rng.integers(0, COUNT_MAX + 1, REF_BINS)
+    return RefJob(ctx_index=ctx_index, hist=np.minimum(hist, COUNT_MAX), junk=junk)
 
 
 def random_job(rng, ch, ctx_index, max_count=COUNT_MAX):

@@ -14,14 +14,25 @@ from cocotb.triggers import FallingEdge, ReadOnly
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import pileup_model as pm  # noqa: E402
+import bk_model  # noqa: E402
 
 LAMBDA_LIMIT = 0.70   # LSB per bin against float64
 
 COVER_POINTS = ["data", "hits_cover_live", "hist_full", "out_of_gate",
                 "below_floor", "live_negative", "span_entry", "gate_entry",
-                "dead_window", "truncated"]
+                "dead_window", "truncated", "reference"]
 SEED = int(os.environ.get("PILEUP_SEED", "2026"))
 PAIRS = pm.COARSE_BINS // 2
+REF_PAIRS = pm.REF_BINS // 2
+
+
+def job_pairs(job):
+    return REF_PAIRS if getattr(job, "ref", False) else PAIRS
+
+
+def set_contexts(dut, contexts):
+    dut.i_ctx.value = pm.pack_contexts(contexts)
+    dut.i_chan_ctx.value = pm.pack_channels(contexts, int(dut.NUM_CH.value))
 
 
 # =============================================================================
@@ -48,7 +59,7 @@ class Harness:
     async def start(self, contexts):
         dut = self.dut
         cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
-        dut.i_ctx.value = pm.pack_contexts(contexts)
+        set_contexts(dut, contexts)
         dut.i_valid.value = 0
         dut.i_beat.value = 0
         dut.i_ready.value = 0
@@ -102,9 +113,12 @@ class Harness:
         beats = []
         for job in jobs:
             beats.extend(job.beats()[1])
-        out = await self.run(beats, len(jobs) * PAIRS)
-        for number, job in enumerate(jobs):
-            self.check(job, contexts[job.ctx_index], out[number * PAIRS:(number + 1) * PAIRS])
+        out = await self.run(beats, sum(job_pairs(job) for job in jobs))
+        start = 0
+        for job in jobs:
+            end = start + job_pairs(job)
+            self.check(job, contexts[job.ctx_index], out[start:end])
+            start = end
 
     # -------------------------------------------------------------------------
     # Checks
@@ -117,14 +131,17 @@ class Harness:
         amb_exact = int(np.sum(exact[model["ambient"]]))
         pre_len = 1 << min(ctx.pre_len_log2, 6)
 
+        ref = getattr(job, "ref", False)
+        pairs = job_pairs(job)
         self.tally(job, ctx, model)
         fields = [pm.unpack(word, pm.LAM_BEAT_FIELDS) for word in out]
-        assert len(fields) == PAIRS
+        assert len(fields) == pairs
         for pair, beat in enumerate(fields):
-            where = f"ch {job.ch} seq {job.seq} pair {pair}"
+            kind = "ref" if ref else f"ch {job.ch}"
+            where = f"{kind} seq {job.seq} pair {pair}"
             assert beat["job"] == job_word, where
             assert beat["pair"] == pair, where
-            assert beat["last"] == int(pair == PAIRS - 1), where
+            assert beat["last"] == int(pair == pairs - 1), where
             for b in range(2):
                 i = 2 * pair + b
                 lam = beat[f"lambda{b}"]
@@ -141,14 +158,36 @@ class Harness:
                 if not model["zero"][i]:
                     self.data_bins += 1
                     self.max_error = max(self.max_error, error)
-            if pair >= 32:
+            if ref:
+                self.check_ref_model(job, ctx, beat, pair, where)
+            if pair >= 32 and not ref:
                 assert beat["amb_sum"] == amb_exact, f"amb_sum at {where}"
                 assert abs(beat["amb_sum"] - model["amb_sum"]) <= LAMBDA_LIMIT * pre_len, where
             else:
                 assert beat["amb_sum"] == 0, f"amb_sum before range bins at {where}"
 
+    def check_ref_model(self, job, ctx, beat, pair, where):
+        """Reference bins against the bit-exact model of the model package."""
+        model_ctx = bk_model.Context(shots_coarse=ctx.shots_coarse,
+                                     dead_time=min(ctx.dead_time, 512),
+                                     live_floor=ctx.live_floor)
+        expect = bk_model.ref_beats(model_ctx, job.hist)[pair]
+        for b in range(2):
+            lam = beat[f"lambda{b}"]
+            lam = lam - (1 << 16) if lam >= 1 << 15 else lam
+            got = (lam, beat[f"live{b}"], (beat["nodata"] >> b) & 1, (beat["sat"] >> b) & 1)
+            want = (int(expect["lambda"][b]), int(expect["live"][b]),
+                    int(expect["nodata"][b]), int(expect["sat"][b]))
+            assert got == want, f"bk_model reference bin at {where} bin {2 * pair + b}: {got} != {want}"
+
     def tally(self, job, ctx, model):
         data = ~model["nodata"]
+        if getattr(job, "ref", False):
+            self.cover["reference"] += 1
+            self.cover["data"] += int(data.sum())
+            self.cover["hits_cover_live"] += int((data & (model["hits"] >= model["live_raw"])).sum())
+            self.cover["hist_full"] += int((job.hist == pm.COUNT_MAX).sum())
+            return
         out_gate = model["nodata"] & (model["live_raw"] >= max(ctx.live_floor, 1))
         gate_start, gate_end = ctx.gates[job.ch]
         gate_region = gate_start > 0 and gate_end >= gate_start
@@ -197,7 +236,7 @@ async def log_grid(dut):
         contexts = [pm.Context(shots_coarse=int(total), dead_time=0) for total in batch]
         while len(contexts) < 4:
             contexts.append(pm.Context())
-        dut.i_ctx.value = pm.pack_contexts(contexts)
+        set_contexts(dut, contexts)
         jobs = []
         for ctx_index, total in enumerate(batch):
             hits = np.round(np.linspace(0, total, pm.COARSE_BINS)).astype(np.int64)
@@ -281,7 +320,8 @@ async def photon_histograms(dut):
     retro = [job for job in jobs if np.any(job.hist == pm.COUNT_MAX)]
     assert retro, "no job reached h = 4095"
     # a physical live-shot count is never negative
-    harness.report("photon_histograms", [p for p in COVER_POINTS if p != "live_negative"])
+    harness.report("photon_histograms",
+                   [p for p in COVER_POINTS if p not in ("live_negative", "reference")])
 
 
 @cocotb.test()
@@ -303,7 +343,7 @@ async def arithmetic_limits(dut):
                 guard=int(rng.integers(0, 64)),
                 live_floor=int(rng.choice([0, 1, 4095, int(rng.integers(0, 64))])),
                 gates=gates))
-        dut.i_ctx.value = pm.pack_contexts(contexts)
+        set_contexts(dut, contexts)
         jobs = []
         for number in range(4):
             job = pm.random_job(rng, int(rng.integers(32)), int(rng.integers(4)),
@@ -311,7 +351,7 @@ async def arithmetic_limits(dut):
             job.seq = round_index * 4 + number
             jobs.append(job)
         await harness.run_jobs(jobs, contexts)
-    harness.report("arithmetic_limits", COVER_POINTS)
+    harness.report("arithmetic_limits", [p for p in COVER_POINTS if p != "reference"])
 
 
 @cocotb.test()
@@ -389,3 +429,38 @@ async def ambient_bias(dut):
                       truth, raw, int(job.span.sum()))
         assert abs(estimate / truth - 1.0) < 0.05, "corrected ambient off by 5% or more"
     harness.report("ambient_bias")
+
+
+@cocotb.test()
+async def reference_jobs(dut):
+    """Reference jobs of JOB_REF beats between coarse jobs, as columns arrive."""
+    rng = np.random.default_rng(SEED + 7)
+    num_ch = int(dut.NUM_CH.value)
+    contexts = photon_contexts(rng)
+    contexts[3] = pm.Context(shots_coarse=4095, dead_time=1023, pre_len_log2=6,
+                             live_floor=100, gates=contexts[3].gates)
+    harness = Harness(dut, rng, valid_gap=0.1, ready_stall=0.3)
+    await harness.start(contexts)
+
+    # pulses from a few counts to every shot, so the dead-time window, the
+    # saturated flag and the floor all act on reference bins
+    cases = [(0, 20, 0.05), (1, 5, 1.0), (2, 40, 3.0), (3, 60, 30.0), (0, 0, 80.0),
+             (3, 31, 0.5), (1, 62, 2.0), (2, 10, 0.0)]
+    jobs = []
+    for seq, (ctx_index, pulse_bin, pulse) in enumerate(cases):
+        ref = pm.reference_job(rng, ctx_index, contexts[ctx_index], pulse_bin, pulse)
+        ref.seq = seq
+        jobs.append(ref)
+        # a coarse job that ends on large counts ahead of the next reference
+        # job shows that no dead-time sum leaks across jobs
+        ch = int(rng.integers(num_ch))
+        coarse = pm.photon_job(rng, ch, ctx_index, contexts[ctx_index], 0.04,
+                               [(700, 40.0)], 16)
+        coarse.seq = seq
+        jobs.append(coarse)
+    full = pm.RefJob(ctx_index=1, hist=np.full(pm.REF_BINS, pm.COUNT_MAX),
+                     junk=np.full(pm.REF_BINS, pm.COUNT_MAX), seq=len(cases))
+    jobs.append(full)
+    await harness.run_jobs(jobs, contexts)
+
+    harness.report("reference_jobs", ["reference", "data", "hits_cover_live", "hist_full"])

@@ -27,6 +27,7 @@ TESTS = [
     "full_throughput",
     "reset_midstream",
     "ambient_bias",
+    "reference_jobs",
 ]
 
 
@@ -41,7 +42,12 @@ LANE_SOURCES = [
 @pytest.mark.parametrize("testcase", TESTS)
 def test_pileup(testcase):
     run(toplevel="bk_pileup", sources=SOURCES, test_module="pileup_tb",
-        build_name="pileup", testcase=testcase)
+        build_name="pileup", testcase=testcase, parameters={"NUM_CH": 32})
+
+
+def test_pileup_8ch():
+    run(toplevel="bk_pileup", sources=SOURCES, test_module="pileup_tb",
+        build_name="pileup_8", testcase="reference_jobs", parameters={"NUM_CH": 8})
 
 
 def test_cordic_sweep():
