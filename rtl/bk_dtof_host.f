@@ -1,37 +1,5 @@
-pkg/bk_pkg.sv
-admit/bk_admit_pkg.sv
-peak/bk_peak_pkg.sv
-pileup/bk_pileup_pkg.sv
+-f bk_dtof_core.f
 host/bk_dma_pkg.sv
-common/bk_ram_1p.sv
-common/bk_ram_2p.sv
-ingress/bk_ingress_lane.sv
-ingress/bk_ingress_ref.sv
-ingress/bk_ingress.sv
-admit/bk_admit_fifo.sv
-admit/bk_admit_lane.sv
-admit/bk_admit_pick.sv
-admit/bk_admit.sv
-hist/bk_hist_rmw.sv
-hist/bk_hist.sv
-hist/bk_ref_hist.sv
-seq/bk_seq_lfsr.sv
-seq/bk_seq_rate.sv
-seq/bk_shot_seq.sv
-dsp/bk_dsp_fifo.sv
-dsp/bk_dsp_reader.sv
-dsp/bk_dsp_sched.sv
-pileup/bk_cordic_ln.sv
-pileup/bk_pileup_live.sv
-pileup/bk_pileup.sv
-peak/bk_peak_nms.sv
-peak/bk_peak_keep.sv
-peak/bk_peak_echo.sv
-peak/bk_peak.sv
-host/bk_host_regs.sv
-host/bk_rec_buf.sv
-host/bk_host.sv
-top/bk_dtof_core.sv
 host/bk_axil_slave.sv
 host/bk_dma_regs.sv
 host/bk_dma_ring.sv

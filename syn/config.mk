@@ -24,7 +24,9 @@ ifeq ($(wildcard $(FILELIST)),)
 endif
 
 # File list entries are relative to rtl/, comments and blank lines skipped
-FILELIST_LINES := $(shell sed -e 's|//.*||' -e 's|\#.*||' $(FILELIST))
+# One level of nested -f lists, resolved relative to rtl/
+FILELIST_LINES := $(shell cd $(RTL_DIR) && awk '/^-f /{while ((getline line < $$2) > 0) print line; next} {print}' \
+                    $(FILELIST) | sed -e 's|//.*||' -e 's|\#.*||')
 
 FILELIST_OPTIONS := $(filter +% -%,$(FILELIST_LINES))
 ifneq ($(filter-out +incdir+% +define+%,$(FILELIST_OPTIONS)),)

@@ -35,7 +35,9 @@ def read_filelist(name):
     files = []
     for line in (RTL / name).read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line and not line.startswith("+") and not line.startswith("-"):
+        if line.startswith("-f "):
+            files += read_filelist(line[3:].strip())
+        elif line and not line.startswith("+") and not line.startswith("-"):
             files.append(RTL / line)
     return files
 
