@@ -41,19 +41,56 @@ event that arrives at a TDC port in the trigger cycle belongs to the shot
 that is ending. Every event is tagged with its shot parity and with the bank
 of its period, and it keeps them through admission and the histogram engine.
 
-2.2 Column boundaries
----------------------
+2.2 Periods and columns
+-----------------------
 
-A period is the coarse pass of one column. The sequencer raises its internal
-column-boundary strobe exactly two cycles before the trigger of the first shot
-of a column. At the strobe the host applies a pending commit (see the
-interface specification), and the new column is bound to the context that is
-current one cycle after the strobe. Every later shot of the column uses that
-context, and so does every DSP job of the column.
+Period ``k`` holds the coarse pass of column ``k`` and the zoom pass of
+column ``k-2``, which is the column whose coarse pass ran two periods earlier.
+Period ``k`` accumulates into bank ``k mod 2``, so both passes of a column land
+in the same bank. A pass fires the ``shots_coarse`` or ``shots_zoom`` shots of
+its own column's context, and a count of zero acts as one. The first two
+periods after an enable carry no zoom pass.
 
-The first shot of a period is fired only when the bank of the period is fully
-cleared. While the sequencer holds a trigger for this reason it counts idle
-cycles and raises the overrun interrupt once per held boundary.
+The shots of the two passes are interleaved within the period as follows:
+
+1. the first shot is a zoom shot when the period has a zoom pass,
+2. zoom and coarse shots then alternate while both passes have shots left,
+3. the remaining shots of the longer pass follow.
+
+With 128 coarse and 128 zoom shots a period is therefore 256 shots that
+alternate between two columns, starting with the zoom column. A period that has
+only one pass fires it alone.
+
+The sequencer raises its internal column-boundary strobe exactly two cycles
+before the first trigger of every period. At the strobe the host applies a
+pending commit (see the interface specification). A new column is bound one
+cycle after the strobe to the context current in that cycle. Its address is 0
+for the first column after an enable. Otherwise it is the previous column's
+address plus one, or 0 when that value is not below ``columns`` of the bound
+context. The column keeps its address and context for its zoom pass and its
+DSP jobs, so a commit between its two passes changes neither. The rate limit
+can delay the first trigger beyond the two cycles in one case only, given in
+section 2.3.
+
+The first shot of period ``k+1`` is fired only when bank ``(k+1) mod 2`` is
+fully cleared. While the sequencer holds a trigger for this reason it counts
+idle cycles and raises the overrun interrupt once per held boundary.
+
+Every period ends with one column record (``col_done``), which describes the
+period's coarse column, its bank and its drop and overrun flags. A zoom-only
+period has no coarse column. Its record carries the zoom column's address,
+sequence number and context with the drop flag set, so the bank is read and
+cleared without results.
+
+A stop takes effect at the end of the running period. The sequencer then runs
+zoom-only periods for the columns whose coarse pass is complete, at most two,
+with the same bank and boundary rules, and goes idle once both banks are
+cleared after the last of them. Every started column therefore fires its zoom
+pass. When the stop falls into the first period after an enable, the period
+after it would carry no pass and is skipped. An end marker then releases bank 0,
+and column 0 fires its zoom pass on bank 0 once that bank has been cleared.
+Idle cycles and overruns are not counted in zoom-only periods or at their
+boundaries, because they wait for the DSP by design.
 
 2.3 Per-column rate limit
 -------------------------
@@ -63,8 +100,41 @@ minimum interval of ``RATE_MIN_INTERVAL`` cycles (default 224) between two
 triggers of one column, and a token bucket per column of depth
 ``RATE_BUCKET_DEPTH`` (default 64) refilled with one token every
 ``RATE_REFILL_CYC`` cycles (default 256). A trigger consumes one token and is
-held while its column has none. No register setting changes these limits.
+held while its column has none or its interval has not passed. No register
+setting changes these limits, and every trigger is checked against them.
 Cycles held by the rate limit are counted as laser idle cycles.
+
+At a period boundary the limit is checked for the column that fires first in
+the new period. This is the stored zoom column when the period has a zoom
+pass, and otherwise the new coarse column, whose address the sequencer derives
+from the context current three cycles before the trigger. A commit at the
+strobe that moves that address (possible only in the second period after an
+enable) is checked again at the bind, and only then can the first trigger come
+later than two cycles after the strobe.
+
+With the default limits the laser never idles in whole sweeps at three or more
+columns when both passes have the same shot count. Every column's shots are
+then at least two triggers apart, which is at least 224 cycles, and at three
+columns the zoom-first order keeps the zoom column of period ``k``, which is the
+coarse column of period ``k+1``, three triggers apart across the boundary. One
+column fires at most 256 shots in two successive periods, which the bucket
+covers with more than 30 tokens to spare. The limit holds the trigger in the
+cases below.
+
+* In the first two periods after an enable and in zoom-only periods every shot
+  hits one column, so every interval is 224 cycles.
+* With one or two columns the coarse and zoom passes hit the same column, so
+  every interval is at least 224 cycles. With one column the bucket also runs
+  empty after about 115,000 cycles of continuous firing, and the column then
+  fires once per refill.
+* With unequal counts the longer pass fires adjacent shots of one column at
+  its end, ``shots_coarse - shots_zoom`` of them when the coarse pass is longer
+  and ``shots_zoom - shots_coarse - 1`` when the zoom pass is longer. Each is
+  held to 224 cycles.
+* With equal counts above 256 shots per pass at three columns, or above 512
+  at four or more, a column's bucket can run empty late in its busy periods
+  (without dither, the worst case), and its shots are then held to one per
+  refill.
 
 3 Ingress
 =========

@@ -9,17 +9,20 @@ Shot sequencer (bk_shot_seq)
 1 Design
 ========
 
-``bk_shot_seq`` fires the laser trigger, steps the emitter column, opens and
-closes the column periods and tells the rest of the core which bank and
-context every shot uses. In the present build every shot is a coarse shot, so
-a period is the coarse pass of one column (``shots_coarse`` shots), and
-consecutive periods alternate between banks 0 and 1, starting with bank 0 at
-each enable.
+``bk_shot_seq`` fires the laser trigger, steps the emitter columns, runs the
+periods and tells the rest of the core which pass, bank and context every shot
+uses. A period interleaves the coarse pass of a new column with the zoom pass
+of the column two periods older, in the order and with the boundary, stop and
+rate rules of the datapath specification (sections 2.2 and 2.3).
 
 The unit holds a state machine (``seq_state_e``), a shot timer, a 16-bit
 dither LFSR (``bk_seq_lfsr``) and the per-column rate limiter
-(``bk_seq_rate``). Every decision is taken one cycle ahead and registered, so
-every output is a flop.
+(``bk_seq_rate``). Three column records (``col_info_t``) carry the columns of a
+period through the interleave: the coarse column of the running period, its
+zoom column, and the queued column whose coarse pass ended last and whose zoom
+pass comes next. At the first trigger of a period the queued column moves to
+the zoom slot and the ending coarse column is queued. Every decision is taken
+one cycle ahead and registered, so every output is a flop.
 
 1.1 Ports
 ---------
@@ -49,8 +52,8 @@ Port                 Dir    Type                 Description
 ``o_shot_start``     out    logic                shot record valid
 ``o_shot``           out    shot_t               shot record
 ``o_acq_bank``       out    logic                acquisition bank
-``o_col_done``       out    logic                column finished, one cycle
-``o_col_info``       out    col_info_t           finished column
+``o_col_done``       out    logic                period finished, one cycle
+``o_col_info``       out    col_info_t           record of the period
 ``o_state``          out    seq_state_e          sequencer state
 ``o_idle_cycles``    out    logic [31:0]         laser idle cycles, saturating
 ``o_overrun``        out    logic                one pulse per held boundary
@@ -94,70 +97,68 @@ the fields below.
 Field       Value
 ==========  ==================================================================
 ``live``    1 for a trigger, 0 for the end marker
-``zoom``    0
+``zoom``    1 for a shot of the zoom pass, 0 for a coarse shot and the marker
 ``parity``  toggles at every shot start, end marker included
 ``bank``    bank of the period, for the end marker the new ``o_acq_bank``
-``ctx``     context slot of the column
+``ctx``     context slot of the column that the shot fires
 ``first``   1 on the first shot of a period, 0 on every other shot and on
             the end marker
 ==========  ==================================================================
 
 ``o_column`` changes only in a trigger cycle and holds until the next.
 ``o_acq_bank`` changes in the trigger cycle of the first shot of a period and
-in the cycle of an end marker, where it moves to the other bank so that the
-engines can release the bank of the last period.
+after an end marker, where it moves to the other bank once that bank is
+cleared, so that the engines can release the bank of the last period.
 
-3 Column boundary
-=================
+3 Periods
+=========
 
-A column ends once it has fired ``shots_coarse`` shots of its context (a zero
-count acts as one). The next column starts with the boundary strobe
-``o_col_boundary`` in cycle ``S`` and its first trigger in cycle ``S + 2``.
-The strobe is raised only when all of the following hold in cycle ``S - 1``:
+A period is complete when both of its passes have fired all their shots. The
+next period starts with the boundary strobe ``o_col_boundary`` in cycle ``S``
+and its first trigger in cycle ``S + 2``. The strobe is raised when all of the
+following hold in cycle ``S - 1``:
 
-* the sequencer is running and no stop or abort is present in that cycle,
+* the sequencer is running without a stop in that cycle, or it is stopping and
+  a column is queued for its zoom pass,
+* no abort is present,
 * the shot timer allows a trigger in ``S + 2``,
 * the bank of the new period is cleared (``i_bank_clear``),
-* the rate limit allows a trigger in ``S + 2`` both for column 0 and for the
-  column after the current one.
+* the rate limit allows a trigger in ``S + 2`` for the lead column.
 
-The column binds in cycle ``S + 1`` to the slot given by ``i_ctx_cur`` in
-that cycle, so a commit that the host applies at the strobe is used by the
-column. The new address is 0 for the first column after an enable. Otherwise
-it is the current address plus one, or 0 when that value is not below
-``columns`` of the bound context, which also covers a current address that is
-out of range after the column count shrank.
+The lead column is the queued column when there is one, and otherwise the new
+coarse address computed from ``i_ctx_cur`` in ``S - 1``. A strobe raised in
+the running state starts a coarse pass, and a strobe raised while stopping
+starts a zoom-only period. In ``S + 1`` the new column is bound to the slot
+given by ``i_ctx_cur``, and the lead column is checked again with the rate
+limit. The trigger waits there only when a commit at the strobe has moved the
+coarse address of a period without a zoom pass.
 
-The rate limit is checked for both possible addresses because the column
-count is only known at the bind. This is conservative: leaving a column whose
-last trigger is less than ``MIN_INTERVAL`` old for column 1 waits for column
-0 as well, which costs up to ``MIN_INTERVAL - 112`` cycles once per sweep of
-the columns when column 0 is the one being left.
-
-A boundary that is ready but finds its bank uncleared is held. The first
-cycle of each such hold produces one ``o_overrun`` pulse, and the column that
-then starts carries ``overrun = 1`` in its column record.
+A boundary in the running state that is ready but finds its bank uncleared is
+held. The first cycle of each such hold produces one ``o_overrun`` pulse, and
+the period that then starts carries ``overrun = 1`` in its column record.
 
 3.1 Column records
 ------------------
 
-``o_col_done`` pulses one cycle after the shot start that ends a period,
-which is the first trigger of the next column or the end marker. ``o_col_info``
-holds the finished column's address, sequence number, context slot, bank,
-drop and overrun flags. The sequence number counts started columns from 0
-after reset and is not reset by an enable.
+``o_col_done`` pulses one cycle after the shot start that ends a period, which
+is the first trigger of the next period or an end marker. ``o_col_info`` holds
+the coarse column's address, sequence number and context slot, or those of the
+zoom column with ``drop = 1`` for a zoom-only period, together with the bank
+and the drop and overrun flags of the period. The sequence number counts coarse
+passes from 0 after reset and is not reset by an enable.
 
 3.2 Contexts in use
 -------------------
 
-``o_ctx_busy`` has a bit set for the slot of the running column and for the
-slot of every column whose bank has not yet been cleared. A bank's slot is
-freed after ``i_bank_clear`` of that bank has been seen low and then high
-again once its period has ended. The rule assumes that an engine lowers its
-cleared flag when the bank becomes the acquisition bank and raises it only
-after the clear that follows the DSP's bank-done strobe. Beats of a column
-that are still inside the pile-up unit or the peak detector after the bank
-has been cleared are not covered.
+``o_ctx_busy`` has a bit set for the slots of the running coarse and zoom
+columns, the queued column, and both columns of every bank that has not yet
+been cleared since its period. A bank's slots are freed after
+``i_bank_clear`` of that bank has been seen low and then high again once its
+period has ended. The rule assumes that an engine lowers its cleared flag when
+the bank becomes the acquisition bank and raises it only after the clear that
+follows the DSP's bank-done strobe. Beats of a column that are still inside the
+pile-up unit or the peak detector after the bank has been cleared are not
+covered.
 
 4 Rate limit
 ============
@@ -171,17 +172,24 @@ and neither an enable nor a stop resets them, so a restart never exceeds the
 limit. Within any window of ``W`` cycles a column therefore fires at most
 ``BUCKET_DEPTH + W / REFILL_CYC + 1`` times.
 
-Because every shot of a coarse pass hits the same column, the 224-cycle
-interval binds on every shot of the present build. Cycles held by the rate
-limit count as laser idle cycles.
+The limiter offers two ready vectors: ``ready_now`` for a trigger in the next
+cycle, used for shots inside a period and at the bind, and ``ready_soon`` for
+a trigger three cycles later, used at the boundary decision. Both are indexed
+by exactly the column that fires next.
+
+A concurrent assertion in ``bk_shot_seq`` checks every trigger at
+``o_laser_trig`` and ``o_column`` against its own copy of the limit: at least
+``MIN_INTERVAL`` cycles since the column's previous trigger and a token in its
+bucket. It is compiled into every simulation.
 
 4.1 Idle cycles
 ---------------
 
 ``o_idle_cycles`` counts, between triggers of one run, every cycle in which
-the shot timer would allow a trigger and none fires while a shot is wanted.
-For each trigger it therefore adds its delay beyond ``112 + d``. The first
-trigger of a run and the time after the last shot of a stopped column are not
+the shot timer would allow a trigger and none fires while a period with a
+coarse pass waits for its next shot or, in the running state, for its
+boundary. For each trigger it therefore adds its delay beyond ``112 + d``.
+The first trigger of a run, zoom-only periods and their boundaries are not
 counted. The count saturates at ``2^32 - 1`` and is cleared only by reset.
 
 5 States, stop and abort
@@ -196,45 +204,52 @@ State           Behaviour
                 acted on when the clear ends, a stop or abort cancels it
 ``IDLE``        no shots, an enable starts a run
 ``RUN``         shots and boundaries
-``STOPPING``    from the cycle after a stop, the running column completes,
-                then the end marker, then wait for both banks cleared
+``STOPPING``    from the cycle after a stop, the running period completes,
+                then the zoom-only periods of the queued columns, then the end
+                marker, then wait for both banks cleared
 ``ABORTING``    from the cycle after an abort, no further trigger, then the
                 end marker, then wait for both banks cleared
 ==============  ==============================================================
 
-The end marker is a shot start with ``live = 0``. It leaves exactly
-``112 + d`` cycles after the last trigger, so the last shot is finalized
-downstream, and ``o_col_done`` of the last column follows one cycle later.
-The sequencer reaches ``IDLE`` in the first cycle in which both banks are
-cleared after that ``o_col_done``, and ``o_stopped`` pulses in that cycle.
-A stop or abort that arrives before the first column of a run goes to
-``IDLE`` without an end marker or a column record.
+The end marker is a shot start with ``live = 0``. It leaves ``112 + d``
+cycles after the last trigger, or two cycles after the stop or abort when that
+is later, so the last shot is finalized downstream, and ``o_col_done`` of the
+last period follows one cycle later. A stop in the first period of a run also
+produces an end marker after that period, because the next period is skipped
+(datapath specification, section 2.2). The sequencer reaches ``IDLE`` in the
+first cycle in which both banks are cleared after the last ``o_col_done``, and
+``o_stopped`` pulses in that cycle. A stop or abort that arrives before the
+first period of a run goes to ``IDLE`` without an end marker or a column
+record.
 
 Requests that meet are resolved as follows.
 
 =========================================  ===================================
 Case                                       Outcome
 =========================================  ===================================
-Stop in the cycle before the strobe        No strobe, the running column is
-                                           the last one
+Stop in the cycle before the strobe        No new column. A zoom-only period,
+                                           when one is due, strobes one cycle
+                                           later
 Stop in the strobe or bind cycle           The column starts and is the last
                                            one
 Abort in a trigger cycle                   The trigger fires and its shot is
-                                           the last one. The column finished
+                                           the last one. The period finished
                                            at that trigger and the new one
                                            are both recorded with drop = 1
-Abort in the strobe or bind cycle          The column does not start, the
-                                           column in flight is dropped
+Abort in the strobe or bind cycle          The period does not start, the
+                                           period in flight is dropped
 Abort and stop in one cycle                Abort wins
-Abort while stopping                       Changes to ``ABORTING``
+Abort while stopping                       Changes to ``ABORTING``, the
+                                           queued zoom passes are dropped
 Enable outside ``IDLE`` and ``INIT``       Ignored
 Enable with a stop or abort in one cycle   Ignored
 Stop or abort in ``IDLE``                  Ignored
 =========================================  ===================================
 
-An abort sets the drop flag of the column in flight and of a finished column
+An abort sets the drop flag of the period in flight and of a finished period
 whose ``o_col_done`` has not yet been raised, and the DSP scheduler, which
-receives the same pulse, drops what it already holds.
+receives the same pulse, drops what it already holds. Columns whose coarse
+pass was recorded earlier lose their zoom pass.
 
 6 Verification
 ==============
@@ -242,54 +257,112 @@ receives the same pulse, drops what it already holds.
 The cocotb testbench drives the unit through a small wrapper that can raise a
 stop or an abort in the exact cycle of a strobe or a trigger. Python models
 the engines' cleared flags (low from the first trigger of a period, high a
-set time after its ``o_col_done``) and checks every output against an LFSR
-model and against the rules above. Three builds are used: the default rate
-limit, the rate limit out of the way (interval 8, refill every 2 cycles) so
-that the shot timer is seen alone, and a bucket of 3 tokens refilled every
+set time after its ``o_col_done``). A schedule model written from the
+datapath specification walks every run shot by shot and predicts each
+trigger's cycle, column, pass, bank and context slot, each strobe, overrun
+pulse and column record, and the idle count, from the LFSR model, the bench's
+clear edges, the commands and a model of both rate limits. Five builds are
+used: the default rate limit (three of them, so the long 128-shot runs go in
+parallel), the rate limit out of the way (interval 8, refill every 2 cycles)
+so that the shot timer is seen alone, and a bucket of 3 tokens refilled every
 1,000 cycles.
 
-The tests are listed below. All of them passed on Verilator 5.052 with
-assertions on.
+The tests are listed below.
 
 =====================  ========  =============================================
 Test                   Build     Checks
 =====================  ========  =============================================
 spacing_no_dither      free      intervals of 112, strobes two cycles before
-                                 first shots, addresses, banks, parity,
+                                 first shots, the first two periods without
+                                 zoom shots, the interleave, banks, parity,
                                  column records
 spacing_dither         free      intervals of 112 plus the LFSR model's
                                  dither, seed 0 loading as 1
 boundary_hold          free      held boundary, one overrun, idle count equal
-                                 to the delay, overrun flag of the column
+                                 to the delay, overrun flag of the period
 ctx_binding            free      binding to the slot current one cycle after
-                                 the strobe, busy slots
-column_wrap            free      address stepping after a column count change
-                                 and wrap of an out-of-range address
-stop_mid_column        free      complete column, end marker, stopped pulse,
-                                 restart at column 0 and bank 0
+                                 the strobe, zoom passes with their own
+                                 context and shot count, busy slots until the
+                                 zoom bank is cleared
+column_commit          free      column-count commits in mid-run, zoom passes
+                                 firing the stored columns
+stop_mid_run           free      stop completes the period, two zoom-only
+                                 periods deliver every started column, end
+                                 marker, stopped pulse, restart at column 0
+stop_first_period      free      stop in the first period, skipped period,
+                                 column 0's zoom pass on bank 0
 stop_in_strobe         free      the strobed column starts and is the last
-stop_before_strobe     free      no strobe after a stop one cycle ahead
+stop_before_strobe     free      no new column after a stop one cycle ahead,
+                                 in the first and in a later period
 abort_mid_column       free      no trigger after the abort, drop flag,
                                  abort wins over stop
+abort_in_zoom          free      abort in an interleaved period
 abort_in_trigger       free      the trigger of the abort cycle is the last,
-                                 both columns dropped
-abort_in_strobe        free      the strobed column never starts
+                                 both periods dropped
+abort_in_strobe        free      the strobed period never starts
 enable_in_init         free      enable taken during the init clear
 stop_before_first      free      stop, abort and enable corner cases in idle
 reset_mid_run          free      reset in mid-run, enable in the first cycle
-                                 after reset
+                                 after reset, no zoom in the first two periods
 rate_one_column        default   every interval 224 with one column
-rate_two_columns       default   intervals against a model of both limits
+rate_columns           default   1, 2 and 3 columns at 16 + 16 shots, the
+                                 bucket running empty with one column
+idle_settings          settings  3 columns at 128 + 64, 64 + 128, 129 + 128
+                                 and 128 + 129 shots, held shots per period
+unequal_counts         default   3 columns at 6 + 3, 3 + 6, 5 + 4, 4 + 5 and
+                                 6 + 6 shots, order and held shots
+no_idle_sweeps         sweep     3 and 8 columns at 128 + 128 shots with
+                                 dither, two sweeps with their wraps
+random_run             default   twelve runs with random shot counts, column
+                                 counts, clear delays, commits into free
+                                 slots, stops and aborts
 rate_bucket            bucket    bucket depth, then one shot per refill
-random_run             default   ten runs with random contexts, clear delays,
-                                 commits into free slots, stops and aborts.
-                                 Every trigger time against a model of the
-                                 shot timer, dither, bank holds and rate
-                                 limit, every address, column record, overrun
-                                 flag, drop flag and busy slot
 =====================  ========  =============================================
 
-The concurrent assertions check the trigger spacing, the end marker spacing,
-the strobe-to-trigger distance, that ``o_column`` holds between triggers,
-that a boundary only starts on a cleared bank and that the rate limiter only
-fires a column that is ready.
+Every test except reset_mid_run and rate_bucket checks its runs against the
+schedule model. The concurrent assertions check the trigger spacing, the end
+marker spacing, the rate limit on every trigger, the strobe-to-bind and
+bind-to-trigger steps, that ``o_column`` holds between triggers, that a
+boundary only starts on a cleared bank and that the shot counts stay bounded.
+
+6.1 Results
+-----------
+
+All 23 tests passed on Verilator 5.052 with assertions on, in five builds
+(free, default, sweep, settings and bucket) run with two pytest workers. The
+schedule model agreed with every trigger, strobe, overrun pulse, column record
+and idle count of the runs it checked. The random run covered 12 runs with 624
+triggers and 107 periods, of which 17 held a boundary, 18 were dropped and 12
+were zoom-only.
+
+The idle cycles measured with the default limit and dither on are listed
+below. The testbench clears a bank 20,200 cycles after its ``o_col_done``,
+which is the DSP budget of a period. A period's figure runs from its first
+trigger to the first trigger of the next period.
+
+=======  =========  ======================  ==================================
+Columns  Shots      Periods 0 and 1         Each later period
+=======  =========  ======================  ==================================
+3        128 + 128  13,820 and 13,819       0 over two sweeps with two wraps
+                                            (177,490 cycles)
+8        128 + 128  13,820 and 13,819       0 over two sweeps with two wraps
+                                            (473,285 cycles)
+3        128 + 64   13,820 and 13,819       6,924
+3        64 + 128   6,875 and 12,812        6,843
+3        129 + 128  13,927 and 13,929       107
+3        128 + 129  13,820 and 13,819       0
+2        128 + 128  13,820 and 13,819       27,697
+1        128 + 128  13,927 and 13,929       28,055, then 35,927 once the
+                                            bucket is empty
+3        16 + 16    --                      0
+2        16 + 16    --                      3,347 to 3,399
+1        16 + 16    --                      3,455 to 3,515, then 4,470 to
+                                            4,512 from period 16 on
+=======  =========  ======================  ==================================
+
+A held shot costs ``112 - d`` cycles, so the figures are the number of held
+shots times about 108.5. The second start-up period at 64 + 128 includes a
+boundary held for bank 0, because its 64 coarse shots end before the bank's
+clear. The one- and two-column figures at 128 shots were measured once with
+those settings added to idle_settings, which runs only the three-column
+settings in the suite to keep its run time short.

@@ -208,6 +208,7 @@ package bk_pkg;
     logic             bank;
     logic             drop;    // aborted, read and clear only
     logic             overrun; // trigger was held during the pass
+    logic             quiet;   // zoom-only period, no coarse column
   } col_info_t;
 
   // ==========================================================================

@@ -1,5 +1,5 @@
 // ============================================================================
-// bk_shot_seq.sv : laser trigger, columns, periods and rate limit
+// bk_shot_seq.sv : laser trigger, periods, interleave and rate limit
 // ============================================================================
 
 module bk_shot_seq
@@ -50,7 +50,7 @@ module bk_shot_seq
   localparam int GAP_W = 8;
 
   // Decisions are registered, so the shot timer is compared one cycle early
-  // for a shot inside a column and three cycles early for a boundary.
+  // for a shot inside a period and three cycles early for a boundary.
   localparam int GAP_SHOT = MIN_SHOT_CYC - 1;
   localparam int GAP_BOUNDARY = MIN_SHOT_CYC - 3;
 
@@ -64,66 +64,80 @@ module bk_shot_seq
   // Registers
   // ==========================================================================
 
-  seq_state_e                           state_r;
-  seq_state_e                           state_nxt;
-  logic                                 enable_pend_r;
-  logic                                 dither_en_r;
-  logic       [DITHER_W-1:0]            dither_r;
-  logic       [   GAP_W-1:0]            gap_r;
-  launch_e                              launch_r;
-  logic                                 first_col_r;
-  logic                                 next_bank_r;
-  logic       [        15:0]            seq_count_r;
+  seq_state_e                                state_r;
+  seq_state_e                                state_nxt;
+  logic                                      enable_pend_r;
+  logic                                      dither_en_r;
+  logic       [DITHER_W-1:0]                 dither_r;
+  logic       [   GAP_W-1:0]                 gap_r;
+  launch_e                                   launch_r;
+  logic                                      launch_coarse_r;
+  logic                                      first_col_r;
+  logic                                      next_bank_r;
+  logic       [        15:0]                 seq_count_r;
 
-  // running column
-  logic                                 col_active_r;
-  logic       [   COL_W-1:0]            col_addr_r;
-  logic       [        15:0]            col_seq_r;
-  logic       [   CTX_W-1:0]            col_ctx_r;
-  logic                                 col_bank_r;
-  logic                                 col_drop_r;
-  logic                                 col_overrun_r;
-  logic       [ SHOTS_W-1:0]            col_shots_r;
-  logic       [ SHOTS_W-1:0]            shot_count_r;
-  logic                                 parity_r;
+  // running period
+  logic                                      period_active_r;
+  logic                                      col_bank_r;
+  logic                                      col_drop_r;
+  logic                                      col_overrun_r;
+  logic                                      zoom_turn_r;
+  logic                                      parity_r;
+
+  // coarse pass of column k
+  logic                                      coarse_valid_r;
+  col_info_t                                 coarse_r;
+  logic       [ SHOTS_W-1:0]                 coarse_total_r;
+  logic       [ SHOTS_W-1:0]                 coarse_count_r;
+
+  // zoom pass of column k-2
+  logic                                      zoom_valid_r;
+  col_info_t                                 zoom_r;
+  logic       [ SHOTS_W-1:0]                 zoom_total_r;
+  logic       [ SHOTS_W-1:0]                 zoom_count_r;
+
+  // column k-1, zoom pass of the next period
+  logic                                      queued_valid_r;
+  col_info_t                                 queued_r;
 
   // held boundary
-  logic                                 hold_seen_r;
-  logic                                 hold_overrun_r;
+  logic                                      hold_seen_r;
+  logic                                      hold_overrun_r;
 
-  // finished column
-  logic                                 done_pend_r;
-  col_info_t                            done_info_r;
+  // finished period
+  logic                                      done_pend_r;
+  col_info_t                                 done_info_r;
 
-  // context use per bank
-  logic       [         1:0]            bank_busy_r;
-  logic       [         1:0]            bank_low_r;
-  logic       [         1:0][CTX_W-1:0] bank_ctx_r;
+  // context use per bank, coarse [0] and zoom [1]
+  logic       [         1:0]                 bank_busy_r;
+  logic       [         1:0]                 bank_low_r;
+  logic       [         1:0][1:0]            bank_used_r;
+  logic       [         1:0][1:0][CTX_W-1:0] bank_ctx_r;
 
   // outputs
-  logic                                 trig_r;
-  logic       [   COL_W-1:0]            column_r;
-  logic                                 shot_start_r;
-  shot_t                                shot_r;
-  logic                                 acq_bank_r;
-  logic                                 acq_move_r;
-  logic                                 col_done_r;
-  col_info_t                            col_info_r;
-  logic       [ CNT32_W-1:0]            idle_r;
-  logic                                 overrun_r;
-  logic                                 stopped_r;
+  logic                                      trig_r;
+  logic       [   COL_W-1:0]                 column_r;
+  logic                                      shot_start_r;
+  shot_t                                     shot_r;
+  logic                                      acq_bank_r;
+  logic                                      acq_move_r;
+  logic                                      col_done_r;
+  col_info_t                                 col_info_r;
+  logic       [ CNT32_W-1:0]                 idle_r;
+  logic                                      overrun_r;
+  logic                                      stopped_r;
 
   // ==========================================================================
   // Dither and rate limit
   // ==========================================================================
 
-  logic                                 start;
-  logic                                 take_enable;
-  logic                                 fire;
-  logic       [   COL_W-1:0]            fire_col;
-  logic       [DITHER_W-1:0]            dither_next;
-  logic       [COLS_MAX-1:0]            ready_now;
-  logic       [COLS_MAX-1:0]            ready_soon;
+  logic                                      start;
+  logic                                      take_enable;
+  logic                                      fire;
+  logic       [   COL_W-1:0]                 fire_col;
+  logic       [DITHER_W-1:0]                 dither_next;
+  logic       [COLS_MAX-1:0]                 ready_now;
+  logic       [COLS_MAX-1:0]                 ready_soon;
 
   bk_seq_lfsr u_lfsr (
       .i_clk   (i_clk),
@@ -148,20 +162,39 @@ module bk_shot_seq
   );
 
   // ==========================================================================
-  // Shot and boundary decisions
+  // Next shot inside a period
   // ==========================================================================
 
   logic             in_run;
   logic             stopping;
   logic             aborting;
-  logic             col_full;
-  logic             want_column;
+  logic             coarse_left;
+  logic             zoom_left;
+  logic             period_full;
+  logic             pick_zoom;
+  logic [COL_W-1:0] shot_col;
+
+  assign in_run = (state_r == SEQ_RUN);
+  assign stopping = (state_r == SEQ_STOPPING);
+  assign aborting = (state_r == SEQ_ABORTING);
+
+  // zoom first, then alternate, then the rest of the longer pass
+  assign coarse_left = coarse_valid_r && (coarse_count_r < coarse_total_r);
+  assign zoom_left = zoom_valid_r && (zoom_count_r < zoom_total_r);
+  assign period_full = !coarse_left && !zoom_left;
+  assign pick_zoom = zoom_left && (zoom_turn_r || !coarse_left);
+  assign shot_col = pick_zoom ? zoom_r.addr : coarse_r.addr;
+
+  // ==========================================================================
+  // Period boundary
+  // ==========================================================================
+
   logic             timer_shot;
   logic             timer_boundary;
   logic             timer_idle;
+  logic             period_due;
+  logic             want_period;
   logic             bank_ok;
-  logic [COL_W-1:0] step_addr;
-  logic             rate_boundary;
   logic             hold_bank;
   logic             strobe_go;
   logic             shot_go;
@@ -172,47 +205,49 @@ module bk_shot_seq
   logic [      6:0] columns_new;
   logic [  COL_W:0] addr_inc;
   logic [COL_W-1:0] addr_new;
-
-  assign in_run = (state_r == SEQ_RUN);
-  assign stopping = (state_r == SEQ_STOPPING);
-  assign aborting = (state_r == SEQ_ABORTING);
-  assign col_full = (shot_count_r >= col_shots_r);
+  logic [COL_W-1:0] lead_col;
 
   assign timer_shot = (gap_r >= GAP_W'(GAP_SHOT) + GAP_W'(dither_r));
   assign timer_boundary = (gap_r >= GAP_W'(GAP_BOUNDARY) + GAP_W'(dither_r));
   assign timer_idle = (gap_r >= GAP_W'(MIN_SHOT_CYC) + GAP_W'(dither_r));
 
-  // next column
-  assign want_column = in_run && (launch_r == LAUNCH_NONE) && (!col_active_r || col_full);
-  assign bank_ok = i_bank_clear[next_bank_r];
-  assign step_addr = first_col_r ? '0 : col_addr_r + 1'b1;
-  assign rate_boundary = ready_soon[0] && ready_soon[step_addr];
-  assign hold_bank = want_column && timer_boundary && !bank_ok;
-  assign strobe_go     = want_column && timer_boundary && bank_ok && rate_boundary
-                         && !i_stop && !i_abort;
-
-  // column address from the context bound in this cycle
+  // coarse address from the current context, bound in the bind cycle
   assign columns_new = i_ctx[i_ctx_cur].columns;
-  assign addr_inc = {1'b0, col_addr_r} + 1'b1;
+  assign addr_inc = {1'b0, coarse_r.addr} + 1'b1;
   assign addr_new = (first_col_r || addr_inc >= columns_new) ? '0 : addr_inc[COL_W-1:0];
 
+  // The first shot of a period is the queued zoom column when there is one,
+  // otherwise the new coarse column. Its rate is checked at the decision and
+  // again at the bind, because a commit at the strobe can move the coarse
+  // address of a period without a zoom pass.
+  assign lead_col = queued_valid_r ? queued_r.addr : addr_new;
+
+  // a stopped run only starts periods for queued zoom passes
+  assign period_due = (launch_r == LAUNCH_NONE) && (!period_active_r || period_full);
+  assign want_period = period_due && (in_run || (stopping && queued_valid_r));
+  assign bank_ok = i_bank_clear[next_bank_r];
+  assign hold_bank = want_period && in_run && timer_boundary && !bank_ok;
+  assign strobe_go     = want_period && timer_boundary && bank_ok && ready_soon[lead_col]
+                         && !(in_run && i_stop) && !i_abort;
+
   // triggers and the end marker
-  assign first_go = (launch_r == LAUNCH_BIND) && !i_abort;
-  assign shot_go   = (in_run || stopping) && col_active_r && !col_full && timer_shot
-                     && ready_now[col_addr_r] && !i_abort;
-  assign marker_go = col_active_r && (launch_r == LAUNCH_NONE) && timer_shot
-                     && (aborting || (stopping && col_full));
+  assign first_go = (launch_r == LAUNCH_BIND) && ready_now[lead_col] && !i_abort;
+  assign shot_go   = (in_run || stopping) && period_active_r && !period_full && timer_shot
+                     && ready_now[shot_col] && !i_abort;
+  assign marker_go = period_active_r && (launch_r == LAUNCH_NONE) && timer_shot
+                     && (aborting || (stopping && period_full && !queued_valid_r));
   assign fire = first_go || shot_go;
-  assign fire_col = first_go ? addr_new : col_addr_r;
+  assign fire_col = first_go ? lead_col : shot_col;
 
   // drained after a stop or an abort
-  assign end_go = (stopping || aborting) && !col_active_r && (launch_r == LAUNCH_NONE)
-                  && !done_pend_r && !col_done_r && !acq_move_r && (i_bank_clear == 2'b11);
+  assign end_go = (stopping || aborting) && !period_active_r && !queued_valid_r
+                  && (launch_r == LAUNCH_NONE) && !done_pend_r && !col_done_r && !acq_move_r
+                  && (i_bank_clear == 2'b11);
 
-  // The first trigger of a run has no earliest time, so idle cycles are
-  // counted only between triggers of one run.
-  assign idle_count = timer_idle && !first_col_r && col_active_r
-                      && (in_run || (stopping && !col_full));
+  // The first trigger of a run has no earliest time, and a zoom-only period
+  // of a stopped run waits for its bank by design, so neither is counted.
+  assign idle_count = timer_idle && !first_col_r && period_active_r && coarse_valid_r
+                      && (in_run || (stopping && !period_full));
 
   // ==========================================================================
   // State
@@ -291,11 +326,12 @@ module bk_shot_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gap_r       <= '1;
-      dither_r    <= '0;
-      launch_r    <= LAUNCH_NONE;
-      first_col_r <= 1'b1;
-      next_bank_r <= 1'b0;
+      gap_r           <= '1;
+      dither_r        <= '0;
+      launch_r        <= LAUNCH_NONE;
+      launch_coarse_r <= 1'b0;
+      first_col_r     <= 1'b1;
+      next_bank_r     <= 1'b0;
     end else begin
       if (fire) begin
         gap_r    <= '0;
@@ -304,87 +340,142 @@ module bk_shot_seq
         gap_r <= gap_r + 1'b1;
       end
 
+      // the bind waits only for a coarse address moved by a commit
       unique case (launch_r)
         LAUNCH_NONE:   launch_r <= strobe_go ? LAUNCH_STROBE : LAUNCH_NONE;
         LAUNCH_STROBE: launch_r <= i_abort ? LAUNCH_NONE : LAUNCH_BIND;
+        LAUNCH_BIND:   launch_r <= (first_go || i_abort) ? LAUNCH_NONE : LAUNCH_BIND;
         default:       launch_r <= LAUNCH_NONE;
       endcase
 
+      if (strobe_go) begin
+        launch_coarse_r <= in_run;
+      end
+
+      // a stop in the first period skips the period that has no pass
       if (start) begin
         first_col_r <= 1'b1;
         next_bank_r <= 1'b0;
       end else if (first_go) begin
         first_col_r <= 1'b0;
         next_bank_r <= !next_bank_r;
+      end else if (marker_go && stopping && coarse_valid_r) begin
+        next_bank_r <= !next_bank_r;
       end
     end
   end
 
   // ==========================================================================
-  // Running column
+  // Running period
   // ==========================================================================
 
   col_info_t col_info_cur;
+  col_info_t coarse_new;
+  logic      lead_zoom;
+
+  // A zoom-only period has no coarse column. It is reported with the zoom
+  // column and drop set, so the bank is read and cleared without results.
+  always_comb begin
+    col_info_cur         = coarse_valid_r ? coarse_r : zoom_r;
+    col_info_cur.bank    = col_bank_r;
+    col_info_cur.drop    = col_drop_r || !coarse_valid_r || aborting || i_abort;
+    col_info_cur.overrun = col_overrun_r;
+    col_info_cur.quiet   = !coarse_valid_r;
+  end
 
   always_comb begin
-    col_info_cur         = '0;
-    col_info_cur.addr    = col_addr_r;
-    col_info_cur.seq     = col_seq_r;
-    col_info_cur.ctx     = col_ctx_r;
-    col_info_cur.bank    = col_bank_r;
-    col_info_cur.drop    = col_drop_r || aborting || i_abort;
-    col_info_cur.overrun = col_overrun_r;
+    coarse_new         = '0;
+    coarse_new.addr    = addr_new;
+    coarse_new.seq     = seq_count_r;
+    coarse_new.ctx     = i_ctx_cur;
+    coarse_new.bank    = next_bank_r;
+    coarse_new.overrun = hold_overrun_r;
   end
+
+  assign lead_zoom = queued_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      col_active_r   <= 1'b0;
-      col_addr_r     <= '0;
-      col_seq_r      <= '0;
-      col_ctx_r      <= '0;
-      col_bank_r     <= 1'b0;
-      col_drop_r     <= 1'b0;
-      col_overrun_r  <= 1'b0;
-      col_shots_r    <= '0;
-      shot_count_r   <= '0;
-      seq_count_r    <= '0;
-      parity_r       <= 1'b0;
-      hold_seen_r    <= 1'b0;
-      hold_overrun_r <= 1'b0;
-      done_pend_r    <= 1'b0;
-      done_info_r    <= '0;
+      period_active_r <= 1'b0;
+      col_bank_r      <= 1'b0;
+      col_drop_r      <= 1'b0;
+      col_overrun_r   <= 1'b0;
+      zoom_turn_r     <= 1'b0;
+      parity_r        <= 1'b0;
+      coarse_valid_r  <= 1'b0;
+      coarse_r        <= '0;
+      coarse_total_r  <= '0;
+      coarse_count_r  <= '0;
+      zoom_valid_r    <= 1'b0;
+      zoom_r          <= '0;
+      zoom_total_r    <= '0;
+      zoom_count_r    <= '0;
+      queued_valid_r  <= 1'b0;
+      queued_r        <= '0;
+      seq_count_r     <= '0;
+      hold_seen_r     <= 1'b0;
+      hold_overrun_r  <= 1'b0;
+      done_pend_r     <= 1'b0;
+      done_info_r     <= '0;
     end else begin
       done_pend_r <= 1'b0;
 
       if (first_go) begin
-        col_active_r <= 1'b1;
-        col_addr_r <= addr_new;
-        col_seq_r <= seq_count_r;
-        col_ctx_r <= i_ctx_cur;
+        period_active_r <= 1'b1;
         col_bank_r <= next_bank_r;
         col_drop_r <= 1'b0;
         col_overrun_r <= hold_overrun_r;
-        col_shots_r   <= (i_ctx[i_ctx_cur].shots_coarse == '0) ? SHOTS_W'(1)
-                         : i_ctx[i_ctx_cur].shots_coarse;
-        shot_count_r <= SHOTS_W'(1);
-        seq_count_r <= seq_count_r + 1'b1;
+        zoom_turn_r <= !lead_zoom;
         parity_r <= !parity_r;
-        if (col_active_r) begin
+
+        // column k-2 fires its zoom pass, column k-1 waits for its own
+        zoom_valid_r <= queued_valid_r;
+        zoom_r <= queued_r;
+        zoom_total_r    <= (i_ctx[queued_r.ctx].shots_zoom == '0) ? SHOTS_W'(1)
+                           : i_ctx[queued_r.ctx].shots_zoom;
+        zoom_count_r <= SHOTS_W'(lead_zoom);
+        queued_valid_r <= coarse_valid_r;
+        queued_r <= coarse_r;
+
+        coarse_valid_r <= launch_coarse_r;
+        coarse_r <= coarse_new;
+        coarse_total_r  <= (i_ctx[i_ctx_cur].shots_coarse == '0) ? SHOTS_W'(1)
+                           : i_ctx[i_ctx_cur].shots_coarse;
+        coarse_count_r <= SHOTS_W'(!lead_zoom);
+        if (launch_coarse_r) begin
+          seq_count_r <= seq_count_r + 1'b1;
+        end
+
+        if (period_active_r) begin
           done_pend_r <= 1'b1;
           done_info_r <= col_info_cur;
         end
       end else if (shot_go) begin
-        shot_count_r <= shot_count_r + 1'b1;
-        parity_r     <= !parity_r;
+        zoom_turn_r <= !pick_zoom;
+        parity_r    <= !parity_r;
+        if (pick_zoom) begin
+          zoom_count_r <= zoom_count_r + 1'b1;
+        end else begin
+          coarse_count_r <= coarse_count_r + 1'b1;
+        end
       end else if (marker_go) begin
-        col_active_r <= 1'b0;
-        parity_r     <= !parity_r;
-        done_pend_r  <= 1'b1;
-        done_info_r  <= col_info_cur;
+        period_active_r <= 1'b0;
+        parity_r        <= !parity_r;
+        done_pend_r     <= 1'b1;
+        done_info_r     <= col_info_cur;
+
+        // a stop in the first period leaves column 0 waiting for its zoom
+        queued_valid_r  <= coarse_valid_r && stopping;
+        queued_r        <= coarse_r;
+        coarse_valid_r  <= 1'b0;
+        zoom_valid_r    <= 1'b0;
       end
 
-      if (col_active_r && !first_go && i_abort) begin
+      if (period_active_r && !first_go && i_abort) begin
         col_drop_r <= 1'b1;
+      end
+      if (i_abort || start) begin
+        queued_valid_r <= 1'b0;
       end
 
       // one overrun per held boundary
@@ -402,23 +493,26 @@ module bk_shot_seq
   // Contexts in use
   // ==========================================================================
 
-  // A bank's column keeps its context until the bank has been seen dirty and
-  // then cleared again, so a stale cleared flag at the start of the period
-  // never frees the slot early.
+  // A bank's columns keep their contexts until the bank has been seen dirty
+  // and then cleared again, so a stale cleared flag at the start of the
+  // period never frees a slot early.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         bank_busy_r[bank] <= 1'b0;
         bank_low_r[bank]  <= 1'b0;
+        bank_used_r[bank] <= '0;
         bank_ctx_r[bank]  <= '0;
       end else if (first_go && next_bank_r == 1'(bank)) begin
-        bank_busy_r[bank] <= 1'b1;
-        bank_low_r[bank]  <= 1'b0;
-        bank_ctx_r[bank]  <= i_ctx_cur;
+        bank_busy_r[bank]   <= 1'b1;
+        bank_low_r[bank]    <= 1'b0;
+        bank_used_r[bank]   <= {queued_valid_r, launch_coarse_r};
+        bank_ctx_r[bank][0] <= i_ctx_cur;
+        bank_ctx_r[bank][1] <= queued_r.ctx;
       end else if (bank_busy_r[bank]) begin
         if (!i_bank_clear[bank]) begin
           bank_low_r[bank] <= 1'b1;
-        end else if (bank_low_r[bank] && !(col_active_r && col_bank_r == 1'(bank))) begin
+        end else if (bank_low_r[bank] && !(period_active_r && col_bank_r == 1'(bank))) begin
           bank_busy_r[bank] <= 1'b0;
         end
       end
@@ -428,17 +522,25 @@ module bk_shot_seq
   always_comb begin
     o_ctx_busy = '0;
     for (int bank = 0; bank < 2; bank++) begin
-      if (bank_busy_r[bank]) begin
-        o_ctx_busy[bank_ctx_r[bank]] = 1'b1;
+      for (int pass = 0; pass < 2; pass++) begin
+        if (bank_busy_r[bank] && bank_used_r[bank][pass]) begin
+          o_ctx_busy[bank_ctx_r[bank][pass]] = 1'b1;
+        end
       end
     end
-    if (col_active_r) begin
-      o_ctx_busy[col_ctx_r] = 1'b1;
+    if (coarse_valid_r) begin
+      o_ctx_busy[coarse_r.ctx] = 1'b1;
+    end
+    if (zoom_valid_r) begin
+      o_ctx_busy[zoom_r.ctx] = 1'b1;
+    end
+    if (queued_valid_r) begin
+      o_ctx_busy[queued_r.ctx] = 1'b1;
     end
   end
 
   // ==========================================================================
-  // Laser, shot and column outputs
+  // Laser, shot and period outputs
   // ==========================================================================
 
   always_ff @(posedge i_clk) begin
@@ -458,32 +560,35 @@ module bk_shot_seq
       trig_r       <= fire;
       shot_start_r <= fire || marker_go;
 
+      if (fire) begin
+        column_r <= fire_col;
+      end
+
       if (first_go) begin
-        column_r      <= addr_new;
         shot_r.live   <= 1'b1;
-        shot_r.zoom   <= 1'b0;
+        shot_r.zoom   <= lead_zoom;
         shot_r.parity <= !parity_r;
         shot_r.bank   <= next_bank_r;
-        shot_r.ctx    <= i_ctx_cur;
+        shot_r.ctx    <= lead_zoom ? queued_r.ctx : i_ctx_cur;
         shot_r.first  <= 1'b1;
         acq_bank_r    <= next_bank_r;
       end else if (shot_go) begin
         shot_r.live   <= 1'b1;
-        shot_r.zoom   <= 1'b0;
+        shot_r.zoom   <= pick_zoom;
         shot_r.parity <= !parity_r;
         shot_r.bank   <= col_bank_r;
-        shot_r.ctx    <= col_ctx_r;
+        shot_r.ctx    <= pick_zoom ? zoom_r.ctx : coarse_r.ctx;
         shot_r.first  <= 1'b0;
       end else if (marker_go) begin
         shot_r.live   <= 1'b0;
         shot_r.zoom   <= 1'b0;
         shot_r.parity <= !parity_r;
         shot_r.bank   <= !col_bank_r;
-        shot_r.ctx    <= col_ctx_r;
+        shot_r.ctx    <= col_info_cur.ctx;
         shot_r.first  <= 1'b0;
       end
 
-      // After the last shot the acquisition bank moves off the last column's
+      // After the last shot the acquisition bank moves off the last period's
       // bank, so the engines can release it. The move waits until the other
       // bank is cleared, because the DSP may still be reading it.
       if (first_go) begin
@@ -495,7 +600,7 @@ module bk_shot_seq
         acq_bank_r <= !acq_bank_r;
       end
 
-      // an abort in the cycle before col_done drops the finished column too
+      // an abort in the cycle before col_done drops the finished period too
       col_done_r <= done_pend_r;
       if (done_pend_r) begin
         col_info_r      <= done_info_r;
@@ -544,6 +649,61 @@ module bk_shot_seq
     end
   end
 
+  // rate limit seen at the laser, per column
+  localparam int CHECK_GAP_W = $clog2(MIN_INTERVAL + 1);
+  localparam int CHECK_TOKEN_W = $clog2(BUCKET_DEPTH + 1);
+  localparam int CHECK_REFILL_W = $clog2(REFILL_CYC);
+
+  logic [CHECK_REFILL_W-1:0]                    check_refill_r;
+  logic                                         check_tick_r;
+  logic [      COLS_MAX-1:0]                    check_seen_r;
+  logic [      COLS_MAX-1:0][  CHECK_GAP_W-1:0] check_since_r;
+  logic [      COLS_MAX-1:0][CHECK_TOKEN_W-1:0] check_tokens_r;
+
+  // The trigger leaves one cycle after the decision, so the refill tick is
+  // delayed by one cycle to keep the bucket in step.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_refill_r <= '0;
+      check_tick_r   <= 1'b0;
+    end else begin
+      check_refill_r <= (check_refill_r == CHECK_REFILL_W'(REFILL_CYC - 1)) ? '0
+                        : check_refill_r + 1'b1;
+      check_tick_r <= (check_refill_r == CHECK_REFILL_W'(REFILL_CYC - 1));
+    end
+  end
+
+  for (genvar col = 0; col < COLS_MAX; col++) begin : g_check
+    logic hit;
+    logic refill;
+
+    assign hit = o_laser_trig && (o_column == COL_W'(col));
+    assign refill = check_tick_r && (check_tokens_r[col] != CHECK_TOKEN_W'(BUCKET_DEPTH));
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        check_seen_r[col]   <= 1'b0;
+        check_since_r[col]  <= '0;
+        check_tokens_r[col] <= CHECK_TOKEN_W'(BUCKET_DEPTH);
+      end else begin
+        if (hit) begin
+          check_seen_r[col]  <= 1'b1;
+          check_since_r[col] <= CHECK_GAP_W'(1);
+        end else if (check_since_r[col] != CHECK_GAP_W'(MIN_INTERVAL)) begin
+          check_since_r[col] <= check_since_r[col] + 1'b1;
+        end
+        check_tokens_r[col] <= check_tokens_r[col] + CHECK_TOKEN_W'(refill) - CHECK_TOKEN_W'(hit);
+      end
+    end
+  end
+
+  a_rate_interval :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_laser_trig && check_seen_r[o_column]
+    |-> check_since_r[o_column] == CHECK_GAP_W'(MIN_INTERVAL));
+  a_rate_bucket :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_laser_trig |-> check_tokens_r[o_column] != '0);
   a_trig_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_laser_trig && trig_seen_r |-> since_trig_r >= GAP_W'(MIN_SHOT_CYC));
@@ -553,9 +713,15 @@ module bk_shot_seq
   a_trig_is_shot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_laser_trig == (o_shot_start && o_shot.live));
-  a_boundary_trig :
+  a_strobe_bind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_col_boundary && !i_abort ##1 !i_abort |=> o_laser_trig && o_shot.first);
+    o_col_boundary && !i_abort |=> launch_r == LAUNCH_BIND);
+  a_bind_trig :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    first_go |=> o_laser_trig && o_shot.first);
+  a_bind_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    launch_r == LAUNCH_BIND && !first_go && !i_abort |-> !queued_valid_r && !first_col_r);
   a_column_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_laser_trig |-> $stable(o_column));
   a_one_action :
@@ -564,9 +730,15 @@ module bk_shot_seq
   ));
   a_boundary_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) strobe_go |-> i_bank_clear[next_bank_r]);
-  a_shots_bounded :
+  a_coarse_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    col_active_r |-> shot_count_r <= col_shots_r);
+    coarse_valid_r |-> coarse_count_r <= coarse_total_r);
+  a_zoom_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    zoom_valid_r |-> zoom_count_r <= zoom_total_r);
+  a_period_has_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    period_active_r |-> coarse_valid_r || zoom_valid_r);
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {SEQ_INIT, SEQ_IDLE, SEQ_RUN, SEQ_STOPPING, SEQ_ABORTING});

@@ -13,7 +13,7 @@ from bk_layout import JOB, JOB_W, ctx_array, ctx_word, pack, unpack
 JOB_REF, JOB_COARSE = 0, 1
 SEG_SPAN_ENTRY, SEG_GATE_ENTRY, SEG_BINS = range(3)
 COL_INFO = [("addr", 6), ("seq", 16), ("ctx", 2), ("bank", 1), ("drop", 1),
-            ("overrun", 1)]
+            ("overrun", 1), ("quiet", 1)]
 RD_BEAT = [("job", JOB_W), ("seg", 2), ("pair", 9), ("hist1", 12),
            ("hist0", 12), ("trunc1", 12), ("trunc0", 12), ("last", 1)]
 

@@ -5,23 +5,12 @@
 # Field lists are written MSB first, as the packed structs in bk_pkg declare
 # them.
 
-CHAN_CFG = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
-CHAN_CFG_W = sum(w for _, w in CHAN_CFG)
-
-CTX_TAIL = [
-    ("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7), ("g", 3),
-    ("quantum", 4), ("hist_start", 10), ("dead_time", 10), ("ref_start", 14),
-    ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
-    ("live_floor", 12), ("k", 8), ("radius", 4),
-]
-NUM_CH_MAX = 32
-NUM_CTX = 4
-CTX_W = NUM_CH_MAX * CHAN_CFG_W + sum(w for _, w in CTX_TAIL)
+from bk_layout import ctx_array, ctx_word
 
 SHOT = [("live", 1), ("zoom", 1), ("parity", 1), ("bank", 1), ("ctx", 2),
         ("first", 1)]
 COL_INFO = [("addr", 6), ("seq", 16), ("ctx", 2), ("bank", 1), ("drop", 1),
-            ("overrun", 1)]
+            ("overrun", 1), ("quiet", 1)]
 JOB = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
        ("overrun", 1), ("col_first", 1), ("col_last", 1), ("col_addr", 6),
        ("col_seq", 16)]
@@ -65,21 +54,9 @@ def default_ctx(**changes):
     return ctx
 
 
-def pack_ctx(ctx):
-    chan = pack([("gate_end", 10), ("enable", 1)], {"gate_end": 703,
-                                                      "enable": 1})
-    word = 0
-    for _ in range(NUM_CH_MAX):
-        word = (word << CHAN_CFG_W) | chan
-    return (word << width(CTX_TAIL)) | pack(CTX_TAIL, ctx)
-
-
 def pack_ctx_array(ctxs):
     """ctx_t [NUM_CTX-1:0], element 0 in the low bits."""
-    word = 0
-    for ctx in reversed(ctxs):
-        word = (word << CTX_W) | pack_ctx(ctx)
-    return word
+    return ctx_array([ctx_word(**ctx) for ctx in ctxs])
 
 
 def unpack_beat(word):

@@ -2,6 +2,8 @@
 # shot_seq_tb.py : cocotb tests of the shot sequencer
 # =============================================================================
 
+import bisect
+import os
 import random
 
 import cocotb
@@ -15,6 +17,12 @@ from unit.seq.bk_fields import (COL_INFO, SEQ_ABORTING, SEQ_IDLE, SEQ_INIT,
 SHOT_CYC = 112
 COMMANDS = ("i_enable", "i_stop", "i_abort", "i_stop_on_strobe",
             "i_abort_on_strobe", "i_abort_on_trig")
+NEVER = 1 << 60
+
+RECORDED = []
+
+# interval, bucket depth and refill period of the build under test
+RATE = tuple(int(v) for v in os.environ.get("BK_SEQ_RATE", "224,64,256").split(","))
 
 
 # =============================================================================
@@ -34,9 +42,278 @@ def lfsr_dithers(seed, count):
     return out
 
 
+class RateModel:
+    """Minimum interval and token bucket per column, in bench cycles.
+
+    A trigger in cycle T is decided in T - 1, and a period's first trigger is
+    checked once more three cycles ahead. The refill tick falls in every
+    cycle c with c % refill == refill - 1, counted from the end of reset.
+    """
+
+    def __init__(self, interval, depth, refill):
+        self.interval, self.depth, self.refill = interval, depth, refill
+        self.last = {}
+        self.tokens = {}
+
+    def ticks(self, first, end):
+        """Tick cycles in [first, end)."""
+        if end <= first:
+            return 0
+        r = self.refill
+        return end // r - first // r
+
+    def tokens_at(self, col, cycle):
+        value, since = self.tokens.get(col, (self.depth, 0))
+        return min(self.depth, value + self.ticks(since, cycle))
+
+    def earliest(self, col, cycle, lead=False):
+        """Earliest trigger of col at or after cycle."""
+        t = max(cycle, self.last.get(col, -NEVER) + self.interval)
+        ahead = 3 if lead else 1
+        while self.tokens_at(col, t - ahead) < 1:
+            t += 1
+        return t
+
+    def fire(self, col, t):
+        decide = t - 1
+        tick = self.ticks(decide, decide + 1)
+        self.tokens[col] = (min(self.depth, self.tokens_at(col, decide) + tick) - 1, t)
+        self.last[col] = t
+
+
+def record(dut, text, *args):
+    """Log a measured figure and keep it in the run folder."""
+    if not RECORDED:
+        open("figures.txt", "w").close()
+        RECORDED.append(True)
+    line = text % args
+    dut._log.info(line)
+    with open("figures.txt", "a") as handle:
+        handle.write(line + "\n")
+
+
+def shot_counts(ctx):
+    """Coarse and zoom shots of a context, zero acting as one."""
+    return max(1, ctx["shots_coarse"]), max(1, ctx["shots_zoom"])
+
+
+class ScheduleModel:
+    """The interleave, timing and column records of the written rules.
+
+    The model walks the observed shot starts of one run in order. Every
+    expected event is computed from the previous trigger, the dither, the
+    bench's bank-clear edges, the rate model and the commands, then compared.
+    """
+
+    def __init__(self, bench, rate, seq_start=0):
+        self.bench = bench
+        self.rate = rate
+        self.seq = seq_start
+        self.periods = []
+
+    def check_run(self, run):
+        bench = self.bench
+        lo, hi = run["enable"], run.get("stopped", bench.cycle)
+        shots = [s for s in bench.shots if lo <= s["cycle"] <= hi]
+        stop = min([c for c in bench.stops_seen if lo <= c <= hi], default=NEVER)
+        abort = min([c for c in bench.aborts_seen if lo <= c <= hi], default=NEVER)
+        dithers = lfsr_dithers(run["seed"], len(shots) + 1) if run.get("dither") \
+            else [0] * (len(shots) + 1)
+
+        def running(cycle):
+            return cycle <= stop and cycle <= abort
+
+        period = None
+        queued = None
+        first_period = True
+        last_addr = 0
+        next_bank = 0
+        prev = None
+        live = 0
+        idle = 0
+        done = []
+        strobes = set(bench.strobes)
+
+        def earliest():
+            return prev + SHOT_CYC + dithers[live - 1]
+
+        def count_idle(first, last, full):
+            # counted while a period with a coarse pass waits for a trigger
+            if period is None or period["coarse"] is None:
+                return 0
+            total = 0
+            for cycle in range(first, last + 1):
+                if cycle > abort:
+                    break
+                if not full or running(cycle):
+                    total += 1
+            return total
+
+        def close(cycle):
+            info = period["coarse"] or period["zoom"]
+            dropped = period["coarse"] is None or abort <= cycle - 1
+            done.append(dict(cycle=cycle, addr=info["addr"], seq=info["seq"],
+                             ctx=info["ctx"], bank=period["bank"],
+                             drop=int(dropped), overrun=period["overrun"]))
+
+        index = 0
+        while True:
+            shot = shots[index] if index < len(shots) else None
+            if shot is None and abort == NEVER:
+                assert "stopped" not in run or (period is None and queued is None), \
+                    f"run ended with passes left at {hi}"
+                break
+            left = period is not None and (period["coarse_left"] or period["zoom_left"])
+
+            # next shot of the running period
+            if left:
+                zoom = period["zoom_left"] > 0 and (period["turn_zoom"] or
+                                                    period["coarse_left"] == 0)
+                info = period["zoom"] if zoom else period["coarse"]
+                t = self.rate.earliest(info["addr"], earliest())
+                if t <= abort:
+                    if shot is None:
+                        break
+                    expect = dict(cycle=t, live=1, first=0, zoom=int(zoom),
+                                  column=info["addr"], ctx=info["ctx"],
+                                  bank=period["bank"])
+                    got = {k: shot[k] for k in expect}
+                    assert got == expect, f"shot {got} expected {expect}"
+                    idle += count_idle(earliest(), t - 1, False)
+                    self.rate.fire(info["addr"], t)
+                    period["zoom_left" if zoom else "coarse_left"] -= 1
+                    period["turn_zoom"] = not zoom
+                    period["shots"].append((t, int(zoom), info["addr"]))
+                    prev, live, index = t, live + 1, index + 1
+                    continue
+
+            # abort: end marker after the period in flight
+            if abort < NEVER and (shot is None or shot["cycle"] > abort):
+                if period is not None:
+                    t = max(earliest(), abort + 2)
+                    idle += count_idle(earliest(), t - 1, not left)
+                    assert shot is not None and not shot["live"] and shot["cycle"] == t, \
+                        f"abort marker {shot} expected at {t}"
+                    assert shot["bank"] != period["bank"]
+                    close(t + 1)
+                    index += 1
+                assert index == len(shots), shots[index:]
+                break
+
+            if shot is None:
+                break
+
+            # period boundary
+            if shot["live"]:
+                assert shot["first"], f"unexpected shot {shot}"
+                t_obs = shot["cycle"]
+                strobe = max(c for c in strobes if c < t_obs)
+                coarse_on = strobe - 1 < stop
+                assert coarse_on or queued is not None, f"period at {t_obs} without passes"
+                bound = bench.ctx_at(strobe + 1)
+                ahead = bench.ctx_at(strobe - 1)
+
+                def address(slot):
+                    if first_period:
+                        return 0
+                    step = last_addr + 1
+                    return step if step < bench.ctxs[slot]["columns"] else 0
+
+                lead_ahead = queued["addr"] if queued else address(ahead)
+                lead = queued["addr"] if queued else address(bound)
+                bank = next_bank
+                if prev is None:
+                    t_strobe, held = t_obs, False
+                else:
+                    rise = max(r for r in bench.rises[bank] if r < t_obs)
+                    t_strobe = max(earliest(), rise + 3,
+                                   self.rate.earliest(lead_ahead, earliest(), lead=True))
+                    if t_strobe - 3 == stop:
+                        t_strobe += 1
+                    # after a skipped period the running-state check saw the other bank
+                    held = (rise > earliest() - 3 and earliest() - 3 <= min(rise - 1, stop)
+                            and period is not None)
+                t = max(t_strobe, self.rate.earliest(lead, t_strobe))
+                assert t_obs == t, f"first shot at {t_obs}, expected {t} (strobe {strobe})"
+                assert strobe == t_strobe - 2, f"strobe {strobe} expected {t_strobe - 2}"
+                pulses = [o for o in bench.overruns if prev is not None and prev < o < t]
+                assert len(pulses) == int(held), (t, pulses, held)
+                if prev is not None:
+                    idle += count_idle(earliest(), t - 1, True)
+                if period is not None:
+                    close(t + 1)
+
+                coarse = None
+                if coarse_on:
+                    coarse = dict(addr=address(bound), seq=self.seq, ctx=bound)
+                    self.seq = (self.seq + 1) & 0xFFFF
+                    last_addr = coarse["addr"]
+                zoom = queued
+                queued = period["coarse"] if period is not None else None
+                n_coarse = shot_counts(bench.ctxs[bound])[0] if coarse else 0
+                n_zoom = shot_counts(bench.ctxs[zoom["ctx"]])[1] if zoom else 0
+                period = dict(coarse=coarse, zoom=zoom, bank=bank, overrun=int(held),
+                              coarse_left=n_coarse, zoom_left=n_zoom,
+                              turn_zoom=zoom is not None, shots=[], first=t)
+                self.periods.append(period)
+                next_bank ^= 1
+                first_period = False
+
+                info = zoom if zoom else coarse
+                expect = dict(cycle=t, live=1, first=1, zoom=int(zoom is not None),
+                              column=info["addr"], ctx=info["ctx"], bank=bank)
+                got = {k: shot[k] for k in expect}
+                assert got == expect, f"first shot {got} expected {expect}"
+                self.rate.fire(lead, t)
+                period["zoom_left" if zoom else "coarse_left"] -= 1
+                period["turn_zoom"] = zoom is None
+                period["shots"].append((t, int(zoom is not None), lead))
+                prev, live, index = t, live + 1, index + 1
+                continue
+
+            # end marker of a stopped run, or a period skipped in the drain
+            assert period is not None and queued is None and stop < NEVER, \
+                f"unexpected marker {shot}"
+            t = max(earliest(), stop + 2)
+            assert shot["cycle"] == t, f"marker at {shot['cycle']}, expected {t}"
+            assert shot["bank"] != period["bank"] and shot["first"] == 0
+            close(t + 1)
+            if period["coarse"] is not None:
+                queued = period["coarse"]
+                next_bank ^= 1
+            period = None
+            index += 1
+
+        # column records, one per period
+        observed = [d for d in bench.done if lo <= d["cycle"] <= hi]
+        keys = ("cycle", "addr", "seq", "ctx", "bank", "drop", "overrun")
+        got = [{k: d[k] for k in keys} for d in observed]
+        done = [d for d in done if d["cycle"] <= hi]
+        assert got == done, f"col_done {got} expected {done}"
+        if "stopped" in run:
+            measured = bench.idle_at(hi) - bench.idle_at(lo)
+            assert measured == idle, f"idle {measured}, expected {idle}"
+        return dict(idle=idle, triggers=live, periods=len(done))
+
+
 # =============================================================================
 # Bench
 # =============================================================================
+
+class Trace:
+    """A value noted when it changes, read back for any later cycle."""
+
+    def __init__(self):
+        self.cycles, self.values = [0], [0]
+
+    def note(self, cycle, value):
+        if value != self.values[-1]:
+            self.cycles.append(cycle)
+            self.values.append(value)
+
+    def __getitem__(self, cycle):
+        return self.values[bisect.bisect_right(self.cycles, cycle) - 1]
+
 
 class Bench:
     """Drives commands and a bank-clear model, and records every event."""
@@ -51,6 +328,7 @@ class Bench:
         self.init_done = 1
         self.ctx_cur = 0
         self.ctx_plan = {}
+        self.ctx_hist = [(0, 0)]
         self.cmds = {}
         self.trigs = []
         self.strobes = []
@@ -61,9 +339,11 @@ class Bench:
         self.states = []
         self.stops_seen = []
         self.aborts_seen = []
-        self.busy = {}
+        self.busy = Trace()
+        self.version = 0
+        self.driven = {}
         self.idle = 0
-        self.acq_bank = []
+        self.idle_hist = [(0, 0)]
         self.rst_n = 1
         self.in_reset = []
         self.rises = {0: [0], 1: [0]}
@@ -90,6 +370,8 @@ class Bench:
         for _ in range(cycles):
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
+        self.driven = {"i_rst_n": 1, "i_ctx_cur": 0, "i_bank_clear": 0, "i_init_done": 0}
+        self.driven.update({name: 0 for name in COMMANDS})
         cocotb.start_soon(self._loop())
 
     def set_ctx(self, index, ctx):
@@ -101,6 +383,11 @@ class Bench:
             return self.clear_delay(info)
         return self.clear_delay
 
+    def _drive(self, name, value):
+        if self.driven.get(name) != value:
+            getattr(self.dut, name).value = value
+            self.driven[name] = value
+
     async def _loop(self):
         dut = self.dut
         while True:
@@ -108,26 +395,30 @@ class Bench:
             self.cycle += 1
             now = self.cycle
 
-            dut.i_rst_n.value = self.rst_n
+            self._drive("i_rst_n", self.rst_n)
             active = self.cmds.pop(now, set())
             for name in COMMANDS:
-                getattr(dut, name).value = 1 if name in active else 0
+                self._drive(name, 1 if name in active else 0)
             for bank in range(2):
                 if self.clear_at[bank] is not None and self.clear_at[bank] <= now:
                     self.cleared[bank] = 1
                     self.clear_at[bank] = None
                     self.rises[bank].append(now)
-            dut.i_bank_clear.value = self.cleared[0] | (self.cleared[1] << 1)
-            dut.i_init_done.value = self.init_done
+            self._drive("i_bank_clear", self.cleared[0] | (self.cleared[1] << 1))
+            self._drive("i_init_done", self.init_done)
             if now in self.ctx_plan:
                 self.ctx_cur = self.ctx_plan.pop(now)
-            dut.i_ctx_cur.value = self.ctx_cur
+            if self.ctx_cur != self.ctx_hist[-1][1]:
+                self.ctx_hist.append((now, self.ctx_cur))
+            self._drive("i_ctx_cur", self.ctx_cur)
 
             await ReadOnly()
-            self._sample(now)
+            if int(dut.o_activity.value) or not self.states:
+                self._sample(now)
 
     def _sample(self, now):
         dut = self.dut
+        self.version += 1
         if not self.rst_n:
             self.in_reset.append(now)
         state = int(dut.o_state.value)
@@ -140,6 +431,7 @@ class Bench:
         if int(dut.o_shot_start.value):
             shot = unpack(SHOT, int(dut.o_shot.value))
             shot["cycle"] = now
+            shot["column"] = int(dut.o_column.value)
             shot["acq_bank"] = int(dut.o_acq_bank.value)
             self.shots.append(shot)
             # the engine drops its cleared flag once the bank is acquiring
@@ -158,17 +450,27 @@ class Bench:
             self.stops_seen.append(now)
         if int(dut.o_abort_seen.value):
             self.aborts_seen.append(now)
-        self.busy[now] = int(dut.o_ctx_busy.value)
-        self.idle = int(dut.o_idle_cycles.value)
+        self.busy.note(now, int(dut.o_ctx_busy.value))
+        idle = int(dut.o_idle_cycles.value)
+        if idle != self.idle:
+            self.idle_hist.append((now, idle))
+        self.idle = idle
 
     async def wait_cycles(self, count):
         target = self.cycle + count
         while self.cycle < target:
             await RisingEdge(self.dut.i_clk)
 
-    async def wait_until(self, predicate, limit=200000):
+    async def wait_until(self, predicate, limit=400000):
+        # the predicate is evaluated after every sampled cycle and otherwise
+        # every 64 cycles, because the record lists grow long
         start = self.cycle
-        while not predicate():
+        seen = None
+        while True:
+            if seen != self.version or self.cycle % 64 == 0:
+                seen = self.version
+                if predicate():
+                    return
             assert self.cycle - start < limit, "time-out waiting for condition"
             await RisingEdge(self.dut.i_clk)
 
@@ -179,11 +481,17 @@ class Bench:
                 value = state
         return value
 
+    def ctx_at(self, cycle):
+        return [v for c, v in self.ctx_hist if c <= cycle][-1]
+
+    def idle_at(self, cycle):
+        return [v for c, v in self.idle_hist if c <= cycle][-1]
+
     def live_shots(self):
         return [s for s in self.shots if s["live"]]
 
-    def columns(self):
-        """Live shots grouped by column, split at first flags."""
+    def periods(self):
+        """Live shots grouped by period, split at first flags."""
         groups = []
         for shot in self.live_shots():
             if shot["first"]:
@@ -193,59 +501,98 @@ class Bench:
 
 
 async def start_run(bench, dither=False, seed=0):
+    """Enable from idle and return the run record for the model."""
     dut = bench.dut
     dut.i_dither_en.value = int(dither)
     dut.i_dither_seed.value = seed
     await bench.wait_until(lambda: bench.state_at(bench.cycle) == SEQ_IDLE)
-    bench.pulse("i_enable", bench.cycle + 2)
-    await bench.wait_until(lambda: len(bench.trigs) > 0)
+    enable = bench.cycle + 2
+    bench.pulse("i_enable", enable)
+    count = len(bench.trigs)
+    await bench.wait_until(lambda: len(bench.trigs) > count)
+    return dict(enable=enable, seed=seed, dither=dither)
+
+
+async def finish(bench, run):
+    """Wait for the stopped pulse of a run and note it."""
+    count = len([c for c in bench.stopped if c >= run["enable"]])
+    await bench.wait_until(lambda: len([c for c in bench.stopped
+                                        if c >= run["enable"]]) > count)
+    run["stopped"] = [c for c in bench.stopped if c >= run["enable"]][0]
+    return run
 
 
 def intervals(trigs):
     return [b[0] - a[0] for a, b in zip(trigs, trigs[1:])]
 
 
-def check_boundaries(bench):
+def passes(group):
+    """Zoom flag and column of every shot of a period."""
+    return [(s["zoom"], s["column"]) for s in group]
+
+
+def interleave(zoom_col, zoom_shots, coarse_col, coarse_shots):
+    """Written order: zoom first, alternate, then the rest of the longer pass."""
+    out, turn_zoom = [], True
+    while zoom_shots or coarse_shots:
+        if zoom_shots and (turn_zoom or not coarse_shots):
+            out.append((1, zoom_col))
+            zoom_shots -= 1
+            turn_zoom = False
+        else:
+            out.append((0, coarse_col))
+            coarse_shots -= 1
+            turn_zoom = True
+    return out
+
+
+def check_strobes(bench):
+    """Every strobe two cycles before a period's first trigger."""
     firsts = [s["cycle"] for s in bench.live_shots() if s["first"]]
     assert bench.strobes[:len(firsts)] == [c - 2 for c in firsts], \
         f"strobes {bench.strobes[:8]} firsts {firsts[:8]}"
 
 
+def check_model(bench, runs, seq_start=0):
+    model = ScheduleModel(bench, RateModel(*RATE), seq_start)
+    return [model.check_run(run) for run in runs], model
+
+
 # =============================================================================
-# Trigger spacing
+# Trigger spacing and interleave
 # =============================================================================
 
 @cocotb.test()
 async def spacing_no_dither(dut):
-    """Triggers 112 cycles apart, columns, banks, parity and col_done."""
-    ctxs = [default_ctx(shots_coarse=5, columns=3) for _ in range(4)]
+    """Triggers 112 cycles apart, interleave, banks, parity and col_done."""
+    ctxs = [default_ctx(shots_coarse=5, shots_zoom=5, columns=3) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=200)
     await bench.reset()
-    await start_run(bench)
-    await bench.wait_until(lambda: len(bench.trigs) >= 40)
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.trigs) >= 70)
+    check_model(bench, [run])
 
     assert set(intervals(bench.trigs)) == {SHOT_CYC}, intervals(bench.trigs)
-    check_boundaries(bench)
+    check_strobes(bench)
     assert bench.idle == 0
 
-    groups = bench.columns()
-    for index, group in enumerate(groups[:-1]):
-        assert len(group) == 5
-        assert all(s["bank"] == index % 2 for s in group)
-        assert all(s["acq_bank"] == index % 2 for s in group)
-        assert all(s["ctx"] == 0 and s["zoom"] == 0 for s in group)
-    columns = [c for _, c in bench.trigs]
-    assert columns[:30] == [(i // 5) % 3 for i in range(30)]
+    # two coarse-only periods, then column k with column k-2's zoom pass
+    groups = bench.periods()
+    assert passes(groups[0]) == interleave(None, 0, 0, 5)
+    assert passes(groups[1]) == interleave(None, 0, 1, 5)
+    for k, group in enumerate(groups[2:-1], start=2):
+        assert passes(group) == interleave((k - 2) % 3, 5, k % 3, 5), (k, passes(group))
+    for k, group in enumerate(groups[:-1]):
+        assert all(s["bank"] == k % 2 and s["acq_bank"] == k % 2 for s in group)
+        assert all(s["ctx"] == 0 for s in group)
     parities = [s["parity"] for s in bench.live_shots()]
     assert all(a != b for a, b in zip(parities, parities[1:]))
 
-    # col_done one cycle after the next column's first trigger
+    # col_done one cycle after the next period's first trigger
     firsts = [s["cycle"] for s in bench.live_shots() if s["first"]]
-    for index, info in enumerate(bench.done):
-        assert info["cycle"] == firsts[index + 1] + 1
-        assert info["seq"] == index
-        assert info["addr"] == index % 3
-        assert info["bank"] == index % 2
+    for k, info in enumerate(bench.done):
+        assert info["cycle"] == firsts[k + 1] + 1
+        assert (info["seq"], info["addr"], info["bank"]) == (k, k % 3, k % 2)
         assert info["drop"] == 0 and info["overrun"] == 0
     assert len(bench.overruns) == 0
 
@@ -253,22 +600,23 @@ async def spacing_no_dither(dut):
 @cocotb.test()
 async def spacing_dither(dut):
     """Dither from the 16-bit LFSR, and a zero seed that loads as one."""
-    ctxs = [default_ctx(shots_coarse=7, columns=4) for _ in range(4)]
+    ctxs = [default_ctx(shots_coarse=7, shots_zoom=7, columns=4) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=150)
     await bench.reset()
+    runs = []
     for seed in (0xACE1, 0x0000):
         first = len(bench.trigs)
-        await start_run(bench, dither=True, seed=seed)
+        run = await start_run(bench, dither=True, seed=seed)
         await bench.wait_until(lambda: len(bench.trigs) >= first + 60)
         expected = [SHOT_CYC + d for d in lfsr_dithers(seed, 59)]
         got = intervals(bench.trigs[first:])[:59]
         assert got == expected, f"seed {seed:#x}: {got[:10]} vs {expected[:10]}"
         assert len(set(got)) > 4
-        check_boundaries(bench)
         assert bench.idle == 0
-        runs = len(bench.stopped)
         bench.pulse("i_abort", bench.cycle + 1)
-        await bench.wait_until(lambda: len(bench.stopped) > runs)
+        runs.append(await finish(bench, run))
+    check_model(bench, runs)
+    check_strobes(bench)
 
 
 # =============================================================================
@@ -278,7 +626,7 @@ async def spacing_dither(dut):
 @cocotb.test()
 async def boundary_hold(dut):
     """A boundary waits for an uncleared bank, counts idle and overrun once."""
-    ctxs = [default_ctx(shots_coarse=4, columns=2) for _ in range(4)]
+    ctxs = [default_ctx(shots_coarse=4, shots_zoom=4, columns=2) for _ in range(4)]
     long_hold = 2000
 
     def delay(info):
@@ -286,25 +634,21 @@ async def boundary_hold(dut):
 
     bench = Bench(dut, ctxs, clear_delay=delay)
     await bench.reset()
-    await start_run(bench)
+    run = await start_run(bench)
     await bench.wait_until(lambda: len(bench.done) >= 5)
+    check_model(bench, [run])
 
-    assert set(intervals(bench.trigs)) != {SHOT_CYC}
-    check_boundaries(bench)
+    check_strobes(bench)
     firsts = [s["cycle"] for s in bench.live_shots() if s["first"]]
-    # column 1 (bank 1) is cleared late, so column 3 waits for it
-    done1 = bench.done[1]["cycle"]
-    clear_cycle = done1 + long_hold
-    trig3 = firsts[3]
-    last2 = [s["cycle"] for s in bench.columns()[2]][-1]
-    # cleared flag seen in clear_cycle, strobe one cycle later, trigger two after
+    # period 1 (bank 1) is cleared late, so period 3 waits for it
+    clear_cycle = bench.done[1]["cycle"] + long_hold
+    last2 = bench.periods()[2][-1]["cycle"]
     assert bench.strobes[3] == clear_cycle + 1, (bench.strobes[3], clear_cycle)
-    assert trig3 == clear_cycle + 3
+    assert firsts[3] == clear_cycle + 3
     assert len(bench.overruns) == 1
     assert last2 + SHOT_CYC - 3 <= bench.overruns[0] <= last2 + SHOT_CYC
-    assert bench.idle == trig3 - (last2 + SHOT_CYC), (bench.idle, trig3, last2)
-    flags = [info["overrun"] for info in bench.done]
-    assert flags[:5] == [0, 0, 0, 1, 0], flags
+    assert bench.idle == firsts[3] - (last2 + SHOT_CYC), (bench.idle, firsts[3], last2)
+    assert [info["overrun"] for info in bench.done][:5] == [0, 0, 0, 1, 0]
 
 
 # =============================================================================
@@ -313,198 +657,269 @@ async def boundary_hold(dut):
 
 @cocotb.test()
 async def ctx_binding(dut):
-    """The column binds to the context current one cycle after the strobe."""
-    ctxs = [default_ctx(shots_coarse=3, columns=4),
-            default_ctx(shots_coarse=5, columns=4),
-            default_ctx(shots_coarse=6, columns=4),
-            default_ctx(shots_coarse=7, columns=4)]
+    """A column binds at the strobe and keeps its context for its zoom pass."""
+    ctxs = [default_ctx(shots_coarse=3, shots_zoom=2, columns=4),
+            default_ctx(shots_coarse=5, shots_zoom=1, columns=4),
+            default_ctx(shots_coarse=6, shots_zoom=4, columns=4),
+            default_ctx(shots_coarse=2, shots_zoom=7, columns=4)]
     bench = Bench(dut, ctxs, clear_delay=100)
     await bench.reset()
-    await start_run(bench)
+    run = await start_run(bench)
     await bench.wait_until(lambda: len(bench.strobes) >= 2)
     strobe = bench.strobes[1]
     assert bench.cycle == strobe
     # current slot is 1 in the strobe cycle, 2 one cycle later, 3 after that
     bench.ctx_plan[strobe + 1] = 2
     bench.ctx_plan[strobe + 2] = 3
-    await bench.wait_until(lambda: len(bench.done) >= 3)
-    groups = bench.columns()
-    assert len(groups[0]) == 3 and all(s["ctx"] == 0 for s in groups[0])
-    assert len(groups[1]) == 6 and all(s["ctx"] == 2 for s in groups[1])
-    assert len(groups[2]) == 7 and all(s["ctx"] == 3 for s in groups[2])
+    await bench.wait_until(lambda: len(bench.done) >= 5)
+    check_model(bench, [run])
+
+    groups = bench.periods()
+    assert passes(groups[0]) == interleave(None, 0, 0, 3)
+    assert passes(groups[1]) == interleave(None, 0, 1, 6)
+    # columns 0 and 1 fire their zoom passes with their own contexts
+    assert passes(groups[2]) == interleave(0, 2, 2, 2)
+    assert passes(groups[3]) == interleave(1, 4, 3, 2)
+    assert [s["ctx"] for s in groups[3]] == [2, 3, 2, 3, 2, 2]
     assert bench.done[1]["ctx"] == 2
-    # slot 2 is busy while its column runs and until its bank is cleared
+
+    # slot 2 is busy from column 1's first shot until its zoom bank is cleared
     first1 = groups[1][0]["cycle"]
-    assert bench.busy[first1 + 1] & 0b0100
-    cleared = bench.done[1]["cycle"] + 100
+    cleared = bench.done[3]["cycle"] + 100
+    assert all(bench.busy[c] & 0b0100 for c in range(first1 + 1, cleared))
     assert not bench.busy[cleared + 3] & 0b0100, hex(bench.busy[cleared + 3])
-    assert bench.busy[cleared - 3] & 0b0100
 
 
 @cocotb.test()
-async def column_wrap(dut):
-    """Addresses step with the new column's count and wrap when out of range."""
-    ctxs = [default_ctx(shots_coarse=2, columns=4),
-            default_ctx(shots_coarse=2, columns=2),
-            default_ctx(shots_coarse=2, columns=64),
-            default_ctx(shots_coarse=2, columns=1)]
+async def column_commit(dut):
+    """A column-count commit never redirects a zoom pass."""
+    ctxs = [default_ctx(shots_coarse=2, shots_zoom=2, columns=4),
+            default_ctx(shots_coarse=2, shots_zoom=2, columns=2),
+            default_ctx(shots_coarse=2, shots_zoom=2, columns=64),
+            default_ctx(shots_coarse=2, shots_zoom=2, columns=1)]
     bench = Bench(dut, ctxs, clear_delay=50)
     await bench.reset()
-    await start_run(bench)
-    # three columns 0, 1, 2 on four columns, then two columns
-    await bench.wait_until(lambda: len(bench.strobes) >= 4)
+    run = await start_run(bench)
+    # columns 0 to 3 on four columns, then two columns from period 4 on
+    await bench.wait_until(lambda: len(bench.strobes) >= 5)
     bench.ctx_plan[bench.cycle + 1] = 1
-    await bench.wait_until(lambda: len(bench.strobes) >= 7)
+    await bench.wait_until(lambda: len(bench.strobes) >= 9)
     bench.ctx_plan[bench.cycle + 1] = 2
     await bench.wait_until(lambda: len(bench.done) >= 75)
+    check_model(bench, [run])
+
     addrs = [info["addr"] for info in bench.done]
-    assert addrs[:7] == [0, 1, 2, 0, 1, 0, 1], addrs[:8]
-    assert addrs[7:72] == [(2 + i) % 64 for i in range(65)], addrs[7:20]
+    assert addrs[:8] == [0, 1, 2, 3, 0, 1, 0, 1], addrs[:8]
+    assert addrs[8:72] == [(2 + i) % 64 for i in range(64)], addrs[8:20]
+    zooms = [[c for z, c in passes(g) if z] for g in bench.periods()]
+    # periods 4 and 5 still fire the stored columns 2 and 3
+    assert zooms[4] == [2, 2] and zooms[5] == [3, 3], zooms[:8]
+    assert zooms[6] == [0, 0] and zooms[9] == [1, 1], zooms[:10]
 
 
 # =============================================================================
 # Stop and abort
 # =============================================================================
 
-async def drain(bench):
-    await bench.wait_until(lambda: len(bench.stopped) > 0)
-    await bench.wait_cycles(500)
+def check_delivered(bench, periods):
+    """Every started column has fired its full zoom pass, in its own context."""
+    started = [p["coarse"] for p in periods if p["coarse"]]
+    zoomed = {}
+    for period in periods:
+        if period["zoom"]:
+            count = len([s for s in period["shots"] if s[1]])
+            zoomed[period["zoom"]["seq"]] = count
+    for column in started:
+        want = shot_counts(bench.ctxs[column["ctx"]])[1]
+        assert zoomed.get(column["seq"]) == want, (column, zoomed)
+    return len(started)
 
 
-def check_marker(bench, dither=None):
-    markers = [s for s in bench.shots if not s["live"]]
-    assert len(markers) == 1, markers
-    marker = markers[0]
-    last = bench.trigs[-1][0]
-    assert marker["cycle"] >= last + SHOT_CYC
-    assert marker["cycle"] == last + SHOT_CYC + (dither or 0)
-    assert marker["first"] == 0
-    # the acquisition bank moves off the last bank only once the other is clear
-    assert marker["bank"] != bench.live_shots()[-1]["bank"]
+def check_marker(bench, run):
+    markers = [s for s in bench.shots
+               if not s["live"] and run["enable"] <= s["cycle"] <= run["stopped"]]
+    assert len(markers) >= 1, markers
+    marker = markers[-1]
     assert bench.done[-1]["cycle"] == marker["cycle"] + 1
-    return marker
+    return markers
 
 
 @cocotb.test()
-async def stop_mid_column(dut):
-    """Stop completes the column, ends with a marker and goes idle."""
-    ctxs = [default_ctx(shots_coarse=6, columns=3) for _ in range(4)]
+async def stop_mid_run(dut):
+    """Stop finishes the period, runs zoom-only periods and goes idle."""
+    ctxs = [default_ctx(shots_coarse=6, shots_zoom=6, columns=3) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=300)
     await bench.reset()
-    await start_run(bench)
-    await bench.wait_until(lambda: len(bench.trigs) >= 9)
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.trigs) >= 30)
     stop_cycle = bench.cycle + 3
     bench.pulse("i_stop", stop_cycle)
-    await drain(bench)
+    await finish(bench, run)
+    await bench.wait_cycles(500)
+    _, model = check_model(bench, [run])
 
-    groups = bench.columns()
-    assert len(groups) == 2 and all(len(g) == 6 for g in groups)
-    assert all(t < stop_cycle + 6 * SHOT_CYC for t, _ in bench.trigs)
-    check_marker(bench)
-    assert [i["drop"] for i in bench.done] == [0, 0]
+    # periods 0 to 3 carry columns 0 to 3, periods 4 and 5 are zoom-only
+    groups = bench.periods()
+    assert len(groups) == 6, [passes(g) for g in groups]
+    assert passes(groups[3]) == interleave(1, 6, 0, 6)
+    assert passes(groups[4]) == interleave(2, 6, None, 0)
+    assert passes(groups[5]) == interleave(0, 6, None, 0)
+    assert check_delivered(bench, model.periods) == 4
+    assert len(check_marker(bench, run)) == 1
+    assert [i["drop"] for i in bench.done] == [0, 0, 0, 0, 1, 1]
     assert bench.state_at(stop_cycle + 1) == SEQ_STOPPING
     last_done = bench.done[-1]["cycle"]
     assert bench.stopped[0] == last_done + 300 + 1, (bench.stopped, last_done)
     assert bench.state_at(bench.stopped[0]) == SEQ_IDLE
     assert bench.state_at(bench.stopped[0] - 1) == SEQ_STOPPING
     assert len(bench.stopped) == 1
+    assert bench.busy[bench.cycle] == 0
 
-    # enable from idle starts again at column 0 and bank 0
+    # enable from idle starts again at column 0 and bank 0, coarse only
     ntrig = len(bench.trigs)
-    bench.pulse("i_enable", bench.cycle + 1)
+    run2 = await start_run(bench)
     await bench.wait_until(lambda: len(bench.trigs) >= ntrig + 8)
     restart = bench.live_shots()[ntrig]
-    assert restart["first"] and restart["bank"] == 0
+    assert restart["first"] and restart["bank"] == 0 and restart["zoom"] == 0
     assert bench.trigs[ntrig][1] == 0
-    await bench.wait_until(lambda: len(bench.done) >= 3)
-    assert bench.done[2]["seq"] == 2
+    await bench.wait_until(lambda: len(bench.done) >= 8)
+    assert bench.done[6]["seq"] == 4
+    check_model(bench, [run, run2])
+
+
+@cocotb.test()
+async def stop_first_period(dut):
+    """A stop in the first period still fires column 0's zoom pass."""
+    ctxs = [default_ctx(shots_coarse=6, shots_zoom=5, columns=3) for _ in range(4)]
+    bench = Bench(dut, ctxs, clear_delay=400)
+    await bench.reset()
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.trigs) >= 3)
+    bench.pulse("i_stop", bench.cycle + 5)
+    await finish(bench, run)
+    _, model = check_model(bench, [run])
+
+    # no period 1: the zoom pass waits for bank 0 to be processed
+    groups = bench.periods()
+    assert len(groups) == 2
+    assert passes(groups[0]) == interleave(None, 0, 0, 6)
+    assert passes(groups[1]) == interleave(0, 5, None, 0)
+    assert [s["bank"] for s in groups[1]] == [0] * 5
+    assert check_delivered(bench, model.periods) == 1
+    markers = check_marker(bench, run)
+    assert len(markers) == 2 and markers[0]["bank"] == 1
+    assert groups[1][0]["cycle"] == bench.done[0]["cycle"] + 400 + 3
+    assert [(i["seq"], i["drop"], i["bank"]) for i in bench.done] == [(0, 0, 0), (0, 1, 0)]
+    assert not bench.overruns and bench.idle == 0
 
 
 @cocotb.test()
 async def stop_in_strobe(dut):
     """A stop in the strobe cycle lets that column start as the last one."""
-    ctxs = [default_ctx(shots_coarse=4, columns=3) for _ in range(4)]
+    ctxs = [default_ctx(shots_coarse=4, shots_zoom=4, columns=3) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=200)
     await bench.reset()
-    await start_run(bench)
+    run = await start_run(bench)
     await bench.wait_until(lambda: len(bench.strobes) >= 2)
     bench.hold("i_stop_on_strobe", bench.cycle + 1, bench.cycle + 2000)
-    await drain(bench)
-    assert len(bench.stops_seen) == 1
-    assert bench.stops_seen[0] == bench.strobes[2]
-    groups = bench.columns()
-    assert len(groups) == 3 and all(len(g) == 4 for g in groups), \
-        [len(g) for g in groups]
-    check_marker(bench)
-    assert len(bench.done) == 3 and all(i["drop"] == 0 for i in bench.done)
+    await finish(bench, run)
+    _, model = check_model(bench, [run])
+    assert bench.stops_seen == bench.strobes[2:5]
+    assert check_delivered(bench, model.periods) == 3
+    assert len(bench.periods()) == 5
+    assert len(check_marker(bench, run)) == 1
+    assert [i["drop"] for i in bench.done] == [0, 0, 0, 1, 1]
 
 
 @cocotb.test()
 async def stop_before_strobe(dut):
-    """A stop one cycle before a strobe prevents the boundary."""
-    ctxs = [default_ctx(shots_coarse=3, columns=3) for _ in range(4)]
+    """A stop one cycle before a strobe starts no further column."""
+    ctxs = [default_ctx(shots_coarse=3, shots_zoom=3, columns=3) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=200)
     await bench.reset()
-    await start_run(bench)
-    await bench.wait_until(lambda: len(bench.trigs) >= 3)
-    # the third trigger closes column 0, its boundary strobe is due 110 later
-    bench.pulse("i_stop", bench.trigs[2][0] + SHOT_CYC - 3)
-    await drain(bench)
-    assert len(bench.strobes) == 1
-    assert len(bench.columns()) == 1
-    check_marker(bench)
+    runs = []
+    # the stop lands in the decision cycle of the strobe of period 1, then 3
+    for triggers, strobes in ((3, 2), (12, 5)):
+        first_trig, first_strobe = len(bench.trigs), len(bench.strobes)
+        run = await start_run(bench)
+        await bench.wait_until(lambda: len(bench.trigs) >= first_trig + triggers)
+        bench.pulse("i_stop", bench.trigs[-1][0] + SHOT_CYC - 3)
+        runs.append(await finish(bench, run))
+        assert len(bench.strobes) - first_strobe == strobes
+    _, model = check_model(bench, runs)
+    assert check_delivered(bench, model.periods) == 1 + 3
 
 
 @cocotb.test()
 async def abort_mid_column(dut):
-    """Abort stops at the next shot, drops the column and goes idle."""
-    ctxs = [default_ctx(shots_coarse=8, columns=3) for _ in range(4)]
+    """Abort stops at the next shot, drops the period and goes idle."""
+    ctxs = [default_ctx(shots_coarse=8, shots_zoom=8, columns=3) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=250)
     await bench.reset()
-    await start_run(bench)
+    run = await start_run(bench)
     await bench.wait_until(lambda: len(bench.trigs) >= 11)
     abort_cycle = bench.cycle + 20
     bench.pulse("i_abort", abort_cycle)
     bench.pulse("i_stop", abort_cycle)
-    await drain(bench)
+    await finish(bench, run)
+    check_model(bench, [run])
     assert bench.trigs[-1][0] < abort_cycle
     assert len(bench.trigs) == 11
-    check_marker(bench)
+    assert len(check_marker(bench, run)) == 1
     assert [i["drop"] for i in bench.done] == [0, 1]
     assert bench.state_at(abort_cycle + 1) == SEQ_ABORTING
     assert bench.state_at(bench.stopped[0]) == SEQ_IDLE
 
 
 @cocotb.test()
-async def abort_in_trigger(dut):
-    """A trigger in the abort cycle fires and every column in flight drops."""
-    ctxs = [default_ctx(shots_coarse=4, columns=3) for _ in range(4)]
+async def abort_in_zoom(dut):
+    """Abort during the interleave drops the period and every queued pass."""
+    ctxs = [default_ctx(shots_coarse=5, shots_zoom=5, columns=4) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=250)
     await bench.reset()
-    await start_run(bench)
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.trigs) >= 10 + 7)
+    bench.pulse("i_abort", bench.cycle + 30)
+    await finish(bench, run)
+    check_model(bench, [run])
+    assert len(bench.trigs) == 17
+    assert [(i["addr"], i["drop"]) for i in bench.done] == [(0, 0), (1, 0), (2, 1)]
+    await bench.wait_cycles(300)
+    assert bench.busy[bench.cycle] == 0
+
+
+@cocotb.test()
+async def abort_in_trigger(dut):
+    """A trigger in the abort cycle fires and every period in flight drops."""
+    ctxs = [default_ctx(shots_coarse=4, shots_zoom=4, columns=3) for _ in range(4)]
+    bench = Bench(dut, ctxs, clear_delay=250)
+    await bench.reset()
+    run = await start_run(bench)
     await bench.wait_until(lambda: len(bench.strobes) >= 2)
-    # armed during the boundary, so the first shot of column 1 is the last
+    # armed during the boundary, so the first shot of period 1 is the last
     bench.hold("i_abort_on_trig", bench.cycle + 1, bench.cycle + 3000)
-    await drain(bench)
+    await finish(bench, run)
+    check_model(bench, [run])
     assert bench.aborts_seen == [bench.trigs[4][0]]
     assert len(bench.trigs) == 5
-    check_marker(bench)
+    assert len(check_marker(bench, run)) == 1
     assert [(i["seq"], i["drop"]) for i in bench.done] == [(0, 1), (1, 1)]
 
 
 @cocotb.test()
 async def abort_in_strobe(dut):
-    """An abort in the strobe cycle keeps the strobed column from starting."""
-    ctxs = [default_ctx(shots_coarse=4, columns=3) for _ in range(4)]
+    """An abort in the strobe cycle keeps the strobed period from starting."""
+    ctxs = [default_ctx(shots_coarse=4, shots_zoom=4, columns=3) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=250)
     await bench.reset()
-    await start_run(bench)
+    run = await start_run(bench)
     await bench.wait_until(lambda: len(bench.strobes) >= 1)
     bench.hold("i_abort_on_strobe", bench.cycle + 1, bench.cycle + 3000)
-    await drain(bench)
+    await finish(bench, run)
+    check_model(bench, [run])
     assert len(bench.trigs) == 4
     assert len(bench.strobes) == 2
-    check_marker(bench)
+    assert len(check_marker(bench, run)) == 1
     assert [(i["seq"], i["drop"]) for i in bench.done] == [(0, 1)]
     assert bench.busy[bench.cycle] == 0
 
@@ -512,7 +927,7 @@ async def abort_in_strobe(dut):
 @cocotb.test()
 async def enable_in_init(dut):
     """Enable during the init clear starts the run when the clear ends."""
-    ctxs = [default_ctx(shots_coarse=3, columns=2) for _ in range(4)]
+    ctxs = [default_ctx(shots_coarse=3, shots_zoom=3, columns=2) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=100)
     bench.init_done = 0
     await bench.reset()
@@ -525,9 +940,9 @@ async def enable_in_init(dut):
     assert bench.state_at(bench.cycle) == SEQ_RUN
     # enable while running is ignored
     bench.pulse("i_enable", bench.cycle + 1)
-    await bench.wait_until(lambda: len(bench.trigs) >= 10)
+    await bench.wait_until(lambda: len(bench.trigs) >= 14)
     assert set(intervals(bench.trigs)) == {SHOT_CYC}
-    assert [c for _, c in bench.trigs][:8] == [0, 0, 0, 1, 1, 1, 0, 0]
+    assert [c for _, c in bench.trigs][:14] == [0, 0, 0, 1, 1, 1] + [0] * 6 + [1, 1]
 
 
 @cocotb.test()
@@ -554,83 +969,17 @@ async def stop_before_first(dut):
 
 
 # =============================================================================
-# Rate limit
-# =============================================================================
-
-@cocotb.test()
-async def rate_one_column(dut):
-    """With one column the 224-cycle same-column interval binds."""
-    ctxs = [default_ctx(shots_coarse=8, columns=1) for _ in range(4)]
-    bench = Bench(dut, ctxs, clear_delay=100)
-    await bench.reset()
-    await start_run(bench)
-    await bench.wait_until(lambda: len(bench.trigs) >= 30)
-    gaps = intervals(bench.trigs)
-    assert set(gaps) == {224}, gaps
-    assert bench.idle == sum(g - SHOT_CYC for g in gaps) or \
-        bench.idle == sum(g - SHOT_CYC for g in gaps) + \
-        (bench.cycle - bench.trigs[-1][0] - SHOT_CYC + 1 if
-         bench.cycle - bench.trigs[-1][0] >= SHOT_CYC else 0)
-    check_boundaries(bench)
-
-
-@cocotb.test()
-async def rate_two_columns(dut):
-    """Across columns the shot timer binds, inside a column the rate limit."""
-    ctxs = [default_ctx(shots_coarse=4, columns=2) for _ in range(4)]
-    bench = Bench(dut, ctxs, clear_delay=100)
-    await bench.reset()
-    await start_run(bench)
-    await bench.wait_until(lambda: len(bench.trigs) >= 24)
-    # A boundary is checked against both possible next addresses (the next
-    # one and the wrap to 0), because a commit at the strobe may change the
-    # column count.
-    firsts = {s["cycle"] for s in bench.live_shots() if s["first"]}
-    last = {}
-    for index, (t1, col) in enumerate(bench.trigs[:24]):
-        if index:
-            t0, col0 = bench.trigs[index - 1]
-            if t1 in firsts:
-                candidates = {0, col0 + 1}
-                earliest = max([t0 + SHOT_CYC] + [last[c] + 224 for c in
-                                                  candidates if c in last])
-            else:
-                earliest = max(t0 + SHOT_CYC, last[col] + 224)
-            assert t1 == earliest, (index, t0, t1, earliest)
-        last[col] = t1
-
-
-@cocotb.test()
-async def rate_bucket(dut):
-    """The token bucket limits a column to its depth plus one per refill."""
-    ctxs = [default_ctx(shots_coarse=100, columns=1) for _ in range(4)]
-    bench = Bench(dut, ctxs, clear_delay=100)
-    await bench.reset()
-    await start_run(bench)
-    await bench.wait_until(lambda: len(bench.trigs) >= 14)
-    gaps = intervals(bench.trigs)
-    depth, refill = 3, 1000
-    assert gaps[:depth - 1] == [224] * (depth - 1), gaps
-    assert all(g == refill for g in gaps[depth + 1:]), gaps
-    times = [t for t, _ in bench.trigs]
-    for i, start in enumerate(times):
-        for j in range(i, len(times)):
-            span = times[j] - start
-            assert j - i + 1 <= depth + span // refill + 1
-
-
-# =============================================================================
 # Reset
 # =============================================================================
 
 @cocotb.test()
 async def reset_mid_run(dut):
     """Reset in mid-run stops everything, enable in the first cycle after."""
-    ctxs = [default_ctx(shots_coarse=3, columns=2) for _ in range(4)]
+    ctxs = [default_ctx(shots_coarse=3, shots_zoom=3, columns=2) for _ in range(4)]
     bench = Bench(dut, ctxs, clear_delay=150)
     await bench.reset()
     await start_run(bench)
-    await bench.wait_until(lambda: len(bench.done) >= 2)
+    await bench.wait_until(lambda: len(bench.done) >= 3)
     await bench.wait_cycles(37)
 
     # reset with the engines, which sweep their banks afterwards
@@ -653,16 +1002,168 @@ async def reset_mid_run(dut):
     assert bench.state_at(last + 1) == SEQ_INIT
     assert release == last + 1
     assert bench.state_at(bench.cycle) == SEQ_INIT
+    assert bench.busy[bench.cycle] == 0
 
-    # the sweep ends, the enable taken in the first cycle runs
+    # the sweep ends, the enable taken in the first cycle runs without zoom
     bench.cleared = [1, 1]
     bench.init_done = 1
-    await bench.wait_until(lambda: len(bench.done) >= ndone + 2)
+    await bench.wait_until(lambda: len(bench.done) >= ndone + 3)
     assert bench.trigs[ntrig][1] == 0
     restart = bench.shots[nshots]
     assert restart["live"] and restart["first"] and restart["bank"] == 0
-    assert [d["seq"] for d in bench.done[ndone:]] == [0, 1]
+    assert [d["seq"] for d in bench.done[ndone:]] == [0, 1, 2]
+    groups = bench.periods()
+    again = [g[0]["cycle"] for g in groups].index(restart["cycle"])
+    assert passes(groups[again]) == interleave(None, 0, 0, 3)
+    assert passes(groups[again + 1]) == interleave(None, 0, 1, 3)
+    assert passes(groups[again + 2])[:2] == [(1, 0), (0, 0)]
     assert bench.idle == 0
+
+
+# =============================================================================
+# Rate limit and idle cycles
+# =============================================================================
+
+async def measured_run(bench, periods, dither=True, seed=0x1D0F):
+    """Run a number of periods, stop, and check the run against the model."""
+    first = len(bench.periods())
+    run = await start_run(bench, dither=dither, seed=seed)
+    await bench.wait_until(lambda: len(bench.periods()) >= first + periods, limit=4000000)
+    bench.pulse("i_stop", bench.cycle + 1)
+    return await finish(bench, run)
+
+
+def idle_between(bench, first, last):
+    return bench.idle_at(last) - bench.idle_at(first)
+
+
+def period_idle(bench, run, start=2):
+    """Idle cycles of every period from period start on that began before the stop."""
+    stop = min(c for c in bench.stops_seen if c >= run["enable"])
+    groups = [g for g in bench.periods() if run["enable"] <= g[0]["cycle"] <= stop]
+    return [idle_between(bench, a[0]["cycle"], b[0]["cycle"])
+            for a, b in zip(groups[start:], groups[start + 1:])]
+
+
+@cocotb.test()
+async def rate_one_column(dut):
+    """With one column the 224-cycle same-column interval binds."""
+    ctxs = [default_ctx(shots_coarse=8, shots_zoom=8, columns=1) for _ in range(4)]
+    bench = Bench(dut, ctxs, clear_delay=100)
+    await bench.reset()
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.trigs) >= 40)
+    bench.pulse("i_abort", bench.cycle + 1)
+    await finish(bench, run)
+    check_model(bench, [run])
+    assert set(intervals(bench.trigs)) == {224}, intervals(bench.trigs)
+    check_strobes(bench)
+
+
+async def setting_run(bench, model, periods, **ctx):
+    """Load every slot with one setting, run, stop and check the run."""
+    bench.ctxs = [default_ctx(**ctx) for _ in range(4)]
+    bench.set_ctx(0, bench.ctxs[0])
+    mark = len(model.periods)
+    run = await measured_run(bench, periods)
+    result = model.check_run(run)
+    return run, result, model.periods[mark:]
+
+
+@cocotb.test()
+async def rate_columns(dut):
+    """One and two columns are held by the limit, three columns never are."""
+    bench = Bench(dut, clear_delay=2000)
+    await bench.reset()
+    model = ScheduleModel(bench, RateModel(*RATE))
+    steady = {}
+    for columns, periods in ((1, 24), (2, 8), (3, 8)):
+        run, result, done = await setting_run(bench, model, periods, shots_coarse=16,
+                                              shots_zoom=16, columns=columns)
+        check_delivered(bench, done)
+        steady[columns] = period_idle(bench, run)
+        record(dut, "%d columns, 16+16 shots: idle per period %s, %d in the run "
+                      "over %d triggers", columns, steady[columns], result["idle"],
+                      result["triggers"])
+    # the bucket binds with one column once its 64 tokens have gone
+    assert max(steady[1]) > max(steady[1][:2])
+    assert all(x > 0 for x in steady[2])
+    assert steady[3] == [0] * len(steady[3])
+
+
+@cocotb.test()
+async def unequal_counts(dut):
+    """Unequal pass lengths: written order, and what the limit then holds."""
+    bench = Bench(dut, clear_delay=600)
+    await bench.reset()
+    model = ScheduleModel(bench, RateModel(*RATE))
+    for shots_coarse, shots_zoom in ((6, 3), (3, 6), (5, 4), (4, 5), (6, 6)):
+        run, result, done = await setting_run(bench, model, 8, shots_coarse=shots_coarse,
+                                              shots_zoom=shots_zoom, columns=3)
+        check_delivered(bench, done)
+        groups = [g for g in bench.periods() if g[0]["cycle"] >= run["enable"]]
+        for k, group in enumerate(groups[2:6], start=2):
+            assert passes(group) == interleave((k - 2) % 3, shots_zoom, k % 3, shots_coarse)
+        steady = period_idle(bench, run)[:4]
+        record(dut, "3 columns, %d+%d shots: idle per period %s",
+               shots_coarse, shots_zoom, steady)
+        # adjacent shots of one pass are held, none across a period boundary
+        if shots_coarse > shots_zoom:
+            adjacent = shots_coarse - shots_zoom
+        else:
+            adjacent = max(0, shots_zoom - shots_coarse - 1)
+        for group, idle in zip(groups[2:6], steady):
+            cols = [s["column"] for s in group]
+            assert sum(a == b for a, b in zip(cols, cols[1:])) == adjacent
+            assert (idle == 0) == (adjacent == 0), (idle, adjacent)
+
+
+@cocotb.test()
+async def no_idle_sweeps(dut):
+    """128 + 128 shots with dither: no idle cycle over two sweeps and the wrap."""
+    # the bank is cleared well inside a period, as the DSP budget gives
+    bench = Bench(dut, clear_delay=20200)
+    await bench.reset()
+    model = ScheduleModel(bench, RateModel(*RATE))
+    for columns in (3, 8):
+        last = 2 + 2 * columns
+        run, result, done = await setting_run(bench, model, last + 1, shots_coarse=128,
+                                              shots_zoom=128, columns=columns)
+        assert check_delivered(bench, done) == last + 1
+        groups = [g for g in bench.periods()
+                  if run["enable"] <= g[0]["cycle"] <= run["stopped"]]
+        firsts = [g[0]["cycle"] for g in groups]
+        sweeps = idle_between(bench, firsts[2], firsts[last])
+        startup = idle_between(bench, firsts[0], firsts[2])
+        wraps = [g for g in groups[2:last + 1] if g[1]["column"] == 0 and not g[1]["zoom"]]
+        record(dut, "%d columns, 128+128 shots, dither: idle %d over two sweeps "
+                      "(%d cycles, %d wraps), %d in the two start-up periods, "
+                      "%d in the whole run with the drain", columns, sweeps,
+                      firsts[last] - firsts[2], len(wraps), startup, result["idle"])
+        assert sweeps == 0 and len(wraps) >= 2
+        assert not [o for o in bench.overruns if firsts[0] <= o <= firsts[last]]
+
+
+@cocotb.test()
+async def idle_settings(dut):
+    """Idle cycles per period at unequal 128-shot passes on three columns."""
+    bench = Bench(dut, clear_delay=20200)
+    await bench.reset()
+    model = ScheduleModel(bench, RateModel(*RATE))
+    settings = ((3, 128, 64, 4), (3, 64, 128, 4), (3, 129, 128, 4), (3, 128, 129, 4))
+    for columns, shots_coarse, shots_zoom, periods in settings:
+        run, result, done = await setting_run(bench, model, periods,
+                                              shots_coarse=shots_coarse,
+                                              shots_zoom=shots_zoom, columns=columns)
+        check_delivered(bench, done)
+        startup = period_idle(bench, run, start=0)[:2]
+        steady = period_idle(bench, run)
+        record(dut, "%d columns, %d+%d shots, dither: idle %s in the start-up periods, "
+                      "%s per later period", columns, shots_coarse, shots_zoom,
+                      startup, steady)
+        held = max(0, shots_coarse - shots_zoom, shots_zoom - shots_coarse - 1)
+        # a held shot waits 224 cycles instead of 112 plus its dither
+        assert steady and all(105 * held <= idle <= 112 * held for idle in steady)
 
 
 # =============================================================================
@@ -673,21 +1174,20 @@ async def reset_mid_run(dut):
 async def random_run(dut):
     """Random contexts, clear delays, commits, stops and aborts."""
     rng = random.Random(2026)
-    ctxs = [default_ctx(shots_coarse=rng.randint(1, 6),
+    ctxs = [default_ctx(shots_coarse=rng.randint(1, 6), shots_zoom=rng.randint(1, 6),
                         columns=rng.randint(1, 5)) for _ in range(4)]
     bench = Bench(dut, ctxs,
                   clear_delay=lambda info: rng.choice([60, 200, 400, 1500]))
     await bench.reset()
     runs = []
-    for _ in range(10):
+    for _ in range(12):
         seed = rng.randint(0, 0xFFFF)
         dut.i_dither_en.value = 1
         dut.i_dither_seed.value = seed
         await bench.wait_until(lambda: bench.state_at(bench.cycle) == SEQ_IDLE)
         enable = bench.cycle + 2
         bench.pulse("i_enable", enable)
-        length = rng.randint(4000, 12000)
-        end = enable + length
+        end = enable + rng.randint(300, 12000)
         # the host commits at some strobes, into a slot that is free
         while bench.cycle < end:
             count = len(bench.strobes)
@@ -701,87 +1201,31 @@ async def random_run(dut):
                     bench.ctx_plan[bench.cycle + 1] = rng.choice(free)
         kind = rng.choice(["i_stop", "i_abort"])
         bench.pulse(kind, bench.cycle + 1)
-        runs.append(dict(enable=enable, seed=seed, kind=kind,
-                         cmd=bench.cycle + 1))
-        stops = len(bench.stopped)
-        await bench.wait_until(lambda: len(bench.stopped) > stops)
-        runs[-1]["stopped"] = bench.stopped[-1]
-    check_random(bench, runs)
+        runs.append(await finish(bench, dict(enable=enable, seed=seed, dither=True)))
+    results, model = check_model(bench, runs)
     held = sum(info["overrun"] for info in bench.done)
     dropped = sum(info["drop"] for info in bench.done)
-    dut._log.info("%d runs, %d triggers, %d columns, %d held, %d dropped, "
-                  "%d slots used", len(runs), len(bench.trigs), len(bench.done),
-                  held, dropped, len({s["ctx"] for s in bench.shots}))
-    assert held and dropped and len(bench.done) > 50
+    zoom_only = sum(1 for p in model.periods if p["coarse"] is None)
+    record(dut, "%d runs, %d triggers, %d periods, %d held, %d dropped, "
+                  "%d zoom-only, %d idle", len(runs), len(bench.trigs), len(bench.done),
+                  held, dropped, zoom_only, sum(r["idle"] for r in results))
+    assert held and dropped and zoom_only and len(bench.done) > 50
 
 
-def check_random(bench, runs):
-    strobes = set(bench.strobes)
-    last_trig = {}
-    for run in runs:
-        lo, hi = run["enable"], run["stopped"]
-        shots = [s for s in bench.shots if lo <= s["cycle"] <= hi]
-        live = [s for s in shots if s["live"]]
-        done = [d for d in bench.done if lo <= d["cycle"] <= hi]
-        dithers = lfsr_dithers(run["seed"], len(live))
-        columns, prev = [], None
-        for index, shot in enumerate(live):
-            t = shot["cycle"]
-            col = [c for tt, c in bench.trigs if tt == t][0]
-            if shot["first"]:
-                assert t - 2 in strobes
-                ctx = bench.ctxs[shot["ctx"]]
-                if not columns:
-                    addr = 0
-                else:
-                    step = columns[-1]["addr"] + 1
-                    addr = step if step < ctx["columns"] else 0
-                assert col == addr, (t, col, addr)
-                columns.append(dict(addr=addr, ctx=shot["ctx"],
-                                    bank=shot["bank"], first=t, shots=[]))
-            column = columns[-1]
-            assert shot["ctx"] == column["ctx"] and shot["bank"] == column["bank"]
-            column["shots"].append(t)
-            if prev is not None:
-                earliest = prev + SHOT_CYC + dithers[index - 1]
-                if shot["first"]:
-                    bank = shot["bank"]
-                    rise = max(r for r in bench.rises[bank] if r < t)
-                    limit = [last_trig[c] + 224 for c in
-                             {0, (columns[-2]["addr"] + 1) % 64}
-                             if c in last_trig]
-                    expect = max([earliest, rise + 3] + limit)
-                    held = rise > earliest - 3
-                    pulses = [o for o in bench.overruns if prev < o < t]
-                    assert bool(pulses) == held, (t, pulses, rise, earliest)
-                    column["overrun"] = int(held)
-                else:
-                    expect = max(earliest, last_trig[col] + 224)
-                assert t == expect, (t, expect, shot)
-            else:
-                column["overrun"] = 0
-            last_trig[col] = t
-            prev = t
-        # records, one per started column, in order
-        assert len(done) == len(columns), (len(done), len(columns))
-        abort = run["cmd"] if run["kind"] == "i_abort" else None
-        for column, info in zip(columns, done):
-            assert info["addr"] == column["addr"]
-            assert info["ctx"] == column["ctx"]
-            assert info["bank"] == column["bank"]
-            assert info["overrun"] == column["overrun"]
-            dropped = abort is not None and abort <= info["cycle"] - 1
-            assert info["drop"] == int(dropped), (info, abort)
-            if not dropped:
-                assert len(column["shots"]) == \
-                    bench.ctxs[column["ctx"]]["shots_coarse"]
-            # the slot stays busy until the column's bank is cleared again
-            rise = min(r for r in bench.rises[column["bank"]]
-                       if r > info["cycle"])
-            for cycle in range(column["first"] + 1, rise):
-                assert bench.busy[cycle] >> column["ctx"] & 1, (cycle, column)
-        markers = [s for s in shots if not s["live"]]
-        assert len(markers) == 1
-        assert markers[0]["cycle"] >= live[-1]["cycle"] + SHOT_CYC
-    assert len(bench.done) == len({d["seq"] for d in bench.done})
-    assert [d["seq"] for d in bench.done] == list(range(len(bench.done)))
+@cocotb.test()
+async def rate_bucket(dut):
+    """The token bucket limits a column to its depth plus one per refill."""
+    ctxs = [default_ctx(shots_coarse=100, columns=1) for _ in range(4)]
+    bench = Bench(dut, ctxs, clear_delay=100)
+    await bench.reset()
+    await start_run(bench)
+    await bench.wait_until(lambda: len(bench.trigs) >= 14)
+    gaps = intervals(bench.trigs)
+    depth, refill = 3, 1000
+    assert gaps[:depth - 1] == [224] * (depth - 1), gaps
+    assert all(g == refill for g in gaps[depth + 1:]), gaps
+    times = [t for t, _ in bench.trigs]
+    for i, start in enumerate(times):
+        for j in range(i, len(times)):
+            span = times[j] - start
+            assert j - i + 1 <= depth + span // refill + 1

@@ -40,7 +40,8 @@ module tb_shot_seq
     output logic                     o_overrun,
     output logic                     o_stopped,
     output logic                     o_stop_seen,
-    output logic                     o_abort_seen
+    output logic                     o_abort_seen,
+    output logic                     o_activity
 );
 
   logic stop;
@@ -52,6 +53,20 @@ module tb_shot_seq
 
   assign o_stop_seen = stop;
   assign o_abort_seen = abort;
+
+  // The testbench samples the outputs only in cycles with activity, which
+  // keeps Python out of the quiet cycles between shots.
+  logic       [NUM_CTX-1:0] busy_q;
+  seq_state_e               state_q;
+
+  always_ff @(posedge i_clk) begin
+    busy_q  <= o_ctx_busy;
+    state_q <= o_state;
+  end
+
+  assign o_activity = o_col_boundary || o_shot_start || o_col_done || o_overrun || o_stopped
+                      || stop || abort || !i_rst_n || (o_ctx_busy != busy_q)
+                      || (o_state != state_q);
 
   bk_shot_seq #(
       .MIN_INTERVAL(MIN_INTERVAL),

@@ -16,26 +16,34 @@ SOURCES = [
     RTL / "seq" / "bk_seq_lfsr.sv",
     RTL / "seq" / "bk_seq_rate.sv",
     RTL / "seq" / "bk_shot_seq.sv",
-    RTL.parent / "dv" / "unit" / "seq" / "tb_shot_seq.sv",
+    Path(__file__).resolve().parent / "tb_shot_seq.sv",
 ]
 
 # The free build sets the rate limit out of the way, so the shot timer and
-# the dither are seen alone.
+# the dither are seen alone. The long 128-shot runs have builds of their own
+# with the default limit, so that they run in parallel.
 BUILDS = {
     "free": (dict(MIN_INTERVAL=8, BUCKET_DEPTH=64, REFILL_CYC=2),
              ["spacing_no_dither", "spacing_dither", "boundary_hold",
-              "ctx_binding", "column_wrap", "stop_mid_column",
-              "stop_in_strobe", "stop_before_strobe", "abort_mid_column",
-              "abort_in_trigger", "abort_in_strobe", "enable_in_init",
-              "stop_before_first", "reset_mid_run"]),
-    "default": ({}, ["rate_one_column", "rate_two_columns", "random_run"]),
+              "ctx_binding", "column_commit", "stop_mid_run",
+              "stop_first_period", "stop_in_strobe", "stop_before_strobe",
+              "abort_mid_column", "abort_in_zoom", "abort_in_trigger",
+              "abort_in_strobe", "enable_in_init", "stop_before_first",
+              "reset_mid_run"]),
+    "default": ({}, ["rate_one_column", "rate_columns", "unequal_counts",
+                     "random_run"]),
+    "sweep": ({}, ["no_idle_sweeps"]),
+    "settings": ({}, ["idle_settings"]),
     "bucket": (dict(MIN_INTERVAL=224, BUCKET_DEPTH=3, REFILL_CYC=1000),
                ["rate_bucket"]),
 }
+DEFAULT_RATE = dict(MIN_INTERVAL=224, BUCKET_DEPTH=64, REFILL_CYC=256)
 
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_shot_seq(build):
     parameters, tests = BUILDS[build]
+    rate = {**DEFAULT_RATE, **parameters}
+    env = {"BK_SEQ_RATE": ",".join(str(rate[k]) for k in DEFAULT_RATE)}
     run("tb_shot_seq", SOURCES, "unit.seq.shot_seq_tb", f"seq/seq_{build}",
-        parameters=parameters, testcase=tests)
+        parameters=parameters, testcase=tests, extra_env=env)
