@@ -1,0 +1,460 @@
+// ============================================================================
+// bk_xtalk_batch.sv : NLMS adaptation batch over every channel
+// ============================================================================
+
+module bk_xtalk_batch
+  import bk_pkg::*;
+  import bk_xtalk_pkg::*;
+#(
+    parameter int NUM_CH = 32,
+    parameter int LANES = 32,
+    parameter int MAC_LAT = 8,
+    parameter int D_ADDR_W = $clog2(NUM_CH * SAMPLES)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic              i_start,
+    input  logic [NUM_CH-1:0] i_adapt,
+    input  logic [XT_R_W-1:0] i_range,
+    output logic              o_active,
+    output logic              o_done,
+
+    // weight store
+    output logic              o_rd_en,
+    output logic   [CH_W-1:0] o_rd_ch,
+    output logic   [CH_W-1:0] o_mod_ch,
+    input  wword_t            i_mod_word,
+    output logic              o_wr_en,
+    output logic   [CH_W-1:0] o_wr_ch,
+    output wword_t            o_wr_word,
+
+    // stored d values
+    output logic                o_d_rd_en,
+    output logic [D_ADDR_W-1:0] o_d_rd_addr,
+    input  logic [     D_W-1:0] i_d_rd_data,
+
+    // normalized steps
+    input logic [Q_W-1:0] i_quot [SAMPLES],
+    input logic [Z_W-1:0] i_shift[SAMPLES],
+
+    // beats
+    output logic               o_filt_valid,
+    output logic    [CH_W-1:0] o_filt_ch,
+    output sample_t            o_filt_sample,
+    input  logic               i_filt_take,
+    output logic               o_upd_valid,
+    output sample_t            o_upd_sample,
+    output weight_t            o_upd_step,
+    input  logic               i_upd_beat,
+    input  group_t             i_upd_group,
+    input  logic               i_upd_take,
+
+    // MAC results
+    input logic        [            1:0]                i_mac_valid,
+    input logic        [  MAC_TAG_W-1:0]                i_mac_tag,
+    input logic signed [      LANES-1:0][MAC_ACC_W-1:0] i_mac_lane,
+    input logic signed [MAC_ACC_W+4-1:0]                i_mac_sum0
+);
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int HALF = LANES / 2;
+  localparam int SUM_W = MAC_ACC_W + 4;
+  localparam int QUEUE_DEPTH = 1 << $clog2(MAC_LAT + 8);
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
+  localparam int META_DEPTH = 1 << $clog2(MAC_LAT + 4);
+  localparam int META_W = $clog2(META_DEPTH);
+  localparam int STEP_T_W = STEP_U_W + 1;
+  localparam logic [CH_W-1:0] CH_LAST = CH_W'(unsigned'(NUM_CH - 1));
+
+  // ==========================================================================
+  // Pair order and filter reads
+  // ==========================================================================
+
+  logic                 run_r;
+  logic                 order_done_r;
+  logic    [  CH_W-1:0] order_ch_r;
+  sample_t              order_sample_r;
+  logic    [NUM_CH-1:0] adapt_r;
+  logic    [NUM_CH-1:0] pending_r;
+  logic    [NUM_CH-1:0] pending_set;
+  logic    [NUM_CH-1:0] pending_clear;
+  logic    [ QUEUE_W:0] inflight_r;
+  logic                 filt_valid_r;
+  logic    [  CH_W-1:0] filt_ch_r;
+  sample_t              filt_sample_r;
+  logic                 order_adapts;
+  logic                 order_blocked;
+  logic                 load;
+  logic                 skip;
+  logic                 order_step;
+  logic                 order_end;
+
+  assign order_adapts = adapt_r[order_ch_r[$clog2(NUM_CH)-1:0]];
+  assign order_blocked = pending_r[order_ch_r[$clog2(
+      NUM_CH
+  )-1:0]] || inflight_r == (QUEUE_W + 1)'(QUEUE_DEPTH) || (filt_valid_r && !i_filt_take);
+  assign load = run_r && !order_done_r && order_adapts && !order_blocked;
+  assign skip = run_r && !order_done_r && !order_adapts;
+  assign order_step = load || skip;
+  assign order_end = (order_ch_r == CH_LAST) && ({1'b0, order_sample_r} + 1'b1 == i_range);
+
+  assign o_rd_en = load;
+  assign o_rd_ch = order_ch_r;
+
+  always_comb begin
+    pending_set = '0;
+    if (load) pending_set[order_ch_r[$clog2(NUM_CH)-1:0]] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r          <= 1'b0;
+      order_done_r   <= 1'b1;
+      order_ch_r     <= '0;
+      order_sample_r <= '0;
+      adapt_r        <= '0;
+      pending_r      <= '0;
+      inflight_r     <= '0;
+      filt_valid_r   <= 1'b0;
+      filt_ch_r      <= '0;
+      filt_sample_r  <= '0;
+    end else begin
+      if (i_start) begin
+        run_r          <= 1'b1;
+        order_done_r   <= (i_range == '0) || (i_adapt == '0);
+        order_ch_r     <= '0;
+        order_sample_r <= '0;
+        adapt_r        <= i_adapt;
+      end else if (o_done) begin
+        run_r <= 1'b0;
+      end else if (order_step) begin
+        if (order_end) begin
+          order_done_r <= 1'b1;
+        end else if (order_ch_r == CH_LAST) begin
+          order_ch_r     <= '0;
+          order_sample_r <= order_sample_r + 1'b1;
+        end else begin
+          order_ch_r <= order_ch_r + 1'b1;
+        end
+      end
+
+      pending_r  <= (pending_r | pending_set) & ~pending_clear;
+      inflight_r <= inflight_r + (QUEUE_W + 1)'(load) - (QUEUE_W + 1)'(i_upd_take);
+
+      if (load) begin
+        filt_valid_r  <= 1'b1;
+        filt_ch_r     <= order_ch_r;
+        filt_sample_r <= order_sample_r;
+      end else if (i_filt_take) begin
+        filt_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_active = run_r;
+  assign o_done = run_r && order_done_r && !filt_valid_r && pending_r == '0 && inflight_r == '0;
+  assign o_filt_valid = filt_valid_r;
+  assign o_filt_ch = filt_ch_r;
+  assign o_filt_sample = filt_sample_r;
+
+  // ==========================================================================
+  // Error and step
+  // ==========================================================================
+
+  // half 1 of the array and the spare tag bits carry nothing for the batch
+  // filter result
+  /* verilator lint_off UNUSEDSIGNAL */
+  xt_tag_t result_tag;
+  logic [SUM_W:0] y_biased;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    filt_result;
+  logic    upd_result;
+
+  assign result_tag  = xt_tag_t'(i_mac_tag);
+  assign filt_result = i_mac_valid[0] && result_tag.kind == KIND_BATCH && result_tag.filter;
+  assign upd_result  = i_mac_valid[1] && result_tag.kind == KIND_BATCH && result_tag.update;
+
+  // stage 1: y = (sum + 2^13) >>> 14 and the d read
+
+  assign y_biased    = {i_mac_sum0[SUM_W-1], i_mac_sum0} + (SUM_W + 1)'(1 << (W_FRAC - 1));
+  assign o_d_rd_en   = filt_result;
+  assign o_d_rd_addr = D_ADDR_W'(SAMPLES * int'(result_tag.ch) + int'(result_tag.sample));
+
+  logic                       err_valid_r;
+  logic        [    CH_W-1:0] err_ch_r;
+  sample_t                    err_sample_r;
+  logic signed [Y_FULL_W-1:0] err_y_r;
+
+  // stage 2: e = sat16(d - y)
+  localparam int DIFF_W = Y_FULL_W + 1;
+
+  logic signed [DIFF_W-1:0] diff;
+  lambda_t                  err;
+
+  assign diff = DIFF_W'($signed(i_d_rd_data)) - DIFF_W'(err_y_r);
+
+  always_comb begin
+    if (diff[DIFF_W-1:LAMBDA_W-1] == '0 || diff[DIFF_W-1:LAMBDA_W-1] == '1) begin
+      err = lambda_t'(diff[LAMBDA_W-1:0]);
+    end else begin
+      err = diff[DIFF_W-1] ? lambda_t'(16'h8000) : lambda_t'(16'h7fff);
+    end
+  end
+
+  logic                       step_valid_r;
+  logic        [    CH_W-1:0] step_ch_r;
+  sample_t                    step_sample_r;
+  lambda_t                    step_err_r;
+
+  // stage 3: v = q_i * e
+  logic                       prod_valid_r;
+  logic        [    CH_W-1:0] prod_ch_r;
+  sample_t                    prod_sample_r;
+  logic signed [STEP_V_W-1:0] prod_r;
+  logic        [     Z_W-1:0] prod_shift_r;
+
+  // stage 4: round(v * 2^(z - 24)) as (v * 2^13 + half) >>> (37 - z)
+  logic signed [STEP_T_W-1:0] lifted;
+  logic        [     Z_W-1:0] right_shift;
+  logic signed [STEP_T_W-1:0] half_lsb;
+  logic signed [STEP_T_W-1:0] shifted;
+
+  assign lifted      = STEP_T_W'(prod_r) <<< STEP_LIFT;
+  assign right_shift = Z_W'(DEN_TOP) - prod_shift_r;
+  assign half_lsb    = (right_shift == '0) ? '0 : STEP_T_W'(1) <<< (right_shift - 1'b1);
+  assign shifted     = (lifted + half_lsb) >>> right_shift;
+
+  logic                       round_valid_r;
+  logic        [    CH_W-1:0] round_ch_r;
+  sample_t                    round_sample_r;
+  logic signed [STEP_T_W-1:0] round_r;
+
+  // stage 5: g = sat16
+  weight_t                    step;
+
+  always_comb begin
+    if (round_r[STEP_T_W-1:W_W-1] == '0 || round_r[STEP_T_W-1:W_W-1] == '1) begin
+      step = weight_t'(round_r[W_W-1:0]);
+    end else begin
+      step = round_r[STEP_T_W-1] ? weight_t'(16'h8000) : weight_t'(16'h7fff);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r   <= 1'b0;
+      step_valid_r  <= 1'b0;
+      prod_valid_r  <= 1'b0;
+      round_valid_r <= 1'b0;
+    end else begin
+      err_valid_r   <= filt_result;
+      step_valid_r  <= err_valid_r;
+      prod_valid_r  <= step_valid_r;
+      round_valid_r <= prod_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_ch_r       <= result_tag.ch;
+    err_sample_r   <= result_tag.sample;
+    err_y_r        <= $signed(y_biased[SUM_W:W_FRAC]);
+    step_ch_r      <= err_ch_r;
+    step_sample_r  <= err_sample_r;
+    step_err_r     <= err;
+    prod_ch_r      <= step_ch_r;
+    prod_sample_r  <= step_sample_r;
+    prod_r         <= $signed({1'b0, i_quot[step_sample_r]}) * step_err_r;
+    prod_shift_r   <= i_shift[step_sample_r];
+    round_ch_r     <= prod_ch_r;
+    round_sample_r <= prod_sample_r;
+    round_r        <= shifted;
+  end
+
+  // ==========================================================================
+  // Step queue
+  // ==========================================================================
+
+  logic    [   CH_W-1:0] queue_ch_r    [QUEUE_DEPTH];
+  sample_t               queue_sample_r[QUEUE_DEPTH];
+  weight_t               queue_step_r  [QUEUE_DEPTH];
+  logic    [QUEUE_W-1:0] queue_wr_r;
+  logic    [QUEUE_W-1:0] queue_rd_r;
+  logic    [  QUEUE_W:0] queue_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_wr_r    <= '0;
+      queue_rd_r    <= '0;
+      queue_count_r <= '0;
+    end else begin
+      if (round_valid_r) queue_wr_r <= queue_wr_r + 1'b1;
+      if (i_upd_take) queue_rd_r <= queue_rd_r + 1'b1;
+      queue_count_r <= queue_count_r + (QUEUE_W + 1)'(round_valid_r) - (QUEUE_W + 1)'(i_upd_take);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (round_valid_r) begin
+      queue_ch_r[queue_wr_r]     <= round_ch_r;
+      queue_sample_r[queue_wr_r] <= round_sample_r;
+      queue_step_r[queue_wr_r]   <= step;
+    end
+  end
+
+  assign o_upd_valid  = (queue_count_r != '0);
+  assign o_upd_sample = queue_sample_r[queue_rd_r];
+  assign o_upd_step   = queue_step_r[queue_rd_r];
+
+  // ==========================================================================
+  // Update beats in flight
+  // ==========================================================================
+
+  logic   [  CH_W-1:0] meta_ch_r    [META_DEPTH];
+  group_t              meta_group_r [META_DEPTH];
+  logic                meta_last_r  [META_DEPTH];
+  logic   [META_W-1:0] meta_wr_r;
+  logic   [META_W-1:0] meta_rd_r;
+  logic   [  META_W:0] meta_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_wr_r    <= '0;
+      meta_rd_r    <= '0;
+      meta_count_r <= '0;
+    end else begin
+      if (i_upd_beat) meta_wr_r <= meta_wr_r + 1'b1;
+      if (upd_result) meta_rd_r <= meta_rd_r + 1'b1;
+      meta_count_r <= meta_count_r + (META_W + 1)'(i_upd_beat) - (META_W + 1)'(upd_result);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_upd_beat) begin
+      meta_ch_r[meta_wr_r]    <= queue_ch_r[queue_rd_r];
+      meta_group_r[meta_wr_r] <= i_upd_group;
+      meta_last_r[meta_wr_r]  <= i_upd_take;
+    end
+  end
+
+  // ==========================================================================
+  // Weight update
+  // ==========================================================================
+
+  // w[k] + ((g * x + 2^14) >>> 15), clamped, for the taps of one group
+  logic                      write_valid_r;
+  logic        [   CH_W-1:0] write_ch_r;
+  group_t                    write_group_r;
+  logic                      write_last_r;
+  logic signed [DELTA_W-1:0] write_delta_r [HALF];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else begin
+      write_valid_r <= upd_result;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (upd_result) begin
+      write_ch_r    <= meta_ch_r[meta_rd_r];
+      write_group_r <= meta_group_r[meta_rd_r];
+      write_last_r  <= meta_last_r[meta_rd_r];
+      for (int l = 0; l < HALF; l++) begin
+        /* verilator lint_off UNUSEDSIGNAL */
+        logic [MAC_ACC_W:0] biased;
+        /* verilator lint_on UNUSEDSIGNAL */
+        biased = {i_mac_lane[HALF+l][MAC_ACC_W-1], i_mac_lane[HALF+l]}
+                 + (MAC_ACC_W + 1)'(1 << (W_FRAC));
+        write_delta_r[l] <= DELTA_W'($signed(biased[MAC_ACC_W:W_FRAC+1]));
+      end
+    end
+  end
+
+  localparam int SUMW_W = DELTA_W + 1;
+
+  wword_t write_word;
+
+  always_comb begin
+    write_word = i_mod_word;
+    for (int l = 0; l < HALF; l++) begin
+      logic        [       3:0] tap;
+      logic signed [SUMW_W-1:0] total;
+      tap   = 4'(int'(write_group_r) * HALF + l);
+      total = SUMW_W'(i_mod_word[tap]) + SUMW_W'(write_delta_r[l]);
+      if (total[SUMW_W-1:W_W-1] == '0 || total[SUMW_W-1:W_W-1] == '1) begin
+        write_word[tap] = weight_t'(total[W_W-1:0]);
+      end else begin
+        write_word[tap] = total[SUMW_W-1] ? weight_t'(16'h8000) : weight_t'(16'h7fff);
+      end
+    end
+  end
+
+  assign o_mod_ch  = write_ch_r;
+  assign o_wr_en   = write_valid_r;
+  assign o_wr_ch   = write_ch_r;
+  assign o_wr_word = write_word;
+
+  always_comb begin
+    pending_clear = '0;
+    if (write_valid_r && write_last_r) pending_clear[write_ch_r[$clog2(NUM_CH)-1:0]] = 1'b1;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  step_queue_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_count_r <= (QUEUE_W + 1)'(QUEUE_DEPTH) && !(round_valid_r && !i_upd_take
+                     && queue_count_r == (QUEUE_W + 1)'(QUEUE_DEPTH)))
+  else $error("step queue overflow");
+
+  update_beats_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_upd_beat && !upd_result && meta_count_r == (META_W + 1)'(META_DEPTH)))
+  else $error("more update beats in flight than MAC_LAT allows");
+
+  update_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) upd_result |-> meta_count_r != '0)
+  else $error("update result without a beat");
+
+  filter_result_in_batch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) filt_result |-> run_r)
+  else $error("batch filter result outside the batch");
+
+  channel_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> !(write_valid_r && write_ch_r == order_ch_r))
+  else $error("filter read of a channel being written");
+
+  write_has_pending_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_valid_r |-> pending_r[write_ch_r[$clog2(NUM_CH)-1:0]])
+  else $error("weight write without a pair in flight");
+
+  start_only_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r)
+  else $error("batch restarted while running");
+
+  // weights stay in Q1.14 and the clamp never wraps
+  for (genvar l = 0; l < HALF; l++) begin : g_weight_checks
+    weight_write_clamped :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_valid_r |->
+        ($signed(write_delta_r[l]) >= 0 && $signed(write_word[int'(write_group_r)*HALF+l])
+                                           >= $signed(i_mod_word[int'(write_group_r)*HALF+l]))
+        || ($signed(write_delta_r[l]) < 0 && $signed(write_word[int'(write_group_r)*HALF+l])
+                                           <= $signed(i_mod_word[int'(write_group_r)*HALF+l])))
+    else $error("weight update wrapped");
+  end
+`endif
+  // verilog_format: on
+
+endmodule
