@@ -23,6 +23,7 @@ Brisket-dToF
    units/mac
    units/peak
    units/host
+   units/dma
    synthesis
    verification
    verification_model

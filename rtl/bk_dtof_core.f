@@ -1,5 +1,6 @@
 pkg/bk_pkg.sv
 mac/bk_mac_pkg.sv
+xtalk/bk_xtalk_pkg.sv
 admit/bk_admit_pkg.sv
 peak/bk_peak_pkg.sv
 pileup/bk_pileup_pkg.sv
@@ -27,6 +28,11 @@ pileup/bk_pileup.sv
 mac/bk_mac_array.sv
 mac/bk_mac_arb.sv
 mac/bk_mfilt.sv
+xtalk/bk_xtalk_stream.sv
+xtalk/bk_xtalk_norm.sv
+xtalk/bk_xtalk_issue.sv
+xtalk/bk_xtalk_batch.sv
+xtalk/bk_xtalk_wstore.sv
 xtalk/bk_xtalk.sv
 peak/bk_peak_nms.sv
 peak/bk_peak_mul.sv

@@ -4,8 +4,10 @@
 
 module bk_dtof_core
   import bk_pkg::*;
+  import bk_mac_pkg::*;
 #(
-    parameter int NUM_CH = 32
+    parameter int NUM_CH    = 32,
+    parameter int MAC_LANES = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -35,6 +37,10 @@ module bk_dtof_core
     output logic [63:0] o_rec_tdata,
     output logic        o_rec_tlast,
 
+    // bank-read tap for the histogram export
+    output logic     o_tap_valid,
+    output rd_beat_t o_tap_beat,
+
     output logic o_irq
 );
 
@@ -44,7 +50,8 @@ module bk_dtof_core
   // Host side
   // ==========================================================================
 
-  ctx_t       [NUM_CTX-1:0] ctx;
+  ctx_t       [NUM_CTX-1:0]             ctx;
+  chan_cfg_t  [NUM_CTX-1:0][NUM_CH-1:0] chan_ctx;
   logic       [  CTX_W-1:0] ctx_cur;
   logic       [NUM_CTX-1:0] ctx_busy;
   logic       [NUM_CTX-1:0] seq_ctx_busy;
@@ -76,6 +83,18 @@ module bk_dtof_core
 
   logic       [        1:0] bank_clear;
 
+  logic                     xt_cal;
+  logic       [  CAL_W-1:0] xt_cal_cols;
+  logic                     xt_cal_pending;
+  logic                     xt_calibrated;
+  logic                     xt_cal_busy;
+  logic                     xt_cal_done;
+  logic                     xt_wsel_write;
+  logic       [   CH_W-1:0] xt_wsel_ch;
+  logic       [        3:0] xt_wsel_tap;
+  logic signed [   W_W-1:0] xt_wdata;
+  logic                     xt_wdata_valid;
+
   bk_host #(
       .NUM_CH(NUM_CH)
   ) u_host (
@@ -94,6 +113,7 @@ module bk_dtof_core
       .o_rec_tlast   (o_rec_tlast),
       .o_irq         (o_irq),
       .o_ctx         (ctx),
+      .o_chan_ctx    (chan_ctx),
       .o_ctx_cur     (ctx_cur),
       .i_col_boundary(col_boundary),
       .i_ctx_busy    (ctx_busy),
@@ -118,7 +138,18 @@ module bk_dtof_core
       .i_cnt_trunc   (cnt_trunc),
       .i_cnt_notkept (cnt_notkept),
       .i_cnt_order   (cnt_order),
-      .i_cnt_port    (cnt_port)
+      .i_cnt_port    (cnt_port),
+      .o_cal         (xt_cal),
+      .o_cal_cols    (xt_cal_cols),
+      .i_cal_pending (xt_cal_pending),
+      .i_calibrated  (xt_calibrated),
+      .i_cal_busy    (xt_cal_busy),
+      .i_cal_done    (xt_cal_done),
+      .o_wsel_write  (xt_wsel_write),
+      .o_wsel_ch     (xt_wsel_ch),
+      .o_wsel_tap    (xt_wsel_tap),
+      .i_wdata       (xt_wdata),
+      .i_wdata_valid (xt_wdata_valid)
   );
 
   // ==========================================================================
@@ -126,6 +157,7 @@ module bk_dtof_core
   // ==========================================================================
 
   logic      init_done;
+  logic      dsp_col_done;
   logic      seq_shot_start;
   shot_t     seq_shot;
   logic      acq_bank;
@@ -159,6 +191,10 @@ module bk_dtof_core
       .o_stopped     (stopped)
   );
 
+  // A zoom-only period of a stop drain carries no coarse column, and while no
+  // zoom plan exists its bank stays cleared, so it is not handed to the DSP.
+  assign dsp_col_done = col_done && !col_info.quiet;
+
   // ==========================================================================
   // Ingress
   // ==========================================================================
@@ -185,6 +221,7 @@ module bk_dtof_core
       .i_shot_start (seq_shot_start),
       .i_shot       (seq_shot),
       .i_ctx        (ctx),
+      .i_chan_ctx   (chan_ctx),
       .o_shot_start (ing_shot_start),
       .o_shot       (ing_shot),
       .o_offer_valid(offer_valid),
@@ -340,7 +377,7 @@ module bk_dtof_core
       .i_rst_n       (i_rst_n),
       .i_ctx         (ctx),
       .i_abort       (seq_abort),
-      .i_col_done    (col_done),
+      .i_col_done    (dsp_col_done),
       .i_col_info    (col_info),
       .i_released    (released),
       .o_bank_done   (bank_done),
@@ -362,16 +399,120 @@ module bk_dtof_core
       .o_busy        (dsp_busy)
   );
 
-  bk_pileup u_pileup (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_ctx  (ctx),
-      .i_valid(rd_beat_valid),
-      .o_ready(rd_beat_ready),
-      .i_beat (rd_beat),
-      .o_valid(lam_valid),
-      .i_ready(lam_ready),
-      .o_beat (lam_beat)
+  // beats taken by the pile-up unit
+  assign o_tap_valid = rd_beat_valid & rd_beat_ready;
+  assign o_tap_beat  = rd_beat;
+
+  bk_pileup #(
+      .NUM_CH(NUM_CH)
+  ) u_pileup (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_ctx     (ctx),
+      .i_chan_ctx(chan_ctx),
+      .i_valid   (rd_beat_valid),
+      .o_ready   (rd_beat_ready),
+      .i_beat    (rd_beat),
+      .o_valid   (lam_valid),
+      .i_ready   (lam_ready),
+      .o_beat    (lam_beat)
+  );
+
+  // ==========================================================================
+  // Crosstalk canceller, matched filter and MAC array
+  // ==========================================================================
+
+  logic                                            xt_valid;
+  logic                                            xt_ready;
+  xt_beat_t                                        xt_beat;
+  logic                                            xt_busy;
+  logic                                            mf_valid;
+  logic                                            mf_ready;
+  mf_beat_t                                        mf_beat;
+
+  logic            [                        1:0]   mac_req_valid;
+  logic            [                        1:0]   mac_req_ready;
+  mac_ctl_t        [                        1:0]   mac_req_ctl;
+  logic signed     [1:0][MAC_LANES-1:0][MAC_A_W-1:0] mac_req_a;
+  logic signed     [1:0][MAC_LANES-1:0][MAC_A_W-1:0] mac_req_b;
+  logic            [1:0][                    1:0]   mac_res_valid;
+  logic            [                MAC_TAG_W-1:0] mac_res_tag;
+  logic signed     [MAC_LANES-1:0][MAC_ACC_W-1:0]  mac_res_lane;
+  logic signed     [1:0][            MAC_SUM_W-1:0] mac_res_sum;
+
+  bk_xtalk #(
+      .NUM_CH (NUM_CH),
+      .LANES  (MAC_LANES),
+      .MAC_LAT(MAC_LAT)
+  ) u_xtalk (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_ctx          (ctx),
+      .i_valid        (lam_valid),
+      .o_ready        (lam_ready),
+      .i_beat         (lam_beat),
+      .o_valid        (xt_valid),
+      .i_ready        (xt_ready),
+      .o_beat         (xt_beat),
+      .o_mac_valid    (mac_req_valid[1]),
+      .i_mac_ready    (mac_req_ready[1]),
+      .o_mac_ctl      (mac_req_ctl[1]),
+      .o_mac_a        (mac_req_a[1]),
+      .o_mac_b        (mac_req_b[1]),
+      .i_mac_valid    (mac_res_valid[1]),
+      .i_mac_tag      (mac_res_tag),
+      .i_mac_lane     (mac_res_lane),
+      .i_mac_sum      (mac_res_sum),
+      .i_cal          (xt_cal),
+      .i_cal_cols     (xt_cal_cols),
+      .o_cal_pending  (xt_cal_pending),
+      .o_calibrated   (xt_calibrated),
+      .o_cal_busy     (xt_cal_busy),
+      .o_cal_done     (xt_cal_done),
+      .i_wsel_write   (xt_wsel_write),
+      .i_wsel_ch      (xt_wsel_ch),
+      .i_wsel_tap     (xt_wsel_tap),
+      .o_wdata        (xt_wdata),
+      .o_wdata_valid  (xt_wdata_valid),
+      .o_busy         (xt_busy)
+  );
+
+  bk_mfilt #(
+      .LANES(MAC_LANES)
+  ) u_mfilt (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_ctx      (ctx),
+      .i_valid    (xt_valid),
+      .o_ready    (xt_ready),
+      .i_beat     (xt_beat),
+      .o_valid    (mf_valid),
+      .i_ready    (mf_ready),
+      .o_beat     (mf_beat),
+      .o_mac_valid(mac_req_valid[0]),
+      .i_mac_ready(mac_req_ready[0]),
+      .o_mac_ctl  (mac_req_ctl[0]),
+      .o_mac_a    (mac_req_a[0]),
+      .o_mac_b    (mac_req_b[0]),
+      .i_mac_valid(mac_res_valid[0]),
+      .i_mac_tag  (mac_res_tag),
+      .i_mac_sum  (mac_res_sum)
+  );
+
+  bk_mac_arb #(
+      .LANES(MAC_LANES)
+  ) u_mac (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (mac_req_valid),
+      .o_ready  (mac_req_ready),
+      .i_ctl    (mac_req_ctl),
+      .i_a      (mac_req_a),
+      .i_b      (mac_req_b),
+      .o_valid  (mac_res_valid),
+      .o_tag    (mac_res_tag),
+      .o_lane   (mac_res_lane),
+      .o_sum    (mac_res_sum)
   );
 
   // ==========================================================================
@@ -392,7 +533,7 @@ module bk_dtof_core
   logic                               flight_close;
   logic      [        1:0]            flight_banks;
   logic      [NUM_CTX-1:0]            flight_ctxs;
-  lam_beat_t                          peak_beat;
+  mf_beat_t                           peak_beat;
 
   assign flight_close = rec_valid && (rec_kind == REC_END || rec_kind == REC_END_DROP);
 
@@ -411,7 +552,7 @@ module bk_dtof_core
         flight_valid_r[1] <= 1'b0;
       end
 
-      if (col_done) begin
+      if (dsp_col_done) begin
         if (flight_close ? !flight_valid_r[1] : !flight_valid_r[0]) begin
           flight_valid_r[0] <= 1'b1;
           flight_ctx_r[0]   <= col_info.ctx;
@@ -424,9 +565,9 @@ module bk_dtof_core
       end
 
       // an abort drops every column in flight, also beats past the scheduler
-      if (seq_abort && (|flight_valid_r || col_done)) begin
+      if (seq_abort && (|flight_valid_r || dsp_col_done)) begin
         flight_abort_r <= 1'b1;
-      end else if (flight_valid_r == '0 && !col_done) begin
+      end else if (flight_valid_r == '0 && !dsp_col_done) begin
         flight_abort_r <= 1'b0;
       end
     end
@@ -447,16 +588,16 @@ module bk_dtof_core
   assign bank_clear = eng_cleared[0] & eng_cleared[1] & ref_cleared & ~flight_banks;
 
   always_comb begin
-    peak_beat = lam_beat;
-    peak_beat.job.drop = lam_beat.job.drop | flight_abort_r;
+    peak_beat = mf_beat;
+    peak_beat.job.drop = mf_beat.job.drop | flight_abort_r;
   end
 
   bk_peak u_peak (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_ctx      (ctx),
-      .i_valid    (lam_valid),
-      .o_ready    (lam_ready),
+      .i_valid    (mf_valid),
+      .o_ready    (mf_ready),
       .i_beat     (peak_beat),
       .o_rec_valid(rec_valid),
       .o_rec_kind (rec_kind),
@@ -480,11 +621,17 @@ module bk_dtof_core
   // in-flight columns never exceed two
   a_flight_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    col_done && !flight_close |-> !flight_valid_r[1]);
+    dsp_col_done && !flight_close |-> !flight_valid_r[1]);
 
   // every closed column was in flight
   a_flight_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_close |-> flight_valid_r[0]);
+
+  // a zoom-only period left its bank untouched, so skipping the DSP is safe
+  a_quiet_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    col_done && col_info.quiet |->
+      eng_cleared[0][col_info.bank] && eng_cleared[1][col_info.bank] && ref_cleared[col_info.bank]);
 
   // no trigger before the init clear is done
   a_trigger_after_init :

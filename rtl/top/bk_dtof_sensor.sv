@@ -5,7 +5,8 @@
 module bk_dtof_sensor
   import bk_pkg::*;
 #(
-    parameter int NUM_CH = 32
+    parameter int NUM_CH    = 32,
+    parameter int MAC_LANES = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -73,7 +74,8 @@ module bk_dtof_sensor
   );
 
   bk_dtof_core #(
-      .NUM_CH(NUM_CH)
+      .NUM_CH   (NUM_CH),
+      .MAC_LANES(MAC_LANES)
   ) u_core (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
@@ -94,6 +96,8 @@ module bk_dtof_sensor
       .i_rec_tready(i_axis_tready),
       .o_rec_tdata (o_axis_tdata),
       .o_rec_tlast (o_axis_tlast),
+      .o_tap_valid (),
+      .o_tap_beat  (),
       .o_irq       (o_irq)
   );
 
