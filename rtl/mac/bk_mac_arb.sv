@@ -43,9 +43,10 @@ module bk_mac_arb
   assign take   = i_valid[grant];
   assign ctl    = i_ctl[grant];
 
+  // no beat is taken while the array is in reset
   always_comb begin
     o_ready = '0;
-    o_ready[grant] = 1'b1;
+    o_ready[grant] = i_rst_n;
   end
 
   always_ff @(posedge i_clk) begin
@@ -129,6 +130,9 @@ module bk_mac_arb
 
   a_one_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(o_ready));
+
+  a_reset_ready :
+  assert property (@(posedge i_clk) !i_rst_n |-> o_ready == '0);
 
   a_owner_holds :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -78,8 +78,18 @@ module bk_mfilt
   logic                    in_pop;
   logic                    head_valid;
   xt_beat_t                head;
+  logic                    run_r;
 
-  assign o_ready    = (in_count_r != 2'(IN_DEPTH));
+  // ready comes from a flop, so nothing is taken in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      run_r <= 1'b0;
+    end else begin
+      run_r <= 1'b1;
+    end
+  end
+
+  assign o_ready    = run_r && (in_count_r != 2'(IN_DEPTH));
   assign in_push    = i_valid && o_ready;
   assign head_valid = (in_count_r != '0);
   assign head       = in_mem_r[in_rd_r];

@@ -50,12 +50,7 @@ ARB_TESTS = [
 
 
 # Failing tests stay in the suite, each with its reason.
-KNOWN_FAILING = {
-    "arb_reset_while_held": "o_ready[0] is high while i_rst_n is low, so the arbiter "
-                            "accepts a beat in reset",
-    "mfilt_reset_mid_job": "o_ready of bk_mfilt is high while i_rst_n is low, so a "
-                           "residual pair is accepted in reset",
-}
+KNOWN_FAILING = {}
 
 
 def _marks(names):
