@@ -441,7 +441,11 @@ Poisson upper bound. For large ``mu`` it tends to the Gaussian test
 ``lambda - A > k sqrt(A / L)``, and for ``mu`` near zero it needs at least
 ``k^2 / 4`` hits. The false-echo probability per bin is therefore at most the
 one-sided Gaussian tail of ``k``, about 2.9e-7 at ``k = 5`` and 1.3e-3 at
-``k = 3``, and far below it where ``mu`` is small. With a longer template the
+``k = 3``, and far below it where ``mu`` is small. The figure assumes a
+corrected rate well below one per bin and shot, because the variance of the
+corrected count grows as ``L (e^lambda - 1)`` rather than ``L lambda``. At
+20 Mcps (``lambda`` near 0.04) the rate can exceed the Gaussian tail by about
+a quarter. With a longer template the
 terms are correlated over neighbouring bins, and the figure holds per
 independent group of bins. ``M_r`` values of ``2^31`` or more pass without the
 square.
@@ -482,12 +486,18 @@ reference bin ``xt_align`` lies under range bin 0:
 
 and ``x[m] = 0`` where ``xt_align + m`` is outside 0 to 63 or the reference
 bin carries no data. ``x`` is Q4.11. ``x_max`` is the largest ``x[m]`` for
-``m`` in -15 to ``R - 1``.
+``m`` in -15 to ``R - 1``. ``xt_align`` is a calibration value: it places
+the reference bin that holds the laser pulse under the range bin of a
+cover-glass return. With the reset values of ``REF_START`` and ``HIST_START``
+the reference pulse is expected 512 LSB after ``REF_START`` (reference bin 32)
+and a return from the cover glass in range bin 0, which ``xt_align = 32``
+lines up.
 
 From the regressor the reference job derives, for every sample ``i`` in 0 to
 ``R - 1``:
 
-* the energy ``p_i = sum over k of x[i-k]^2`` (Q8.22, exact),
+* the energy ``p_i = sum over k of x[i-k]^2`` (unsigned, 22 fractional
+  bits, exact, below ``2^33``),
 * ``den_i = (xt_eps << 8) + p_i``, which is at least 256 because ``xt_eps``
   is clamped to at least 1,
 * the shift ``z_i`` in 0 to 37 that puts the leading one of ``den_i << z_i``
@@ -515,7 +525,7 @@ channel that has not been calibrated since reset has all weights zero.
 Two detectors look at a channel's first ``R`` range bins in each coarse job.
 The double-talk (Geigel) detector fires when any data bin has
 
-``(lambda_r - A) * 16 > xt_dt_gain * x_max``,
+``e_r * 16 > xt_dt_gain * x_max``,
 
 and is off when ``xt_dt_gain`` is zero or ``x_max`` is not positive (no
 reference light, where the comparison would fire on noise). The residual detector fires when any
@@ -523,17 +533,25 @@ data bin's residual passes the single-bin form of the detection threshold,
 ``M = e_r * L_r - 2 kq^2 > 0`` and ``M^2 > 8 kq^2 * b_r * L_r``, which is
 section 6.6 with ``t[7] = 1.0`` alone. A glass return that is predicted well
 therefore never freezes its own channel, while a target in the region does,
-before it can be learned as crosstalk.
+before it can be learned as crosstalk. The Geigel test uses the residual
+rather than the raw rate, so a strong cover-glass return that the weights
+predict well does not freeze its channel either.
 
 7.4 Calibration and hold-over
 -----------------------------
 
 Weights are learned from zero only under the calibration command. Writing 1
 to ``CTRL.CAL`` latches the command with the column count in ``XT_CAL``
-(0 counts as 1). The reference job of the next column that is not dropped
-sets every weight to zero, and that column and the following ``XT_CAL - 1``
-processed columns are calibration columns, during which every channel
-adapts and neither detector freezes it. After the last calibration column
+(0 counts as 1, reset value 16). The reference job of the next column that
+is not dropped sets every weight to zero, and that column and the following
+``XT_CAL - 1`` columns that are neither dropped nor flagged no-reference are
+calibration columns, during which every channel adapts and neither detector
+freezes it. A column flagged no-reference during calibration does not adapt
+and does not count, because its regressor carries no reference light. One
+calibration column moves the weights only part of the way (about 25% at the
+default step), and a residual left above the detection threshold would then
+freeze the channel for good, so the reset value of ``XT_CAL`` is 16, after
+which the float64 model leaves about 1% of the crosstalk. After the last calibration column
 ``STATUS.XT_CALIBRATED`` is set and the ``CAL_DONE`` interrupt is raised.
 
 Outside calibration a channel adapts in column ``j`` only when the column is
@@ -542,7 +560,9 @@ not dropped and not flagged no-reference, the canceller has been calibrated,
 hold-over count is zero. At the end of column ``j`` the hold-over count
 becomes ``xt_hold`` when a detector fired, or else decreases by one unless it
 is zero. The record's double-talk flag is set for a channel when either
-detector fired in the column. Calibration columns clear the hold-over counts.
+detector fired in the column. A step change of the crosstalk larger than the
+detection threshold after calibration keeps the channel frozen, with the
+flag set in every column, until the host calibrates again. Calibration columns clear the hold-over counts.
 A channel whose weights are all zero and that does not adapt predicts zero.
 
 7.5 Adaptation batch
@@ -563,7 +583,8 @@ adapting channel:
 * ``w_c[k] = sat16(w_c[k] + ((g * x[i-k] + 2^14) >>> 15))`` for every ``k``.
 
 This is the NLMS update ``w[k] += mu e_i x[i-k] / (eps + sum x^2)``. Because
-``mu`` is clamped to (0, 2), the normalized step-size bound holds (thesis on
+``mu`` is clamped to 1 to ``0xFFF0`` (below 2 by more than the truncation of
+``dn_i`` can add), the normalized step-size bound holds (thesis on
 the FPGA implementation of LMS and QRD-RLS adaptive filters, section 2.5, The
 Normalised LMS Filter), and the weights also saturate at their format limits,
 so they stay bounded for every input.

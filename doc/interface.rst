@@ -146,8 +146,8 @@ Bits       Field         Description
 63:62      kind          ``2'b01``
 61:57      channel       channel 0 to 31
 56:55      index         echo index within the channel, in order of range
-54         double_talk   canceller frozen for the channel (zero until the
-                         canceller exists)
+54         double_talk   a freeze detector of the canceller fired for the
+                         channel in this column
 53         no_ref        column flagged no-reference
 52         saturated     peak bin saturated
 51         coarse_only   range taken from the coarse histogram
@@ -206,7 +206,7 @@ Offset   Name             Type  Reset       Description
 0x044    CNT_ORDER        RO    0           order errors of the channel
 0x048    CNT_PORT         RO    0           port-contract errors of the channel
 0x04C    CNT_CLEAR        W1    0           bit 0 clears every event counter
-0x050    XT_CAL           RW    1           bits 7:0 calibration columns (0 counts as 1)
+0x050    XT_CAL           RW    16          bits 7:0 calibration columns (0 counts as 1)
 0x054    XT_WSEL          RW    0           bits 4:0 channel, bits 11:8 tap of the
                                             weight to read, a write starts the fetch
 0x058    XT_WDATA         RO    0           bits 15:0 the selected weight (Q1.14), bit
@@ -249,7 +249,8 @@ Offset   Name         Field           Reset          Range and clamp
                       8 adapt         1
                       19:16 hold      4              columns
                       31:24 dt_gain   0x08           unsigned Q4.4, 0 is off
-0x124    XT_STEP      15:0 mu         0x2000         Q1.15, 0 clamps to 1
+0x124    XT_STEP      15:0 mu         0x2000         Q1.15, 0 clamps to 1, above
+                                                     0xFFF0 to 0xFFF0
                       31:16 eps       0x0100         ``2^-14`` lambda^2, 0 clamps
                                                      to 1
 0x128    XT_ALIGN     5:0 align       32             reference bin under range

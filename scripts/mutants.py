@@ -37,10 +37,13 @@ UNITS = {
     "dsp":     {"dir": "dsp",     "share": 2, "test": "dv/unit/dsp/test_dsp_sched.py"},
     "peak":    {"dir": "peak",    "share": 2, "test": "dv/unit/peak/test_peak.py"},
     "host":    {"dir": "host",    "share": 3, "test": "dv/unit/host/test_host.py"},
+    "mac":     {"dir": "mac",     "share": 3, "test": "dv/unit/mac/test_mac.py"},
+    "xtalk":   {"dir": "xtalk",   "share": 3, "test": "dv/unit/xtalk/test_xtalk.py"},
 }
 
 # Units whose rows run in CI; a unit joins once its own tests pass
-ACTIVE = ["admit", "hist", "pileup", "ingress", "seq", "dsp", "peak", "host"]
+ACTIVE = ["admit", "hist", "pileup", "ingress", "seq", "dsp", "peak", "host", "mac",
+          "xtalk"]
 
 CONTROL_NAMES = re.compile(
     r"\b\w*(valid|ready|state|enable|pending|done|start|last|full|empty|"
