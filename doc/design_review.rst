@@ -117,7 +117,7 @@ against the design as it stands.
      - Adaptation also freezes while the residual in the region exceeds the
        detection threshold, and initial weights are learned only under an
        explicit calibration command (datapath section 7).
-     - None yet, the canceller is not built. The case is in the test plan.
+     - ``test_xt_wide_object``, ``test_xt_near_target``
    * - 3
      - Shots whose budget ran out count as live, so an echo behind heavy
        ambient is suppressed.
@@ -138,4 +138,157 @@ against the design as it stands.
      - High
      - In the first ``R`` bins the predicted crosstalk is added to the
        ambient under the square root (datapath section 7).
-     - None yet, the canceller is not built. The case is in the test plan.
+     - ``test_xt_long_glass``
+
+3 Review of the first landed block
+==================================
+
+A reading of the landed sensor-die block (RTL, top-level tests, known
+issues and synthesis figures) found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - At 20 Mcps late in the range only a few shots are live, the expected
+       ambient count is far below one, and one or two hits passed a threshold
+       built on a Gaussian variance. Fifteen false echoes appeared over 32
+       channel-columns, and each could take a record slot from a real echo.
+     - High
+     - The test is made in the count domain with a margin of ``k^2 / 4``
+       counts (datapath section 6.6), which bounds the false-echo probability
+       per bin by the Gaussian tail of ``k``.
+     - ``test_false_echo_quiet``, ``test_false_echo_bright``,
+       ``test_strongest_100m``, the long counts of ``test_model.py``
+   * - 2
+     - The rate check at a column boundary also checked column 0, which held
+       the trigger for up to 112 cycles once per sweep.
+     - High
+     - The check covers exactly the column that fires next in the
+       interleaved order (datapath section 2.3), and an assertion checks the
+       limit on every trigger.
+     - ``test_laser_never_idles``, ``test_few_columns``,
+       ``test_column_count_change``, ``test_shot_seq`` (unit)
+   * - 3
+     - The per-channel counters were never compared with the model at the
+       top level, and the prefix rule was inferred from the update stream.
+     - Medium
+     - Every top-level test reads every counter at its end and compares it
+       with the model. An assertion in the admission lane checks the prefix
+       per channel and shot in every simulation.
+     - every top-level test, ``test_counter_clear``
+   * - 4
+     - A column start inside an open column held a record-buffer slot until
+       reset, and every later column was dropped.
+     - Low
+     - The open column is dropped whole and counted, ``REC_ERRS`` counts the
+       error and ``REC_ERR`` is raised (interface section 5).
+     - ``test_host`` (unit), ``protocol_fault`` and ``random_faults``
+   * - 5
+     - A wide object at 2.4 m in every column was learned as crosstalk, and
+       the shot noise of a well-predicted glass return crossed the
+       threshold in about 28% of columns.
+     - High
+     - Adaptation freezes while the residual passes the detection
+       threshold, weights are learned only under calibration, and the
+       predicted crosstalk joins the variance (datapath section 7).
+     - ``test_xt_wide_object``, ``test_xt_long_glass``
+   * - 6
+     - The context held the configuration of 32 channels in every build, so
+       the 8-channel build kept most of its size.
+     - Low
+     - The per-channel part of a context is a separate array sized by the
+       channel count of the build.
+     - ``make synth`` at 32 and 8 channels (synthesis section)
+
+4 Review of the canceller, interleave and DMA specification
+===========================================================
+
+The specification of the canceller, the matched filter and detection, the
+interleave and rate limit, the record-stream recovery and the host-attached
+variant was reviewed by a reader who had only the requirements and the
+documents. The faults found are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - One calibration column at the default step leaves about 75% of a
+       0.4 lambda glass return, the residual detector then fires in every
+       column and the channel never adapts again.
+     - High
+     - ``XT_CAL`` resets to 16 columns, after which about 1% is left. A
+       later step change of the crosstalk above the threshold still holds the
+       channel frozen until the host calibrates again (known issue).
+     - ``test_xt_glass_calibrate``
+   * - 2
+     - After a failed status write-back the status word may have landed, and
+       a restart read it back as a buffer length far beyond the buffer.
+     - High
+     - A descriptor with its done bit set is a descriptor error, and
+       software rewrites the descriptor at HEAD before a restart.
+     - ``test_host_variant``
+   * - 3
+     - The host counted one weight-fetch answer per write, while the
+       canceller holds a level that a second write restarts.
+     - Medium
+     - The host passes the canceller's level through to ``XT_WDATA``.
+     - ``test_host`` (unit), ``test_xtalk`` (unit)
+   * - 4
+     - The Geigel test on the raw rate fired on a strong cover-glass return
+       that the weights predict well.
+     - Medium
+     - The Geigel test uses the residual.
+     - ``test_xtalk`` (unit)
+   * - 5
+     - With the reset values the reference pulse seemed to sit where the
+       causal filter cannot use it.
+     - Medium
+     - No change. ``XT_ALIGN`` is a calibration value and the specification
+       now states the alignment the reset values assume.
+     - ``test_xt_glass_calibrate``
+   * - 6
+     - In the two start-up periods every shot fires one column, so the rate
+       limit idles the laser for about 27,600 cycles per run.
+     - Medium
+     - No change yet. The start-up periods are listed in the known issues,
+       and the no-idle target is measured after them.
+     - ``test_laser_never_idles``
+   * - 7
+     - ``p_i`` can exceed its stated format, ``mu = 0xFFFF`` can put the
+       normalized step above 2 through the truncated divisor, and the
+       false-echo figure ignored the pile-up variance.
+     - Low
+     - The format is stated as 33 bits, ``mu`` is clamped to ``0xFFF0`` and
+       the figure is qualified.
+     - ``test_model.py``, ``test_xtalk`` (unit)
+   * - 8
+     - A calibration column flagged no-reference counted toward ``XT_CAL``
+       with nothing learned.
+     - Low
+     - Such a column neither adapts nor counts.
+     - ``test_xtalk`` (unit)
+   * - 9
+     - A full export mask can drop the same channels in every column when
+       the ring's per-export overhead exceeds the reader's slack.
+     - Low
+     - The supported export rate is stated in the DMA unit document.
+     - ``test_host_variant``
+   * - 10
+     - A 129th echo after a lost end and a lost start failed an assertion
+       instead of being recovered.
+     - Low
+     - It is a protocol error like the others.
+     - ``test_host`` (unit)

@@ -612,6 +612,10 @@ module bk_dtof_core
   initial begin
     assert (NUM_CH % NUM_ENG == 0 && ENG_CH <= ENG_CH_MAX && NUM_CH <= NUM_CH_MAX)
     else $fatal(1, "unsupported channel count %0d", NUM_CH);
+
+    // Fewer lanes than channels stretch the filter past the column budget.
+    assert (MAC_LANES >= NUM_CH)
+    else $fatal(1, "%0d MAC lanes cannot serve %0d channels", MAC_LANES, NUM_CH);
   end
 
   // reads only from a released bank
