@@ -485,10 +485,10 @@ Offset   Name             Type  Reset       Description
 0x300    DMA_CTRL         RW    0           bit 0 REC_RUN, bit 1 EXP_RUN, bit 8
                                             REC_RESTART (W1), bit 9 EXP_RESTART (W1),
                                             bits 8 and 9 read 0
-0x304    DMA_STATUS       RO    0           bit 0 REC_BUSY, bit 1 REC_HALTED, bits 3:2
-                                            REC_ERR_SRC, bits 5:4 REC_ERR_RESP, bit 8
-                                            EXP_BUSY, bit 9 EXP_HALTED, bits 11:10
-                                            EXP_ERR_SRC, bits 13:12 EXP_ERR_RESP
+0x304    DMA_STATUS       RO    0           bit 0 REC_BUSY, bit 1 REC_HALTED, bits 4:2
+                                            REC_ERR_SRC, bits 6:5 REC_ERR_RESP, bit 8
+                                            EXP_BUSY, bit 9 EXP_HALTED, bits 12:10
+                                            EXP_ERR_SRC, bits 14:13 EXP_ERR_RESP
 0x308    DMA_IRQ_RAW      W1C   0           raw DMA interrupt events (section 9.7)
 0x30C    DMA_IRQ_EN       RW    0           DMA interrupt enables
 0x310    DMA_IRQ_STATUS   RO    0           ``DMA_IRQ_RAW & DMA_IRQ_EN``
@@ -516,10 +516,11 @@ Offset   Name             Type  Reset       Description
 
 A ring's busy bit is set while it works on a column or an export, from the
 first beat until the column is written back or drained. ``ERR_SRC`` names the
-transfer that halted the ring (0 none, 1 descriptor read, 2 data write, 3
-status write-back), and ``ERR_RESP`` holds its response (2 ``SLVERR``, 3
-``DECERR``, 1 ``EXOKAY``) of the first error. Both are kept until the ring
-is restarted.
+cause that halted the ring (0 none, 1 descriptor read, 2 data write, 3
+status write-back, 4 descriptor still marked done), and ``ERR_RESP`` holds
+the response of that transfer (2 ``SLVERR``, 3 ``DECERR``, 1 ``EXOKAY``, 0
+for cause 4). Both describe the first error and are kept until the ring is
+restarted.
 
 A write to a ring's ``BASE`` or ``SIZE`` is performed only while that ring's
 ``RUN`` bit is 0 and its busy bit is clear, and it sets the ring's ``HEAD``
@@ -550,8 +551,12 @@ Word     Bits     Field        Description
 
 The DMA reads both words with one two-beat burst when it takes the descriptor
 into use, writes the buffer from its start, and then replaces word 1 with the
-status word below in one beat. Software must therefore write the length again
-before it hands a used descriptor back.
+status word below in one beat. Software must therefore write word 1 again
+(length, status zero) before it hands a used descriptor back. A descriptor
+whose word 1 has bit 63 set when it is read still holds a status word, so
+its length is not trusted. The ring then writes nothing, halts with
+``ERR_SRC`` 4 and treats the column or export as after any other error
+(section 9.8).
 
 =======  ===========  =======================================================
 Bits     Field        Description
@@ -600,7 +605,9 @@ column, counted in ``EXP_DROPS``, and ``EXP_DROP`` is raised. The buffer
 holds 1,024 beats. Jobs of aborted columns and
 channels not in the mask are not exported and not counted. The bank-read
 stream is never stalled. Each taken export is written to the next export
-descriptor like a column, and ``EXP_DONE`` is raised.
+descriptor like a column, and ``EXP_DONE`` is raised. Whether every selected
+channel is taken depends on the mask and on the latency of the subordinate,
+as given in the description of the DMA and export unit, section 5.
 
 An export beat is laid out as follows. In the two entry segments the
 histogram fields are zero.
@@ -628,17 +635,19 @@ Bit   Name         Set when
 ====  ===========  ===================================================
 0     REC_DONE     a record descriptor is written back
 1     REC_DROP     a column is not written whole to the record ring
-2     REC_ERR      a bus error halts the record ring
+2     REC_ERR      a bus error or a used descriptor halts the record ring
 4     EXP_DONE     an export descriptor is written back
 5     EXP_DROP     a channel histogram is not exported whole
-6     EXP_ERR      a bus error halts the export ring
+6     EXP_ERR      a bus error or a used descriptor halts the export ring
 ====  ===========  ===================================================
 
-9.8 Bus errors
---------------
+9.8 Bus errors and used descriptors
+-----------------------------------
 
 A response other than ``OKAY`` halts the ring that issued the transfer and
-raises its ``ERR`` event. The column or export in progress counts as dropped
+raises its ``ERR`` event. A descriptor read with ``OKAY`` whose done bit
+(word 1, bit 63) is set halts the ring in the same way, with ``ERR_SRC`` 4,
+and nothing is written. The column or export in progress counts as dropped
 (``DROPS`` and the ``DROP`` event). Bursts already addressed still send all
 their data and their responses are awaited, no further burst is started, and
 the rest of the column or export is drained. While a ring is halted every
@@ -646,20 +655,23 @@ later column or export is dropped whole and counted. Writing its
 ``RESTART`` bit once the ring is no longer busy clears ``HALTED``,
 ``ERR_SRC`` and ``ERR_RESP``, and the next
 column or export starts again with the descriptor at ``HEAD``. What the ring
-holds after each kind of error is listed below.
+holds after each kind of error, and what software must do before
+``RESTART``, is listed below.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
-   * - Failed transfer
+   * - ``ERR_SRC``
      - Ring and memory afterwards
-   * - Descriptor read
-     - Nothing written. ``HEAD`` points to the descriptor whose read failed.
-   * - Data write
-     - Part of the buffer may be written, the descriptor is not written back and ``HEAD`` points to it.
-   * - Status write-back
-     - The buffer holds the whole column or export. The status word may or may not be in memory, and ``HEAD`` points to the descriptor.
+   * - 1, descriptor read
+     - Nothing written. ``HEAD`` points to the descriptor whose read failed, and the descriptor can be used again as it is.
+   * - 2, data write
+     - Part of the buffer may be written, the descriptor is not written back and ``HEAD`` points to it. It can be used again as it is.
+   * - 3, status write-back
+     - The buffer holds the whole column or export. The status word may or may not be in memory, and ``HEAD`` points to the descriptor. Software must write word 1 of the descriptor at ``HEAD`` again (length, status zero) before ``RESTART``.
+   * - 4, descriptor still marked done
+     - Nothing written. ``HEAD`` points to the descriptor, whose word 1 must be written again (length, status zero) before ``RESTART``.
 
 Because the status word is written only after every data burst of the
 descriptor has an ``OKAY`` response, software that sees ``done`` set can read

@@ -56,16 +56,20 @@ response are selected by the same address bit pattern in the request cycle.
 3 Ring engine
 =============
 
-Each ring engine works on one job at a time: a column of records or one
-channel's export. It sees the job's first beat on its source stream together
-with the job's beat count (``count + 1`` for a column, 416 for an export) and
-decides at once whether to write or to drain it.
+Each ring engine works on one job at a time, from its descriptor read to its
+write-back response: a column of records or one channel's export. It sees the
+job's first beat on its source stream together with the job's beat count
+(``count + 1`` for a column, 416 for an export) and decides at once whether
+to write or to drain it. The next job waits on the source stream until the
+engine is idle again.
 
 A written job goes through the steps below.
 
 1. Descriptor read: one two-beat read at ``BASE + 16 HEAD``.
-2. Length check: a buffer shorter than the job goes to step 5 with ``short``
-   set and no data written.
+2. Descriptor check: a descriptor whose word 1 has its done bit (bit 63) set
+   is an error (``ERR_SRC`` 4) and goes to step 6 with nothing written. A
+   buffer shorter than the job goes to step 5 with ``short`` set and no data
+   written.
 3. Data: write addresses are issued while fewer than eight bursts of the ring
    are outstanding. Each burst has ``min(16, beats left, beats to the next
    4 KB boundary)`` beats. The write data come straight from the source
@@ -76,7 +80,10 @@ A written job goes through the steps below.
 6. Drain: beats of the job not yet taken are taken and discarded. For a
    written job nothing remains.
 
-A bus error in steps 1, 3 or 5 sets the ring's halt flag. In step 3 the
+A bus error in steps 1, 3 or 5, or a used descriptor in step 2, sets the
+ring's halt flag. The done bit is checked because a failed write-back may
+still have landed, and word 1 then holds a status word whose low half would
+be read as a huge length. In step 3 the
 engine stops issuing addresses but sends the data of every burst already
 addressed, and after the last outstanding response it drains the rest of
 the job.
@@ -97,10 +104,11 @@ job into the buffer at one word per cycle. The decision reserves 416 words,
 so a taken job always fits. The reservation is returned word by word as the
 ring engine reads the buffer, and a job is taken only when at most 608 words
 are reserved and the export ring owns more descriptors than there are open
-exports. Up to three exports can be open at once: two whose words are
-still in the buffer and one whose words have all been read while its last
-responses and write-back are outstanding. Their column, sequence and channel
-wait in a four-entry queue for the status word.
+exports. An export is open from its admission until the ring engine has
+finished it. Up to three are open at once: the one in the ring engine, whose
+words may all have been read while its last responses and write-back are
+outstanding, and up to two waiting in the buffer. Their column, sequence and
+channel wait in a four-entry queue for the status word.
 
 The buffer is one ``bk_ram_2p`` of 1,024 x 64 bits (two 1,024 x 32 macros),
 written on port A and read on port B. A read is issued while the read-ahead
@@ -108,8 +116,39 @@ FIFO behind port B and the read in flight hold fewer than three words, which
 hides the one-cycle read latency, so the ring engine can take one beat per
 cycle.
 
-5 Port arbiter
-==============
+5 Export rate
+=============
+
+Because the engine finishes one export before it reads the next descriptor,
+each export occupies it for ``427 + Lr + 2 Lb`` cycles, against the bank
+reader's 416. ``Lr`` is the number of cycles from the descriptor's read
+address handshake to its first read beat, and ``Lb`` from a burst's last write
+beat to its response. The excess of ``11 + Lr + 2 Lb`` cycles accumulates
+over adjacent selected channels of a column and is absorbed by the 608 free
+words of the buffer. A channel that is not selected gives the engine 416
+cycles to catch up, and the gap between the coarse passes of two columns
+(at least 15,000 cycles) empties the buffer.
+
+The masks that keep up at 32 channels are listed below. The figures were
+measured with a subordinate that takes every address and data beat at once
+and with the record ring idle. Record bursts and wait states add their cycles.
+
+=================================  ========================================
+Mask                               Keeps up while
+=================================  ========================================
+all 32 channels                    ``Lr + 2 Lb`` is at most 9 cycles
+no two adjacent channels (16 at    ``Lr + 2 Lb`` is at most 400 cycles
+most)
+=================================  ========================================
+
+With other masks or longer latencies the engine falls behind once a run of
+adjacent selected channels has built up about 600 cycles of excess. From
+then on, channels are refused at their first beat, dropped whole and counted
+in ``EXP_DROPS`` with an ``EXP_DROP`` event. With a fixed mask and latency
+the same channels are dropped in every column.
+
+6 Port arbiter
+===============
 
 ``bk_dma_axi`` registers the read and write address channels. When both
 rings request an address in one cycle the ring that was not served last is
@@ -127,7 +166,7 @@ registers through a multiplexer, and ``i_axi_wready`` reaches only the
 source's pop logic, so there is no combinational path from an input port to
 an output port.
 
-6 Assertions
+7 Assertions
 ============
 
 The modules carry concurrent assertions on the AXI4 and AXI4-Lite handshakes
@@ -136,9 +175,14 @@ boundaries, on the write order queue (never pushed when full, never popped
 when empty), on the export reservation (never above 1,024 words) and on the
 outstanding-burst counters.
 
-7 Verification status
+8 Verification status
 =====================
 
 The variant has no testbench in the repository yet. Lint and elaboration
 cover its modules, and the behaviour of the interface specification,
-section 9, is not yet verified by a committed test.
+section 9, is not yet verified by a committed test. The rates of section 5
+were measured in a simulation of ``bk_export``, ``bk_dma_ring``,
+``bk_dma_regs`` and ``bk_dma_axi`` with a simple subordinate model, which is
+not part of the repository. The same simulation showed a ring halting with
+``ERR_SRC`` 4 and writing nothing when it reached a descriptor whose done bit
+was still set.

@@ -46,12 +46,14 @@ package bk_dma_pkg;
   localparam int DESC_SHIFT  = 4;    // 16-byte descriptors
 
   localparam logic [AXI_ADDR_W-1:0] STATUS_OFS = 32'd8;  // status word in a descriptor
+  localparam int DONE_BIT    = 63;   // done flag of descriptor word 1
 
-  typedef enum logic [1:0] {
-    ERR_NONE  = 2'd0,
-    ERR_DESC  = 2'd1,
-    ERR_DATA  = 2'd2,
-    ERR_WBACK = 2'd3
+  typedef enum logic [2:0] {
+    ERR_NONE  = 3'd0,
+    ERR_DESC  = 3'd1,
+    ERR_DATA  = 3'd2,
+    ERR_WBACK = 3'd3,
+    ERR_USED  = 3'd4
   } err_src_e;
 
   // column and channel of a job, for the status word

@@ -118,12 +118,12 @@ module bk_dma_regs
     status_word        = '0;
     status_word[0]     = i_busy[RING_REC];
     status_word[1]     = halted_r[RING_REC];
-    status_word[3:2]   = err_src_r[RING_REC];
-    status_word[5:4]   = err_resp_r[RING_REC];
+    status_word[4:2]   = err_src_r[RING_REC];
+    status_word[6:5]   = err_resp_r[RING_REC];
     status_word[8]     = i_busy[RING_EXP];
     status_word[9]     = halted_r[RING_EXP];
-    status_word[11:10] = err_src_r[RING_EXP];
-    status_word[13:12] = err_resp_r[RING_EXP];
+    status_word[12:10] = err_src_r[RING_EXP];
+    status_word[14:13] = err_resp_r[RING_EXP];
   end
 
   always_comb begin

@@ -89,6 +89,8 @@ module bk_dma_ring
   logic                           w_hs;
   logic                           b_bad;
   logic                           desc_end;
+  logic                           desc_bus_err;
+  logic                           desc_used;
   logic                           data_end;
   logic         [       PAGE_W:0] page_left;
   logic         [JOB_BEATS_W-1:0] burst_beats;
@@ -164,6 +166,11 @@ module bk_dma_ring
   assign w_hs = o_w_valid && i_w_ready;
   assign b_bad = i_b_valid && (i_b_resp != RESP_OKAY);
   assign desc_end = i_r_valid && i_r_last;
+  assign desc_bus_err = r_err_r || (i_r_resp != RESP_OKAY);
+
+  // A done flag in word 1 means the status of an earlier job is still there,
+  // so its low half is no length. Nothing is written and the ring halts.
+  assign desc_used = i_r_data[DONE_BIT];
   assign data_end = ((aw_left_r == '0) || job_err_r) && (out_cnt_r == '0);
 
   // ==========================================================================
@@ -224,7 +231,7 @@ module bk_dma_ring
             end
           end
           if (desc_end) begin
-            if (r_err_r || i_r_resp != RESP_OKAY) begin
+            if (desc_bus_err || desc_used) begin
               state_r <= ST_DRAIN;
             end else if (BUF_BEATS_W'(job_beats_r) > i_r_data[AXI_ADDR_W-1:BEAT_SHIFT]) begin
               short_r <= 1'b1;
@@ -310,10 +317,14 @@ module bk_dma_ring
     o_err      = 1'b0;
     o_err_src  = ERR_NONE;
     o_err_resp = RESP_OKAY;
-    if ((state_r == ST_DESC_R) && desc_end && (r_err_r || i_r_resp != RESP_OKAY)) begin
+    if ((state_r == ST_DESC_R) && desc_end && desc_bus_err) begin
       o_err      = 1'b1;
       o_err_src  = ERR_DESC;
       o_err_resp = r_err_r ? r_resp_r : i_r_resp;
+    end else if ((state_r == ST_DESC_R) && desc_end && desc_used) begin
+      o_err      = 1'b1;
+      o_err_src  = ERR_USED;
+      o_err_resp = RESP_OKAY;
     end else if ((state_r == ST_DATA) && b_bad && !job_err_r) begin
       o_err      = 1'b1;
       o_err_src  = ERR_DATA;
@@ -329,9 +340,9 @@ module bk_dma_ring
   // Assertions
   // ==========================================================================
 
-  // only the low address word of a descriptor is used
+  // only the low address word and the done flag of a descriptor are used
   logic unused_rdata;
-  assign unused_rdata = ^{i_r_data[AXI_DATA_W-1:AXI_ADDR_W], i_r_data[BEAT_SHIFT-1:0]};
+  assign unused_rdata = ^{i_r_data[DONE_BIT-1:AXI_ADDR_W], i_r_data[BEAT_SHIFT-1:0]};
 
   // verilog_format: off
 `ifndef SYNTHESIS
