@@ -218,7 +218,9 @@ Offset   Name             Type  Reset       Description
 
 The sequencer states in ``STATUS`` are 0 init clear, 1 idle, 2 running,
 3 stopping and 4 aborting. The per-channel counters are 32-bit saturating and
-the selected value appears one cycle after ``CNT_SEL`` is written.
+the selected value appears one cycle after ``CNT_SEL`` is written. The
+reference lane has no admission, so with ``CNT_SEL`` at 32 only ``CNT_ORDER``
+and ``CNT_PORT`` count, and the other four read 0.
 
 6.2 Shadow registers
 --------------------

@@ -1,0 +1,946 @@
+# =============================================================================
+# bk_host_tests.py : host-attached variant cocotb tests
+# =============================================================================
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bk_host_env import (CTRL_EXP_RESTART, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_DATA,
+                         ERR_DESC, ERR_WBACK, EXP_BEATS, FILL_BYTE, IRQ_EXP_DONE, IRQ_EXP_ERR,
+                         IRQ_EXP_DROP, IRQ_REC_DONE, IRQ_REC_DROP, IRQ_REC_ERR,
+                         REG_DMA_CTRL, REG_DMA_IRQ_EN, REG_DMA_IRQ_RAW,
+                         REG_DMA_IRQ_STATUS, REG_DMA_STATUS, REG_EXP_BASE,
+                         REG_EXP_DESCS, REG_EXP_DROPS, REG_EXP_HEAD, REG_EXP_MASK,
+                         REG_EXP_SIZE, REG_EXP_TAIL, REG_REC_BASE, REG_REC_DESCS,
+                         REG_REC_DROPS, REG_REC_HEAD, REG_REC_SIZE, REG_REC_TAIL,
+                         RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
+                         HostEnv)
+from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS,
+                             REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_SHOTS,
+                             REG_TIMING)
+from bk_top_env import ShotStim
+from bk_top_fields import JOB_COARSE, JOB_FIELDS, unpack
+from bk_top_scoreboard import Scoreboard
+from stim.photon_mc import PhotonMC
+from tests.cases import top_scenes as scenes
+
+# =============================================================================
+# Common settings
+# =============================================================================
+
+SHOTS          = 24
+CYCLES_COLUMN  = 12000            # one column at 8 channels with margin
+DRAIN_CYCLES   = 40000
+LFSR_SEED      = 0xACE1
+
+SEED_RECORDS   = 201
+SEED_EXPORT    = 202
+SEED_STALL     = 203
+SEED_ERRORS    = 204
+SEED_RESET     = 205
+
+RESP_EXOKAY    = 1
+
+REC_RING_BASE  = 0x0001_0000
+EXP_RING_BASE  = 0x0001_8000
+REC_BUF_BASE   = 0x0002_0000
+EXP_BUF_BASE   = 0x0010_0000
+REC_BUF_BYTES  = 1032
+EXP_BUF_BYTES  = EXP_BEATS * 8
+
+# Record buffers sit at varying distances below a 4 KB boundary, so a column
+# of a few beats is already split there.
+REC_PAGE_OFFSETS = (0xFE8, 0xFC0, 0x000, 0xF80, 0xFF8, 0x800, 0xFD0, 0x100)
+
+
+def shots_reg(coarse, zoom=None):
+    return ((zoom or coarse) << 16) | coarse
+
+
+def base_regs(shots=SHOTS, columns=4):
+    return {REG_SHOTS: shots_reg(shots), REG_COLUMNS: columns,
+            REG_ADMIT: (1 << 8) | 4, REG_TIMING: (512 << 16) | 512}
+
+
+def rec_buffers(size, lengths=None):
+    return [(REC_BUF_BASE + 0x2000 * n + REC_PAGE_OFFSETS[n % len(REC_PAGE_OFFSETS)],
+             (lengths or {}).get(n, REC_BUF_BYTES)) for n in range(size)]
+
+
+def exp_buffers(size):
+    return [(EXP_BUF_BASE + 0x2000 * n + 0x400 + 0x48 * n, EXP_BUF_BYTES)
+            for n in range(size)]
+
+
+def mc_source(env, scene, seed):
+    photons = PhotonMC(scene, seed)
+
+    def source(index, position):
+        return ShotStim(lanes=photons.shot(env.num_ch))
+    return source
+
+
+async def start(dut, seed, regs=None, backpressure=0.3, limit_cycles=200000):
+    env = HostEnv(dut, seed=seed, backpressure=backpressure)
+    env.watchdog(limit_cycles)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    ident = await env.read(0x000)
+    env.check(ident == ID_VALUE, f"ID reads {ident:#010x}")
+    await env.configure(regs or base_regs())
+    await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)
+    return env
+
+
+async def wait_for(env, condition, limit_cycles, text, step=32):
+    start_cycle = env.cycle
+    while not condition():
+        if env.cycle - start_cycle > limit_cycles:
+            raise AssertionError(f"{text} not reached within {limit_cycles} cycles")
+        await env.clocks(step)
+
+
+async def wait_dma_idle(env, limit_cycles=DRAIN_CYCLES):
+    """Wait until neither ring is busy."""
+    start_cycle = env.cycle
+    while True:
+        status = await env.read(REG_DMA_STATUS)
+        if not status & 0x101:
+            return status
+        if env.cycle - start_cycle > limit_cycles:
+            raise AssertionError(f"DMA busy for {limit_cycles} cycles (STATUS {status:#x})")
+        await env.clocks(64)
+
+
+# =============================================================================
+# 1 Records land in order
+# =============================================================================
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_records_in_order(dut):
+    env = await start(dut, SEED_RECORDS)
+    scene = scenes.quiet_scene(env.num_ch)
+
+    # five descriptors, so the ring wraps; one buffer address and one length
+    # carry low bits, and word 0 carries a reserved half, all to be ignored
+    buffers = rec_buffers(5)
+    buffers[1] = (buffers[1][0] + 5, buffers[1][1])
+    buffers[3] = (buffers[3][0], buffers[3][1] + 7)
+    rec = env.add_ring(RING_REC, REC_RING_BASE, 5, buffers)
+    rec.word0_high = 0xDEAD0001
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, SEED_RECORDS))
+    await env.run_columns(7, 8 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    rec.poll()
+
+    landed = [d for d in rec.landed if not d.status.short]
+    env.check(len(landed) == len(env.sb.expected),
+              f"{len(landed)} descriptors landed, {len(env.sb.expected)} columns expected")
+    env.check(len(env.frames) >= 7, f"only {len(env.frames)} columns landed")
+    used = {d.index for d in landed}
+    env.check(used == set(range(5)), f"descriptors used {sorted(used)} of 5")
+    drops = await env.read(REG_REC_DROPS)
+    env.check(drops == 0, f"REC_DROPS {drops} without a stall")
+    core_drops = await env.read(REG_COL_DROPS)
+    env.check(core_drops == 0, f"COL_DROPS {core_drops}, the ring should never stall the core")
+    descs = await env.read(REG_REC_DESCS)
+    env.check(descs == len(rec.landed), f"REC_DESCS {descs}, {len(rec.landed)} landed")
+    head = await env.read(REG_REC_HEAD)
+    env.check(head == rec.head, f"REC_HEAD {head}, software head {rec.head}")
+    tail = await env.read(REG_REC_TAIL)
+    env.check(tail == rec.tail, f"REC_TAIL {tail}, software tail {rec.tail}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> IRQ_REC_DONE & 1, f"REC_DONE not raised (DMA_IRQ_RAW {raw:#x})")
+    env.check(not raw >> IRQ_REC_DROP & 1, f"REC_DROP raised (DMA_IRQ_RAW {raw:#x})")
+    status = await env.read(REG_DMA_IRQ_STATUS)
+    env.check(status == raw & 0x77, f"DMA_IRQ_STATUS {status:#x}, raw {raw:#x}")
+    env.check(int(dut.irq.value) == 1, "o_irq low with REC_DONE raised and enabled")
+    await env.write(REG_DMA_IRQ_RAW, raw)
+    await env.clocks(2)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw == 0, f"DMA_IRQ_RAW {raw:#x} after W1C")
+    env.check(int(dut.irq.value) == 0, "o_irq high with every DMA event cleared and the "
+              "core interrupts disabled")
+
+    # the core interrupt reaches o_irq on its own
+    core_raw = await env.read(REG_IRQ_RAW)
+    env.check(core_raw & 1, f"core COL_READY not raised (IRQ_RAW {core_raw:#x})")
+    await env.write(REG_IRQ_EN, 1)
+    await env.clocks(2)
+    env.check(int(dut.irq.value) == 1, "o_irq low with the core COL_READY enabled")
+    await env.write(REG_IRQ_EN, 0)
+    await env.clocks(2)
+    env.check(int(dut.irq.value) == 0, "o_irq high after the core enable was cleared")
+    await env.finish_host()
+
+
+# =============================================================================
+# 2 Exported histograms
+# =============================================================================
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_export_histograms(dut):
+    env = await start(dut, SEED_EXPORT, backpressure=0.2)
+    scene = scenes.quiet_scene(env.num_ch)
+    mask = 0x6D & ((1 << env.num_ch) - 1)
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, 6, exp_buffers(6))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, SEED_EXPORT))
+    await env.run_columns(4, 5 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    exp.poll()
+
+    compared = env.check_exports()
+    columns = len(env.sb.results)
+    masked = bin(mask).count("1")
+    drops = await env.read(REG_EXP_DROPS)
+    descs = await env.read(REG_EXP_DESCS)
+    outside = sorted({ch for _, ch in env.exports if not mask >> ch & 1})
+    env.log.info("%d exports landed and compared, %d dropped, %d columns", compared,
+                 drops, columns)
+    env.check(compared >= 1, "no export landed")
+    env.check(not outside, f"channels outside the mask exported: {outside}")
+    env.check(len(env.exports) + drops == masked * columns,
+              f"{len(env.exports)} exports landed and {drops} dropped, "
+              f"{masked} channels x {columns} columns")
+    env.check(descs == len(exp.landed), f"EXP_DESCS {descs}, {len(exp.landed)} landed")
+    for column in {seq for seq, _ in env.exports}:
+        order = [ch for seq, ch in env.export_order if seq == column]
+        env.check(order == sorted(order), f"column {column}: exports in order {order}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> IRQ_EXP_DONE & 1, f"EXP_DONE not raised (DMA_IRQ_RAW {raw:#x})")
+    env.check(bool(raw >> IRQ_EXP_DROP & 1) == (drops > 0),
+              f"EXP_DROP {raw >> IRQ_EXP_DROP & 1} with {drops} drops")
+    await env.finish_host()
+
+
+async def check_export_accounting(env, mask):
+    """Landed exports equal the model, landed plus dropped equal the jobs."""
+    compared = env.check_exports()
+    columns = len(env.sb.results)
+    masked = bin(mask).count("1")
+    drops = await env.read(REG_EXP_DROPS)
+    env.log.info("%d exports landed and compared, %d dropped, %d columns", compared,
+                 drops, columns)
+    env.check(len(env.exports) + drops == masked * columns,
+              f"{len(env.exports)} exports landed and {drops} dropped, "
+              f"{masked} channels x {columns} columns")
+    outside = sorted({ch for _, ch in env.exports if not mask >> ch & 1})
+    env.check(not outside, f"channels outside the mask exported: {outside}")
+    return compared, drops
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_export_drops(dut):
+    env = await start(dut, SEED_EXPORT + 10, backpressure=0.5)
+    scene = scenes.quiet_scene(env.num_ch)
+    mask = (1 << env.num_ch) - 1
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, 4, exp_buffers(4))
+    exp.handback = False
+    await env.start_dma(mask=mask, exp_give=1)
+    await env.enable(mc_source(env, scene, SEED_EXPORT + 10))
+
+    # one descriptor: one export, the rest of the jobs dropped whole
+    await env.wait_columns_started(3, 4 * CYCLES_COLUMN)
+    env.check(len(exp.landed) == 1, f"{len(exp.landed)} exports with one descriptor")
+    drops = await env.read(REG_EXP_DROPS)
+    env.check(drops >= env.num_ch - 1, f"EXP_DROPS {drops} after a column with one "
+              f"descriptor")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> IRQ_EXP_DROP & 1, f"EXP_DROP not raised ({raw:#x})")
+    for index in range(1, exp.size):
+        address, length = exp.buffers[index]
+        word = env.memory.read_word(exp.descriptor(index) + 8)
+        env.check(word == length, f"export descriptor {index} not given but written back")
+        env.check(env.memory.ram.read(address, 8) == bytes([FILL_BYTE]) * 8,
+                  f"export descriptor {index} not given but its buffer is written")
+
+    # descriptors back, exports resume
+    exp.handback = True
+    await exp.give(exp.size)
+    landed_before = len(exp.landed)
+    started = len(env.columns)
+    await env.run_columns(started + 2, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    exp.poll()
+    env.check(len(exp.landed) > landed_before, "no export after the descriptors came back")
+    await check_export_accounting(env, mask)
+    descs = await env.read(REG_EXP_DESCS)
+    env.check(descs == len(exp.landed), f"EXP_DESCS {descs}, {len(exp.landed)} landed")
+    await env.finish_host()
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_export_mask_change(dut):
+    env = await start(dut, SEED_EXPORT + 20, backpressure=0.2)
+    scene = scenes.quiet_scene(env.num_ch)
+    half = env.num_ch // 2
+    first_mask = (1 << half) - 1
+    second_mask = ((1 << env.num_ch) - 1) ^ first_mask
+
+    # first beat of every coarse job from the bank-read tap
+    starts = []
+    on_beat = env.sb.on_beat
+
+    def tap(beat):
+        job = unpack(beat["job"], JOB_FIELDS)
+        if job["kind"] == JOB_COARSE and beat["seg"] == 0 and beat["pair"] == 0 \
+                and not job["drop"]:
+            starts.append((env.now(), job["col_seq"], job["ch"]))
+        on_beat(beat)
+    env.sb.on_beat = tap
+
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    env.add_ring(RING_EXP, EXP_RING_BASE, 6, exp_buffers(6))
+    await env.start_dma(mask=first_mask)
+    await env.enable(mc_source(env, scene, SEED_EXPORT + 20))
+
+    # the mask changes while one channel's job is read
+    await wait_for(env, lambda: any(seq == 1 and ch == half - 1 for _, seq, ch in starts),
+                   3 * CYCLES_COLUMN, "coarse job of the last channel in the first mask",
+                   step=1)
+    write_start = env.now()
+    await env.write(REG_EXP_MASK, second_mask)
+    write_end = env.now()
+    await env.run_columns(4, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for software in env.rings.values():
+        software.poll()
+
+    wanted = set()
+    for cycle, seq, ch in starts:
+        if write_start <= cycle <= write_end:
+            env.sb.error(f"job of column {seq} ch {ch} started during the mask write")
+            continue
+        mask = first_mask if cycle < write_start else second_mask
+        if mask >> ch & 1:
+            wanted.add((seq, ch))
+    unexpected = sorted(set(env.exports) - wanted)
+    env.check(not unexpected, f"exports outside the mask at their first beat: {unexpected}")
+    drops = await env.read(REG_EXP_DROPS)
+    env.check(len(env.exports) + drops == len(wanted),
+              f"{len(env.exports)} exports landed and {drops} dropped, {len(wanted)} jobs "
+              f"in the mask at their first beat")
+    env.check_exports()
+    await env.finish_host()
+
+
+# =============================================================================
+# 3 Stalled ring
+# =============================================================================
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_ring_stall_drops(dut):
+    env = await start(dut, SEED_STALL)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    size = 8
+    short_index = 2
+    rec = env.add_ring(RING_REC, REC_RING_BASE, size, rec_buffers(size, {short_index: 15}))
+    rec.handback = False
+    await env.start_dma(rec_give=3)
+    await env.enable(mc_source(env, scene, SEED_STALL))
+
+    # three descriptors, the third of 15 bytes, one beat once bits 2:0 are dropped
+    await env.wait_columns_started(7, 8 * CYCLES_COLUMN)
+    landed = list(rec.landed)
+    env.check(len(landed) == 3, f"{len(landed)} descriptors returned of the 3 given")
+    for index in range(3, size):
+        address, length = rec.buffers[index]
+        word = env.memory.read_word(rec.descriptor(index) + 8)
+        env.check(word == length, f"descriptor {index} not owned by the DMA but its "
+                  f"word 1 is {word:#x}")
+        first = env.memory.ram.read(address, 8)
+        env.check(first == bytes([FILL_BYTE]) * 8,
+                  f"descriptor {index} not owned by the DMA but its buffer is written")
+    short = [d for d in landed if d.index == short_index]
+    env.check(len(short) == 1, "the 15-byte descriptor was not returned")
+    if short:
+        status = short[0].status
+        want = env.sb.expected.get(status.sequence)
+        env.check(want is not None, f"column {status.sequence} of the 15-byte descriptor "
+                  f"has no model records")
+        if want is not None and len(want) > 1:
+            env.check(status.short == 1, f"column {status.sequence} of {len(want)} beats "
+                      f"in a 15-byte buffer not marked short")
+            env.check(status.beats == len(want),
+                      f"short status gives {status.beats} beats, model {len(want)}")
+        elif want is not None:
+            env.check(status.short == 0, f"header-only column {status.sequence} marked "
+                      f"short in a 15-byte buffer")
+    stalled_drops = await env.read(REG_REC_DROPS)
+    env.check(stalled_drops >= 2, f"REC_DROPS {stalled_drops} after the stall")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> IRQ_REC_DROP & 1, f"REC_DROP not raised (DMA_IRQ_RAW {raw:#x})")
+
+    # descriptors back, later columns land
+    rec.handback = True
+    await rec.give(size)
+    started = len(env.columns)
+    await env.run_columns(started + 3, 5 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    rec.poll()
+
+    drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    core_drops = await env.read(REG_COL_DROPS)
+    env.check(core_drops == 0, f"COL_DROPS {core_drops}: accumulation waited for the DMA")
+    descs = await env.read(REG_REC_DESCS)
+    env.check(descs == len(rec.landed), f"REC_DESCS {descs}, {len(rec.landed)} descriptors "
+              f"returned including the short one")
+    late = [seq for seq in env.sb.expected if seq >= started]
+    env.check(late and all(seq in env.sb.received for seq in late),
+              f"columns {late} after the stall did not all land")
+    await env.finish_host()
+
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_run_cleared(dut):
+    env = await start(dut, SEED_STALL + 10, backpressure=0.6)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    rec = env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, SEED_STALL + 10))
+    await wait_for(env, lambda: rec.landed, 3 * CYCLES_COLUMN, "first column")
+
+    # RUN cleared with a column's data on the bus
+    mark = len(env.memory.aw_log)
+    await wait_for(env, lambda: any(entry[1] == RING_REC and entry[4] == ERR_DATA
+                                    for entry in env.memory.aw_log[mark:]),
+                   3 * CYCLES_COLUMN, "record data burst", step=1)
+    in_flight = rec.head
+    landed_before = len(rec.landed)
+    await env.write(REG_DMA_CTRL, 0)
+    columns = len(env.columns)
+    await env.wait_columns_started(columns + 2, 3 * CYCLES_COLUMN)
+    await env.clocks(CYCLES_COLUMN // 2)
+    await wait_dma_idle(env)
+    env.check(len(rec.landed) == landed_before + 1 and rec.landed[-1].index == in_flight,
+              f"after RUN was cleared {len(rec.landed) - landed_before} descriptors "
+              f"landed, expected only descriptor {in_flight}")
+    drops = await env.read(REG_REC_DROPS)
+    env.check(drops >= 1, "no column dropped while REC_RUN is 0")
+
+    # RUN set again
+    await env.write(REG_DMA_CTRL, 1 << CTRL_REC_RUN)
+    started = len(env.columns)
+    await env.run_columns(started + 2, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    rec.poll()
+    drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    late = [seq for seq in env.sb.expected if seq >= started]
+    env.check(late and all(seq in env.sb.received for seq in late),
+              f"columns {late} after RUN was set again did not all land")
+    await env.finish_host()
+
+
+# =============================================================================
+# 4 Bus errors
+# =============================================================================
+
+RING_FIELDS = {
+    RING_REC: {"name": "record", "shift": 0, "err": IRQ_REC_ERR, "drop": IRQ_REC_DROP,
+               "drops": REG_REC_DROPS, "restart": CTRL_REC_RESTART},
+    RING_EXP: {"name": "export", "shift": 8, "err": IRQ_EXP_ERR, "drop": IRQ_EXP_DROP,
+               "drops": REG_EXP_DROPS, "restart": CTRL_EXP_RESTART},
+}
+
+
+def landed_count(software):
+    return len([d for d in software.landed if not d.status.short])
+
+
+async def error_case(env, software, phase, resp):
+    """One injected error on a ring, the halt, the restart."""
+    ring = software.ring
+    fields = RING_FIELDS[ring]
+    shift = fields["shift"]
+    name = {ERR_DESC: "descriptor read", ERR_DATA: "data write",
+            ERR_WBACK: "status write-back"}[phase]
+    where = f"{fields['name']} ring {name} error {resp}"
+    before = landed_count(software)
+    drops_before = await env.read(fields["drops"])
+    injection = env.memory.inject(phase, ring, resp)
+
+    await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+    start_cycle = env.cycle
+    while True:
+        status = await env.read(REG_DMA_STATUS)
+        if status >> (shift + 1) & 1 and not status >> shift & 1:
+            break
+        if env.cycle - start_cycle > DRAIN_CYCLES:
+            env.sb.error(f"{where}: ring not halted and idle (STATUS {status:#x})")
+            return
+        await env.clocks(32)
+    env.check(status >> (shift + 2) & 3 == phase, f"{where}: ERR_SRC {status >> (shift + 2) & 3}")
+    env.check(status >> (shift + 4) & 3 == resp, f"{where}: ERR_RESP {status >> (shift + 4) & 3}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1, f"{where}: ERR event not raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: DROP event not raised ({raw:#x})")
+    env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
+    head = await software.head_register()
+    env.check(head == software.head, f"{where}: HEAD {head}, failed descriptor "
+              f"{software.head}")
+
+    # ring and memory as the specification lists them
+    address, length = software.buffers[software.head]
+    word = env.memory.read_word(software.descriptor(software.head) + 8)
+    if phase in (ERR_DESC, ERR_DATA):
+        env.check(word == length, f"{where}: descriptor {software.head} word 1 is {word:#x}")
+    if phase == ERR_DESC:
+        first = env.memory.ram.read(address, 8)
+        env.check(first == bytes([FILL_BYTE]) * 8, f"{where}: buffer written")
+    if phase == ERR_WBACK and ring == RING_REC:
+        header = env.memory.read_word(address)
+        count, sequence = header >> 48 & 0xFF, header >> 32 & 0xFFFF
+        beats = [env.memory.read_word(address + 8 * n) for n in range(count + 1)]
+        want = env.sb.expected.get(sequence)
+        if want is None:
+            await env.clocks(4000)
+            want = env.sb.expected.get(sequence)
+        env.check(want is not None and beats == want,
+                  f"{where}: buffer does not hold the whole column {sequence}")
+    env.check(landed_count(software) == before,
+              f"{where}: {landed_count(software) - before} descriptors landed")
+
+    # halted: whole jobs dropped, no transfer of the ring
+    writes = len([a for a in env.memory.aw_log if a[1] == ring])
+    reads = len([a for a in env.memory.ar_log if a[1] == ring])
+    drops = await env.read(fields["drops"])
+    env.check(drops >= drops_before + 1, f"{where}: DROPS {drops_before} to {drops}")
+    columns = len(env.columns)
+    await env.wait_columns_started(columns + 2, 3 * CYCLES_COLUMN)
+    await env.clocks(CYCLES_COLUMN // 2)
+    await wait_dma_idle(env)
+    later_drops = await env.read(fields["drops"])
+    env.check(later_drops > drops, f"{where}: nothing dropped while halted")
+    env.check(len([a for a in env.memory.aw_log if a[1] == ring]) == writes and
+              len([a for a in env.memory.ar_log if a[1] == ring]) == reads,
+              f"{where}: the halted ring made transfers")
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status >> (shift + 1) & 1, f"{where}: halt cleared without a restart")
+
+    # software makes the failed descriptor usable again, then restarts
+    software.arm(software.head)
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+    await wait_dma_idle(env)
+    await env.write(REG_DMA_CTRL, env.dma_run | (1 << fields["restart"]))
+    await env.clocks(2)
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status >> shift & 0x3E == 0, f"{where}: STATUS {status:#x} after the restart")
+    ctrl = await env.read(REG_DMA_CTRL)
+    env.check(ctrl == env.dma_run, f"{where}: DMA_CTRL reads {ctrl:#x}")
+    await wait_for(env, lambda: landed_count(software) > before, 3 * CYCLES_COLUMN,
+                   f"{where}: landing after the restart")
+    first = [d for d in software.landed if not d.status.short][before]
+    env.check(first.index == head, f"{where}: first landing after the restart in "
+              f"descriptor {first.index}, HEAD was {head}")
+
+
+async def error_run(dut, phase, ring=RING_REC):
+    seed = SEED_ERRORS + phase + 10 * ring
+    env = await start(dut, seed, backpressure=0.4, limit_cycles=400000)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x11 if ring == RING_EXP else 0
+    rec = env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    if ring == RING_EXP:
+        env.add_ring(RING_EXP, EXP_RING_BASE, 4, exp_buffers(4))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    software = env.rings[ring]
+    await wait_for(env, lambda: software.landed, 3 * CYCLES_COLUMN, "first landing")
+    responses = (RESP_SLVERR, RESP_DECERR)
+    if phase == ERR_DATA and ring == RING_REC:
+        responses += (RESP_EXOKAY,)
+    for resp in responses:
+        await error_case(env, software, phase, resp)
+    await env.run_columns(len(env.columns) + 1, 3 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for each in env.rings.values():
+        each.poll()
+    drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    if ring == RING_EXP:
+        await check_export_accounting(env, mask)
+    await env.finish_host()
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_error_descriptor_read(dut):
+    await error_run(dut, ERR_DESC)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_error_data_write(dut):
+    await error_run(dut, ERR_DATA)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_error_status_writeback(dut):
+    await error_run(dut, ERR_WBACK)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_error_export_data(dut):
+    await error_run(dut, ERR_DATA, RING_EXP)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_error_export_descriptor(dut):
+    await error_run(dut, ERR_DESC, RING_EXP)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_error_export_writeback(dut):
+    await error_run(dut, ERR_WBACK, RING_EXP)
+
+
+# =============================================================================
+# 5 AXI4-Lite register map
+# =============================================================================
+
+# reset values of the registers that stay put while the block is idle
+RESET_VALUES = {
+    0x000: ID_VALUE, 0x004: 0, 0x00C: 0, 0x010: 0, 0x014: 0, 0x018: 0x00010000,
+    0x024: 0, 0x028: 0, 0x02C: 0, 0x030: 0, 0x034: 0, 0x038: 0, 0x03C: 0,
+    0x040: 0, 0x044: 0, 0x048: 0, 0x04C: 0, 0x050: 1, 0x054: 0, 0x05C: 0,
+    0x100: 0x00800080, 0x104: 1, 0x108: 0x104, 0x10C: 0x02000200, 0x110: 0x80040300,
+    0x114: 0x00080006, 0x118: 0x250, 0x11C: 0xFFFFFFFF, 0x120: 0x08040120,
+    0x124: 0x01002000, 0x128: 32,
+    0x140: 0, 0x144: 0, 0x148: 0, 0x14C: 0x40002000, 0x150: 0x2000, 0x154: 0,
+    0x158: 0, 0x15C: 0,
+    0x160: 0, 0x164: 0, 0x168: 0, 0x16C: 0x40004000, 0x170: 0x40004000, 0x174: 0,
+    0x178: 0, 0x17C: 0,
+}
+RESET_VALUES.update({0x300 + 4 * n: 0 for n in range(18)})
+
+LIVE_RO = (0x008, 0x020, 0x058)
+
+UNMAPPED = (0x01C, 0x060, 0x0FC, 0x12C, 0x13C, 0x180, 0x1FC, 0x348, 0x3FC,
+            0x2FC + 0x104, 0x301, 0x302, 0x303, 0x005)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_axil_register_map(dut):
+    env = HostEnv(dut, seed=7, backpressure=0.0)
+    env.watchdog(60000)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    num_ch = env.num_ch
+
+    # every register answers OKAY, reset values as listed
+    channels = {0x200 + 8 * ch: 0 for ch in range(num_ch)}
+    channels.update({0x204 + 8 * ch: 703 << 16 for ch in range(num_ch)})
+    for address, want in sorted({**RESET_VALUES, **channels}.items()):
+        value = await env.read(address)
+        env.check(value == want, f"reset value of {address:#05x}: {value:#010x}, "
+                  f"expected {want:#010x}")
+    for address in LIVE_RO:
+        await env.read(address)
+
+    # unmapped and unaligned addresses
+    for address in UNMAPPED:
+        value, resp = await env.read_resp(address)
+        env.check(resp == RESP_SLVERR, f"read of unmapped {address:#05x}: response {resp}")
+        env.check(value == 0, f"read of unmapped {address:#05x}: data {value:#x}")
+        if not address & 3:
+            await env.write(address, 0xFFFFFFFF, error=True)
+    for address in (0x301, 0x31D, 0x32E):
+        resp = await env.write_direct(address, 0xFFFFFFFF)
+        env.check(resp == RESP_SLVERR, f"write to unaligned {address:#05x}: response {resp}")
+    for address in (0x300, 0x31C, 0x320, 0x32C):
+        value = await env.read(address)
+        env.check(value == 0, f"{address:#05x} changed to {value:#x} by an erroring write")
+
+    # read-write registers hold what is written, within their fields
+    mask_bits = (1 << num_ch) - 1
+    cases = [(REG_EXP_MASK, 0xFFFFFFFF, mask_bits), (REG_REC_BASE, 0x12345678, 0x12345670),
+             (REG_REC_SIZE, 0xFFFF0010, 0x10), (REG_EXP_BASE, 0x0ABCDEF8, 0x0ABCDEF0),
+             (REG_EXP_SIZE, 0x20, 0x20), (REG_DMA_IRQ_EN, 0x77, 0x77),
+             (REG_IRQ_EN, 0xFF, 0xFF), (REG_DITHER, 0x55AA0001, 0x55AA0001),
+             (REG_SHOTS, 0x00200010, 0x00200010), (0x204, 0x01000010, 0x01000010)]
+    for address, data, want in cases:
+        await env.write(address, data)
+        value = await env.read(address)
+        env.check(value == want, f"{address:#05x} written {data:#x}, reads {value:#x}, "
+                  f"expected {want:#x}")
+    await env.write(REG_REC_TAIL, 0x10)
+    value = await env.read(REG_REC_TAIL)
+    env.check(value == 0, f"REC_TAIL {value:#x} after writing SIZE")
+    await env.write(REG_REC_TAIL, 5)
+    value = await env.read(REG_REC_TAIL)
+    env.check(value == 5, f"REC_TAIL reads {value} after writing 5")
+    for address in (REG_REC_HEAD, REG_DMA_STATUS, REG_REC_DROPS, 0x000):
+        before = await env.read(address)
+        await env.write(address, 0x1234)
+        after = await env.read(address)
+        env.check(before == after, f"read-only {address:#05x} changed from {before:#x} "
+                  f"to {after:#x}")
+
+    # ring geometry is locked while the ring runs, RESTART acts only when halted
+    await env.write(REG_REC_BASE, 0x4000)
+    await env.write(REG_REC_SIZE, 4)
+    await env.write(REG_REC_TAIL, 2)
+    await env.write(REG_DMA_CTRL, 1 << CTRL_REC_RUN)
+    await env.write(REG_REC_BASE, 0x8000)
+    await env.write(REG_REC_SIZE, 6)
+    values = [await env.read(address) for address in (REG_REC_BASE, REG_REC_SIZE,
+                                                      REG_REC_TAIL, REG_REC_HEAD)]
+    env.check(values == [0x4000, 4, 2, 0], f"REC BASE, SIZE, TAIL, HEAD {values} after "
+              f"writes while REC_RUN is 1, expected [0x4000, 4, 2, 0]")
+    await env.write(REG_DMA_CTRL, (1 << CTRL_REC_RUN) | (1 << CTRL_REC_RESTART))
+    ctrl = await env.read(REG_DMA_CTRL)
+    status = await env.read(REG_DMA_STATUS)
+    env.check(ctrl == 1 << CTRL_REC_RUN and status == 0,
+              f"RESTART of a running ring: DMA_CTRL {ctrl:#x}, DMA_STATUS {status:#x}")
+    await env.write(REG_DMA_CTRL, 0)
+    await env.write(REG_REC_SIZE, 6)
+    values = [await env.read(address) for address in (REG_REC_SIZE, REG_REC_TAIL)]
+    env.check(values == [6, 0], f"REC SIZE, TAIL {values} after writing SIZE while "
+              f"stopped, expected [6, 0]")
+
+    await env.finish_host()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_axil_handshakes(dut):
+    env = HostEnv(dut, seed=8, backpressure=0.0)
+    env.watchdog(60000)
+    await env.wait_reset_done()
+    await env.clocks(2)
+
+    # one request held per channel: no second address before the response is taken
+    await one_request_per_channel(env)
+
+    # byte strobes
+    await env.write(REG_EXP_BASE, 0)
+    resp = await env.write_direct(REG_EXP_BASE, 0x11223340, strobe=0b0101)
+    value = await env.read(REG_EXP_BASE)
+    env.check(resp == RESP_OKAY and value == 0x00220040,
+              f"EXP_BASE after a strobed write: {value:#x}, response {resp}")
+
+    # the address may come before its data
+    await env.write(REG_EXP_BASE, 0x100)
+    waiter = cocotb.start_soon(env.write_direct(REG_EXP_BASE, 0x200, data_delay=8))
+    await env.clocks(4)
+    await waiter
+    value = await env.read(REG_EXP_BASE)
+    env.check(value == 0x200, f"EXP_BASE {value:#x} after a write with late data")
+
+    # read and write ready in one cycle: the read sees the old value
+    for read_address, write_address in ((REG_EXP_BASE, REG_EXP_BASE),
+                                        (REG_DITHER, REG_EXP_BASE),
+                                        (REG_EXP_BASE, REG_DITHER)):
+        old = await env.read(read_address)
+        previous = await env.read(write_address)
+        data = (previous + 0x1000) & 0x0FFFFFF0 if write_address == REG_EXP_BASE \
+            else (((previous >> 16) ^ 0x0010) << 16) | 1
+        observed = await same_cycle(env, read_address, write_address, data)
+        env.check(observed == old, f"read of {read_address:#05x} with a write to "
+                  f"{write_address:#05x} in the same cycle returned {observed:#x}, "
+                  f"value before the write {old:#x}")
+        new = await env.read(write_address)
+        env.check(new == data, f"{write_address:#05x} reads {new:#x} after the same-cycle "
+                  f"write of {data:#x}")
+    await env.finish_host()
+
+
+async def one_request_per_channel(env):
+    """Hold bready and rready low and see the next addresses wait."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.drv_select.value = 1
+    dut.drv_bready.value = 0
+    dut.drv_rready.value = 0
+    dut.drv_awaddr.value = REG_EXP_BASE
+    dut.drv_wdata.value = 0x3000
+    dut.drv_wstrb.value = 0xF
+    dut.drv_araddr.value = REG_EXP_BASE
+    dut.drv_awvalid.value = 1
+    dut.drv_wvalid.value = 1
+    dut.drv_arvalid.value = 1
+    taken = {"ar": 0, "aw": 0, "w": 0}
+    answers = {"r": 0, "b": 0}
+    readies = []
+    for cycle in range(48):
+        valid = {name: count < 2 for name, count in taken.items()}
+        fire = {"ar": valid["ar"] and dut.dut_arready.value,
+                "aw": valid["aw"] and dut.dut_awready.value,
+                "w": valid["w"] and dut.dut_wready.value}
+        response = {"r": dut.dut_rvalid.value and cycle >= 16,
+                    "b": dut.dut_bvalid.value and cycle >= 16}
+        readies.append((int(dut.dut_arready.value), int(dut.dut_awready.value),
+                        int(dut.dut_wready.value), int(dut.dut_rvalid.value),
+                        int(dut.dut_bvalid.value)))
+        await RisingEdge(dut.clk)
+        for name, fired in fire.items():
+            taken[name] += int(bool(fired))
+        for name, answered in response.items():
+            answers[name] += int(bool(answered))
+        # a valid stays up until its second request is taken
+        dut.drv_arvalid.value = int(taken["ar"] < 2)
+        dut.drv_awvalid.value = int(taken["aw"] < 2)
+        dut.drv_wvalid.value = int(taken["w"] < 2)
+        if cycle == 15:
+            dut.drv_bready.value = 1
+            dut.drv_rready.value = 1
+        await FallingEdge(dut.clk)
+        if cycle > 16 and all(count == 2 for count in taken.values()) and \
+                answers["r"] == 2 and answers["b"] == 2:
+            break
+    env.check(taken == {"ar": 2, "aw": 2, "w": 2} and answers == {"r": 2, "b": 2},
+              f"requests taken {taken}, responses {answers}")
+
+    # requests taken at the last edge are answered here, not to the agent
+    for _ in range(8):
+        await FallingEdge(dut.clk)
+    dut.drv_select.value = 0
+
+    # with valid held throughout, each channel takes one request while its
+    # response waits and more only after bready or rready rise at cycle 16
+    env.log.info("handshake cycles %s", list(enumerate(readies)))
+    early = [(n,) + readies[n] for n in range(1, 16) if any(readies[n][:3])]
+    env.check(not early, "a second request was taken before the first one's response "
+              "was accepted (rready and bready low until cycle 16); cycles with "
+              f"(cycle, arready, awready, wready, rvalid, bvalid): {early}")
+    value = await env.read(REG_EXP_BASE)
+    env.check(value == 0x3000, f"EXP_BASE {value:#x} after the held writes")
+
+
+async def same_cycle(env, read_address, write_address, data):
+    """Present a read and a write together; return the read data."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.drv_select.value = 1
+    dut.drv_bready.value = 1
+    dut.drv_rready.value = 1
+    dut.drv_araddr.value = read_address
+    dut.drv_awaddr.value = write_address
+    dut.drv_wdata.value = data
+    dut.drv_wstrb.value = 0xF
+    dut.drv_arvalid.value = 1
+    dut.drv_awvalid.value = 1
+    dut.drv_wvalid.value = 1
+    rdata = None
+    wrote = False
+    taken = {"ar": False, "aw": False, "w": False}
+    for _ in range(50):
+        fire = {"ar": not taken["ar"] and dut.dut_arready.value,
+                "aw": not taken["aw"] and dut.dut_awready.value,
+                "w": not taken["w"] and dut.dut_wready.value}
+        if dut.dut_rvalid.value and rdata is None:
+            rdata = int(dut.dut_rdata.value)
+        if dut.dut_bvalid.value:
+            wrote = True
+        await RisingEdge(dut.clk)
+        for name, fired in fire.items():
+            taken[name] = taken[name] or bool(fired)
+        dut.drv_arvalid.value = int(not taken["ar"])
+        dut.drv_awvalid.value = int(not taken["aw"])
+        dut.drv_wvalid.value = int(not taken["w"])
+        if rdata is not None and wrote:
+            break
+        await FallingEdge(dut.clk)
+    dut.drv_arvalid.value = 0
+    dut.drv_awvalid.value = 0
+    dut.drv_wvalid.value = 0
+    await FallingEdge(dut.clk)
+    dut.drv_select.value = 0
+    env.check(rdata is not None and wrote, "same-cycle read and write not both answered")
+    return rdata
+
+
+# =============================================================================
+# 6 Reset in mid-burst
+# =============================================================================
+
+@cocotb.test(timeout_time=80, timeout_unit="ms")
+async def test_reset_mid_burst(dut):
+    env = await start(dut, SEED_RESET, backpressure=0.5, limit_cycles=300000)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    env.add_ring(RING_EXP, EXP_RING_BASE, 4, exp_buffers(4))
+    await env.start_dma(mask=(1 << env.num_ch) - 1)
+    await env.enable(mc_source(env, scene, SEED_RESET))
+
+    # reset with an export burst half sent
+    await wait_for(env, lambda: env.memory.w_in_burst >= 2 and
+                   env.memory.aw_log and env.memory.aw_log[-1][1] == RING_EXP,
+                   3 * CYCLES_COLUMN, "export burst in flight", step=1)
+    dut.probe_araddr.value = 0x000
+    dut.probe_awaddr.value = REG_EXP_MASK
+    dut.probe_wdata.value = 0x5
+    dut.probe_arm.value = 1
+    dut.reset_request.value = 1
+    await env.clocks(6)
+    dut.reset_request.value = 0
+    while not dut.rst_n.value:
+        await FallingEdge(dut.clk)
+    await env.clocks(8)
+    env.check(int(dut.probe_ar_first_r.value) == 1, "read not taken in the first cycle "
+              "after reset")
+    env.check(int(dut.probe_aw_first_r.value) == 1 and int(dut.probe_w_first_r.value) == 1,
+              "write not taken in the first cycle after reset")
+    env.check(int(dut.probe_r_done_r.value) == 1 and
+              int(dut.probe_rdata_r.value) == ID_VALUE and
+              int(dut.probe_rresp_r.value) == RESP_OKAY,
+              f"first-cycle read of ID returned {int(dut.probe_rdata_r.value):#x}")
+    env.check(int(dut.probe_b_done_r.value) == 1 and int(dut.probe_bresp_r.value) == 0,
+              "first-cycle write not answered with OKAY")
+    dut.probe_arm.value = 0
+    await env.clocks(2)
+
+    # registers and rings after reset
+    mask = await env.read(REG_EXP_MASK)
+    env.check(mask == 0x5, f"EXP_MASK {mask:#x} after the first-cycle write")
+    for address in (REG_DMA_CTRL, REG_DMA_STATUS, REG_DMA_IRQ_RAW, REG_REC_DROPS,
+                    REG_EXP_DROPS, REG_REC_BASE, REG_REC_SIZE, REG_REC_HEAD, REG_REC_TAIL,
+                    REG_EXP_BASE, REG_EXP_SIZE, REG_EXP_HEAD, REG_EXP_TAIL, REG_REC_DESCS,
+                    REG_EXP_DESCS):
+        value = await env.read(address)
+        env.check(value == 0, f"{address:#05x} reads {value:#x} after reset")
+    aw_after_reset = len(env.memory.aw_log)
+    await env.clocks(200)
+    env.check(len(env.memory.aw_log) == aw_after_reset, "write burst after reset "
+              "without a running ring")
+
+    # a fresh scoreboard, because sequence numbers restart at reset
+    errors = env.sb.errors
+    env.sb = Scoreboard(env)
+    env.sb.errors = errors
+    env.errors = errors
+    env.frames = []
+    env.sequence_seen = []
+    env.exports = {}
+    env.export_order = []
+    env.rings = {}
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    env.add_ring(RING_EXP, EXP_RING_BASE, 4, exp_buffers(4))
+    env.set_backpressure(0.2)
+    await env.configure(base_regs())
+    await env.start_dma(mask=0x2)
+    await env.enable(mc_source(env, scene, SEED_RESET + 1000))
+    await env.run_columns(2, 12000 + 3 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for software in env.rings.values():
+        software.poll()
+    env.check(len(env.frames) >= 2, f"{len(env.frames)} columns landed after reset")
+    env.check_exports()
+    await env.finish_host()
