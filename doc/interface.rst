@@ -108,14 +108,17 @@ completed. The DSP path never waits for the stream.
 
 Inside the block the DSP path hands each column to the buffer as a start
 record, its echo records and an end record. A start record inside an open
-column, or an echo or end record outside any column, is a protocol error.
-``REC_ERRS`` counts each such record and the ``REC_ERR`` interrupt is raised.
-A start record inside an open column drops that column whole (counted in
-``COL_DROPS`` unless it was already dropped at its own start), and the new
-column is then taken like any other start, so it is kept when a slot is free.
-The slot of the dropped column counts as free for it. An echo or end record
-outside a column is ignored. Queued columns and the column leaving the stream
-are not affected.
+column, an echo or end record outside any column, and the 129th echo record
+of a column are protocol errors. ``REC_ERRS`` counts each such record and the
+``REC_ERR`` interrupt is raised. A start record inside an open column drops
+that column whole (counted in ``COL_DROPS`` unless it was already dropped at
+its own start), and the new column is then taken like any other start, so it
+is kept when a slot is free. The slot of the dropped column counts as free for
+it. The 129th echo drops its column whole in the same way, and later echoes of
+that column are ignored without a further count. A column can only reach it
+when an end record and the next start record are both lost. An echo or end
+record outside a column is ignored. Queued columns and the column leaving the
+stream are not affected.
 
 5.1 Header beat
 ---------------
@@ -209,10 +212,11 @@ Offset   Name             Type  Reset       Description
 0x050    XT_CAL           RW    16          bits 7:0 calibration columns (0 counts as 1)
 0x054    XT_WSEL          RW    0           bits 4:0 channel, bits 11:8 tap of the
                                             weight to read, a write starts the fetch
-0x058    XT_WDATA         RO    0           bits 15:0 the selected weight (Q1.14), bit
-                                            31 set once the fetch after the last
-                                            XT_WSEL write is done, a channel at or
-                                            above ``NUM_CH`` reads 0
+0x058    XT_WDATA         RO    0           bits 15:0 the selected weight (Q1.14), a
+                                            channel at or above ``NUM_CH`` reads 0.
+                                            Bit 31 reads 0 from the second cycle after
+                                            an XT_WSEL write until the fetch is done,
+                                            and 1 from then on
 0x05C    REC_ERRS         RO    0           record-stream protocol errors, saturating
 =======  ===============  ====  ==========  ============================================
 
@@ -346,10 +350,15 @@ resource is listed below.
      - The open column is dropped whole, and the new column is kept in the slot it freed.
    * - Echo or end record outside a column
      - Ignored, counted in ``REC_ERRS``.
-   * - ``XT_WSEL`` written while an earlier fetch is outstanding
-     - Only the answer to the last write is kept, and bit 31 rises with it.
+   * - 129th echo record of a column
+     - The column is dropped whole like at a start inside it, and later echoes are ignored uncounted.
+   * - ``XT_WDATA`` read in the cycle after an ``XT_WSEL`` write
+     - Bit 31 and the weight can still be those of the previous fetch.
+   * - ``XT_WSEL`` written while an earlier fetch is not done
+     - The fetch restarts with the new selection, and bit 31 stays 0 until it is done.
    * - ``CTRL.CAL`` read in the cycles after the write
      - Reads 1 until the canceller takes the command.
+
 9 Host-attached variant
 =======================
 

@@ -116,7 +116,7 @@
 #define BK_RST_IRQ_EN                0x00000000u
 #define BK_RST_DITHER                0x00010000u
 #define BK_RST_CNT_SEL               0x00000000u
-#define BK_RST_XT_CAL                0x00000001u
+#define BK_RST_XT_CAL                0x00000010u
 #define BK_RST_XT_WSEL               0x00000000u
 #define BK_RST_XT_WDATA              0x00000000u
 #define BK_RST_REC_ERRS              0x00000000u
@@ -253,6 +253,8 @@
 #define BK_RADIUS_MAX                15u
 #define BK_RANGE_BIN_MAX             703u
 #define BK_XT_RANGE_MAX              32u
+#define BK_XT_MU_MIN                 1u
+#define BK_XT_MU_MAX                 0xFFF0u
 
 /* ========================================================================== */
 /* Record beats                                                               */

@@ -89,7 +89,7 @@ Port                 Dir    Type                  Description
 ``o_wsel_ch``        out    logic [4:0]           XT_WSEL channel
 ``o_wsel_tap``       out    logic [3:0]           XT_WSEL tap
 ``i_wdata``          in     logic signed [15:0]   fetched weight, Q1.14
-``i_wdata_valid``    in     logic                 ``i_wdata`` valid, pulse
+``i_wdata_valid``    in     logic                 ``i_wdata`` valid, level
 ===================  =====  ====================  ============================
 
 1.2 Ports of bk_apb_slave
@@ -163,15 +163,15 @@ whether it starts a second calibration is left to the canceller.
 ``o_cal_cols`` is the ``XT_CAL`` field, with zero given as one, and is read by
 the canceller when it takes the command.
 
-A write to ``XT_WSEL`` stores the field bits, clears ``XT_WDATA`` bit 31 and
-gives an ``o_wsel_write`` pulse in the next cycle with the stored channel and
-tap on ``o_wsel_ch`` and ``o_wsel_tap``, which hold until the next write. The
-canceller must answer every pulse with exactly one ``i_wdata_valid`` pulse, in
-order and any number of cycles later, and at most three fetches may be
-outstanding. The host counts the outstanding fetches and takes only the answer
-to the last write, so an answer to an earlier write never sets bit 31. The
-answer is stored in ``XT_WDATA`` bits 15:0 and bit 31 is set. A channel at or
-above ``NUM_CH`` reads zero, whatever the canceller returns.
+A write to ``XT_WSEL`` stores the field bits and gives an ``o_wsel_write``
+pulse in the next cycle with the stored channel and tap on ``o_wsel_ch`` and
+``o_wsel_tap``, which hold until the next write. ``XT_WDATA`` holds no state
+in the host. It reads ``{i_wdata_valid, 15'b0, i_wdata}``, which is the weight
+register of the canceller. The canceller clears ``i_wdata_valid`` at the edge
+after the pulse and sets it with the weight when the fetch is done, and a
+further pulse restarts the fetch. Bit 31 therefore reads 0 from the second
+cycle after the write until the fetch of the last selection is done. The
+canceller also returns zero for a channel at or above ``NUM_CH``.
 
 4 Commits and contexts
 ======================
@@ -210,7 +210,8 @@ guard               above ``64 - 2^pre_len``         ``64 - 2^pre_len``, with
 radius              0                                1
 gate start, end     above 703                        703
 xt_range            above 32                         32
-xt_mu, xt_eps       0                                1
+xt_mu               0, above ``0xFFF0``              1, ``0xFFF0``
+xt_eps              0                                1
 ==================  ===============================  =========================
 
 The template words are copied tap by tap, tap ``2n`` from bits 15:0 of word
@@ -229,8 +230,8 @@ OR of ``IRQ_RAW & IRQ_EN`` from flops. The sources are listed below.
 Bit            Source
 =============  ==============================================================
 COL_READY      END of a kept column
-COL_DROP       START with no free slot, END_DROP of a kept column, or START
-               inside a kept column
+COL_DROP       START with no free slot, END_DROP of a kept column, START
+               inside a kept column, or the 129th ECHO of a kept column
 OVERRUN        ``i_overrun``, also counted in ``OVERRUNS``
 STOPPED        ``i_stopped``
 PORT_ERR       ``i_port_err``
@@ -256,12 +257,12 @@ taken. When neither slot is free, the column is dropped. It counts once in
 ECHO of a kept column is written at the next word. At END the header is
 written to word 0 with its count field (bits 55:48) set to the number of
 echoes, and the column joins the ready queue. At END_DROP the slot is
-released at once and the column counts as a drop. An echo past the 128th is
-not written and fails an assertion.
+released at once and the column counts as a drop.
 
-A START inside an open column and an ECHO, END or END_DROP outside any column
-break the record protocol. Each such record counts once in ``REC_ERRS`` and
-raises ``REC_ERR``, and the buffer recovers as follows:
+A START inside an open column, an ECHO, END or END_DROP outside any column,
+and the 129th ECHO of a column break the record protocol. Each such record
+counts once in ``REC_ERRS`` and raises ``REC_ERR``, and the buffer recovers
+as follows:
 
 * A START inside an open kept column drops that column whole. Its slot is
   released, it counts once in ``COL_DROPS`` and raises ``COL_DROP``. The START
@@ -271,6 +272,14 @@ raises ``REC_ERR``, and the buffer recovers as follows:
   further in ``COL_DROPS``. The new column is kept when a slot is free and
   dropped otherwise.
 * An ECHO, END or END_DROP outside any column is ignored.
+* The 129th ECHO of a kept column drops it whole, as a START inside it
+  would. The column stays open as a dropped column, so its later ECHO
+  records are ignored and its END or END_DROP closes it without a count.
+* The 129th ECHO of a column dropped at its own START counts only in
+  ``REC_ERRS``.
+
+Echoes are counted in dropped columns too, and the count stops one past 128,
+so each column counts an echo overflow at most once.
 
 A protocol error never touches a column that is queued or leaving the
 stream, so a column that has started to leave is always completed.
@@ -310,8 +319,6 @@ together
 applied                                              boundary commits again
 START inside a kept column while the other slot is   Open column dropped, new
 held                                                 column kept in its slot
-``XT_WSEL`` write in the cycle an answer arrives     Answer discarded, bit 31
-                                                     stays clear
 ===================================================  =========================
 
 7 Reset
@@ -336,13 +343,14 @@ Module                      Property
                             address, direction, data and strobes stable from
                             setup to access, controls known
 ``bk_host_regs``            commit only into a free slot, busy slot (both
-                            parts) unchanged in the next cycle, weight answer
-                            only while a fetch is outstanding, at most three
-                            outstanding, request and address known
+                            parts) unchanged in the next cycle,
+                            ``i_wdata_valid`` low in the cycle after the fetch
+                            pulse, request and address known
 ``bk_rec_buf``              beat and last held while stalled, beat known when
                             valid, every protocol error counted, a START
                             inside a kept column drops it and is kept, at most
-                            128 echoes, filling and queued slots owned, slot
+                            128 echoes in a kept column, the 129th drops it,
+                            filling and queued slots owned, slot
                             count covers the filling and queued columns,
                             released slot owned, every held slot owned by the
                             filling, a queued or the leaving column, one drop
@@ -350,8 +358,8 @@ Module                      Property
 ==========================  ==================================================
 
 Protocol errors are recovered, so they are covers rather than assertions
-(START inside a kept column, ECHO or END outside a column), and a fault
-injection test runs with every assertion on.
+(START inside a kept column, ECHO or END outside a column, 129th ECHO of a
+kept column), and a fault injection test runs with every assertion on.
 
 9 Verification
 ==============
@@ -364,8 +372,9 @@ cocotbext-axi sink with random backpressure. Register expectations come from
 a field model written from the register tables, and stream expectations from
 a cycle model of the buffer rules above, which decides drops from the
 handshakes seen on the ports, including the protocol-error rules. A stand-in
-for the canceller answers weight fetches with a weight computed from the
-channel and tap after a chosen latency. The tests are listed below. All of
+for the weight register of the canceller follows the rules of the canceller
+unit document, with a weight computed from the channel and tap and a chosen
+fetch latency. The tests are listed below. All of
 them pass at ``NUM_CH = 32``, and the six tests marked 8 also run at
 ``NUM_CH = 8``.
 
@@ -394,17 +403,19 @@ stall_then_backpressure   ready low over five columns, three dropped whole,
 random_columns            60 random columns with drops and END_DROP
 protocol_fault            START inside an open column while another column
                           leaves, END, ECHO and END_DROP outside a column,
-                          START inside a column dropped for space, next
-                          columns whole, COL_DROPS, REC_ERRS, interrupts
-random_faults             60 random columns, a fifth losing their end, stray
-                          records between columns, backpressure
+                          START inside a column dropped for space, 129th ECHO
+                          of a kept and of a dropped column, next columns
+                          whole, COL_DROPS, REC_ERRS, interrupts
+random_faults             60 random columns, a fifth losing their end and
+                          half of the next ones their start, stray records
+                          between columns, backpressure
 xt_context (8)            XT_CTRL, XT_STEP, XT_ALIGN and template words with
                           strobes, clamps and commit into a slot
 cal_handshake             XT_CAL, CTRL.CAL pulse, read without a gap while
                           pending, STATUS bits 17 and 18, CAL_DONE
-weight_readback (8)       fetch and answer for random channels and taps,
-                          strobes, absent channels, a second write before the
-                          first answer
+weight_readback (8)       fetch for random channels and taps, bit 31 clear on
+                          the first read after a write, strobes, absent
+                          channels, a second write restarting the fetch
 reset_midstream           reset under traffic, access in the first cycle after
                           reset, then clean columns
 first_cycle_write         write in the first cycle after reset

@@ -123,7 +123,7 @@ Field               Value used
 ==================  ============================================================
 ``R``               ``min(xt_range, 32)``
 ``P``               ``2^min(pre_len_log2, 6)``
-``xt_mu``           ``max(xt_mu, 1)``
+``xt_mu``           ``xt_mu`` limited to 1 to ``0xFFF0``
 ``xt_eps``          ``max(xt_eps, 1)``
 ==================  ============================================================
 
@@ -192,8 +192,11 @@ stream pipeline. If that beat has ``drop``, the column changes no state:
 no batch, no hold-over update and no calibration count. Otherwise, for
 every channel at once, the adapt bit and the hold-over count are set as in
 datapath section 7.4, with ``no_ref`` taken from that beat, and the batch
-of datapath section 7.5 starts once the normalization is done. A calibration column
-adapts every channel whatever ``no_ref`` is.
+of datapath section 7.5 starts once the normalization is done. A column
+with ``no_ref`` set adapts no channel, also during a calibration, and is not
+counted as a calibration column. Its hold-over counts change as outside a
+calibration. This cannot be observed, because the calibration columns that
+follow adapt every channel and clear the counts.
 
 The batch runs the pairs ``(c, i)`` in the order ``i = 0..R-1``,
 ``c = 0..NUM_CH-1``, skipping channels that do not adapt. Pair ``(c, i)``
@@ -208,12 +211,16 @@ does not change any result.
 Each channel holds 16 weights, cleared at reset and at a calibration start.
 A channel that has never been written since the last clear reads as zero.
 
-Writing ``XT_WSEL`` (``i_wsel_write``) clears ``o_wdata_valid`` and starts a
-fetch of ``w[i_wsel_ch][i_wsel_tap]``. The fetch is made when no batch is
-running and the prediction does not read the store in that cycle, and
-``o_wdata`` and ``o_wdata_valid`` are set in the cycle after it. A channel
-at or above ``NUM_CH`` reads as zero. ``o_wdata`` holds its value until the
-next fetch completes.
+``o_wdata`` and ``o_wdata_valid`` form a weight register that the host
+shows as ``XT_WDATA``. The pulse ``i_wsel_write`` clears ``o_wdata_valid``
+at the next edge and starts a fetch of ``w[i_wsel_ch][i_wsel_tap]``. The
+fetch is made in the first cycle after the pulse in which no batch is
+running and the prediction does not read the store, and ``o_wdata`` and
+``o_wdata_valid`` are set at the second edge after it. A further pulse
+before that restarts the fetch with the new selection, and a pulse in the
+cycle the fetch completes wins. A channel at or above ``NUM_CH`` reads as
+zero. ``o_wdata`` holds its value until the next fetch completes, and
+``o_wdata_valid`` stays high until the next pulse.
 
 2.6 Calibration
 ---------------
@@ -222,7 +229,9 @@ next fetch completes.
 ``o_cal_pending``. The first beat of the next reference job without
 ``drop`` takes it: ``o_cal_pending`` falls, every weight is cleared,
 ``o_cal_busy`` rises and that column and the following ``XT_CAL - 1``
-columns that end without ``drop`` are calibration columns. A command
+columns that end without ``drop`` and without ``no_ref`` are calibration
+columns. The column that takes the command clears the weights even when it
+has ``no_ref`` set, and is then not counted. A command
 written in the cycle it is taken stays pending with its new count. When the
 batch of the last calibration column is done, ``o_calibrated`` is set,
 ``o_cal_busy`` falls and ``o_cal_done`` pulses for one cycle.

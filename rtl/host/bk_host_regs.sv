@@ -106,7 +106,7 @@ module bk_host_regs
   localparam logic [31:0] RST_XT_CTRL = 32'h0804_0120;
   localparam logic [31:0] RST_XT_STEP = 32'h0100_2000;
   localparam logic [31:0] RST_XT_ALIGN = 32'h0000_0020;
-  localparam logic [31:0] RST_XT_CAL = 32'h0000_0001;
+  localparam logic [31:0] RST_XT_CAL = 32'h0000_0010;
 
   // two taps per template word, tap 2n in the low half
   localparam int TMPL_WORDS = TAPS / 2;
@@ -128,6 +128,7 @@ module bk_host_regs
   localparam logic [DEAD_W-1:0] DEAD_LIMIT = DEAD_MAX[DEAD_W-1:0];
   localparam logic [5:0] CHAN_LIMIT = NUM_CH[5:0];
   localparam logic [XT_R_W-1:0] XT_RANGE_LIMIT = XT_R_MAX[XT_R_W-1:0];
+  localparam logic [MU_W-1:0] XT_MU_LIMIT = 16'hFFF0;
   localparam logic [6:0] TMPL_COARSE_PAGE = REG_TMPL_COARSE[11:5];
   localparam logic [6:0] TMPL_ZOOM_PAGE = REG_TMPL_ZOOM[11:5];
 
@@ -211,9 +212,17 @@ module bk_host_regs
     ctx.xt_adapt   = xt_ctrl[8];
     ctx.xt_hold    = xt_ctrl[19:16];
     ctx.xt_dt_gain = xt_ctrl[31:24];
-    ctx.xt_mu      = (xt_step[15:0] == '0) ? 16'd1 : xt_step[15:0];
     ctx.xt_eps     = (xt_step[31:16] == '0) ? 16'd1 : xt_step[31:16];
     ctx.xt_align   = xt_align[5:0];
+
+    if (xt_step[15:0] == '0) begin
+      ctx.xt_mu = 16'd1;
+    end else if (xt_step[15:0] > XT_MU_LIMIT) begin
+      ctx.xt_mu = XT_MU_LIMIT;
+    end else begin
+      ctx.xt_mu = xt_step[15:0];
+    end
+
     return ctx;
   endfunction
 
@@ -261,9 +270,6 @@ module bk_host_regs
   logic      [   CNT32_W-1:0]             rec_errs_r;
   logic      [     CAL_W-1:0]             xt_cal_r;
   logic      [          31:0]             wsel_r;
-  logic      [       W_W-1:0]             wdata_r;
-  logic                                   wdata_done_r;
-  logic      [           1:0]             wsel_wait_r;
   logic                                   enable_r;
   logic                                   stop_r;
   logic                                   abort_r;
@@ -303,7 +309,6 @@ module bk_host_regs
   // weight read-back
   logic                                   wsel_set;
   logic      [          31:0]             wsel_new;
-  logic                                   wdata_take;
 
   // ==========================================================================
   // Address decode
@@ -382,7 +387,7 @@ module bk_host_regs
       REG_CNT_PORT:    o_reg_rdata = i_cnt_port;
       REG_XT_CAL:      o_reg_rdata[CAL_W-1:0] = xt_cal_r;
       REG_XT_WSEL:     o_reg_rdata = wsel_r;
-      REG_XT_WDATA:    o_reg_rdata = {wdata_done_r, 15'd0, wdata_r};
+      REG_XT_WDATA:    o_reg_rdata = {i_wdata_valid, 15'd0, i_wdata};
       REG_REC_ERRS:    o_reg_rdata = rec_errs_r;
       REG_SHOTS:       o_reg_rdata = shots_r;
       REG_COLUMNS:     o_reg_rdata = columns_r;
@@ -548,29 +553,20 @@ module bk_host_regs
   // Weight read-back
   // ==========================================================================
 
-  // Every fetch is answered once and in order. Only the answer to the last
-  // XT_WSEL write is kept, and a channel the build does not have reads 0.
-  assign wsel_set   = wr_ok && (i_reg_addr == REG_XT_WSEL);
-  assign wsel_new   = merge_strobes(wsel_r, i_reg_wdata, i_reg_strb, MASK_XT_WSEL);
-  assign wdata_take = i_wdata_valid && (wsel_wait_r == 2'd1) && !wsel_set;
+  // XT_WDATA shows the weight register of the canceller as it stands. Its
+  // valid level falls two cycles after the XT_WSEL write, so a read in the
+  // cycle right after the write can still see the previous answer.
+  assign wsel_set = wr_ok && (i_reg_addr == REG_XT_WSEL);
+  assign wsel_new = merge_strobes(wsel_r, i_reg_wdata, i_reg_strb, MASK_XT_WSEL);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wsel_r       <= '0;
-      wdata_r      <= '0;
-      wdata_done_r <= 1'b0;
-      wsel_wait_r  <= '0;
       wsel_write_r <= 1'b0;
     end else begin
       wsel_write_r <= wsel_set;
-      // a stray answer must not wrap the count, which would hide later answers
-      wsel_wait_r  <= wsel_wait_r + 2'(wsel_set) - 2'(i_wdata_valid && (wsel_wait_r != 2'd0));
       if (wsel_set) begin
-        wsel_r       <= wsel_new;
-        wdata_done_r <= 1'b0;
-      end else if (wdata_take) begin
-        wdata_r      <= ({1'b0, wsel_r[4:0]} < CHAN_LIMIT) ? i_wdata : '0;
-        wdata_done_r <= 1'b1;
+        wsel_r <= wsel_new;
       end
     end
   end
@@ -696,13 +692,9 @@ module bk_host_regs
       i_ctx_busy[s] |=> $stable(ctx_r[s]) && $stable(chan_ctx_r[s]));
   end
 
-  // weight fetches, answered once each and in order
-  a_wdata_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wdata_valid |-> wsel_wait_r != 2'd0);
-
-  a_wsel_wait_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wsel_set && !i_wdata_valid |-> wsel_wait_r != 2'd3);
+  // the canceller drops valid in the cycle after the fetch pulse
+  a_wdata_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wsel_write_r |=> !i_wdata_valid);
 
   a_current_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(ctx_cur_r));

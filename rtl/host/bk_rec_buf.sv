@@ -40,6 +40,7 @@ module bk_rec_buf
   localparam int COUNT_LSB = 48;  // header count field
 
   localparam logic [WORD_W-1:0] ECHO_LIMIT = ECHO_MAX[WORD_W-1:0];
+  localparam logic [WORD_W-1:0] ECHO_OVER = ECHO_LIMIT + 1'b1;
   localparam logic [OUT_PTR_W-1:0] OUT_FULL = OUT_DEPTH[OUT_PTR_W-1:0];
   localparam logic [OUT_PTR_W-1:0] OUT_LAST = OUT_FULL - 1'b1;
 
@@ -81,14 +82,17 @@ module bk_rec_buf
   logic                                   rec_end_drop;
   logic                                   err_start;
   logic                                   err_orphan;
+  logic                                   err_over;
   logic                                   err_drop;
   logic [      NUM_SLOTS-1:0]             slot_free;
   logic                                   alloc_slot;
   logic                                   start_ok;
   logic                                   start_drop;
+  logic                                   echo_seen;
   logic                                   echo_write;
   logic                                   end_ok;
   logic                                   end_drop;
+  logic                                   over_drop;
   logic [               63:0]             header_final;
 
   logic                                   ram_a_en;
@@ -122,10 +126,14 @@ module bk_rec_buf
   assign rec_end_drop = i_rec_valid && (i_rec_kind == REC_END_DROP);
 
   // A start inside an open column drops that column whole and frees its slot
-  // for the new one. An echo or end outside a column is ignored. Both are
-  // counted as protocol errors, and neither touches a column already queued.
+  // for the new one. An echo or end outside a column is ignored. An echo past
+  // the 128th of a column, which needs a lost end and a lost start, drops the
+  // column whole and is counted once. All three are counted as protocol
+  // errors, and none touches a column already queued.
+  assign echo_seen    = rec_echo && wr_active_r;
   assign err_start    = rec_start && wr_active_r;
   assign err_orphan   = (rec_echo || rec_end || rec_end_drop) && !wr_active_r;
+  assign err_over     = echo_seen && (wr_count_r == ECHO_LIMIT);
   assign err_drop     = err_start && !wr_drop_r;
   assign abort_mask   = err_drop ? NUM_SLOTS'(1) << wr_slot_r : '0;
 
@@ -135,10 +143,11 @@ module bk_rec_buf
   assign start_ok     = rec_start && (|slot_free);
   assign start_drop   = rec_start && !(|slot_free);
 
-  assign echo_write   = rec_echo && wr_active_r && !wr_drop_r && (wr_count_r < ECHO_LIMIT);
+  assign echo_write   = echo_seen && !wr_drop_r && (wr_count_r < ECHO_LIMIT);
   assign end_ok       = rec_end && wr_active_r && !wr_drop_r;
   // a start inside an open column ends it as a drop
   assign end_drop     = (rec_end_drop || rec_start) && wr_active_r && !wr_drop_r;
+  assign over_drop    = err_over && !wr_drop_r;
 
   assign header_final = {header_hi_r, wr_count_r, header_lo_r};
 
@@ -165,8 +174,12 @@ module bk_rec_buf
       end else if (rec_end || rec_end_drop) begin
         wr_active_r <= 1'b0;
         wr_drop_r   <= 1'b0;
-      end else if (echo_write) begin
+      end else if (echo_seen && wr_count_r != ECHO_OVER) begin
+        // dropped columns count too, and the count stops one past the limit
         wr_count_r <= wr_count_r + 1'b1;
+        if (err_over) begin
+          wr_drop_r <= 1'b1;
+        end
       end
     end
   end
@@ -182,7 +195,7 @@ module bk_rec_buf
   // ==========================================================================
 
   assign alloc_mask  = start_ok ? NUM_SLOTS'(1) << alloc_slot : '0;
-  assign drop_mask   = end_drop ? NUM_SLOTS'(1) << wr_slot_r : '0;
+  assign drop_mask   = (end_drop || over_drop) ? NUM_SLOTS'(1) << wr_slot_r : '0;
 
   assign rd_slot     = q_first_r;
   assign rd_last     = (rd_word_r == slot_count_r[rd_slot]);
@@ -320,9 +333,9 @@ module bk_rec_buf
   assign o_tlast     = out_last;
 
   assign o_col_ready = end_ok;
-  assign o_col_drop  = start_drop || end_drop;
+  assign o_col_drop  = start_drop || end_drop || over_drop;
   assign o_col_done  = release_col;
-  assign o_rec_err   = err_start || err_orphan;
+  assign o_rec_err   = err_start || err_orphan || err_over;
 
   // ==========================================================================
   // Assertions
@@ -348,18 +361,26 @@ module bk_rec_buf
   c_record_outside_column :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) (rec_echo || rec_end) && !wr_active_r);
 
+  c_echo_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) over_drop);
+
   a_error_counted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rec_start && wr_active_r) || ((rec_echo || rec_end || rec_end_drop) && !wr_active_r)
-      |-> o_rec_err);
+      || (rec_echo && wr_count_r == ECHO_LIMIT && wr_active_r) |-> o_rec_err);
 
   a_error_drops_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rec_start && wr_active_r && !wr_drop_r |-> o_col_drop && start_ok);
 
+  // a kept column never holds more than 128 echoes
   a_echo_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_echo && wr_active_r && !wr_drop_r |-> wr_count_r < ECHO_LIMIT);
+    wr_active_r && !wr_drop_r |-> wr_count_r <= ECHO_LIMIT);
+
+  a_overflow_drops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_echo && wr_active_r && !wr_drop_r && wr_count_r == ECHO_LIMIT |-> o_col_drop ##1 wr_drop_r);
 
   // slot accounting
   a_filling_slot_owned :
@@ -389,7 +410,7 @@ module bk_rec_buf
     int'(fifo_count_r) + int'(inflight_r) <= OUT_DEPTH);
 
   a_drop_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_drop && end_drop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({start_drop, end_drop, over_drop}));
 
   // Every held slot belongs to the filling column, a queued column or the
   // column leaving the stream, so no closed column keeps a slot.

@@ -181,7 +181,7 @@ package bk_pkg;
     logic                 xt_adapt;      // tracking adaptation allowed
     logic [HOLD_W-1:0]    xt_hold;       // hold-over columns
     logic [DT_W-1:0]      xt_dt_gain;    // Q4.4, 0 disables the detector
-    logic [MU_W-1:0]      xt_mu;         // Q1.15, 1..65535
+    logic [MU_W-1:0]      xt_mu;         // Q1.15, 1..0xFFF0
     logic [EPS_W-1:0]     xt_eps;        // 1..65535
     logic [ALIGN_W-1:0]   xt_align;      // reference bin under range bin 0
   } ctx_t;

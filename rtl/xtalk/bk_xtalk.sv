@@ -313,11 +313,13 @@ module bk_xtalk
   logic              cal_done_r;
   logic              cal_take;
   logic              col_keep;
+  logic              col_cal;
 
   assign ref_ok      = !col_open_r && !batch_pending_r && !batch_active && !norm_busy
                        && !energy_busy && !pred_busy;
   assign cal_take = ref_capture && ref_first && cal_pending_r;
   assign col_keep = col_end && !col_drop;
+  assign col_cal = col_cal_r && !col_no_ref;
   assign batch_start = batch_pending_r && !norm_busy && !energy_busy && !batch_active;
 
   always_ff @(posedge i_clk) begin
@@ -367,9 +369,9 @@ module bk_xtalk
       if (col_keep) begin
         batch_pending_r <= 1'b1;
         for (int c = 0; c < NUM_CH; c++) begin
-          adapt_r[c] <= col_cal_r || (!col_no_ref && calibrated_r && col_ctx.xt_adapt
-                                      && !fired[c] && hold_r[c] == '0);
-          if (col_cal_r) begin
+          adapt_r[c] <= col_cal || (!col_no_ref && calibrated_r && col_ctx.xt_adapt
+                                    && !fired[c] && hold_r[c] == '0);
+          if (col_cal) begin
             hold_r[c] <= '0;
           end else if (fired[c]) begin
             hold_r[c] <= col_ctx.xt_hold;
@@ -377,7 +379,7 @@ module bk_xtalk
             hold_r[c] <= hold_r[c] - 1'b1;
           end
         end
-        if (col_cal_r) begin
+        if (col_cal) begin
           cal_left_r <= cal_left_r - 1'b1;
           cal_last_r <= (cal_left_r == CAL_W'(1));
         end

@@ -60,7 +60,17 @@ module bk_xtalk_norm
   logic [ MU_W-1:0] mu;
   logic [EPS_W-1:0] eps;
 
-  assign mu  = (i_mu == '0) ? MU_W'(1) : i_mu;
+  always_comb begin
+    if (i_mu == '0) begin
+      mu = MU_W'(1);
+    end else if (i_mu > MU_MAX) begin
+      mu = MU_MAX;
+    end else begin
+      mu = i_mu;
+    end
+  end
+
+
   assign eps = (i_eps == '0) ? EPS_W'(1) : i_eps;
   assign den = DEN_W'(i_energy[sample_r]) + (DEN_W'(eps) << 8);
 

@@ -40,6 +40,7 @@ package bk_xtalk_pkg;
   localparam int Y_FULL_W = 27;  // unsaturated batch prediction
   localparam int DELTA_W = 18;  // rounded g * x / 2^15
   localparam int KQ2_W = 16;
+  localparam logic [MU_W-1:0] MU_MAX = 16'hFFF0;  // keeps mu below 2 after dn truncation
 
   // ==========================================================================
   // Weights

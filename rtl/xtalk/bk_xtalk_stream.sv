@@ -56,7 +56,6 @@ module bk_xtalk_stream
   localparam int SKID_DEPTH = 2;
   localparam logic [1:0] SKID_FULL = 2'(unsigned'(SKID_DEPTH));
   localparam logic [PAIR_W-1:0] RANGE_PAIR0 = PAIR_W'(unsigned'(PRE_PAIR_END));
-  localparam int DT_W4 = D_W + 4;
   localparam int EL_W = LAMBDA_W + LIVE_W;
   localparam int M_W = EL_W + 1;
   localparam int MU_BITS = 27;  // a positive M is below 2^27
@@ -172,7 +171,7 @@ module bk_xtalk_stream
   end
 
   // ==========================================================================
-  // Stage 2: residual, base and double talk
+  // Stage 2: residual and base
   // ==========================================================================
 
   localparam int E_DIFF_W = D_W + 1;
@@ -181,13 +180,11 @@ module bk_xtalk_stream
   lambda_t     [    1:0] s1_resid;
   base_t       [    1:0] s1_base;
   logic        [    1:0] s1_detect;
-  logic        [    1:0] s1_talk;
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       logic signed [E_DIFF_W-1:0] diff;
       logic        [     AMB_W:0] base_sum;
-      logic signed [   DT_W4-1:0] d_scaled;
       s1_d[h] = D_W'($signed(s1_lambda_r[h])) - $signed({2'b0, s1_ambient_r});
       diff    = E_DIFF_W'($signed(s1_d[h])) - E_DIFF_W'($signed(s1_y_r[h]));
       if (s1_carry_r.nodata[h]) begin
@@ -201,8 +198,6 @@ module bk_xtalk_stream
                  + (s1_y_r[h][LAMBDA_W-1] ? '0 : (AMB_W + 1)'(s1_y_r[h][LAMBDA_W-2:0]));
       s1_base[h] = (base_sum > (AMB_W + 1)'(16'hffff)) ? 16'hffff : base_t'(base_sum);
       s1_detect[h] = s1_in_range_r[h] && !s1_carry_r.nodata[h];
-      d_scaled = DT_W4'(s1_d[h]) <<< 4;
-      s1_talk[h] = s1_detect[h] && i_dt_on && (d_scaled > DT_W4'(i_dt_thr));
     end
   end
 
@@ -220,7 +215,6 @@ module bk_xtalk_stream
   lambda_t [1:0] s2_resid_r;
   base_t   [1:0] s2_base_r;
   logic    [1:0] s2_detect_r;
-  logic    [1:0] s2_talk_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -236,13 +230,23 @@ module bk_xtalk_stream
       s2_resid_r  <= s1_resid;
       s2_base_r   <= s1_base;
       s2_detect_r <= s1_detect;
-      s2_talk_r   <= s1_talk;
     end
   end
 
   // ==========================================================================
-  // Stage 3: count-domain products
+  // Stage 3: count-domain products and double talk
   // ==========================================================================
+
+  localparam int TALK_W = 25;  // dt_gain * x_max
+
+  logic [1:0] s2_talk;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      s2_talk[h] = s2_detect_r[h] && i_dt_on &&
+          ((TALK_W'($signed(s2_resid_r[h])) <<< 4) > i_dt_thr);
+    end
+  end
 
   logic                             s3_valid_r;
   carry_t                           s3_carry_r;
@@ -267,7 +271,7 @@ module bk_xtalk_stream
       s3_resid_r  <= s2_resid_r;
       s3_base_r   <= s2_base_r;
       s3_detect_r <= s2_detect_r;
-      s3_talk_r   <= s2_talk_r;
+      s3_talk_r   <= s2_talk;
       for (int h = 0; h < 2; h++) begin
         s3_excess_r[h] <= $signed(s2_resid_r[h]) * $signed({1'b0, s2_carry_r.live[h]});
         s3_kl_r[h]     <= KL_W'(i_kq2_eight) * KL_W'(s2_carry_r.live[h]);

@@ -71,7 +71,7 @@ CHAN_GATE = [("gate_start", 0, 10, 0), ("gate_end", 16, 10, 703)]
 
 # live read-write registers: offset -> (mask, reset)
 LIVE_RW = {REG_IRQ_EN: (0xFF, 0), REG_DITHER: (0xFFFF0001, 0x10000), REG_CNT_SEL: (0x3F, 0),
-           REG_XT_CAL: (0xFF, 1), REG_XT_WSEL: (0x0F1F, 0)}
+           REG_XT_CAL: (0xFF, 16), REG_XT_WSEL: (0x0F1F, 0)}
 
 
 def field_mask(fields):
@@ -134,7 +134,7 @@ class RegModel:
         ctx["guard"] = min(ctx["guard"], 64 - (1 << ctx["pre_len_log2"]))
         ctx["radius"] = max(ctx["radius"], 1)
         ctx["xt_range"] = min(ctx["xt_range"], 32)
-        ctx["xt_mu"] = ctx["xt_mu"] or 1
+        ctx["xt_mu"] = min(max(ctx["xt_mu"], 1), 0xFFF0)
         ctx["xt_eps"] = ctx["xt_eps"] or 1
         ctx["tmpl_coarse"] = bk_layout.taps_word([ctx.pop(f"tc{t}") for t in range(16)])
         ctx["tmpl_zoom"] = bk_layout.taps_word([ctx.pop(f"tz{t}") for t in range(16)])
@@ -171,39 +171,51 @@ def weight_of(ch, tap):
 
 
 class Responder:
-    """Answers every weight fetch once and in order, after a chosen latency."""
+    """Weight read register of the canceller, as its unit document states it.
 
-    def __init__(self, dut, latency=3):
+    A fetch pulse clears the valid level at the next edge. The weight and the
+    valid level are set latency + 2 edges after the pulse, where a latency of
+    1 is the fastest the canceller answers. A new pulse restarts the fetch,
+    and a channel at or above NUM_CH reads zero.
+    """
+
+    def __init__(self, dut, num_ch, latency=1):
         self.dut = dut
+        self.num_ch = num_ch
         self.latency = latency
         self.fetches = []
+        self.done = []
         dut.i_wdata.value = 0
         dut.i_wdata_valid.value = 0
         cocotb.start_soon(self.run())
 
     async def run(self):
         d = self.dut
-        due = []
-        cycle = 0
+        wdata, valid = 0, 0
+        pending = None
         while True:
             await RisingEdge(d.i_clk)
+            d.i_wdata.value = wdata
+            d.i_wdata_valid.value = valid
             await ReadOnly()
-            cycle += 1
-            fetch = int(d.i_rst_n.value) and int(d.o_wsel_write.value)
-            if fetch:
+
+            # register values after the next edge
+            if not int(d.i_rst_n.value):
+                wdata, valid, pending = 0, 0, None
+            elif int(d.o_wsel_write.value):
                 ch, tap = int(d.o_wsel_ch.value), int(d.o_wsel_tap.value)
                 self.fetches.append((ch, tap))
                 latency = self.latency() if callable(self.latency) else self.latency
-                due.append((max(cycle + latency, due[-1][0] + 1 if due else 0), ch, tap))
-            await FallingEdge(d.i_clk)
-            if not int(d.i_rst_n.value):
-                due = []
-            if due and due[0][0] <= cycle:
-                _, ch, tap = due.pop(0)
-                d.i_wdata.value = weight_of(ch, tap) & 0xFFFF
-                d.i_wdata_valid.value = 1
-            else:
-                d.i_wdata_valid.value = 0
+                pending = [max(latency, 1) + 1, ch, tap]
+                valid = 0
+            elif pending is not None:
+                pending[0] -= 1
+                if pending[0] == 0:
+                    _, ch, tap = pending
+                    wdata = (weight_of(ch, tap) if ch < self.num_ch else 0) & 0xFFFF
+                    valid = 1
+                    self.done.append((ch, tap))
+                    pending = None
 
 
 # =============================================================================
@@ -226,7 +238,7 @@ class Tb:
             getattr(dut, name).value = 0
         dut.i_seq_state.value = SEQ_RUN
         dut.i_rst_n.value = 0
-        self.responder = Responder(dut)
+        self.responder = Responder(dut, self.num_ch)
         self.stream = StreamModel(self)
         self.frames = []
         cocotb.start_soon(self.stream.run())
@@ -322,9 +334,11 @@ class StreamModel:
     def clear(self):
         self.held = 0
         self.column = None
+        self.echoes = 0
         self.expected = []
         self.drops = 0
         self.errors = 0
+        self.overflows = 0
         self.done = 0
         self.ready = 0
         self.beat_cycles = []
@@ -364,6 +378,16 @@ class StreamModel:
     def record(self, kind, data):
         # A protocol error drops the open column whole, then the record is
         # taken as if no column were open. A record outside a column is lost.
+        # The 129th echo of a column, kept or dropped, is an error once.
+        if kind == REC_ECHO and self.column is not None:
+            self.echoes += 1
+            if self.echoes == 129:
+                self.errors += 1
+                self.overflows += 1
+                if isinstance(self.column, list):
+                    self.held -= 1
+                    self.drops += 1
+                    self.column = "drop"
         if kind == REC_START and self.column is not None:
             self.errors += 1
             if isinstance(self.column, list):
@@ -374,6 +398,7 @@ class StreamModel:
             self.errors += 1
             return
         if kind == REC_START:
+            self.echoes = 0
             if self.held < 2:
                 self.held += 1
                 self.column = [data]
@@ -489,8 +514,8 @@ async def reset_values(dut):
                 REG_XT_WSEL, REG_XT_WDATA, REG_REC_ERRS):
         assert await tb.read(off) == 0, f"register 0x{off:03x}"
     assert await tb.read(REG_DITHER) == 0x10000
-    assert await tb.read(REG_XT_CAL) == 1
-    assert int(dut.o_cal_cols.value) == 1
+    assert await tb.read(REG_XT_CAL) == 16
+    assert int(dut.o_cal_cols.value) == 16
     for off, fields in SHADOW.items():
         assert await tb.read(off) == field_reset(fields), f"register 0x{off:03x}"
     for ch in range(tb.num_ch):
@@ -969,7 +994,7 @@ async def random_columns(dut):
 
 @cocotb.test()
 async def protocol_fault(dut):
-    """A START inside an open column and records outside a column, in mid-traffic."""
+    """A START inside an open column, records outside a column and echo overflows."""
     tb = await start(dut)
     rng = random.Random(29)
     await tb.write(REG_IRQ_EN, IRQ_REC_ERR)
@@ -1016,6 +1041,31 @@ async def protocol_fault(dut):
     frames = await check_stream(tb, extra_cycles=300)
     assert [f[0] >> 32 & 0xFFFF for f in frames[3:]] == [4, 5]
 
+    # a column that lost its end takes the echoes of one that lost its start,
+    # and the 129th echo drops it whole
+    await tb.write(REG_IRQ_RAW, IRQ_ALL)
+    first, second = make_column(rng, 9, 100), make_column(rng, 10, 60)
+    await send_records(tb, column_records(*first)[:-1] + column_records(*second)[1:])
+    assert tb.stream.overflows == 1
+    assert tb.stream.drops == 4 and tb.stream.errors == 6
+    await tb.cycles(2)
+    assert int(dut.o_irq.value) == 1
+    assert await tb.read(REG_IRQ_RAW) & (IRQ_REC_ERR | IRQ_COL_DROP) == IRQ_REC_ERR | IRQ_COL_DROP
+    frames = await check_stream(tb, extra_cycles=300)
+    assert len(frames) == 5
+
+    # a column dropped for space counts its overflow once, and drops nothing more
+    tb.sink.pause = True
+    await send_records(tb, column_records(*make_column(rng, 11, 3))
+                       + column_records(*make_column(rng, 12, 4)))
+    header, echoes = make_column(rng, 13, 128)
+    await send_records(tb, column_records(header, echoes + echoes[:72]))
+    assert tb.stream.overflows == 2
+    assert tb.stream.drops == 5 and tb.stream.errors == 7
+    tb.sink.pause = False
+    frames = await check_stream(tb, extra_cycles=300)
+    assert [f[0] >> 32 & 0xFFFF for f in frames[5:]] == [11, 12]
+
     # both slots still serve whole columns
     header, echoes = make_column(rng, 8, 128)
     await send_records(tb, column_records(header, echoes))
@@ -1025,31 +1075,38 @@ async def protocol_fault(dut):
 
 @cocotb.test()
 async def random_faults(dut):
-    """Random columns with missing ends and stray records against the cycle model."""
+    """Random columns with missing ends and starts and stray records against the cycle model."""
     tb = await start(dut)
     rng = random.Random(31)
     tb.sink.set_pause_generator(random_pauses(rng, 0.5))
     records = []
+    truncated = False
     for seq in range(60):
-        count = rng.choice([0, 1, 5, 30, 128])
+        # after a lost end, a lost start merges two columns, which can pass
+        # 128 echoes
+        headless = truncated and rng.random() < 0.5
+        count = rng.choice([30, 128] if headless else [0, 1, 5, 30, 128])
         recs = column_records(*make_column(rng, seq, count), rng, gap=0.2,
                               end=REC_END_DROP if rng.random() < 0.1 else REC_END)
-        # a column that loses its end takes no stray record, which could
-        # push it past 128 echoes
+        if headless:
+            recs = recs[1:]
         truncated = rng.random() < 0.2
         if truncated:
             recs = recs[:rng.randrange(1, len(recs))]
         records += recs
         for _ in range(rng.choice([0, 0, 1, 2])):
             records.append(None)
-            if not truncated and rng.random() < 0.3:
+            if rng.random() < 0.3:
                 records.append((rng.choice([REC_ECHO, REC_END, REC_END_DROP]),
                                 rng.getrandbits(64)))
         records += [None] * rng.choice([0, 3, 30])
     records.append((REC_END, 0))
     await send_records(tb, records)
     await check_stream(tb, extra_cycles=2000)
+    dut._log.info("%d protocol errors, %d overflows, %d drops", tb.stream.errors,
+                  tb.stream.overflows, tb.stream.drops)
     assert tb.stream.errors > 10, "stimulus made too few protocol errors"
+    assert tb.stream.overflows > 0, "stimulus never passed 128 echoes"
     assert tb.stream.drops > 0
 
 
@@ -1064,7 +1121,7 @@ async def xt_context(dut):
     rng = random.Random(37)
     dut.i_seq_state.value = SEQ_IDLE
     for xt_range, mu, eps in ((0, 0, 0), (31, 1, 0xFFFF), (32, 0xFFFF, 1), (33, 0x8000, 0),
-                              (63, 0, 0x0100)):
+                              (63, 0, 0x0100), (5, 0xFFF0, 7), (6, 0xFFF1, 0), (7, 0xFFEF, 2)):
         await tb.write(0x120, rng.getrandbits(32) & ~0x3F | xt_range)
         await tb.write(0x124, eps << 16 | mu)
         await tb.write(0x128, rng.getrandbits(32))
@@ -1076,7 +1133,7 @@ async def xt_context(dut):
         ctx = tb.ctx(tb.cur())
         assert ctx == tb.model.context()
         assert ctx["xt_range"] == min(xt_range, 32)
-        assert ctx["xt_mu"] == (mu or 1) and ctx["xt_eps"] == (eps or 1)
+        assert ctx["xt_mu"] == min(max(mu, 1), 0xFFF0) and ctx["xt_eps"] == (eps or 1)
         assert await tb.read(0x120) & 0x3F == xt_range
         assert await tb.read(0x124) == eps << 16 | mu
         for n in range(8):
@@ -1150,7 +1207,7 @@ async def cal_handshake(dut):
 
 @cocotb.test()
 async def weight_readback(dut):
-    """XT_WSEL starts a fetch, and XT_WDATA holds the answer to the last one."""
+    """XT_WDATA shows the canceller's weight register, cleared by every XT_WSEL write."""
     tb = await start(dut)
     rng = random.Random(41)
 
@@ -1172,23 +1229,36 @@ async def weight_readback(dut):
     assert tb.responder.fetches == [(7, 3)]
     assert await tb.read(REG_XT_WSEL) == 3 << 8 | 7
 
+    # the first read after a write no longer sees the previous answer
+    tb.responder.latency = 1
+    await tb.manual(REG_XT_WSEL, True, 3 << 8 | 6)
+    rdata, _, _ = await tb.manual(REG_XT_WDATA, False)
+    assert rdata >> 31 == 0
+    assert await wait_done() == 1 << 31 | expected(6, 3)
+
     # strobes, lane 1 only moves the tap and still fetches
     await tb.write(REG_XT_WSEL, 0xFFFF0F1F, strb=0x2)
-    assert await tb.read(REG_XT_WSEL) == 15 << 8 | 7
-    assert await wait_done() == 1 << 31 | expected(7, 15)
+    assert await tb.read(REG_XT_WSEL) == 15 << 8 | 6
+    assert await wait_done() == 1 << 31 | expected(6, 15)
 
     # random selections, every channel of the 5-bit field
     for _ in range(24):
-        tb.responder.latency = rng.choice([0, 1, 2, 7])
+        tb.responder.latency = rng.choice([1, 2, 7])
         ch, tap = rng.randrange(32), rng.randrange(16)
         await tb.write(REG_XT_WSEL, rng.getrandbits(32) & ~0x0F1F | tap << 8 | ch)
         assert await wait_done() == 1 << 31 | expected(ch, tap), (ch, tap)
 
-    # a second write before the first answer keeps only the second answer
+    # a second write before the first fetch is done restarts it, and bit 31
+    # stays clear until the second fetch is done
     tb.responder.latency = 6
+    done = len(tb.responder.done)
     await tb.manual(REG_XT_WSEL, True, 2 << 8 | 1)
     await tb.manual(REG_XT_WSEL, True, 9 << 8 | 4)
+    while len(tb.responder.done) == done:
+        rdata, _, _ = await tb.manual(REG_XT_WDATA, False)
+        assert rdata >> 31 == 0 or len(tb.responder.done) > done, "bit 31 set before the fetch"
     assert await wait_done() == 1 << 31 | expected(4, 9)
+    assert tb.responder.done[done:] == [(4, 9)]
     await tb.cycles(10)
     assert await tb.read(REG_XT_WDATA) == 1 << 31 | expected(4, 9)
     assert tb.responder.fetches[-2:] == [(1, 2), (4, 9)]
