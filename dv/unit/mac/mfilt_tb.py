@@ -202,12 +202,14 @@ class Harness:
             start_pair = 0
         dut.i_valid.value = 0
 
-    async def other_client(self, count):
+    async def other_client(self, count, gap_max=40):
         """Sequences of client 1: one pair filter on half 0, single products on half 1."""
         dut = self.dut
         rng = self.rng
         for number in range(count):
-            for _ in range(rng.randrange(0, 40)):
+            if getattr(self, "other_stop", False):
+                break
+            for _ in range(rng.randrange(0, gap_max)):
                 await FallingEdge(dut.i_clk)
             length = rng.randrange(1, 17)
             for index in range(length):
@@ -315,6 +317,24 @@ async def mfilt_shared_array(dut):
     h.compare(jobs)
     if h.other_results < 60:
         h.fault(f"only {h.other_results} results of client 1 compared")
+    report(h)
+
+
+@cocotb.test()
+async def mfilt_dense_sharing(dut):
+    """Client 1 holds the array nearly always, so the energy sequence of a job
+    waits for its grant and the filter runs in the gaps."""
+    h = Harness(dut, 35)
+    await h.start()
+    jobs = make_jobs(h, 3)
+    other = cocotb.start_soon(h.other_client(100000, gap_max=3))
+    await h.send(jobs)
+
+    # client 1 ends after its current sequence, so the array is not left locked
+    h.other_stop = True
+    await other
+    await h.drain()
+    h.compare(jobs)
     report(h)
 
 

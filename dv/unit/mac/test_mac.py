@@ -38,6 +38,7 @@ MFILT_TESTS = [
     "mfilt_jobs",
     "mfilt_back_to_back",
     "mfilt_shared_array",
+    "mfilt_dense_sharing",
     "mfilt_reset_mid_job",
 ]
 
