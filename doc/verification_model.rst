@@ -102,8 +102,8 @@ which makes them all.
 Call                                                Effect and result
 ==================================================  ==========================================
 ``calibrate(columns)``                              ``CTRL.CAL`` with ``XT_CAL = columns``
-                                                    (0 counts as 1), latched in
-                                                    ``cal_pending``
+                                                    (0 counts as 1, 16 when omitted as at
+                                                    reset), latched in ``cal_pending``
 ``reference(ctx, ref_lambda, ref_nodata, ...)``     reference job, with the keywords ``drop``
                                                     and ``no_ref``. A column that is not
                                                     dropped takes a pending command and
@@ -364,7 +364,12 @@ Detectors outside calibration state        They run in every column that is
                                            not dropped. In calibration they
                                            do not freeze, but the stream and
                                            the record still report them.
-Calibration column flagged no-reference    Every channel adapts.
+No-reference column during calibration     Not a calibration column, so its
+                                           detectors set the hold-over as in
+                                           any processed column. The next
+                                           calibration column clears it.
+Command taken by a no-reference column     The weights are cleared and the
+                                           column is not counted.
 Hold-over, no reference or calibration     Updated as in any processed
                                            column.
 Dropped column in the canceller            Predicts zero, sets no detector,
@@ -400,8 +405,10 @@ ambient gate with its guard clamp, the logarithm against float64, the
 residual stream, the matched filter against a direct sum, the threshold and
 confidence against their Poisson and float forms, suppression ties, the
 canceller's regressor, step terms, rounding, a hand-worked update, freezes,
-hold-over, calibration, saturation at a step near 2, convergence against
-float64, the glass-scene bounds, the counting shortcut, record encoding and
+hold-over, the Geigel test on the residual, calibration with no-reference
+columns, the step clamp against the normalized step bound, saturation at a
+step near 2, convergence against float64 with the same decisions, the
+glass-scene bounds, the counting shortcut, record encoding and
 column assembly.
 
 11 Canceller unit testbench
@@ -420,17 +427,21 @@ array's limit of 16 beats from a ``first``. The tests are listed below.
 ======================  ======================================================
 Test                    Content
 ======================  ======================================================
-``random_columns``      14 columns with random contexts as written (``R`` 0 to
+``random_columns``      15 columns with random contexts as written (``R`` 0 to
                         63, ``mu`` and ``eps`` 0 to 65535, ``pre_len`` 7),
                         random reference and stream values, calibration
-                        commands, dropped and no-reference columns
+                        commands, dropped and no-reference columns, among
+                        them a no-reference column inside a calibration and
+                        one that takes a command
 ``glass_scene``         70 cover-glass columns after 20 calibration columns,
                         every beat against the model and the residual against
                         ``FloatNLMS`` with the bounds of section 6.2
-``large_step``          ``mu = 0xFFFF``, ``eps = 1``, a large regressor and
-                        then a small one that drives weights to +32767
-``freezes``             both detectors together, each alone, weights kept,
-                        hold-over of two columns
+``large_step``          ``mu`` written as ``0xFFFF`` and used as ``0xFFF0``,
+                        ``eps = 1``, a large regressor and then a small one
+                        that drives weights to +32767
+``freezes``             both detectors together, each alone, weights kept, a
+                        glass return above ``dt_gain * x_max`` that is
+                        predicted and fires neither, hold-over of two columns
 ``backpressure``        random output stalls, input gaps and a busy array
 ``reset_midcolumn``     reset inside a coarse job, then a column offered in the
                         first cycle after reset and a new calibration
@@ -438,4 +449,4 @@ Test                    Content
 
 The builds are 32 channels at 32 lanes, 8 channels at 32 lanes and 8
 channels at 8 lanes. ``python3 -m pytest dv/unit/xtalk -n 2`` runs them in
-about ten minutes.
+about five minutes.

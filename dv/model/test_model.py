@@ -71,6 +71,11 @@ def test_canceller_and_template_registers():
     assert (ctx.xt_mu, ctx.xt_eps, ctx.xt_align, ctx.xt_bins) == (1, 1, 63, 32)
     assert bk.Context.from_registers({config.REG_XT_CTRL: 5}).xt_bins == 5
 
+    # step clamped to 1..0xFFF0
+    for written, used in ((0, 1), (1, 1), (0xFFEF, 0xFFEF), (0xFFF0, 0xFFF0), (0xFFF1, 0xFFF0),
+                          (0xFFFF, 0xFFF0)):
+        assert bk.Context.from_registers({config.REG_XT_STEP: written}).xt_mu == used
+
 
 def test_register_clamps():
     regs = {config.REG_SHOTS: 0, config.REG_COLUMNS: 0x7F, config.REG_ADMIT: 0x007,
@@ -737,16 +742,19 @@ def test_calibration_command():
     result = canceller.column(ctx, lam, missing, glass)
     assert result.adapting == [] and not canceller.weights.any()
 
+    # XT_CAL resets to 16
+    canceller.calibrate()
+    assert canceller.cal_pending == 16
+
     # latched, skipped by a dropped column, taken by the next one
     canceller.calibrate(0)
     assert canceller.cal_pending == 1
     result = canceller.column(ctx, lam, missing, glass, drop=True)
     assert canceller.cal_pending == 1 and not result.calibrating
     canceller.calibrate(3)
-    results = [canceller.column(ctx, lam, missing, glass, no_ref=(n == 1)) for n in range(4)]
+    results = [canceller.column(ctx, lam, missing, glass) for n in range(4)]
     assert [r.calibrating for r in results] == [True, True, True, False]
     assert [r.cal_done for r in results] == [False, False, True, False]
-    assert results[1].adapting == [0, 1]
     assert canceller.calibrated and canceller.cal_done_count == 1
 
     # a new command zeroes the weights at its reference job
@@ -754,6 +762,85 @@ def test_calibration_command():
     canceller.calibrate(1)
     result = canceller.reference(ctx, lam, missing)
     assert result.cal_start and not canceller.weights.any()
+
+
+def test_calibration_skips_no_reference_columns():
+    ctx = adapt_ctx()
+    lam, missing = ref_pulse([2048, 1024])
+    glass = {0: channel_out([600, 300]), 1: channel_out([200, 100])}
+    canceller = bk.Canceller(2)
+    canceller.calibrate(3)
+
+    # the command is taken by a no-reference column: weights cleared, no count
+    canceller.weights[:] = 5
+    plan = [True, False, True, True, False, False, False]
+    results, weights, busy = [], [], []
+    for no_ref in plan:
+        results.append(canceller.column(ctx, lam, missing, glass, no_ref=no_ref))
+        weights.append(canceller.weights.copy())
+        busy.append(canceller.calibrating)
+    assert results[0].cal_start and not weights[0].any()
+    assert [r.calibrating for r in results] == [False, True, False, False, True, True, False]
+    assert [r.cal_done for r in results] == [False] * 5 + [True, False]
+    assert busy == [True] * 5 + [False, False]
+    assert [r.adapting for r in results] == [[], [0, 1], [], [], [0, 1], [0, 1], [0, 1]]
+    assert (weights[2] == weights[1]).all() and (weights[3] == weights[1]).all()
+    assert canceller.calibrated and canceller.cal_done_count == 1
+
+    # a no-reference column in calibration is not a calibration column, so
+    # its detectors set the hold-over, which the next calibration column clears
+    canceller = bk.Canceller(2)
+    canceller.calibrate(2)
+    canceller.column(ctx, lam, missing, glass)
+    target = {0: channel_out([0, 0, 5000, 0]), 1: glass[1]}
+    result = canceller.column(ctx, lam, missing, target, no_ref=True)
+    assert result.fired[0] == (True, True) and result.adapting == []
+    assert canceller.hold == [ctx.xt_hold, 0] and canceller.calibrating
+    result = canceller.column(ctx, lam, missing, glass)
+    assert result.cal_done and result.adapting == [0, 1] and canceller.hold == [0, 0]
+
+
+def test_float_nlms_follows_calibration():
+    # the float64 model takes the same decisions: no update in a no-reference
+    # calibration column, and the step as clamped at the commit
+    regs = {config.REG_XT_STEP: (0x0100 << 16) | 0xFFFF}
+    assert bk.Context.from_registers(regs).xt_mu == config.XT_MU_MAX
+    regs[config.REG_XT_STEP] = (0x0100 << 16) | 0x6000
+    regs[config.REG_XT_CTRL] = (0x08 << 24) | (4 << 16) | (1 << 8) | 32
+    ctx = bk.Context.from_registers(regs)
+    rng = np.random.default_rng(24)
+    taps = np.array([0.3, 0.1, -0.05])
+    canceller, reference = bk.Canceller(1), bk.FloatNLMS(1)
+    canceller.calibrate(4)
+    calibrating = []
+    for column in range(8):
+        lam = np.zeros(64, dtype=np.int64)
+        lam[24:50] = rng.integers(0, 4000, 26)
+        d = [round(2048 * sum(taps[k] * lam[32 + r - k] / 2048 for k in range(3))) for r in range(32)]
+        before = reference.weights.copy()
+        result = canceller.column(ctx, lam, np.zeros(64, bool), {0: channel_out(d)},
+                                  no_ref=column in (1, 2))
+        reference.follow(ctx, result)
+        calibrating.append(result.calibrating)
+        assert (result.adapting == []) == (column in (1, 2)) or column > 5
+        assert (reference.weights == before).all() == (result.adapting == [])
+        assert np.abs(reference.weights[0] - canceller.weights[0] / 16384).max() < 2e-3
+    assert calibrating == [True, False, False, True, True, True, False, False]
+
+
+def test_step_clamp_keeps_nlms_bound():
+    # the effective step mu_eff = q 2^(z - 31) (eps + p) stays below 2 at
+    # mu = 0xFFF0 for every denominator, and can pass 2 at 0xFFFF
+    worst = {config.XT_MU_MAX: 0.0, 0xFFFF: 0.0}
+    rng = np.random.default_rng(25)
+    dens = [(1 << 15) << 22 | low for low in (0, 1, (1 << 22) - 1)]
+    dens += [int(v) for v in rng.integers(256, 1 << 33, 2000)]
+    for den in dens:
+        z, dn = xtalk.normalize(den)
+        for mu in worst:
+            q = (mu << 16) // dn
+            worst[mu] = max(worst[mu], q * den * 2.0 ** (z - 53))
+    assert worst[config.XT_MU_MAX] < 2.0 < worst[0xFFFF]
 
 
 def test_freeze_and_hold_over():
@@ -783,6 +870,13 @@ def test_freeze_and_hold_over():
     assert canceller.column(ctx.copy(xt_dt_gain=0), lam, missing,
                             {0: weak, 1: quiet}).fired[0] == (False, False)
 
+    # off without reference light, whatever the residual
+    dark, _ = ref_pulse([])
+    negative, _ = ref_pulse([-40, -3])
+    for ref in (dark, negative):
+        result = canceller.column(ctx, ref, missing, {0: weak, 1: quiet})
+        assert result.regressor.x_max <= 0 and result.fired[0] == (False, False)
+
     # the residual detector alone
     canceller.hold = [0, 0]
     excess = channel_out([0, 0, 0, 900], live=4000)
@@ -792,6 +886,29 @@ def test_freeze_and_hold_over():
     # a target past R fires neither
     late = channel_out([0] * 4 + [5000])
     assert canceller.column(ctx, lam, missing, {0: late, 1: quiet}).fired[0] == (False, False)
+
+
+def test_geigel_on_residual():
+    # a glass return above x_max that the weights predict does not fire, the
+    # same return unpredicted does (lambda - A alone would fire on both)
+    ctx = adapt_ctx()
+    lam, missing = ref_pulse([2048, 1024])
+    glass = channel_out([3000, 1500, 0, 0], amb=5)
+    for weight, want in ((24576, (False, False)), (0, (True, True))):
+        canceller = calibrated(ctx, num_ch=1)
+        canceller.weights[0, 0] = weight
+        result = canceller.column(ctx, lam, missing, {0: glass})
+        assert result.regressor.x_max == 2048 and result.fired[0] == want
+        assert (0 in result.adapting) == (want == (False, False))
+
+    # the comparison is on e_r as forwarded, strict, scaled by dt_gain / 16
+    canceller = calibrated(ctx.copy(xt_dt_gain=0x08), num_ch=1)
+    canceller.weights[0, 0] = 8192
+    for value, want in ((1024 + 1024 + 5, False), (1024 + 1024 + 6, True)):
+        result = canceller.column(ctx.copy(xt_dt_gain=0x08, k=0), lam, missing,
+                                  {0: channel_out([value, 512, 0, 0], amb=5)})
+        assert result.residuals[0].resid[0] == value - 5 - 1024
+        assert result.fired[0][0] == want
 
 
 def test_adaptation_gates():

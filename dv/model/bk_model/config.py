@@ -84,9 +84,11 @@ IRQ_REC_ERR   = 6
 IRQ_CAL_DONE  = 7
 
 # template and canceller geometry
-TAPS       = 16
-TAP_CENTER = 7
-XT_R_MAX   = 32
+TAPS         = 16
+TAP_CENTER   = 7
+XT_R_MAX     = 32
+XT_CAL_RESET = 16
+XT_MU_MAX    = 0xFFF0
 
 TMPL_COARSE_RESET = (0,) * 6 + (0x2000, 0x4000, 0x2000) + (0,) * 7
 TMPL_ZOOM_RESET   = (0,) * 6 + (0x4000,) * 4 + (0,) * 6
@@ -256,7 +258,7 @@ class Context:
             xt_adapt=bool((xt_ctrl >> 8) & 1),
             xt_hold=_field(xt_ctrl, 16, 4),
             xt_dt_gain=_field(xt_ctrl, 24, 8),
-            xt_mu=max(_field(xt_step, 0, 16), 1),
+            xt_mu=_clamp(_field(xt_step, 0, 16), 1, XT_MU_MAX),
             xt_eps=max(_field(xt_step, 16, 16), 1),
             xt_align=_field(values[REG_XT_ALIGN], 0, 6),
             num_ch=num_ch,

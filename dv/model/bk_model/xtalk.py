@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .config import NUM_CH, PRE_BINS, REF_BINS, TAPS, XT_R_MAX
+from .config import NUM_CH, PRE_BINS, REF_BINS, TAPS, XT_CAL_RESET, XT_R_MAX
 from .stream import ambient, residual, sat16
 
 X_MIN      = -(TAPS - 1)
@@ -114,12 +114,12 @@ def update(weights, g, window):
 # Freeze detectors
 # =============================================================================
 
-def double_talk_bin(ctx, rate, nodata, amb, x_max):
-    """First of the R bins where (lambda - A) * 16 > dt_gain * x_max, or None."""
+def double_talk_bin(ctx, stream, x_max):
+    """First of the R bins where e_r * 16 > dt_gain * x_max, or None."""
     if ctx.xt_dt_gain == 0 or x_max <= 0:
         return None
     for r in range(ctx.xt_bins):
-        if not nodata[r] and (int(rate[r]) - amb) * 16 > ctx.xt_dt_gain * x_max:
+        if not stream.nodata[r] and int(stream.resid[r]) * 16 > ctx.xt_dt_gain * x_max:
             return r
     return None
 
@@ -137,9 +137,9 @@ def residual_bin(ctx, stream):
     return None
 
 
-def double_talk_fires(ctx, rate, nodata, amb, x_max):
+def double_talk_fires(ctx, stream, x_max):
     """Geigel detector over the first R bins."""
-    return double_talk_bin(ctx, rate, nodata, amb, x_max) is not None
+    return double_talk_bin(ctx, stream, x_max) is not None
 
 
 def residual_fires(ctx, stream):
@@ -195,7 +195,7 @@ class Canceller:
         self.current = None
 
     # -------------------------------------------------------------------------
-    def calibrate(self, columns=1):
+    def calibrate(self, columns=XT_CAL_RESET):
         """CTRL.CAL with XT_CAL = columns; taken by the next column not dropped."""
         self.cal_pending = max(int(columns) & 0xFF, 1)
 
@@ -221,7 +221,8 @@ class Canceller:
             self.cal_left = self.cal_pending
             self.cal_pending = None
             result.cal_start = True
-        result.calibrating = self.cal_left > 0
+        # a no-reference column neither adapts nor counts toward XT_CAL
+        result.calibrating = self.cal_left > 0 and not no_ref
         return result
 
     def coarse(self, ch, pileup_out, amb_sum):
@@ -243,7 +244,7 @@ class Canceller:
         nodata = np.asarray(pileup_out.nodata[PRE_BINS:], dtype=bool)
         stream = residual(ctx, pileup_out, amb_sum, prediction)
 
-        geigel_bin = double_talk_bin(ctx, rate, nodata, amb, regressor.x_max)
+        geigel_bin = double_talk_bin(ctx, stream, regressor.x_max)
         excess_bin = residual_bin(ctx, stream)
         geigel, excess = geigel_bin is not None, excess_bin is not None
         stream.double_talk = geigel or excess

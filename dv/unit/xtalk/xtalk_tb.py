@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 import bk_layout
 import bk_model as bk
-from bk_model.config import COARSE_BINS, PRE_BINS, RANGE_BINS, REF_BINS
+from bk_model.config import COARSE_BINS, PRE_BINS, RANGE_BINS, REF_BINS, XT_MU_MAX
 from bk_model.float_model import FloatNLMS, nlms_figures, nlms_within_bounds
 from bk_model.glass import GlassScene
 from bk_model.pileup import PileupOut
@@ -168,7 +168,7 @@ def random_ctx(rng):
         "xt_adapt": rng.random() < 0.8,
         "xt_hold": rng.randrange(0, 16),
         "xt_dt_gain": rng.choice([0, 0x08, 0x10, rng.randrange(256)]),
-        "xt_mu": rng.choice([0, 1, 0x2000, 0x8000, 0xFFFF, rng.randrange(1 << 16)]),
+        "xt_mu": rng.choice([0, 1, 0x2000, 0x8000, 0xFFF0, 0xFFF1, 0xFFFF, rng.randrange(1 << 16)]),
         "xt_eps": rng.choice([0, 1, 0x100, 0xFFFF, rng.randrange(1 << 16)]),
         "xt_align": rng.randrange(0, 64),
         "pre_len_log2": rng.choice([0, 1, 6, 6, 7]),
@@ -176,7 +176,7 @@ def random_ctx(rng):
     }
     model = bk.Context.reset().copy(**raw)
     model.xt_range = min(raw["xt_range"], 32)
-    model.xt_mu = max(raw["xt_mu"], 1)
+    model.xt_mu = min(max(raw["xt_mu"], 1), XT_MU_MAX)
     model.xt_eps = max(raw["xt_eps"], 1)
     model.pre_len_log2 = min(raw["pre_len_log2"], 6)
     return model, raw
@@ -427,8 +427,9 @@ async def random_columns(dut):
     h = Harness(dut)
     await h.start()
     rng = random.Random(31)
-    plan = [dict(cal=1), {}, dict(cal=3), {}, dict(drop=True), {}, dict(no_ref=True), {},
-            dict(cal=0, drop=True), {}, {}, dict(drop=True, cal=2), {}, {}]
+    plan = [dict(cal=1), {}, dict(cal=3), {}, dict(drop=True), dict(no_ref=True), {},
+            dict(no_ref=True), dict(cal=0, drop=True), {}, {}, dict(drop=True, cal=2),
+            dict(no_ref=True), {}, {}]
     for seq, step in enumerate(plan):
         ctx, raw = random_ctx(rng)
         ctx_index = seq % NUM_CTX
@@ -486,12 +487,12 @@ async def glass_scene(dut):
 
 @cocotb.test()
 async def large_step(dut):
-    """mu near 2 and eps 1: a large regressor, then a small one that saturates weights."""
+    """mu written as 0xFFFF and eps 1: a large regressor, then a small one that saturates weights."""
     h = Harness(dut)
     await h.start()
     rng = random.Random(5)
-    ctx = bk.Context.reset().copy(xt_mu=0xFFFF, xt_eps=1, xt_dt_gain=0, k=0, xt_align=20)
-    h.set_ctx(1, ctx_fields(ctx))
+    ctx = bk.Context.reset().copy(xt_mu=XT_MU_MAX, xt_eps=1, xt_dt_gain=0, k=0, xt_align=20)
+    h.set_ctx(1, {**ctx_fields(ctx), "xt_mu": 0xFFFF})
     await h.calibrate(8)
     for seq in range(8):
         small = seq >= 2
@@ -520,22 +521,25 @@ async def large_step(dut):
 
 @cocotb.test()
 async def freezes(dut):
-    """Double-talk and residual freezes keep the weights, then hold-over."""
+    """Both detectors, each alone, predicted glass under a low Geigel gain, then hold-over."""
     h = Harness(dut)
     await h.start()
     ctx = bk.Context.reset().copy(xt_dt_gain=0x10, xt_hold=2, xt_range=8, k=0x40, xt_mu=0x4000)
     h.set_ctx(0, ctx_fields(ctx))
+    ambient = 40
 
-    def channels(extra=None):
+    def channels(extra=None, short=None):
         result = {}
         for ch in range(NUM_CH):
-            rate = np.full(COARSE_BINS, 40, np.int64)
+            rate = np.full(COARSE_BINS, ambient, np.int64)
             rate[PRE_BINS:PRE_BINS + 4] += [300 + 10 * ch, 200, 50, 0]
             for bin_, value in (extra or {}).get(ch, ()):
                 rate[PRE_BINS + bin_] = value
             live = np.full(COARSE_BINS, 128, np.int64)
+            for bin_, value in (short or {}).get(ch, ()):
+                live[PRE_BINS + bin_] = value
             flags = np.zeros(COARSE_BINS, bool)
-            result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), 40 * 64)
+            result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), ambient * 64)
         return result
 
     ref_rate = np.zeros(REF_BINS, np.int64)
@@ -555,33 +559,46 @@ async def freezes(dut):
         for ch, want in cases.items():
             if result.fired[ch] != want:
                 h.faults.append(f"stimulus: channel {ch} fired {result.fired[ch]}, meant {want}")
-            if (h.model.weights[ch] != before[ch]).any():
+            if any(want) and (h.model.weights[ch] != before[ch]).any():
                 h.faults.append(f"model: frozen channel {ch} changed its weights")
 
-    # a target above x_max fires both detectors, one below it the residual alone
+    def adapting(result, want, label):
+        if result.adapting != want:
+            h.faults.append(f"model: {label} adapts {result.adapting}, meant {want}")
+
+    # a target above x_max fires both detectors, one below it the residual
+    # alone, and one above x_max in a bin with two live shots the Geigel alone
+    fired = {1: (True, True), 3: (False, True), 5: (True, False)}
+    others = [ch for ch in range(NUM_CH) if ch not in fired]
     before = h.model.weights.copy()
-    result = await h.run_column(Column(ctx, 0, ref, channels({1: [(2, 3000)], 3: [(6, 900)]}),
+    result = await h.run_column(Column(ctx, 0, ref, channels({1: [(2, 3000)], 3: [(6, 900)],
+                                                              5: [(5, 3000)]}, {5: [(5, 2)]}),
                                        seq=seq))
     seq += 1
-    frozen(result, before, {1: (True, True), 3: (False, True)})
-    if 0 not in result.adapting:
-        h.faults.append("stimulus: channel 0 should adapt in the freeze column")
+    frozen(result, before, fired)
+    adapting(result, others, "freeze column")
 
-    # a low Geigel gain fires on the predicted glass of every channel alone
+    # a low Geigel gain puts the glass return of every channel above
+    # dt_gain * x_max, but it is predicted, so no channel fires
     ctx_dt = ctx.copy(xt_dt_gain=0x04)
     h.set_ctx(1, ctx_fields(ctx_dt))
+    glass = channels()
+    x_max = int(ref_rate.max())
+    for ch in range(NUM_CH):
+        strong = (int(glass[ch][0].lambda_q[PRE_BINS]) - ambient) * 16 > ctx_dt.xt_dt_gain * x_max
+        if not strong:
+            h.faults.append(f"stimulus: glass of channel {ch} below the Geigel threshold")
     before = h.model.weights.copy()
-    result = await h.run_column(Column(ctx_dt, 1, ref, channels(), seq=seq))
+    result = await h.run_column(Column(ctx_dt, 1, ref, glass, seq=seq))
     seq += 1
-    frozen(result, before, {ch: (True, False) for ch in range(NUM_CH)})
+    frozen(result, before, {ch: (False, False) for ch in range(NUM_CH)})
+    adapting(result, others, "glass column")
 
     # hold-over of two columns, then every channel adapts again
-    for hold in range(3):
+    for hold in range(2):
         result = await h.run_column(Column(ctx, 0, ref, channels(), seq=seq))
         seq += 1
-        want = list(range(NUM_CH)) if hold == 2 else []
-        if result.adapting != want:
-            h.faults.append(f"model: hold-over column {hold} adapts {result.adapting}")
+        adapting(result, others if hold == 0 else list(range(NUM_CH)), f"hold-over column {hold}")
     h.report()
 
 
