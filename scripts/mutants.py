@@ -5,7 +5,7 @@
 """Deliberate test bugs. Each row of dv/mutants/mutants.tsv is one fault that
 is applied to a copy of rtl/ and run against the test named in the row.
 
-  draw  adds rows for units that have none yet (lines drawn with shuf)
+  draw  adds rows up to each unit's share (lines drawn with shuf)
   run   applies every active row to a copy and reports killed or survived
 """
 
@@ -36,7 +36,10 @@ UNITS = {
     "seq":     {"dir": "seq",     "share": 2, "test": "dv/unit/seq/test_shot_seq.py"},
     "dsp":     {"dir": "dsp",     "share": 2, "test": "dv/unit/dsp/test_dsp_sched.py"},
     "peak":    {"dir": "peak",    "share": 2, "test": "dv/unit/peak/test_peak.py"},
-    "host":    {"dir": "host",    "share": 3, "test": "dv/unit/host/test_host.py"},
+    # the DMA files belong to the host-attached top, which the host unit
+    # testbench does not build
+    "host":    {"dir": "host",    "share": 3, "test": "dv/unit/host/test_host.py",
+                "skip": ("bk_dma", "bk_axil", "bk_export")},
     "mac":     {"dir": "mac",     "share": 3, "test": "dv/unit/mac/test_mac.py"},
     "xtalk":   {"dir": "xtalk",   "share": 3, "test": "dv/unit/xtalk/test_xtalk.py"},
 }
@@ -139,25 +142,34 @@ def shuf(items, count):
 
 
 def draw(_args):
+    """Add rows up to each unit's share, keeping the rows already drawn."""
     rows = read_table()
-    drawn_units = {row["unit"] for row in rows}
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
 
     for unit, info in UNITS.items():
-        if unit in drawn_units:
+        taken = {(row["file"], row["old"]) for row in rows}
+        have = [row["kind"] for row in rows if row["unit"] == unit]
+        half = info["share"] // 2
+        missing = {"control": info["share"] - half - have.count("control"),
+                   "data": half - have.count("data")}
+        if max(missing.values()) <= 0:
             continue
-        files = sorted((REPO / "rtl" / info["dir"]).glob("*.sv"))
+
+        files = [path for path in sorted((REPO / "rtl" / info["dir"]).glob("*.sv"))
+                 if not any(path.name.startswith(skip) for skip in info.get("skip", ()))]
         control, data = [], []
         for path in files:
             for number, text in body_lines(path):
                 if mutate(text) is None:
                     continue
-                key = f"{path.relative_to(REPO / 'rtl')}:{number}"
+                name = str(path.relative_to(REPO / "rtl"))
+                if (name, text.strip()) in taken:
+                    continue
+                key = f"{name}:{number}"
                 (control if CONTROL_NAMES.search(text) else data).append(key)
 
-        half = info["share"] // 2
-        picks = [("control", key) for key in shuf(control, info["share"] - half)]
-        picks += [("data", key) for key in shuf(data, half)]
+        picks = [("control", key) for key in shuf(control, max(0, missing["control"]))]
+        picks += [("data", key) for key in shuf(data, max(0, missing["data"]))]
         for kind, key in picks:
             file_name, number = key.rsplit(":", 1)
             text = (REPO / "rtl" / file_name).read_text().splitlines()[int(number) - 1]
