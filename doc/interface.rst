@@ -477,13 +477,23 @@ set.
 A write is performed once both its address and its data have been taken,
 which may happen in either order or in one cycle. A read is performed once
 its address has been taken. The slave holds one write address, one write
-datum and one read address. A held request can be taken while the previous
-response of its channel is still waiting, but it is performed only once that
-response has been accepted. A write takes effect at the end of the cycle in which it is
-performed, ``o_axil_bvalid`` rises in the next cycle, and a read returns the
-value of the register in the cycle in which it is performed. When a read and
-a write can both be performed in one cycle, the read is performed first and
-the write one cycle later (section 9.9).
+datum and one read address until they are performed, and each ready output
+is low while its request is held. A read is performed only while no read
+response waits, and a write only while no write response waits. While
+``o_axil_rvalid`` waits for ``i_axil_rready``, the slave therefore takes
+exactly one further read address, and while ``o_axil_bvalid`` waits it takes
+one further write address and one further write datum. These are performed
+at the earliest in the cycle after the waiting response has been accepted.
+For example, with ``i_axil_rready`` low, a read address taken in cycle 0 is
+performed in cycle 1, ``o_axil_arready`` is high again in cycle 2, and after
+a second address has been taken it stays low until the cycle after the
+second read is performed.
+
+A write takes effect at the end of the cycle in which it is performed,
+``o_axil_bvalid`` rises in the next cycle, and a read returns the value of
+the register in the cycle in which it is performed. When a read and a write
+can both be performed in one cycle, the read is performed first and the
+write one cycle later (section 9.9).
 
 9.4 DMA registers
 -----------------
@@ -547,6 +557,20 @@ modulo ``SIZE``, so it owns none when ``HEAD`` equals ``TAIL`` and at most
 ``SIZE - 1``. Software hands descriptors to the DMA by writing ``TAIL``, and
 the DMA returns each one by writing back its status word and then advancing
 ``HEAD`` by one, modulo ``SIZE``. Descriptor ``n`` is at ``BASE + 16 n``.
+
+Software hands a descriptor back by moving ``TAIL`` over it, and it must do
+so only after ``HEAD`` has passed that descriptor, so ``TAIL`` is never moved
+onto ``HEAD``. A done bit seen in memory is not enough, because a status word
+can land a few cycles before its write response advances ``HEAD``. Software
+must read ``HEAD`` instead.
+
+If ``TAIL`` is moved onto ``HEAD`` nevertheless, the ring owns no descriptor,
+and columns and exports that start while it owns none are dropped and
+counted (section 9.6). A descriptor that the ring is already writing is
+finished and written back all the same. ``HEAD`` then advances past it, and
+the ring owns the ``SIZE - 1`` descriptors from the new ``HEAD`` up to
+``TAIL``. If ``TAIL`` is moved past ``HEAD``, the ring owns only the
+descriptors from ``HEAD`` up to the new ``TAIL``.
 
 The descriptor as prepared by software is laid out as follows, in
 little-endian 64-bit words.

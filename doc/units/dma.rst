@@ -49,6 +49,11 @@ cycle. Responses are registered. The ready outputs are the inverted hold
 flags gated by ``i_rst_n``, and the response valids are gated by it as well,
 so every valid and ready output is low in the first reset cycle too.
 
+A request is performed only while no response of its kind waits. While a
+response waits, the slave can therefore hold exactly one further read, or
+one further write address and datum, which it performs once the response
+has been accepted.
+
 ``bk_dtof_host`` sends addresses 0x300 to 0x3FF to ``bk_dma_regs`` and every
 other address to the core. The core's response and the DMA registers'
 response are selected by the same address bit pattern in the request cycle.
@@ -83,10 +88,13 @@ A written job goes through the steps below.
 A bus error in steps 1, 3 or 5, or a used descriptor in step 2, sets the
 ring's halt flag. The done bit is checked because a failed write-back may
 still have landed, and word 1 then holds a status word whose low half would
-be read as a huge length. In step 3 the
-engine stops issuing addresses but sends the data of every burst already
-addressed, and after the last outstanding response it drains the rest of
-the job.
+be read as a huge length. In step 3 the engine stops issuing addresses but
+sends the data of every burst already addressed, and after the last
+outstanding response it drains the rest of the job. A data address that the
+engine has presented to the port arbiter counts as addressed. It is held
+until the arbiter takes it, even when an error response arrives meanwhile,
+because the handshake between engine and arbiter keeps the AXI4 rule that a
+request is never withdrawn.
 
 The record ring's source is the core's record stream. There is no second
 column buffer, because the core's record buffer already holds two whole
@@ -178,9 +186,10 @@ outstanding-burst counters.
 8 Verification status
 =====================
 
-The variant has no testbench in the repository yet. Lint and elaboration
-cover its modules, and the behaviour of the interface specification,
-section 9, is not yet verified by a committed test. The rates of section 5
+The variant's testbench in ``dv/host`` drives the whole block through an
+AXI4-Lite manager and an AXI4 memory model with random backpressure and
+injected error responses, and checks the landed columns and exports against
+the reference model. Lint and elaboration cover the modules. The rates of section 5
 were measured in a simulation of ``bk_export``, ``bk_dma_ring``,
 ``bk_dma_regs`` and ``bk_dma_axi`` with a simple subordinate model, which is
 not part of the repository. The same simulation showed a ring halting with

@@ -328,9 +328,22 @@ module bk_dma_regs
   // verilog_format: off
 `ifndef SYNTHESIS
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_check
+    logic tail_on_head_r;
+
+    // Software may move TAIL onto the descriptor the engine is writing, and
+    // the count then reads zero until HEAD passes it, so the check allows it.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || ring_wr[r]) begin
+        tail_on_head_r <= 1'b0;
+      end else if (g_ring[r].tail_wr) begin
+        tail_on_head_r <= (g_ring[r].tail_new[RING_IDX_W-1:0] == head_r[r]);
+      end
+    end
+
     // the engine advances HEAD only over a descriptor it owns
     a_head_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_adv[r] |-> o_owned[r] != '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_head_adv[r] |-> o_owned[r] != '0 || tail_on_head_r);
 
     a_indices_in_ring :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

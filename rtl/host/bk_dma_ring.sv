@@ -81,6 +81,7 @@ module bk_dma_ring
   logic                           wb_sent_r;
   logic                           delivered_r;
   logic         [JOB_BEATS_W-1:0] src_left_r;
+  logic                           aw_wait_r;
 
   logic                           src_pop;
   logic                           start;
@@ -125,8 +126,10 @@ module bk_dma_ring
   // Port requests
   // ==========================================================================
 
-  assign data_aw    = (state_r == ST_DATA) && (aw_left_r != '0) && !job_err_r &&
-                      (out_cnt_r != OUT_CNT_W'(OUTSTANDING));
+  // A data address that has been presented stays up until it is taken, even
+  // after an error response has stopped the job, so its burst is completed.
+  assign data_aw    = (state_r == ST_DATA) && (aw_left_r != '0) &&
+                      (aw_wait_r || (!job_err_r && (out_cnt_r != OUT_CNT_W'(OUTSTANDING))));
 
   assign o_ar_valid = (state_r == ST_DESC_AR);
   assign o_ar_addr = desc_addr_r;
@@ -171,7 +174,7 @@ module bk_dma_ring
   // A done flag in word 1 means the status of an earlier job is still there,
   // so its low half is no length. Nothing is written and the ring halts.
   assign desc_used = i_r_data[DONE_BIT];
-  assign data_end = ((aw_left_r == '0) || job_err_r) && (out_cnt_r == '0);
+  assign data_end = ((aw_left_r == '0) || job_err_r) && !data_aw && (out_cnt_r == '0);
 
   // ==========================================================================
   // Job state
@@ -190,6 +193,7 @@ module bk_dma_ring
       wb_sent_r   <= 1'b0;
       delivered_r <= 1'b0;
       src_left_r  <= '0;
+      aw_wait_r   <= 1'b0;
     end else begin
       // beats still owed by the source
       if (start) begin
@@ -197,6 +201,8 @@ module bk_dma_ring
       end else if (src_pop) begin
         src_left_r <= src_left_r - 1'b1;
       end
+
+      aw_wait_r <= data_aw && !i_aw_ready;
 
       // outstanding data bursts
       if ((state_r == ST_DATA) && (aw_hs != i_b_valid)) begin
