@@ -311,4 +311,74 @@
 #define BK_ECHO_RANGE(beat) \
   ((int32_t)(BK_REC_GET(beat, BK_ECHO_RANGE) ^ BK_ECHO_RANGE_SIGN) - (int32_t)BK_ECHO_RANGE_SIGN)
 
+/* ==========================================================================
+ * Host-attached variant: DMA rings and histogram export (0x300 to 0x3FF)
+ * ========================================================================== */
+
+#define BK_REG_DMA_CTRL              0x300u
+#define BK_REG_DMA_STATUS            0x304u
+#define BK_REG_DMA_IRQ_RAW           0x308u
+#define BK_REG_DMA_IRQ_EN            0x30Cu
+#define BK_REG_DMA_IRQ_STATUS        0x310u
+#define BK_REG_REC_DROPS             0x314u
+#define BK_REG_EXP_DROPS             0x318u
+#define BK_REG_EXP_MASK              0x31Cu
+#define BK_REG_REC_BASE              0x320u
+#define BK_REG_REC_SIZE              0x324u
+#define BK_REG_REC_HEAD              0x328u
+#define BK_REG_REC_TAIL              0x32Cu
+#define BK_REG_EXP_BASE              0x330u
+#define BK_REG_EXP_SIZE              0x334u
+#define BK_REG_EXP_HEAD              0x338u
+#define BK_REG_EXP_TAIL              0x33Cu
+#define BK_REG_REC_DESCS             0x340u
+#define BK_REG_EXP_DESCS             0x344u
+
+/* DMA_CTRL */
+#define BK_DMA_CTRL_REC_RUN          (1u << 0)
+#define BK_DMA_CTRL_EXP_RUN          (1u << 1)
+#define BK_DMA_CTRL_REC_RESTART      (1u << 8)
+#define BK_DMA_CTRL_EXP_RESTART      (1u << 9)
+
+/* DMA_STATUS */
+#define BK_DMA_STATUS_REC_BUSY       (1u << 0)
+#define BK_DMA_STATUS_REC_HALTED     (1u << 1)
+#define BK_DMA_STATUS_REC_SRC_SHIFT  2u
+#define BK_DMA_STATUS_REC_RESP_SHIFT 5u
+#define BK_DMA_STATUS_EXP_BUSY       (1u << 8)
+#define BK_DMA_STATUS_EXP_HALTED     (1u << 9)
+#define BK_DMA_STATUS_EXP_SRC_SHIFT  10u
+#define BK_DMA_STATUS_EXP_RESP_SHIFT 13u
+#define BK_DMA_STATUS_SRC_MASK       0x7u
+#define BK_DMA_STATUS_RESP_MASK      0x3u
+
+/* DMA_STATUS error source codes */
+#define BK_DMA_ERR_NONE              0u
+#define BK_DMA_ERR_DESC_READ         1u
+#define BK_DMA_ERR_DATA_WRITE        2u
+#define BK_DMA_ERR_WRITE_BACK        3u
+#define BK_DMA_ERR_USED_DESC         4u
+
+/* DMA interrupt bits */
+#define BK_DMA_IRQ_REC_DONE          (1u << 0)
+#define BK_DMA_IRQ_REC_DROP          (1u << 1)
+#define BK_DMA_IRQ_REC_ERR           (1u << 2)
+#define BK_DMA_IRQ_EXP_DONE          (1u << 4)
+#define BK_DMA_IRQ_EXP_DROP          (1u << 5)
+#define BK_DMA_IRQ_EXP_ERR           (1u << 6)
+
+/* descriptor: 16 bytes, word 0 buffer address, word 1 length then status */
+#define BK_DESC_BYTES                16u
+#define BK_DESC_DONE                 (1ull << 63)
+#define BK_DESC_SHORT                (1ull << 62)
+#define BK_DESC_KIND_EXPORT          (1ull << 61)
+#define BK_DESC_CHANNEL_SHIFT        40u
+#define BK_DESC_CHANNEL_MASK         0x1Fu
+#define BK_DESC_COLUMN_SHIFT         32u
+#define BK_DESC_COLUMN_MASK          0x3Fu
+#define BK_DESC_SEQUENCE_SHIFT       16u
+#define BK_DESC_SEQUENCE_MASK        0xFFFFu
+#define BK_DESC_BEATS_MASK           0xFFFFu
+#define BK_EXPORT_BEATS              416u
+
 #endif /* BK_DTOF_REGS_H */
