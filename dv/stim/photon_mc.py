@@ -47,6 +47,21 @@ SEED_BRIGHT_128      = 117
 SEED_LATE_GATE       = 118
 SEED_FLOOD_ECHO      = 119
 SEED_PRE_GATE_WIDE   = 120
+SEED_FALSE_QUIET     = 121
+SEED_FALSE_BRIGHT    = 122
+SEED_STRONGEST_100M  = 123
+SEED_LASER_SWEEP     = 124
+SEED_COLUMN_CHANGE   = 125
+SEED_FEW_COLUMNS     = 126
+SEED_XT_GLASS        = 127
+SEED_XT_FROZEN       = 128
+SEED_XT_NEAR_TARGET  = 129
+SEED_XT_WIDE_OBJECT  = 130
+SEED_XT_LONG_GLASS   = 131
+SEED_XT_RANGES       = 132
+SEED_XT_LARGE_MU     = 133
+SEED_DSP_WORST       = 134
+SEED_COUNTER_CLEAR   = 135
 
 
 def range_to_lsb(distance_m):
@@ -72,10 +87,22 @@ class Target:
 
 
 @dataclass
+class Glass:
+    """Cover-glass return: a copy of the reference pulse a fixed delay after the emission.
+
+    The return shares the jitter of the shot's reference stamp, so its
+    histogram is the reference histogram shifted by delay_lsb and scaled.
+    """
+    photons:   float          # mean photons per shot
+    delay_lsb: int = 16       # after the start of range bin 0
+
+
+@dataclass
 class Channel:
     """Light seen by one channel."""
     ambient_mcps: float = 0.0
     targets:      list = field(default_factory=list)
+    glass:        Glass | None = None
 
 
 @dataclass
@@ -106,7 +133,7 @@ class PhotonMC:
         skew = self.scene.skew.get(ch, 0)
         return self.scene.hist_start + skew + RANGE_OFFSET + range_to_lsb(target.range_m)
 
-    def photon_times(self, ch, light):
+    def photon_times(self, ch, light, jitter=0.0):
         """Photon arrival times of one shot in LSB, unsorted, before dead time."""
         span = self.scene.span_lsb
         rng = self.rng
@@ -116,6 +143,10 @@ class PhotonMC:
             sigma = target.pulse_ns * 1e-9 / LSB_S / 2.3548
             count = rng.poisson(target.photons)
             times.append(rng.normal(self.target_time(ch, target), sigma, count))
+        if light.glass is not None:
+            count = rng.poisson(light.glass.photons)
+            emission = self.scene.hist_start + self.scene.skew.get(ch, 0) + RANGE_OFFSET
+            times.append(np.full(count, emission + light.glass.delay_lsb + jitter + 0.5))
         return np.concatenate(times)
 
     def detect(self, times):
@@ -133,22 +164,32 @@ class PhotonMC:
 
     def reference(self):
         """Reference channel stamp of one shot (the first detected photon)."""
+        stamps, _ = self._reference()
+        return stamps
+
+    def _reference(self):
+        """Reference stamps and the jitter of the pulse in LSB."""
         if self.rng.poisson(self.scene.ref_photons) == 0:
-            return []
+            return [], self.rng.normal(0.0, REF_SIGMA_LSB)
         centre = self.scene.ref_start + REF_OFFSET
-        return [int(max(0.0, self.rng.normal(centre, REF_SIGMA_LSB)))]
+        stamp = int(max(0.0, self.rng.normal(centre, REF_SIGMA_LSB)))
+        return [stamp], stamp - centre
 
     def shot(self, num_ch):
         """Timestamps of one shot: dict lane to sorted stamps, lane num_ch is the reference."""
         lanes = {}
+        glass = any(light.glass is not None for light in self.scene.channels.values())
+        # the draw order of scenes without glass is kept, so their seeds give the old stamps
+        reference, jitter = self._reference() if glass else (None, 0.0)
         for ch in range(num_ch):
             light = self.scene.channels.get(ch)
             if light is None:
                 continue
-            stamps = self.detect(self.photon_times(ch, light))
+            stamps = self.detect(self.photon_times(ch, light, jitter))
             if stamps:
                 lanes[ch] = stamps
-        reference = self.reference()
+        if reference is None:
+            reference = self.reference()
         if reference:
             lanes[num_ch] = reference
         return lanes

@@ -326,7 +326,7 @@ module tb_top
   assign mon_active = !rst_n || mon_seq_shot_start || mon_col_done || mon_col_boundary
                    || mon_ing_shot_start || (|mon_offer_valid) || (|mon_upd_valid)
                    || (|mon_tr_valid) || mon_rd_fire || laser_trig
-                   || (apb_psel && apb_penable);
+                   || mon_rec_valid || (apb_psel && apb_penable);
 
   // ==========================================================================
   // Assertions
@@ -350,6 +350,10 @@ module tb_top
   // trigger is a single-cycle pulse at least a shot apart
   a_trig_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) laser_trig |=> !laser_trig);
+
+  // column address moves only with a trigger
+  a_column_with_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) !laser_trig |-> $stable(column));
 
   // outputs quiet during reset
   a_reset_quiet :

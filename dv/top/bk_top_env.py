@@ -6,14 +6,22 @@ import os
 import random
 from dataclasses import dataclass, field
 
+import numpy as np
+
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbHost
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
 from bk_model import Context
-from bk_model.config import (CTRL_ABORT, CTRL_COMMIT, CTRL_ENABLE, CTRL_STOP,
-                             REG_CTRL, REG_STATUS, SHADOW_RESET)
+from bk_model.config import (CTRL_ABORT, CTRL_CAL, CTRL_COMMIT, CTRL_ENABLE,
+                             CTRL_STOP, IRQ_CAL_DONE, REG_CNT_ACCEPT,
+                             REG_CNT_CLEAR, REG_CNT_NOTKEPT, REG_CNT_OFFERED,
+                             REG_CNT_ORDER, REG_CNT_PORT, REG_CNT_SEL,
+                             REG_CNT_TRUNC, REG_COL_DONE, REG_COL_DROPS,
+                             REG_CTRL, REG_DITHER, REG_IRQ_RAW, REG_LASER_IDLE,
+                             REG_REC_ERRS, REG_STATUS, REG_XT_CAL, REG_XT_WDATA,
+                             REG_XT_WSEL, SHADOW_RESET)
 from bk_top_fields import (COL_INFO_FIELDS, HUPD_FIELDS, OFFER_FIELDS,
                            RD_BEAT_FIELDS, SHOT_FIELDS, unpack, unpack_array)
 from bk_top_scoreboard import Scoreboard
@@ -22,6 +30,26 @@ from stim.photon_mc import arrival_offset
 PLAY_DEPTH  = 32
 ENTRY_W     = 32
 SEQ_IDLE    = 1
+REF_LANE    = 32
+TAPS        = 16
+
+# live read-write registers the environment follows
+LIVE_RESET = {REG_DITHER: 0x00010000, REG_XT_CAL: 1, REG_CNT_SEL: 0}
+
+REC_START, REC_ECHO, REC_END, REC_END_DROP = range(4)
+
+# shot timing and the per-column rate limit (synthesis defaults)
+SHOT_CYCLES       = 112
+RATE_MIN_INTERVAL = 224
+RATE_BUCKET_DEPTH = 64
+RATE_REFILL_CYC   = 256
+STATUS_CALIBRATED = 17
+STATUS_CAL_BUSY   = 18
+
+# counter registers in the order of the model's Counters fields
+COUNTER_REGS = (("offered", REG_CNT_OFFERED), ("accepted", REG_CNT_ACCEPT),
+                ("trunc", REG_CNT_TRUNC), ("notkept", REG_CNT_NOTKEPT),
+                ("order", REG_CNT_ORDER), ("port", REG_CNT_PORT))
 
 
 # =============================================================================
@@ -38,17 +66,47 @@ class Shot:
     carry:      dict                       # lane -> ts driven at the next trigger
     carry_cycle: int | None = None
     seq:        dict | None = None         # sequencer shot fields
+    period:     object = None
+
+    @property
+    def zoom(self):
+        return bool(self.seq and self.seq["zoom"])
+
+
+@dataclass
+class Period:
+    """One column period: the coarse pass of its column and the zoom shots it carries."""
+    serial:       int
+    run:          int
+    index:        int                      # period number within its run
+    strobe_cycle: int | None
+    regs:         dict
+    shots:        list = field(default_factory=list)
+    column:       object = None            # Column of the coarse pass, if any
+    counted:      bool = False             # zoom-only period taken by the scoreboard
 
 
 @dataclass
 class Column:
-    """One column since reset, in start order."""
+    """One column since reset, in start order, holding its coarse shots."""
     serial:       int
     strobe_cycle: int | None
     regs:         dict
     shots:        list = field(default_factory=list)
     info:         dict | None = None
     done_cycle:   int | None = None
+    period:       Period | None = None
+
+
+@dataclass
+class Run:
+    """Triggers between an enable and the sequencer's return to idle."""
+    serial:     int
+    enable_cycle: int
+    dither:     bool
+    seed:       int
+    triggers:   list = field(default_factory=list)     # (cycle, column)
+    aborted:    bool = False
 
 
 @dataclass
@@ -81,6 +139,7 @@ class TopEnv:
             "mon_seq_shot", "mon_col_done", "mon_col_info", "mon_col_boundary",
             "mon_ing_shot_start", "mon_offer_valid", "mon_offer", "mon_upd_valid",
             "mon_upd", "mon_tr_valid", "mon_tr", "mon_rd_fire", "mon_rd_beat",
+            "mon_rec_valid", "mon_rec_kind", "mon_rec_data",
             "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
             "apb_pstrb", "stim_events", "stim_count", "force_valid", "force_time",
             "reset_request", "cycle_count_r")}
@@ -93,9 +152,13 @@ class TopEnv:
         self._reset_state()
         self.shadow = dict(SHADOW_RESET)
         self.current_regs = dict(SHADOW_RESET)
+        self.live = dict(LIVE_RESET)
         self.commit_pending = False
         self.running = False
         self.watchdog_limit = None
+        self.runs = []
+        self.irq_cleared = 0           # interrupt bits a test cleared by W1C
+        self.weights = {}
 
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._axis_reader())
@@ -104,8 +167,14 @@ class TopEnv:
     def _reset_state(self):
         self.shots = []
         self.columns = []
+        self.periods = []
         self.seq_shots = []
         self.strobes = []
+        self.runs = []
+        self.cal_writes = []           # (cycle, XT_CAL value)
+        self.counter_clears = []       # cycles of CNT_CLEAR writes
+        self.record_marks = {}         # column sequence -> (first record cycle, end cycle)
+        self.record_open = None
         self.next_stim = None
         self.write_pending = False
         self.shot_position = 0
@@ -193,7 +262,45 @@ class TopEnv:
     async def stop(self):
         await self.write(REG_CTRL, 1 << CTRL_STOP)
 
+    async def calibrate(self, columns):
+        """XT_CAL then CTRL.CAL; the canceller takes it at the next reference job."""
+        await self.write(REG_XT_CAL, columns)
+        await self.write(REG_CTRL, 1 << CTRL_CAL)
+
+    async def clear_counters(self):
+        await self.write(REG_CNT_CLEAR, 1)
+
+    async def read_counters(self, lane):
+        """The six event counters of a lane (CNT_SEL 32 is the reference lane)."""
+        await self.write(REG_CNT_SEL, lane)
+        await self.clocks(1)
+        values = {}
+        for name, address in COUNTER_REGS:
+            values[name] = await self.read(address)
+        return values
+
+    async def read_weight(self, ch, tap, limit=64):
+        """One canceller weight through XT_WSEL and XT_WDATA, signed."""
+        await self.write(REG_XT_WSEL, (tap << 8) | ch)
+        for _ in range(limit):
+            data = await self.read(REG_XT_WDATA)
+            if data >> 31 & 1:
+                value = data & 0xFFFF
+                return value - 0x10000 if value & 0x8000 else value
+        raise AssertionError(f"XT_WDATA fetch of channel {ch} tap {tap} not done "
+                             f"after {limit} reads")
+
+    async def read_weights(self, channels=None):
+        """Weights of the given channels (all by default) as {ch: [16 taps]}."""
+        channels = range(self.num_ch) if channels is None else channels
+        result = {}
+        for ch in channels:
+            result[ch] = [await self.read_weight(ch, tap) for tap in range(TAPS)]
+        return result
+
     async def abort(self):
+        if self.runs:
+            self.runs[-1].aborted = True
         await self.write(REG_CTRL, 1 << CTRL_ABORT)
 
     async def wait_idle(self, limit_cycles):
@@ -247,7 +354,7 @@ class TopEnv:
                 self.sb.error(f"after stop: columns {unchecked} not read, "
                               f"{missing} not delivered within {drain_cycles} cycles")
         try:
-            await self.wait_idle(drain_cycles // 4)
+            await self.wait_idle(drain_cycles)
         except AssertionError as failure:
             self.sb.error(str(failure))
         await self.clocks(200)
@@ -257,7 +364,7 @@ class TopEnv:
         if not await self.wait_delivered(drain_cycles):
             self.sb.error(f"columns not delivered within {drain_cycles} cycles after stop")
         try:
-            await self.wait_idle(drain_cycles // 4)
+            await self.wait_idle(drain_cycles)
         except AssertionError as failure:
             self.sb.error(str(failure))
 
@@ -304,6 +411,10 @@ class TopEnv:
                     column=self.h["column"].value.to_unsigned(), lanes=own,
                     carry=dict(stim.carry))
         self.shots.append(shot)
+        if self.runs:
+            self.runs[-1].triggers.append((self.cycle, shot.column))
+        else:
+            self.sb.error(f"trigger at cycle {self.cycle} without an enable")
         if len(self.seq_shots) >= len(self.shots):
             self._bind_seq(shot, self.seq_shots[len(self.shots) - 1])
         self.write_pending = True
@@ -384,21 +495,37 @@ class TopEnv:
                         self.sb.on_tr(engine, trs[engine])
             if h["mon_rd_fire"].value:
                 self.sb.on_beat(unpack(h["mon_rd_beat"].value.to_unsigned(),
-                                       RD_BEAT_FIELDS))
+                                       RD_BEAT_FIELDS), self.cycle)
+            if h["mon_rec_valid"].value:
+                self._on_record(h["mon_rec_kind"].value.to_unsigned(),
+                                h["mon_rec_data"].value.to_unsigned())
 
     def _predict_position(self):
-        """Position in its column of the shot after the last trigger."""
-        if not self.columns:
+        """Position in its period of the shot after the last trigger."""
+        if not self.periods:
             return 0
-        column = self.columns[-1]
-        shots = Context.from_registers(column.regs, self.num_ch).shots_coarse
-        return len(column.shots) % shots
+        return len(self.periods[-1].shots)
+
+    def _on_record(self, kind, data):
+        """Peak detector records: the cycles of each column's first and last."""
+        if kind == REC_START:
+            seq = (data >> 32) & 0xFFFF
+            self.record_open = seq
+            self.record_marks[seq] = (self.cycle, None)
+        elif kind in (REC_END, REC_END_DROP):
+            seq = self.record_open
+            if seq is None:
+                self.sb.error(f"record end at cycle {self.cycle} without a start")
+                return
+            self.record_marks[seq] = (self.record_marks[seq][0], self.cycle)
+            self.record_open = None
 
     def _on_reset(self):
         self.sb.on_reset()
         self._reset_state()
         self.shadow = dict(SHADOW_RESET)
         self.current_regs = dict(SHADOW_RESET)
+        self.live = dict(LIVE_RESET)
         self.commit_pending = False
         self.running = False
 
@@ -409,20 +536,36 @@ class TopEnv:
         self.strobes.append((self.cycle, dict(self.current_regs)))
 
     def _on_apb_write(self, address, data, strobe):
+        mask = 0
+        for byte in range(4):
+            if strobe >> byte & 1:
+                mask |= 0xFF << (8 * byte)
         if address == REG_CTRL:
             if data >> CTRL_COMMIT & 1:
                 if self.running:
                     self.commit_pending = True
                 else:
                     self.current_regs = dict(self.shadow)
-            if data >> CTRL_ENABLE & 1:
+            if data >> CTRL_ENABLE & 1 and not self.running:
+                dither = self.live[REG_DITHER]
+                self.runs.append(Run(serial=len(self.runs), enable_cycle=self.cycle,
+                                     dither=bool(dither & 1), seed=dither >> 16))
                 self.running = True
+            if data >> CTRL_CAL & 1:
+                self.cal_writes.append((self.cycle, self.live[REG_XT_CAL] & 0xFF))
+            return
+        if address == REG_IRQ_RAW:
+            self.irq_cleared |= data
+            return
+        if address == REG_CNT_CLEAR:
+            if data & 1:
+                self.counter_clears.append(self.cycle)
+            return
+        if address in self.live:
+            old = self.live[address]
+            self.live[address] = (old & ~mask) | (data & mask)
             return
         if address >= 0x100:
-            mask = 0
-            for byte in range(4):
-                if strobe >> byte & 1:
-                    mask |= 0xFF << (8 * byte)
             old = self.shadow.get(address, 0)
             self.shadow[address] = (old & ~mask) | (data & mask)
 
@@ -436,19 +579,38 @@ class TopEnv:
 
     def _bind_seq(self, shot, fields):
         shot.seq = fields
-        if fields["first"] or not self.columns:
+        run = len(self.runs) - 1
+        if fields["first"] or not self.periods or self.periods[-1].run != run:
             regs = self.strobes[-1][1] if self.strobes else dict(self.current_regs)
             strobe_cycle = self.strobes[-1][0] if self.strobes else None
-            self.columns.append(Column(serial=len(self.columns), strobe_cycle=strobe_cycle,
-                                       regs=regs))
-            previous = self.columns[-2] if len(self.columns) > 1 else None
+            previous = self.periods[-1] if self.periods else None
+            index = previous.index + 1 if previous and previous.run == run else 0
+            self.periods.append(Period(serial=len(self.periods), run=run, index=index,
+                                       strobe_cycle=strobe_cycle, regs=regs))
             gap = shot.trig_cycle - previous.shots[-1].trig_cycle if previous else None
-            self.log.info("column %d starts at cycle %d (strobe %s, bank %d, ctx %d, "
-                          "previous column %s shots, %s cycles after its last trigger)",
-                          len(self.columns) - 1, shot.trig_cycle, strobe_cycle,
-                          fields["bank"], fields["ctx"],
+            self.log.info("period %d (run %d, index %d) starts at cycle %d (strobe %s, "
+                          "bank %d, ctx %d, previous period %s shots, %s cycles after its "
+                          "last trigger)", len(self.periods) - 1, run, index,
+                          shot.trig_cycle, strobe_cycle, fields["bank"], fields["ctx"],
                           len(previous.shots) if previous else "-", gap)
-        self.columns[-1].shots.append(shot)
+        period = self.periods[-1]
+        period.shots.append(shot)
+        shot.period = period
+        if fields["zoom"]:
+            return
+        if period.column is None:
+            column = Column(serial=len(self.columns), strobe_cycle=period.strobe_cycle,
+                            regs=period.regs, period=period)
+            period.column = column
+            self.columns.append(column)
+        period.column.shots.append(shot)
+
+    def zoom_column(self, period):
+        """Column whose zoom pass a period carries: the coarse column two periods back."""
+        if period.index < 2:
+            return None
+        earlier = self.periods[period.serial - 2]
+        return earlier.column if earlier.run == period.run else None
 
     def _on_col_done(self, info):
         self.sb.on_col_done(info)
@@ -479,9 +641,226 @@ class TopEnv:
         if not condition:
             self.sb.error(text)
 
+    async def final_checks(self, counters=True, weights=True, figures=None):
+        """Register checks at the end of a test, with the sequencer idle.
+
+        Reads every per-channel counter, LASER_IDLE, COL_DONE, COL_DROPS and
+        REC_ERRS, the canceller status and every weight, and compares them
+        with the model. Measured figures are added to figures.
+        """
+        figures = figures if figures is not None else {}
+        self.bind_pending_seq()
+        timing = trigger_timing(self.runs, self.coarse_trigger_cycles())
+        for text in timing["errors"] + self.sequence_errors():
+            self.sb.error(text)
+        idle = await self.read(REG_LASER_IDLE)
+        figures["laser_idle"] = idle
+        figures["laser_idle_per_run"] = timing["per_run"]
+        self.check(idle == timing["idle"], f"LASER_IDLE {idle}, triggers give {timing['idle']}")
+
+        done = await self.read(REG_COL_DONE)
+        drops = await self.read(REG_COL_DROPS)
+        errors = await self.read(REG_REC_ERRS)
+        figures.update(col_done=done, col_drops=drops)
+        self.check(done == len(self.frames), f"COL_DONE {done}, {len(self.frames)} columns "
+                   "received")
+        self.check(drops == len(self.columns) - len(self.frames),
+                   f"COL_DROPS {drops}, {len(self.columns)} columns started and "
+                   f"{len(self.frames)} delivered")
+        self.check(errors == 0, f"REC_ERRS {errors}")
+
+        if counters:
+            model = self.sb.final_counters()
+            for lane in list(range(self.num_ch)) + [REF_LANE]:
+                seen = await self.read_counters(lane)
+                want = model[lane]
+                for name, _ in COUNTER_REGS:
+                    # The reference lane has no admission, and the admission
+                    # unit reads its counters as zero for a selection outside
+                    # its channels, so only order and port errors count there.
+                    if lane == REF_LANE and name in ("offered", "accepted", "trunc", "notkept"):
+                        if seen[name] != 0:
+                            self.sb.error(f"reference lane counter {name}: read {seen[name]}, "
+                                          "expected zero")
+                        continue
+                    if seen[name] != getattr(want, name):
+                        self.sb.error(f"lane {lane} counter {name}: read {seen[name]}, "
+                                      f"model {getattr(want, name)}")
+            figures["counters_checked"] = self.num_ch + 1
+
+        canceller = self.sb.canceller
+        if canceller is not None:
+            pending = self.sb.cal_taken < len(self.cal_writes) or canceller.cal_pending is not None
+            status = await self.read(REG_STATUS)
+            ctrl = await self.read(REG_CTRL)
+            raw = await self.read(REG_IRQ_RAW)
+            self.check(bool(status >> STATUS_CALIBRATED & 1) == canceller.calibrated,
+                       f"STATUS.XT_CALIBRATED {status >> STATUS_CALIBRATED & 1}, model "
+                       f"{int(canceller.calibrated)}")
+            self.check(bool(status >> STATUS_CAL_BUSY & 1) == canceller.calibrating,
+                       f"STATUS calibration running {status >> STATUS_CAL_BUSY & 1}, model "
+                       f"{int(canceller.calibrating)}")
+            self.check(bool(ctrl >> CTRL_CAL & 1) == pending,
+                       f"CTRL.CAL reads {ctrl >> CTRL_CAL & 1}, command pending {pending}")
+            if not self.irq_cleared & (1 << IRQ_CAL_DONE):
+                self.check(bool(raw >> IRQ_CAL_DONE & 1) == (canceller.cal_done_count > 0),
+                           f"IRQ_RAW.CAL_DONE {raw >> IRQ_CAL_DONE & 1}, model "
+                           f"{canceller.cal_done_count} calibration(s) done")
+        if weights and canceller is not None:
+            seen = await self.read_weights()
+            worst = 0
+            for ch, taps in seen.items():
+                want = [int(w) for w in canceller.weights[ch]]
+                if taps != want:
+                    self.sb.error(f"ch {ch} weights {taps}, model {want}")
+                worst = max(worst, max(abs(w) for w in taps))
+            figures["weight_max"] = worst
+            self.weights = seen
+        return figures
+
+    def coarse_trigger_cycles(self):
+        """Trigger cycles of shots in periods that have a coarse pass."""
+        return {shot.trig_cycle for shot in self.shots
+                if shot.period is not None and shot.period.column is not None}
+
+    def sequence_errors(self):
+        """Pass structure of every period and the column addresses of every shot."""
+        errors = []
+        last_of_run = {}
+        for period in self.periods:
+            last_of_run[period.run] = period.serial
+        for period in self.periods:
+            run = self.runs[period.run] if period.run < len(self.runs) else None
+            cut = run is not None and run.aborted and period.serial > last_of_run[period.run] - 3
+            coarse = [shot for shot in period.shots if not shot.zoom]
+            zoom = [shot for shot in period.shots if shot.zoom]
+            name = f"period {period.serial} (run {period.run}, index {period.index})"
+            if period.index < 2 and zoom:
+                errors.append(f"{name}: {len(zoom)} zoom shots in one of the first two periods")
+            if coarse:
+                want = Context.from_registers(period.regs, self.num_ch).shots_coarse
+                if len(coarse) != want and not cut:
+                    errors.append(f"{name}: {len(coarse)} coarse shots, context has {want}")
+                addresses = {shot.column for shot in coarse}
+                if len(addresses) != 1:
+                    errors.append(f"{name}: coarse shots fire columns {sorted(addresses)}")
+            target = self.zoom_column(period)
+            if target is not None and target.shots:
+                want = Context.from_registers(target.regs, self.num_ch).shots_zoom
+                if len(zoom) != want and not cut:
+                    errors.append(f"{name}: {len(zoom)} zoom shots for column {target.serial}, "
+                                  f"its context has {want}")
+                wrong = [shot.index for shot in zoom if shot.column != target.shots[0].column]
+                if wrong:
+                    errors.append(f"{name}: zoom shots {wrong[:4]} fire another column than "
+                                  f"column {target.serial} ({target.shots[0].column})")
+            elif zoom and period.index >= 2:
+                errors.append(f"{name}: zoom shots without a column two periods back")
+            # shot-by-shot interleave of equal passes; the spreading of a
+            # shorter pass is the sequencer's own rule and not checked here
+            kinds = [shot.zoom for shot in period.shots]
+            mixed = kinds if coarse and len(coarse) == len(zoom) else []
+            if any(mixed[i] == mixed[i + 1] for i in range(len(mixed) - 1)):
+                errors.append(f"{name}: coarse and zoom shots do not alternate "
+                              f"({''.join('z' if k else 'c' for k in kinds[:24])}...)")
+
+        # column addresses: 0 after an enable, then up by one and wrapping at the count
+        previous = None
+        for column in self.columns:
+            if not column.shots:
+                continue
+            address = column.shots[0].column
+            run = column.period.run
+            count = Context.from_registers(column.regs, self.num_ch).columns
+            if previous is None or previous[0] != run:
+                want = 0
+            else:
+                want = previous[1] + 1 if previous[1] + 1 < count else 0
+            if address != want:
+                errors.append(f"column {column.serial} fires address {address}, expected {want}")
+            previous = (run, address)
+        return errors
+
     def finish(self):
         """Run the remaining column checks and fail on any error."""
         self.sb.finish()
         if self.sb.errors:
             shown = "\n".join(self.sb.errors[:20])
             raise AssertionError(f"{len(self.sb.errors)} check(s) failed:\n{shown}")
+
+
+# =============================================================================
+# Trigger timing
+# =============================================================================
+
+def lfsr_step(state):
+    """One step of the dither LFSR, x^16 + x^14 + x^13 + x^11 + 1."""
+    bit = ((state >> 15) ^ (state >> 13) ^ (state >> 12) ^ (state >> 10)) & 1
+    return ((state << 1) | bit) & 0xFFFF
+
+
+def dithers(run):
+    """Dither drawn at each trigger of a run."""
+    state = run.seed or 1
+    values = []
+    for _ in run.triggers:
+        for _ in range(3):
+            state = lfsr_step(state)
+        values.append(state & 7 if run.dither else 0)
+    return values
+
+
+def trigger_timing(runs, counted=None):
+    """Shot spacing, laser idle cycles and the per-column rate limit from the triggers.
+
+    A trigger's delay beyond 112 + d counts as idle when the trigger is in
+    counted (the shots of periods with a coarse pass), or always when counted
+    is None. Returns a dict with the predicted LASER_IDLE, the idle cycles
+    per run and the violations found.
+    """
+    errors = []
+    idle_total = 0
+    per_run = []
+    by_column = {}
+    for run in runs:
+        draws = dithers(run)
+        idle = 0
+        for index in range(1, len(run.triggers)):
+            gap = run.triggers[index][0] - run.triggers[index - 1][0]
+            least = SHOT_CYCLES + draws[index - 1]
+            if gap < least:
+                errors.append(f"run {run.serial}: trigger {index} {gap} cycles after the "
+                              f"previous one, at least {least} expected")
+            if counted is None or run.triggers[index][0] in counted:
+                idle += max(0, gap - least)
+        per_run.append(idle)
+        idle_total += idle
+        for cycle, column in run.triggers:
+            by_column.setdefault(column, []).append(cycle)
+    errors += rate_violations(by_column)
+    return {"idle": min(idle_total, (1 << 32) - 1), "per_run": per_run, "errors": errors,
+            "by_column": by_column}
+
+
+def rate_violations(by_column):
+    """Column triggers closer than the minimum interval or beyond the token bucket."""
+    errors = []
+    for column, cycles in sorted(by_column.items()):
+        times = np.array(cycles, dtype=np.int64)
+        if len(times) > 1:
+            gaps = np.diff(times)
+            if gaps.min() < RATE_MIN_INTERVAL:
+                where = int(np.argmin(gaps))
+                errors.append(f"column {column}: triggers at {times[where]} and "
+                              f"{times[where + 1]} are {gaps[where]} cycles apart")
+        # any window holding n triggers must be long enough for the bucket
+        for lag in range(RATE_BUCKET_DEPTH + 1, len(times)):
+            span = times[lag:] - times[:-lag] + 1
+            count = lag + 1
+            allowed = RATE_BUCKET_DEPTH + span / RATE_REFILL_CYC + 1
+            if (count > allowed).any():
+                where = int(np.argmax(count > allowed))
+                errors.append(f"column {column}: {count} triggers in {span[where]} cycles "
+                              f"from cycle {times[where]}, beyond the token bucket")
+                break
+    return errors

@@ -8,7 +8,7 @@ SHOT_FIELDS = [("live", 1), ("zoom", 1), ("parity", 1), ("bank", 1),
                ("ctx", 2), ("first", 1)]
 
 COL_INFO_FIELDS = [("addr", 6), ("seq", 16), ("ctx", 2), ("bank", 1),
-                   ("drop", 1), ("overrun", 1)]
+                   ("drop", 1), ("overrun", 1), ("quiet", 1)]
 
 OFFER_FIELDS = [("bin", 10), ("parity", 1), ("bank", 1)]
 

@@ -7,16 +7,25 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from bk_model import ColumnInfo, ColumnModel, Context, check_pool
+from bk_model import ColumnInfo, ColumnModel, Context, Counters, check_pool
 from bk_model.admission import entries_due
 from bk_model.config import CAP, COARSE_BINS, COUNT_MAX, ENTRY_SLOTS, REF_BINS
-from bk_model.ingress import REGION_SPAN, ingress_shot
+from bk_model.ingress import REGION_SPAN, ingress_shot, ref_shot
+from bk_model.pileup import ambient_sum, corrected
+
+try:
+    from bk_model.pileup import corrected_ref
+    from bk_model.xtalk import Canceller
+except ImportError as missing:      # the canceller model is required, see _cancel
+    Canceller = None
+    CANCELLER_MISSING = str(missing)
 from bk_model.records import check_column, decode_echo, decode_header
 from bk_top_fields import (JOB_COARSE, JOB_FIELDS, JOB_REF, SEG_BINS,
                            SEG_GATE_ENTRY, SEG_SPAN_ENTRY, TR_GATE_BASE,
                            TR_SPAN_BASE, unpack)
 
 ERRORS_MAX = 200
+REF_LANE   = 32
 PAIRS      = {SEG_SPAN_ENTRY: ENTRY_SLOTS // 2, SEG_GATE_ENTRY: ENTRY_SLOTS // 2,
               SEG_BINS: COARSE_BINS // 2}
 
@@ -47,6 +56,7 @@ class ColumnResult:
     model:    ColumnModel
     dropped:  bool
     expected: list | None
+    xtalk:    object = None     # canceller result of the column
 
 
 class Scoreboard:
@@ -55,8 +65,6 @@ class Scoreboard:
     def __init__(self, env):
         self.env = env
         self.errors = []
-        self.ports = {}
-        self.counters = {}
         self.results = {}
         self.expected = {}
         self.received = {}
@@ -64,6 +72,17 @@ class Scoreboard:
         self.missing_allowed = False
         self.extra_checks = []
         self.reset_stream_state()
+        self._reset_model_state()
+
+    def _reset_model_state(self):
+        """Model state that a reset of the design returns to its initial value."""
+        self.ports = {}
+        self.counters = {lane: Counters() for lane in list(range(32)) + [REF_LANE]}
+        self.canceller = Canceller(num_ch=self.env.num_ch) if Canceller else None
+        self.cal_taken = 0
+        self.next_period = 0
+        self.clears_done = 0
+        self.ref_cycles = {}
 
     def reset_stream_state(self):
         self.upd = defaultdict(list)
@@ -72,7 +91,6 @@ class Scoreboard:
         self.jobs = {}
         self.done_jobs = defaultdict(dict)
         self.col_infos = []
-        self.ports = {}
 
     def error(self, text):
         if len(self.errors) < ERRORS_MAX:
@@ -87,6 +105,7 @@ class Scoreboard:
         """Columns in flight at a reset are abandoned unchecked."""
         self.env.log.info("reset: %d column(s) in flight abandoned",
                           len([c for c in self.env.columns if c.serial not in self.results]))
+        self._reset_model_state()
 
     def on_offer(self, ch, fields):
         self.offers[(ch, fields["bank"])].append(fields["bin"])
@@ -105,9 +124,11 @@ class Scoreboard:
     def on_col_done(self, info):
         self.col_infos.append(info)
 
-    def on_beat(self, beat):
+    def on_beat(self, beat, cycle=None):
         job = unpack(beat["job"], JOB_FIELDS)
         key = (job["col_seq"], job["kind"], job["ch"])
+        if job["kind"] == JOB_REF and job["col_seq"] not in self.ref_cycles:
+            self.ref_cycles[job["col_seq"]] = cycle
         read = self.jobs.get(key)
         if read is None:
             read = JobRead(job=job)
@@ -134,6 +155,12 @@ class Scoreboard:
 
     def _job_done(self, job, read):
         seq = job["col_seq"]
+        if seq in self.results:
+            # the bank of a zoom-only period is read and cleared under the
+            # zoom column's number with drop set; anything else is a repeat
+            if not job["drop"]:
+                self.error(f"column {seq} read again (job kind {job['kind']} ch {job['ch']})")
+            return
         self.env.log.debug("job done: %s, beats per segment %s", job,
                           {seg: len(pairs) for seg, pairs in read.beats.items()})
         if job["kind"] == JOB_COARSE:
@@ -197,27 +224,29 @@ class Scoreboard:
             self.error(f"column {seq}: no sequencer shot fields")
             return
 
-        # events per shot, as the model wants them
-        shots = []
-        for shot in column.shots:
-            events = defaultdict(list)
-            for lane, entries in shot.lanes.items():
-                for offset, ts in entries:
-                    events[lane].append((shot.trig_cycle + offset, ts))
-            if shot.carry_cycle is not None:
-                for lane, ts in shot.carry.items():
-                    events[lane].append((shot.carry_cycle, ts))
-            shots.append(events)
+        # earlier zoom-only periods first, so ports and counters stay in time order
+        period = column.period
+        self.account_periods(period.serial)
+        self.next_period = period.serial + 1
+
+        # events per shot in firing order; zoom shots offer nothing yet
+        sequence = []
+        for shot in period.shots:
+            sequence.append((shot, _shot_events(shot)))
+        shots = [events for shot, events in sequence if not shot.zoom]
+        zoom_ctx = self._zoom_context(period, ctx)
 
         # ingress model on a copy of the port state
         ports = dict(self.ports)
         lanes = []
-        for events in shots:
+        for shot, events in sequence:
             row = {}
+            use = zoom_ctx if shot.zoom else ctx
             for ch in range(num_ch):
-                row[ch] = ingress_shot(ctx, ch, events.get(ch, []), ports.get(ch))
+                row[ch] = ingress_shot(use, ch, events.get(ch, []), ports.get(ch))
                 ports[ch] = row[ch].last_arrival
-            lanes.append(row)
+            if not shot.zoom:
+                lanes.append(row)
 
         # observed offers and admission outcome
         kept = [dict() for _ in shots]
@@ -250,14 +279,22 @@ class Scoreboard:
         model = ColumnModel(ctx, info=ColumnInfo(addr=info["addr"], seq=seq,
                                                  overrun=bool(info["overrun"])),
                             ports=self.ports, counters=self.counters)
-        for index, events in enumerate(shots):
+        index = 0
+        for shot, events in sequence:
+            self._apply_clears(shot.trig_cycle)
+            if shot.zoom:
+                self._zoom_shot(zoom_ctx, events)
+                continue
             channel_events = {ch: events.get(ch, []) for ch in range(num_ch)}
             try:
                 model.add_shot(channel_events, events.get(num_ch, []), observed=kept[index])
             except ValueError as failure:
                 self.error(f"column {seq}: model: {failure}")
+            index += 1
         for text in model.errors:
             self.error(f"column {seq}: {text}")
+        dropped = bool(info["drop"])
+        xtalk = self._cancel(seq, ctx, model, dropped)
 
         # bank read against the model
         for ch in range(num_ch):
@@ -280,24 +317,106 @@ class Scoreboard:
 
         self.env.log.info("column %d checked: %d shots, %d error(s) so far", seq,
                           len(shots), len(self.errors))
-        dropped = bool(info["drop"])
-        expected = None if dropped else model.beats()
+        expected = None
+        if not dropped:
+            try:
+                expected = model.beats()
+            except ValueError as failure:
+                self.error(f"column {seq}: no record prediction: {failure}")
         self.results[seq] = ColumnResult(serial=seq, ctx=ctx, kept=[
             [row[ch] for ch in range(num_ch)] for row in kept], offered=[
             [len(row[ch].offered) for ch in range(num_ch)] for row in lanes],
-            model=model, dropped=dropped, expected=expected)
+            model=model, dropped=dropped, expected=expected, xtalk=xtalk)
         if expected is not None:
             self.expected[seq] = expected
             self._compare_frame(seq)
         for check in self.extra_checks:
             check(self.results[seq])
 
+    # =========================================================================
+    # Zoom shots, counters and the canceller
+    # =========================================================================
+
+    def _zoom_context(self, period, fallback):
+        column = self.env.zoom_column(period)
+        if column is None:
+            return fallback
+        return Context.from_registers(column.regs, self.env.num_ch)
+
+    def _zoom_shot(self, ctx, events):
+        """A zoom shot offers nothing, but runs the order and port checks and their counters."""
+        for ch in range(self.env.num_ch):
+            lane = ingress_shot(ctx, ch, events.get(ch, []), self.ports.get(ch))
+            self.ports[ch] = lane.last_arrival
+            self.counters[ch].order += lane.order_errors
+            self.counters[ch].port += lane.port_errors
+        ref = ref_shot(ctx, events.get(self.env.num_ch, []), self.ports.get(REF_LANE))
+        self.ports[REF_LANE] = ref.last_arrival
+        self.counters[REF_LANE].order += ref.order_errors
+        self.counters[REF_LANE].port += ref.port_errors
+
+    def _apply_clears(self, trig_cycle):
+        """CNT_CLEAR writes before this trigger zero every model counter."""
+        clears = self.env.counter_clears
+        while self.clears_done < len(clears) and clears[self.clears_done] < trig_cycle:
+            for lane in self.counters:
+                self.counters[lane] = Counters()
+            self.clears_done += 1
+
+    def account_periods(self, upto=None):
+        """Counters of the periods without a coarse column before period upto."""
+        periods = self.env.periods
+        upto = len(periods) if upto is None else upto
+        for period in periods[self.next_period:upto]:
+            if period.column is not None:
+                if period.column.serial not in self.results:
+                    self.error(f"period {period.serial}: column {period.column.serial} "
+                               "not checked before a later one")
+                continue
+            ctx = self._zoom_context(period, Context.from_registers(period.regs,
+                                                                    self.env.num_ch))
+            for shot in period.shots:
+                self._apply_clears(shot.trig_cycle)
+                self._zoom_shot(ctx, _shot_events(shot))
+            period.counted = True
+        self.next_period = max(self.next_period, upto)
+
+    def _cancel(self, seq, ctx, model, dropped):
+        """Chain the model's canceller through the columns in order; residuals to the model."""
+        if self.canceller is None:
+            self.error(f"column {seq}: the model has no canceller ({CANCELLER_MISSING}), "
+                       "so records cannot be predicted")
+            return None
+        start = self.ref_cycles.get(seq)
+        writes = self.env.cal_writes
+        while self.cal_taken < len(writes) and (start is None or writes[self.cal_taken][0] < start):
+            self.canceller.calibrate(writes[self.cal_taken][1])
+            self.cal_taken += 1
+        ref_out = corrected_ref(ctx, model.hist.ref)
+        channels = {}
+        for ch in range(self.env.num_ch):
+            out = corrected(ctx, ch, model.hist)
+            channels[ch] = (out, ambient_sum(ctx, out))
+        result = self.canceller.column(ctx, ref_out.lambda_q, ref_out.nodata, channels,
+                                       drop=dropped, no_ref=model.no_ref())
+        model.residuals = result.residuals
+        return result
+
+    def final_counters(self):
+        """Model counters once every period is accounted, by lane."""
+        self.account_periods()
+        self._apply_clears(float("inf") if not self.env.running else self.env.cycle)
+        return {lane: counters.saturated() for lane, counters in self.counters.items()}
+
     def _info_for(self, seq, jobs):
+        # a zoom-only period reports its zoom column with quiet set
         for info in self.col_infos:
-            if info["seq"] == seq:
+            if info["seq"] == seq and not info["quiet"]:
                 return info
         job = next(iter(jobs.values())).job
-        self.error(f"column {seq}: no column-done strobe seen, using the job descriptor")
+        seen = [(info["seq"], info["addr"], info["drop"]) for info in self.col_infos]
+        self.error(f"column {seq}: no column-done strobe seen, using the job descriptor "
+                   f"(column records seen: {seen})")
         return {"addr": job["col_addr"], "seq": seq, "overrun": job["overrun"],
                 "drop": job["drop"], "ctx": job["ctx"], "bank": 0}
 
@@ -421,6 +540,18 @@ class Scoreboard:
         return float(np.mean(values)) if values else float("nan")
 
 
+def _shot_events(shot):
+    """Events of one shot by lane as (arrival cycle, timestamp), as the model wants them."""
+    events = defaultdict(list)
+    for lane, entries in shot.lanes.items():
+        for offset, ts in entries:
+            events[lane].append((shot.trig_cycle + offset, ts))
+    if shot.carry_cycle is not None:
+        for lane, ts in shot.carry.items():
+            events[lane].append((shot.carry_cycle, ts))
+    return events
+
+
 def _finalization(lane, count):
     """Truncation-stream bins of a shot that keeps count offered events."""
     offered = lane.offered
@@ -468,7 +599,7 @@ def _echo_keys(beats):
 
 def _explain_echoes(result, seen, want):
     """Model figures at the bins where received and predicted echoes differ."""
-    from bk_model.peak import ambient_removed
+    from bk_model.peak import matched_filter
     got, expected = _echo_keys(seen), _echo_keys(want)
     texts = []
     ctx = result.ctx
@@ -477,13 +608,10 @@ def _explain_echoes(result, seen, want):
         if a == b:
             continue
         ch, range_bin = key
-        out, amb_sum, _ = result.model.channel_dsp(ch)
-        coarse = 64 + range_bin
-        v = ambient_removed(ctx, out, amb_sum)[coarse]
-        live = int(out.live[coarse])
-        left = live * v * v
-        right = ctx.k * ctx.k * amb_sum * ctx.pre_len * 8
+        _, amb_sum, stream = result.model.channel_stream(ch)
+        filtered = matched_filter(ctx, stream)
         texts.append(f"ch {ch} range bin {range_bin}: received {a}, model {b}; model "
-                     f"lambda {int(out.lambda_q[coarse])}, live {live}, A_sum {amb_sum}, "
-                     f"v {v}, L*v^2 / threshold {left / right if right else float('inf'):.3f}")
+                     f"F {int(filtered.mf[range_bin])}, L {int(filtered.live[range_bin])}, "
+                     f"b {int(filtered.base[range_bin])}, A_sum {amb_sum}, "
+                     f"double_talk {stream.double_talk}")
     return texts

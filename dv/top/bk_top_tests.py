@@ -3,6 +3,7 @@
 # =============================================================================
 
 import json
+import math
 import os
 from pathlib import Path
 
@@ -15,7 +16,8 @@ from bk_model import Context, ambient_gate, ambient_sum, corrected, decode_echo,
 from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_CHAN_EN, REG_CNT_OFFERED, REG_CNT_SEL,
                              REG_COL_DROPS, REG_COLUMNS, REG_CTRL, REG_DITHER,
-                             REG_ID, REG_IRQ_RAW, REG_SHOTS, REG_TIMING,
+                             REG_ID, REG_IRQ_RAW, REG_SHOTS,
+                             REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
                              CTRL_COMMIT)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import ShotStim, TopEnv
@@ -40,8 +42,8 @@ def shots_reg(coarse, zoom=None):
 
 
 def base_regs(shots=SHOTS_DEFAULT, columns=COLUMNS_DEFAULT, g=4, hist_start=512,
-              dead=512, extra=None):
-    regs = {REG_SHOTS: shots_reg(shots), REG_COLUMNS: columns,
+              dead=512, extra=None, zoom=None):
+    regs = {REG_SHOTS: shots_reg(shots, zoom), REG_COLUMNS: columns,
             REG_ADMIT: (1 << 8) | g, REG_TIMING: (dead << 16) | hist_start}
     regs.update(extra or {})
     return regs
@@ -59,6 +61,19 @@ def record_figures(name, figures):
     """Measured figures of a test, for the results table."""
     FIGURES_DIR.mkdir(parents=True, exist_ok=True)
     (FIGURES_DIR / f"{name}.json").write_text(json.dumps(figures, indent=2))
+
+
+async def conclude(env, name=None, figures=None, finish=True):
+    """End-of-test register checks, figures and, unless told not to, the verdict."""
+    env.watchdog(40000)
+    figures = dict(figures or {})
+    try:
+        await env.final_checks(figures=figures)
+    finally:
+        if name is not None:
+            record_figures(name, figures)
+    if finish:
+        env.finish()
 
 
 async def start(dut, seed, regs, backpressure=0.3, dither=True, limit_cycles=200000):
@@ -127,7 +142,7 @@ async def test_quiet_scene(dut):
     record_figures("quiet_scene", {"columns": len(env.frames), "misses": len(missed),
                                    "echoes_on_target_free_channels": len(phantom)})
     env.check(not missed, f"targets missed: {missed[:8]}")
-    env.finish()
+    await conclude(env)
 
 
 # =============================================================================
@@ -150,10 +165,9 @@ async def flood_run(dut, name, seed, flooded):
                        for ch in flooded])
     figures = {"flooded": len(flooded), "kept_per_shot": round(share, 3),
                "per_engine": per_engine, "offered_per_shot": round(float(offered), 3)}
-    record_figures(name, figures)
     dut._log.info("%s: %s", name, figures)
+    await conclude(env, name, figures)
     return env, share
-    env.finish()
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
@@ -178,7 +192,7 @@ async def test_flood_one(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_retro_saturation(dut):
     shots = 4095
-    env = await start(dut, mc.SEED_RETRO, base_regs(shots=shots), dither=False,
+    env = await start(dut, mc.SEED_RETRO, base_regs(shots=shots, zoom=1), dither=False,
                       limit_cycles=shots * 240 + 150000)
     scene = scenes.retro_scene(env.num_ch, retro_ch=2, range_m=30.0, quiet_channels=(9, 20))
     # centre the return in its bin
@@ -201,7 +215,7 @@ async def test_retro_saturation(dut):
                                         "saturated_echoes": len(saturated)})
     env.check(count == 4095, f"retroreflector bin holds {count}, expected 4095")
     env.check(saturated, f"no saturated echo on the retroreflector channel: {echoes}")
-    env.finish()
+    await conclude(env)
 
 
 # =============================================================================
@@ -239,7 +253,7 @@ async def test_trigger_cycle_event(dut):
                                            "column_boundaries_with_carry": boundary})
     env.check(carried > 100 and boundary >= 1,
               f"trigger-cycle events in {carried} shots, {boundary} at column boundaries")
-    env.finish()
+    await conclude(env)
 
 
 # =============================================================================
@@ -269,7 +283,7 @@ async def test_bank_swap_same_bin(dut):
     for seq, result in sorted(env.sb.results.items()):
         count = int(result.model.hist.events[0][0])
         env.check(count > 0, f"column {seq}: no bin-0 events")
-    env.finish()
+    await conclude(env)
 
 
 # =============================================================================
@@ -277,17 +291,21 @@ async def test_bank_swap_same_bin(dut):
 # =============================================================================
 
 async def predicted_strobe(env):
-    """Earliest cycle of the next boundary strobe, from the current column's triggers.
+    """Earliest cycle of the next boundary strobe, from the current period's triggers.
 
     With dither off the next trigger comes at least 112 cycles after the last
     one. A boundary that is held later makes a miss, which the context model
     still predicts exactly, and the variant is tried again at the next one.
+    A period holds the coarse shots of its column and, from the third period
+    of a run, the zoom shots of the column two periods back.
     """
-    column = env.columns[-1]
-    shots = Context.from_registers(column.regs, env.num_ch).shots_coarse
-    while len(env.columns[-1].shots) < shots:
+    period = env.periods[-1]
+    coarse = Context.from_registers(period.regs, env.num_ch).shots_coarse
+    target = env.zoom_column(period)
+    zoom = Context.from_registers(target.regs, env.num_ch).shots_zoom if target else 0
+    while len(env.periods[-1].shots) < coarse + zoom:
         await env.clocks(1)
-    return env.columns[-1].shots[-1].trig_cycle + 112 - 2
+    return env.periods[-1].shots[-1].trig_cycle + 112 - 2
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
@@ -337,7 +355,7 @@ async def test_commit_on_boundary(dut):
         "strobes": [cycle for cycle, _ in env.strobes]})
     env.check(len(hits) == len(variants), f"variants not aligned with a strobe: {tries}")
     env.check(not wrong, f"columns whose shot count is not their context's: {wrong}")
-    env.finish()
+    await conclude(env)
 
 
 # =============================================================================
@@ -364,7 +382,7 @@ async def test_host_stall_drop(dut):
     env.check(raw >> IRQ_COL_DROP & 1, "COL_DROP interrupt not raised")
     last = max(env.sb.expected)
     env.check(last in env.sb.received, "the columns after the stall are not delivered")
-    env.finish()
+    await conclude(env)
 
 
 # =============================================================================
@@ -415,7 +433,7 @@ async def test_stop_abort_reenable(dut):
     env.check(aborted_drops >= 1, "abort dropped no column")
     after = [seq for seq in range(started, len(env.columns)) if seq not in env.sb.received]
     env.check(not after, f"columns {after} after re-enable not delivered")
-    env.finish()
+    await conclude(env)
 
 
 # =============================================================================
@@ -467,7 +485,7 @@ async def test_reset_mid_traffic(dut):
     await env.enable(mc_source(env, scene, mc.SEED_RESET + 1000))
     await env.run_columns(2, 12000 + 3 * CYCLES_COLUMN, DRAIN_CYCLES)
     env.check(len(env.frames) >= 2, f"{len(env.frames)} columns delivered after reset")
-    env.finish()
+    await conclude(env)
 
 
 # =============================================================================
@@ -526,7 +544,7 @@ async def _pre_gate_ambient(dut, name, seed, stride, columns):
                   100 * error, 100 * spread, 100 * error_plain)
     env.check(not bound_errors, f"A_sum outside the float bound: {bound_errors[:4]}")
     env.check(abs(error) < 0.05, f"ambient mean error {error:.3f}")
-    env.finish()
+    await conclude(env)
 
 
 def _without_entries(hist, ch):
@@ -574,7 +592,7 @@ async def test_flood_echo_live_floor(dut):
         "model_found": tally["model"][0], "model_phantom": len(tally["model"][1])})
     env.check(not low_live, f"echoes on bins under the live floor: {low_live[:4]}")
     env.check(found == total, f"100 m echo found in {found} of {total} channel-columns")
-    env.finish()
+    await conclude(env)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
@@ -594,7 +612,7 @@ async def test_clear_many_columns(dut):
                                           "span_entries_per_column": entries})
     env.check(len(env.sb.results) >= 8, f"{len(env.sb.results)} columns checked")
     env.check(min(trunc) > 0 and min(entries) > 0, "a column without truncations or entries")
-    env.finish()
+    await conclude(env)
 
 
 @cocotb.test(timeout_time=60, timeout_unit="ms")
@@ -615,7 +633,7 @@ async def test_context_in_flight(dut):
     seen = [len(column.shots) for column in env.columns[:3]]
     record_figures("context_in_flight", {"shots_per_column": seen})
     env.check(seen == [SHOTS_DEFAULT, 96, 96], f"shots per column {seen}")
-    env.finish()
+    await conclude(env)
 
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
@@ -639,7 +657,7 @@ async def test_stop_disable_channel(dut):
     await env.run_columns(first_run + 2, 3 * CYCLES_COLUMN, DRAIN_CYCLES)
     env.check(len(env.frames) == len(env.columns),
               f"{len(env.frames)} columns delivered of {len(env.columns)}")
-    env.finish()
+    await conclude(env)
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
@@ -658,7 +676,7 @@ async def test_bright_saturated_echo(dut):
         near = [e for e in echoes if abs(echo_bins(e) - want) <= 1]
         env.check(near, f"column {seq}: bright target not reported ({echoes})")
         env.check(any(e.saturated for e in near), f"column {seq}: echo not flagged saturated")
-    env.finish()
+    await conclude(env)
 
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
@@ -682,4 +700,466 @@ async def test_late_gate(dut):
             out = corrected(result.ctx, ch, result.model.hist)
             env.check(ambient_sum(result.ctx, out) > 0, f"ch {ch}: no pre-pulse ambient")
             env.check(result.model.hist.gate[ch].sum() > 0, f"ch {ch}: no gate entry records")
+    await conclude(env)
+
+
+# =============================================================================
+# 11 Detection rule: false echoes and the strongest echo
+# =============================================================================
+
+K_DEFAULT       = 0x50
+TAIL_K5         = 2.9e-7       # one-sided Gaussian tail at k = 5, datapath 6.6
+RANGE_BINS      = 704
+XT_RANGE        = 32
+
+
+def poisson_limit(mean, probability=1e-3):
+    """Smallest count m with P(X > m) below probability for a Poisson mean."""
+    term = math.exp(-mean)
+    total = term
+    count = 0
+    while 1.0 - total >= probability:
+        count += 1
+        term *= mean / count
+        total += term
+    return count
+
+
+def all_echoes(env):
+    """(sequence, channel, echo) of every received echo."""
+    return [(seq, ch, echo) for seq, per_channel in echoes_of(env).items()
+            for ch, echoes in per_channel.items() for echo in echoes]
+
+
+async def false_echo_run(dut, name, seed, rate_mcps, columns):
+    regs = base_regs(shots=128, columns=4)
+    regs[REG_SHOTS] = shots_reg(128, ZOOM_SHORT)
+    env = await start(dut, seed, regs, limit_cycles=(columns + 4) * 40000)
+    scene = scenes.dark_scene(env.num_ch, rate_mcps)
+    await env.enable(mc_source(env, scene, seed))
+    await env.run_columns(columns, (columns + 2) * CYCLES_COLUMN, DRAIN_CYCLES)
+    channel_columns = len(env.frames) * env.num_ch
+    echoes = all_echoes(env)
+    bound = TAIL_K5 * RANGE_BINS * channel_columns
+    limit = poisson_limit(bound)
+    figures = {"ambient_mcps": rate_mcps, "channel_columns": channel_columns,
+               "false_echoes": len(echoes), "per_channel_column": len(echoes) / max(1, channel_columns),
+               "specified_mean": bound, "allowed": limit,
+               "first": [(seq, ch, echo_bins(echo)) for seq, ch, echo in echoes[:8]]}
+    env.check(channel_columns >= columns * env.num_ch,
+              f"{channel_columns} channel-columns received")
+    env.check(len(echoes) <= limit,
+              f"{len(echoes)} false echoes in {channel_columns} channel-columns, at most "
+              f"{limit} for a mean of {bound:.3g} at the specified {TAIL_K5:g} per bin")
+    await conclude(env, name, figures)
+
+
+# zoom shots offer nothing yet, so runs that do not need them keep them short
+ZOOM_SHORT = 16
+
+# columns that fit in about three minutes of simulation
+FALSE_ECHO_COLUMNS_QUIET  = 10
+FALSE_ECHO_COLUMNS_BRIGHT = 6
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_false_echo_quiet(dut):
+    """No target at 2 Mcps on every channel: false echoes against the rate of section 6.6."""
+    await false_echo_run(dut, "false_echo_quiet", mc.SEED_FALSE_QUIET, scenes.QUIET_MCPS,
+                         FALSE_ECHO_COLUMNS_QUIET)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_false_echo_bright(dut):
+    """No target at 20 Mcps on every channel: false echoes against the rate of section 6.6."""
+    await false_echo_run(dut, "false_echo_bright", mc.SEED_FALSE_BRIGHT, scenes.BRIGHT_MCPS,
+                         FALSE_ECHO_COLUMNS_BRIGHT)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_strongest_100m(dut):
+    """At 20 Mcps a target at 100 m is the strongest echo of its channel in every column."""
+    regs = base_regs(shots=128, columns=4)
+    regs[REG_SHOTS] = shots_reg(128, ZOOM_SHORT)
+    env = await start(dut, mc.SEED_STRONGEST_100M, regs, limit_cycles=250000)
+    scene = scenes.target_scene(env.num_ch, scenes.BRIGHT_MCPS, 100.0)
+    await env.enable(mc_source(env, scene, mc.SEED_STRONGEST_100M))
+    await env.run_columns(4, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+    want = expected_bin(scene, 0, 100.0) - 64
+    weak, missing = [], []
+    for seq, per_channel in echoes_of(env).items():
+        for ch in range(env.num_ch):
+            echoes = per_channel.get(ch, [])
+            near = [e for e in echoes if abs(echo_bins(e) - want) <= 2]
+            if not near:
+                missing.append((seq, ch, [echo_bins(e) for e in echoes]))
+                continue
+            strongest = max(echoes, key=lambda e: e.intensity)
+            if strongest not in near:
+                weak.append((seq, ch, echo_bins(strongest), strongest.intensity,
+                             max(e.intensity for e in near)))
+    figures = {"channel_columns": len(env.frames) * env.num_ch, "missing": len(missing),
+               "not_strongest": len(weak)}
+    env.check(not missing, f"100 m target missing in {len(missing)} channel-columns: "
+                           f"{missing[:4]}")
+    env.check(not weak, f"100 m target not the strongest echo: {weak[:4]}")
+    await conclude(env, "strongest_100m", figures)
+
+
+# =============================================================================
+# 12 Sequencer: interleave, laser idle and the per-column rate limit
+# =============================================================================
+
+def dim_scene(num_ch):
+    """Little light, so the run costs the simulator and not the monitor."""
+    channels = {ch: mc.Channel(ambient_mcps=0.1, targets=[mc.Target(40.0, photons=0.5)])
+                for ch in range(num_ch)}
+    return mc.Scene(channels=channels)
+
+
+def interleaved_gaps(env, run_index=0):
+    """Trigger gaps beyond 112 + d in periods that carry both passes."""
+    from bk_top_env import dithers
+    run = env.runs[run_index]
+    draws = dithers(run)
+    cycles = [cycle for cycle, _ in run.triggers]
+    full = {shot.trig_cycle for period in env.periods
+            if period.run == run_index and period.column is not None
+            and env.zoom_column(period) is not None for shot in period.shots}
+    late = []
+    for index in range(1, len(cycles)):
+        if cycles[index] in full and cycles[index - 1] in full:
+            extra = cycles[index] - cycles[index - 1] - 112 - draws[index - 1]
+            if extra:
+                late.append((cycles[index], extra))
+    return late, len(full)
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def test_laser_never_idles(dut):
+    """128 coarse and 128 zoom shots, four columns, two sweeps and the wrap, dither on."""
+    columns = 4
+    env = await start(dut, mc.SEED_LASER_SWEEP, base_regs(shots=128, columns=columns),
+                      limit_cycles=(3 * columns + 4) * 31000)
+    await env.enable(mc_source(env, dim_scene(env.num_ch), mc.SEED_LASER_SWEEP))
+    await env.run_columns(2 + 2 * columns + 1, (2 * columns + 4) * 31000, DRAIN_CYCLES)
+    late, measured = interleaved_gaps(env)
+    figures = {"triggers_measured": measured, "late_triggers": len(late),
+               "idle_in_interleave": sum(extra for _, extra in late),
+               "first_late": late[:6]}
+    env.check(measured >= 2 * columns * 256, f"only {measured} interleaved triggers")
+    env.check(not late, f"{len(late)} triggers late while both passes run: {late[:6]}")
+    await conclude(env, "laser_never_idles", figures)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_column_count_change(dut):
+    """A commit changes the column count in mid-run; addresses and zoom passes follow."""
+    regs = base_regs(shots=48, columns=4)
+    regs[REG_SHOTS] = shots_reg(48, 48)
+    env = await start(dut, mc.SEED_COLUMN_CHANGE, regs, limit_cycles=500000)
+    await env.enable(mc_source(env, dim_scene(env.num_ch), mc.SEED_COLUMN_CHANGE))
+    await env.wait_columns_started(5, 8 * CYCLES_COLUMN)
+    await env.write(REG_COLUMNS, 3)
+    await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+    await env.wait_columns_started(10, 8 * CYCLES_COLUMN)
+    await env.write(REG_COLUMNS, 6)
+    await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+    await env.run_columns(17, 10 * CYCLES_COLUMN, DRAIN_CYCLES)
+    addresses = [column.shots[0].column for column in env.columns if column.shots]
+    await conclude(env, "column_count_change", {"addresses": addresses})
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_few_columns(dut):
+    """Column counts 1, 2 and 3: the rate limit may hold the trigger but is never exceeded."""
+    env = await start(dut, mc.SEED_FEW_COLUMNS, base_regs(shots=40, columns=1),
+                      limit_cycles=900000)
+    source = mc_source(env, dim_scene(env.num_ch), mc.SEED_FEW_COLUMNS)
+    started = 0
+    for count in (1, 2, 3):
+        if count > 1:
+            await env.write(REG_COLUMNS, count)
+            await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+            await env.write(REG_CTRL, 1)
+        else:
+            await env.enable(source)
+        started += 6
+        await env.run_columns(started, 12 * CYCLES_COLUMN, DRAIN_CYCLES)
+        started = len(env.columns)
+    from bk_top_env import trigger_timing
+    timing = trigger_timing(env.runs)
+    figures = {"idle_per_run": timing["per_run"],
+               "triggers_per_column": {c: len(t) for c, t in timing["by_column"].items()}}
+    await conclude(env, "few_columns", figures)
+
+
+# =============================================================================
+# 13 Crosstalk canceller
+# =============================================================================
+
+def xt_ctrl(range_bins=XT_RANGE, adapt=1, hold=4, dt_gain=0x08):
+    return (dt_gain << 24) | (hold << 16) | (adapt << 8) | range_bins
+
+
+def xt_step(mu=0x2000, eps=0x0100):
+    return (eps << 16) | mu
+
+
+def near_echoes(env, seqs, limit=XT_RANGE):
+    """Received echoes inside the first limit range bins, by column."""
+    found = []
+    for seq, per_channel in echoes_of(env).items():
+        if seq in seqs:
+            for ch, echoes in per_channel.items():
+                found += [(seq, ch, echo_bins(e)) for e in echoes if echo_bins(e) < limit]
+    return found
+
+
+async def glass_run(dut, seed, scene_of, columns, cal_columns, shots=64, extra=None,
+                    limit_cycles=None, before_run=None):
+    regs = base_regs(shots=shots, columns=4, extra=extra)
+    regs[REG_SHOTS] = shots_reg(shots, ZOOM_SHORT)
+    env = await start(dut, seed, regs,
+                      limit_cycles=limit_cycles or (columns + 4) * CYCLES_COLUMN)
+    scene = scene_of(env.num_ch)
+    await env.calibrate(cal_columns)
+    if before_run is not None:
+        await before_run(env)
+    await env.enable(mc_source(env, scene, seed))
+    return env, scene
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_xt_glass_calibrate(dut):
+    """Calibration over target-free columns, then the glass return is cancelled."""
+    cal = 4
+    env, _ = await glass_run(dut, mc.SEED_XT_GLASS,
+                             lambda n: scenes.glass_scene(n, 0.25), 10, cal)
+    await env.run_columns(10, 12 * CYCLES_COLUMN, DRAIN_CYCLES)
+    before = near_echoes(env, range(cal))
+    after = near_echoes(env, range(cal, len(env.columns)))
+    figures = {"glass_echoes_during_calibration": len(before),
+               "near_echoes_after": len(after), "columns": len(env.frames)}
+    env.check(before, "the glass return gave no echo before the canceller learned it")
+    env.check(not after, f"echoes in the first {XT_RANGE} bins after calibration: {after[:6]}")
+    await conclude(env, "xt_glass_calibrate", figures)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_xt_frozen(dut):
+    """With adaptation off after calibration the weights stay as calibrated."""
+    cal = 3
+    env, _ = await glass_run(dut, mc.SEED_XT_FROZEN,
+                             lambda n: scenes.glass_scene(n, 0.3), 9, cal)
+    await env.wait_columns_started(cal + 1, 6 * CYCLES_COLUMN)
+    await env.write(REG_XT_CTRL, xt_ctrl(adapt=0))
+    await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+    await env.run_columns(9, 10 * CYCLES_COLUMN, DRAIN_CYCLES)
+    results = [env.sb.results[seq] for seq in sorted(env.sb.results)]
+    frozen = [r for r in results if not r.ctx.xt_adapt and r.xtalk is not None]
+    calibrated = next((r.xtalk.weights for r in results
+                       if r.xtalk is not None and r.xtalk.cal_done), None)
+    await conclude(env, "xt_frozen", {"frozen_columns": len(frozen)}, finish=False)
+    env.check(frozen, "no column ran with adaptation off")
+    if calibrated is not None and env.weights:
+        moved = [ch for ch, taps in env.weights.items()
+                 if taps != [int(w) for w in calibrated[ch]]]
+        env.check(not moved, f"weights moved after calibration with adaptation off: {moved}")
     env.finish()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_xt_near_target(dut):
+    """A target inside the crosstalk region freezes its channel and is still detected."""
+    cal = 3
+    near = [ch for ch in (1, 6, 13, 22, 30)]
+    env, scene = await glass_run(dut, mc.SEED_XT_NEAR_TARGET,
+                                 lambda n: scenes.glass_scene(n, 0.25), 10, cal)
+    near = [ch for ch in near if ch < env.num_ch]
+    await env.wait_columns_started(cal + 1, 6 * CYCLES_COLUMN)
+    for ch in near:
+        scene.channels[ch].targets = [mc.Target(3.0, photons=0.5)]
+    first_with_target = len(env.columns) + 1
+    await env.run_columns(10, 10 * CYCLES_COLUMN, DRAIN_CYCLES)
+    want = expected_bin(scene, 0, 3.0) - 64
+    flagged, missed = [], []
+    for seq, per_channel in echoes_of(env).items():
+        if seq < first_with_target:
+            continue
+        for ch in near:
+            echoes = [e for e in per_channel.get(ch, []) if abs(echo_bins(e) - want) <= 2]
+            if not echoes:
+                missed.append((seq, ch))
+            elif not all(e.double_talk for e in per_channel.get(ch, [])):
+                flagged.append((seq, ch))
+    held = [r.xtalk.weights for seq, r in sorted(env.sb.results.items())
+            if seq == first_with_target - 1 and r.xtalk is not None]
+    await conclude(env, "xt_near_target", {"missed": len(missed), "unflagged": len(flagged)},
+                   finish=False)
+    env.check(not missed, f"near target not detected: {missed[:6]}")
+    env.check(not flagged, f"records of a frozen channel without double_talk: {flagged[:6]}")
+    if held and env.weights:
+        moved = [ch for ch in near if env.weights[ch] != [int(w) for w in held[0][ch]]]
+        env.check(not moved, f"channels with a near target adapted: {moved}")
+    env.finish()
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def test_xt_wide_object(dut):
+    """A wide object at 2.4 m, 0.2 photons per shot, held over 40 columns and still found."""
+    cal, held = 3, 40
+    # 128 shots, the shot count of the requirements' targets: at 64 shots the
+    # object gives about ten counts, under the k = 5 threshold even unfrozen
+    env, scene = await glass_run(dut, mc.SEED_XT_WIDE_OBJECT,
+                                 lambda n: scenes.glass_scene(n, 0.25), cal + held + 2, cal,
+                                 shots=128, limit_cycles=(cal + held + 6) * CYCLES_COLUMN)
+    await env.wait_columns_started(cal + 1, 6 * CYCLES_COLUMN)
+    for light in scene.channels.values():
+        light.targets = [mc.Target(2.4, photons=0.2)]
+    first = len(env.columns) + 1
+    await env.run_columns(first + held, (held + 4) * CYCLES_COLUMN, DRAIN_CYCLES)
+    want = expected_bin(scene, 0, 2.4) - 64
+    received = echoes_of(env)
+    last = max(received)
+    found = [ch for ch in range(env.num_ch)
+             if any(abs(echo_bins(e) - want) <= 2 for e in received[last].get(ch, []))]
+    per_column = {seq: sum(1 for ch in range(env.num_ch)
+                           if any(abs(echo_bins(e) - want) <= 2 for e in received[seq].get(ch, [])))
+                  for seq in sorted(received) if seq >= first}
+    figures = {"columns_with_object": last - first + 1, "found_in_last": len(found),
+               "found_per_column": per_column}
+    env.check(last - first + 1 >= held, f"object held over {last - first + 1} columns")
+    env.check(len(found) == env.num_ch,
+              f"object found on {len(found)} of {env.num_ch} channels in the last column")
+    await conclude(env, "xt_wide_object", figures)
+
+
+@cocotb.test(timeout_time=3000, timeout_unit="ms")
+async def test_xt_long_glass(dut):
+    """A perfectly predicted glass return over 100 columns: false echoes in the first R bins."""
+    cal, columns = 4, 100
+    env, _ = await glass_run(dut, mc.SEED_XT_LONG_GLASS,
+                             lambda n: scenes.glass_scene(n, 0.25), columns + cal, cal,
+                             shots=32, limit_cycles=(columns + cal + 6) * CYCLES_COLUMN)
+    await env.run_columns(cal + columns, (columns + cal + 2) * CYCLES_COLUMN, DRAIN_CYCLES)
+    after = near_echoes(env, range(cal, len(env.columns)))
+    channel_columns = (len(env.frames) - cal) * env.num_ch
+    bound = TAIL_K5 * XT_RANGE * channel_columns
+    limit = poisson_limit(bound)
+    figures = {"channel_columns": channel_columns, "near_echoes": len(after),
+               "specified_mean": bound, "allowed": limit}
+    env.check(len(after) <= limit, f"{len(after)} echoes in the first {XT_RANGE} bins over "
+                                   f"{channel_columns} channel-columns, at most {limit}")
+    await conclude(env, "xt_long_glass", figures)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_xt_ranges(dut):
+    """Echoes on the matched-filter output at several ranges and ambient loads."""
+    ranges = (4.0, 30.0, 90.0, 170.0)
+    loads = (scenes.QUIET_MCPS, scenes.BRIGHT_MCPS)
+    regs = base_regs(shots=128, columns=4)
+    regs[REG_SHOTS] = shots_reg(128, ZOOM_SHORT)
+    env = await start(dut, mc.SEED_XT_RANGES, regs, limit_cycles=300000)
+    channels = {}
+    for ch in range(env.num_ch):
+        channels[ch] = mc.Channel(ambient_mcps=loads[(ch // 4) % 2],
+                                  targets=[mc.Target(ranges[ch % 4], photons=1.0)])
+    scene = mc.Scene(channels=channels)
+    await env.enable(mc_source(env, scene, mc.SEED_XT_RANGES))
+    await env.run_columns(4, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+    missed = []
+    for seq, per_channel in echoes_of(env).items():
+        for ch in range(env.num_ch):
+            want = expected_bin(scene, ch, ranges[ch % 4]) - 64
+            if not any(abs(echo_bins(e) - want) <= 2 for e in per_channel.get(ch, [])):
+                missed.append((seq, ch, ranges[ch % 4], loads[(ch // 4) % 2]))
+    env.check(not missed, f"targets missed: {missed[:6]}")
+    await conclude(env, "xt_ranges", {"missed": len(missed)})
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_xt_large_mu(dut):
+    """mu near 2 with a large reference regressor keeps the weights bounded."""
+    def scene_of(num_ch):
+        scene = scenes.glass_scene(num_ch, 0.5)
+        scene.ref_photons = 400.0
+        return scene
+    extra = {REG_XT_STEP: xt_step(mu=0xFFFF, eps=1)}
+    env, _ = await glass_run(dut, mc.SEED_XT_LARGE_MU, scene_of, 8, 3, extra=extra)
+    await env.run_columns(8, 10 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await conclude(env, "xt_large_mu", {}, finish=False)
+    railed = [(ch, taps) for ch, taps in env.weights.items()
+              if any(w in (-32768, 32767) for w in taps)]
+    env.check(not railed, f"weights at the format limit: {railed[:3]}")
+    env.finish()
+
+
+# =============================================================================
+# 14 DSP time and counters
+# =============================================================================
+
+COLUMN_PERIOD = 28672
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dsp_worst_column(dut):
+    """Four echoes on every channel: bank release to the last record within a column period."""
+    regs = base_regs(shots=128, columns=4)
+    regs[REG_SHOTS] = shots_reg(128, ZOOM_SHORT)
+    env = await start(dut, mc.SEED_DSP_WORST, regs, limit_cycles=300000)
+    scene = scenes.four_echo_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, mc.SEED_DSP_WORST))
+    await env.run_columns(4, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+    spans, short = {}, []
+    for seq, (_, end) in sorted(env.record_marks.items()):
+        start_cycle = env.sb.ref_cycles.get(seq)
+        if start_cycle is not None and end is not None:
+            spans[seq] = end - start_cycle
+    for seq, per_channel in echoes_of(env).items():
+        count = sum(len(echoes) for echoes in per_channel.values())
+        if count != 4 * env.num_ch:
+            short.append((seq, count))
+    figures = {"dsp_cycles": spans, "worst": max(spans.values(), default=None),
+               "column_period": COLUMN_PERIOD, "columns_not_full": short}
+    env.check(spans, "no column timed")
+    env.check(all(span <= COLUMN_PERIOD for span in spans.values()),
+              f"DSP time over the column period: {spans}")
+    env.check(not short, f"columns without four echoes on every channel: {short}")
+    await conclude(env, "dsp_worst_column", figures)
+
+
+def early_source(env, seed):
+    """Quiet light that ends 9,000 LSB into the shot, so the shot's tail is free of events."""
+    scene = scenes.quiet_scene(env.num_ch)
+    scene.span_lsb = 9000
+    for light in scene.channels.values():
+        light.targets = [t for t in light.targets if t.range_m < 40.0]
+    return mc_source(env, scene, seed)
+
+
+async def clear_in_tail(env):
+    """CNT_CLEAR 100 cycles after the next trigger, where no counter can move."""
+    count = len(env.shots)
+    while len(env.shots) == count:
+        await env.clocks(1)
+    await env.write_at(env.shots[-1].trig_cycle + 100, REG_CNT_CLEAR, 1)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_counter_clear(dut):
+    """CNT_CLEAR in mid-run and in the last shot before a bank swap; counters against the model."""
+    regs = base_regs(shots=64, columns=4)
+    env = await start(dut, mc.SEED_COUNTER_CLEAR, regs, limit_cycles=400000)
+    await env.enable(early_source(env, mc.SEED_COUNTER_CLEAR))
+    await env.wait_columns_started(3, 4 * CYCLES_COLUMN)
+    await env.clocks(1500)
+    await clear_in_tail(env)
+
+    # the last shot of a period, so the next trigger swaps the banks
+    while len(env.periods[-1].shots) < 127:
+        await env.clocks(8)
+    await clear_in_tail(env)
+    await env.run_columns(6, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await conclude(env, "counter_clear", {"clears": env.counter_clears})

@@ -22,6 +22,19 @@ TB         = DV / "tb" / "tb_top.sv"
 
 # longest first, so parallel workers finish together
 TESTS = [
+    "test_laser_never_idles",
+    "test_false_echo_quiet",
+    "test_false_echo_bright",
+    "test_few_columns",
+    "test_column_count_change",
+    "test_dsp_worst_column",
+    "test_strongest_100m",
+    "test_xt_glass_calibrate",
+    "test_xt_near_target",
+    "test_xt_frozen",
+    "test_xt_ranges",
+    "test_xt_large_mu",
+    "test_counter_clear",
     "test_retro_saturation",
     "test_quiet_scene",
     "test_flood_all",
@@ -67,18 +80,32 @@ def _run(testcase, num_ch=NUM_CH, **options):
         extra_env=_environment(testcase, num_ch), test_dir=test_dir, **options)
 
 
+# Runs of many columns, marked long: the canceller's hold-over over 40 columns
+# and the glass return over 100 columns, at 8 channels to keep the DSP short.
+LONG = {"test_laser_never_idles", "test_false_echo_quiet", "test_false_echo_bright",
+        "test_xt_wide_object", "test_xt_long_glass"}
+
+
 # Failing tests stay in the suite, each listed in the README's known issues.
 KNOWN_FAILING = {
     "test_pre_gate_ambient": "16 samples give a standard error near 2.2%, so the "
                              "5% check on their mean fails by chance",
+    "test_xt_near_target": "a 3 m target that appears in mid-column is partly learned "
+                           "before the freeze rules fire, and one channel-column misses it "
+                           "(the model agrees)",
+    "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
+                           "found on 2 to 6 of 8 channels per column at 128 shots, not on "
+                           "all (the model agrees)",
 }
 
 
-def _params():
-    for name in TESTS:
+def _params(names=None):
+    for name in TESTS if names is None else names:
         marks = []
         if name in KNOWN_FAILING:
             marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
+        if name in LONG:
+            marks.append(pytest.mark.long)
         yield pytest.param(name, marks=marks, id=name)
 
 
@@ -89,13 +116,17 @@ def test_top(testcase):
 
 # the layout configuration, two engines of four channels
 TESTS_8CH = [
+    "test_xt_long_glass",
+    "test_xt_wide_object",
     "test_quiet_scene",
     "test_flood_one",
     "test_stop_abort_reenable",
     "test_host_stall_drop",
+    "test_counter_clear",
+    "test_xt_glass_calibrate",
 ]
 
 
-@pytest.mark.parametrize("testcase", TESTS_8CH)
+@pytest.mark.parametrize("testcase", list(_params(TESTS_8CH)))
 def test_top_8ch(testcase):
     _run(testcase, num_ch=8)

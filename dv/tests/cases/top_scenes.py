@@ -2,12 +2,16 @@
 # top_scenes.py : light scenes of the top-level tests
 # =============================================================================
 
-from stim.photon_mc import Channel, Scene, Target
+from stim.photon_mc import Channel, Glass, Scene, Target
 
 SUNLIGHT_MCPS  = 100.0   # full sunlight on the SPAD
 BRIGHT_MCPS    = 20.0    # ambient of the 20 Mcps target
 QUIET_MCPS     = 2.0
 QUIET_RANGES_M = (15.0, 60.0, 120.0, 190.0)
+
+# cover glass two coarse bins after the emission, inside the canceller's 32 bins
+GLASS_DELAY_LSB    = 32
+FOUR_ECHO_RANGES_M = (20.0, 55.0, 100.0, 160.0)
 
 
 def quiet_scene(num_ch, hist_start=512):
@@ -52,4 +56,36 @@ def late_gate_scene(num_ch, gated, near_m=5.0, far_m=60.0):
         if ch in gated:
             targets.insert(0, Target(near_m, photons=2.0))
         channels[ch] = Channel(ambient_mcps=QUIET_MCPS, targets=targets)
+    return Scene(channels=channels)
+
+
+def dark_scene(num_ch, rate_mcps):
+    """Ambient light only, no target on any channel."""
+    channels = {ch: Channel(ambient_mcps=rate_mcps) for ch in range(num_ch)}
+    return Scene(channels=channels)
+
+
+def target_scene(num_ch, rate_mcps, range_m, photons=1.0):
+    """The same target on every channel over uniform ambient."""
+    channels = {ch: Channel(ambient_mcps=rate_mcps, targets=[Target(range_m, photons=photons)])
+                for ch in range(num_ch)}
+    return Scene(channels=channels)
+
+
+def glass_scene(num_ch, photons, rate_mcps=QUIET_MCPS, delay_lsb=GLASS_DELAY_LSB,
+                targets=None):
+    """Cover-glass return on every channel, with optional targets per channel."""
+    channels = {}
+    for ch in range(num_ch):
+        light = Channel(ambient_mcps=rate_mcps, glass=Glass(photons, delay_lsb))
+        light.targets = list((targets or {}).get(ch, []))
+        channels[ch] = light
+    return Scene(channels=channels)
+
+
+def four_echo_scene(num_ch, rate_mcps=QUIET_MCPS):
+    """Four well separated targets on every channel, each bright enough to report."""
+    channels = {ch: Channel(ambient_mcps=rate_mcps,
+                            targets=[Target(r, photons=0.6) for r in FOUR_ECHO_RANGES_M])
+                for ch in range(num_ch)}
     return Scene(channels=channels)
