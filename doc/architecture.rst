@@ -37,11 +37,21 @@ over two histogram engines.
                                     +-----------+    +----+----+
    +----------+                                           |
    | shot seq |--> laser trigger, column            +----v----+
-   +----------+                                     |  peak   |
+   +----------+                                     | xtalk   |<--+
+                                                    | canceller|  |
+                                                    +----+----+   |  +-----------+
+                                                         |        +->| MAC array |
+                                                    +----v----+   |  |  32 lanes |
+                                                    | matched |<--+  +-----------+
+                                                    | filter  |
                                                     +----+----+
-   APB4 <--> +------+                                    |
-             | host |<-----------------------------------+
-   AXIS <----+------+   records, contexts, interrupts
+                                                    +----v----+
+                                                    |  peak   |
+                                                    +----+----+
+   APB4 or   +------+                                    |
+   AXI4-Lite | host |<-----------------------------------+
+   <-------->+------+   records, contexts, interrupts
+   AXIS or AXI4 DMA <--- records (and histogram export in the DMA variant)
 
 2 Units
 =======
@@ -70,25 +80,40 @@ The units and their top modules are listed below.
                                               ``bk_cordic_ln`` lanes, ambient
 6    DSP scheduler          ``bk_dsp_sched``  bank hand-off, job order, bank
                                               reader
-7    Peak detector          ``bk_peak``       threshold, non-maximum
-                                              suppression, echo list, coarse
-                                              records
-8    Host side              ``bk_host``       registers, shadow commit,
+7    Crosstalk canceller    ``bk_xtalk``      regressor and normalized steps
+                                              from the reference job,
+                                              prediction and subtraction in
+                                              the first ``R`` range bins,
+                                              freeze detectors, calibration,
+                                              adaptation batch
+8    Folded MAC array       ``bk_mac_arb``    32 pipelined 16 x 16 lanes with
+                                              accumulators and adder trees,
+                                              shared by the matched filter
+                                              (``bk_mfilt``) and the canceller
+9    Peak detector          ``bk_peak``       count-domain threshold on the
+                                              matched-filter output,
+                                              non-maximum suppression, echo
+                                              list, coarse records
+10   Host side              ``bk_host``       registers, shadow commit,
                                               contexts, interrupts, counters,
-                                              record buffer
+                                              record buffer, and in the
+                                              host-attached variant the
+                                              AXI4-Lite slave, DMA rings and
+                                              histogram export
 ===  =====================  ================  ==================================
 
-The folded MAC array, the crosstalk canceller, the zoom planner and the range
-estimator are not part of this release. The DSP stream passes from the
-pile-up unit straight to the peak detector, which runs on the corrected rates
-and reports coarse-only records.
+The zoom planner and the range estimator are not part of this release, and
+while no zoom plan exists the zoom shots of the interleave offer no event.
+The DSP stream passes from the pile-up unit through the canceller and the
+matched filter to the peak detector, which reports coarse-only records.
 
 3 Column pipeline
 =================
 
-A column period is the coarse pass of one column. Each engine has two banks.
-Period ``k`` accumulates into bank ``k mod 2`` while the DSP path reads and
-clears bank ``(k - 1) mod 2``. The first trigger of period ``k + 1`` waits until
+Period ``k`` holds the coarse pass of column ``k`` interleaved shot by shot
+with the zoom pass of column ``k - 2`` (datapath section 2.2). Each engine
+has two banks. Period ``k`` accumulates into bank ``k mod 2`` while the DSP
+path reads and clears bank ``(k - 1) mod 2``. The first trigger of period ``k + 1`` waits until
 that bank is cleared, so nothing is ever overwritten or half processed.
 
 Every column is bound to a context, the committed configuration current when
@@ -97,9 +122,12 @@ never the live registers. At most four contexts are alive, and a commit waits
 while none is free.
 
 The DSP work for a column is fixed except for the number of echoes. At 32
-channels it is the reference job (32 reads) and 32 coarse jobs of 416 beats
-each (two entry segments of 16 beats and 384 bin pairs), about 13,400 cycles
-against a column period of at least 28,672 cycles at 128 shots.
+channels it is the reference job (32 beats), 32 coarse jobs of 416 beats
+each (two entry segments of 16 beats and 384 bin pairs) and the canceller's
+adaptation batch of about 1,050 cycles, which holds the next column's
+reference job. The column takes about 13,450 cycles from the first
+reference read to its last record against a column period of at least
+28,672 cycles at 128 coarse and 128 zoom shots.
 
 4 Event path budgets
 ====================
@@ -126,5 +154,11 @@ Event histogram bank         6,912 x 24 bits      4      two-port SRAM macros
 Truncation histogram bank    8,192 x 24 bits      4      two-port SRAM macros
 Reference histogram          96 x 12 bits, 2      1      flops
 Record buffer                512 x 64 bits        1      two-port SRAM macros
-Column contexts              4 sets               1      flops
+Column contexts              4 sets               1      flops, the per-channel
+                                                         part sized by the
+                                                         channel count
+NLMS weights                 32 x 16 x 16 bits    1      flops (two reads per
+                                                         cycle)
+Canceller rate store         1,024 x 24 bits      1      two-port SRAM macro
+Export buffer (DMA variant)  1,024 x 64 bits      1      two-port SRAM macros
 ===========================  ===================  =====  ====================

@@ -441,5 +441,6 @@ three modules with ``bk_pkg`` and ``bk_mac_pkg`` at ``LANES`` of 32, 8 and
 ``bk_mfilt`` or ``bk_mac_array`` is linted without the arbiter. A Yosys
 ``read_slang`` elaboration of ``bk_mfilt`` on client 0 of ``bk_mac_arb`` at
 32 and 8 lanes passes ``check -assert`` with no latch, and ``wreduce``
-leaves every multiplier at 16 x 16 signed. No unit testbench of these
-modules is in the repository yet, and they are not yet part of the core.
+leaves every multiplier at 16 x 16 signed. The unit testbench is
+``dv/unit/mac`` (array, arbiter and matched filter at 32, 8 and 2 lanes),
+and the top-level tests run the three modules inside the core.
