@@ -958,8 +958,11 @@ async def test_xt_frozen(dut):
     await env.run_columns(9, 10 * CYCLES_COLUMN, DRAIN_CYCLES)
     results = [env.sb.results[seq] for seq in sorted(env.sb.results)]
     frozen = [r for r in results if not r.ctx.xt_adapt and r.xtalk is not None]
-    calibrated = next((r.xtalk.weights for r in results
-                       if r.xtalk is not None and r.xtalk.cal_done), None)
+
+    # The commit lands a column or two after calibration ends, and those
+    # columns still adapt, so the reference is the last column before it.
+    adapting = [r for r in results if r.ctx.xt_adapt and r.xtalk is not None]
+    calibrated = adapting[-1].xtalk.weights if adapting else None
     await conclude(env, "xt_frozen", {"frozen_columns": len(frozen)}, finish=False)
     env.check(frozen, "no column ran with adaptation off")
     if calibrated is not None and env.weights:
