@@ -189,9 +189,9 @@ outstanding-burst counters.
 The variant's testbench in ``dv/host`` drives the whole block through an
 AXI4-Lite manager and an AXI4 memory model with random backpressure and
 injected error responses, and checks the landed columns and exports against
-the reference model. Lint and elaboration cover the modules. The rates of section 5
-were measured in a simulation of ``bk_export``, ``bk_dma_ring``,
+the reference model. Lint and elaboration cover the modules. The rates of
+section 5 were measured in a simulation of ``bk_export``, ``bk_dma_ring``,
 ``bk_dma_regs`` and ``bk_dma_axi`` with a simple subordinate model, which is
-not part of the repository. The same simulation showed a ring halting with
-``ERR_SRC`` 4 and writing nothing when it reached a descriptor whose done bit
-was still set.
+not part of the repository. The variant's testbench covers the halt with
+``ERR_SRC`` 4 on both rings (``test_error_used_descriptor``,
+``test_error_export_used``).

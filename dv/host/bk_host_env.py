@@ -7,11 +7,11 @@ import random
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, Lock, RisingEdge
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.constants import AxiResp
 
-from bk_top_env import TopEnv
+from bk_top_env import LIVE_RESET, TopEnv
 
 # =============================================================================
 # DMA registers, descriptor and beat fields
@@ -55,6 +55,13 @@ ERR_NONE  = 0
 ERR_DESC  = 1
 ERR_DATA  = 2
 ERR_WBACK = 3
+ERR_USED  = 4
+
+# DMA_STATUS fields, from the bit of the ring's busy flag
+STATUS_HALTED   = 1
+STATUS_ERR_SRC  = 2
+STATUS_ERR_RESP = 5
+STATUS_ERR_BITS = 0x7E
 
 EXP_BEATS  = 416
 FILL_BYTE  = 0xA5
@@ -142,6 +149,7 @@ class Injection:
     ring:   int
     resp:   int
     skip:   int = 0             # matching transfers to let through first
+    land:   bool = False        # write the status beat before the error response
     hits:   list = field(default_factory=list)
 
 
@@ -168,13 +176,14 @@ class HostMemory:
         self._read_injection = None
         self._tap()
 
-        # A status beat answered with an error is discarded, one of the two
-        # outcomes the specification allows.
+        # A status beat answered with an error is discarded unless the
+        # injection asks for it to land, the two outcomes the specification
+        # allows.
         ram_write = self.ram.write_if._write
 
         async def write_or_discard(address, data):
             injection = self._write_injection
-            if injection is not None and injection.phase == ERR_WBACK:
+            if injection is not None and injection.phase == ERR_WBACK and not injection.land:
                 return
             await ram_write(address, data)
 
@@ -249,8 +258,8 @@ class HostMemory:
                 return injection
         return None
 
-    def inject(self, phase, ring, resp, skip=0):
-        injection = Injection(phase=phase, ring=ring, resp=resp, skip=skip)
+    def inject(self, phase, ring, resp, skip=0, land=False):
+        injection = Injection(phase=phase, ring=ring, resp=resp, skip=skip, land=land)
         self.injections.append(injection)
         return injection
 
@@ -331,6 +340,7 @@ class RingSoftware:
         self.pending = 0
         self.arm_marks = {}
         self.on_landed = None
+        self.poll_lock = Lock()
         self.regs = ((REG_REC_BASE, REG_REC_SIZE, REG_REC_HEAD, REG_REC_TAIL)
                      if ring == RING_REC else
                      (REG_EXP_BASE, REG_EXP_SIZE, REG_EXP_HEAD, REG_EXP_TAIL))
@@ -382,13 +392,25 @@ class RingSoftware:
         self.pending = max(0, self.pending - count)
         await self.env.write(self.regs[3], self.tail)
 
-    def poll(self):
-        """Take every descriptor the DMA has returned since the last poll."""
+    async def poll(self):
+        """Take every descriptor that HEAD has passed since the last poll.
+
+        A status word can land before its write response, and a failed
+        write-back can land as well, so a done bit alone returns nothing.
+        """
+        # the test and the polling task both poll, and a HEAD read older than
+        # the last poll would walk past HEAD
+        async with self.poll_lock:
+            dma_head = await self.head_register()
+            return self._take_until(dma_head)
+
+    def _take_until(self, dma_head):
         taken = []
-        while self.head != self.tail:
+        while self.head != dma_head and self.head != self.tail:
             word = self.memory.read_word(self.descriptor(self.head) + 8)
             if not word >> 63:
-                break
+                self.env.sb.error(f"ring {self.ring} descriptor {self.head}: HEAD {dma_head} "
+                                  f"passed it, word 1 {word:#x} without the done bit")
             taken.append(self._take(self.head, word))
             self.head = (self.head + 1) % self.size
         return taken
@@ -440,6 +462,7 @@ class HostEnv(TopEnv):
             "mon_seq_shot", "mon_col_done", "mon_col_info", "mon_col_boundary",
             "mon_ing_shot_start", "mon_offer_valid", "mon_offer", "mon_upd_valid",
             "mon_upd", "mon_tr_valid", "mon_tr", "mon_rd_fire", "mon_rd_beat",
+            "mon_rec_valid", "mon_rec_kind", "mon_rec_data",
             "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
             "apb_pstrb", "stim_events", "stim_count", "force_valid", "force_time",
             "reset_request", "cycle_count_r")}
@@ -454,9 +477,13 @@ class HostEnv(TopEnv):
         self._reset_state()
         self.shadow = dict(SHADOW_RESET)
         self.current_regs = dict(SHADOW_RESET)
+        self.live = dict(LIVE_RESET)
         self.commit_pending = False
         self.running = False
         self.watchdog_limit = None
+        self.runs = []
+        self.irq_cleared = 0
+        self.weights = {}
 
         self.memory = HostMemory(self)
         self.memory.backpressure(self.rng, backpressure)
@@ -591,7 +618,7 @@ class HostEnv(TopEnv):
         while True:
             await self.clocks(32)
             for software in list(self.rings.values()):
-                software.pending += len(software.poll())
+                software.pending += len(await software.poll())
                 if software.pending and software.handback:
                     await software.give(software.pending)
 

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from bk_host_env import (CTRL_EXP_RESTART, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_DATA,
-                         ERR_DESC, ERR_WBACK, EXP_BEATS, FILL_BYTE, IRQ_EXP_DONE, IRQ_EXP_ERR,
+                         ERR_DESC, ERR_USED, ERR_WBACK, EXP_BEATS, FILL_BYTE, IRQ_EXP_DONE, IRQ_EXP_ERR,
                          IRQ_EXP_DROP, IRQ_REC_DONE, IRQ_REC_DROP, IRQ_REC_ERR,
                          REG_DMA_CTRL, REG_DMA_IRQ_EN, REG_DMA_IRQ_RAW,
                          REG_DMA_IRQ_STATUS, REG_DMA_STATUS, REG_EXP_BASE,
@@ -14,6 +14,7 @@ from bk_host_env import (CTRL_EXP_RESTART, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_D
                          REG_EXP_SIZE, REG_EXP_TAIL, REG_REC_BASE, REG_REC_DESCS,
                          REG_REC_DROPS, REG_REC_HEAD, REG_REC_SIZE, REG_REC_TAIL,
                          RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
+                         STATUS_ERR_BITS, STATUS_ERR_RESP, STATUS_ERR_SRC, STATUS_HALTED,
                          HostEnv)
 from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS,
                              REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_SHOTS,
@@ -133,7 +134,7 @@ async def test_records_in_order(dut):
     await env.run_columns(7, 8 * CYCLES_COLUMN, DRAIN_CYCLES)
     await wait_dma_idle(env)
     await env.clocks(100)
-    rec.poll()
+    await rec.poll()
 
     landed = [d for d in rec.landed if not d.status.short]
     env.check(len(landed) == len(env.sb.expected),
@@ -192,7 +193,7 @@ async def test_export_histograms(dut):
     await env.run_columns(4, 5 * CYCLES_COLUMN, DRAIN_CYCLES)
     await wait_dma_idle(env)
     await env.clocks(100)
-    exp.poll()
+    await exp.poll()
 
     compared = env.check_exports()
     columns = len(env.sb.results)
@@ -268,7 +269,7 @@ async def test_export_drops(dut):
     await env.run_columns(started + 2, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
     await wait_dma_idle(env)
     await env.clocks(100)
-    exp.poll()
+    await exp.poll()
     env.check(len(exp.landed) > landed_before, "no export after the descriptors came back")
     await check_export_accounting(env, mask)
     descs = await env.read(REG_EXP_DESCS)
@@ -288,12 +289,12 @@ async def test_export_mask_change(dut):
     starts = []
     on_beat = env.sb.on_beat
 
-    def tap(beat):
+    def tap(beat, *more):
         job = unpack(beat["job"], JOB_FIELDS)
         if job["kind"] == JOB_COARSE and beat["seg"] == 0 and beat["pair"] == 0 \
                 and not job["drop"]:
             starts.append((env.now(), job["col_seq"], job["ch"]))
-        on_beat(beat)
+        on_beat(beat, *more)
     env.sb.on_beat = tap
 
     env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
@@ -312,7 +313,7 @@ async def test_export_mask_change(dut):
     await wait_dma_idle(env)
     await env.clocks(100)
     for software in env.rings.values():
-        software.poll()
+        await software.poll()
 
     wanted = set()
     for cycle, seq, ch in starts:
@@ -387,7 +388,7 @@ async def test_ring_stall_drops(dut):
     await env.run_columns(started + 3, 5 * CYCLES_COLUMN, DRAIN_CYCLES)
     await wait_dma_idle(env)
     await env.clocks(100)
-    rec.poll()
+    await rec.poll()
 
     drops = await env.read(REG_REC_DROPS)
     missing = env.sb.missing_columns()
@@ -437,7 +438,7 @@ async def test_run_cleared(dut):
     await env.run_columns(started + 2, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
     await wait_dma_idle(env)
     await env.clocks(100)
-    rec.poll()
+    await rec.poll()
     drops = await env.read(REG_REC_DROPS)
     missing = env.sb.missing_columns()
     env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
@@ -463,6 +464,43 @@ def landed_count(software):
     return len([d for d in software.landed if not d.status.short])
 
 
+async def wait_halted(env, shift, where):
+    """Wait until the ring is halted and no longer busy; None on a timeout."""
+    start_cycle = env.cycle
+    while True:
+        status = await env.read(REG_DMA_STATUS)
+        if status >> (shift + STATUS_HALTED) & 1 and not status >> shift & 1:
+            return status
+        if env.cycle - start_cycle > DRAIN_CYCLES:
+            env.sb.error(f"{where}: ring not halted and idle (STATUS {status:#x})")
+            return None
+        await env.clocks(32)
+
+
+def check_error_fields(env, status, shift, source, resp, where):
+    err_src = status >> (shift + STATUS_ERR_SRC) & 7
+    err_resp = status >> (shift + STATUS_ERR_RESP) & 3
+    env.check(err_src == source, f"{where}: ERR_SRC {err_src}, expected {source} "
+              f"(DMA_STATUS {status:#x})")
+    env.check(err_resp == resp, f"{where}: ERR_RESP {err_resp}, expected {resp} "
+              f"(DMA_STATUS {status:#x})")
+
+
+async def restart(env, software, where):
+    """Clear the events, restart the halted ring and check the error fields clear."""
+    fields = RING_FIELDS[software.ring]
+    shift = fields["shift"]
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+    await wait_dma_idle(env)
+    await env.write(REG_DMA_CTRL, env.dma_run | (1 << fields["restart"]))
+    await env.clocks(2)
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status >> shift & STATUS_ERR_BITS == 0,
+              f"{where}: STATUS {status:#x} after the restart")
+    ctrl = await env.read(REG_DMA_CTRL)
+    env.check(ctrl == env.dma_run, f"{where}: DMA_CTRL reads {ctrl:#x}")
+
+
 async def error_case(env, software, phase, resp):
     """One injected error on a ring, the halt, the restart."""
     ring = software.ring
@@ -476,17 +514,10 @@ async def error_case(env, software, phase, resp):
     injection = env.memory.inject(phase, ring, resp)
 
     await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
-    start_cycle = env.cycle
-    while True:
-        status = await env.read(REG_DMA_STATUS)
-        if status >> (shift + 1) & 1 and not status >> shift & 1:
-            break
-        if env.cycle - start_cycle > DRAIN_CYCLES:
-            env.sb.error(f"{where}: ring not halted and idle (STATUS {status:#x})")
-            return
-        await env.clocks(32)
-    env.check(status >> (shift + 2) & 3 == phase, f"{where}: ERR_SRC {status >> (shift + 2) & 3}")
-    env.check(status >> (shift + 4) & 3 == resp, f"{where}: ERR_RESP {status >> (shift + 4) & 3}")
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        return
+    check_error_fields(env, status, shift, phase, resp, where)
     raw = await env.read(REG_DMA_IRQ_RAW)
     env.check(raw >> fields["err"] & 1, f"{where}: ERR event not raised ({raw:#x})")
     env.check(raw >> fields["drop"] & 1, f"{where}: DROP event not raised ({raw:#x})")
@@ -531,18 +562,11 @@ async def error_case(env, software, phase, resp):
               len([a for a in env.memory.ar_log if a[1] == ring]) == reads,
               f"{where}: the halted ring made transfers")
     status = await env.read(REG_DMA_STATUS)
-    env.check(status >> (shift + 1) & 1, f"{where}: halt cleared without a restart")
+    env.check(status >> (shift + STATUS_HALTED) & 1, f"{where}: halt cleared without a restart")
 
-    # software makes the failed descriptor usable again, then restarts
+    # word 1 and the buffer written again, then the restart
     software.arm(software.head)
-    await env.write(REG_DMA_IRQ_RAW, 0x77)
-    await wait_dma_idle(env)
-    await env.write(REG_DMA_CTRL, env.dma_run | (1 << fields["restart"]))
-    await env.clocks(2)
-    status = await env.read(REG_DMA_STATUS)
-    env.check(status >> shift & 0x3E == 0, f"{where}: STATUS {status:#x} after the restart")
-    ctrl = await env.read(REG_DMA_CTRL)
-    env.check(ctrl == env.dma_run, f"{where}: DMA_CTRL reads {ctrl:#x}")
+    await restart(env, software, where)
     await wait_for(env, lambda: landed_count(software) > before, 3 * CYCLES_COLUMN,
                    f"{where}: landing after the restart")
     first = [d for d in software.landed if not d.status.short][before]
@@ -572,13 +596,110 @@ async def error_run(dut, phase, ring=RING_REC):
     await wait_dma_idle(env)
     await env.clocks(100)
     for each in env.rings.values():
-        each.poll()
+        await each.poll()
     drops = await env.read(REG_REC_DROPS)
     missing = env.sb.missing_columns()
     env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
     if ring == RING_EXP:
         await check_export_accounting(env, mask)
     await env.finish_host()
+
+
+async def used_descriptor_case(env, software):
+    """A write-back error whose status landed, a restart on the used descriptor."""
+    ring = software.ring
+    fields = RING_FIELDS[ring]
+    shift = fields["shift"]
+    where = f"{fields['name']} ring used descriptor"
+    before = landed_count(software)
+    injection = env.memory.inject(ERR_WBACK, ring, RESP_SLVERR, land=True)
+    await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        return
+    check_error_fields(env, status, shift, ERR_WBACK, RESP_SLVERR, f"{where}, write-back")
+    head = await software.head_register()
+    env.check(head == software.head, f"{where}: HEAD {head}, failed descriptor "
+              f"{software.head}")
+    descriptor = software.descriptor(head)
+    word = env.memory.read_word(descriptor + 8)
+    env.check(word >> 63 & 1, f"{where}: status word did not land ({word:#x})")
+    env.check(landed_count(software) == before,
+              f"{where}: descriptor taken before HEAD passed it")
+
+    # restart with the status word still in word 1
+    reads = len(env.memory.ar_log)
+    writes = len([a for a in env.memory.aw_log if a[1] == ring])
+    drops = await env.read(fields["drops"])
+    await restart(env, software, f"{where}, first restart")
+    await wait_for(env, lambda: any(a[1] == ring for a in env.memory.ar_log[reads:]),
+                   4 * CYCLES_COLUMN, f"{where}: descriptor read after the restart")
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        return
+    check_error_fields(env, status, shift, ERR_USED, 0, where)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1, f"{where}: ERR event not raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: DROP event not raised ({raw:#x})")
+    later_drops = await env.read(fields["drops"])
+    env.check(later_drops > drops, f"{where}: DROPS {drops} to {later_drops}")
+    head_after = await software.head_register()
+    env.check(head_after == head, f"{where}: HEAD moved from {head} to {head_after}")
+    descriptor_reads = [a[2] for a in env.memory.ar_log[reads:] if a[1] == ring]
+    env.check(descriptor_reads == [descriptor],
+              f"{where}: reads {[hex(a) for a in descriptor_reads]}, expected one of "
+              f"{descriptor:#x}")
+    env.check(len([a for a in env.memory.aw_log if a[1] == ring]) == writes,
+              f"{where}: the ring wrote after reading a used descriptor")
+    word_after = env.memory.read_word(descriptor + 8)
+    env.check(word_after == word, f"{where}: word 1 changed from {word:#x} to "
+              f"{word_after:#x}")
+
+    # word 1 rewritten, the next job lands in the descriptor at HEAD
+    software.arm(head)
+    await restart(env, software, f"{where}, second restart")
+    await wait_for(env, lambda: landed_count(software) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: landing after word 1 was rewritten")
+    first = [d for d in software.landed if not d.status.short][before]
+    env.check(first.index == head, f"{where}: first landing after the restart in "
+              f"descriptor {first.index}, HEAD was {head}")
+
+
+async def used_descriptor_run(dut, ring):
+    seed = SEED_ERRORS + 50 + 10 * ring
+    env = await start(dut, seed, backpressure=0.4, limit_cycles=400000)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x11 if ring == RING_EXP else 0
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    if ring == RING_EXP:
+        env.add_ring(RING_EXP, EXP_RING_BASE, 4, exp_buffers(4))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    software = env.rings[ring]
+    await wait_for(env, lambda: software.landed, 3 * CYCLES_COLUMN, "first landing")
+    await used_descriptor_case(env, software)
+    await env.run_columns(len(env.columns) + 1, 3 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for each in env.rings.values():
+        await each.poll()
+    drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    if ring == RING_EXP:
+        await check_export_accounting(env, mask)
+    await env.finish_host()
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_error_used_descriptor(dut):
+    await used_descriptor_run(dut, RING_REC)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_error_export_used(dut):
+    await used_descriptor_run(dut, RING_EXP)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")
@@ -619,7 +740,7 @@ async def test_error_export_writeback(dut):
 RESET_VALUES = {
     0x000: ID_VALUE, 0x004: 0, 0x00C: 0, 0x010: 0, 0x014: 0, 0x018: 0x00010000,
     0x024: 0, 0x028: 0, 0x02C: 0, 0x030: 0, 0x034: 0, 0x038: 0, 0x03C: 0,
-    0x040: 0, 0x044: 0, 0x048: 0, 0x04C: 0, 0x050: 1, 0x054: 0, 0x05C: 0,
+    0x040: 0, 0x044: 0, 0x048: 0, 0x04C: 0, 0x050: 16, 0x054: 0, 0x05C: 0,
     0x100: 0x00800080, 0x104: 1, 0x108: 0x104, 0x10C: 0x02000200, 0x110: 0x80040300,
     0x114: 0x00080006, 0x118: 0x250, 0x11C: 0xFFFFFFFF, 0x120: 0x08040120,
     0x124: 0x01002000, 0x128: 32,
@@ -725,7 +846,7 @@ async def test_axil_handshakes(dut):
     await env.wait_reset_done()
     await env.clocks(2)
 
-    # one request held per channel: no second address before the response is taken
+    # one further request per channel while a response waits
     await one_request_per_channel(env)
 
     # byte strobes
@@ -762,29 +883,33 @@ async def test_axil_handshakes(dut):
 
 
 async def one_request_per_channel(env):
-    """Hold bready and rready low and see the next addresses wait."""
+    """Hold bready and rready low and count the requests each channel takes."""
     dut = env.dut
+    requests = 3
+    release = 16
+    datas = (0x3000, 0x4000, 0x5000)
     await FallingEdge(dut.clk)
     dut.drv_select.value = 1
     dut.drv_bready.value = 0
     dut.drv_rready.value = 0
     dut.drv_awaddr.value = REG_EXP_BASE
-    dut.drv_wdata.value = 0x3000
+    dut.drv_wdata.value = datas[0]
     dut.drv_wstrb.value = 0xF
     dut.drv_araddr.value = REG_EXP_BASE
     dut.drv_awvalid.value = 1
     dut.drv_wvalid.value = 1
     dut.drv_arvalid.value = 1
     taken = {"ar": 0, "aw": 0, "w": 0}
-    answers = {"r": 0, "b": 0}
+    answers = {"r": [], "b": []}
+    held = None
     readies = []
-    for cycle in range(48):
-        valid = {name: count < 2 for name, count in taken.items()}
+    for cycle in range(64):
+        valid = {name: count < requests for name, count in taken.items()}
         fire = {"ar": valid["ar"] and dut.dut_arready.value,
                 "aw": valid["aw"] and dut.dut_awready.value,
                 "w": valid["w"] and dut.dut_wready.value}
-        response = {"r": dut.dut_rvalid.value and cycle >= 16,
-                    "b": dut.dut_bvalid.value and cycle >= 16}
+        response = {"r": dut.dut_rvalid.value and cycle >= release,
+                    "b": dut.dut_bvalid.value and cycle >= release}
         readies.append((int(dut.dut_arready.value), int(dut.dut_awready.value),
                         int(dut.dut_wready.value), int(dut.dut_rvalid.value),
                         int(dut.dut_bvalid.value)))
@@ -792,35 +917,47 @@ async def one_request_per_channel(env):
         for name, fired in fire.items():
             taken[name] += int(bool(fired))
         for name, answered in response.items():
-            answers[name] += int(bool(answered))
-        # a valid stays up until its second request is taken
-        dut.drv_arvalid.value = int(taken["ar"] < 2)
-        dut.drv_awvalid.value = int(taken["aw"] < 2)
-        dut.drv_wvalid.value = int(taken["w"] < 2)
-        if cycle == 15:
+            if answered:
+                answers[name].append(cycle)
+        if cycle == release - 1:
+            held = dict(taken)
             dut.drv_bready.value = 1
             dut.drv_rready.value = 1
+        # a valid stays up until its last request is taken
+        dut.drv_arvalid.value = int(taken["ar"] < requests)
+        dut.drv_awvalid.value = int(taken["aw"] < requests)
+        dut.drv_wvalid.value = int(taken["w"] < requests)
+        dut.drv_wdata.value = datas[min(taken["w"], requests - 1)]
         await FallingEdge(dut.clk)
-        if cycle > 16 and all(count == 2 for count in taken.values()) and \
-                answers["r"] == 2 and answers["b"] == 2:
+        if all(count == requests for count in taken.values()) and \
+                all(len(cycles) == requests for cycles in answers.values()):
             break
-    env.check(taken == {"ar": 2, "aw": 2, "w": 2} and answers == {"r": 2, "b": 2},
-              f"requests taken {taken}, responses {answers}")
+    counts = {name: len(cycles) for name, cycles in answers.items()}
+    env.check(taken == {"ar": requests, "aw": requests, "w": requests} and
+              counts == {"r": requests, "b": requests},
+              f"requests taken {taken}, responses {counts}")
 
     # requests taken at the last edge are answered here, not to the agent
     for _ in range(8):
         await FallingEdge(dut.clk)
     dut.drv_select.value = 0
 
-    # with valid held throughout, each channel takes one request while its
-    # response waits and more only after bready or rready rise at cycle 16
-    env.log.info("handshake cycles %s", list(enumerate(readies)))
-    early = [(n,) + readies[n] for n in range(1, 16) if any(readies[n][:3])]
-    env.check(not early, "a second request was taken before the first one's response "
-              "was accepted (rready and bready low until cycle 16); cycles with "
-              f"(cycle, arready, awready, wready, rvalid, bvalid): {early}")
+    # While a response waits, each channel takes exactly one further request,
+    # and that request is performed only after the response is accepted.
+    env.log.info("handshake cycles (arready, awready, wready, rvalid, bvalid) %s",
+                 list(enumerate(readies)))
+    env.check(held == {"ar": 2, "aw": 2, "w": 2},
+              f"requests taken while rready and bready were low until cycle {release}: "
+              f"{held}, expected two per channel")
+    for name, cycles in answers.items():
+        env.check(not cycles or cycles[0] == release,
+                  f"first {name} response accepted in cycle {cycles[:1]}, expected {release}")
+        env.check(len(cycles) < 2 or cycles[1] >= release + 2,
+                  f"second {name} response in cycle {cycles[1:2]}, its request performed "
+                  f"before the first response was accepted in cycle {release}")
     value = await env.read(REG_EXP_BASE)
-    env.check(value == 0x3000, f"EXP_BASE {value:#x} after the held writes")
+    env.check(value == datas[-1], f"EXP_BASE {value:#x} after the held writes, expected "
+              f"{datas[-1]:#x}")
 
 
 async def same_cycle(env, read_address, write_address, data):
@@ -940,7 +1077,7 @@ async def test_reset_mid_burst(dut):
     await wait_dma_idle(env)
     await env.clocks(100)
     for software in env.rings.values():
-        software.poll()
+        await software.poll()
     env.check(len(env.frames) >= 2, f"{len(env.frames)} columns landed after reset")
     env.check_exports()
     await env.finish_host()

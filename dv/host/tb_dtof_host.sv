@@ -587,12 +587,21 @@ module tb_dtof_host
   assign mon_rd_fire = `BK_HOST_CORE.u_dsp.o_valid && `BK_HOST_CORE.u_dsp.i_ready;
   assign mon_rd_beat = `BK_HOST_CORE.u_dsp.o_beat;
 
+  // peak detector records
+  logic        mon_rec_valid;
+  logic [ 1:0] mon_rec_kind;
+  logic [63:0] mon_rec_data;
+
+  assign mon_rec_valid = `BK_HOST_CORE.u_peak.o_rec_valid;
+  assign mon_rec_kind  = `BK_HOST_CORE.u_peak.o_rec_kind;
+  assign mon_rec_data  = `BK_HOST_CORE.u_peak.o_rec_data;
+
   // any activity, so the Python monitor reads the rest only when needed
   logic mon_active;
 
   assign mon_active = !rst_n || mon_seq_shot_start || mon_col_done || mon_col_boundary
                    || mon_ing_shot_start || (|mon_offer_valid) || (|mon_upd_valid)
-                   || (|mon_tr_valid) || mon_rd_fire || laser_trig;
+                   || (|mon_tr_valid) || mon_rd_fire || mon_rec_valid || laser_trig;
 
   // ==========================================================================
   // Bus rule checks

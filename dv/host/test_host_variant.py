@@ -28,6 +28,8 @@ TESTS = [
     "test_error_export_writeback",
     "test_error_status_writeback",
     "test_error_descriptor_read",
+    "test_error_used_descriptor",
+    "test_error_export_used",
     "test_ring_stall_drops",
     "test_run_cleared",
     "test_reset_mid_burst",

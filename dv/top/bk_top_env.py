@@ -34,7 +34,7 @@ REF_LANE    = 32
 TAPS        = 16
 
 # live read-write registers the environment follows
-LIVE_RESET = {REG_DITHER: 0x00010000, REG_XT_CAL: 1, REG_CNT_SEL: 0}
+LIVE_RESET = {REG_DITHER: 0x00010000, REG_XT_CAL: 16, REG_CNT_SEL: 0}
 
 REC_START, REC_ECHO, REC_END, REC_END_DROP = range(4)
 

@@ -165,6 +165,37 @@ module bk_mac_array
   sum_t [MAC_HALVES-1:0] sum_acc_r;
   logic [MAC_HALVES-1:0] out_valid_r;
   logic [ MAC_TAG_W-1:0] out_tag_r;
+  logic [     LANES-1:0] lane_valid_r;
+  logic [     LANES-1:0] lane_first_r;
+
+  // One valid and first flop per lane keeps the load of each to one
+  // accumulator, where a shared flop would drive over a thousand enables.
+  // The keep attribute stops synthesis from merging the copies again.
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_ctl
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        lane_valid_r[l] <= 1'b0;
+      end else begin
+        lane_valid_r[l] <= s3_valid_r;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge i_clk) begin
+      lane_first_r[l] <= s3_ctl_r.first[l/HALF];
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (lane_valid_r[l]) begin
+        if (lane_first_r[l]) begin
+          lane_acc_r[l] <= acc_t'(s4_prod_r[l]);
+        end else begin
+          lane_acc_r[l] <= lane_acc_r[l] + acc_t'(s4_prod_r[l]);
+        end
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -177,13 +208,6 @@ module bk_mac_array
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
       out_tag_r <= s4_ctl_r.tag;
-      for (int l = 0; l < LANES; l++) begin
-        if (s4_ctl_r.first[l/HALF]) begin
-          lane_acc_r[l] <= acc_t'(s4_prod_r[l]);
-        end else begin
-          lane_acc_r[l] <= lane_acc_r[l] + acc_t'(s4_prod_r[l]);
-        end
-      end
       for (int h = 0; h < MAC_HALVES; h++) begin
         if (s4_ctl_r.first[h]) begin
           sum_acc_r[h] <= sum_t'(s4_part_r[h]);
