@@ -735,7 +735,9 @@ class TopEnv:
             coarse = [shot for shot in period.shots if not shot.zoom]
             zoom = [shot for shot in period.shots if shot.zoom]
             name = f"period {period.serial} (run {period.run}, index {period.index})"
-            if period.index < 2 and zoom:
+            # a stop in the first period drains column 0's zoom pass in a
+            # zoom-only period that can be the second of the run
+            if period.index < 2 and zoom and coarse:
                 errors.append(f"{name}: {len(zoom)} zoom shots in one of the first two periods")
             if coarse:
                 want = Context.from_registers(period.regs, self.num_ch).shots_coarse
