@@ -90,7 +90,9 @@ pass. When the stop falls into the first period after an enable, the period
 after it would carry no pass and is skipped. An end marker then releases bank 0,
 and column 0 fires its zoom pass on bank 0 once that bank has been cleared.
 Idle cycles and overruns are not counted in zoom-only periods or at their
-boundaries, because they wait for the DSP by design.
+boundaries, because they wait for the DSP by design. Idle cycles are added
+with the trigger that ends the wait, so a wait that is cut short by an abort,
+or by a stop that leaves only zoom-only periods, is not counted.
 
 2.3 Per-column rate limit
 -------------------------

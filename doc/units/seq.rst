@@ -185,12 +185,21 @@ bucket. It is compiled into every simulation.
 4.1 Idle cycles
 ---------------
 
-``o_idle_cycles`` counts, between triggers of one run, every cycle in which
-the shot timer would allow a trigger and none fires while a period with a
-coarse pass waits for its next shot or, in the running state, for its
-boundary. For each trigger it therefore adds its delay beyond ``112 + d``.
-The first trigger of a run, zoom-only periods and their boundaries are not
-counted. The count saturates at ``2^32 - 1`` and is cleared only by reset.
+``o_idle_cycles`` counts the cycles in which the laser could have fired but
+waited. It is defined by the triggers alone. Within one run, let trigger
+``i`` leave in cycle ``t(i)`` and let ``d(i)`` be the dither drawn at it.
+Every trigger ``i > 0`` of a period with a coarse pass adds
+``t(i) - t(i-1) - 112 - d(i-1)``, and it does so in its own trigger cycle, so
+the count changes only with ``o_laser_trig``. The first trigger of a run and
+every trigger of a zoom-only period add nothing.
+
+The sequencer holds the late cycles since the last trigger in a separate
+counter and adds them only with a trigger that counts. A wait is therefore discarded when no
+counted trigger ends it. This is the case for a wait cut short by an abort,
+for the wait before the end marker, and for a held boundary in the running
+state that a stop turns into a zoom-only period. A stop in the strobe or bind
+cycle still starts the column, and its first trigger adds its whole delay.
+The count saturates at ``2^32 - 1`` and is cleared only by reset.
 
 5 States, stop and abort
 ========================
@@ -300,11 +309,16 @@ abort_in_zoom          free      abort in an interleaved period
 abort_in_trigger       free      the trigger of the abort cycle is the last,
                                  both periods dropped
 abort_in_strobe        free      the strobed period never starts
+idle_cut_short         free      a held boundary ended by an abort and by a
+                                 stop adds no idle cycles, a stop in the
+                                 strobe that ends a hold adds the whole delay
 enable_in_init         free      enable taken during the init clear
 stop_before_first      free      stop, abort and enable corner cases in idle
 reset_mid_run          free      reset in mid-run, enable in the first cycle
                                  after reset, no zoom in the first two periods
 rate_one_column        default   every interval 224 with one column
+abort_in_rate_hold     default   an abort while the rate limit holds a shot
+                                 adds nothing for that wait
 rate_columns           default   1, 2 and 3 columns at 16 + 16 shots, the
                                  bucket running empty with one column
 idle_settings          settings  3 columns at 128 + 64, 64 + 128, 129 + 128
@@ -322,13 +336,14 @@ rate_bucket            bucket    bucket depth, then one shot per refill
 Every test except reset_mid_run and rate_bucket checks its runs against the
 schedule model. The concurrent assertions check the trigger spacing, the end
 marker spacing, the rate limit on every trigger, the strobe-to-bind and
-bind-to-trigger steps, that ``o_column`` holds between triggers, that a
-boundary only starts on a cleared bank and that the shot counts stay bounded.
+bind-to-trigger steps, that ``o_column`` and ``o_idle_cycles`` hold between
+triggers, that a boundary only starts on a cleared bank and that the shot
+counts stay bounded.
 
 6.1 Results
 -----------
 
-All 23 tests passed on Verilator 5.052 with assertions on, in five builds
+All 25 tests passed on Verilator 5.052 with assertions on, in five builds
 (free, default, sweep, settings and bucket) run with two pytest workers. The
 schedule model agreed with every trigger, strobe, overrun pulse, column record
 and idle count of the runs it checked. The random run covered 12 runs with 624

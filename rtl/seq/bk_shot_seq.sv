@@ -124,6 +124,7 @@ module bk_shot_seq
   logic                                      col_done_r;
   col_info_t                                 col_info_r;
   logic       [ CNT32_W-1:0]                 idle_r;
+  logic       [ CNT32_W-1:0]                 late_r;
   logic                                      overrun_r;
   logic                                      stopped_r;
 
@@ -201,7 +202,9 @@ module bk_shot_seq
   logic             first_go;
   logic             marker_go;
   logic             end_go;
-  logic             idle_count;
+  logic             late;
+  logic             idle_add;
+  logic [CNT32_W:0] idle_sum;
   logic [      6:0] columns_new;
   logic [  COL_W:0] addr_inc;
   logic [COL_W-1:0] addr_new;
@@ -244,10 +247,13 @@ module bk_shot_seq
                   && (launch_r == LAUNCH_NONE) && !done_pend_r && !col_done_r && !acq_move_r
                   && (i_bank_clear == 2'b11);
 
-  // The first trigger of a run has no earliest time, and a zoom-only period
-  // of a stopped run waits for its bank by design, so neither is counted.
-  assign idle_count = timer_idle && !first_col_r && period_active_r && coarse_valid_r
-                      && (in_run || (stopping && !period_full));
+  // Late cycles are kept aside and added only with a trigger of a period
+  // that has a coarse pass. An abort, or a stop that leaves only zoom-only
+  // periods, then discards the wait it cut short. The first trigger of a run
+  // has no earliest time and is never counted.
+  assign late = timer_idle && (in_run || stopping);
+  assign idle_add = fire && !first_col_r && (first_go ? launch_coarse_r : coarse_valid_r);
+  assign idle_sum = {1'b0, idle_r} + {1'b0, late_r} + (CNT32_W + 1)'(late);
 
   // ==========================================================================
   // State
@@ -554,6 +560,7 @@ module bk_shot_seq
       col_done_r   <= 1'b0;
       col_info_r   <= '0;
       idle_r       <= '0;
+      late_r       <= '0;
       overrun_r    <= 1'b0;
       stopped_r    <= 1'b0;
     end else begin
@@ -607,8 +614,13 @@ module bk_shot_seq
         col_info_r.drop <= done_info_r.drop || i_abort;
       end
 
-      if (idle_count && idle_r != '1) begin
-        idle_r <= idle_r + 1'b1;
+      if (idle_add) begin
+        idle_r <= idle_sum[CNT32_W] ? '1 : idle_sum[CNT32_W-1:0];
+      end
+      if (fire || start) begin
+        late_r <= '0;
+      end else if (late && late_r != '1) begin
+        late_r <= late_r + 1'b1;
       end
 
       overrun_r <= hold_bank && !hold_seen_r;
@@ -742,6 +754,10 @@ module bk_shot_seq
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {SEQ_INIT, SEQ_IDLE, SEQ_RUN, SEQ_STOPPING, SEQ_ABORTING});
+  a_idle_at_trig :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
+      o_idle_cycles
+  ) |-> o_laser_trig);
   a_no_trig_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == SEQ_IDLE || state_r == SEQ_INIT) |-> !fire && !marker_go);

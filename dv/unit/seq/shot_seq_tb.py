@@ -120,9 +120,6 @@ class ScheduleModel:
         dithers = lfsr_dithers(run["seed"], len(shots) + 1) if run.get("dither") \
             else [0] * (len(shots) + 1)
 
-        def running(cycle):
-            return cycle <= stop and cycle <= abort
-
         period = None
         queued = None
         first_period = True
@@ -137,17 +134,9 @@ class ScheduleModel:
         def earliest():
             return prev + SHOT_CYC + dithers[live - 1]
 
-        def count_idle(first, last, full):
-            # counted while a period with a coarse pass waits for a trigger
-            if period is None or period["coarse"] is None:
-                return 0
-            total = 0
-            for cycle in range(first, last + 1):
-                if cycle > abort:
-                    break
-                if not full or running(cycle):
-                    total += 1
-            return total
+        def delay(t, coarse):
+            # a trigger of a period with a coarse pass adds its delay
+            return t - earliest() if coarse else 0
 
         def close(cycle):
             info = period["coarse"] or period["zoom"]
@@ -179,7 +168,7 @@ class ScheduleModel:
                                   bank=period["bank"])
                     got = {k: shot[k] for k in expect}
                     assert got == expect, f"shot {got} expected {expect}"
-                    idle += count_idle(earliest(), t - 1, False)
+                    idle += delay(t, period["coarse"] is not None)
                     self.rate.fire(info["addr"], t)
                     period["zoom_left" if zoom else "coarse_left"] -= 1
                     period["turn_zoom"] = not zoom
@@ -191,7 +180,6 @@ class ScheduleModel:
             if abort < NEVER and (shot is None or shot["cycle"] > abort):
                 if period is not None:
                     t = max(earliest(), abort + 2)
-                    idle += count_idle(earliest(), t - 1, not left)
                     assert shot is not None and not shot["live"] and shot["cycle"] == t, \
                         f"abort marker {shot} expected at {t}"
                     assert shot["bank"] != period["bank"]
@@ -239,7 +227,7 @@ class ScheduleModel:
                 pulses = [o for o in bench.overruns if prev is not None and prev < o < t]
                 assert len(pulses) == int(held), (t, pulses, held)
                 if prev is not None:
-                    idle += count_idle(earliest(), t - 1, True)
+                    idle += delay(t, coarse_on)
                 if period is not None:
                     close(t + 1)
 
@@ -925,6 +913,51 @@ async def abort_in_strobe(dut):
 
 
 @cocotb.test()
+async def idle_cut_short(dut):
+    """A held boundary cut short by an abort or a stop adds no idle cycles."""
+    ctxs = [default_ctx(shots_coarse=4, shots_zoom=4, columns=3) for _ in range(4)]
+    slow = {1, 4, 7}
+
+    # period 1 of every run is cleared late, so period 3 waits for bank 1
+    def delay(info):
+        return 2000 if info["seq"] in slow and not info["drop"] else 100
+
+    bench = Bench(dut, ctxs, clear_delay=delay)
+    await bench.reset()
+    runs = []
+
+    # abort during the hold
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.overruns) >= 1)
+    count = len(bench.trigs)
+    bench.pulse("i_abort", bench.cycle + 200)
+    runs.append(await finish(bench, run))
+    assert len(bench.trigs) == count and bench.idle == 0, (bench.trigs[count:], bench.idle)
+
+    # stop during the hold, so only zoom-only periods follow
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.overruns) >= 2)
+    bench.pulse("i_stop", bench.cycle + 200)
+    runs.append(await finish(bench, run))
+    assert bench.idle == 0, bench.idle
+
+    # stop in the strobe that ends the hold: the column starts and counts
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.overruns) >= 3)
+    bench.hold("i_stop_on_strobe", bench.cycle + 1, bench.cycle + 3000)
+    runs.append(await finish(bench, run))
+    strobe = [c for c in bench.stops_seen if c > bench.overruns[2]][0]
+    first = [c for c, _ in bench.trigs if c > strobe][0]
+    last = [c for c, _ in bench.trigs if c < strobe][-1]
+    assert first == strobe + 2 and first > last + SHOT_CYC + 500, (strobe, first, last)
+    assert bench.idle == first - (last + SHOT_CYC), (bench.idle, first, last)
+
+    _, model = check_model(bench, runs)
+    assert check_delivered(bench, model.periods[3:]) == 3 + 4
+    assert len(bench.overruns) == 3
+
+
+@cocotb.test()
 async def enable_in_init(dut):
     """Enable during the init clear starts the run when the clear ends."""
     ctxs = [default_ctx(shots_coarse=3, shots_zoom=3, columns=2) for _ in range(4)]
@@ -1058,6 +1091,26 @@ async def rate_one_column(dut):
     check_model(bench, [run])
     assert set(intervals(bench.trigs)) == {224}, intervals(bench.trigs)
     check_strobes(bench)
+
+
+@cocotb.test()
+async def abort_in_rate_hold(dut):
+    """An abort while the rate limit holds a shot adds nothing for that wait."""
+    ctxs = [default_ctx(shots_coarse=8, shots_zoom=8, columns=3) for _ in range(4)]
+    bench = Bench(dut, ctxs, clear_delay=300)
+    await bench.reset()
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.trigs) >= 12)
+
+    # shot 4 of period 1 waits 224 cycles for its column, the abort lands inside
+    last = bench.trigs[11][0]
+    bench.pulse("i_abort", last + SHOT_CYC + 50)
+    await finish(bench, run)
+    check_model(bench, [run])
+    assert len(bench.trigs) == 12
+    gaps = intervals(bench.trigs)
+    assert gaps.count(224) == 10, gaps
+    assert bench.idle == sum(gap - SHOT_CYC for gap in gaps), (bench.idle, gaps)
 
 
 async def setting_run(bench, model, periods, **ctx):
