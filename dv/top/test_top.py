@@ -89,7 +89,7 @@ LONG = {"test_laser_never_idles", "test_false_echo_quiet", "test_false_echo_brig
 # Failing tests stay in the suite, each listed in the README's known issues.
 KNOWN_FAILING = {
     "test_xt_ranges": "at 20 Mcps a 170 m target of one photon per shot lies where few "
-                      "shots are still live, and 3 of 32 channel-columns miss it (the "
+                      "shots are still live, and 3 of its 16 channel-columns miss it (the "
                       "model agrees)",
     "test_pre_gate_ambient": "16 samples give a standard error near 2.2%, so the "
                              "5% check on their mean fails by chance",
