@@ -6,6 +6,7 @@ peak/bk_peak_pkg.sv
 pileup/bk_pileup_pkg.sv
 common/bk_ram_1p.sv
 common/bk_ram_2p.sv
+common/bk_skid.sv
 ingress/bk_ingress_lane.sv
 ingress/bk_ingress_ref.sv
 ingress/bk_ingress.sv

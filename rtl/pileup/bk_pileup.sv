@@ -29,13 +29,10 @@ module bk_pileup
   // Every stage advances together. The enable depends only on the skid
   // occupancy, so no path runs from i_ready to o_ready. Nothing is taken
   // while the reset is held.
-  localparam int SKID_DEPTH = 2;
-  localparam logic [1:0] SKID_FULL = 2'(unsigned'(SKID_DEPTH));
+  logic skid_full;
+  logic advance;
 
-  logic [1:0] skid_count_r;
-  logic       advance;
-
-  assign advance = (skid_count_r != SKID_FULL);
+  assign advance = !skid_full;
   assign o_ready = advance && i_rst_n;
 
   // ==========================================================================
@@ -169,33 +166,18 @@ module bk_pileup
   // Skid buffer
   // ==========================================================================
 
-  lam_beat_t skid_r       [SKID_DEPTH];
-  logic      skid_write_r;
-  logic      skid_read_r;
-  logic      pop;
-
-  assign pop = o_valid && i_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skid_count_r <= '0;
-      skid_write_r <= 1'b0;
-      skid_read_r  <= 1'b0;
-    end else begin
-      skid_count_r <= skid_count_r + 2'(push) - 2'(pop);
-      if (push) skid_write_r <= !skid_write_r;
-      if (pop) skid_read_r <= !skid_read_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      skid_r[skid_write_r] <= result;
-    end
-  end
-
-  assign o_valid = (skid_count_r != '0);
-  assign o_beat  = skid_r[skid_read_r];
+  bk_skid #(
+      .T(lam_beat_t)
+  ) u_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (push),
+      .i_data (result),
+      .o_full (skid_full),
+      .o_valid(o_valid),
+      .i_ready(i_ready),
+      .o_data (o_beat)
+  );
 
   // ==========================================================================
   // Assertions
@@ -217,11 +199,6 @@ module bk_pileup
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_ready |=> o_valid && $stable(o_beat))
   else $error("output beat changed while stalled");
-
-  skid_never_overflows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_count_r <= SKID_FULL && !(push && skid_count_r == SKID_FULL))
-  else $error("skid buffer overflow");
 
   lanes_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[0] == lane_valid[1])

@@ -53,8 +53,6 @@ module bk_xtalk_stream
   // Input and pipeline enable
   // ==========================================================================
 
-  localparam int SKID_DEPTH = 2;
-  localparam logic [1:0] SKID_FULL = 2'(unsigned'(SKID_DEPTH));
   localparam logic [PAIR_W-1:0] RANGE_PAIR0 = PAIR_W'(unsigned'(PRE_PAIR_END));
   localparam int EL_W = LAMBDA_W + LIVE_W;
   localparam int M_W = EL_W + 1;
@@ -73,12 +71,12 @@ module bk_xtalk_stream
     logic              last;
   } carry_t;
 
-  logic [1:0] skid_count_r;
-  logic       advance;
-  logic       beat_ok;
-  logic       take;
+  logic skid_full;
+  logic advance;
+  logic beat_ok;
+  logic take;
 
-  assign advance = (skid_count_r != SKID_FULL);
+  assign advance = !skid_full;
 
   always_comb begin
     unique case (i_beat.job.kind)
@@ -435,33 +433,18 @@ module bk_xtalk_stream
   // Skid buffer
   // ==========================================================================
 
-  xt_beat_t skid_r       [SKID_DEPTH];
-  logic     skid_write_r;
-  logic     skid_read_r;
-  logic     pop;
-
-  assign pop = o_valid && i_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skid_count_r <= '0;
-      skid_write_r <= 1'b0;
-      skid_read_r  <= 1'b0;
-    end else begin
-      skid_count_r <= skid_count_r + 2'(push) - 2'(pop);
-      if (push) skid_write_r <= !skid_write_r;
-      if (pop) skid_read_r <= !skid_read_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (push) begin
-      skid_r[skid_write_r] <= result;
-    end
-  end
-
-  assign o_valid = (skid_count_r != '0);
-  assign o_beat  = skid_r[skid_read_r];
+  bk_skid #(
+      .T(xt_beat_t)
+  ) u_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (push),
+      .i_data (result),
+      .o_full (skid_full),
+      .o_valid(o_valid),
+      .i_ready(i_ready),
+      .o_data (o_beat)
+  );
 
   // ==========================================================================
   // Assertions
@@ -483,11 +466,6 @@ module bk_xtalk_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_valid && !i_ready |=> o_valid && $stable(o_beat))
   else $error("output beat changed while stalled");
-
-  skid_never_overflows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(push && !pop && skid_count_r == SKID_FULL))
-  else $error("skid buffer overflow");
 
   prediction_read_when_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

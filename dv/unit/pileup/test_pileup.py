@@ -14,6 +14,7 @@ from bk_runner import RTL, run  # noqa: E402
 SOURCES = [
     RTL / "pkg" / "bk_pkg.sv",
     RTL / "pileup" / "bk_pileup_pkg.sv",
+    RTL / "common" / "bk_skid.sv",
     RTL / "pileup" / "bk_cordic_ln.sv",
     RTL / "pileup" / "bk_pileup_live.sv",
     RTL / "pileup" / "bk_pileup.sv",

@@ -20,6 +20,7 @@ SOURCES = [
     RTL / "pkg" / "bk_pkg.sv",
     RTL / "common" / "bk_ram_1p.sv",
     RTL / "common" / "bk_ram_2p.sv",
+    RTL / "common" / "bk_skid.sv",
     RTL / "mac" / "bk_mac_pkg.sv",
     RTL / "xtalk" / "bk_xtalk_pkg.sv",
     RTL / "mac" / "bk_mac_array.sv",
