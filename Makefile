@@ -7,7 +7,7 @@ JOBS   ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test elab formal mutants mutants-draw synth pnr clean
+.PHONY: all ci lint test elab formal mutants mutants-draw stats synth pnr clean
 
 all: lint test elab
 
@@ -31,6 +31,10 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
+
+# long model-only counts of false echoes, outside CI
+stats:
+	cd dv/model && $(PYTHON) -m bk_model.false_echo
 
 synth:
 	$(MAKE) -C syn synth
