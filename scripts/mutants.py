@@ -207,6 +207,16 @@ def run_one(row):
     if lint.returncode != 0:
         return row, "no build"
 
+    # a row whose test is an equivalence proof passes when eqy proves it
+    if row["test"].endswith(".eqy"):
+        config = (REPO / row["test"]).read_text()
+        config = config.replace("@GOLD@", str(REPO / "rtl")).replace("@GATE@", str(work / "rtl"))
+        (work / "equiv.eqy").write_text(config)
+        proof = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work,
+                               capture_output=True, text=True)
+        (work / "test.log").write_text(proof.stdout + proof.stderr)
+        return row, "equivalent" if proof.returncode == 0 else "survived"
+
     env = dict(os.environ, BK_RTL_ROOT=str(work / "rtl"),
                BK_BUILD_ROOT=str(work / "build"))
     test = subprocess.run(
@@ -236,9 +246,11 @@ def run(args):
                  if verdict == "survived" and not row["waiver"]]
     broken = [row for row, verdict in results if verdict in ("no build", "line gone")]
     waived = [row for row, verdict in results if verdict == "survived" and row["waiver"]]
-    killed = len(results) - len(survivors) - len(broken) - len(waived)
-    print(f"mutants: {killed} killed, {len(survivors)} survived, "
-          f"{len(waived)} waived, {len(broken)} not run (no build or line gone)")
+    equivalent = [row for row, verdict in results if verdict == "equivalent"]
+    killed = len(results) - len(survivors) - len(broken) - len(waived) - len(equivalent)
+    print(f"mutants: {killed} killed, {len(equivalent)} proved equivalent, "
+          f"{len(survivors)} survived, {len(waived)} waived, "
+          f"{len(broken)} not run (no build or line gone)")
     return 1 if survivors or broken or len(waived) > 2 else 0
 
 
