@@ -88,7 +88,7 @@ export HOLD_SLACK_MARGIN = 0.2
 # Layout (make pnr, NUM_CH = 8)
 # =============================================================================
 
-# The macros (18 at 8 channels, about 4.5 mm2) make up most of the area, so
+# The macros (19 at 8 channels, about 4.7 mm2) make up most of the area, so
 # utilisation is kept low enough to leave room for their halos and channels.
 # The power ring needs a margin of 20 um inside the die edge.
 export CORE_UTILIZATION ?= 40

@@ -17,6 +17,12 @@ FLOP_PREFIXES = ("sg13g2_dfrbp", "sg13g2_sdfbbp", "sg13g2_sdfrbp")
 LATCH_PREFIXES = ("sg13g2_dlh", "sg13g2_dll")
 PATHS_SHOWN = 10
 
+# Units built from more than one instance below the core
+UNIT_GROUPS = {
+    "bk_mfilt": "mac",
+    "bk_mac_arb": "mac",
+}
+
 
 class ReportError(Exception):
     pass
@@ -24,6 +30,11 @@ class ReportError(Exception):
 
 def base_name(module):
     return module.lstrip("\\").split("$")[0]
+
+
+def unit_name(module):
+    name = base_name(module)
+    return UNIT_GROUPS.get(name, name)
 
 
 # =============================================================================
@@ -121,10 +132,10 @@ def unit_table(modules):
 
     for sub, count in modules[TOP]["subs"].items():
         if base_name(sub) != CORE and not sub.startswith(MACRO_PREFIX):
-            add(base_name(sub), sub, count)
+            add(unit_name(sub), sub, count)
     for sub, count in modules[core]["subs"].items():
         if not sub.startswith(MACRO_PREFIX):
-            add(base_name(sub), sub, count)
+            add(unit_name(sub), sub, count)
 
     glue = modules[core]
     glue_flops = sum(n for cell, (n, _) in glue["types"].items() if cell.startswith(FLOP_PREFIXES))
@@ -187,12 +198,33 @@ def locate(hierarchy, point):
 def unit_of(chain):
     names = [base_name(module) for module in chain]
     if len(names) >= 3 and names[1] == CORE:
-        return names[2]
+        return unit_name(names[2])
     if len(names) >= 2 and names[1] != CORE:
-        return names[1]
+        return unit_name(names[1])
     if len(names) == 2:
         return "core glue"
     return "port"
+
+
+def merge_units(hierarchy, units):
+    """Fold the per-instance rows of the timing script into one row per unit."""
+    merged = {}
+    for unit in units:
+        instance = unit["instance"]
+        if instance in ("port", "top"):
+            name = instance
+        else:
+            name = unit_of(locate(hierarchy, instance + "/"))
+        key = (unit["delay"], name)
+        if key not in merged:
+            merged[key] = dict(unit, instance=name)
+            continue
+        row = merged[key]
+        if unit["slack"] < row["slack"]:
+            row.update(slack=unit["slack"], start=unit["start"], end=unit["end"])
+        row["endpoints"] += unit["endpoints"]
+        row["failing"] += unit["failing"]
+    return list(merged.values())
 
 
 # =============================================================================
@@ -257,6 +289,7 @@ def report_timing(reports, hierarchy, stage):
     failing = False
     for corner in CORNERS:
         summary, units, paths = parse_sta(reports / f"sta_{stage}_{corner}.rpt")
+        units = merge_units(hierarchy, units)
         print(f"\nCorner {corner}: worst setup {summary['worst_max']} ns "
               f"({summary['violators_max']} of {summary['endpoints_max']} endpoints failing), "
               f"worst hold {summary['worst_min']} ns "
@@ -274,7 +307,7 @@ def report_timing(reports, hierarchy, stage):
                     for unit in sorted((u for u in units if u["delay"] == delay),
                                        key=lambda u: u["slack"])]
             print_table(f"Worst {check} path into each unit, {corner} corner",
-                        ["Unit instance", "Slack", "Failing", "Startpoint", "Start module",
+                        ["Unit", "Slack", "Failing", "Startpoint", "Start module",
                          "Endpoint", "End module"], rows)
 
             rows = []
