@@ -410,15 +410,15 @@ Step near 2 with a large regressor          ``test_xt_large_mu``
 5 Results
 =========
 
-The results below are from one run of the top-level suite with six workers
-(``python -m pytest dv/top -n 6 -rA``), at simulator seed 12345 and the
-named stimulus seeds. The run covered the 32 tests at 32 channels and the
-eight at 8 channels, the long ones included, and took 20 min 20 s of wall
-time on 8 cores, the model builds included. Of the 40 runs, 32 passed, 5
-failed and 3 were expected failures. The figures are those that the tests
-write to their log, and pytest keeps no log of an expected failure. Every one
-of the 305 columns checked in the logged runs matched the model in every
-check of section 2.1, and each failing test failed on one check only.
+The results below are from ``make ci`` run by ``.ci/run`` on a clean clone,
+with ``make test`` on eight workers at simulator seed 12345 and the named
+stimulus seeds. The whole ``make test`` (unit, top-level, host-variant and
+model tests) gave 247 passed and 4 expected failures in 20 min 39 s of wall
+time on 8 cores, the model builds included. The top-level part covered the
+32 tests at 32 channels and the eight at 8 channels, the long ones included.
+The figures are those that the tests write to ``build/top/figures``, and an
+expected failure keeps no log of its own. Every column checked matched the
+model in every check of section 2.1.
 
 The runs at 32 channels are listed below.
 
@@ -430,17 +430,15 @@ Test                            Result  Figures from the log
                                         engines (21.01 offered)
 ``test_flood_eight``            pass    9.83 kept per channel and shot (21.05 offered)
 ``test_flood_one``              pass    16.00 kept per shot (20.95 offered)
-``test_retro_saturation``       fail    1 column of 4,095 shots. The zoom shot of
-                                        column 0 after the stop in the first period
-                                        is reported as a zoom shot in one of the first
-                                        two periods
+``test_retro_saturation``       pass    1 column of 4,095 shots, peak bin at 4,095,
+                                        one echo, flagged saturated
 ``test_trigger_cycle_event``    pass    2 columns of 64 shots
 ``test_bank_swap_same_bin``     pass    3 columns of 64 shots
 ``test_commit_on_boundary``     pass    5 columns, all of 128 shots
 ``test_host_stall_drop``        pass    7 columns
-``test_stop_abort_reenable``    fail    ``LASER_IDLE`` reads 36,116, the triggers give
-                                        36,030. 6 columns, one cut to 18 shots by the
-                                        abort
+``test_stop_abort_reenable``    pass    Stop delivered 2 columns, the abort dropped 1
+                                        whole, columns 0, 1, 2, 4 and 5 delivered,
+                                        ``LASER_IDLE`` as predicted
 ``test_reset_mid_traffic``      pass    2 columns in flight abandoned at the reset,
                                         2 columns after it
 ``test_pre_gate_ambient``       xfail   none logged
@@ -463,12 +461,11 @@ Test                            Result  Figures from the log
 ``test_dsp_worst_column``       pass    4 columns of 128 shots
 ``test_counter_clear``          pass    6 columns of 64 shots
 ``test_xt_glass_calibrate``     pass    10 columns of 64 shots
-``test_xt_frozen``              fail    9 columns. The weights of all 32 channels
-                                        differ from those at the end of calibration
+``test_xt_frozen``              pass    9 columns, 5 with adaptation off, weights
+                                        unchanged over them
 ``test_xt_near_target``         xfail   none logged
-``test_xt_ranges``              fail    The 170 m target at 20 Mcps missed in 3 of
-                                        its 16 channel-columns (channel 23 in
-                                        column 0, channel 7 in columns 1 and 3)
+``test_xt_ranges``              xfail   The 170 m target at 20 Mcps missed in 3 of
+                                        its 16 channel-columns
 ``test_xt_large_mu``            pass    8 columns of 64 shots
 ==============================  ======  ==============================================
 
@@ -479,8 +476,7 @@ Test                            Result  Figures from the log
 ==============================  ======  ==============================================
 ``test_quiet_scene``            pass    3 columns of 64 shots
 ``test_flood_one``              pass    16.00 kept per shot (20.88 offered)
-``test_stop_abort_reenable``    fail    ``LASER_IDLE`` reads 36,116, the triggers give
-                                        36,030, as at 32 channels
+``test_stop_abort_reenable``    pass    ``LASER_IDLE`` as predicted
 ``test_host_stall_drop``        pass    7 columns
 ``test_counter_clear``          pass    6 columns of 64 shots
 ``test_xt_glass_calibrate``     pass    10 columns of 64 shots
@@ -489,30 +485,19 @@ Test                            Result  Figures from the log
                                         after calibration)
 ==============================  ======  ==============================================
 
-The sources changed while the run was in progress. A change to the MAC
-array, which gives every lane a valid and a first flop of its own, came in
-after the 32-channel model had been built. ``test_trigger_cycle_event``,
-which started last, and the eight runs at 8 channels therefore ran on the
-changed array, and the other 32-channel runs on the earlier one. Three test
-files changed as well, after the tests concerned had started:
+An earlier run of the top-level suite found four faults that are fixed in
+this build. ``LASER_IDLE`` counted the wait of a shot that an abort cut short
+(86 cycles more than the prediction), which the sequencer now adds only with
+a trigger that ends the wait. ``test_xt_frozen`` compared the weights with
+those at the end of calibration, although the columns before the commit of
+``xt_adapt`` = 0 still adapt. Rule 2 of section 2.2 did not allow the
+zoom-only period that drains column 0 after a stop in the first period. The
+MAC array drove over a thousand enables from one flop, which failed timing
+(synthesis document).
 
-* ``test_xt_frozen`` now compares the weights with those of the last column
-  that adapted, because the columns between the end of calibration and the
-  commit of ``xt_adapt`` = 0 still adapt. The weights read in the run equal
-  the model's, which is checked in section 2.3.
-* Rule 2 of section 2.2 now allows the zoom-only period that drains column 0
-  after a stop in the first period, as the datapath specification
-  (section 2.2) requires. The bin count and the saturated echo of
-  ``test_retro_saturation`` passed.
-* ``test_xt_ranges`` is now an expected failure. Its records match the
-  model, which misses the same targets. They lie at the far end of the range,
-  where few shots are still live at 20 Mcps.
-
-These three tests have not been run with the changed files at the time of
-writing. The failure of ``test_stop_abort_reenable`` is open. ``LASER_IDLE``
-holds 86 cycles more than the prediction of section 2.2 at both channel
-counts, and it is not yet settled whether the design or the prediction is
-wrong.
+``test_xt_ranges`` is an expected failure. Its records match the model,
+which misses the same targets at the far end of the range, where few shots
+are still live at 20 Mcps.
 
 ``test_pre_gate_ambient`` stays in the suite as an expected failure. Its 16
 samples have a standard error near 2.2%, so the 5% check on their mean is too

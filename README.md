@@ -5,8 +5,10 @@ ranging processor, written in SystemVerilog for the logic die under a stacked
 SPAD die. It runs on one 64 MHz clock in IHP SG13G2. Photon timestamps from 32
 TDC channels and a reference channel are admitted under a guaranteed
 per-channel budget, histogrammed in SRAM, corrected for pile-up on hyperbolic
-CORDIC logarithm lanes and searched for echoes, and the echoes leave as 64-bit
-point records on AXI4-Stream. The block is configured over APB4.
+CORDIC logarithm lanes, cleared of cover-glass crosstalk by an NLMS canceller,
+filtered on a folded MAC array and searched for echoes. Echoes leave as 64-bit
+point records on AXI4-Stream (sensor-die variant, APB4 registers) or through
+an AXI4 DMA descriptor ring (host-attached variant, AXI4-Lite registers).
 
 ```
  TDC x32 + ref         +-----------+   +-----------+
@@ -14,13 +16,19 @@ point records on AXI4-Stream. The block is configured over APB4.
                  |     |   x2      |   |  engines  |  banks, SRAM macros
                  |     +-----------+   +-----+-----+
                  v                           |
-             ref hist ------------+    +-----v------+   +---------+   +------+
-                                  +--->| DSP sched  |-->| pile-up |-->| peak |
- shot sequencer --> laser trigger,     | bank reader|   | CORDIC  |   +--+---+
-                    column             +------------+   +---------+      |
-                                                                         v
- APB4 <----------------------> host: registers, contexts, IRQ, record buffer
- AXI4-Stream <----------------------------------------------- point records
+             ref hist ------------+    +-----v------+   +---------+   +--------+
+                                  +--->| DSP sched  |-->| pile-up |-->| xtalk  |
+ shot sequencer --> laser trigger,     | bank reader|   | CORDIC  |   | NLMS   |
+   coarse/zoom      column             +------------+   +---------+   +---+----+
+   interleave                                                             |  ^
+                                       +-----------+   +----------+   +---v--+-+
+                                       |   peak    |<--| matched  |<--| MAC    |
+                                       | detector  |   | filter   |-->| array  |
+                                       +-----+-----+   +----------+   +--------+
+                                             v
+ APB4 or AXI4-Lite <---------> host: registers, contexts, IRQ, record buffer
+ AXI4-Stream or AXI4 DMA <-------------------- point records (and histogram
+                                               export in the DMA variant)
 ```
 
 ## Features
@@ -38,27 +46,45 @@ point records on AXI4-Stream. The block is configured over APB4.
   ping-pong banks cleared behind the reader, and a second memory for the
   truncation and entry counts. A reference histogram in flops.
 - Shot sequencer with a 112-cycle shot period, LFSR dither of 0 to 7 cycles,
-  emitter-column addressing, a per-column shot-rate limit fixed at synthesis,
-  column contexts, graceful stop and abort.
+  emitter-column addressing, the shot-by-shot interleave of column j's coarse
+  pass with column j-2's zoom pass, a per-column shot-rate limit fixed at
+  synthesis that checks exactly the column firing next, column contexts,
+  graceful stop and abort.
 - DSP scheduler and bank reader at two bins per cycle, pile-up correction with
   the live-shot count (truncation, dead-time and entry terms) on two pipelined
   hyperbolic CORDIC logarithm lanes, and the pre-pulse ambient estimate.
-- Peak detector: threshold at ambient plus k times the square root of the
-  live-scaled ambient variance (squared compare), non-maximum suppression,
-  the four strongest echoes per channel, intensity and confidence.
-- Host side: APB4 registers with a shadow set committed at column boundaries
-  into one of four contexts, interrupts, counters, and a two-column record
-  buffer that drops a column whole when no slot is free, on a 64-bit
-  AXI4-Stream output.
+- Crosstalk canceller: a per-channel 16-tap NLMS filter predicts the
+  cover-glass return from the corrected reference histogram and subtracts it
+  in the first R range bins, with normalized steps from a sequential
+  restoring divider, saturating weights, a Geigel double-talk detector and a
+  residual freeze with hold-over, a calibration command, and an adaptation
+  batch per column.
+- Folded MAC array of 32 pipelined 16 x 16 lanes with guard-bit accumulators
+  and adder trees, shared by the 16-tap matched filter (two outputs per cycle)
+  and the canceller's prediction, energies and adaptation.
+- Peak detector: a count-domain threshold on the matched-filter output with a
+  Poisson margin of k^2/4 counts and the predicted crosstalk in the variance,
+  non-maximum suppression, the four strongest echoes per channel, intensity,
+  confidence and the double-talk flag.
+- Host side: registers with a shadow set committed at column boundaries into
+  one of four contexts, interrupts, counters, and a two-column record buffer
+  that drops a column whole when no slot is free and recovers on its own from
+  a record-stream protocol error.
+- Host-attached variant `bk_dtof_host`: AXI4-Lite slave on the same register
+  map, a 64-bit AXI4 manager that writes each column whole to a descriptor
+  ring (bursts of at most 16 beats within 4 KB pages, halting on a bus error
+  or a used descriptor), and the export of raw coarse and truncation
+  histograms of chosen channels to a second ring.
 
-This release runs the coarse pass only. Records carry the coarse range bin
-and are flagged coarse-only.
+This release has no zoom planner and no range estimator. The zoom shots of
+the interleave fire but offer no event, and records carry the coarse range
+bin and are flagged coarse-only.
 
 ## Repository
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, one module per file, file list `rtl/bk_dtof_sensor.f` (paths relative to `rtl/`) |
+| `rtl/` | RTL, one module per file, file lists `rtl/bk_dtof_sensor.f` and `rtl/bk_dtof_host.f` on the shared `rtl/bk_dtof_core.f` (paths relative to `rtl/`) |
 | `dv/` | reference model, testbenches, stimulus, mutant table |
 | `doc/` | specification in reStructuredText, starting at `doc/index.rst` |
 | `formal/` | SymbiYosys proofs |
@@ -74,8 +100,8 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 
 | Command | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the sensor-die build at 32 and 8 channels |
-| `make test` | unit and top-level cocotb tests on Verilator with assertions on, and the model self-tests |
+| `make lint` | Verilator `-Wall` and slang on both variants at 32 and 8 channels |
+| `make test` | unit tests, top-level tests of both variants (cocotb on Verilator, assertions on) and the model self-tests |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of admission and histogram forwarding |
 | `make mutants` | the active rows of the mutant table against their tests |
@@ -85,68 +111,100 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 
 ## Measured results
 
-The figures below come from real runs of the make target named. The
-performance targets of the requirements (range bias and spread, the 20 Mcps
-ambient and range, isolation, laser idle and record latency) need the zoom
-pass and are not measured yet.
+The figures below come from real runs of the make target named. The range,
+ambient, isolation and latency targets of the requirements need the zoom pass
+and are not measured yet.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite, unit tests and top level at 32 channels (4 top-level tests also at 8) | 118 passed, 1 expected failure (known issue 4) | `make test` |
-| Records against the bit-exact model | exact in every top-level test | `make test` (`dv/top`) |
+| Test suite: unit, top-level at 32 and 8 channels, host-attached variant at 8, model | 247 passed, 4 expected failures (known issues 4 to 7), 20 min 39 s on 8 cores | `make test` |
+| Records against the bit-exact model | exact in every top-level test of both variants | `make test` (`dv/top`, `dv/host`) |
+| Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
 | Kept events per channel and shot, all 32 channels flooded (nominal 7) | 7.00 | `make test` (`test_flood_all`) |
 | Kept events, 8 channels of one engine flooded (nominal 10) | 9.83 | `make test` (`test_flood_eight`) |
 | Kept events, one channel flooded (nominal 16) | 16.00 | `make test` (`test_flood_one`) |
 | CORDIC logarithm against float64, all 8,386,560 operand pairs | 0.667 LSB worst, 0.30 LSB RMS (Q4.11) | `make test` (`test_cordic_sweep`) |
-| Pre-pulse ambient at 20 Mcps, 96 channel-columns | +0.9% (spread 13.7%), -18.9% without entry records | `make test` (`test_pre_gate_ambient_wide`) |
-| DSP time per column at 32 channels | 13,349 cycles of a 28,672-cycle column | `make test` (`test_dsp_sched`) |
+| Pre-pulse ambient at 20 Mcps, 96 channel-columns | +0.18% (spread 12.5%), -19.1% without entry records | `make test` (`test_pre_gate_ambient_wide`) |
+| False echoes with no target, 2 Mcps and 20 Mcps, 128 shots | 0 in 320 and 0 in 192 channel-columns | `make test` (`test_false_echo_quiet`, `test_false_echo_bright`) |
+| False-echo rate per data bin, model only, k = 5 and k = 3 | k = 5: 0 crossings in 14.1 million data bins at 2 Mcps and 9.4 million at 20 Mcps (Gaussian tail 2.9e-7); k = 3: 1.3e-4 and 3.9e-4 (tail 1.35e-3), 20,000 columns each | `make stats` |
+| 100 m target at 20 Mcps on every channel | strongest echo of its channel in 128 of 128 channel-columns | `make test` (`test_strongest_100m`) |
+| Laser idle with 128 coarse and 128 zoom shots, 4 columns, dither on | 0 late triggers of 2,304 while both passes run (the two start-up periods excluded, known issue 3) | `make test` (`test_laser_never_idles`) |
+| Worst-case DSP time of one column, 32 channels with four echoes each | 13,447 cycles from the first reference read to the last record, of a 28,672-cycle column | `make test` (`test_dsp_worst_column`) |
+| Cover-glass return after calibration (0.25 photons per shot) | no echo in the first R bins over 800 channel-columns (104 columns, 8 channels) | `make test` (`test_xt_long_glass`) |
+| NLMS residual after convergence, RTL against the float64 model (cover-glass scene) | RMS difference 0.026 of the shot-noise floor (bound 0.10), RMS ratio 1.002 (bound 1.01), float64 residual 1.018 of the floor (bound 1.25) | `make test` (`test_xtalk`, `glass_scene`) |
 | Admission prefix and guarantee, 4 channels | proved, unbounded (k-induction) | `make formal` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
-| Mutants, 22 of the 30 drawn so far | 21 killed, 1 waived with its reason | `make mutants` |
-| Lint and elaboration at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2 | 299,672 cells, 44,453 flops, 62 two-port SRAM macros (16.14 mm²) plus 5.01 mm² of standard cells, no latch | `make synth` |
-| Worst setup slack at 64 MHz before placement, slow and fast corner | +3.594 ns and +4.999 ns, no failing endpoint | `make synth` |
-| Worst hold slack before the clock tree, slow and fast corner | −0.614 ns and −0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
-
+| Mutants, 28 of the 30 drawn so far | 25 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
+| Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
+| Synthesis at 32 channels, IHP SG13G2, before the MAC fanout fix | 698,585 cells, 73,967 flops, 63 two-port SRAM macros (16.41 mm2) plus 10.14 mm2 of standard cells, no latch | `make synth` |
+| Synthesis at 8 channels, before the MAC fanout fix | 485,533 cells, 45,887 flops, 19 macros | `make -C syn synth NUM_CH=8` |
+| Worst setup slack at 64 MHz before placement, before the MAC fanout fix | -48.392 ns (slow) and -10.041 ns (fast), every failing path from one flop of the MAC array driving about 3,500 inputs (known issue 17) | `make synth` |
 
 ## Known issues
 
 Each line is a feature not yet built, a missed or unmeasured target, a
-failing test or a weakness found by test or by reasoning.
+failing test or a weakness found by test, review or reasoning.
 
-1. Not built yet: the folded MAC array and matched filter, the crosstalk
-   canceller, the zoom planner and zoom pass with the coarse/zoom interleave,
-   the range estimator, and the host-attached variant with its DMA and
-   histogram export. Records carry the coarse range and are flagged
+1. Not built yet: the zoom planner, the zoom-window mapping and zoom entry
+   records of the event path, the zoom jobs of the pile-up unit and the
+   matched filter, and the range estimator. Zoom shots fire in the interleave
+   but offer no event, and records carry the coarse range, flagged
    coarse-only.
-2. The performance targets of the requirements are not measured, because
-   they need the zoom pass.
-3. Without the interleave every shot belongs to one column, so the
-   per-column minimum interval of 224 cycles holds every second trigger and
-   the laser is idle about half the time.
+2. The range bias and spread at 20, 100 and 180 m, the ambient and range at
+   20 Mcps, the isolation of 24 channels and the 150 us record latency are
+   not measured, because they need the zoom pass.
+3. In the two start-up periods of every run, and in the zoom-only periods of
+   a stop, every shot fires one column, so the per-column rate limit idles
+   the laser for about 27,600 cycles per run. Passes of unequal coarse and
+   zoom counts hold about `|Nc - Nz|` shots per period. With 1 or 2 columns
+   the limit holds every shot to 224 cycles.
 4. `test_pre_gate_ambient` fails its 5% check at +6.0%. Its 16 samples give
    a standard error near 2.2%, so the check cannot decide. It stays in the
    suite as an expected failure, and `test_pre_gate_ambient_wide` (96
-   samples) measures +0.9%.
-5. At 20 Mcps on every channel, 15 echoes besides the target appear over 32
-   channel-columns (the model agrees). The threshold's variance term
-   underestimates the noise where few shots are live.
-6. Layout (`make pnr`) has not been run. The 8-channel netlist has about
-   157,000 cells, because the pile-up, peak, host, reference histogram and
-   sequencer do not shrink with the channel count, which is above the
-   40,000 cells at which the layout must go unit by unit or at reduced size.
-   Timing so far is before placement, without wires, and hold is met only
-   after the layout's repair.
-7. Line and branch coverage is not measured yet, and the 8-channel
-   configuration runs only four of the top-level tests.
-8. The top-level checker infers which events of a shot were kept by splitting
-   each channel's update stream, because updates carry no shot tag. The
-   per-channel counters are not compared with the model at the top level.
-9. Admission serves every guaranteed event within 64 cycles by argument and
-   simulation assertion, not by proof.
-10. A record-stream protocol error from the DSP path (a column start inside an
-    open column) holds a buffer slot until reset. An assertion catches it in
-    simulation.
-11. The sequencer's rate check at a column boundary also checks column 0,
-    which can add up to 112 cycles once per sweep of the columns.
-12. Eight of the 30 mutant rows belong to units not built yet.
+   samples) measures +0.18%.
+5. `test_xt_wide_object` (expected failure): a 0.2 photons-per-shot object
+   at 2.4 m behind a 0.25 glass return is found on 2 to 6 of 8 channels per
+   column and on 3 in the last of 40 columns, so the required "still
+   detected in the last column" is not met. The model agrees, so the cause is
+   the detection rule's sensitivity in the crosstalk region, not learning.
+6. `test_xt_near_target` (expected failure): a 3 m target that appears in
+   mid-column is partly learned before the freeze rules fire, and one
+   channel-column misses it (the model agrees).
+7. `test_xt_ranges` (expected failure): at 20 Mcps a 170 m target of one
+   photon per shot lies where few shots are still live, and 3 of its 16
+   channel-columns miss it (the model agrees).
+8. After calibration, a step change of the crosstalk above the detection
+   threshold freezes the channel, with the double-talk flag set in every
+   column, until the host calibrates again.
+9. With the full export mask at 32 channels the DMA keeps up only while the
+   read latency plus twice the write-response latency stays within 9 cycles.
+   Otherwise the same channels are dropped in every column (counted).
+10. Layout (`make pnr`) has not been run. The 8-channel netlist has 485,533 cells,
+    of which the 32-lane MAC array and matched filter take about 207,000,
+    far above the 40,000 cells at which the layout must go unit by unit or at
+    reduced size. The layout configuration may reduce the lane count to 8,
+    which has not been synthesized. Timing so far is before placement,
+    without wires, and hold is met only after the layout's repair.
+11. Line and branch coverage is not measured, and the 8-channel
+    configuration runs 8 of the top-level tests.
+12. Admission serves every guaranteed event within 64 cycles by argument and
+    simulation assertion, not by proof. The DMA ring's held-address rule was
+    checked by a bounded proof outside the repository, and `make formal` has
+    no DMA proof.
+13. `test_commit_on_boundary` checks every column's shot count against the
+    model, but in its present stimulus every column ends up with 128 shots,
+    so a shot-count change at a boundary commit is not exercised by it.
+14. The top-level checker still infers which events of a shot were kept by
+    splitting each channel's update stream, backed by the prefix assertion
+    in the admission lane.
+15. The canceller's weight store is in flops (about 1.26 mm2 at 32
+    channels), because the batch reads two channel words per cycle, and the
+    two templates are held in every context copy.
+16. Two of the 30 mutant rows belong to the range estimator, which is not
+    built.
+17. Setup at 64 MHz failed in the synthesis of this release's first netlist,
+    by -48.392 ns at the slow corner, because one valid flop of the MAC array
+    drove about 3,500 accumulator enables. The array now has one valid and
+    one first flop per lane, kept apart in synthesis, but `make synth` has
+    not completed on the changed netlist, so the timing of this release is
+    not yet measured.
