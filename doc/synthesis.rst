@@ -306,14 +306,13 @@ turned by 90 degrees would get no grid.
 
 The following checks have not been run or do not yet pass.
 
-* Setup fails before placement at both channel counts, on the enable net of
-  ``s4_valid_r`` in ``bk_mac_array`` alone (section 4.2). The placer's
-  electrical repair would insert a buffer tree on that net, but a fanout of
-  about 3,500 from one flop should be split in the RTL rather than left to
-  the layout. A copy of ``s4_valid_r`` (and of the ``first`` bits of
-  ``s4_ctl_r``) per accumulator group, each loaded from ``s3_valid_r`` and
-  kept from being merged by synthesis, would bound the fanout of every
-  copy. ``syn/report.py`` fails the summary until this is fixed.
+* Setup failed before placement at both channel counts, on the enable net of
+  ``s4_valid_r`` in ``bk_mac_array`` alone (section 4.2). The array now
+  loads a valid and a first flop per lane from stage 3, each marked keep so
+  that synthesis does not merge the copies, which bounds the load of every
+  copy to one lane's accumulator. The figures of section 4 are from the
+  netlist before this change, and ``make synth`` has not yet completed on
+  the changed RTL, so the timing of the release is not yet measured.
 * ``make pnr`` has not been run, so there are no layout figures, and the
   layout summary of ``syn/report.py`` has not been exercised. Only the
   flow's floorplan step has been run with this configuration at 8
