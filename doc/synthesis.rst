@@ -306,13 +306,17 @@ turned by 90 degrees would get no grid.
 
 The following checks have not been run or do not yet pass.
 
-* Setup failed before placement at both channel counts, on the enable net of
-  ``s4_valid_r`` in ``bk_mac_array`` alone (section 4.2). The array now
-  loads a valid and a first flop per lane from stage 3, each marked keep so
-  that synthesis does not merge the copies, which bounds the load of every
-  copy to one lane's accumulator. The figures of section 4 are from the
-  netlist before this change, and ``make synth`` has not yet completed on
-  the changed RTL, so the timing of the release is not yet measured.
+* Setup failed before placement at both channel counts in the first
+  synthesis, on the enable net of ``s4_valid_r`` in ``bk_mac_array`` alone
+  (section 4.2). The array now loads a valid and a first flop per lane from
+  stage 3, each marked keep so that synthesis does not merge the copies.
+  ``make synth`` on the changed RTL at 32 channels gave 694,297 cells and
+  74,040 flops, a worst setup slack of +1.927 ns (slow) and +4.910 ns (fast)
+  with no failing endpoint, and hold of -0.611 ns and -0.249 ns before the
+  clock tree. Its worst path runs from the canceller's rate store into the
+  error step of the adaptation batch, and the worst MAC path (+4.392 ns)
+  is now a multiplier. The tables of section 4 are from the first
+  synthesis, and the 8-channel synthesis has not been repeated.
 * ``make pnr`` has not been run, so there are no layout figures, and the
   layout summary of ``syn/report.py`` has not been exercised. Only the
   flow's floorplan step has been run with this configuration at 8

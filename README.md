@@ -136,9 +136,10 @@ and are not measured yet.
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 28 of the 30 drawn so far | 25 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2, before the MAC fanout fix | 698,585 cells, 73,967 flops, 63 two-port SRAM macros (16.41 mm2) plus 10.14 mm2 of standard cells, no latch | `make synth` |
-| Synthesis at 8 channels, before the MAC fanout fix | 485,533 cells, 45,887 flops, 19 macros | `make -C syn synth NUM_CH=8` |
-| Worst setup slack at 64 MHz before placement, before the MAC fanout fix | -48.392 ns (slow) and -10.041 ns (fast), every failing path from one flop of the MAC array driving about 3,500 inputs (known issue 17) | `make synth` |
+| Synthesis at 32 channels, IHP SG13G2 | 694,297 cells, 74,040 flops, 63 two-port SRAM macros (16.41 mm2) plus 10.13 mm2 of standard cells, no latch | `make synth` |
+| Worst setup slack at 64 MHz before placement, slow and fast corner | +1.927 ns and +4.910 ns, no failing endpoint (worst path from the canceller's rate store into its adaptation step) | `make synth` |
+| Worst hold slack before the clock tree, slow and fast corner | -0.611 ns and -0.249 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
+| Synthesis at 8 channels (netlist before the MAC fanout fix) | 485,533 cells, 45,887 flops, 19 macros | `make -C syn synth NUM_CH=8` |
 
 ## Known issues
 
@@ -202,9 +203,7 @@ failing test or a weakness found by test, review or reasoning.
     two templates are held in every context copy.
 16. Two of the 30 mutant rows belong to the range estimator, which is not
     built.
-17. Setup at 64 MHz failed in the synthesis of this release's first netlist,
-    by -48.392 ns at the slow corner, because one valid flop of the MAC array
-    drove about 3,500 accumulator enables. The array now has one valid and
-    one first flop per lane, kept apart in synthesis, but `make synth` has
-    not completed on the changed netlist, so the timing of this release is
-    not yet measured.
+17. The first synthesis of this release failed setup at 64 MHz by -48.392 ns,
+    because one valid flop of the MAC array drove about 3,500 accumulator
+    enables. One valid and one first flop per lane fixed it at 32 channels
+    (+1.927 ns). The 8-channel synthesis has not been repeated since.
