@@ -76,11 +76,9 @@ The first shot of period ``k+1`` is fired only when bank ``(k+1) mod 2`` is
 fully cleared. While the sequencer holds a trigger for this reason it counts
 idle cycles and raises the overrun interrupt once per held boundary.
 
-Every period ends with one column record (``col_done``), which describes the
-period's coarse column, its bank and its drop and overrun flags. A zoom-only
-period has no coarse column. Its record carries the zoom column's address,
-sequence number and context with the drop flag set, so the bank is read and
-cleared without results.
+Every period ends with one column record (``col_done``), which names the
+period's bank, its coarse column and its zoom column (section 8.1). A
+zoom-only period has no coarse column.
 
 A stop takes effect at the end of the running period. The sequencer then runs
 zoom-only periods for the columns whose coarse pass is complete, at most two,
@@ -156,14 +154,15 @@ shot in which the event arrived.
 4. An event that arrives fewer than four cycles after the previous event of
    the channel (in any shot) is processed normally and counted as a
    port-contract error.
-5. The event is offered if its coarse bin ``b`` is a pre-pulse bin
+5. In a coarse shot the event is offered if its coarse bin ``b`` is a pre-pulse bin
    (``0 <= b < 64``) or a range bin inside the channel's range gate
    (``64 + gate_start <= b <= 64 + gate_end``). An empty gate
    (``gate_end < gate_start``) offers pre-pulse events only. The pre-pulse
    bins are offered whatever the gate, so a gate that opens late still leaves
    the ambient measurement intact.
 
-An offered event carries its event-layout bin (``b`` for coarse shots), its
+Zoom shots map events to the windows of the zoom plan (section 8.2). An
+offered event carries its event-layout bin (``b`` for coarse shots), its
 shot parity and its bank. Events that are not offered consume no budget.
 
 3.2 Entry records
@@ -320,18 +319,19 @@ release the last bank without a new period.
 6.1 Job order
 -------------
 
-When a column's coarse pass ends and its bank is released, the scheduler runs
-the reference job and then one coarse job per channel in channel order. The
-reference job reads the 32 pairs of the reference coarse histogram and streams
-them as ``JOB_REF`` beats. A coarse job reads, for its channel, the 16 pairs
-of span entry counts, the 16 pairs of gate entry counts and the 384 pairs of
-coarse bins. The beats carry the job descriptor, the segment and the pair
-index. An aborted column is read and cleared in the same order with the drop
-flag set and produces no records and no canceller update.
+When a period ends and its bank is released, the scheduler runs the period's
+DSP work in the order of section 8.3: the reference job, the zoom jobs of the
+period's zoom column and the coarse jobs of its coarse column. The reference
+job streams the 32 pairs of the reference coarse histogram as ``JOB_REF``
+beats. A coarse job reads, for its channel, the 16 pairs of span entry
+counts, the 16 pairs of gate entry counts and the 384 pairs of coarse bins.
+The beats carry the job descriptor, the segment and the pair index. An
+aborted column is read and cleared in the same order with the drop flag set
+and produces no records, plan or canceller update.
 
-The reader also finds the largest reference count. The column is flagged
-no-reference when that count is below ``ref_min`` or the reference channel is
-disabled.
+The reader also finds the largest reference coarse count. The coarse column
+is flagged no-reference when that count is below ``ref_min`` or the reference
+channel is disabled, and the canceller does not adapt on it.
 
 The stream passes the pile-up unit, the crosstalk canceller, the matched
 filter and the peak detector in that order. The pile-up unit sends the
@@ -462,15 +462,14 @@ bin.
 6.7 Echo values
 ---------------
 
-For a peak at range bin ``r`` (coarse bin ``64 + r``):
+The echoes of a coarse job go to the zoom planner (section 8.5). For a peak
+at range bin ``r`` (coarse bin ``64 + r``):
 
 * ``intensity = min(65535, (N * F_r) >> 11)``,
 * ``confidence`` is the largest ``c`` in 0 to 255 with
   ``c^2 * S2 * b_r * L_r <= M_r^2 * 2^11`` (``c`` on the Q4.4 scale of
   ``k``, so an echo at the threshold has a confidence near ``kq``), and 255
   when ``b_r = 0``,
-* the coarse range is ``r * 256 + 128`` in units of 1/16 TDC LSB, measured
-  from the start of range bin 0, and the record is flagged coarse-only,
 * the saturated flag is the flag of the peak bin,
 * the double-talk flag is the channel's detector result of section 7.4 for
   the column.
@@ -595,3 +594,252 @@ With the pipeline of the filter, the error and the update shorter than
 ``NUM_CH`` pairs, the interleave hides the recursion latency. A build whose
 channel count is below that latency inserts idle slots so that a channel's
 samples stay at least that many cycles apart.
+
+8 Zoom pass and ranging
+=======================
+
+8.1 Column life
+---------------
+
+A column ``j`` passes through four stages. Its coarse pass fires in period
+``j`` and its coarse jobs run in the DSP work of period ``j + 1``, where they
+produce the column's zoom plan, its coarse-only echoes and its ambient. Its
+zoom pass fires in period ``j + 2`` through the windows of the plan, and its
+zoom jobs run in the DSP work of period ``j + 3``, where they produce the
+column's records. Both passes land in bank ``j mod 2``, so plans, echo lists
+and stored ambients are kept in two sets indexed by the bank, and the set of
+column ``j`` is overwritten by the coarse jobs of column ``j + 2`` only after
+the zoom jobs of column ``j`` have passed, because zoom jobs run first in
+every DSP period.
+
+The column record of a period (``col_done``) names two columns: the coarse
+column of the period and the zoom column of the period, each with a valid
+bit, its address, sequence number, context, drop flag and overrun flag. The
+overrun flag of a zoom column is set when a boundary of its coarse pass or of
+its zoom pass was held. The first two periods after an enable carry no zoom
+column, and the zoom-only periods of a stop carry no coarse column. An abort
+sets the drop flag of both columns of the period in which it takes effect,
+and the columns whose zoom pass has not yet run are dropped without a period
+of their own (counted in ``COL_DROPS`` as before).
+
+8.2 Zoom shots at the ingress
+-----------------------------
+
+In a zoom shot a lane uses the plan of its channel in the set of the shot's
+bank. A plan holds three windows, each with a valid bit and a start ``s`` in
+zoom bins from the start of range bin 0 (0 to 5600). Valid windows occupy
+the lowest indices in increasing order of ``s`` and never overlap. Window
+``w`` covers ``W_w <= t < W_w + 64`` with ``W_w = HIST_START + 1024 + 2 s_w``
+(``t`` after skew removal). An event inside a valid window is offered with
+event-layout bin ``768 + 32 w + ((t - W_w) >> 1)``. Every other event of a
+zoom shot is not offered. The range gate and the pre-pulse bins do not apply
+to zoom shots, and the order, port-contract and channel-enable rules of
+section 3.1 apply unchanged.
+
+Each valid window is a region for entry records (region ``ZOOM0`` to
+``ZOOM2``, start bin ``768 + 32 w``). When the shot passes ``W_w``, the lane
+checks the last port event before ``W_w``, offered or not, because an event
+histogrammed in an earlier window also leaves the detector dead in a later
+one. If ``t_last + D > W_w`` it emits an entry record with
+
+``o = min(32, (t_last + D - W_w + 1) >> 1)``, in 1 to 32,
+
+and slot ``o - 1``. An offset of 32 means that the shot is dead through the
+whole window. Admission writes zoom entry records at shot finalization like
+the coarse ones (section 4.4), so a window that starts after the truncation
+bin gets none.
+
+The reference lane in a zoom shot updates reference bin
+``64 + ((ts - REF_START - Z) >> 1)`` when ``0 <= ts - REF_START - Z < 64``,
+where ``Z`` is the reference window start of the shot's bank (section 8.4).
+
+8.3 Zoom jobs
+-------------
+
+The DSP work of a period runs, in this order:
+
+1. the reference job, which reads the 32 reference coarse pairs and the 16
+   reference zoom pairs. The coarse pairs are streamed as ``JOB_REF`` beats
+   only when the period has a coarse column. The zoom pairs are never
+   streamed,
+2. one zoom job per channel in channel order when the period has a zoom
+   column,
+3. one coarse job per channel in channel order when the period has a coarse
+   column.
+
+A zoom job reads, for its channel, the 48 pairs of zoom entry counts
+(truncation bins 928 to 1023, segment ``SEG_ZENTRY``) and then the 48 pairs
+of zoom bins (event and truncation bins 768 to 863, segment ``SEG_BINS``,
+pair index 0 to 47). Its descriptor names the zoom column (address, sequence
+number, context, drop and overrun flags) and its no-reference flag is that of
+the reference window (section 8.4). Every word read is cleared. A job of a
+dropped column is read and cleared and produces nothing downstream of the
+reader except its pass through the stream with the drop flag set.
+
+Every job descriptor carries the bank of the period and a flag on the last
+job of the period's DSP work. The period is closed when that job has left
+the range estimator, which also means that every plan and echo list of the
+period is written. A column is in flight, and its bank is not ready, from
+its ``col_done`` until its period is closed.
+
+For zoom bin ``d`` (0 to 31) of window ``w`` with ``N = shots_zoom`` of the
+zoom column's context, the pile-up unit computes:
+
+* ``h`` and ``t``, the event and truncation counts of the bin,
+* ``T``, the sum of the truncation counts of every zoom bin before this one
+  in layout order (earlier windows included, because they are earlier in
+  time),
+* ``S``, the sum of ``h`` over the bins ``max(0, d - Wz) <= j < d`` of the
+  same window, with ``Wz = max(0, (D >> 1) - 1)``,
+* ``E``, the sum of the window's entry counts of slots ``d`` to 31.
+
+``H``, ``L``, the no-data rule, saturation and ``lambda`` then follow section
+6.2. The range gate does not apply.
+
+The pile-up unit keeps, per bank and channel, the ambient sum ``A_sum`` of
+the channel's last coarse job, and it sends it with every beat of the
+channel's zoom job. The canceller forwards zoom beats without prediction or
+adaptation: with ``A`` from ``A_sum`` and the zoom column's ``pre_len`` as in
+section 6.3, the zoom ambient is ``Az = (A + 4) >> 3`` (one eighth, the zoom
+bin width), the residual is ``e = sat16(lambda - Az)`` (0 for a no-data bin),
+the base is ``Az`` and the double-talk flag is 0.
+
+The matched filter correlates each window on its own with the zoom template
+``tz`` (context field ``tmpl_zoom``),
+
+``F_{w,d} = (sum over k of tz[k] * e_{w, d + k - 7} + 2^13) >>> 14``,
+
+where ``e_{w,x}`` is zero outside ``0 <= x < 32``. The template energy and
+largest tap are those of ``tz``. The zoom template resets to ``0x2000`` at
+taps 5 and 9 and ``0x4000`` at taps 6 to 8, a 1.25 ns box centred on tap 7.
+
+8.4 Reference time
+------------------
+
+The reference job finds, on the coarse reference bins, the first bin ``m``
+with the largest count, and sets the reference window start of the coarse
+column's bank to ``Z = min(960, max(0, 16 m - 24))`` LSB, so the window
+covers ``m`` and 1.5 coarse bins on either side. The zoom pass of that
+column, two periods later, fills the reference zoom window at this position.
+Before the first coarse column of a run sets it, ``Z`` is 0.
+
+On the 32 reference zoom bins ``g_b`` the reference job forms
+
+* ``S0 = sum of g_b``,
+* ``S1 = sum of g_b * (2 b + 1)``, the first moment in LSB,
+
+and the zoom column's no-reference flag, which is set when the largest
+``g_b`` is below ``ref_min`` or the reference channel is disabled in the zoom
+column's context. The range estimator computes the reference time in units of
+1/16 TDC LSB as
+
+``t0 = 16 * (REF_START + Z) + floor((32 * S1 + S0) / (2 * S0))``,
+
+with ``REF_START`` and ``Z`` of the zoom column, or ``t0 = 0`` when the flag
+is set.
+
+8.5 Zoom planner
+----------------
+
+The coarse job of a channel ends with up to four echoes (section 6.6). With
+``R = min(xt_range, 32)`` of the column's context and the echoes in
+increasing range bin ``r``, the planner works as follows.
+
+1. Echoes with ``r < R`` get no window.
+2. The other echoes are grouped in order of range. A group starts at the
+   first echo not yet grouped and takes every later echo with ``r`` at most
+   two bins above that first echo's ``r``.
+3. A group's strength is the largest ``F`` of its echoes. Windows go to at
+   most three groups, strongest first (equal strengths to the lower range).
+4. A group from ``r_a`` to ``r_b`` wants the window start
+   ``d = min(5600, max(8 R, 4 (r_a + r_b) - 12))``, which centres the window
+   between the two echoes.
+5. The chosen groups are taken in order of range. The first keeps
+   ``s_0 = d_0``. Group ``j`` keeps ``s_j = d_j`` when
+   ``d_j >= s_{j-1} + 32``. Otherwise the two windows are split at the
+   midpoint ``M = (s_{j-1} + d_j + 32) >> 1`` of their centres:
+   ``s_{j-1}`` becomes ``max(M - 32, L)``, where ``L`` is ``s_{j-2} + 32``
+   for ``j >= 2`` and ``8 R`` otherwise, and ``s_j = s_{j-1} + 32``. A
+   window whose start then exceeds 5600 is dropped.
+6. An echo at ``r >= R`` is zoomed when a window ``w`` of the plan has
+   ``s_w + 4 < 8 r + 4 < s_w + 28``, that is when its bin centre lies more
+   than 1 ns inside the window. Every other echo is coarse-only.
+
+The windows are stored in increasing order of start. The coarse-only echoes
+are interpolated on the coarse filter output (section 8.7) and kept in the
+echo list of the bank and channel with their intensity, confidence and
+saturated flag, together with the channel's double-talk flag. A dropped
+column, a channel without echoes and a disabled channel get an empty plan
+and an empty echo list.
+
+8.6 Zoom detection
+------------------
+
+In a zoom job the threshold of section 6.6 is applied to every bin of every
+valid window, with the zoom template's ``S2`` and ``T``, the zoom base and
+``L`` of the bin. Bin ``d`` of window ``w`` is a zoom peak when
+
+* the window is valid in the plan of the zoom column's bank and channel,
+* ``1 <= d <= 30``,
+* the bin passes the threshold,
+* its ``F`` is greater than the ``F`` of every data bin of the same window
+  among the ``zradius`` bins before it, and not less than the ``F`` of every
+  data bin of the window among the ``zradius`` bins after it.
+
+The four zoom peaks of the job with the largest ``F`` are kept, equal values
+to the lower window and then the lower bin. Their intensity is
+``min(65535, (N * F) >> 11)`` with ``N = shots_zoom`` and their confidence
+follows section 6.7 with the zoom terms.
+
+8.7 Interpolation
+-----------------
+
+A peak at ``F0`` with neighbours ``Fl`` (one bin before) and ``Fr`` (one bin
+after) in the same window or the coarse range gets
+
+``p = Fr - Fl``, ``q = 2 F0 - Fl - Fr``,
+
+and ``p = 0``, ``q = 1`` when a neighbour lies outside the window or the
+range bins or carries no data. Suppression makes ``q > 0`` and
+``|p| <= q``. The sub-bin offset in units of 1/16 TDC LSB is
+
+``u = floor((2 G |p| + q) / (2 q))``, negated when ``p < 0``,
+
+with ``G = 16`` for a zoom peak (half a zoom bin is 16 units) and ``G = 128``
+for a coarse peak, so ``|u| <= G``. This is the vertex of the parabola
+through the three points, rounded to the nearest unit. The quotient comes
+from a restoring divider.
+
+The echo time, in 1/16 TDC LSB from the trigger after skew removal, is
+
+* ``te = 16 HIST_START + 16384 + 32 (s_w + d) + 16 + u`` for a zoom peak,
+* ``te = 16 HIST_START + 16384 + 256 r + 128 + u`` for a coarse-only echo,
+
+where ``16384`` is the 64 pre-pulse bins and ``+16`` or ``+128`` is the bin
+centre.
+
+8.8 Echo selection and range
+----------------------------
+
+A zoom job's echoes are its zoom peaks and the coarse-only echoes of the
+echo list of its bank and channel. The four with the largest intensity are
+reported, in order of decreasing intensity. Equal intensities go to the
+smaller bin centre time (``te - u``), and then to the zoom peak. The echo
+index of the record is its place in that order.
+
+For each reported echo:
+
+* ``range = sat19(te - t0 - offset - walk[i])``, where ``offset`` is the
+  channel's signed offset from the zoom column's context and
+  ``walk[i]`` the signed walk-correction entry of index ``i``, the position
+  of the highest set bit of the intensity (0 for intensity 0 or 1), limited
+  to 15, and ``sat19`` clamps to -262144..262143,
+* intensity, confidence and the saturated flag as found,
+* coarse-only set for an echo from the echo list,
+* no-reference as the zoom column's flag of section 8.4,
+* double-talk as the channel's flag stored with the echo list.
+
+The records of a zoom column are its header, then channels in order with
+their echoes in the order above, then the end record. A dropped zoom column
+ends with the dropped end record. Periods without a zoom column produce no
+records.

@@ -96,7 +96,8 @@ access phase.
 ===============
 
 Records leave on a 64-bit AXI4-Stream in whole columns. A column is a header
-beat followed by one echo beat per echo, ordered by channel and then by range,
+beat followed by one echo beat per echo, ordered by channel and then by
+decreasing intensity,
 with ``o_axis_tlast`` on the final beat (the header when the column has no
 echoes). ``o_axis_tdata`` and ``o_axis_tlast`` are stable while
 ``o_axis_tvalid`` is high and ``i_axis_tready`` is low. The record buffer
@@ -134,8 +135,9 @@ Bits       Field        Description
 47:32      sequence     column sequence number, counted from 0 after reset,
                         one per started column, dropped columns included
 31:2       reserved     zero
-1          overrun      a boundary of this column's pass was held
-0          no_ref       reference below ``ref_min`` or disabled
+1          overrun      a boundary of this column's coarse or zoom pass
+                        was held
+0          no_ref       reference window below ``ref_min`` or disabled
 =========  ===========  =====================================================
 
 5.2 Echo beat
@@ -148,13 +150,17 @@ Bits       Field         Description
 =========  ============  ====================================================
 63:62      kind          ``2'b01``
 61:57      channel       channel 0 to 31
-56:55      index         echo index within the channel, in order of range
+56:55      index         echo index within the channel, in order of
+                         decreasing intensity
 54         double_talk   a freeze detector of the canceller fired for the
                          channel in this column
-53         no_ref        column flagged no-reference
+53         no_ref        reference window below ``ref_min`` or disabled,
+                         range measured from the trigger
 52         saturated     peak bin saturated
 51         coarse_only   range taken from the coarse histogram
-50:32      range         signed, 1/16 TDC LSB, from the start of range bin 0
+50:32      range         signed time of flight in 1/16 TDC LSB, from the
+                         reference time, less the channel offset and the
+                         walk correction (datapath section 8.8)
 31:16      intensity     ambient-removed corrected count
 15:8       confidence    bounded signal-to-noise figure
 7:0        reserved      zero
@@ -250,6 +256,7 @@ Offset   Name         Field           Reset          Range and clamp
                       27:16 floor     8              shots
 0x118    PEAK         7:0 k           0x50           unsigned Q4.4
                       11:8 radius     2              1 to 15
+                      15:12 zradius   4              1 to 15, zoom bins
 0x11C    CHAN_EN      31:0            0xFFFFFFFF     channel enables
 0x120    XT_CTRL      5:0 range R     32             0 to 32
                       8 adapt         1
@@ -265,15 +272,20 @@ Offset   Name         Field           Reset          Range and clamp
                       31:16 tap 2n+1                 ``0x140 + 4n``, n 0 to 7
 0x160    TMPL_Z n     15:0 tap 2n     see below      zoom template, Q2.14,
                       31:16 tap 2n+1                 ``0x160 + 4n``, n 0 to 7
+0x180    WALK n       15:0 entry 2n   0              signed, 1/16 LSB,
+                      31:16 entry 2n+1               ``0x180 + 4n``, n 0 to 7
 0x200    CHn_SKEW     9:0 skew        0              LSB, channel n at
                                                      ``0x200 + 8n``
+                      31:16 offset    0              signed, 1/16 LSB
 0x204    CHn_GATE     9:0 start       0              range bin 0 to 703
                       25:16 end       703            range bin 0 to 703
 =======  ===========  ==============  =============  ==========================
 
 The coarse template resets to ``0x2000`` at taps 6 and 8, ``0x4000`` at tap 7
-and zero elsewhere. The zoom template resets to ``0x4000`` at taps 6 to 9 and
-zero elsewhere.
+and zero elsewhere. The zoom template resets to ``0x2000`` at taps 5 and 9, ``0x4000`` at taps 6
+to 8 and zero elsewhere. Walk entry ``i`` is subtracted from the range of an
+echo whose intensity has its highest set bit at position ``i`` (0 for 0 and
+1, 15 for 32768 and above).
 
 6.3 Interrupts
 --------------

@@ -7,14 +7,15 @@
 NUM_CTX = 4
 TAPS = 16
 
-CHAN_CFG = [("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
+CHAN_CFG = [("offset", 16), ("skew", 10), ("gate_start", 10), ("gate_end", 10), ("enable", 1)]
 CHAN_CFG_W = sum(w for _, w in CHAN_CFG)
 
 CTX = [
     ("shots_coarse", 12), ("shots_zoom", 12), ("columns", 7), ("g", 3),
     ("quantum", 4), ("hist_start", 10), ("dead_time", 10), ("ref_start", 14),
     ("ref_min", 12), ("ref_enable", 1), ("pre_len_log2", 3), ("guard", 6),
-    ("live_floor", 12), ("k", 8), ("radius", 4),
+    ("live_floor", 12), ("k", 8), ("radius", 4), ("zradius", 4),
+    ("walk", 16 * 16),
     ("tmpl_coarse", 16 * TAPS), ("tmpl_zoom", 16 * TAPS),
     ("xt_range", 6), ("xt_adapt", 1), ("xt_hold", 4), ("xt_dt_gain", 8),
     ("xt_mu", 16), ("xt_eps", 16), ("xt_align", 6),
@@ -25,26 +26,42 @@ CTX_DEFAULT = {
     "shots_coarse": 128, "shots_zoom": 128, "columns": 1, "g": 4,
     "quantum": 1, "hist_start": 512, "dead_time": 512, "ref_start": 768,
     "ref_min": 4, "ref_enable": 1, "pre_len_log2": 6, "guard": 0,
-    "live_floor": 8, "k": 0x50, "radius": 2,
+    "live_floor": 8, "k": 0x50, "radius": 2, "zradius": 4, "walk": [0] * 16,
     "tmpl_coarse": [0] * 6 + [0x2000, 0x4000, 0x2000] + [0] * 7,
-    "tmpl_zoom": [0] * 6 + [0x4000] * 4 + [0] * 6,
+    "tmpl_zoom": [0] * 5 + [0x2000, 0x4000, 0x4000, 0x4000, 0x2000] + [0] * 6,
     "xt_range": 32, "xt_adapt": 1, "xt_hold": 4, "xt_dt_gain": 0x08,
     "xt_mu": 0x2000, "xt_eps": 0x0100, "xt_align": 32,
 }
 
-CHAN_DEFAULT = {"skew": 0, "gate_start": 0, "gate_end": 703, "enable": 1}
+CHAN_DEFAULT = {"offset": 0, "skew": 0, "gate_start": 0, "gate_end": 703, "enable": 1}
 
 JOB = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
-       ("overrun", 1), ("col_first", 1), ("col_last", 1), ("col_addr", 6),
-       ("col_seq", 16)]
+       ("overrun", 1), ("col_first", 1), ("col_last", 1), ("per_last", 1),
+       ("bank", 1), ("col_addr", 6), ("col_seq", 16)]
 JOB_W = sum(w for _, w in JOB)
+
+COL_REF = [("valid", 1), ("addr", 6), ("seq", 16), ("ctx", 2), ("drop", 1),
+           ("overrun", 1)]
+COL_REF_W = sum(w for _, w in COL_REF)
+
+ZWIN = [("valid", 1), ("start", 13)]
+ZWIN_W = sum(w for _, w in ZWIN)
+
+T0_STATS = [("sum", 18), ("moment", 24), ("start", 10), ("no_ref", 1)]
+
+CAND = [("zoom", 1), ("pos", 13), ("p", 25), ("q", 26), ("intensity", 16),
+        ("confidence", 8), ("sat", 1)]
+CAND_W = sum(w for _, w in CAND)
+
+ITEM_CAND = 0
+ITEM_JOB_END = 1
 
 SHOT = [("live", 1), ("zoom", 1), ("parity", 1), ("bank", 1), ("ctx", 2),
         ("first", 1)]
 
 
 def taps_word(taps):
-    """Pack 16 signed taps, tap 0 in the low bits (tap_t [TAPS-1:0])."""
+    """Pack signed 16-bit entries, entry 0 in the low bits (tap_t [TAPS-1:0])."""
     word = 0
     for tap in reversed(list(taps)):
         word = (word << 16) | (int(tap) & 0xFFFF)
@@ -59,7 +76,9 @@ def pack(fields, values):
         if isinstance(value, (list, tuple)):
             value = taps_word(value)
         value = int(value)
-        assert 0 <= value < (1 << width), f"{name}={value} exceeds {width} bits"
+        # signed fields are given as plain integers
+        assert -(1 << (width - 1)) <= value < (1 << width), f"{name}={value} exceeds {width} bits"
+        value &= (1 << width) - 1
         word = (word << width) | value
     return word
 
@@ -99,3 +118,15 @@ def chan_array(per_ctx, num_ch):
             cfg.update(chans[ch] if ch < len(chans) else {})
             value = (value << CHAN_CFG_W) | pack(CHAN_CFG, cfg)
     return value
+
+
+def col_info_word(bank, coarse, zoom):
+    """col_info_t from the bank and two dicts of col_ref_t fields."""
+    return (((bank << COL_REF_W) | pack(COL_REF, coarse)) << COL_REF_W) | pack(COL_REF, zoom)
+
+
+def item_word(kind, job, double_talk=0, cand=None):
+    """pk_item_t from the item kind, a dict of job_t fields and a dict of cand_t fields."""
+    word = (kind << JOB_W) | pack(JOB, job)
+    word = (word << 1) | double_talk
+    return (word << CAND_W) | pack(CAND, cand or {})

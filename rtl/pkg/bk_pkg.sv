@@ -59,11 +59,18 @@ package bk_pkg;
   localparam int TR_BINS_PER_CH = 1024;
   localparam int ENTRY_SLOTS    = 32;
 
+  // zoom windows, positions in zoom bins from the start of range bin 0
+  localparam int ZPOS_W         = 13;
+  localparam int ZPOS_MAX       = 5600;  // last window start
+  localparam int ZOOM_PAIRS     = 48;    // zoom bins of a channel, in pairs
+
   // reference histogram
   localparam int REF_COARSE_BINS = 64;
   localparam int REF_ZOOM_BASE   = 64;
   localparam int REF_BINS        = 96;
   localparam int REF_BIN_W       = 7;
+  localparam int REF_ZS_W        = 10;  // reference window start, LSB
+  localparam int REF_ZS_MAX      = 960;
 
   // DSP read addressing, two bins per pair
   localparam int PAIR_W          = 9;
@@ -149,6 +156,7 @@ package bk_pkg;
   // ==========================================================================
 
   typedef struct packed {
+    logic signed [15:0] offset;  // 1/16 LSB subtracted from the range
     logic [9:0] skew;        // LSB subtracted from the timestamp
     logic [9:0] gate_start;  // first range bin of the range gate
     logic [9:0] gate_end;    // last range bin, inclusive
@@ -156,6 +164,9 @@ package bk_pkg;
   } chan_cfg_t;
 
   typedef logic signed [TAP_W-1:0] tap_t;
+
+  localparam int WALK_ENTRIES = 16;
+  typedef logic signed [15:0] walk_t;  // 1/16 LSB
 
   // The per-channel part of a context is a separate array sized by the
   // channel count of the build (chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0]).
@@ -175,6 +186,8 @@ package bk_pkg;
     logic [LIVE_W-1:0]    live_floor;    // shots
     logic [K_W-1:0]       k;             // Q4.4
     logic [RADIUS_W-1:0]  radius;        // 1..15
+    logic [RADIUS_W-1:0]  zradius;       // 1..15, zoom bins
+    walk_t [WALK_ENTRIES-1:0] walk;      // by intensity octave
     tap_t [TAPS-1:0]      tmpl_coarse;   // Q2.14, tap 7 is the centre
     tap_t [TAPS-1:0]      tmpl_zoom;     // Q2.14
     logic [XT_R_W-1:0]    xt_range;      // R, 0..32 range bins
@@ -201,15 +214,33 @@ package bk_pkg;
     logic             first;   // first shot of the period
   } shot_t;
 
+  // one column of a period
   typedef struct packed {
+    logic             valid;
     logic [COL_W-1:0] addr;
     logic [15:0]      seq;
     logic [CTX_W-1:0] ctx;
-    logic             bank;
     logic             drop;    // aborted, read and clear only
-    logic             overrun; // trigger was held during the pass
-    logic             quiet;   // zoom-only period, no coarse column
+    logic             overrun; // a boundary of the column's passes was held
+  } col_ref_t;
+
+  typedef struct packed {
+    logic     bank;
+    col_ref_t coarse;  // column of the period's coarse pass
+    col_ref_t zoom;    // column of the period's zoom pass
   } col_info_t;
+
+  // ==========================================================================
+  // Zoom plans
+  // ==========================================================================
+
+  typedef struct packed {
+    logic              valid;
+    logic [ZPOS_W-1:0] start;  // first zoom bin of the window
+  } zwin_t;
+
+  // valid windows first, in increasing start order
+  typedef zwin_t [ZOOM_WINDOWS-1:0] zplan_t;
 
   // ==========================================================================
   // Event path
@@ -268,8 +299,10 @@ package bk_pkg;
     logic             drop;
     logic             no_ref;
     logic             overrun;
-    logic             col_first;
-    logic             col_last;
+    logic             col_first;  // first job of its kind in the period
+    logic             col_last;   // last job of its kind in the period
+    logic             per_last;   // last job of the period's DSP work
+    logic             bank;       // bank of the period
     logic [COL_W-1:0] col_addr;
     logic [15:0]      col_seq;
   } job_t;
@@ -277,7 +310,8 @@ package bk_pkg;
   typedef enum logic [1:0] {
     SEG_SPAN_ENTRY = 2'd0,
     SEG_GATE_ENTRY = 2'd1,
-    SEG_BINS       = 2'd2
+    SEG_BINS       = 2'd2,
+    SEG_ZENTRY     = 2'd3
   } seg_e;
 
   // bank reader to pile-up
@@ -335,6 +369,45 @@ package bk_pkg;
     logic                          double_talk;
     logic                          last;
   } mf_beat_t;
+
+  // ==========================================================================
+  // Reference time and echo candidates
+  // ==========================================================================
+
+  // reference window sums of a zoom column, reader to range estimator
+  typedef struct packed {
+    logic [17:0]         sum;     // S0
+    logic [23:0]         moment;  // S1, LSB
+    logic [REF_ZS_W-1:0] start;   // Z
+    logic                no_ref;
+  } t0_stats_t;
+
+  localparam int INTERP_P_W = MF_W + 1;  // Fr - Fl
+  localparam int INTERP_Q_W = MF_W + 2;  // 2 F0 - Fl - Fr
+
+  // an echo before interpolation, peak detector to range estimator
+  typedef struct packed {
+    logic                         zoom;        // zoom peak, else coarse-only
+    logic [ZPOS_W-1:0]            pos;         // s_w + d, or range bin r
+    logic signed [INTERP_P_W-1:0] p;
+    logic [INTERP_Q_W-1:0]        q;           // > 0
+    logic [15:0]                  intensity;
+    logic [7:0]                   confidence;
+    logic                         sat;
+  } cand_t;
+
+  typedef enum logic [1:0] {
+    ITEM_CAND    = 2'd0,  // an echo of the job
+    ITEM_JOB_END = 2'd1   // the job's last item
+  } item_kind_e;
+
+  // peak detector to range estimator, one item per transfer
+  typedef struct packed {
+    item_kind_e kind;
+    job_t       job;
+    logic       double_talk;  // the channel's canceller flag (coarse jobs)
+    cand_t      cand;
+  } pk_item_t;
 
   // ==========================================================================
   // Records
@@ -432,6 +505,7 @@ package bk_pkg;
   localparam logic [11:0] REG_XT_ALIGN    = 12'h128;
   localparam logic [11:0] REG_TMPL_COARSE = 12'h140;  // 8 words, 2 taps each
   localparam logic [11:0] REG_TMPL_ZOOM   = 12'h160;  // 8 words, 2 taps each
+  localparam logic [11:0] REG_WALK        = 12'h180;  // 8 words, 2 entries each
   localparam logic [11:0] REG_CHAN_BASE   = 12'h200;  // 8 bytes per channel
   localparam logic [11:0] REG_CHAN_SKEW   = 12'h000;  // offset in the pair
   localparam logic [11:0] REG_CHAN_GATE   = 12'h004;
