@@ -601,16 +601,17 @@ samples stay at least that many cycles apart.
 8.1 Column life
 ---------------
 
-A column ``j`` passes through four stages. Its coarse pass fires in period
-``j`` and its coarse jobs run in the DSP work of period ``j + 1``, where they
-produce the column's zoom plan, its coarse-only echoes and its ambient. Its
-zoom pass fires in period ``j + 2`` through the windows of the plan, and its
-zoom jobs run in the DSP work of period ``j + 3``, where they produce the
-column's records. Both passes land in bank ``j mod 2``, so plans, echo lists
-and stored ambients are kept in two sets indexed by the bank, and the set of
-column ``j`` is overwritten by the coarse jobs of column ``j + 2`` only after
-the zoom jobs of column ``j`` have passed, because zoom jobs run first in
-every DSP period.
+The DSP work of period ``k`` runs after the period ends, on bank ``k mod 2``,
+while period ``k + 1`` fires. A column ``j`` passes through four stages. Its
+coarse pass fires in period ``j`` and its coarse jobs run in the DSP work of
+period ``j``, where they produce the column's zoom plan, its coarse-only
+echoes and its ambient. Its zoom pass fires in period ``j + 2`` through the
+windows of the plan, and its zoom jobs run in the DSP work of period
+``j + 2``, where they produce the column's records. Both passes land in bank
+``j mod 2``, so plans, echo lists and stored ambients are kept in two sets
+indexed by the bank. The set of column ``j`` is overwritten by the coarse
+jobs of column ``j + 2`` only after the zoom jobs of column ``j`` have
+passed, because zoom jobs run first in the DSP work of a period.
 
 The column record of a period (``col_done``) names two columns: the coarse
 column of the period and the zoom column of the period, each with a valid

@@ -191,9 +191,11 @@ module bk_dtof_core
       .o_stopped     (stopped)
   );
 
-  // A zoom-only period of a stop drain carries no coarse column, and while no
-  // zoom plan exists its bank stays cleared, so it is not handed to the DSP.
-  assign dsp_col_done = col_done && !col_info.quiet;
+  assign dsp_col_done = col_done;
+
+  // zoom plans and reference windows, per bank
+  zplan_t [           1:0][NUM_CH-1:0] zoom_plan;
+  logic   [           1:0][REF_ZS_W-1:0] ref_zs;
 
   // ==========================================================================
   // Ingress
@@ -222,6 +224,8 @@ module bk_dtof_core
       .i_shot       (seq_shot),
       .i_ctx        (ctx),
       .i_chan_ctx   (chan_ctx),
+      .i_plan       (zoom_plan),
+      .i_ref_zs     (ref_zs),
       .o_shot_start (ing_shot_start),
       .o_shot       (ing_shot),
       .o_offer_valid(offer_valid),
@@ -369,6 +373,8 @@ module bk_dtof_core
   logic      lam_ready;
   lam_beat_t lam_beat;
   logic      dsp_busy;
+  logic      t0_valid;
+  t0_stats_t t0_stats;
 
   bk_dsp_sched #(
       .NUM_CH(NUM_CH)
@@ -396,7 +402,10 @@ module bk_dtof_core
       .o_valid       (rd_beat_valid),
       .i_ready       (rd_beat_ready),
       .o_beat        (rd_beat),
-      .o_busy        (dsp_busy)
+      .o_busy        (dsp_busy),
+      .o_ref_zs      (ref_zs),
+      .o_t0_valid    (t0_valid),
+      .o_t0          (t0_stats)
   );
 
   // beats taken by the pile-up unit
@@ -519,52 +528,45 @@ module bk_dtof_core
   // Columns in the DSP path
   // ==========================================================================
 
-  // A column stays in flight from its col_done until the peak detector
-  // closes it. Until then its context is busy and its bank does not count as
-  // cleared, because the scheduler frees the bank at its last read while the
-  // column's beats are still in the pile-up and peak pipelines. At most two
-  // columns are in flight: the next boundary waits for the older one.
+  // A period stays in flight from its col_done until the range estimator
+  // closes it. Until then the contexts of its columns are busy and its bank
+  // does not count as cleared, because the scheduler frees the bank at its
+  // last read while the period's beats are still in the pipelines. At most
+  // two periods are in flight: the next boundary waits for the older one.
   localparam int FLIGHT = 2;
 
   logic      [ FLIGHT-1:0]            flight_valid_r;
-  logic      [ FLIGHT-1:0][CTX_W-1:0] flight_ctx_r;
-  logic      [ FLIGHT-1:0]            flight_bank_r;
+  col_info_t [ FLIGHT-1:0]            flight_info_r;
   logic                               flight_abort_r;
   logic                               flight_close;
   logic      [        1:0]            flight_banks;
   logic      [NUM_CTX-1:0]            flight_ctxs;
   mf_beat_t                           peak_beat;
 
-  assign flight_close = rec_valid && (rec_kind == REC_END || rec_kind == REC_END_DROP);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flight_valid_r <= '0;
-      flight_ctx_r   <= '0;
-      flight_bank_r  <= '0;
+      flight_info_r  <= '0;
       flight_abort_r <= 1'b0;
     end else begin
       // pop the oldest, then push behind what is left
       if (flight_close) begin
         flight_valid_r[0] <= flight_valid_r[1];
-        flight_ctx_r[0]   <= flight_ctx_r[1];
-        flight_bank_r[0]  <= flight_bank_r[1];
+        flight_info_r[0]  <= flight_info_r[1];
         flight_valid_r[1] <= 1'b0;
       end
 
       if (dsp_col_done) begin
         if (flight_close ? !flight_valid_r[1] : !flight_valid_r[0]) begin
           flight_valid_r[0] <= 1'b1;
-          flight_ctx_r[0]   <= col_info.ctx;
-          flight_bank_r[0]  <= col_info.bank;
+          flight_info_r[0]  <= col_info;
         end else begin
           flight_valid_r[1] <= 1'b1;
-          flight_ctx_r[1]   <= col_info.ctx;
-          flight_bank_r[1]  <= col_info.bank;
+          flight_info_r[1]  <= col_info;
         end
       end
 
-      // an abort drops every column in flight, also beats past the scheduler
+      // an abort drops every period in flight, also beats past the scheduler
       if (seq_abort && (|flight_valid_r || dsp_col_done)) begin
         flight_abort_r <= 1'b1;
       end else if (flight_valid_r == '0 && !dsp_col_done) begin
@@ -578,8 +580,13 @@ module bk_dtof_core
     flight_ctxs  = '0;
     for (int f = 0; f < FLIGHT; f++) begin
       if (flight_valid_r[f]) begin
-        flight_banks[flight_bank_r[f]] = 1'b1;
-        flight_ctxs[flight_ctx_r[f]]   = 1'b1;
+        flight_banks[flight_info_r[f].bank] = 1'b1;
+        if (flight_info_r[f].coarse.valid) begin
+          flight_ctxs[flight_info_r[f].coarse.ctx] = 1'b1;
+        end
+        if (flight_info_r[f].zoom.valid) begin
+          flight_ctxs[flight_info_r[f].zoom.ctx] = 1'b1;
+        end
       end
     end
   end
@@ -592,16 +599,45 @@ module bk_dtof_core
     peak_beat.job.drop = mf_beat.job.drop | flight_abort_r;
   end
 
-  bk_peak u_peak (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_ctx      (ctx),
-      .i_valid    (mf_valid),
-      .o_ready    (mf_ready),
-      .i_beat     (peak_beat),
-      .o_rec_valid(rec_valid),
-      .o_rec_kind (rec_kind),
-      .o_rec_data (rec_data)
+  // ==========================================================================
+  // Peak detector, zoom planner and range estimator
+  // ==========================================================================
+
+  logic     item_valid;
+  logic     item_ready;
+  pk_item_t item;
+
+  bk_peak #(
+      .NUM_CH(NUM_CH)
+  ) u_peak (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ctx       (ctx),
+      .i_valid     (mf_valid),
+      .o_ready     (mf_ready),
+      .i_beat      (peak_beat),
+      .o_plan      (zoom_plan),
+      .o_item_valid(item_valid),
+      .i_item_ready(item_ready),
+      .o_item      (item)
+  );
+
+  bk_range #(
+      .NUM_CH(NUM_CH)
+  ) u_range (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ctx       (ctx),
+      .i_chan_ctx  (chan_ctx),
+      .i_item_valid(item_valid),
+      .o_item_ready(item_ready),
+      .i_item      (item),
+      .i_t0_valid  (t0_valid),
+      .i_t0        (t0_stats),
+      .o_rec_valid (rec_valid),
+      .o_rec_kind  (rec_kind),
+      .o_rec_data  (rec_data),
+      .o_per_done  (flight_close)
   );
 
   // ==========================================================================
@@ -622,20 +658,14 @@ module bk_dtof_core
   a_read_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |rd_req_valid |-> released[rd_bank]);
 
-  // in-flight columns never exceed two
+  // in-flight periods never exceed two
   a_flight_depth :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     dsp_col_done && !flight_close |-> !flight_valid_r[1]);
 
-  // every closed column was in flight
+  // every closed period was in flight
   a_flight_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_close |-> flight_valid_r[0]);
-
-  // a zoom-only period left its bank untouched, so skipping the DSP is safe
-  a_quiet_clean :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    col_done && col_info.quiet |->
-      eng_cleared[0][col_info.bank] && eng_cleared[1][col_info.bank] && ref_cleared[col_info.bank]);
 
   // no trigger before the init clear is done
   a_trigger_after_init :
