@@ -90,11 +90,15 @@ The units and their top modules are listed below.
                                               accumulators and adder trees,
                                               shared by the matched filter
                                               (``bk_mfilt``) and the canceller
-9    Peak detector          ``bk_peak``       count-domain threshold on the
-                                              matched-filter output,
-                                              non-maximum suppression, echo
-                                              list, coarse records
-10   Host side              ``bk_host``       registers, shadow commit,
+9    Peak detector and      ``bk_peak``       count-domain threshold on the
+     zoom planner                             matched-filter output,
+                                              non-maximum suppression, zoom
+                                              plans, zoom detection
+10   Range estimator        ``bk_range``      sub-bin interpolation on a
+                                              restoring divider, reference
+                                              time, offset, walk table, echo
+                                              selection, records
+11   Host side              ``bk_host``       registers, shadow commit,
                                               contexts, interrupts, counters,
                                               record buffer, and in the
                                               host-attached variant the
@@ -102,10 +106,10 @@ The units and their top modules are listed below.
                                               histogram export
 ===  =====================  ================  ==================================
 
-The zoom planner and the range estimator are not part of this release, and
-while no zoom plan exists the zoom shots of the interleave offer no event.
 The DSP stream passes from the pile-up unit through the canceller and the
-matched filter to the peak detector, which reports coarse-only records.
+matched filter to the peak detector. Coarse jobs end in the zoom planner,
+whose plans steer the ingress in the column's zoom pass two periods later.
+Zoom jobs end in the range estimator, which writes the column's records.
 
 3 Column pipeline
 =================
@@ -121,13 +125,14 @@ it started. Every stage that touches the column's data uses that context,
 never the live registers. At most four contexts are alive, and a commit waits
 while none is free.
 
-The DSP work for a column is fixed except for the number of echoes. At 32
-channels it is the reference job (32 beats), 32 coarse jobs of 416 beats
-each (two entry segments of 16 beats and 384 bin pairs) and the canceller's
-adaptation batch of about 1,050 cycles, which holds the next column's
-reference job. The column takes about 13,450 cycles from the first
-reference read to its last record against a column period of at least
-28,672 cycles at 128 coarse and 128 zoom shots.
+The DSP work of a period is fixed except for the number of echoes. At 32
+channels it is the reference job (48 reads, 32 beats), 32 zoom jobs of 96
+beats (48 entry beats and 48 zoom bin pairs) that produce the records of
+the zoom column, 32 coarse jobs of 416 beats each (two entry segments of 16
+beats and 384 bin pairs) that produce the plans of the coarse column, and
+the canceller's adaptation batch of about 1,050 cycles, which holds the next
+period's reference job. The work fits well inside a period of at least
+28,672 cycles at 128 coarse and 128 zoom shots (datapath section 8).
 
 4 Event path budgets
 ====================
