@@ -730,8 +730,10 @@ On the 32 reference zoom bins ``g_b`` the reference job forms
 * ``S1 = sum of g_b * (2 b + 1)``, the first moment in LSB,
 
 and the zoom column's no-reference flag, which is set when the largest
-``g_b`` is below ``ref_min`` or the reference channel is disabled in the zoom
-column's context. The range estimator computes the reference time in units of
+``g_b`` is below ``ref_min``, when ``S0`` is zero or when the reference
+channel is disabled in the zoom column's context. ``Z`` here is the start
+that the zoom pass used, so the reader takes it before the same reference job
+writes the start for the period's coarse column. The range estimator computes the reference time in units of
 1/16 TDC LSB as
 
 ``t0 = 16 * (REF_START + Z) + floor((32 * S1 + S0) / (2 * S0))``,
@@ -766,7 +768,8 @@ increasing range bin ``r``, the planner works as follows.
    ``s_w + 4 < 8 r + 4 < s_w + 28``, that is when its bin centre lies more
    than 1 ns inside the window. Every other echo is coarse-only.
 
-The windows are stored in increasing order of start. The coarse-only echoes
+The windows are stored in increasing order of start, and an invalid window
+has start 0. The coarse-only echoes
 are interpolated on the coarse filter output (section 8.7) and kept in the
 echo list of the bank and channel with their intensity, confidence and
 saturated flag, together with the channel's double-talk flag. A dropped
