@@ -32,9 +32,10 @@ mutants:
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
 
-# long model-only counts of false echoes, outside CI
+# long model-only counts of false echoes and the target study, outside CI
 stats:
 	cd dv/model && $(PYTHON) -m bk_model.false_echo
+	cd dv/model && $(PYTHON) -m bk_model.targets
 
 synth:
 	$(MAKE) -C syn synth

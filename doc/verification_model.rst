@@ -9,12 +9,13 @@ Brisket-dToF reference model (bk_model)
 1 Model
 =======
 
-``bk_model`` is a bit-exact transaction-level Python model of the coarse path
-of the sensor-die block, written from the datapath specification, the
+``bk_model`` is a bit-exact transaction-level Python model of the coarse and
+zoom passes of the sensor-die block, written from the datapath specification, the
 interface specification and the pile-up unit specification. It works on one
 column at a time. Per-shot event lists of every channel and of the reference
-lane go in, and the expected coarse histograms, counters, residual streams,
-echoes and record beats come out. The crosstalk canceller is the only part
+lane go in, first for the coarse shots and then for the zoom shots, and the
+expected histograms, counters, residual streams, zoom plans, echoes and
+record beats come out. The crosstalk canceller is the only part
 with state across columns, and it is kept in its own object. The model has
 no notion of cycles except the arrival cycle of each event, which the order,
 port-contract and attribution rules need. A float64 NumPy model beside it
@@ -45,7 +46,11 @@ Module             Content
 ``peak``           matched filter, count-domain threshold, suppression, four
                    strongest, echo values
 ``records``        header and echo beats, stream splitting and structure checks
+``zoom``           zoom planner, zoom pile-up, canceller pass and filter,
+                   zoom peaks, interpolation, reference time, selection and
+                   range
 ``column``         ``ColumnModel`` tying the above together per column
+``targets``        model-only study of the range and ambient targets
 ``glass``          cover-glass scene drawn at histogram level
 ``false_echo``     vectorized ambient-only path for long false-echo counts
 =================  ===========================================================
@@ -141,7 +146,55 @@ cover-glass crosstalk through a per-channel impulse response, with a laser
 energy that varies per column, flat ambient light and optional targets, and
 gives the shot-noise floor of the residual at the true weights.
 
-4 Exact predictions
+4 Zoom and ranging interface
+============================
+
+A column runs through ``ColumnModel`` in the order of the hardware:
+``add_shot`` for every coarse shot, ``cancel``, then ``add_zoom_shot`` for
+every zoom shot, then ``beats`` or ``echoes``. The plan is fixed by the first
+call of ``zoom_plan`` or ``add_zoom_shot``, and a coarse shot after that
+raises ``ValueError``. The calls are listed below.
+
+==================================================  ==========================================
+Call                                                Result
+==================================================  ==========================================
+``zoom_plan()``                                     ``ZoomPlan`` with ``windows[ch]``, three
+                                                    ``(valid, start)`` pairs in plan order
+                                                    (an invalid window reads ``(False, 0)``,
+                                                    ``None`` for a channel whose coarse
+                                                    outcome is unknown), and ``ref_start``,
+                                                    ``Z`` in LSB
+``echo_list(ch)``                                   coarse-only echoes as ``Candidate``
+``ambient_sum(ch)``                                 ``A_sum`` of the coarse job
+``add_zoom_shot(events, ref_events, observed)``     one zoom shot, arguments and admission as
+                                                    for ``add_shot``
+``hist.zoom_events``, ``zoom_trunc``,               96 bins per channel in layout order (entry
+``zoom_entries``, ``hist.ref_zoom``                 slots 32 per window), 32 reference bins
+``zoom_stream(ch)``, ``zoom_lam_beats(ch)``         pile-up output of the zoom job (96 bins),
+                                                    and its 48 beats with ``A_sum`` on each
+``zoom_residual(ch)``, ``zoom_filtered(ch)``        canceller pass and matched filter of the
+                                                    zoom job
+``zoom_candidates(ch)``                             the four strongest zoom peaks
+``ref_stats()``, ``zoom_no_ref()``, ``t0()``        ``S0``, ``S1``, ``Z``, the flag and ``t0``
+``selected(ch)``                                    the reported candidates in record order
+``echoes()``                                        decoded ``Echo`` records per channel
+``beats()``, ``known_beats()``                      record beats of the column, header first,
+                                                    or the echo beats of the known channels
+``coarse_echoes()``, ``coarse_beats()``             the coarse echoes and their records with
+                                                    ranges from range bin 0, as before the
+                                                    zoom pass existed
+==================================================  ==========================================
+
+A ``Candidate`` mirrors ``cand_t``: the zoom flag, the position (``s_w + d``
+or ``r``), ``p``, ``q``, ``u``, ``F``, intensity, confidence and the
+saturated flag, with ``centre(hist_start)`` and ``time(hist_start)`` giving
+``te - u`` and ``te``. The module functions ``plan_channel``,
+``interpolate``, ``reference_window``, ``reference_time``, ``walk_index``,
+``sat19`` and ``select`` take plain values, so a unit testbench of the
+planner or the range estimator can use them alone. ``zoom_shot`` and
+``ref_zoom_shot`` are the zoom lanes of ingress.
+
+5 Exact predictions
 ===================
 
 The model predicts the values below exactly, so a testbench compares them for
@@ -169,13 +222,18 @@ Regressor, step terms, prediction,     from the corrected reference bins and
 residual stream, detector results      the canceller state
 Weights after every batch              from the sequence of columns since
                                        reset, with the calibration commands
+Zoom plans, ``Z``, echo lists          from the coarse counts and the
+                                       canceller state
+Zoom offered bins and entry records    always, from the plan
+Zoom and reference zoom counts         as for the coarse counts
+``t0``, zoom peaks, interpolation      from the column counts
 Echoes and record beats                from the column counts and the
                                        canceller state, with the column
                                        address, sequence number and overrun
                                        flag supplied by the testbench
 =====================================  =======================================
 
-5 Rule checks
+6 Rule checks
 =============
 
 Admission under contention depends on cycle timing that the model does not
@@ -205,10 +263,10 @@ to the number of echo beats, ``tlast`` on the final beat only, reserved bits
 zero, echoes ordered by channel and index, and the echo ``no_ref`` equal to
 the header's.
 
-6 Bounds
+7 Bounds
 ========
 
-6.1 Logarithm and threshold
+7.1 Logarithm and threshold
 ---------------------------
 
 The logarithm is the only inexact step from the counts to the threshold,
@@ -235,7 +293,7 @@ operand pairs with the vectorized lane. The self-tests repeat the comparison
 on 200,000 random pairs and every ``L`` with ``M = 1`` and ``M = L - 1``, and
 they check that ``x``, ``y`` and ``z`` stay inside 20, 21 and 20 bits.
 
-6.2 NLMS canceller
+7.2 NLMS canceller
 ------------------
 
 The bit-exact canceller departs from float64 NLMS in four places. The
@@ -275,7 +333,7 @@ energy within 10 % per column, 0.004 ambient per bin and shot, 128 shots, no
 dead time, ``dt_gain`` of 1.0 and 20 calibration columns. The floor is
 about 50 LSB. ``nlms_within_bounds`` applies the table.
 
-7 Detection statistics
+8 Detection statistics
 ======================
 
 The false-echo rate of section 6.6 was counted on ambient light alone with
@@ -309,8 +367,40 @@ threshold and an echo is a reported peak. The bound for no crossing is the
 95 % limit ``3 / bins``. At 20 Mcps a third of the range bins carry no data,
 because the truncations leave fewer than 8 live shots late in the range.
 
-8 Decisions
-===========
+9 Range targets
+===============
+
+``python -m bk_model.targets`` in ``dv/model`` runs the range and ambient
+targets of the requirements on the model alone, in about 15 seconds. Each
+trial is one channel of a column drawn by the photon Monte Carlo with the
+reset context, 128 coarse and 128 zoom shots, a 1 ns pulse with a mean of one
+signal photon per shot, and the reference pulse of the stimulus. The channel
+offset is set to 4,096 (the 256 LSB from the emission to the reference pulse
+at the reset ``REF_START`` and ``HIST_START``), so the range field reads the
+round-trip time. The strongest echo of the channel is the trial's result.
+Channels that offer more than ``G`` events keep the ideal max-min share of
+their engine's pool, which the design reaches only approximately, and the
+dither of the trigger does not change a timestamp. The results of 100 trials
+per condition are listed below (bias and spread in cm, ambient as the mean
+error and the per-trial spread of ``A_sum`` against 0.04 per bin and shot).
+
+================  ========  ===========  ========  ========  ==========  ========
+Condition         Echoes    Coarse-only  Bias      Std       Ambient     Spread
+================  ========  ===========  ========  ========  ==========  ========
+20 m, 2 Mcps      100       0            0.13      1.18      2.10 %      18.5 %
+100 m, 2 Mcps     100       0            0.22      1.10      2.26 %      17.5 %
+180 m, 2 Mcps     100       0            -0.52     1.10      -0.35 %     20.2 %
+100 m, 20 Mcps    100       0            -0.07     1.60      1.67 %      7.8 %
+================  ========  ===========  ========  ========  ==========  ========
+
+Every target is met on the model: bias within 2 cm and spread within 3 cm at
+2 Mcps, bias within 5 cm and a mean ambient within 5 % at 20 Mcps. The
+per-trial ambient spread at 20 Mcps is near the 8 % that the design review
+expected from the 64-bin gate. The figures measure the specification, not the
+design, and the top-level environment measures the design.
+
+10 Decisions
+============
 
 Where the specification leaves a choice open, the model takes the reading
 below. A difference from the design on one of these points is settled in the
@@ -350,8 +440,9 @@ truncation bin                             is not after it.
 Value of ``lambda`` in a no-data bin       Zero (as the pile-up unit states).
 Coarse job of a disabled channel           Run like any other, so an empty
                                            histogram yields no echo.
-Echo index                                 Position in the channel's list in
-                                           order of range, 0 to 3.
+Echo index of ``coarse_beats``             Position in the channel's list in
+                                           order of range, 0 to 3. The records
+                                           of ``beats`` follow section 8.8.
 Sequence number of a dropped column        Supplied by the testbench, so the
                                            model takes no position. The
                                            column information type carries
@@ -381,23 +472,50 @@ Second command before the first is taken   It replaces the count.
 ``y`` in the batch                         Not saturated, as written, while
                                            the prediction of the stream is.
 ``d_{c,i}``                                Not saturated (18 bits at most).
+Start of an invalid zoom window            Reported as 0.
+Zoom peak in a bin without data            Never a peak, as in section 6.6,
+                                           which tests only data bins.
+``Z`` used by a zoom column's ``t0``       The ``Z`` that its own coarse
+                                           reference job set and its zoom
+                                           pass used, not the value that the
+                                           reference job of the period of its
+                                           zoom jobs writes for the next
+                                           column of the bank.
+Empty reference window with ``ref_min``    Not covered (``S0 = 0``), so
+at 0                                       ``t0`` raises ``ValueError``.
+Window beyond 5600 after a split           Only the last windows can pass
+                                           5600, because a split never lowers
+                                           a start below the previous window's
+                                           end, so they are dropped after the
+                                           whole plan is placed.
+Channel whose echoes all lie below ``R``   Empty plan, its echoes in the
+                                           echo list.
+Double-talk flag of a zoom peak record     The channel's flag stored with
+                                           its echo list.
+Dropped zoom column                        No beats at all, because the
+                                           dropped end record drops the
+                                           column whole.
+Zoom pass of a channel whose coarse        The channel stays unknown. Its
+outcome was unknown                        zoom events are counted at the
+                                           port only.
 =========================================  ===================================
 
-9 Limits
-========
+11 Limits
+=========
 
-The model leaves out the zoom pass, the range estimator and the DMA
-variant. It does not model cycle timing of admission, the shot sequencer,
+The model leaves out the DMA variant. It does not model cycle timing of admission, the shot sequencer,
 bank release and clear, the record buffer drop decision, register read
 timing, or the cycle in which the canceller takes a calibration command.
-The testbench supplies the trigger cycles, the column address, sequence
+It does not model the interleave of a column's zoom pass with another
+column's coarse pass, which changes no count because each pass lands in
+its own bins. The testbench supplies the trigger cycles, the column address, sequence
 number and overrun flag, the admission outcome of every heavily loaded
 channel, and the column whose reference job takes each command.
 
-10 Self-tests
+12 Self-tests
 =============
 
-``python3 -m pytest dv/model -q`` runs the self-tests in about 20 seconds
+``python3 -m pytest dv/model -q`` runs the self-tests in about 25 seconds
 without a simulator. They cover the bin formula and gate, entry offsets at
 their boundaries, order and port-contract errors, the admission rule checks,
 saturation at 4095, the live-shot terms, the saturated and no-data rules, the
@@ -409,9 +527,18 @@ hold-over, the Geigel test on the residual, calibration with no-reference
 columns, the step clamp against the normalized step bound, saturation at a
 step near 2, convergence against float64 with the same decisions, the
 glass-scene bounds, the counting shortcut, record encoding and
-column assembly.
+column assembly. For the zoom pass they cover the zoom registers, the
+planner (one echo, echoes one and two bins apart in one window, three bins
+apart split at the midpoint, a second split held by the first window, four
+echoes for three windows, echoes in the crosstalk region and near bin 703),
+the zoom lanes and entry offsets at their boundaries, the zoom live-shot
+terms, interpolation rounding and signs against exact fractions, the
+interpolation of a sampled Gaussian against float64, ``t0``, the walk index
+at its edges, ``sat19``, selection order, a column through both passes with
+its records, a zoom pass without shots, dropped and disabled channels, zoom
+admission and a short run of the target study.
 
-11 Canceller unit testbench
+13 Canceller unit testbench
 ===========================
 
 ``dv/unit/xtalk`` runs ``bk_xtalk`` on client 1 of ``bk_mac_arb`` in the
@@ -435,7 +562,7 @@ Test                    Content
                         one that takes a command
 ``glass_scene``         70 cover-glass columns after 20 calibration columns,
                         every beat against the model and the residual against
-                        ``FloatNLMS`` with the bounds of section 6.2
+                        ``FloatNLMS`` with the bounds of section 7.2
 ``large_step``          ``mu`` written as ``0xFFFF`` and used as ``0xFFF0``,
                         ``eps = 1``, a large regressor and then a small one
                         that drives weights to +32767

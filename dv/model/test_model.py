@@ -1084,7 +1084,7 @@ def test_column_model_end_to_end():
         model.add_shot(events, [(base + 5, 768 + 40)])
     assert model.errors == [] and not model.no_ref()
     assert model.hist.events[2, 164 + 2] == 16
-    beats = model.beats()
+    beats = model.coarse_beats()
     header = bk.decode_header(beats[0])
     assert (header.column, header.sequence, header.count) == (3, 1, 4)
     assert [bk.decode_echo(b).range for b in beats[1:]] == [(100 + ch) * 256 + 128 for ch in range(4)]
@@ -1135,7 +1135,7 @@ def test_unknown_channel_and_lam_beats():
         model.add_shot(events, observed={0: None})
     assert model.unknown == {0} and model.counters[0].offered == 32
     with pytest.raises(ValueError):
-        model.beats()
+        model.coarse_beats()
     beats = model.known_echo_beats()
     assert [bk.decode_echo(b).channel for b in beats] == [1]
 
@@ -1156,7 +1156,7 @@ def test_column_model_with_canceller():
             events = {ch: [(base + 40, 256 + 16 * (64 + 1) + 3)] for ch in range(4)}
             model.add_shot(events, [(base + 5, 768 + 16 * 32 + 3)])
         result = model.cancel(canceller)
-        echoes = model.echoes()
+        echoes = model.coarse_echoes()
         if column == 0:
             # first calibration column: the glass at range bin 1 is still reported
             assert result.cal_start and sorted(echoes) == [0, 1, 2, 3]

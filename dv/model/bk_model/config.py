@@ -62,6 +62,7 @@ REG_XT_STEP     = 0x124
 REG_XT_ALIGN    = 0x128
 REG_TMPL_COARSE = 0x140
 REG_TMPL_ZOOM   = 0x160
+REG_WALK        = 0x180
 REG_CHAN_BASE   = 0x200
 REG_CHAN_SKEW   = 0x000
 REG_CHAN_GATE   = 0x004
@@ -91,7 +92,11 @@ XT_CAL_RESET = 16
 XT_MU_MAX    = 0xFFF0
 
 TMPL_COARSE_RESET = (0,) * 6 + (0x2000, 0x4000, 0x2000) + (0,) * 7
-TMPL_ZOOM_RESET   = (0,) * 6 + (0x4000,) * 4 + (0,) * 6
+TMPL_ZOOM_RESET   = (0,) * 5 + (0x2000, 0x4000, 0x4000, 0x4000, 0x2000) + (0,) * 6
+
+# walk table and zoom suppression
+WALK_ENTRIES  = 16
+ZRADIUS_RESET = 4
 
 
 def reg_skew(ch):
@@ -107,6 +112,11 @@ def reg_tmpl(base, pair):
 def tmpl_words(taps):
     """Eight template register words from 16 signed taps."""
     return [(taps[2 * n] & 0xFFFF) | ((taps[2 * n + 1] & 0xFFFF) << 16) for n in range(TAPS // 2)]
+
+
+def reg_walk(pair):
+    """Byte address of WALK word n (entries 2n and 2n + 1)."""
+    return REG_WALK + 4 * pair
 
 
 def _signed16(value):
@@ -127,7 +137,7 @@ SHADOW_RESET = {
     REG_TIMING:  (512 << 16) | 512,
     REG_REF:     (1 << 31) | (4 << 16) | 768,
     REG_AMBIENT: (8 << 16) | (0 << 8) | 6,
-    REG_PEAK:    (2 << 8) | 0x50,
+    REG_PEAK:    (ZRADIUS_RESET << 12) | (2 << 8) | 0x50,
     REG_CHAN_EN: 0xFFFFFFFF,
     REG_XT_CTRL: (0x08 << 24) | (4 << 16) | (1 << 8) | 32,
     REG_XT_STEP: (0x0100 << 16) | 0x2000,
@@ -137,6 +147,7 @@ SHADOW_RESET.update({reg_tmpl(REG_TMPL_COARSE, n): word
                      for n, word in enumerate(tmpl_words(TMPL_COARSE_RESET))})
 SHADOW_RESET.update({reg_tmpl(REG_TMPL_ZOOM, n): word
                      for n, word in enumerate(tmpl_words(TMPL_ZOOM_RESET))})
+SHADOW_RESET.update({reg_walk(n): 0 for n in range(WALK_ENTRIES // 2)})
 SHADOW_RESET.update({reg_skew(ch): 0 for ch in range(NUM_CH)})
 SHADOW_RESET.update({reg_gate(ch): (RANGE_BINS - 1) << 16 for ch in range(NUM_CH)})
 
@@ -160,6 +171,7 @@ class ChanCfg:
     gate_start: int = 0
     gate_end:   int = 703
     enable:     bool = True
+    offset:     int = 0
 
 
 @dataclass
@@ -181,6 +193,8 @@ class Context:
     live_floor:   int = 8
     k:            int = 0x50
     radius:       int = 2
+    zradius:      int = ZRADIUS_RESET
+    walk:         tuple = (0,) * WALK_ENTRIES
     tmpl_coarse:  tuple = TMPL_COARSE_RESET
     tmpl_zoom:    tuple = TMPL_ZOOM_RESET
     xt_range:     int = 32
@@ -223,6 +237,9 @@ class Context:
             words = [values[reg_tmpl(base, n)] for n in range(TAPS // 2)]
             return tuple(_signed16(word >> (16 * (tap & 1))) for word in words for tap in range(2))
 
+        walk_words = [values[reg_walk(n)] for n in range(WALK_ENTRIES // 2)]
+        walk = tuple(_signed16(word >> (16 * half)) for word in walk_words for half in range(2))
+
         pre_len_log2 = min(_field(ambient, 0, 3), 6)
         chan = []
         for ch in range(NUM_CH):
@@ -233,6 +250,7 @@ class Context:
                 gate_start=min(_field(gate, 0, 10), RANGE_BINS - 1),
                 gate_end=min(_field(gate, 16, 10), RANGE_BINS - 1),
                 enable=bool((enables >> ch) & 1) and ch < num_ch,
+                offset=_signed16(skew >> 16),
             ))
 
         return cls(
@@ -252,6 +270,8 @@ class Context:
             live_floor=_field(ambient, 16, 12),
             k=_field(peak, 0, 8),
             radius=max(_field(peak, 8, 4), 1),
+            zradius=max(_field(peak, 12, 4), 1),
+            walk=walk,
             tmpl_coarse=taps(REG_TMPL_COARSE),
             tmpl_zoom=taps(REG_TMPL_ZOOM),
             xt_range=min(_field(xt_ctrl, 0, 6), XT_R_MAX),

@@ -7,8 +7,17 @@ from dataclasses import dataclass, field
 
 from .config import REF_BINS, SPAN_LSB
 
-REGION_SPAN = 0
-REGION_GATE = 1
+REGION_SPAN  = 0
+REGION_GATE  = 1
+REGION_ZOOM0 = 2
+
+# zoom geometry
+RANGE_LSB     = 1024    # range bin 0 after HIST_START
+ZOOM_BASE     = 768     # event-layout bin of zoom window 0
+ZOOM_BINS     = 32
+ZOOM_WINDOWS  = 3
+ZOOM_SPAN_LSB = 64
+REF_ZOOM_BINS = 32
 
 PORT_SPACING = 4
 
@@ -176,3 +185,77 @@ def attribute_shots(port_events, trigger_cycles):
         if index >= 0:
             shots[index].append((arrival, ts))
     return shots
+
+
+# =============================================================================
+# Zoom shots
+# =============================================================================
+
+def window_time(ctx, start):
+    """W_w = HIST_START + 1024 + 2 s_w, the window start after skew removal."""
+    return ctx.hist_start + RANGE_LSB + 2 * start
+
+
+def zoom_entry_offset(t_last, dead_time, region_lsb):
+    """Live-from offset o of a zoom window, or None when no record is due."""
+    if t_last + dead_time <= region_lsb:
+        return None
+    return min(ZOOM_BINS, (t_last + dead_time - region_lsb + 1) >> 1)
+
+
+def zoom_shot(ctx, ch, windows, events, prev_arrival=None):
+    """Lane model of channel ch over one zoom shot.
+
+    windows is the channel's plan, three (valid, start) pairs with the valid
+    windows first in increasing start. Events inside a valid window are
+    offered with bin 768 + 32 w + ((t - W_w) >> 1). Unlike the coarse
+    regions, a window checks its last earlier port event whether it was
+    offered or not.
+    """
+    result = LaneResult(last_arrival=prev_arrival)
+    cfg = ctx.chan[ch]
+    if not cfg.enable:
+        return result
+
+    spans = []
+    for w, (valid, start) in enumerate(windows):
+        if valid:
+            spans.append((w, window_time(ctx, start)))
+    pending = [(REGION_ZOOM0 + w, ZOOM_BASE + ZOOM_BINS * w, lsb) for w, lsb in spans]
+    last_t = None
+
+    def pass_regions(t_now):
+        while pending and (t_now is None or t_now >= pending[0][2]):
+            region, start_bin, region_lsb = pending.pop(0)
+            if last_t is None:
+                continue
+            offset = zoom_entry_offset(last_t, ctx.dead_time, region_lsb)
+            if offset is not None:
+                result.entries.append(Entry(region, start_bin, offset - 1))
+
+    for ts in _port_checks(events, prev_arrival, result):
+        t = ts - cfg.skew
+        pass_regions(t)
+        for w, lsb in spans:
+            if lsb <= t < lsb + ZOOM_SPAN_LSB:
+                result.offered.append(ZOOM_BASE + ZOOM_BINS * w + ((t - lsb) >> 1))
+                break
+        last_t = t
+
+    pass_regions(None)
+    return result
+
+
+def ref_zoom_shot(ctx, ref_window, events, prev_arrival=None):
+    """Reference zoom bins (0 to 31, memory bins 64 to 95) of one zoom shot.
+
+    ref_window is Z, the reference window start in LSB after REF_START.
+    """
+    result = RefBins(prev_arrival)
+    if not ctx.ref_enable:
+        return result
+    for ts in _port_checks(events, prev_arrival, result):
+        offset = ts - ctx.ref_start - ref_window
+        if 0 <= offset < 2 * REF_ZOOM_BINS:
+            result.append(offset >> 1)
+    return result
