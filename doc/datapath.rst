@@ -621,7 +621,9 @@ its zoom pass was held. The first two periods after an enable carry no zoom
 column, and the zoom-only periods of a stop carry no coarse column. An abort
 sets the drop flag of both columns of the period in which it takes effect,
 and the columns whose zoom pass has not yet run are dropped without a period
-of their own (counted in ``COL_DROPS`` as before).
+of their own (counted in ``COL_DROPS`` as before). A column whose valid bit is 0 reads
+as zero in every field except the drop flag. The overrun flag of a pass is
+that of the boundary that starts it.
 
 8.2 Zoom shots at the ingress
 -----------------------------

@@ -138,6 +138,7 @@
 #define BK_REG_XT_ALIGN              0x128u
 #define BK_REG_TMPL_C(n)             (0x140u + 4u * (uint32_t)(n))
 #define BK_REG_TMPL_Z(n)             (0x160u + 4u * (uint32_t)(n))
+#define BK_REG_WALK(n)               (0x180u + 4u * (uint32_t)(n))
 #define BK_REG_CHAN_SKEW(n)          (0x200u + 8u * (uint32_t)(n))
 #define BK_REG_CHAN_GATE(n)          (0x204u + 8u * (uint32_t)(n))
 
@@ -184,6 +185,8 @@
 #define BK_PEAK_K_MASK               0xFFu
 #define BK_PEAK_RADIUS_SHIFT         8u
 #define BK_PEAK_RADIUS_MASK          0xFu
+#define BK_PEAK_ZRADIUS_SHIFT        12u
+#define BK_PEAK_ZRADIUS_MASK         0xFu
 
 /* XT_CTRL */
 #define BK_XT_CTRL_RANGE_SHIFT       0u
@@ -214,9 +217,22 @@
 #define BK_TMPL_ODD_SHIFT            16u
 #define BK_TMPL_ODD_MASK             0xFFFFu
 
+/* WALK n, signed entries 2n and 2n+1 in 1/16 TDC LSB */
+#define BK_WALK_WORDS                8u
+#define BK_WALK_ENTRIES              16u
+#define BK_WALK_EVEN_SHIFT           0u
+#define BK_WALK_EVEN_MASK            0xFFFFu
+#define BK_WALK_ODD_SHIFT            16u
+#define BK_WALK_ODD_MASK             0xFFFFu
+
+/* signed 16-bit field of a register word */
+#define BK_FIELD_GET_S16(word, name) ((int16_t)(uint16_t)BK_FIELD_GET(word, name))
+
 /* CHn_SKEW and CHn_GATE */
 #define BK_CHAN_SKEW_SHIFT           0u
 #define BK_CHAN_SKEW_MASK            0x3FFu
+#define BK_CHAN_OFFSET_SHIFT         16u
+#define BK_CHAN_OFFSET_MASK          0xFFFFu
 #define BK_CHAN_GATE_START_SHIFT     0u
 #define BK_CHAN_GATE_START_MASK      0x3FFu
 #define BK_CHAN_GATE_END_SHIFT       16u
@@ -229,19 +245,21 @@
 #define BK_RST_TIMING                0x02000200u
 #define BK_RST_REF                   0x80040300u
 #define BK_RST_AMBIENT               0x00080006u
-#define BK_RST_PEAK                  0x00000250u
+#define BK_RST_PEAK                  0x00004250u
 #define BK_RST_CHAN_EN               0xFFFFFFFFu
 #define BK_RST_CHAN_SKEW             0x00000000u
 #define BK_RST_CHAN_GATE             0x02BF0000u
 #define BK_RST_XT_CTRL               0x08040120u
 #define BK_RST_XT_STEP               0x01002000u
 #define BK_RST_XT_ALIGN              0x00000020u
+#define BK_RST_WALK                  0x00000000u
 
 /* template words after reset, words not listed are zero */
 #define BK_RST_TMPL_C3               0x40002000u
 #define BK_RST_TMPL_C4               0x00002000u
+#define BK_RST_TMPL_Z2               0x20000000u
 #define BK_RST_TMPL_Z3               0x40004000u
-#define BK_RST_TMPL_Z4               0x40004000u
+#define BK_RST_TMPL_Z4               0x20004000u
 
 /* limits applied when a commit copies the shadow set */
 #define BK_SHOTS_MAX                 4095u
@@ -251,6 +269,7 @@
 #define BK_DEAD_MAX                  512u
 #define BK_PRE_LEN_MAX               6u
 #define BK_RADIUS_MAX                15u
+#define BK_ZRADIUS_MAX               15u
 #define BK_RANGE_BIN_MAX             703u
 #define BK_XT_RANGE_MAX              32u
 #define BK_XT_MU_MIN                 1u
@@ -307,7 +326,7 @@
 /* 64-bit beat field, as an unsigned 32-bit value */
 #define BK_REC_GET(beat, name)       ((uint32_t)(((uint64_t)(beat) >> name##_SHIFT) & name##_MASK))
 
-/* Echo range in 1/16 TDC LSB from the start of range bin 0, sign-extended. */
+/* Echo time of flight in 1/16 TDC LSB, sign-extended. */
 #define BK_ECHO_RANGE(beat) \
   ((int32_t)(BK_REC_GET(beat, BK_ECHO_RANGE) ^ BK_ECHO_RANGE_SIGN) - (int32_t)BK_ECHO_RANGE_SIGN)
 

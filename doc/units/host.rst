@@ -122,7 +122,8 @@ bits read as zero, and byte strobes apply to every write, including the
 write-one bits of ``CTRL``, ``IRQ_RAW`` and ``CNT_CLEAR``.
 
 An address is mapped when it is one of the listed offsets, one of the 16
-template words, or a channel register of a channel below ``NUM_CH``. Every
+template words or the 8 walk words, or a channel register of a channel below
+``NUM_CH``. Every
 other address raises the error, including an address that is not word aligned
 and the channel registers of channels ``NUM_CH`` to 31. The shadow set and
 the context slots hold channel entries only for the channels of the build,
@@ -208,15 +209,18 @@ pre_len             7                                6
 guard               above ``64 - 2^pre_len``         ``64 - 2^pre_len``, with
                                                      the clamped pre_len
 radius              0                                1
+zradius             0                                1
 gate start, end     above 703                        703
 xt_range            above 32                         32
 xt_mu               0, above ``0xFFF0``              1, ``0xFFF0``
 xt_eps              0                                1
 ==================  ===============================  =========================
 
-The template words are copied tap by tap, tap ``2n`` from bits 15:0 of word
-``n`` and tap ``2n + 1`` from bits 31:16. The channel entries go to
-``o_chan_ctx`` of the same slot in the same edge.
+The template and walk words are copied entry by entry, entry ``2n`` from bits
+15:0 of word ``n`` and entry ``2n + 1`` from bits 31:16, and the walk entries
+and channel offsets keep their sign. The channel entries, with the offset
+taken from bits 31:16 of ``CHn_SKEW``, go to ``o_chan_ctx`` of the same slot
+in the same edge.
 
 5 Interrupts
 ============
@@ -375,14 +379,15 @@ handshakes seen on the ports, including the protocol-error rules. A stand-in
 for the weight register of the canceller follows the rules of the canceller
 unit document, with a weight computed from the channel and tap and a chosen
 fetch latency. The tests are listed below. All of
-them pass at ``NUM_CH = 32``, and the six tests marked 8 also run at
+them pass at ``NUM_CH = 32``, and the seven tests marked 8 also run at
 ``NUM_CH = 8``.
 
 ========================  ====================================================
 Test                      Checks
 ========================  ====================================================
 reset_values (8)          every register, every context slot with both
-                          templates, and the outputs after reset
+                          templates, the walk table, zoom radius and channel
+                          offsets, and the outputs after reset
 register_strobes (8)      300 random writes with random strobes, read back
 unmapped_addresses (8)    PSLVERR on gaps, unaligned and absent channels,
                           writes to them ignored
@@ -411,6 +416,10 @@ random_faults             60 random columns, a fifth losing their end and
                           between columns, backpressure
 xt_context (8)            XT_CTRL, XT_STEP, XT_ALIGN and template words with
                           strobes, clamps and commit into a slot
+zoom_fields (8)           PEAK zoom radius with its clamp, signed walk
+                          entries and channel offsets with strobes and
+                          read-back, commit into a slot, a busy slot left
+                          unchanged
 cal_handshake             XT_CAL, CTRL.CAL pulse, read without a gap while
                           pending, STATUS bits 17 and 18, CAL_DONE
 weight_readback (8)       fetch for random channels and taps, bit 31 clear on

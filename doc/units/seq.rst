@@ -17,8 +17,8 @@ rate rules of the datapath specification (sections 2.2 and 2.3).
 
 The unit holds a state machine (``seq_state_e``), a shot timer, a 16-bit
 dither LFSR (``bk_seq_lfsr``) and the per-column rate limiter
-(``bk_seq_rate``). Three column records (``col_info_t``) carry the columns of a
-period through the interleave: the coarse column of the running period, its
+(``bk_seq_rate``). Three column references (``col_ref_t``) carry the columns of
+a period through the interleave: the coarse column of the running period, its
 zoom column, and the queued column whose coarse pass ended last and whose zoom
 pass comes next. At the first trigger of a period the queued column moves to
 the zoom slot and the ending coarse column is queued. Every decision is taken
@@ -53,7 +53,7 @@ Port                 Dir    Type                 Description
 ``o_shot``           out    shot_t               shot record
 ``o_acq_bank``       out    logic                acquisition bank
 ``o_col_done``       out    logic                period finished, one cycle
-``o_col_info``       out    col_info_t           record of the period
+``o_col_info``       out    col_info_t           both columns of the period
 ``o_state``          out    seq_state_e          sequencer state
 ``o_idle_cycles``    out    logic [31:0]         laser idle cycles, saturating
 ``o_overrun``        out    logic                one pulse per held boundary
@@ -135,17 +135,42 @@ coarse address of a period without a zoom pass.
 
 A boundary in the running state that is ready but finds its bank uncleared is
 held. The first cycle of each such hold produces one ``o_overrun`` pulse, and
-the period that then starts carries ``overrun = 1`` in its column record.
+both columns of the period that then starts are flagged with ``overrun = 1``
+in its column record. The coarse column keeps the flag for its zoom pass.
 
 3.1 Column records
 ------------------
 
 ``o_col_done`` pulses one cycle after the shot start that ends a period, which
 is the first trigger of the next period or an end marker. ``o_col_info`` holds
-the coarse column's address, sequence number and context slot, or those of the
-zoom column with ``drop = 1`` for a zoom-only period, together with the bank
-and the drop and overrun flags of the period. The sequence number counts coarse
-passes from 0 after reset and is not reset by an enable.
+the bank of the period and one ``col_ref_t`` for each of its two columns, as
+given below.
+
+=============  ===============================  ==============================
+Field          Coarse column                    Zoom column
+=============  ===============================  ==============================
+``valid``      0 in the zoom-only periods of a  0 in the first two periods of
+               stop                             a run
+``addr``       bound one cycle after the        stored with the column at its
+               strobe                           coarse pass
+``seq``        count of coarse passes           stored with the column at its
+                                                coarse pass
+``ctx``        slot current at the bind         stored with the column at its
+                                                coarse pass
+``drop``       an abort took effect in the      same as the coarse column
+               period
+``overrun``    the boundary of the period was   the boundary of the column's
+               held                             coarse pass or of the period
+                                                was held
+=============  ===============================  ==============================
+
+The zoom column of period ``k`` is therefore the coarse column of period
+``k - 2``, or of period 0 after a stop in the first period. A column that is
+not valid reads as zero in every field except ``drop``, which is set on both
+columns so that either one tells the DSP path to discard the period. The
+sequence number counts coarse passes from 0 after reset and is not reset by
+an enable. A zoom-only period is reported like any other, without ``drop``,
+because its bank holds zoom data for the DSP.
 
 3.2 Contexts in use
 -------------------
@@ -156,9 +181,12 @@ been cleared since its period. A bank's slots are freed after
 ``i_bank_clear`` of that bank has been seen low and then high again once its
 period has ended. The rule assumes that an engine lowers its cleared flag when
 the bank becomes the acquisition bank and raises it only after the clear that
-follows the DSP's bank-done strobe. Beats of a column that are still inside the
-pile-up unit or the peak detector after the bank has been cleared are not
-covered.
+follows the DSP's bank-done strobe. A column's slot is therefore busy from the
+trigger after its bind, as the coarse, queued and zoom column in turn and then
+through its bank, until at least the ``o_col_done`` of its zoom period, which
+two assertions check for both columns of every record. Beats of a column that
+are still inside the pile-up unit or the peak detector after the bank has been
+cleared are not covered.
 
 4 Rate limit
 ============
@@ -255,10 +283,11 @@ Enable with a stop or abort in one cycle   Ignored
 Stop or abort in ``IDLE``                  Ignored
 =========================================  ===================================
 
-An abort sets the drop flag of the period in flight and of a finished period
-whose ``o_col_done`` has not yet been raised, and the DSP scheduler, which
-receives the same pulse, drops what it already holds. Columns whose coarse
-pass was recorded earlier lose their zoom pass.
+An abort sets the drop flag of both columns of the period in flight and of a
+finished period whose ``o_col_done`` has not yet been raised, and the DSP
+scheduler, which receives the same pulse, drops what it already holds. The
+queued column, whose coarse pass was recorded earlier, loses its zoom pass and
+gets no record of its own.
 
 6 Verification
 ==============
@@ -269,7 +298,7 @@ the engines' cleared flags (low from the first trigger of a period, high a
 set time after its ``o_col_done``). A schedule model written from the
 datapath specification walks every run shot by shot and predicts each
 trigger's cycle, column, pass, bank and context slot, each strobe, overrun
-pulse and column record, and the idle count, from the LFSR model, the bench's
+pulse and column record (both columns, field by field), and the idle count, from the LFSR model, the bench's
 clear edges, the commands and a model of both rate limits. Five builds are
 used: the default rate limit (three of them, so the long 128-shot runs go in
 parallel), the rate limit out of the way (interval 8, refill every 2 cycles)
@@ -284,28 +313,34 @@ Test                   Build     Checks
 spacing_no_dither      free      intervals of 112, strobes two cycles before
                                  first shots, the first two periods without
                                  zoom shots, the interleave, banks, parity,
-                                 column records
+                                 both columns of every record
 spacing_dither         free      intervals of 112 plus the LFSR model's
                                  dither, seed 0 loading as 1
 boundary_hold          free      held boundary, one overrun, idle count equal
-                                 to the delay, overrun flag of the period
+                                 to the delay, overrun flag of the period and
+                                 again on the column's zoom pass
 ctx_binding            free      binding to the slot current one cycle after
                                  the strobe, zoom passes with their own
-                                 context and shot count, busy slots until the
-                                 zoom bank is cleared
+                                 context and shot count, the record's zoom
+                                 context, busy slots until the zoom bank is
+                                 cleared
 column_commit          free      column-count commits in mid-run, zoom passes
                                  firing the stored columns
 stop_mid_run           free      stop completes the period, two zoom-only
-                                 periods deliver every started column, end
-                                 marker, stopped pulse, restart at column 0
+                                 periods deliver every started column and are
+                                 recorded without drop and without a coarse
+                                 column, end marker, stopped pulse, restart
+                                 at column 0
 stop_first_period      free      stop in the first period, skipped period,
-                                 column 0's zoom pass on bank 0
+                                 column 0's zoom pass on bank 0 and in the
+                                 next record
 stop_in_strobe         free      the strobed column starts and is the last
 stop_before_strobe     free      no new column after a stop one cycle ahead,
                                  in the first and in a later period
-abort_mid_column       free      no trigger after the abort, drop flag,
-                                 abort wins over stop
-abort_in_zoom          free      abort in an interleaved period
+abort_mid_column       free      no trigger after the abort, drop flag on
+                                 both columns, abort wins over stop
+abort_in_zoom          free      abort in an interleaved period, both columns
+                                 dropped, queued column without a record
 abort_in_trigger       free      the trigger of the abort cycle is the last,
                                  both periods dropped
 abort_in_strobe        free      the strobed period never starts
@@ -334,11 +369,14 @@ rate_bucket            bucket    bucket depth, then one shot per refill
 =====================  ========  =============================================
 
 Every test except reset_mid_run and rate_bucket checks its runs against the
-schedule model. The concurrent assertions check the trigger spacing, the end
+schedule model, and with it that the zoom column of every record is the
+coarse column two records earlier (address, sequence number, context and
+bank), taken from the records alone. The concurrent assertions check the trigger spacing, the end
 marker spacing, the rate limit on every trigger, the strobe-to-bind and
 bind-to-trigger steps, that ``o_column`` and ``o_idle_cycles`` hold between
-triggers, that a boundary only starts on a cleared bank and that the shot
-counts stay bounded.
+triggers, that a boundary only starts on a cleared bank, that the shot
+counts stay bounded, that every record has a valid column and that the slots
+of both columns are busy at ``o_col_done``.
 
 6.1 Results
 -----------
@@ -347,8 +385,8 @@ All 25 tests passed on Verilator 5.052 with assertions on, in five builds
 (free, default, sweep, settings and bucket) run with two pytest workers. The
 schedule model agreed with every trigger, strobe, overrun pulse, column record
 and idle count of the runs it checked. The random run covered 12 runs with 624
-triggers and 107 periods, of which 17 held a boundary, 18 were dropped and 12
-were zoom-only.
+triggers and 107 periods, of which 17 held a boundary, 6 were dropped and 12
+were zoom-only, and 31 zoom columns carried the overrun flag.
 
 The idle cycles measured with the default limit and dither on are listed
 below. The testbench clears a bank 20,200 cycles after its ``o_col_done``,

@@ -81,8 +81,8 @@ module bk_host_regs
   localparam logic [31:0] MASK_TIMING = 32'h03FF_03FF;
   localparam logic [31:0] MASK_REF = 32'h8FFF_3FFF;
   localparam logic [31:0] MASK_AMBIENT = 32'h0FFF_3F07;
-  localparam logic [31:0] MASK_PEAK = 32'h0000_0FFF;
-  localparam logic [31:0] MASK_SKEW = 32'h0000_03FF;
+  localparam logic [31:0] MASK_PEAK = 32'h0000_FFFF;
+  localparam logic [31:0] MASK_SKEW = 32'hFFFF_03FF;
   localparam logic [31:0] MASK_GATE = 32'h03FF_03FF;
   localparam logic [31:0] MASK_DITHER = 32'hFFFF_0001;
   localparam logic [31:0] MASK_IRQ = 32'h0000_00FF;
@@ -98,7 +98,7 @@ module bk_host_regs
   localparam logic [31:0] RST_TIMING = 32'h0200_0200;
   localparam logic [31:0] RST_REF = 32'h8004_0300;
   localparam logic [31:0] RST_AMBIENT = 32'h0008_0006;
-  localparam logic [31:0] RST_PEAK = 32'h0000_0250;
+  localparam logic [31:0] RST_PEAK = 32'h0000_4250;
   localparam logic [31:0] RST_CHAN_EN = 32'hFFFF_FFFF;
   localparam logic [31:0] RST_SKEW = 32'h0000_0000;
   localparam logic [31:0] RST_GATE = 32'h02BF_0000;
@@ -116,10 +116,15 @@ module bk_host_regs
       default: 32'h0000_0000
   };
   localparam logic [TMPL_WORDS-1:0][31:0] RST_TMPL_ZOOM = '{
+      2: 32'h2000_0000,
       3: 32'h4000_4000,
-      4: 32'h4000_4000,
+      4: 32'h2000_4000,
       default: 32'h0000_0000
   };
+
+  // two walk entries per word, entry 2n in the low half
+  localparam int WALK_WORDS = WALK_ENTRIES / 2;
+  localparam logic [WALK_WORDS-1:0][31:0] RST_WALK = '0;
 
   localparam int LAST_RANGE_BIN = RANGE_BINS - 1;
   localparam logic [9:0] LAST_BIN = LAST_RANGE_BIN[9:0];
@@ -131,6 +136,7 @@ module bk_host_regs
   localparam logic [MU_W-1:0] XT_MU_LIMIT = 16'hFFF0;
   localparam logic [6:0] TMPL_COARSE_PAGE = REG_TMPL_COARSE[11:5];
   localparam logic [6:0] TMPL_ZOOM_PAGE = REG_TMPL_ZOOM[11:5];
+  localparam logic [6:0] WALK_PAGE = REG_WALK[11:5];
 
   // ==========================================================================
   // Helpers
@@ -163,7 +169,7 @@ module bk_host_regs
       input logic [31:0] timing, input logic [31:0] ref_word, input logic [31:0] ambient,
       input logic [31:0] peak, input logic [31:0] xt_ctrl, input logic [31:0] xt_step,
       input logic [31:0] xt_align, input logic [TMPL_WORDS-1:0][31:0] tmpl_coarse,
-      input logic [TMPL_WORDS-1:0][31:0] tmpl_zoom);
+      input logic [TMPL_WORDS-1:0][31:0] tmpl_zoom, input logic [WALK_WORDS-1:0][31:0] walk);
     ctx_t       ctx;
     logic [2:0] pre_len;
     logic [6:0] guard_max;
@@ -200,12 +206,18 @@ module bk_host_regs
 
     ctx.k            = peak[7:0];
     ctx.radius       = (peak[11:8] == '0) ? 4'd1 : peak[11:8];
+    ctx.zradius      = (peak[15:12] == '0) ? 4'd1 : peak[15:12];
 
     for (int n = 0; n < TMPL_WORDS; n++) begin
       ctx.tmpl_coarse[2*n]   = tmpl_coarse[n][15:0];
       ctx.tmpl_coarse[2*n+1] = tmpl_coarse[n][31:16];
       ctx.tmpl_zoom[2*n]     = tmpl_zoom[n][15:0];
       ctx.tmpl_zoom[2*n+1]   = tmpl_zoom[n][31:16];
+    end
+
+    for (int n = 0; n < WALK_WORDS; n++) begin
+      ctx.walk[2*n]   = walk[n][15:0];
+      ctx.walk[2*n+1] = walk[n][31:16];
     end
 
     ctx.xt_range   = (xt_ctrl[5:0] > XT_RANGE_LIMIT) ? XT_RANGE_LIMIT : xt_ctrl[5:0];
@@ -226,10 +238,11 @@ module bk_host_regs
     return ctx;
   endfunction
 
-  function automatic chan_cfg_t make_chan(input logic [9:0] skew, input logic [31:0] gate,
+  function automatic chan_cfg_t make_chan(input logic [31:0] skew, input logic [31:0] gate,
                                           input logic enable);
     chan_cfg_t cfg;
-    cfg.skew       = skew;
+    cfg.offset     = skew[31:16];
+    cfg.skew       = skew[9:0];
     cfg.gate_start = clamp_bin(gate[9:0]);
     cfg.gate_end   = clamp_bin(gate[25:16]);
     cfg.enable     = enable;
@@ -255,7 +268,8 @@ module bk_host_regs
   logic      [          31:0]             xt_align_r;
   logic      [TMPL_WORDS-1:0][      31:0] tmpl_coarse_r;
   logic      [TMPL_WORDS-1:0][      31:0] tmpl_zoom_r;
-  logic      [    NUM_CH-1:0][       9:0] skew_r;
+  logic      [WALK_WORDS-1:0][      31:0] walk_r;
+  logic      [    NUM_CH-1:0][      31:0] skew_r;
   logic      [    NUM_CH-1:0][      31:0] gate_r;
 
   // live registers
@@ -293,6 +307,7 @@ module bk_host_regs
   logic      [          31:0]             chan_rdata;
   logic                                   is_tmpl_coarse;
   logic                                   is_tmpl_zoom;
+  logic                                   is_walk;
   logic      [           2:0]             tmpl_index;
 
   // commit
@@ -320,6 +335,7 @@ module bk_host_regs
   assign chan_gate      = i_reg_addr[2];
   assign is_tmpl_coarse = (i_reg_addr[11:5] == TMPL_COARSE_PAGE) & (i_reg_addr[1:0] == 2'b00);
   assign is_tmpl_zoom   = (i_reg_addr[11:5] == TMPL_ZOOM_PAGE) & (i_reg_addr[1:0] == 2'b00);
+  assign is_walk        = (i_reg_addr[11:5] == WALK_PAGE) & (i_reg_addr[1:0] == 2'b00);
   assign tmpl_index     = i_reg_addr[4:2];
 
   always_comb begin
@@ -332,7 +348,8 @@ module bk_host_regs
       REG_SHOTS, REG_COLUMNS, REG_ADMIT, REG_TIMING, REG_REF, REG_AMBIENT, REG_PEAK,
       REG_CHAN_EN, REG_XT_CTRL, REG_XT_STEP, REG_XT_ALIGN:
       mapped = 1'b1;
-      default: mapped = (is_chan && (chan_index < CHAN_LIMIT)) || is_tmpl_coarse || is_tmpl_zoom;
+      default:
+      mapped = (is_chan && (chan_index < CHAN_LIMIT)) || is_tmpl_coarse || is_tmpl_zoom || is_walk;
     endcase
   end
 
@@ -348,7 +365,7 @@ module bk_host_regs
     chan_rdata = '0;
     for (int c = 0; c < NUM_CH; c++) begin
       if (chan_index == c[5:0]) begin
-        chan_rdata = chan_gate ? gate_r[c] : {22'd0, skew_r[c]};
+        chan_rdata = chan_gate ? gate_r[c] : skew_r[c];
       end
     end
   end
@@ -405,6 +422,8 @@ module bk_host_regs
           o_reg_rdata = tmpl_coarse_r[tmpl_index];
         end else if (is_tmpl_zoom) begin
           o_reg_rdata = tmpl_zoom_r[tmpl_index];
+        end else if (is_walk) begin
+          o_reg_rdata = walk_r[tmpl_index];
         end else if (is_chan && mapped) begin
           o_reg_rdata = chan_rdata;
         end
@@ -431,8 +450,9 @@ module bk_host_regs
       xt_align_r    <= RST_XT_ALIGN;
       tmpl_coarse_r <= RST_TMPL_COARSE;
       tmpl_zoom_r   <= RST_TMPL_ZOOM;
+      walk_r        <= RST_WALK;
       for (int c = 0; c < NUM_CH; c++) begin
-        skew_r[c] <= RST_SKEW[9:0];
+        skew_r[c] <= RST_SKEW;
         gate_r[c] <= RST_GATE;
       end
     end else if (wr_ok) begin
@@ -458,13 +478,15 @@ module bk_host_regs
             tmpl_zoom_r[tmpl_index] <=
                 merge_strobes(tmpl_zoom_r[tmpl_index], i_reg_wdata, i_reg_strb, '1);
           end
+          if (is_walk) begin
+            walk_r[tmpl_index] <= merge_strobes(walk_r[tmpl_index], i_reg_wdata, i_reg_strb, '1);
+          end
           for (int c = 0; c < NUM_CH; c++) begin
             if (is_chan && chan_index == c[5:0]) begin
               if (chan_gate) begin
                 gate_r[c] <= merge_strobes(gate_r[c], i_reg_wdata, i_reg_strb, MASK_GATE);
               end else begin
-                skew_r[c] <=
-                    10'(merge_strobes({22'd0, skew_r[c]}, i_reg_wdata, i_reg_strb, MASK_SKEW));
+                skew_r[c] <= merge_strobes(skew_r[c], i_reg_wdata, i_reg_strb, MASK_SKEW);
               end
             end
           end
@@ -587,7 +609,8 @@ module bk_host_regs
       xt_step_r,
       xt_align_r,
       tmpl_coarse_r,
-      tmpl_zoom_r
+      tmpl_zoom_r,
+      walk_r
   );
 
   always_comb begin
@@ -633,10 +656,11 @@ module bk_host_regs
             RST_XT_STEP,
             RST_XT_ALIGN,
             RST_TMPL_COARSE,
-            RST_TMPL_ZOOM
+            RST_TMPL_ZOOM,
+            RST_WALK
         );
         for (int c = 0; c < NUM_CH; c++) begin
-          chan_ctx_r[s][c] <= make_chan(RST_SKEW[9:0], RST_GATE, RST_CHAN_EN[c]);
+          chan_ctx_r[s][c] <= make_chan(RST_SKEW, RST_GATE, RST_CHAN_EN[c]);
         end
       end
     end else begin

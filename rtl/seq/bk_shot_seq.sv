@@ -86,19 +86,19 @@ module bk_shot_seq
 
   // coarse pass of column k
   logic                                      coarse_valid_r;
-  col_info_t                                 coarse_r;
+  col_ref_t                                  coarse_r;
   logic       [ SHOTS_W-1:0]                 coarse_total_r;
   logic       [ SHOTS_W-1:0]                 coarse_count_r;
 
   // zoom pass of column k-2
   logic                                      zoom_valid_r;
-  col_info_t                                 zoom_r;
+  col_ref_t                                  zoom_r;
   logic       [ SHOTS_W-1:0]                 zoom_total_r;
   logic       [ SHOTS_W-1:0]                 zoom_count_r;
 
   // column k-1, zoom pass of the next period
   logic                                      queued_valid_r;
-  col_info_t                                 queued_r;
+  col_ref_t                                  queued_r;
 
   // held boundary
   logic                                      hold_seen_r;
@@ -376,25 +376,41 @@ module bk_shot_seq
   // ==========================================================================
 
   col_info_t col_info_cur;
-  col_info_t coarse_new;
+  col_ref_t  coarse_new;
+  logic      period_drop;
   logic      lead_zoom;
 
-  // A zoom-only period has no coarse column. It is reported with the zoom
-  // column and drop set, so the bank is read and cleared without results.
+  // Both columns of the period. An absent column reads as zero apart from
+  // the drop flag, which an abort sets on both so that either one tells the
+  // DSP to discard the period. The zoom column also carries the hold of its
+  // coarse boundary, stored with it two periods earlier.
+  assign period_drop = col_drop_r || aborting || i_abort;
+
   always_comb begin
-    col_info_cur         = coarse_valid_r ? coarse_r : zoom_r;
-    col_info_cur.bank    = col_bank_r;
-    col_info_cur.drop    = col_drop_r || !coarse_valid_r || aborting || i_abort;
-    col_info_cur.overrun = col_overrun_r;
-    col_info_cur.quiet   = !coarse_valid_r;
+    col_info_cur      = '0;
+    col_info_cur.bank = col_bank_r;
+
+    if (coarse_valid_r) begin
+      col_info_cur.coarse         = coarse_r;
+      col_info_cur.coarse.overrun = col_overrun_r;
+    end
+    col_info_cur.coarse.valid = coarse_valid_r;
+    col_info_cur.coarse.drop  = period_drop;
+
+    if (zoom_valid_r) begin
+      col_info_cur.zoom         = zoom_r;
+      col_info_cur.zoom.overrun = zoom_r.overrun || col_overrun_r;
+    end
+    col_info_cur.zoom.valid = zoom_valid_r;
+    col_info_cur.zoom.drop  = period_drop;
   end
 
   always_comb begin
     coarse_new         = '0;
+    coarse_new.valid   = 1'b1;
     coarse_new.addr    = addr_new;
     coarse_new.seq     = seq_count_r;
     coarse_new.ctx     = i_ctx_cur;
-    coarse_new.bank    = next_bank_r;
     coarse_new.overrun = hold_overrun_r;
   end
 
@@ -591,7 +607,7 @@ module bk_shot_seq
         shot_r.zoom   <= 1'b0;
         shot_r.parity <= !parity_r;
         shot_r.bank   <= !col_bank_r;
-        shot_r.ctx    <= col_info_cur.ctx;
+        shot_r.ctx    <= coarse_valid_r ? coarse_r.ctx : zoom_r.ctx;
         shot_r.first  <= 1'b0;
       end
 
@@ -610,8 +626,9 @@ module bk_shot_seq
       // an abort in the cycle before col_done drops the finished period too
       col_done_r <= done_pend_r;
       if (done_pend_r) begin
-        col_info_r      <= done_info_r;
-        col_info_r.drop <= done_info_r.drop || i_abort;
+        col_info_r             <= done_info_r;
+        col_info_r.coarse.drop <= done_info_r.coarse.drop || i_abort;
+        col_info_r.zoom.drop   <= done_info_r.zoom.drop || i_abort;
       end
 
       if (idle_add) begin
@@ -751,6 +768,17 @@ module bk_shot_seq
   a_period_has_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     period_active_r |-> coarse_valid_r || zoom_valid_r);
+  a_period_columns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_col_done |-> o_col_info.coarse.valid || o_col_info.zoom.valid);
+
+  // the columns of a period keep their contexts until its col_done
+  a_coarse_ctx_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_col_done && o_col_info.coarse.valid |-> o_ctx_busy[o_col_info.coarse.ctx]);
+  a_zoom_ctx_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_col_done && o_col_info.zoom.valid |-> o_ctx_busy[o_col_info.zoom.ctx]);
   a_state_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {SEQ_INIT, SEQ_IDLE, SEQ_RUN, SEQ_STOPPING, SEQ_ABORTING});

@@ -39,9 +39,10 @@ REC_START, REC_ECHO, REC_END, REC_END_DROP = 0, 1, 2, 3
 
 ID_VALUE = 0x424B0100
 
-REG_TMPL_C, REG_TMPL_Z = 0x140, 0x160
+REG_TMPL_C, REG_TMPL_Z, REG_WALK = 0x140, 0x160, 0x180
 TMPL_RESET_C = [0] * 6 + [0x2000, 0x4000, 0x2000] + [0] * 7
-TMPL_RESET_Z = [0] * 6 + [0x4000] * 4 + [0] * 6
+TMPL_RESET_Z = [0] * 5 + [0x2000, 0x4000, 0x4000, 0x4000, 0x2000] + [0] * 6
+WALK_RESET = [0] * 16
 
 
 def tmpl_fields(name, taps, n):
@@ -56,7 +57,7 @@ SHADOW = {
     0x10C: [("hist_start", 0, 10, 512), ("dead_time", 16, 10, 512)],
     0x110: [("ref_start", 0, 14, 768), ("ref_min", 16, 12, 4), ("ref_enable", 31, 1, 1)],
     0x114: [("pre_len_log2", 0, 3, 6), ("guard", 8, 6, 0), ("live_floor", 16, 12, 8)],
-    0x118: [("k", 0, 8, 0x50), ("radius", 8, 4, 2)],
+    0x118: [("k", 0, 8, 0x50), ("radius", 8, 4, 2), ("zradius", 12, 4, 4)],
     0x11C: [("chan_en", 0, 32, 0xFFFFFFFF)],
     0x120: [("xt_range", 0, 6, 32), ("xt_adapt", 8, 1, 1), ("xt_hold", 16, 4, 4),
             ("xt_dt_gain", 24, 8, 0x08)],
@@ -66,7 +67,8 @@ SHADOW = {
 for _n in range(8):
     SHADOW[REG_TMPL_C + 4 * _n] = tmpl_fields("tc", TMPL_RESET_C, _n)
     SHADOW[REG_TMPL_Z + 4 * _n] = tmpl_fields("tz", TMPL_RESET_Z, _n)
-CHAN_SKEW = [("skew", 0, 10, 0)]
+    SHADOW[REG_WALK + 4 * _n] = tmpl_fields("wk", WALK_RESET, _n)
+CHAN_SKEW = [("skew", 0, 10, 0), ("offset", 16, 16, 0)]
 CHAN_GATE = [("gate_start", 0, 10, 0), ("gate_end", 16, 10, 703)]
 
 # live read-write registers: offset -> (mask, reset)
@@ -133,17 +135,20 @@ class RegModel:
         ctx["pre_len_log2"] = min(ctx["pre_len_log2"], 6)
         ctx["guard"] = min(ctx["guard"], 64 - (1 << ctx["pre_len_log2"]))
         ctx["radius"] = max(ctx["radius"], 1)
+        ctx["zradius"] = max(ctx["zradius"], 1)
         ctx["xt_range"] = min(ctx["xt_range"], 32)
         ctx["xt_mu"] = min(max(ctx["xt_mu"], 1), 0xFFF0)
         ctx["xt_eps"] = ctx["xt_eps"] or 1
         ctx["tmpl_coarse"] = bk_layout.taps_word([ctx.pop(f"tc{t}") for t in range(16)])
         ctx["tmpl_zoom"] = bk_layout.taps_word([ctx.pop(f"tz{t}") for t in range(16)])
+        ctx["walk"] = bk_layout.taps_word([ctx.pop(f"wk{t}") for t in range(16)])
         chan_en = ctx.pop("chan_en")
         chans = []
         for ch in range(self.num_ch):
             skew = w[0x200 + 8 * ch] & 0x3FF
             gate = w[0x204 + 8 * ch]
-            chans.append({"skew": skew,
+            chans.append({"offset": w[0x200 + 8 * ch] >> 16,
+                          "skew": skew,
                           "gate_start": min(gate & 0x3FF, 703),
                           "gate_end": min((gate >> 16) & 0x3FF, 703),
                           "enable": chan_en >> ch & 1})
@@ -526,6 +531,13 @@ async def reset_values(dut):
         assert tb.ctx(slot) == reset_ctx, f"slot {slot}"
     assert taps_of(tb.ctx(0)["tmpl_coarse"]) == TMPL_RESET_C
     assert taps_of(tb.ctx(0)["tmpl_zoom"]) == TMPL_RESET_Z
+    assert taps_of(tb.ctx(0)["walk"]) == WALK_RESET
+    assert tb.ctx(0)["zradius"] == 4 and tb.ctx(0)["radius"] == 2
+    assert await tb.read(0x118) == 0x4250
+    assert await tb.read(REG_TMPL_Z + 8) == 0x20000000
+    assert await tb.read(REG_TMPL_Z + 12) == 0x40004000
+    assert await tb.read(REG_TMPL_Z + 16) == 0x00004000 | 0x2000 << 16
+    assert all(ch["offset"] == 0 for ch in tb.ctx(0)["chan"])
     assert tb.ctx(0)["xt_range"] == 32 and tb.ctx(0)["xt_mu"] == 0x2000
     assert tb.cur() == 0
     assert int(dut.o_irq.value) == 0
@@ -564,7 +576,7 @@ async def register_strobes(dut):
 async def unmapped_addresses(dut):
     """Addresses outside the map raise PSLVERR and writes to them do nothing."""
     tb = await start(dut)
-    unmapped = [0x01C, 0x060, 0x0FC, 0x12C, 0x13C, 0x142, 0x180, 0x1FC,
+    unmapped = [0x01C, 0x060, 0x0FC, 0x12C, 0x13C, 0x142, 0x182, 0x1A0, 0x1FC,
                 0x200 + 8 * tb.num_ch, 0x204 + 8 * tb.num_ch, 0x3FC, 0x400, 0xFFC, 0x002,
                 0x101, 0x203]
     before = {off: await tb.read(off) for off in list(SHADOW) + list(LIVE_RW)}
@@ -578,7 +590,7 @@ async def unmapped_addresses(dut):
     for off, value in before.items():
         assert await tb.read(off) == value
     # mapped addresses answer without an error
-    for off in (REG_ID, 0x11C, 0x204 + 8 * (tb.num_ch - 1)):
+    for off in (REG_ID, 0x11C, REG_WALK, REG_WALK + 28, 0x204 + 8 * (tb.num_ch - 1)):
         rdata, err, ready = await tb.manual(off, False)
         assert err == 0 and ready == 1
 
@@ -648,7 +660,8 @@ async def write_odd_shadow(tb):
     await tb.write(0x114, 0x0ABC0507)
     await tb.write(0x118, 0x00000077)
     await tb.write(0x11C, 0xA5A55A5A)
-    await tb.write(0x200 + 8 * 5, 0x3FF)
+    await tb.write(0x200 + 8 * 5, 0x8001FFFF)
+    await tb.write(0x200 + 8 * 7, 0x7FFF0000)
     await tb.write(0x204 + 8 * 5, 1000 << 16 | 800)
     await tb.write(0x204 + 8 * 6, 12 << 16 | 700)
     await tb.write(0x120, 0xA50F013F)
@@ -657,6 +670,7 @@ async def write_odd_shadow(tb):
     for n in range(8):
         await tb.write(REG_TMPL_C + 4 * n, (0x8001 + 0x1111 * n) << 16 | (0x7FFF - 0x0F0F * n))
         await tb.write(REG_TMPL_Z + 4 * n, (0xC000 - 0x0101 * n) << 16 | (0x0123 * n))
+        await tb.write(REG_WALK + 4 * n, (0xFFF0 - 0x1234 * n) << 16 | (0x0011 * n + 0x7FF0))
 
 
 @cocotb.test()
@@ -1108,6 +1122,89 @@ async def random_faults(dut):
     assert tb.stream.errors > 10, "stimulus made too few protocol errors"
     assert tb.stream.overflows > 0, "stimulus never passed 128 echoes"
     assert tb.stream.drops > 0
+
+
+# =============================================================================
+# Zoom and range fields
+# =============================================================================
+
+def signed16(value):
+    return value - 0x10000 if value & 0x8000 else value
+
+
+@cocotb.test()
+async def zoom_fields(dut):
+    """Zoom radius, walk table and channel offsets clamp and commit with the context."""
+    tb = await start(dut)
+    rng = random.Random(53)
+    dut.i_seq_state.value = SEQ_IDLE
+
+    # zoom radius 1 to 15, zero clamps to one, the word reads as written
+    for zradius in (0, 1, 2, 4, 15):
+        peak = rng.getrandbits(12) | zradius << 12 | rng.getrandbits(16) << 16
+        await tb.write(0x118, peak)
+        await tb.write(REG_CTRL, CTRL_COMMIT)
+        await tb.cycles(2)
+        ctx = tb.ctx(tb.cur())
+        assert ctx == tb.model.context()
+        assert ctx["zradius"] == max(zradius, 1)
+        assert ctx["radius"] == max(peak >> 8 & 0xF, 1)
+        assert await tb.read(0x118) == peak & 0xFFFF
+
+    # signed walk entries, entry 2n in the low half of word n
+    edges = [-0x8000, 0x7FFF, -1, 0, 1, -0x10, 0x10, -0x4000]
+    for _ in range(3):
+        entries = edges + [rng.randint(-0x8000, 0x7FFF) for _ in range(8)]
+        rng.shuffle(entries)
+        for n in range(8):
+            word = (entries[2 * n + 1] & 0xFFFF) << 16 | entries[2 * n] & 0xFFFF
+            await tb.write(REG_WALK + 4 * n, word)
+        # a half-word write changes only its entry
+        await tb.write(REG_WALK + 12, 0x12340000, strb=0xC)
+        entries[7] = 0x1234
+        before = tb.ctx(tb.cur())
+        await tb.cycles(3)
+        assert tb.ctx(tb.cur()) == before
+        await tb.write(REG_CTRL, CTRL_COMMIT)
+        await tb.cycles(2)
+        ctx = tb.ctx(tb.cur())
+        assert ctx == tb.model.context()
+        assert taps_of(ctx["walk"]) == entries
+        for n in range(8):
+            word = await tb.read(REG_WALK + 4 * n)
+            assert [signed16(word & 0xFFFF), signed16(word >> 16)] == entries[2 * n:2 * n + 2]
+
+    # channel offsets beside the skew, bits 15:10 read as zero
+    offsets = [rng.randint(-0x8000, 0x7FFF) for _ in range(tb.num_ch)]
+    skews = [rng.getrandbits(10) for _ in range(tb.num_ch)]
+    for ch in range(tb.num_ch):
+        await tb.write(0x200 + 8 * ch, (offsets[ch] & 0xFFFF) << 16 | 0xFC00 | skews[ch])
+    await tb.write(0x200, 0x00000155, strb=0x3)
+    skews[0] = 0x155
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await tb.cycles(2)
+    ctx = tb.ctx(tb.cur())
+    assert ctx == tb.model.context()
+    assert [signed16(ch["offset"]) for ch in ctx["chan"]] == offsets
+    assert [ch["skew"] for ch in ctx["chan"]] == skews
+    for ch in range(tb.num_ch):
+        word = await tb.read(0x200 + 8 * ch)
+        assert word == (offsets[ch] & 0xFFFF) << 16 | skews[ch]
+
+    # a slot in use keeps its fields while the next commit goes elsewhere
+    held = tb.cur()
+    dut.i_ctx_busy.value = 1 << held
+    dut.i_seq_state.value = SEQ_RUN
+    await tb.write(0x118, 0x00000250)
+    await tb.write(REG_WALK, 0x00010002)
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await RisingEdge(dut.i_clk)
+    tb.pulse("i_col_boundary")
+    await tb.cycles(2)
+    assert tb.cur() != held
+    assert tb.ctx(held) == ctx
+    fresh = tb.ctx(tb.cur())
+    assert fresh["zradius"] == 1 and taps_of(fresh["walk"])[:2] == [2, 1]
 
 
 # =============================================================================

@@ -42,6 +42,7 @@ TESTS = [
     "protocol_fault",
     "random_faults",
     "xt_context",
+    "zoom_fields",
     "cal_handshake",
     "weight_readback",
     "reset_midstream",
@@ -56,6 +57,7 @@ TESTS_8CH = [
     "unmapped_addresses",
     "commit_at_boundary",
     "xt_context",
+    "zoom_fields",
     "weight_readback",
 ]
 

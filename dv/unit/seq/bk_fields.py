@@ -5,16 +5,11 @@
 # Field lists are written MSB first, as the packed structs in bk_pkg declare
 # them.
 
-from bk_layout import ctx_array, ctx_word
+from bk_layout import COL_REF, COL_REF_W, JOB, JOB_W, ctx_array, ctx_word
 
 SHOT = [("live", 1), ("zoom", 1), ("parity", 1), ("bank", 1), ("ctx", 2),
         ("first", 1)]
-COL_INFO = [("addr", 6), ("seq", 16), ("ctx", 2), ("bank", 1), ("drop", 1),
-            ("overrun", 1), ("quiet", 1)]
-JOB = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
-       ("overrun", 1), ("col_first", 1), ("col_last", 1), ("col_addr", 6),
-       ("col_seq", 16)]
-JOB_W = sum(w for _, w in JOB)
+COL_INFO = [("bank", 1), ("coarse", COL_REF_W), ("zoom", COL_REF_W)]
 RD_BEAT = [("job", JOB_W), ("seg", 2), ("pair", 9), ("hist1", 12),
            ("hist0", 12), ("trunc1", 12), ("trunc0", 12), ("last", 1)]
 
@@ -63,3 +58,11 @@ def unpack_beat(word):
     beat = unpack(RD_BEAT, word)
     beat["job"] = unpack(JOB, beat["job"])
     return beat
+
+
+def unpack_col_info(word):
+    """col_info_t as the bank and a dict of col_ref_t fields per column."""
+    info = unpack(COL_INFO, word)
+    info["coarse"] = unpack(COL_REF, info["coarse"])
+    info["zoom"] = unpack(COL_REF, info["zoom"])
+    return info

@@ -10,9 +10,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from unit.seq.bk_fields import (COL_INFO, SEQ_ABORTING, SEQ_IDLE, SEQ_INIT,
-                                SEQ_RUN, SEQ_STOPPING, SHOT, default_ctx,
-                                pack_ctx_array, unpack)
+from unit.seq.bk_fields import (SEQ_ABORTING, SEQ_IDLE, SEQ_INIT, SEQ_RUN,
+                                SEQ_STOPPING, SHOT, default_ctx, pack_ctx_array,
+                                unpack, unpack_col_info)
 
 SHOT_CYC = 112
 COMMANDS = ("i_enable", "i_stop", "i_abort", "i_stop_on_strobe",
@@ -92,6 +92,14 @@ def record(dut, text, *args):
         handle.write(line + "\n")
 
 
+def col_ref(column, drop, overrun=0):
+    """Expected col_ref_t of a column, zero apart from drop when absent."""
+    if column is None:
+        return dict(valid=0, addr=0, seq=0, ctx=0, drop=drop, overrun=0)
+    return dict(valid=1, addr=column["addr"], seq=column["seq"], ctx=column["ctx"],
+                drop=drop, overrun=overrun)
+
+
 def shot_counts(ctx):
     """Coarse and zoom shots of a context, zero acting as one."""
     return max(1, ctx["shots_coarse"]), max(1, ctx["shots_zoom"])
@@ -138,12 +146,14 @@ class ScheduleModel:
             # a trigger of a period with a coarse pass adds its delay
             return t - earliest() if coarse else 0
 
+        # the zoom column adds the hold of its own coarse boundary
         def close(cycle):
-            info = period["coarse"] or period["zoom"]
-            dropped = period["coarse"] is None or abort <= cycle - 1
-            done.append(dict(cycle=cycle, addr=info["addr"], seq=info["seq"],
-                             ctx=info["ctx"], bank=period["bank"],
-                             drop=int(dropped), overrun=period["overrun"]))
+            dropped = int(abort <= cycle - 1)
+            zoom = period["zoom"]
+            done.append(dict(
+                cycle=cycle, bank=period["bank"],
+                coarse=col_ref(period["coarse"], dropped, period["overrun"]),
+                zoom=col_ref(zoom, dropped, (zoom or {}).get("held", 0) | period["overrun"])))
 
         index = 0
         while True:
@@ -233,7 +243,8 @@ class ScheduleModel:
 
                 coarse = None
                 if coarse_on:
-                    coarse = dict(addr=address(bound), seq=self.seq, ctx=bound)
+                    coarse = dict(addr=address(bound), seq=self.seq, ctx=bound,
+                                  held=int(held))
                     self.seq = (self.seq + 1) & 0xFFFF
                     last_addr = coarse["addr"]
                 zoom = queued
@@ -274,10 +285,11 @@ class ScheduleModel:
 
         # column records, one per period
         observed = [d for d in bench.done if lo <= d["cycle"] <= hi]
-        keys = ("cycle", "addr", "seq", "ctx", "bank", "drop", "overrun")
+        keys = ("cycle", "bank", "coarse", "zoom")
         got = [{k: d[k] for k in keys} for d in observed]
         done = [d for d in done if d["cycle"] <= hi]
         assert got == done, f"col_done {got} expected {done}"
+        check_zoom_columns(observed)
         if "stopped" in run:
             measured = bench.idle_at(hi) - bench.idle_at(lo)
             assert measured == idle, f"idle {measured}, expected {idle}"
@@ -426,7 +438,7 @@ class Bench:
             if shot["live"] and shot["first"]:
                 self.cleared[shot["bank"]] = 0
         if int(dut.o_col_done.value):
-            info = unpack(COL_INFO, int(dut.o_col_info.value))
+            info = unpack_col_info(int(dut.o_col_info.value))
             info["cycle"] = now
             self.done.append(info)
             self.clear_at[info["bank"]] = now + self.delay_for(info)
@@ -541,6 +553,44 @@ def check_strobes(bench):
         f"strobes {bench.strobes[:8]} firsts {firsts[:8]}"
 
 
+REF_KEYS = ("addr", "seq", "ctx")
+
+
+def check_zoom_columns(dones):
+    """The zoom column of period k is the coarse column of period k - 2.
+
+    When a stop falls into the first period, period 1 is skipped and the
+    next record carries column 0 as its zoom column.
+    """
+    for k, info in enumerate(dones):
+        zoom = info["zoom"]
+        skipped = k == 1 and not info["coarse"]["valid"]
+        source = 0 if skipped else k - 2
+        if source < 0:
+            assert not zoom["valid"], (k, info)
+            continue
+        coarse = dones[source]["coarse"]
+        assert zoom["valid"] == coarse["valid"], (k, info, dones[source])
+        assert info["bank"] == dones[source]["bank"], (k, info, dones[source])
+        if zoom["valid"]:
+            assert {key: zoom[key] for key in REF_KEYS} == \
+                {key: coarse[key] for key in REF_KEYS}, (k, zoom, coarse)
+
+
+def period_drops(bench):
+    """Drop flag of every record, checked equal on both columns."""
+    drops = []
+    for info in bench.done:
+        assert info["coarse"]["drop"] == info["zoom"]["drop"], info
+        drops.append(info["coarse"]["drop"])
+    return drops
+
+
+def valids(bench):
+    """Valid flags of the coarse and the zoom column of every record."""
+    return [(info["coarse"]["valid"], info["zoom"]["valid"]) for info in bench.done]
+
+
 def check_model(bench, runs, seq_start=0):
     model = ScheduleModel(bench, RateModel(*RATE), seq_start)
     return [model.check_run(run) for run in runs], model
@@ -579,9 +629,15 @@ async def spacing_no_dither(dut):
     # col_done one cycle after the next period's first trigger
     firsts = [s["cycle"] for s in bench.live_shots() if s["first"]]
     for k, info in enumerate(bench.done):
+        coarse, zoom = info["coarse"], info["zoom"]
         assert info["cycle"] == firsts[k + 1] + 1
-        assert (info["seq"], info["addr"], info["bank"]) == (k, k % 3, k % 2)
-        assert info["drop"] == 0 and info["overrun"] == 0
+        assert (coarse["valid"], coarse["seq"], coarse["addr"], info["bank"]) == \
+            (1, k, k % 3, k % 2)
+        if k >= 2:
+            assert (zoom["valid"], zoom["seq"], zoom["addr"]) == (1, k - 2, (k - 2) % 3)
+        else:
+            assert zoom == dict(valid=0, addr=0, seq=0, ctx=0, drop=0, overrun=0), zoom
+        assert not any(c["drop"] or c["overrun"] for c in (coarse, zoom))
     assert len(bench.overruns) == 0
 
 
@@ -618,12 +674,12 @@ async def boundary_hold(dut):
     long_hold = 2000
 
     def delay(info):
-        return long_hold if info["seq"] == 1 else 100
+        return long_hold if info["coarse"]["valid"] and info["coarse"]["seq"] == 1 else 100
 
     bench = Bench(dut, ctxs, clear_delay=delay)
     await bench.reset()
     run = await start_run(bench)
-    await bench.wait_until(lambda: len(bench.done) >= 5)
+    await bench.wait_until(lambda: len(bench.done) >= 6)
     check_model(bench, [run])
 
     check_strobes(bench)
@@ -636,7 +692,10 @@ async def boundary_hold(dut):
     assert len(bench.overruns) == 1
     assert last2 + SHOT_CYC - 3 <= bench.overruns[0] <= last2 + SHOT_CYC
     assert bench.idle == firsts[3] - (last2 + SHOT_CYC), (bench.idle, firsts[3], last2)
-    assert [info["overrun"] for info in bench.done][:5] == [0, 0, 0, 1, 0]
+    # column 3 is flagged at its coarse pass and again at its zoom pass
+    assert [info["coarse"]["overrun"] for info in bench.done][:6] == [0, 0, 0, 1, 0, 0]
+    assert [info["zoom"]["overrun"] for info in bench.done][:6] == [0, 0, 0, 1, 0, 1]
+    assert [info["zoom"]["seq"] for info in bench.done][3:6] == [1, 2, 3]
 
 
 # =============================================================================
@@ -669,7 +728,8 @@ async def ctx_binding(dut):
     assert passes(groups[2]) == interleave(0, 2, 2, 2)
     assert passes(groups[3]) == interleave(1, 4, 3, 2)
     assert [s["ctx"] for s in groups[3]] == [2, 3, 2, 3, 2, 2]
-    assert bench.done[1]["ctx"] == 2
+    assert bench.done[1]["coarse"]["ctx"] == 2
+    assert [info["zoom"]["ctx"] for info in bench.done[2:5]] == [0, 2, 3]
 
     # slot 2 is busy from column 1's first shot until its zoom bank is cleared
     first1 = groups[1][0]["cycle"]
@@ -696,13 +756,14 @@ async def column_commit(dut):
     await bench.wait_until(lambda: len(bench.done) >= 75)
     check_model(bench, [run])
 
-    addrs = [info["addr"] for info in bench.done]
+    addrs = [info["coarse"]["addr"] for info in bench.done]
     assert addrs[:8] == [0, 1, 2, 3, 0, 1, 0, 1], addrs[:8]
     assert addrs[8:72] == [(2 + i) % 64 for i in range(64)], addrs[8:20]
     zooms = [[c for z, c in passes(g) if z] for g in bench.periods()]
     # periods 4 and 5 still fire the stored columns 2 and 3
     assert zooms[4] == [2, 2] and zooms[5] == [3, 3], zooms[:8]
     assert zooms[6] == [0, 0] and zooms[9] == [1, 1], zooms[:10]
+    assert [info["zoom"]["addr"] for info in bench.done[4:8]] == [2, 3, 0, 1]
 
 
 # =============================================================================
@@ -754,7 +815,12 @@ async def stop_mid_run(dut):
     assert passes(groups[5]) == interleave(0, 6, None, 0)
     assert check_delivered(bench, model.periods) == 4
     assert len(check_marker(bench, run)) == 1
-    assert [i["drop"] for i in bench.done] == [0, 0, 0, 0, 1, 1]
+    # the zoom-only periods name columns 2 and 3 and are not dropped
+    assert period_drops(bench) == [0] * 6
+    assert valids(bench) == [(1, 0), (1, 0), (1, 1), (1, 1), (0, 1), (0, 1)]
+    assert [(i["zoom"]["seq"], i["zoom"]["addr"]) for i in bench.done[4:]] == [(2, 2), (3, 0)]
+    assert all(i["coarse"] == dict(valid=0, addr=0, seq=0, ctx=0, drop=0, overrun=0)
+               for i in bench.done[4:])
     assert bench.state_at(stop_cycle + 1) == SEQ_STOPPING
     last_done = bench.done[-1]["cycle"]
     assert bench.stopped[0] == last_done + 300 + 1, (bench.stopped, last_done)
@@ -771,7 +837,7 @@ async def stop_mid_run(dut):
     assert restart["first"] and restart["bank"] == 0 and restart["zoom"] == 0
     assert bench.trigs[ntrig][1] == 0
     await bench.wait_until(lambda: len(bench.done) >= 8)
-    assert bench.done[6]["seq"] == 4
+    assert bench.done[6]["coarse"]["seq"] == 4 and not bench.done[6]["zoom"]["valid"]
     check_model(bench, [run, run2])
 
 
@@ -797,7 +863,10 @@ async def stop_first_period(dut):
     markers = check_marker(bench, run)
     assert len(markers) == 2 and markers[0]["bank"] == 1
     assert groups[1][0]["cycle"] == bench.done[0]["cycle"] + 400 + 3
-    assert [(i["seq"], i["drop"], i["bank"]) for i in bench.done] == [(0, 0, 0), (0, 1, 0)]
+    assert period_drops(bench) == [0, 0]
+    assert valids(bench) == [(1, 0), (0, 1)]
+    assert [(i["zoom"]["seq"], i["zoom"]["addr"], i["bank"]) for i in bench.done] == \
+        [(0, 0, 0), (0, 0, 0)]
     assert not bench.overruns and bench.idle == 0
 
 
@@ -816,7 +885,8 @@ async def stop_in_strobe(dut):
     assert check_delivered(bench, model.periods) == 3
     assert len(bench.periods()) == 5
     assert len(check_marker(bench, run)) == 1
-    assert [i["drop"] for i in bench.done] == [0, 0, 0, 1, 1]
+    assert period_drops(bench) == [0] * 5
+    assert valids(bench) == [(1, 0), (1, 0), (1, 1), (0, 1), (0, 1)]
 
 
 @cocotb.test()
@@ -854,7 +924,8 @@ async def abort_mid_column(dut):
     assert bench.trigs[-1][0] < abort_cycle
     assert len(bench.trigs) == 11
     assert len(check_marker(bench, run)) == 1
-    assert [i["drop"] for i in bench.done] == [0, 1]
+    assert period_drops(bench) == [0, 1]
+    assert valids(bench) == [(1, 0), (1, 0)]
     assert bench.state_at(abort_cycle + 1) == SEQ_ABORTING
     assert bench.state_at(bench.stopped[0]) == SEQ_IDLE
 
@@ -871,7 +942,10 @@ async def abort_in_zoom(dut):
     await finish(bench, run)
     check_model(bench, [run])
     assert len(bench.trigs) == 17
-    assert [(i["addr"], i["drop"]) for i in bench.done] == [(0, 0), (1, 0), (2, 1)]
+    assert [i["coarse"]["addr"] for i in bench.done] == [0, 1, 2]
+    assert period_drops(bench) == [0, 0, 1]
+    # column 1 waits for its zoom pass and is dropped without a period
+    assert bench.done[2]["zoom"]["valid"] and bench.done[2]["zoom"]["addr"] == 0
     await bench.wait_cycles(300)
     assert bench.busy[bench.cycle] == 0
 
@@ -891,7 +965,8 @@ async def abort_in_trigger(dut):
     assert bench.aborts_seen == [bench.trigs[4][0]]
     assert len(bench.trigs) == 5
     assert len(check_marker(bench, run)) == 1
-    assert [(i["seq"], i["drop"]) for i in bench.done] == [(0, 1), (1, 1)]
+    assert [i["coarse"]["seq"] for i in bench.done] == [0, 1]
+    assert period_drops(bench) == [1, 1]
 
 
 @cocotb.test()
@@ -908,7 +983,8 @@ async def abort_in_strobe(dut):
     assert len(bench.trigs) == 4
     assert len(bench.strobes) == 2
     assert len(check_marker(bench, run)) == 1
-    assert [(i["seq"], i["drop"]) for i in bench.done] == [(0, 1)]
+    assert [i["coarse"]["seq"] for i in bench.done] == [0]
+    assert period_drops(bench) == [1]
     assert bench.busy[bench.cycle] == 0
 
 
@@ -920,7 +996,8 @@ async def idle_cut_short(dut):
 
     # period 1 of every run is cleared late, so period 3 waits for bank 1
     def delay(info):
-        return 2000 if info["seq"] in slow and not info["drop"] else 100
+        coarse = info["coarse"]
+        return 2000 if coarse["valid"] and coarse["seq"] in slow and not coarse["drop"] else 100
 
     bench = Bench(dut, ctxs, clear_delay=delay)
     await bench.reset()
@@ -1044,7 +1121,7 @@ async def reset_mid_run(dut):
     assert bench.trigs[ntrig][1] == 0
     restart = bench.shots[nshots]
     assert restart["live"] and restart["first"] and restart["bank"] == 0
-    assert [d["seq"] for d in bench.done[ndone:]] == [0, 1, 2]
+    assert [d["coarse"]["seq"] for d in bench.done[ndone:]] == [0, 1, 2]
     groups = bench.periods()
     again = [g[0]["cycle"] for g in groups].index(restart["cycle"])
     assert passes(groups[again]) == interleave(None, 0, 0, 3)
@@ -1256,13 +1333,15 @@ async def random_run(dut):
         bench.pulse(kind, bench.cycle + 1)
         runs.append(await finish(bench, dict(enable=enable, seed=seed, dither=True)))
     results, model = check_model(bench, runs)
-    held = sum(info["overrun"] for info in bench.done)
-    dropped = sum(info["drop"] for info in bench.done)
+    held = sum(info["coarse"]["overrun"] for info in bench.done)
+    zoom_held = sum(info["zoom"]["overrun"] for info in bench.done)
+    dropped = sum(period_drops(bench))
     zoom_only = sum(1 for p in model.periods if p["coarse"] is None)
-    record(dut, "%d runs, %d triggers, %d periods, %d held, %d dropped, "
-                  "%d zoom-only, %d idle", len(runs), len(bench.trigs), len(bench.done),
-                  held, dropped, zoom_only, sum(r["idle"] for r in results))
-    assert held and dropped and zoom_only and len(bench.done) > 50
+    record(dut, "%d runs, %d triggers, %d periods, %d held, %d zoom columns held, "
+                  "%d dropped, %d zoom-only, %d idle", len(runs), len(bench.trigs),
+                  len(bench.done), held, zoom_held, dropped, zoom_only,
+                  sum(r["idle"] for r in results))
+    assert held and zoom_held and dropped and zoom_only and len(bench.done) > 50
 
 
 @cocotb.test()
