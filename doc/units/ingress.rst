@@ -11,14 +11,16 @@ TDC ingress (bk_ingress)
 
 ``bk_ingress`` takes the 32 channel TDC ports and the reference port, and
 turns each event into an offered event for admission, an entry record, or an
-update of the reference histogram. It contains one ``bk_ingress_lane`` per
+update of the reference histogram. In a zoom shot the channel lanes map
+events to the windows of the channel's zoom plan and the reference lane fills
+the reference zoom window. It contains one ``bk_ingress_lane`` per
 channel and one ``bk_ingress_ref`` for the reference channel. Every lane
 registers its port, checks and bins the event in the next cycle, and
 registers the result, so an event that arrives in cycle ``n`` appears on
 ``o_offer`` in cycle ``n + 2``. The lanes share one set of current-shot
 registers and one context selection.
 
-The unit follows the datapath specification, sections 2.1 and 3. This
+The unit follows the datapath specification, sections 2.1, 3 and 8.2. This
 document gives what the specification leaves to the implementation.
 
 1.1 Ports
@@ -41,6 +43,11 @@ Port               Dir    Type                    Description
 ``i_chan_ctx``     in     chan_cfg_t              channel part of the column
                           [NUM_CTX-1:0]           contexts
                           [NUM_CH-1:0]
+``i_plan``         in     zplan_t [1:0]           zoom plan per bank and channel,
+                          [NUM_CH-1:0]            stable during the zoom pass
+                                                  that uses it
+``i_ref_zs``       in     logic [1:0][9:0]        reference window start ``Z``
+                                                  per bank (LSB)
 ``o_shot_start``   out    logic                   marker, 2 cycles after the input
 ``o_shot``         out    shot_t                  shot of the forwarded marker
 ``o_offer_valid``  out    logic [NUM_CH-1:0]      offered event per channel
@@ -70,8 +77,11 @@ The marker (``i_shot_start`` with ``i_shot``) is registered together with the
 events of its cycle. In the following cycle those events are processed with
 the ending shot's state, and at the end of that cycle the current-shot
 registers (live, zoom, parity, bank) take the new shot and every lane loads
-its settings from ``i_ctx[shot.ctx]`` and ``i_chan_ctx[shot.ctx]``. The
-context is therefore selected once per shot, and events from the cycle after the trigger use the new shot.
+its settings from ``i_ctx[shot.ctx]`` and ``i_chan_ctx[shot.ctx]``. A zoom
+shot also loads the windows of ``i_plan[shot.bank]`` and the reference window
+start ``i_ref_zs[shot.bank]``. The context, plan and window start are
+therefore selected once per shot, and events from the cycle after the trigger
+use the new shot.
 
 ``o_shot_start`` and ``o_shot`` are the marker delayed by 2 cycles, the
 latency of every lane. An offer or reference update in the cycle of
@@ -98,54 +108,81 @@ Port contract          An accepted event fewer than 4 cycles after the
                        counted and processed.
 Bin                    ``b = (ts - skew - HIST_START) >> 4`` for
                        ``0 <= ts - skew - HIST_START < 12288``.
-Offer                  The event is offered when ``b < 64`` or
-                       ``64 + gate_start <= b <= 64 + gate_end``, in a coarse
-                       shot.
+Offer (coarse)         The event is offered when ``b < 64`` or
+                       ``64 + gate_start <= b <= 64 + gate_end``.
+Offer (zoom)           The event is offered with bin
+                       ``768 + 32 w + ((t - W_w) >> 1)`` when a valid window
+                       ``w`` has ``W_w <= t < W_w + 64``, with
+                       ``W_w = HIST_START + 1024 + 2 s_w``.
 =====================  ======================================================
 
 An event dropped for order neither moves the previous-event cycle of the
 port-contract check nor updates the dead-time tracking. Both readings follow
 the reference model.
 
-The lane compares the raw timestamp with limits computed once per shot
-(``skew + HIST_START`` and the gate edges in timestamp units), so the per-event
-path is one subtraction for the bin and a few comparisons in parallel.
+The lane compares the raw timestamp with limits computed once per shot, so
+the per-event path is a few subtractions in parallel followed by a bin select.
+Each lane holds three regions, each with a valid bit, a start and a base in
+timestamp units, loaded at the marker as listed below.
+
+======  =======================================  ============
+Region  Coarse shot                              Zoom shot
+======  =======================================  ============
+0       span, starting at ``skew + HIST_START``  window 0
+1       gate, valid when the region exists       window 1
+2       not valid                                window 2
+======  =======================================  ============
+
+The distance from the timestamp to region 0 gives the coarse bin, and the
+distance to each window start gives the window test (``0 <= d < 64``) and the
+zoom bin (``d >> 1``). The plan guarantees that valid windows never overlap,
+which an assertion checks in every zoom shot. The start and base of every
+region are one sum of context and plan fields each, so no limit is chained
+through another.
 
 2.3 Entry records
 -----------------
 
-Every accepted event in a coarse shot updates the lane's tracking of the last
-port event. For each region (span, and gate when ``gate_start > 0`` and the
-gate is not empty) the lane stores, at that event, whether a record would be
+Every accepted event updates the lane's tracking of the last port event. For
+each valid region the lane stores, at that event, whether a record would be
 due if the event stayed the last one before the region start ``R``, together
-with its slot. The test is made on ``y = ts - (R + skew - D + 1)``: the record
-is due when the event is not offered, lies before ``R`` and ``y >= 0``, and
-the slot ``o - 1`` is ``y >> 4``.
+with its slot. The test is made on ``y = ts - (R + skew - D + 1)``, and the
+record is due when the event lies before ``R`` and ``y >= 0``. The rest of the
+rule depends on the pass, as the table below shows.
+
+=============  ==========================  ===============================
+Pass           Due also needs              Slot ``o - 1``
+=============  ==========================  ===============================
+Coarse         the event was not offered   ``y >> 4``
+Zoom           no further condition        ``min(31, y >> 1)``
+=============  ==========================  ===============================
+
+Zoom records carry the region ``ZOOM0 + w`` and the start bin ``768 + 32 w``.
 
 A region is passed by the first accepted event with ``t >= R``, and the stored
 record is then pushed. At a marker, every region not yet passed pushes its
 stored record, taking the marker cycle's own event into account. Records of
 the ending shot carry its parity and bank, and may follow the forwarded marker
-by one cycle. The records are placed in a two-entry queue per lane and leave
-at one per cycle. The span record goes ahead of the gate record when both are
-pushed together. A shot pushes at most two records and the next shot cannot
-push before its second event, so the queue never overflows, which an
-assertion checks.
+by up to two cycles. One event can pass several regions, so up to three
+records are pushed in one cycle, in region order. The records are placed in a
+four-entry queue per lane and leave at one per cycle. A shot pushes at most
+three records, and the next shot cannot push before its second event, which
+arrives one cycle after its first at the earliest. By then at most two records
+of the ending shot remain, so four entries are enough even when the port
+contract is broken, and an assertion checks that the queue never overflows.
 
 2.4 Reference lane
 ------------------
 
 The reference lane applies the enable (``ref_enable``), order and port-contract
 rules of a channel lane. In a coarse shot it writes reference bin
-``(ts - REF_START) >> 4`` when ``0 <= ts - REF_START < 1024``. It writes
-nothing in a zoom shot.
-
-2.5 Zoom shots
---------------
-
-Zoom windows are not yet part of the design, so a lane offers no event and
-emits no entry record in a zoom shot. The order and port-contract checks
-still apply.
+``(ts - REF_START) >> 4`` when ``0 <= ts - REF_START < 1024``. In a zoom shot
+it writes reference bin ``64 + ((ts - REF_START - Z) >> 1)`` when
+``0 <= ts - REF_START - Z < 64``, with ``Z`` from ``i_ref_zs`` of the shot's
+bank. The lane adds ``Z`` to its start at the marker (``Z = 0`` in a coarse
+shot), so both passes use the same subtraction. ``bk_ref_hist`` holds the 96
+bins of each bank, and its updates, pair reads (pairs 32 to 47 for the zoom
+bins) and clears need no change for the zoom bins.
 
 3 Counters
 ==========
@@ -180,10 +217,14 @@ lane or a dropped event can hold the bit for one cycle.
 
 The unit tests are in ``dv/unit/ingress`` and run with
 ``pytest dv/unit/ingress`` at ``NUM_CH = 32``. The expected offers, entry
-records, reference bins and counters come from the reference model
-(``bk_model.ingress``). Each test also checks that every offer has its event
-exactly 2 cycles earlier, that the tags match the shot by the marker rule,
-and that ``o_pending`` covers every output item. The tests are listed below.
+records, reference bins and counters of coarse shots come from the reference
+model (``bk_model.ingress``). Those of zoom shots come from a separate Python
+implementation of the datapath specification, section 8.2, kept with the
+tests (``zoom_model.py``), because the reference model has no zoom pass yet.
+Each test also checks that every offer has its event exactly 2 cycles
+earlier, that the tags match the shot by the marker rule, that zoom records
+come in window order, and that ``o_pending`` covers every output item. The
+tests are listed below.
 
 ==============================  =============================================
 Test                            Content
@@ -195,14 +236,39 @@ Test                            Content
 ``error_counters``              order and port-contract errors on a channel
                                 and on the reference lane, clear, selection
                                 out of range
-``zoom_and_disabled``           disabled lane and reference, zoom shot
+``zoom_and_disabled``           disabled lane and reference, zoom shot with
+                                an empty plan
 ``reset_midstream``             reset in mid-shot, marker and event in the
                                 first cycle after reset
 ``random_shots``                14 shots on all 33 lanes with random contexts,
                                 an end marker in the middle, fixed seed
+``zoom_window_edges``           events at ``W - 1``, ``W``, ``W + 63`` and
+                                ``W + 64`` of three windows, with a skew
+``zoom_entry_records``          records after offered and not-offered events,
+                                three in one cycle and three at the shot end,
+                                ``o = 32``, ``t_last + D = W`` and one LSB
+                                above, values worked out by hand
+``zoom_invalid_and_disabled``   invalid windows, an empty plan, a disabled
+                                channel, the plan of the shot's bank, a window
+                                at start 5600
+``zoom_reference_window``       reference zoom bins at the window edges with
+                                ``Z`` of both banks, and a coarse shot
+``zoom_queue_depth``            three records at a shot end and three at the
+                                second event of the next shot, one cycle after
+                                the first
+``random_zoom_shots``           24 mixed coarse and zoom shots on all 33 lanes
+                                with random plans, window starts and contexts,
+                                plans changed between passes, fixed seed
 ==============================  =============================================
 
-``trigger_cycle_attribution`` and ``random_shots`` also run at
-``NUM_CH = 8``. All eight runs pass. Lint with ``verilator --lint-only -Wall``
-and ``slang -Weverything`` is clean at ``NUM_CH`` of 32 and 8, apart from
-unused package parameters.
+``trigger_cycle_attribution``, ``random_shots`` and the six zoom tests also
+run at ``NUM_CH = 8``. All twenty runs pass. Lint of the unit alone with
+``verilator --lint-only -Wall`` and ``slang -Wextra`` is clean at ``NUM_CH``
+of 32 and 8, and Yosys elaborates it at ``NUM_CH = 8`` without latches or
+undriven nets.
+
+The admission tests in ``dv/unit/admit`` add ``zoom_entries``, which offers
+zoom bins with three window records per shot and checks that a record
+reaches the truncation memory only when its window does not start after the
+truncation bin (truncated in window 0, at the start of window 1, inside
+window 1, and not truncated).

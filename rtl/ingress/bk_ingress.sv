@@ -22,6 +22,10 @@ module bk_ingress
     input ctx_t      [NUM_CTX-1:0]             i_ctx,
     input chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
 
+    // zoom windows and reference window start, per bank
+    input zplan_t [1:0][  NUM_CH-1:0] i_plan,
+    input logic   [1:0][REF_ZS_W-1:0] i_ref_zs,
+
     // to admission, shot marker aligned with the lane outputs
     output logic                o_shot_start,
     output shot_t               o_shot,
@@ -97,6 +101,11 @@ module bk_ingress
   // Lanes
   // ==========================================================================
 
+  // window start of the shot that the marker starts, zero in coarse shots
+  logic [REF_ZS_W-1:0] ref_zs;
+
+  assign ref_zs = marker_shot_r.zoom ? i_ref_zs[marker_shot_r.bank] : '0;
+
   logic [LANES-1:0]      order_err;
   logic [LANES-1:0]      port_err;
   logic [LANES-1:0][1:0] lane_pending;
@@ -112,7 +121,9 @@ module bk_ingress
         .i_parity     (parity_r),
         .i_bank       (bank_r),
         .i_marker     (marker_r),
+        .i_marker_zoom(marker_shot_r.zoom),
         .i_cfg        (i_chan_ctx[marker_shot_r.ctx][c]),
+        .i_plan       (i_plan[marker_shot_r.bank][c]),
         .i_hist_start (i_ctx[marker_shot_r.ctx].hist_start),
         .i_dead       (i_ctx[marker_shot_r.ctx].dead_time),
         .o_offer_valid(o_offer_valid[c]),
@@ -136,6 +147,7 @@ module bk_ingress
       .i_marker   (marker_r),
       .i_enable   (i_ctx[marker_shot_r.ctx].ref_enable),
       .i_ref_start(i_ctx[marker_shot_r.ctx].ref_start),
+      .i_ref_zs   (ref_zs),
       .o_ref_valid(o_ref_valid),
       .o_ref_upd  (o_ref_upd),
       .o_pending  (lane_pending[REF]),

@@ -13,12 +13,16 @@ module bk_ingress_lane
     input tstamp_t i_tdc_time,
 
     // shot of the event in the input register
-    input logic                   i_live,
-    input logic                   i_zoom,
-    input logic                   i_parity,
-    input logic                   i_bank,
+    input logic i_live,
+    input logic i_zoom,
+    input logic i_parity,
+    input logic i_bank,
+
+    // settings of the shot that the marker starts
     input logic                   i_marker,
+    input logic                   i_marker_zoom,
     input chan_cfg_t              i_cfg,
+    input zplan_t                 i_plan,
     input logic      [       9:0] i_hist_start,
     input logic      [DEAD_W-1:0] i_dead,
 
@@ -37,24 +41,26 @@ module bk_ingress_lane
   // Widths
   // ==========================================================================
 
-  localparam int OFF_W = 11;
+  localparam int REGIONS = ZOOM_WINDOWS;
   localparam int LIM_W = 15;
   localparam int SUM_W = 18;
-  localparam int QUEUE_D = 2;
+  localparam int QUEUE_D = 4;
+  localparam int QCNT_W = 3;
 
-  localparam logic [1:0] QUEUE_FULL = 2'd2;
+  localparam logic [QCNT_W-1:0] QUEUE_FULL = QCNT_W'(QUEUE_D);
 
   localparam logic [LIM_W-1:0] PRE_SPAN_LSB = LIM_W'(PRE_BINS << CBIN_SHIFT);
   localparam logic [LIM_W-1:0] RANGE_BIN1_LSB = LIM_W'((PRE_BINS + 1) << CBIN_SHIFT);
   localparam hbin_t GATE_BIN0 = hbin_t'(PRE_BINS);
+  localparam hbin_t ZOOM_BIN0 = hbin_t'(EV_ZOOM_BASE);
 
   // ==========================================================================
   // Input register
   // ==========================================================================
 
-  logic    in_valid_r;
-  tstamp_t in_time_r;
-  logic [1:0] gap_r;
+  logic          in_valid_r;
+  tstamp_t       in_time_r;
+  logic    [1:0] gap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -72,150 +78,207 @@ module bk_ingress_lane
   // Shot settings, taken at the marker
   // ==========================================================================
 
-  logic              enable_r;
-  logic              gate_exists_r;
-  logic  [OFF_W-1:0] offset_r;
-  logic  [LIM_W-1:0] gate_lo_r;
-  logic  [LIM_W-1:0] gate_hi_r;
-  logic  [SUM_W-1:0] span_base_r;
-  logic  [SUM_W-1:0] gate_base_r;
-  hbin_t             gate_bin_r;
+  // A coarse shot uses region 0 for the span and region 1 for the gate, a
+  // zoom shot one region per window. Region starts are raw timestamps, and
+  // region bases are start - D + 1, so that y = ts - base is t_last + D - R
+  // - 1 and the slot o - 1 is y >> 4 (coarse) or y >> 1 (zoom). Each limit
+  // is one sum of the context fields, not chained through another limit,
+  // so that it maps to one carry-save tree and one adder.
+  logic                           enable_r;
+  logic  [REGIONS-1:0]            region_valid_r;
+  logic  [REGIONS-1:0][LIM_W-1:0] region_lo_r;
+  logic  [REGIONS-1:0][SUM_W-1:0] region_base_r;
+  logic  [  LIM_W-1:0]            gate_hi_r;
+  hbin_t                          gate_bin_r;
 
-  logic  [OFF_W-1:0] offset_nxt;
-  logic  [LIM_W-1:0] gate_lo_nxt;
-  logic  [LIM_W-1:0] gate_hi_nxt;
-
-  // Region bases are R - D + 1 in timestamp units, so that y = ts - base is
-  // t_last + D - R - 1 and the slot o - 1 is simply y >> 4. Each limit is
-  // written as one sum of the context fields, not chained through the
-  // offset, so that it maps to one carry-save tree and one adder.
-  logic  [SUM_W-1:0] span_base_nxt;
-  logic  [SUM_W-1:0] gate_base_nxt;
+  logic  [REGIONS-1:0]            region_valid_nxt;
+  logic  [REGIONS-1:0][LIM_W-1:0] region_lo_nxt;
+  logic  [REGIONS-1:0][SUM_W-1:0] region_base_nxt;
+  logic  [  LIM_W-1:0]            gate_hi_nxt;
 
   always_comb begin
-    offset_nxt = OFF_W'(i_cfg.skew) + OFF_W'(i_hist_start);
-    gate_lo_nxt   = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start) + PRE_SPAN_LSB
-        + LIM_W'({i_cfg.gate_start, 4'd0});
-    gate_hi_nxt   = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start) + RANGE_BIN1_LSB
+    gate_hi_nxt = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start) + RANGE_BIN1_LSB
         + LIM_W'({i_cfg.gate_end, 4'd0});
-    span_base_nxt = SUM_W'(i_cfg.skew) + SUM_W'(i_hist_start) - SUM_W'(i_dead) + 1'b1;
-    gate_base_nxt = SUM_W'(i_cfg.skew) + SUM_W'(i_hist_start) + SUM_W'(PRE_SPAN_LSB)
-        + SUM_W'({i_cfg.gate_start, 4'd0}) - SUM_W'(i_dead) + 1'b1;
+
+    if (i_marker_zoom) begin
+      for (int w = 0; w < REGIONS; w++) begin
+        region_valid_nxt[w] = i_plan[w].valid;
+        region_lo_nxt[w] = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start) + PRE_SPAN_LSB
+            + LIM_W'({i_plan[w].start, 1'b0});
+        region_base_nxt[w] = SUM_W'(i_cfg.skew) + SUM_W'(i_hist_start) + SUM_W'(PRE_SPAN_LSB)
+            + SUM_W'({i_plan[w].start, 1'b0}) - SUM_W'(i_dead) + 1'b1;
+      end
+    end else begin
+      region_valid_nxt[0] = 1'b1;
+      region_lo_nxt[0] = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start);
+      region_base_nxt[0] = SUM_W'(i_cfg.skew) + SUM_W'(i_hist_start) - SUM_W'(i_dead) + 1'b1;
+
+      region_valid_nxt[1] = (i_cfg.gate_start != '0) && (i_cfg.gate_end >= i_cfg.gate_start);
+      region_lo_nxt[1] = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start) + PRE_SPAN_LSB
+          + LIM_W'({i_cfg.gate_start, 4'd0});
+      region_base_nxt[1] = SUM_W'(i_cfg.skew) + SUM_W'(i_hist_start) + SUM_W'(PRE_SPAN_LSB)
+          + SUM_W'({i_cfg.gate_start, 4'd0}) - SUM_W'(i_dead) + 1'b1;
+
+      region_valid_nxt[2] = 1'b0;
+      region_lo_nxt[2] = '0;
+      region_base_nxt[2] = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r      <= 1'b0;
-      gate_exists_r <= 1'b0;
+      enable_r       <= 1'b0;
+      region_valid_r <= '0;
     end else if (i_marker) begin
-      enable_r      <= i_cfg.enable;
-      gate_exists_r <= (i_cfg.gate_start != '0) && (i_cfg.gate_end >= i_cfg.gate_start);
+      enable_r       <= i_cfg.enable;
+      region_valid_r <= region_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_marker) begin
-      offset_r    <= offset_nxt;
-      gate_lo_r   <= gate_lo_nxt;
-      gate_hi_r   <= gate_hi_nxt;
-      span_base_r <= span_base_nxt;
-      gate_base_r <= gate_base_nxt;
-      gate_bin_r  <= GATE_BIN0 + hbin_t'(i_cfg.gate_start);
+      region_lo_r   <= region_lo_nxt;
+      region_base_r <= region_base_nxt;
+      gate_hi_r     <= gate_hi_nxt;
+      gate_bin_r    <= GATE_BIN0 + hbin_t'(i_cfg.gate_start);
+    end
+  end
+
+  // the range offset is applied by the range estimator
+  logic unused_offset;
+  assign unused_offset = ^i_cfg.offset;
+
+  // ==========================================================================
+  // Event checks
+  // ==========================================================================
+
+  logic    have_last_r;
+  tstamp_t last_time_r;
+  logic    take;
+  logic    order_ok;
+  logic    accept;
+
+  assign take     = in_valid_r && i_live && enable_r;
+  assign order_ok = !have_last_r || (in_time_r > last_time_r);
+  assign accept   = take && order_ok;
+
+  // ==========================================================================
+  // Region compares
+  // ==========================================================================
+
+  // Three subtractions per event, in parallel: the distance to each region
+  // start gives the window test and the zoom bin, and the distance to each
+  // base gives the entry slot.
+  logic [REGIONS-1:0][SUM_W-1:0] start_dist;
+  logic [REGIONS-1:0][SUM_W-1:0] base_dist;
+  logic [REGIONS-1:0]            ahead;
+  logic [REGIONS-1:0]            in_window;
+
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      start_dist[r] = SUM_W'(in_time_r) - SUM_W'(region_lo_r[r]);
+      base_dist[r]  = SUM_W'(in_time_r) - region_base_r[r];
+      ahead[r]      = start_dist[r][SUM_W-1];
+      in_window[r]  = region_valid_r[r] && !ahead[r] && (start_dist[r][SUM_W-2:6] == '0);
     end
   end
 
   // ==========================================================================
-  // Event checks and binning
+  // Binning
   // ==========================================================================
 
-  logic                    have_last_r;
-  tstamp_t                 last_time_r;
-  logic                    take;
-  logic                    order_ok;
-  logic                    accept;
-  logic signed [     12:0] rel_bin;
-  logic                    after_span;
-  logic                    in_pre;
-  logic                    in_span;
-  logic                    after_gate;
-  logic                    before_gate_end;
-  logic                    offered;
-  logic        [SUM_W-1:0] span_y;
-  logic        [SUM_W-1:0] gate_y;
+  logic  in_pre;
+  logic  in_span;
+  logic  after_gate;
+  logic  before_gate_end;
+  logic  coarse_offered;
+  logic  zoom_offered;
+  logic  offered;
+  hbin_t coarse_bin;
+  hbin_t zoom_bin;
 
-  assign take            = in_valid_r && i_live && enable_r;
-  assign order_ok        = !have_last_r || (in_time_r > last_time_r);
-  assign accept          = take && order_ok;
-
-  assign rel_bin         = 13'((signed'({1'b0, in_time_r}) - signed'({6'd0, offset_r})) >>> 4);
-  assign after_span      = !rel_bin[12];
-  assign in_pre          = after_span && (rel_bin[11:6] == '0);
-  assign in_span         = after_span && (rel_bin[11:8] < 4'd3);
-  assign after_gate      = ({1'b0, in_time_r} >= 17'(gate_lo_r));
+  // coarse shot, region 0 starts at bin 0
+  assign in_pre = !ahead[0] && (start_dist[0][SUM_W-2:10] == '0);
+  assign in_span         = !ahead[0] && (start_dist[0][SUM_W-2:14] == '0)
+                           && (start_dist[0][13:12] != 2'b11);
+  assign after_gate = !ahead[1];
   assign before_gate_end = ({1'b0, in_time_r} < 17'(gate_hi_r));
-  assign offered         = !i_zoom && in_span && (in_pre || (after_gate && before_gate_end));
+  assign coarse_offered = in_span && (in_pre || (after_gate && before_gate_end));
+  assign coarse_bin = hbin_t'(start_dist[0][13:4]);
 
-  assign span_y          = SUM_W'(in_time_r) - span_base_r;
-  assign gate_y          = SUM_W'(in_time_r) - gate_base_r;
+  // zoom shot, windows never overlap
+  always_comb begin
+    zoom_offered = 1'b0;
+    zoom_bin     = ZOOM_BIN0;
+    for (int w = 0; w < REGIONS; w++) begin
+      if (in_window[w]) begin
+        zoom_offered = 1'b1;
+        zoom_bin = ZOOM_BIN0 + hbin_t'(w * ZOOM_BINS) + hbin_t'(start_dist[w][5:1]);
+      end
+    end
+  end
+
+  assign offered = i_zoom ? zoom_offered : coarse_offered;
 
   // ==========================================================================
   // Dead-time tracking and entry records
   // ==========================================================================
 
-  logic         span_passed_r;
-  logic         gate_passed_r;
-  logic         span_due_r;
-  logic         gate_due_r;
-  logic   [4:0] span_slot_r;
-  logic   [4:0] gate_slot_r;
+  logic   [REGIONS-1:0]      passed_r;
+  logic   [REGIONS-1:0]      due_r;
+  logic   [REGIONS-1:0][4:0] slot_r;
 
-  logic         span_due_event;
-  logic         gate_due_event;
-  logic         span_passed_final;
-  logic         gate_passed_final;
-  logic         span_due_final;
-  logic         gate_due_final;
-  logic   [4:0] span_slot_final;
-  logic   [4:0] gate_slot_final;
-  logic         span_pass_now;
-  logic         gate_pass_now;
-  logic         push_span;
-  logic         push_gate;
-  entry_t       span_entry;
-  entry_t       gate_entry;
+  logic   [REGIONS-1:0]      due_event;
+  logic   [REGIONS-1:0][4:0] slot_event;
+  logic   [REGIONS-1:0]      pass_now;
+  logic   [REGIONS-1:0]      passed_final;
+  logic   [REGIONS-1:0]      due_final;
+  logic   [REGIONS-1:0][4:0] slot_final;
+  logic   [REGIONS-1:0]      push;
+  entry_t [REGIONS-1:0]      region_entry;
 
-  // what a record would say if this event stays the last one before R
-  assign span_due_event = !i_zoom && !offered && !after_span && !span_y[SUM_W-1];
-  assign gate_due_event = !i_zoom && !offered && !after_gate && !gate_y[SUM_W-1] && gate_exists_r;
+  // A coarse record is due only after an event that was not offered,
+  // because the dead-time term of the pile-up unit covers histogrammed
+  // events. A zoom record is due after any event, since an event offered in
+  // one window also leaves the detector dead in the next.
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      due_event[r] = region_valid_r[r] && ahead[r] && !base_dist[r][SUM_W-1]
+                     && (i_zoom || !offered);
+      if (!i_zoom) begin
+        slot_event[r] = base_dist[r][8:4];
+      end else if (base_dist[r][SUM_W-2:6] != '0) begin
+        slot_event[r] = 5'd31;
+      end else begin
+        slot_event[r] = base_dist[r][5:1];
+      end
 
-  assign span_pass_now = accept && !i_zoom && after_span && !span_passed_r;
-  assign gate_pass_now = accept && !i_zoom && gate_exists_r && after_gate && !gate_passed_r;
+      pass_now[r]     = accept && region_valid_r[r] && !ahead[r] && !passed_r[r];
+      passed_final[r] = passed_r[r] || (accept && !ahead[r]);
+      due_final[r]    = accept ? due_event[r] : due_r[r];
+      slot_final[r]   = accept ? slot_event[r] : slot_r[r];
 
-  // state after this cycle's event, for the end of the shot
-  assign span_passed_final = span_passed_r || (accept && after_span);
-  assign gate_passed_final = gate_passed_r || (accept && after_gate);
-  assign span_due_final = accept ? span_due_event : span_due_r;
-  assign gate_due_final = accept ? gate_due_event : gate_due_r;
-  assign span_slot_final = accept ? span_y[8:4] : span_slot_r;
-  assign gate_slot_final = accept ? gate_y[8:4] : gate_slot_r;
+      push[r]         = (pass_now[r] && due_r[r]) || (i_marker && !passed_final[r] && due_final[r]);
+    end
+  end
 
   always_comb begin
-    push_span = (span_pass_now && span_due_r) || (i_marker && !span_passed_final && span_due_final);
-    push_gate = (gate_pass_now && gate_due_r) || (i_marker && !gate_passed_final && gate_due_final);
-
-    span_entry = '0;
-    span_entry.region = REGION_SPAN;
-    span_entry.start = hbin_t'(0);
-    span_entry.slot = span_pass_now ? span_slot_r : span_slot_final;
-    span_entry.parity = i_parity;
-    span_entry.bank = i_bank;
-
-    gate_entry = '0;
-    gate_entry.region = REGION_GATE;
-    gate_entry.start = gate_bin_r;
-    gate_entry.slot = gate_pass_now ? gate_slot_r : gate_slot_final;
-    gate_entry.parity = i_parity;
-    gate_entry.bank = i_bank;
+    for (int r = 0; r < REGIONS; r++) begin
+      region_entry[r] = '0;
+      if (i_zoom) begin
+        region_entry[r].region = region_e'(3'(REGION_ZOOM0) + 3'(r));
+        region_entry[r].start  = ZOOM_BIN0 + hbin_t'(r * ZOOM_BINS);
+      end else if (r == 1) begin
+        region_entry[r].region = REGION_GATE;
+        region_entry[r].start  = gate_bin_r;
+      end else begin
+        region_entry[r].region = REGION_SPAN;
+        region_entry[r].start  = hbin_t'(0);
+      end
+      region_entry[r].slot   = pass_now[r] ? slot_r[r] : slot_final[r];
+      region_entry[r].parity = i_parity;
+      region_entry[r].bank   = i_bank;
+    end
   end
 
   // gap_r counts the cycles since the previous accepted event minus one,
@@ -232,31 +295,24 @@ module bk_ingress_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      have_last_r   <= 1'b0;
-      span_passed_r <= 1'b0;
-      gate_passed_r <= 1'b0;
-      span_due_r    <= 1'b0;
-      gate_due_r    <= 1'b0;
+      have_last_r <= 1'b0;
+      passed_r    <= '0;
+      due_r       <= '0;
     end else if (i_marker) begin
-      have_last_r   <= 1'b0;
-      span_passed_r <= 1'b0;
-      gate_passed_r <= 1'b0;
-      span_due_r    <= 1'b0;
-      gate_due_r    <= 1'b0;
+      have_last_r <= 1'b0;
+      passed_r    <= '0;
+      due_r       <= '0;
     end else if (accept) begin
-      have_last_r   <= 1'b1;
-      span_passed_r <= span_passed_final;
-      gate_passed_r <= gate_passed_final;
-      span_due_r    <= span_due_event;
-      gate_due_r    <= gate_due_event;
+      have_last_r <= 1'b1;
+      passed_r    <= passed_final;
+      due_r       <= due_event;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
       last_time_r <= in_time_r;
-      span_slot_r <= span_y[8:4];
-      gate_slot_r <= gate_y[8:4];
+      slot_r      <= slot_event;
     end
   end
 
@@ -264,12 +320,14 @@ module bk_ingress_lane
   // Entry record queue
   // ==========================================================================
 
-  // Each shot pushes at most two records, and the next shot cannot push
-  // before its second event, so two entries are enough.
+  // A shot pushes at most three records. The next shot cannot push before
+  // its second event, one cycle after its first at the earliest, and by
+  // then at most two of the ending shot's records are left, so four entries
+  // hold both shots even when the port contract is broken.
   entry_t [QUEUE_D-1:0] queue_r;
-  logic   [        1:0] queue_count_r;
+  logic   [ QCNT_W-1:0] queue_count_r;
   entry_t [QUEUE_D-1:0] queue_nxt;
-  logic   [        1:0] queue_count_nxt;
+  logic   [ QCNT_W-1:0] queue_count_nxt;
   logic                 queue_overflow;
 
   always_comb begin
@@ -278,36 +336,30 @@ module bk_ingress_lane
     queue_overflow  = 1'b0;
 
     // pop the head
-    if (queue_count_r != 2'd0) begin
-      queue_nxt[0]    = queue_r[1];
-      queue_count_nxt = queue_count_r - 2'd1;
+    if (queue_count_r != '0) begin
+      for (int i = 0; i < QUEUE_D - 1; i++) begin
+        queue_nxt[i] = queue_r[i+1];
+      end
+      queue_count_nxt = queue_count_r - 1'b1;
     end
 
-    // span record ahead of the gate record
-    if (push_span) begin
-      if (queue_count_nxt == 2'd0) begin
-        queue_nxt[0] = span_entry;
-      end else begin
-        queue_nxt[1] = span_entry;
+    // records in region order
+    for (int r = 0; r < REGIONS; r++) begin
+      if (push[r]) begin
+        for (int i = 0; i < QUEUE_D; i++) begin
+          if (queue_count_nxt == QCNT_W'(i)) begin
+            queue_nxt[i] = region_entry[r];
+          end
+        end
+        queue_overflow  = queue_overflow || (queue_count_nxt == QUEUE_FULL);
+        queue_count_nxt = queue_count_nxt + 1'b1;
       end
-      queue_overflow  = (queue_count_nxt == QUEUE_FULL);
-      queue_count_nxt = queue_count_nxt + 2'd1;
-    end
-
-    if (push_gate) begin
-      if (queue_count_nxt == 2'd0) begin
-        queue_nxt[0] = gate_entry;
-      end else begin
-        queue_nxt[1] = gate_entry;
-      end
-      queue_overflow  = queue_overflow || (queue_count_nxt == QUEUE_FULL);
-      queue_count_nxt = queue_count_nxt + 2'd1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      queue_count_r <= 2'd0;
+      queue_count_r <= '0;
     end else begin
       queue_count_r <= queue_count_nxt;
     end
@@ -317,7 +369,7 @@ module bk_ingress_lane
     queue_r <= queue_nxt;
   end
 
-  assign o_entry_valid = (queue_count_r != 2'd0);
+  assign o_entry_valid = (queue_count_r != '0);
   assign o_entry       = queue_r[0];
 
   // ==========================================================================
@@ -342,7 +394,7 @@ module bk_ingress_lane
   end
 
   always_ff @(posedge i_clk) begin
-    offer_r.bin    <= hbin_t'(rel_bin[9:0]);
+    offer_r.bin    <= i_zoom ? zoom_bin : coarse_bin;
     offer_r.parity <= i_parity;
     offer_r.bank   <= i_bank;
   end
@@ -358,9 +410,12 @@ module bk_ingress_lane
 
   always_comb begin
     o_pending = ({2{in_valid_r && i_live}} & {i_bank, !i_bank})
-        | ({2{offer_valid_r}} & {offer_r.bank, !offer_r.bank})
-        | ({2{queue_count_r != 2'd0}} & {queue_r[0].bank, !queue_r[0].bank})
-        | ({2{queue_count_r == QUEUE_FULL}} & {queue_r[1].bank, !queue_r[1].bank});
+        | ({2{offer_valid_r}} & {offer_r.bank, !offer_r.bank});
+    for (int i = 0; i < QUEUE_D; i++) begin
+      if (queue_count_r > QCNT_W'(i)) begin
+        o_pending = o_pending | {queue_r[i].bank, !queue_r[i].bank};
+      end
+    end
   end
 
   // ==========================================================================
@@ -376,15 +431,29 @@ module bk_ingress_lane
 
   a_offer_bin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_offer_valid |-> (o_offer.bin < hbin_t'(COARSE_BINS)));
+      o_offer_valid |-> (o_offer.bin < hbin_t'(EV_BINS_PER_CH)));
 
   a_entry_region :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_entry_valid |-> (o_entry.region inside {REGION_SPAN, REGION_GATE}));
+      o_entry_valid |-> (o_entry.region inside {REGION_SPAN, REGION_GATE, REGION_ZOOM0,
+                                               REGION_ZOOM1, REGION_ZOOM2}));
 
   a_offer_in_shot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (accept && offered) |-> i_live && enable_r && !i_zoom);
+      (accept && offered) |-> i_live && enable_r);
+
+  a_one_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_zoom |-> $onehot0(in_window));
+
+  a_zoom_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept && i_zoom && offered) |-> $onehot(
+      in_window
+  ));
+
+  a_coarse_bin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept && !i_zoom && offered) |-> (coarse_bin < hbin_t'(COARSE_BINS)));
 `endif
 
 endmodule

@@ -13,12 +13,13 @@ module bk_ingress_ref
     input tstamp_t i_tdc_time,
 
     // shot of the event in the input register
-    input logic        i_live,
-    input logic        i_zoom,
-    input logic        i_bank,
-    input logic        i_marker,
-    input logic        i_enable,
-    input logic [13:0] i_ref_start,
+    input logic                i_live,
+    input logic                i_zoom,
+    input logic                i_bank,
+    input logic                i_marker,
+    input logic                i_enable,
+    input logic [        13:0] i_ref_start,
+    input logic [REF_ZS_W-1:0] i_ref_zs,
 
     // to the reference histogram
     output logic     o_ref_valid,
@@ -53,8 +54,14 @@ module bk_ingress_ref
   // Shot settings
   // ==========================================================================
 
-  logic        enable_r;
-  logic [13:0] start_r;
+  localparam int START_W = 15;
+  localparam int DIST_W = 18;
+  localparam logic [REF_BIN_W-1:0] ZOOM_BIN0 = REF_BIN_W'(REF_ZOOM_BASE);
+
+  // A zoom shot moves the start by the window start Z, so the window is
+  // found with the same subtraction as the coarse bins.
+  logic               enable_r;
+  logic [START_W-1:0] start_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -66,7 +73,7 @@ module bk_ingress_ref
 
   always_ff @(posedge i_clk) begin
     if (i_marker) begin
-      start_r <= i_ref_start;
+      start_r <= START_W'(i_ref_start) + START_W'(i_ref_zs);
     end
   end
 
@@ -74,19 +81,31 @@ module bk_ingress_ref
   // Checks and binning
   // ==========================================================================
 
-  logic               have_last_r;
-  tstamp_t            last_time_r;
-  logic               take;
-  logic               order_ok;
-  logic               accept;
-  logic signed [12:0] rel_bin;
-  logic               hit;
+  logic                    have_last_r;
+  tstamp_t                 last_time_r;
+  logic                    take;
+  logic                    order_ok;
+  logic                    accept;
+  logic    [   DIST_W-1:0] start_dist;
+  logic                    coarse_hit;
+  logic                    zoom_hit;
+  logic                    hit;
+  logic    [REF_BIN_W-1:0] bin;
 
-  assign take     = in_valid_r && i_live && enable_r;
+  assign take = in_valid_r && i_live && enable_r;
   assign order_ok = !have_last_r || (in_time_r > last_time_r);
-  assign accept   = take && order_ok;
-  assign rel_bin  = 13'((signed'({1'b0, in_time_r}) - signed'({3'd0, start_r})) >>> 4);
-  assign hit      = accept && !i_zoom && !rel_bin[12] && (rel_bin[11:6] == '0);
+  assign accept = take && order_ok;
+
+  // coarse bins below 1024 LSB, zoom bins below 64 LSB from the start
+  assign start_dist = DIST_W'(in_time_r) - DIST_W'(start_r);
+  assign coarse_hit = (start_dist[DIST_W-1:10] == '0);
+  assign zoom_hit = (start_dist[DIST_W-1:6] == '0);
+  assign hit = accept && (i_zoom ? zoom_hit : coarse_hit);
+  assign bin = i_zoom ? (ZOOM_BIN0 + REF_BIN_W'(start_dist[5:1])) : REF_BIN_W'(start_dist[9:4]);
+
+  // a zoom bin is two LSB wide
+  logic unused_half;
+  assign unused_half = start_dist[0];
 
   // gap_r counts the cycles since the previous accepted event minus one,
   // saturating at 3, so an event seen with gap_r below 3 is too close
@@ -139,7 +158,7 @@ module bk_ingress_ref
 
   always_ff @(posedge i_clk) begin
     ref_upd_r.bank <= i_bank;
-    ref_upd_r.bin  <= REF_BIN_W'(rel_bin[5:0]);
+    ref_upd_r.bin  <= bin;
   end
 
   assign o_ref_valid = ref_valid_r;
@@ -159,7 +178,10 @@ module bk_ingress_ref
 `ifndef SYNTHESIS
   a_ref_bin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ref_valid |-> !o_ref_upd.bin[REF_BIN_W-1]);
+      o_ref_valid |-> (o_ref_upd.bin < REF_BIN_W'(REF_BINS)));
+
+  a_ref_zoom_bin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) hit |-> (i_zoom == (bin >= ZOOM_BIN0)));
 
   a_ref_in_shot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hit |-> i_live && enable_r);

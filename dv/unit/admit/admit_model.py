@@ -19,6 +19,8 @@ TR_GATE_BASE = 896
 TR_ZENTRY_BASE = 928
 REGION_SPAN = 0
 REGION_GATE = 1
+REGION_ZOOM0 = 2
+ENTRY_SLOTS = 32
 ENTRY_LATE_MAX = 5   # entry records may trail the ending marker by this many cycles
 WRITE_TO_UPD = 2     # last o_upd cycle, after an offer, of a grant made before its write
 
@@ -86,6 +88,7 @@ class Shot:
     g: int = 0
     quantum: int = 1
     end: int = 0         # cycle of the next marker
+    zoom: int = 0
 
 
 @dataclass
@@ -133,7 +136,7 @@ class StimulusBuilder:
         self.last_offer = [-100] * eng_ch
         self.busy_entry = set()
 
-    def shot(self, ctx=0, live=1, period=None, bank=None, parity=None):
+    def shot(self, ctx=0, live=1, period=None, bank=None, parity=None, zoom=0):
         if period is None:
             period = SHOT_CYC
         if self.stim.shots:
@@ -143,7 +146,7 @@ class StimulusBuilder:
         if bank is not None:
             self.bank = bank
         shot = Shot(index=len(self.stim.shots), marker=self.cycle, live=live,
-                    parity=self.parity, bank=self.bank, ctx=ctx,
+                    parity=self.parity, bank=self.bank, ctx=ctx, zoom=zoom,
                     g=self.stim.ctx[ctx]["g"], quantum=self.stim.ctx[ctx]["quantum"])
         self.stim.shots.append(shot)
         self.cycle += period
@@ -172,7 +175,7 @@ class StimulusBuilder:
                 owner = shot
         return owner
 
-    def offer(self, ch, cycle, spacing=4):
+    def offer(self, ch, cycle, spacing=4, bin_=None):
         owner = self.shot_at(cycle)
         if owner is None or not owner.live:
             return False
@@ -182,7 +185,8 @@ class StimulusBuilder:
             return False
         self.last_offer[ch] = cycle
         offset = cycle - owner.marker
-        bin_ = min(383, max(0, offset * 3 + self.rng.randrange(3))) * 2 + owner.parity
+        if bin_ is None:
+            bin_ = min(383, max(0, offset * 3 + self.rng.randrange(3))) * 2 + owner.parity
         self.stim.offers.append(Offer(cycle=cycle, ch=ch, shot=owner.index, idx=0,
                                       bin=bin_, bank=owner.bank, guaranteed=False))
         return True
@@ -193,6 +197,15 @@ class StimulusBuilder:
         self.busy_entry.add((ch, cycle))
         self.stim.entries.append(Entry(cycle=cycle, ch=ch, shot=shot.index, region=region,
                                        start=start, slot=slot, bank=shot.bank))
+
+
+def entry_base(region):
+    """Truncation-layout bin of slot 0 of a region."""
+    if region == REGION_SPAN:
+        return TR_SPAN_BASE
+    if region == REGION_GATE:
+        return TR_GATE_BASE
+    return TR_ZENTRY_BASE + ENTRY_SLOTS * (region - REGION_ZOOM0)
 
 
 # -----------------------------------------------------------------------------
@@ -302,7 +315,7 @@ class Checker:
                     continue
                 if first is not None and entry.start > first.bin:
                     continue
-                base = TR_SPAN_BASE if entry.region == REGION_SPAN else TR_GATE_BASE
+                base = entry_base(entry.region)
                 items.append((base + entry.slot, entry.bank, shot))
         return items
 

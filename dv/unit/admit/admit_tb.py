@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from unit.admit.admit_model import (
-    ENTRY_LATE_MAX, REGION_GATE, REGION_SPAN, Checker, StimulusBuilder,
+    ENTRY_LATE_MAX, REGION_GATE, REGION_SPAN, REGION_ZOOM0, Checker, StimulusBuilder,
     pack_ctx, pack_entry, pack_offer, pack_shot,
 )
 
@@ -76,7 +76,8 @@ async def play(dut, stim, clear_at=None):
         shot = markers.get(t)
         dut.i_shot_start.value = 1 if shot else 0
         if shot:
-            dut.i_shot.value = pack_shot(shot.live, shot.parity, shot.bank, shot.ctx)
+            dut.i_shot.value = pack_shot(shot.live, shot.parity, shot.bank, shot.ctx,
+                                         zoom=shot.zoom)
         mask, word = offers.get(t, (0, 0))
         dut.i_offer_valid.value = mask
         if mask:
@@ -447,4 +448,68 @@ async def counter_clear(dut):
         expect = sum(1 for o in checker.by_ch[ch] if o.cycle >= busy_clear - 1)
         if got != expect:
             checker.error(f"ch {ch}: offered after a busy clear {got}, expected {expect}")
+    finish(checker)
+
+
+# -----------------------------------------------------------------------------
+# Zoom shots
+# -----------------------------------------------------------------------------
+
+ZOOM_BIN0 = 768
+WINDOW_STARTS = (768, 800, 832)
+
+
+def zoom_channel(builder, ch, shot, bins, records, record_cycle):
+    """Offers of one channel at the given zoom bins and its window records."""
+    t = shot.marker + 2 + ch
+    for bin_ in bins:
+        builder.offer(ch, t, bin_=bin_)
+        t += 4
+    for window, slot in records:
+        builder.entry(ch, shot, record_cycle, REGION_ZOOM0 + window, WINDOW_STARTS[window], slot)
+        record_cycle += 1
+
+
+@cocotb.test()
+async def zoom_entries(dut):
+    """Zoom records against truncations in an earlier window, at and inside a window, and none."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(g=4), "admit-zoom-entries")
+    for k in range(8):
+        builder.shot(zoom=int(k % 4 != 3))
+    builder.shot(live=0)
+    records = [(0, 31), (1, 9), (2, 5)]
+    # 17 offers and more exceed the cap of 16, so the 17th is the truncation bin
+    cases = {
+        0: [768 + k for k in range(20)],                     # truncated in window 0
+        1: [770 + k for k in range(16)] + [800, 801, 802],    # at the start of window 1
+        2: [770 + k for k in range(15)] + [805 + k for k in range(4)],  # inside window 1
+        3: [768, 780, 801, 833, 850],                        # not truncated
+    }
+    expect_trunc = {0: 784, 1: 800, 2: 806}
+    for shot in builder.stim.shots[:-1]:
+        if not shot.zoom:
+            continue
+        for ch, bins in cases.items():
+            early = shot.marker + 3 + 2 * ch if ch % 2 else shot.end + ch % ENTRY_LATE_MAX
+            zoom_channel(builder, ch, shot, bins, records, early)
+    stim = builder.finish()
+    checker = await play(dut, stim)
+
+    zoom_shots = [s.index for s in stim.shots if s.live and s.zoom]
+    for ch, bin_ in expect_trunc.items():
+        got = [checker.first_notkept[(ch, s)].bin if (ch, s) in checker.first_notkept else None
+               for s in zoom_shots]
+        if got != [bin_] * len(zoom_shots):
+            checker.error(f"ch {ch}: truncation bins {got}, stimulus meant {bin_}")
+    if any((3, s) in checker.first_notkept for s in zoom_shots):
+        checker.error("ch 3 truncated in a zoom shot")
+    # records left per zoom shot, counted from the observed stream
+    want = {0: [928 + 31], 1: [928 + 31, 960 + 9], 2: [928 + 31, 960 + 9],
+            3: [928 + 31, 960 + 9, 992 + 5]}
+    for ch, bins in want.items():
+        seen = [b for b, _ in checker.tr_seen[ch] if b >= 928]
+        if seen != bins * len(zoom_shots):
+            checker.error(f"ch {ch}: zoom entry bins {seen[:6]}, per shot {bins}")
+    await check_counters(dut, checker)
     finish(checker)

@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 import bk_layout
 from bk_model import ChanCfg, Context, ingress_shot, ref_shot
+from zoom_model import ref_zoom_shot, zoom_shot
 
 NUM_CH = int(os.environ.get("BK_NUM_CH", "32"))
 REF = NUM_CH
@@ -23,6 +24,10 @@ LANE_LATENCY = 2
 
 OFFER_W = 12
 ENTRY_W = 20
+ZWIN_W = 14
+WINDOWS = 3
+REF_ZS_W = 10
+NO_PLAN = ((0, 0),) * WINDOWS
 
 
 def ctx_fields(ctx):
@@ -46,6 +51,20 @@ def pack_chan_array(ctxs):
 
 def pack_shot(live, zoom, parity, bank, ctx, first=0):
     return (live << 6) | (zoom << 5) | (parity << 4) | (bank << 3) | (ctx << 1) | first
+
+
+def pack_plans(plans):
+    """zplan_t [1:0][NUM_CH-1:0] from plans[bank][ch] = [(valid, start)] * 3."""
+    value = 0
+    for bank in range(2):
+        for ch in range(NUM_CH):
+            for w, (valid, start) in enumerate(plans[bank][ch]):
+                value |= ((valid << 13) | start) << (ZWIN_W * (w + WINDOWS * (ch + NUM_CH * bank)))
+    return value
+
+
+def empty_plans():
+    return [[NO_PLAN] * NUM_CH for _ in range(2)]
 
 
 # =============================================================================
@@ -75,9 +94,11 @@ class Expected:
 class Harness:
     """Drives markers and events at falling edges and records every output."""
 
-    def __init__(self, dut, ctxs):
+    def __init__(self, dut, ctxs, plans=None, ref_zs=(0, 0)):
         self.dut = dut
         self.ctxs = ctxs
+        # zoom plans and reference window starts, (cycle, plans, ref_zs)
+        self.plan_changes = [(0, plans or empty_plans(), tuple(ref_zs))]
         self.shots = []          # Shot, in cycle order
         self.events = {}         # cycle -> list of (lane, ts)
         self.cycle = 0
@@ -96,6 +117,7 @@ class Harness:
         self.idle_inputs()
         dut.i_ctx.value = pack_ctx_array(self.ctxs)
         dut.i_chan_ctx.value = pack_chan_array(self.ctxs)
+        self.drive_plans(self.plan_changes[0])
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -120,11 +142,32 @@ class Harness:
     def add_event(self, cycle, lane, ts):
         self.events.setdefault(cycle, []).append((lane, ts))
 
+    def change_plans(self, cycle, plans, ref_zs):
+        """New plans from a cycle on, which must be clear of every marker."""
+        assert all(abs(s.cycle - cycle) > 2 for s in self.shots)
+        self.plan_changes.append((cycle, plans, tuple(ref_zs)))
+        self.plan_changes.sort(key=lambda change: change[0])
+
+    def plans_at(self, cycle):
+        current = self.plan_changes[0]
+        for change in self.plan_changes:
+            if change[0] <= cycle:
+                current = change
+        return current[1], current[2]
+
+    def drive_plans(self, change):
+        _, plans, ref_zs = change
+        self.dut.i_plan.value = pack_plans(plans)
+        self.dut.i_ref_zs.value = ref_zs[0] | (ref_zs[1] << REF_ZS_W)
+
     def drive(self, cycle):
         dut = self.dut
         marker = [s for s in self.shots if s.cycle == cycle]
         if marker or cycle in self.events:
             self.last_activity = cycle
+        for change in self.plan_changes:
+            if change[0] == cycle and cycle > 0:
+                self.drive_plans(change)
         if marker:
             s = marker[0]
             dut.i_shot_start.value = 1
@@ -209,16 +252,25 @@ class Harness:
             stop = self.shots[index + 1].cycle
             window = [c for c in sorted(self.events) if shot.cycle < c <= stop]
             ctx = self.ctxs[shot.ctx]
+            plans, ref_zs = self.plans_at(shot.cycle)
             for lane in range(NUM_CH + 1):
                 evs = [(c, ts) for c in window for ln, ts in self.events[c] if ln == lane]
-                if lane == REF:
-                    lane_result = ref_shot(ctx, evs, prev[lane])
-                    offered = [] if shot.zoom else list(lane_result)
+                if lane == REF and shot.zoom:
+                    lane_result = ref_zoom_shot(ctx, ref_zs[shot.bank], evs, prev[lane])
+                    offered = list(lane_result.offered)
                     entries = []
+                elif lane == REF:
+                    lane_result = ref_shot(ctx, evs, prev[lane])
+                    offered = list(lane_result)
+                    entries = []
+                elif shot.zoom:
+                    lane_result = zoom_shot(ctx, lane, plans[shot.bank][lane], evs, prev[lane])
+                    offered = list(lane_result.offered)
+                    entries = list(lane_result.entries)
                 else:
                     lane_result = ingress_shot(ctx, lane, evs, prev[lane])
-                    offered = [] if shot.zoom else list(lane_result.offered)
-                    entries = [] if shot.zoom else list(lane_result.entries)
+                    offered = list(lane_result.offered)
+                    entries = [(e.region, e.start_bin, e.slot) for e in lane_result.entries]
                 prev[lane] = lane_result.last_arrival
                 totals[lane][0] += lane_result.order_errors
                 totals[lane][1] += lane_result.port_errors
@@ -280,8 +332,14 @@ class Harness:
             if got_offers.get((index, lane), []) != res.offered:
                 faults.append(f"shot {index} ch {lane} offers {got_offers.get((index, lane), [])}, "
                               f"expected {res.offered}")
-            want_entries = sorted((e.region, e.start_bin, e.slot) for e in res.entries)
-            if sorted(got_entries.get((index, lane), [])) != want_entries:
+            # zoom records must also come in window order
+            got = got_entries.get((index, lane), [])
+            if self.shots[index].zoom:
+                want_entries = res.entries
+            else:
+                want_entries = sorted(res.entries)
+                got = sorted(got)
+            if got != want_entries:
                 faults.append(f"shot {index} ch {lane} entries {got_entries.get((index, lane), [])}, "
                               f"expected {want_entries}")
 
@@ -569,4 +627,316 @@ async def random_shots(dut):
         faults.append("random stimulus produced no entry records")
     dut._log.info(f"offers {len(h.offers)}, entries {len(h.entries)}, "
                   f"reference updates {len(h.refs)}")
+    report(dut, faults)
+
+
+# =============================================================================
+# Zoom shots
+# =============================================================================
+
+def zoom_ctx(dead_time, hist_start=256):
+    ctx = Context()
+    ctx.hist_start = hist_start
+    ctx.dead_time = dead_time
+    return ctx
+
+
+def plan_of(*starts, valid=None):
+    """Plan with the given window starts, valid unless told otherwise."""
+    valid = valid or [1] * len(starts)
+    windows = [(v, s) for v, s in zip(valid, starts)]
+    return tuple(windows + [(0, 0)] * (WINDOWS - len(windows)))
+
+
+def events_at(h, lane, first_cycle, times, spacing=4):
+    """Events of one lane, one every spacing cycles from first_cycle."""
+    for k, ts in enumerate(times):
+        h.add_event(first_cycle + spacing * k, lane, ts)
+
+
+def lane_offers(h, ch, shot_cycle, end_cycle):
+    return [b for cyc, c, b, _, _ in h.offers if c == ch and shot_cycle < cyc <= end_cycle]
+
+
+def lane_entries(h, ch, shot_cycle, end_cycle):
+    return [(r, s, o) for cyc, c, r, s, o, _, _ in h.entries
+            if c == ch and shot_cycle < cyc <= end_cycle]
+
+
+@cocotb.test()
+async def zoom_window_edges(dut):
+    """Events at W - 1, W, W + 63 and W + 64 of three windows, with and without skew."""
+    plans = empty_plans()
+    # W_w = 256 + 1024 + 2 s_w: 1480, 1680 and 1880
+    plans[0][0] = plan_of(100, 200, 300)
+    plans[0][1] = plan_of(100, 200, 300)
+    ctx = zoom_ctx(dead_time=0)
+    ctx.chan[1] = ChanCfg(skew=37, gate_start=0, gate_end=703, enable=True)
+    h = Harness(dut, [ctx] + default_ctxs()[1:], plans=plans)
+    await h.start()
+
+    h.add_shot(3, parity=0, bank=0, zoom=1)
+    times = [1479, 1480, 1543, 1544, 1679, 1680, 1743, 1744, 1879, 1880, 1943, 1944]
+    events_at(h, 0, 6, times)
+    events_at(h, 1, 7, [t + 37 for t in times])
+    h.add_shot(115, parity=1, bank=0)
+    h.add_shot(230, live=0)
+    await h.run(250)
+
+    faults = h.check()
+    want = [768, 799, 800, 831, 832, 863]
+    for ch in (0, 1):
+        got = lane_offers(h, ch, 3, 117)
+        if got != want:
+            faults.append(f"ch {ch} offers {got}, worked example {want}")
+    if h.entries:
+        faults.append(f"entry records with D = 0: {h.entries}")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def zoom_entry_records(dut):
+    """Records after offered and not-offered events, several per cycle, dead through a window."""
+    plans = empty_plans()
+    for ch in range(8):
+        plans[0][ch] = plan_of(100, 200, 300)         # W = 1480, 1680, 1880
+    ctxs = [zoom_ctx(200), zoom_ctx(512), zoom_ctx(100), zoom_ctx(0)]
+    h = Harness(dut, ctxs, plans=plans)
+    await h.start()
+
+    # shot 0, D = 200
+    h.add_shot(3, parity=0, bank=0, zoom=1, ctx=0)
+    events_at(h, 0, 10, [1400, 1500])     # not offered, then offered in window 0
+    # shot 1, D = 512
+    h.add_shot(115, parity=1, bank=0, zoom=1, ctx=1)
+    events_at(h, 1, 120, [1380, 1950])    # one event passes all three windows
+    h.add_event(130, 2, 1380)             # three records at the shot end
+    # shot 2, D = 100
+    h.add_shot(227, parity=0, bank=0, zoom=1, ctx=2)
+    events_at(h, 3, 230, [1600, 1700])    # not offered, between windows 0 and 1
+    events_at(h, 4, 231, [1380, 1900])    # t_last + D equals W_0
+    h.add_shot(339, parity=1, bank=0, zoom=1, ctx=2)
+    events_at(h, 4, 342, [1381, 1900])    # one LSB later
+    h.add_shot(451, live=0)
+    await h.run(470)
+
+    faults = h.check()
+    # shot 0: W0 o = min(32, (1400 + 200 - 1480 + 1) >> 1) = 32, passed by 1500
+    #         W1 at the shot end, offered last event: (1500 + 200 - 1680 + 1) >> 1 = 10
+    # shot 1: W0 and W1 saturate, W2 (1380 + 512 - 1880 + 1) >> 1 = 6
+    # shot 2: W1 (1600 + 100 - 1680 + 1) >> 1 = 10 at the event 1700, none for
+    #         W2 because the last event before it (1700) ends at 1800
+    # shot 3: W0 (1381 + 100 - 1480 + 1) >> 1 = 1
+    worked = [
+        (0, 3, 115, [(2, 768, 31), (3, 800, 9)]),
+        (1, 115, 227, [(2, 768, 31), (3, 800, 31), (4, 832, 5)]),
+        (2, 115, 227, [(2, 768, 31), (3, 800, 31), (4, 832, 5)]),
+        (3, 227, 339, [(3, 800, 9)]),
+        (4, 227, 339, []),
+        (4, 339, 451, [(2, 768, 0)]),
+    ]
+    for ch, begin, end, want in worked:
+        got = lane_entries(h, ch, begin, end + LANE_LATENCY + 4)
+        if got != want:
+            faults.append(f"ch {ch} shot at {begin}: entries {got}, worked example {want}")
+    offers = lane_offers(h, 0, 3, 117)
+    if offers != [778]:
+        faults.append(f"ch 0 offers {offers}, worked example [778]")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def zoom_invalid_and_disabled(dut):
+    """Invalid windows, an empty plan, a disabled channel and the plan of the shot's bank."""
+    plans = empty_plans()
+    plans[0][0] = plan_of(100, 200, 300, valid=[1, 0, 0])
+    plans[0][1] = plan_of(100, 200, 300, valid=[0, 0, 0])
+    plans[0][2] = plan_of(100, 200, 300)
+    plans[1][3] = plan_of(200, 300)
+    plans[0][3] = plan_of(0, 5600)
+    ctx = zoom_ctx(512)
+    ctx.chan[2] = ChanCfg(skew=0, gate_start=0, gate_end=703, enable=False)
+    h = Harness(dut, [ctx] + default_ctxs()[1:], plans=plans)
+    await h.start()
+
+    times = [1400, 1500, 1700, 1900, 1901]
+    h.add_shot(3, parity=0, bank=0, zoom=1)
+    for ch in range(3):
+        events_at(h, ch, 6, times)
+    events_at(h, 3, 6, [1280, 1343, 12480, 12543])
+    h.add_shot(115, parity=1, bank=1, zoom=1)
+    events_at(h, 3, 118, [1500, 1680, 1743, 1880])
+    h.add_shot(227, live=0)
+    await h.run(250)
+
+    faults = h.check()
+    got = lane_offers(h, 0, 3, 117)
+    if got != [778]:
+        faults.append(f"ch 0 offers {got}, only window 0 is valid")
+    if any(c == 0 and r != 2 for _, c, r, *_ in h.entries):
+        faults.append("ch 0 record for an invalid window")
+    if any(c in (1, 2) for _, c, *_ in h.offers + h.entries):
+        faults.append("empty plan or disabled channel produced output")
+    # window 5600 of bank 0 covers t 12480 to 12543
+    want = [768, 799, 800, 831]
+    got = lane_offers(h, 3, 3, 117)
+    if got != want:
+        faults.append(f"ch 3 bank 0 offers {got}, expected {want}")
+    # bank 1 windows start at 1680 and 1880 as windows 0 and 1
+    want = [768, 799, 800]
+    got = lane_offers(h, 3, 117, 240)
+    if got != want:
+        faults.append(f"ch 3 bank 1 offers {got}, expected {want}")
+    counter_faults, totals = await h.check_counters()
+    faults += counter_faults
+    if totals[2] != [0, 0]:
+        faults.append(f"disabled channel totals {totals[2]}")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def zoom_reference_window(dut):
+    """Reference zoom bins at the window edges of both banks, and a coarse shot."""
+    ctx = Context()
+    ctx.ref_start = 768
+    h = Harness(dut, [ctx] + default_ctxs()[1:], ref_zs=(24, 960))
+    await h.start()
+
+    h.add_shot(3, parity=0, bank=0, zoom=1)
+    events_at(h, REF, 6, [791, 792, 793, 855, 856])
+    h.add_shot(115, parity=1, bank=1, zoom=1)
+    events_at(h, REF, 118, [1727, 1728, 1791, 1792])
+    h.add_shot(227, parity=0, bank=1)
+    events_at(h, REF, 230, [767, 768, 1791, 1792])
+    h.add_shot(339, live=0)
+    await h.run(360)
+
+    faults = h.check()
+    want = [(64, 0), (64, 0), (95, 0), (64, 1), (95, 1), (0, 1), (63, 1)]
+    got = [(b, k) for _, b, k in h.refs]
+    if got != want:
+        faults.append(f"reference updates {got}, worked example {want}")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def zoom_queue_depth(dut):
+    """Three records at a shot end and three more at the second event of the next shot."""
+    plans = empty_plans()
+    plans[0][5] = plan_of(100, 200, 300)
+    plans[1][5] = plan_of(100, 200, 300)
+    h = Harness(dut, [zoom_ctx(512)] + default_ctxs()[1:], plans=plans)
+    await h.start()
+
+    h.add_shot(3, parity=0, bank=0, zoom=1)
+    h.add_event(20, 5, 1380)
+    h.add_shot(115, parity=1, bank=1, zoom=1)
+    # closer than the port contract, so the queue sees both shots at once
+    h.add_event(116, 5, 1380)
+    h.add_event(117, 5, 1950)
+    h.add_shot(227, live=0)
+    await h.run(250)
+
+    faults = h.check()
+    records = [(r, s, o, b) for _, c, r, s, o, _, b in h.entries if c == 5]
+    want = [(2, 768, 31, 0), (3, 800, 31, 0), (4, 832, 5, 0),
+            (2, 768, 31, 1), (3, 800, 31, 1), (4, 832, 5, 1)]
+    if records != want:
+        faults.append(f"records {records}, worked example {want}")
+    report(dut, faults)
+
+
+def random_plan(rng, hist_room):
+    """Valid windows first, in increasing order, never overlapping."""
+    count = rng.choice([0, 1, 2, 3, 3, 3])
+    starts = []
+    s = rng.randrange(0, 200)
+    for _ in range(count):
+        if s > hist_room:
+            break
+        starts.append(s)
+        s += 32 + rng.choice([0, 0, 1, 5, 40, rng.randrange(300)])
+    return plan_of(*starts) if starts else NO_PLAN
+
+
+@cocotb.test()
+async def random_zoom_shots(dut):
+    """Random plans, contexts and events in mixed coarse and zoom shots against the models."""
+    rng = random.Random(20270311)
+    ctxs = []
+    for _ in range(NUM_CTX):
+        ctx = Context()
+        ctx.dead_time = rng.choice([0, 16, 100, 512, rng.randrange(0, 513)])
+        ctx.hist_start = rng.randrange(ctx.dead_time, 1024)
+        ctx.ref_start = rng.randrange(0, 3000)
+        ctx.ref_enable = rng.random() < 0.8
+        for ch in range(NUM_CH):
+            start = rng.choice([0, 0, rng.randrange(0, 704)])
+            end = rng.choice([703, rng.randrange(0, 704)])
+            ctx.chan[ch] = ChanCfg(skew=rng.randrange(0, 1024), gate_start=start,
+                                   gate_end=end, enable=rng.random() < 0.9)
+        ctxs.append(ctx)
+
+    def new_plans():
+        return [[random_plan(rng, 1200) for _ in range(NUM_CH)] for _ in range(2)]
+
+    h = Harness(dut, ctxs, plans=new_plans(),
+                ref_zs=(rng.randrange(0, 961), rng.randrange(0, 961)))
+    await h.start()
+
+    cycle = 2
+    parity = 0
+    bank = 0
+    for shot in range(24):
+        live = 0 if shot == 11 else 1
+        zoom = int(rng.random() < 0.7)
+        ctx_index = rng.randrange(NUM_CTX)
+        h.add_shot(cycle, live=live, ctx=ctx_index, parity=parity, bank=bank, zoom=zoom)
+        plans, ref_zs = h.plans_at(cycle)
+        ctx = ctxs[ctx_index]
+        length = 112 + rng.randrange(8)
+        for lane in range(NUM_CH + 1):
+            # times near the window edges of the lane's plan, sorted, with a few swaps
+            spread = (-600, 100)
+            if lane == REF:
+                anchors = [ctx.ref_start + ref_zs[bank]]
+                skew = 0
+                spread = (-80, 100)
+            else:
+                anchors = [ctx.hist_start + 1024 + 2 * s for v, s in plans[bank][lane] if v]
+                anchors = anchors or [ctx.hist_start + 1024]
+                skew = ctx.chan[lane].skew
+            count = rng.randrange(0, 14)
+            times = sorted(max(0, min(65535, rng.choice(anchors) + skew
+                                      + rng.randrange(*spread)))
+                           for _ in range(count))
+            if count > 2 and rng.random() < 0.2:
+                k = rng.randrange(count - 1)
+                times[k], times[k + 1] = times[k + 1], times[k]
+            arrival = cycle + rng.randrange(0, 4)
+            for ts in times:
+                arrival += rng.choice([1, 2, 4, 5, 8])
+                if arrival > cycle + length:
+                    break
+                h.add_event(arrival, lane, ts)
+        cycle += length
+        parity ^= 1
+        if rng.random() < 0.3:
+            bank ^= 1
+        if shot % 8 == 7:
+            h.change_plans(cycle - 50, new_plans(), (rng.randrange(0, 961), rng.randrange(0, 961)))
+    h.add_shot(cycle, live=0)
+    await h.run(cycle + 20)
+
+    faults = h.check()
+    counter_faults, totals = await h.check_counters()
+    faults += counter_faults
+    zoom_offers = sum(1 for _, _, b, _, _ in h.offers if b >= 768)
+    zoom_entries = sum(1 for _, _, r, *_ in h.entries if r >= 2)
+    zoom_refs = sum(1 for _, b, _ in h.refs if b >= 64)
+    if not zoom_offers or not zoom_entries or not zoom_refs:
+        faults.append(f"random stimulus too thin: {zoom_offers} zoom offers, "
+                      f"{zoom_entries} zoom records, {zoom_refs} reference zoom updates")
+    dut._log.info(f"zoom offers {zoom_offers}, zoom records {zoom_entries}, "
+                  f"reference zoom updates {zoom_refs}, offers {len(h.offers)}")
     report(dut, faults)

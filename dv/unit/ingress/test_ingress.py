@@ -26,6 +26,12 @@ TESTS = [
     "zoom_and_disabled",
     "reset_midstream",
     "random_shots",
+    "zoom_window_edges",
+    "zoom_entry_records",
+    "zoom_invalid_and_disabled",
+    "zoom_reference_window",
+    "zoom_queue_depth",
+    "random_zoom_shots",
 ]
 
 
@@ -39,6 +45,12 @@ def test_ingress(testcase):
 TESTS_8 = [
     "trigger_cycle_attribution",
     "random_shots",
+    "zoom_window_edges",
+    "zoom_entry_records",
+    "zoom_invalid_and_disabled",
+    "zoom_reference_window",
+    "zoom_queue_depth",
+    "random_zoom_shots",
 ]
 
 
