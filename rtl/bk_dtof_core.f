@@ -7,6 +7,7 @@ pileup/bk_pileup_pkg.sv
 common/bk_ram_1p.sv
 common/bk_ram_2p.sv
 common/bk_skid.sv
+common/bk_div.sv
 ingress/bk_ingress_lane.sv
 ingress/bk_ingress_ref.sv
 ingress/bk_ingress.sv
@@ -21,6 +22,7 @@ seq/bk_seq_lfsr.sv
 seq/bk_seq_rate.sv
 seq/bk_shot_seq.sv
 dsp/bk_dsp_fifo.sv
+dsp/bk_dsp_ref.sv
 dsp/bk_dsp_reader.sv
 dsp/bk_dsp_sched.sv
 pileup/bk_cordic_ln.sv

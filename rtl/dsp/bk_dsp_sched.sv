@@ -11,10 +11,10 @@ module bk_dsp_sched
     input logic               i_rst_n,
     input ctx_t [NUM_CTX-1:0] i_ctx,
 
-    // abort drops the column being processed
+    // abort drops the columns being processed
     input logic i_abort,
 
-    // columns whose pass has ended
+    // periods that have ended
     input  logic            i_col_done,
     input  col_info_t       i_col_info,
     input  logic      [1:0] i_released,
@@ -36,6 +36,11 @@ module bk_dsp_sched
     input  logic                    i_ref_rd_valid,
     input  count_t [           1:0] i_ref_rd_hist,
 
+    // reference window start per bank and zoom column sums
+    output logic      [1:0][REF_ZS_W-1:0] o_ref_zs,
+    output logic                          o_t0_valid,
+    output t0_stats_t                     o_t0,
+
     // bin stream to the pile-up unit
     output logic     o_valid,
     input  logic     i_ready,
@@ -48,7 +53,7 @@ module bk_dsp_sched
   localparam int WAIT_W = $clog2(RELEASE_WAIT + 1);
 
   // ==========================================================================
-  // Column queue
+  // Period queue
   // ==========================================================================
 
   col_info_t [QUEUE_DEPTH-1:0]             queue_info_r;
@@ -85,15 +90,17 @@ module bk_dsp_sched
           queue_wait_r[entry] <= queue_wait_r[entry] - 1'b1;
         end
         if (i_abort) begin
-          queue_info_r[entry].drop <= 1'b1;
+          queue_info_r[entry].coarse.drop <= 1'b1;
+          queue_info_r[entry].zoom.drop   <= 1'b1;
         end
       end
 
       if (i_col_done) begin
-        queue_info_r[wr_ptr_r]      <= i_col_info;
-        queue_info_r[wr_ptr_r].drop <= i_col_info.drop || i_abort;
-        queue_wait_r[wr_ptr_r]      <= WAIT_W'(RELEASE_WAIT - 1);
-        wr_ptr_r                    <= !wr_ptr_r;
+        queue_info_r[wr_ptr_r]             <= i_col_info;
+        queue_info_r[wr_ptr_r].coarse.drop <= i_col_info.coarse.drop || i_abort;
+        queue_info_r[wr_ptr_r].zoom.drop   <= i_col_info.zoom.drop || i_abort;
+        queue_wait_r[wr_ptr_r]             <= WAIT_W'(RELEASE_WAIT - 1);
+        wr_ptr_r                           <= !wr_ptr_r;
       end
 
       if (start) begin
@@ -152,6 +159,9 @@ module bk_dsp_sched
       .o_ref_rd_pair (o_ref_rd_pair),
       .i_ref_rd_valid(i_ref_rd_valid),
       .i_ref_rd_hist (i_ref_rd_hist),
+      .o_ref_zs      (o_ref_zs),
+      .o_t0_valid    (o_t0_valid),
+      .o_t0          (o_t0),
       .o_valid       (o_valid),
       .i_ready       (i_ready),
       .o_beat        (o_beat)

@@ -14,12 +14,13 @@ from bk_runner import RTL, run  # noqa: E402
 SOURCES = [
     RTL / "pkg" / "bk_pkg.sv",
     RTL / "dsp" / "bk_dsp_fifo.sv",
+    RTL / "dsp" / "bk_dsp_ref.sv",
     RTL / "dsp" / "bk_dsp_reader.sv",
     RTL / "dsp" / "bk_dsp_sched.sv",
 ]
 
 TESTS = ["order_and_contents", "backpressure", "release_wait",
-         "abort_mid_column", "reset_mid_column"]
+         "abort_mid_column", "reset_mid_column", "reference_window"]
 
 
 @pytest.mark.parametrize("num_ch", [8, 32])
