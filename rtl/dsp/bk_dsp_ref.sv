@@ -64,12 +64,14 @@ module bk_dsp_ref
   // count, without keeping the maximum.
   count_t ref_min_coarse;
   count_t ref_min_zoom;
-  logic   hit_coarse;
-  logic   hit_zoom;
-  logic   found_coarse_r;
-  logic   found_zoom_r;
-  logic   no_ref_coarse_r;
-  logic   no_ref_zoom_r;
+  logic [SUM_W-1:0] pair_sum;
+  logic [SUM_W-1:0] sum_r;
+  logic hit_coarse;
+  logic hit_zoom;
+  logic found_coarse_r;
+  logic found_zoom_r;
+  logic no_ref_coarse_r;
+  logic no_ref_zoom_r;
 
   assign ref_min_coarse = i_ctx[i_coarse_ctx].ref_min;
   assign ref_min_zoom   = i_ctx[i_zoom_ctx].ref_min;
@@ -90,7 +92,8 @@ module bk_dsp_ref
       end
       if (ref_last) begin
         no_ref_coarse_r <= !found_coarse_r || !i_ctx[i_coarse_ctx].ref_enable;
-        no_ref_zoom_r   <= !(found_zoom_r || hit_zoom) || !i_ctx[i_zoom_ctx].ref_enable;
+        no_ref_zoom_r   <= !(found_zoom_r || hit_zoom) || !i_ctx[i_zoom_ctx].ref_enable
+                           || (sum_r + pair_sum == '0);
       end
     end
   end
@@ -129,9 +132,7 @@ module bk_dsp_ref
   // zoom bins 2q and 2q + 1 weigh 4q + 1 and 4q + 3
   logic [WEIGHT_W-1:0] weight_even;
   logic [WEIGHT_W-1:0] weight_odd;
-  logic [   SUM_W-1:0] pair_sum;
   logic [MOMENT_W-1:0] pair_moment;
-  logic [   SUM_W-1:0] sum_r;
   logic [MOMENT_W-1:0] moment_r;
 
   assign weight_even = {i_pair[WEIGHT_W-3:0], 2'b01};

@@ -69,7 +69,7 @@ def window_of(bins, ctx_coarse, ctx_zoom):
     moment = sum(g * (2 * b + 1) for b, g in enumerate(zoom))
     no_ref_coarse = int(largest < ctx_coarse["ref_min"] or
                         not ctx_coarse["ref_enable"])
-    no_ref_zoom = int(max(zoom) < ctx_zoom["ref_min"] or
+    no_ref_zoom = int(max(zoom) < ctx_zoom["ref_min"] or total == 0 or
                       not ctx_zoom["ref_enable"])
     return dict(start=start, sum=total, moment=moment,
                 no_ref_coarse=no_ref_coarse, no_ref_zoom=no_ref_zoom)
@@ -484,7 +484,8 @@ async def backpressure(dut):
     await bench.wait_until(lambda: len(bench.bank_done) >= 2)
     bench.post(bench.cycle + 3, periods[3])
     await bench.idle()
-    # ref_min 0 always finds a reference, ref_enable 0 never does
+    # ref_min 0 finds a reference unless the window is empty, ref_enable 0
+    # never does
     expect = expect_run(bench, periods)
     check_run(bench, expect)
     assert [t["no_ref"] for t in bench.t0] == [0, 1]
@@ -657,7 +658,8 @@ async def reference_window(dut):
     assert expect["t0"][0]["start"] == 0
     assert any(t["sum"] == 32 * 4095 and t["moment"] == 4095 * 1024
                for t in expect["t0"])
-    assert [t["no_ref"] for t in expect["t0"]][:6] == [0, 1, 0, 0, 0, 0]
+    # the fifth zoom column's window is empty, which sets the flag at ref_min 0
+    assert [t["no_ref"] for t in expect["t0"]][:6] == [0, 1, 0, 0, 1, 0]
     starts = [window_of(data, CTX_DEFAULT, CTX_DEFAULT)["start"]
               for data in ref_data[:len(columns)]]
     assert starts == [0, 0, 8, 952, 960, 960, 136, 152, 0, 456]
