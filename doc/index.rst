@@ -22,6 +22,7 @@ Brisket-dToF
    units/xtalk
    units/mac
    units/peak
+   units/range
    units/host
    units/dma
    synthesis

@@ -4,6 +4,7 @@ xtalk/bk_xtalk_pkg.sv
 admit/bk_admit_pkg.sv
 peak/bk_peak_pkg.sv
 pileup/bk_pileup_pkg.sv
+range/bk_range_pkg.sv
 common/bk_ram_1p.sv
 common/bk_ram_2p.sv
 common/bk_skid.sv
@@ -42,6 +43,8 @@ peak/bk_peak_mul.sv
 peak/bk_peak_keep.sv
 peak/bk_peak_echo.sv
 peak/bk_peak.sv
+range/bk_range_emit.sv
+range/bk_range.sv
 host/bk_host_regs.sv
 host/bk_rec_buf.sv
 host/bk_host.sv

@@ -19,12 +19,12 @@ module bk_div #(
     output logic [QUO_W-1:0] o_quo
 );
 
-  // The caller keeps num < den * 2^QUO_W, so the partial remainder always
-  // fits below 2 * den.
+  // The caller keeps num < den * 2^QUO_W, so the partial remainder stays
+  // below den and a trial below 2 * den.
   localparam int REM_W = DEN_W + 1;
   localparam int CNT_W = $clog2(QUO_W + 1);
 
-  logic [REM_W-1:0] rem_r;
+  logic [DEN_W-1:0] rem_r;
   logic [NUM_W-1:0] num_r;
   logic [DEN_W-1:0] den_r;
   logic [QUO_W-1:0] quo_r;
@@ -37,7 +37,7 @@ module bk_div #(
   logic             fits;
 
   // shift the next numerator bit in, then try a subtraction
-  assign trial = {rem_r[REM_W-2:0], num_r[NUM_W-1]};
+  assign trial = {rem_r, num_r[NUM_W-1]};
   assign diff  = {1'b0, trial} - {2'b00, den_r};
   assign fits  = !diff[REM_W];
 
@@ -55,14 +55,14 @@ module bk_div #(
 
       if (i_start && !busy_r) begin
         // bits above the quotient width are known to stay below den
-        rem_r   <= REM_W'(i_num >> QUO_W);
+        rem_r   <= DEN_W'(i_num >> QUO_W);
         num_r   <= i_num << (NUM_W - QUO_W);
         den_r   <= i_den;
         quo_r   <= '0;
         count_r <= CNT_W'(QUO_W);
         busy_r  <= 1'b1;
       end else if (busy_r) begin
-        rem_r   <= fits ? diff[REM_W-1:0] : trial;
+        rem_r   <= fits ? diff[DEN_W-1:0] : trial[DEN_W-1:0];
         num_r   <= num_r << 1;
         quo_r   <= {quo_r[QUO_W-2:0], fits};
         count_r <= count_r - 1'b1;
