@@ -305,13 +305,17 @@ on port B. Pair indices 432 and above exist only in the truncation memory.
 The bank counts as cleared one cycle after the last clear write that follows
 the DSP's bank-done strobe, and stops counting as cleared when an update for
 it arrives. The sequencer sees a bank as ready only when it is cleared and no
-column of that bank is still in the DSP path, which ends when the peak
-detector closes the column. After reset every word of both banks is cleared
+period of that bank is still in the DSP path, which ends when its last job
+has left the range estimator (section 8.3). After reset every word of both banks is cleared
 before the sequencer may fire.
 
-After the last shot of a run (stop or abort) the acquisition bank moves off
-the last column's bank once the other bank is ready, so the engines can
-release the last bank without a new period.
+The last shot of a run (stop or abort) is ended by an end marker, issued
+when the next trigger would have fired, in place of that trigger. It
+finalizes the shot like a trigger (entry records, truncation and the tail
+discard). Only after the marker does the acquisition bank move off the last
+period's bank, once the other bank is ready, so the engines can release the
+last bank without a new period and no event of the last shot arrives after
+its bank was read.
 
 6 DSP path
 ==========
@@ -621,7 +625,10 @@ its zoom pass was held. The first two periods after an enable carry no zoom
 column, and the zoom-only periods of a stop carry no coarse column. An abort
 sets the drop flag of both columns of the period in which it takes effect,
 and the columns whose zoom pass has not yet run are dropped without a period
-of their own (counted in ``COL_DROPS`` as before). A column whose valid bit is 0 reads
+of their own (counted in ``COL_DROPS`` as before). A column is alive from its
+bind until its zoom period is closed or it is dropped, and its context slot
+stays in use for that whole time, including the period between its coarse
+jobs and its zoom pass. A column whose valid bit is 0 reads
 as zero in every field except the drop flag. The overrun flag of a pass is
 that of the boundary that starts it.
 
@@ -828,18 +835,26 @@ centre.
 ----------------------------
 
 A zoom job's echoes are its zoom peaks and the coarse-only echoes of the
-echo list of its bank and channel. The four with the largest intensity are
-reported, in order of decreasing intensity. Equal intensities go to the
-smaller bin centre time (``te - u``), and then to the zoom peak. The echo
-index of the record is its place in that order.
+echo list of its bank and channel. A zoom peak whose bin centre time
+``te - u`` lies within 256 (8 zoom bins) of the bin centre time of one of
+these coarse-only echoes is not reported, because the target it repeats is
+already reported from the coarse histogram. This happens when an echo sits
+near the edge of a window that was placed for another group. Of the rest, the
+four with the largest ``F`` (the filter output of the peak bin, Q12.11 per
+shot) are reported, in order of decreasing ``F``. Equal values go to the
+smaller bin centre time, and then to the zoom peak. The echo index of the
+record is its place in that order. Ranking on ``F`` rather than on the
+intensity keeps coarse and zoom echoes comparable when the two passes have
+different shot counts.
 
 For each reported echo:
 
 * ``range = sat19(te - t0 - offset - walk[i])``, where ``offset`` is the
   channel's signed offset from the zoom column's context and
   ``walk[i]`` the signed walk-correction entry of index ``i``, the position
-  of the highest set bit of the intensity (0 for intensity 0 or 1), limited
-  to 15, and ``sat19`` clamps to -262144..262143,
+  of the highest set bit of ``F`` (0 for ``F`` of 0 or 1), limited to 15, so
+  the correction follows the signal per shot and not the shot count, and
+  ``sat19`` clamps to -262144..262143,
 * intensity, confidence and the saturated flag as found,
 * coarse-only set for an echo from the echo list,
 * no-reference as the zoom column's flag of section 8.4,

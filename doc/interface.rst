@@ -97,7 +97,7 @@ access phase.
 
 Records leave on a 64-bit AXI4-Stream in whole columns. A column is a header
 beat followed by one echo beat per echo, ordered by channel and then by
-decreasing intensity,
+decreasing filter output,
 with ``o_axis_tlast`` on the final beat (the header when the column has no
 echoes). ``o_axis_tdata`` and ``o_axis_tlast`` are stable while
 ``o_axis_tvalid`` is high and ``i_axis_tready`` is low. The record buffer
@@ -151,7 +151,7 @@ Bits       Field         Description
 63:62      kind          ``2'b01``
 61:57      channel       channel 0 to 31
 56:55      index         echo index within the channel, in order of
-                         decreasing intensity
+                         decreasing filter output (datapath 8.8)
 54         double_talk   a freeze detector of the canceller fired for the
                          channel in this column
 53         no_ref        reference window below ``ref_min`` or disabled,
@@ -284,8 +284,8 @@ Offset   Name         Field           Reset          Range and clamp
 The coarse template resets to ``0x2000`` at taps 6 and 8, ``0x4000`` at tap 7
 and zero elsewhere. The zoom template resets to ``0x2000`` at taps 5 and 9, ``0x4000`` at taps 6
 to 8 and zero elsewhere. Walk entry ``i`` is subtracted from the range of an
-echo whose intensity has its highest set bit at position ``i`` (0 for 0 and
-1, 15 for 32768 and above).
+echo whose filter output ``F`` (Q12.11 per shot) has its highest set bit at
+position ``i`` (0 for 0 and 1, 15 for 32768 and above).
 
 6.3 Interrupts
 --------------
@@ -312,7 +312,8 @@ Bit   Name         Set when
 Writing 1 to ``CTRL.COMMIT`` marks the shadow set pending. At the next column
 boundary strobe the host copies the shadow set into a free context slot and
 makes it current, and ``CTRL.COMMIT`` reads 0 again. A slot is free when it is
-not current and no column in flight uses it. Up to four contexts are alive.
+not current and no live column uses it. A column lives from its bind until
+its zoom period has left the DSP path (datapath section 8.1). Up to four contexts are alive.
 When none is free the commit stays pending until a later boundary. While the
 sequencer is idle a pending commit is applied at once.
 

@@ -49,7 +49,7 @@ ZWIN_W = sum(w for _, w in ZWIN)
 
 T0_STATS = [("sum", 18), ("moment", 24), ("start", 10), ("no_ref", 1)]
 
-CAND = [("zoom", 1), ("pos", 13), ("p", 25), ("q", 26), ("intensity", 16),
+CAND = [("zoom", 1), ("pos", 13), ("f", 23), ("p", 25), ("q", 26), ("intensity", 16),
         ("confidence", 8), ("sat", 1)]
 CAND_W = sum(w for _, w in CAND)
 

@@ -382,6 +382,7 @@ package bk_pkg;
     logic                no_ref;
   } t0_stats_t;
 
+  localparam int CAND_F_W   = MF_W - 1;  // F of a peak, F > 0
   localparam int INTERP_P_W = MF_W + 1;  // Fr - Fl
   localparam int INTERP_Q_W = MF_W + 2;  // 2 F0 - Fl - Fr
 
@@ -389,6 +390,7 @@ package bk_pkg;
   typedef struct packed {
     logic                         zoom;        // zoom peak, else coarse-only
     logic [ZPOS_W-1:0]            pos;         // s_w + d, or range bin r
+    logic [CAND_F_W-1:0]          f;           // filter output, Q12.11
     logic signed [INTERP_P_W-1:0] p;
     logic [INTERP_Q_W-1:0]        q;           // > 0
     logic [15:0]                  intensity;
