@@ -292,3 +292,87 @@ documents. The faults found are listed below.
      - Low
      - It is a protocol error like the others.
      - ``test_host`` (unit)
+
+5 Review of the zoom pass specification
+========================================
+
+The specification of the zoom pass, the zoom planner, the zoom jobs, the
+reference time and the range estimator (datapath section 8) was reviewed by a
+reader who had only the requirements and the documents. The faults found are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Commits at two successive boundaries: the slot of a column that had
+       finished its coarse jobs but not yet fired its zoom pass counted as
+       free, because a slot was free once no column "in flight" used it, and
+       the second commit could overwrite the context of that zoom pass.
+     - High
+     - A column lives from its bind until its zoom period has left the DSP
+       path, and its slot stays in use for that whole time (interface
+       section 7, datapath section 8.1). The sequencer already kept the slot
+       busy through the bank of the column.
+     - ``test_commit_in_flight``, ``test_shot_seq`` (unit)
+   * - 2
+     - An echo at ``r = R``, or the third of three echoes three bins apart,
+       lies 1 ns inside the edge of a window placed for another group. It is
+       coarse-only by the planner's rule, yet the zoom job also finds it as a
+       zoom peak, so one target gave two records and could push a real echo
+       out of the four.
+     - High
+     - A zoom peak within 8 zoom bins of a coarse-only echo of the same
+       channel is not reported (datapath section 8.8).
+     - ``test_range`` (unit), model self-tests, ``test_four_groups``
+   * - 3
+     - After a stop the last shot of a run has no next trigger, so the text
+       neither finalized it nor said when the acquisition bank may move, and
+       a late event could land in a bank that was already read.
+     - High
+     - An end marker at the time of the next trigger ends the last shot, and
+       the acquisition bank moves only after it (datapath section 5.3). The
+       sequencer already did this, and the text now says so.
+     - ``test_stop_mid_run``, ``test_stop_abort_reenable``
+   * - 4
+     - The DSP work of the first period (13,360 reads plus prediction and
+       pipeline) must finish within the second period, which at 128 shots of
+       112 cycles would be only 14,336 cycles long.
+     - Medium
+     - None needed with the stated parameters. Both start-up periods fire one
+       column, so the per-column rate limit holds every shot to 224 cycles
+       and the second period lasts at least 28,672 cycles (the start-up idle
+       of the laser is a known issue of its own).
+     - ``test_laser_never_idles``, ``test_target_latency``
+   * - 5
+     - The walk index and the echo ranking used the intensity ``N * F``, so
+       a commit from 128 to 512 shots moved the walk entry of an unchanged
+       target, and coarse-only echoes from a longer coarse pass outranked
+       stronger zoomed echoes.
+     - Medium
+     - Echoes are ranked and the walk table is indexed on the filter output
+       ``F`` per shot. The reported intensity keeps ``N * F``.
+     - ``test_range`` (unit), model self-tests
+   * - 6
+     - Bank readiness ended at the peak detector in one section and at the
+       range estimator in another.
+     - Low
+     - The period ends when its last job has left the range estimator
+       (datapath sections 5.3 and 8.3).
+     - ``test_target_latency``
+
+The reviewer also recomputed and found closing: the double buffering of plans,
+echo lists, stored ambients and reference window starts by bank, the stop and
+abort sequences, commits of shot counts, column counts, ``R`` and templates
+with columns in flight, the zoom entry offsets and the truncation rule across
+windows, the widths of ``t0`` (quotient at most 1,008, below 2^19), of the
+interpolation (``|u| <= G``, dividend below 2^31) and of ``sat19``, the
+steady-state DSP budget (about 18,000 to 20,000 of 28,672 cycles) and the
+record latency (about 3,700 to 4,500 cycles of 9,600, or about 8,700 with a
+one-bit-per-cycle divider).
