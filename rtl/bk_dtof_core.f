@@ -41,6 +41,7 @@ xtalk/bk_xtalk.sv
 peak/bk_peak_nms.sv
 peak/bk_peak_mul.sv
 peak/bk_peak_keep.sv
+peak/bk_peak_plan.sv
 peak/bk_peak_echo.sv
 peak/bk_peak.sv
 range/bk_range_emit.sv

@@ -1,11 +1,13 @@
 // ============================================================================
-// bk_peak.sv : threshold, non-maximum suppression and echo list
+// bk_peak.sv : coarse and zoom detection, zoom planner and echo items
 // ============================================================================
 
 module bk_peak
   import bk_pkg::*;
   import bk_peak_pkg::*;
-(
+#(
+    parameter int NUM_CH = 32
+) (
     input logic               i_clk,
     input logic               i_rst_n,
     input ctx_t [NUM_CTX-1:0] i_ctx,
@@ -14,10 +16,11 @@ module bk_peak
     output logic     o_ready,
     input  mf_beat_t i_beat,
 
-    // records to the host, never stalled
-    output logic             o_rec_valid,
-    output rec_kind_e        o_rec_kind,
-    output logic      [63:0] o_rec_data
+    output zplan_t [1:0][NUM_CH-1:0] o_plan,
+
+    output logic     o_item_valid,
+    input  logic     i_item_ready,
+    output pk_item_t o_item
 );
 
   // The last pair of a job leaves the window eleven steps after it is taken.
@@ -38,17 +41,18 @@ module bk_peak
   logic       bubble;
   logic       advance;
   logic       job_coarse;
-  logic       echo_done;
-  logic       echo_done_tag;
+  logic       job_zoom;
+  logic       list_load;
+  logic       list_tag;
 
-  // A job needs a free tag. The first job of a column also waits until every
-  // record of the previous column is out, so the start record cannot pass
-  // them.
+  // A job needs a free table entry. The echo unit copies what it needs when
+  // it takes the list, which frees the entry.
   assign first         = !in_job_r;
-  assign first_blocked = first && (in_use_r[tag_r] || (i_beat.job.col_first && (in_use_r != '0)));
+  assign first_blocked = first && in_use_r[tag_r];
   assign o_ready       = i_rst_n && !hold && !first_blocked;
   assign accept        = i_valid && o_ready;
   assign job_coarse    = (i_beat.job.kind == JOB_COARSE);
+  assign job_zoom      = (i_beat.job.kind == JOB_ZOOM);
 
   // Between jobs the window is pushed on with empty steps so that the last
   // bins of a job are decided without waiting for the next job.
@@ -72,7 +76,7 @@ module bk_peak
       for (int t = 0; t < 2; t++) begin
         if (accept && first && (tag_r == t[0])) begin
           in_use_r[t] <= 1'b1;
-        end else if (echo_done && (echo_done_tag == t[0])) begin
+        end else if (list_load && (list_tag == t[0])) begin
           in_use_r[t] <= 1'b0;
         end
       end
@@ -86,22 +90,37 @@ module bk_peak
   end
 
   // ==========================================================================
-  // Context of the beat
+  // Context and plan of the beat
   // ==========================================================================
 
   // Clamp as the commit and the filter do, so that the radius and T stay in
   // range even for values that did not pass through them.
-  logic [RADIUS_W-1:0] beat_radius;
-  logic [  TMAG_W-1:0] beat_t_max;
-  logic [   K_W-1:0]   beat_k;
+  logic   [RADIUS_W-1:0] beat_radius;
+  logic   [  TMAG_W-1:0] beat_t_max;
+  logic   [     K_W-1:0] beat_k;
+  logic   [    XR_W-1:0] beat_r_lim;
+  logic   [   WIN_W-1:0] beat_win;
+  logic   [  DBIN_W-2:0] beat_half;
+  zplan_t                beat_plan;
+  logic                  beat_win_valid;
 
   always_comb begin
-    beat_radius = i_ctx[i_beat.job.ctx].radius;
+    beat_radius = job_zoom ? i_ctx[i_beat.job.ctx].zradius : i_ctx[i_beat.job.ctx].radius;
     if (beat_radius == '0) begin
       beat_radius = RADIUS_MIN;
     end
     beat_t_max = i_beat.tap_max[TAP_W-1] ? '1 : i_beat.tap_max[TMAG_W-1:0];
     beat_k     = i_ctx[i_beat.job.ctx].k;
+    beat_r_lim = i_ctx[i_beat.job.ctx].xt_range;
+    if (beat_r_lim > XR_MAX) begin
+      beat_r_lim = XR_MAX;
+    end
+
+    // zoom pair p is window p / 16, bins 2 (p % 16) and 2 (p % 16) + 1
+    beat_win       = job_zoom ? i_beat.pair[DBIN_W-1+:WIN_W] : '0;
+    beat_half      = i_beat.pair[DBIN_W-2:0];
+    beat_plan      = o_plan[i_beat.job.bank][i_beat.job.ch];
+    beat_win_valid = !job_zoom || ((beat_win < WIN_W'(ZOOM_WINDOWS)) && beat_plan[beat_win].valid);
   end
 
   // ==========================================================================
@@ -113,50 +132,19 @@ module bk_peak
 
   always_ff @(posedge i_clk) begin
     if (accept && first) begin
-      job_r[tag_r].ch       <= i_beat.job.ch;
-      job_r[tag_r].coarse   <= job_coarse;
-      job_r[tag_r].drop     <= i_beat.job.drop;
-      job_r[tag_r].no_ref   <= i_beat.job.no_ref;
-      job_r[tag_r].col_last <= i_beat.job.col_last;
-      job_r[tag_r].shots    <= i_ctx[i_beat.job.ctx].shots_coarse;
-      limit_r[tag_r].k_sq   <= KSQ_W'(beat_k) * KSQ_W'(beat_k);
-      limit_r[tag_r].t_max  <= beat_t_max;
+      job_r[tag_r].job <= i_beat.job;
+      job_r[tag_r].shots    <= job_zoom ? i_ctx[i_beat.job.ctx].shots_zoom
+          : i_ctx[i_beat.job.ctx].shots_coarse;
+      job_r[tag_r].r_lim <= beat_r_lim;
+      limit_r[tag_r].k_sq <= KSQ_W'(beat_k) * KSQ_W'(beat_k);
+      limit_r[tag_r].t_max <= beat_t_max;
       limit_r[tag_r].energy <= i_beat.energy;
+      for (int w = 0; w < ZOOM_WINDOWS; w++) begin
+        job_r[tag_r].starts[w] <= beat_plan[w].start;
+      end
     end
     if (accept && i_beat.last) begin
       job_r[tag_r].double_talk <= i_beat.double_talk;
-    end
-  end
-
-  // ==========================================================================
-  // Start record
-  // ==========================================================================
-
-  logic               start_valid_r;
-  logic        [63:0] start_data_r;
-  header_rec_t        header;
-
-  always_comb begin
-    header          = '0;
-    header.beat     = BEAT_HEADER;
-    header.col_addr = i_beat.job.col_addr;
-    header.count    = '0;
-    header.col_seq  = i_beat.job.col_seq;
-    header.overrun  = i_beat.job.overrun;
-    header.no_ref   = i_beat.job.no_ref;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      start_valid_r <= 1'b0;
-    end else begin
-      start_valid_r <= accept && first && job_coarse && i_beat.job.col_first;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (accept) begin
-      start_data_r <= header;
     end
   end
 
@@ -172,8 +160,10 @@ module bk_peak
   live_t [         1:0] a_live_r;
   logic  [         1:0] a_nodata_r;
   logic  [         1:0] a_sat_r;
+  logic  [         1:0] a_inner_r;
   logic                 a_last_r;
   logic                 a_tag_r;
+  logic  [   WIN_W-1:0] a_win_r;
   logic  [RADIUS_W-1:0] a_radius_r;
 
   always_ff @(posedge i_clk) begin
@@ -186,17 +176,22 @@ module bk_peak
     end
   end
 
+  // Zoom bins 0 and 31 of a window take part in the suppression of their
+  // neighbours but are never peaks themselves.
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      a_use_r    <= job_coarse && !i_beat.job.drop;
-      a_pair_r   <= i_beat.pair;
-      a_mf_r     <= i_beat.mf;
-      a_base_r   <= i_beat.base;
-      a_live_r   <= i_beat.live;
-      a_nodata_r <= i_beat.nodata;
-      a_sat_r    <= i_beat.sat;
-      a_tag_r    <= tag_r;
-      a_radius_r <= beat_radius;
+      a_use_r      <= (job_coarse || job_zoom) && !i_beat.job.drop && beat_win_valid;
+      a_pair_r     <= i_beat.pair;
+      a_mf_r       <= i_beat.mf;
+      a_base_r     <= i_beat.base;
+      a_live_r     <= i_beat.live;
+      a_nodata_r   <= i_beat.nodata;
+      a_sat_r      <= i_beat.sat;
+      a_inner_r[0] <= !job_zoom || (beat_half != '0);
+      a_inner_r[1] <= !job_zoom || (beat_half != '1);
+      a_tag_r      <= tag_r;
+      a_win_r      <= beat_win;
+      a_radius_r   <= beat_radius;
     end
   end
 
@@ -208,16 +203,18 @@ module bk_peak
   logic    [  PAIR_W-1:0] b_pair_r;
   logic                   b_last_r;
   logic                   b_tag_r;
+  logic    [   WIN_W-1:0] b_win_r;
   logic    [RADIUS_W-1:0] b_radius_r;
   pk_bin_t [         1:0] b_bin_nxt;
 
   always_comb begin
     for (int x = 0; x < 2; x++) begin
-      b_bin_nxt[x].f    = a_mf_r[x];
-      b_bin_nxt[x].part = a_valid_r && a_use_r && !a_nodata_r[x];
-      b_bin_nxt[x].live = a_live_r[x];
-      b_bin_nxt[x].base = a_base_r[x];
-      b_bin_nxt[x].sat  = a_sat_r[x];
+      b_bin_nxt[x].f     = a_mf_r[x];
+      b_bin_nxt[x].part  = a_valid_r && a_use_r && !a_nodata_r[x];
+      b_bin_nxt[x].inner = a_inner_r[x];
+      b_bin_nxt[x].live  = a_live_r[x];
+      b_bin_nxt[x].base  = a_base_r[x];
+      b_bin_nxt[x].sat   = a_sat_r[x];
     end
   end
 
@@ -236,13 +233,15 @@ module bk_peak
   always_ff @(posedge i_clk) begin
     if (advance) begin
       for (int x = 0; x < 2; x++) begin
-        b_bin_r[x].f    <= b_bin_nxt[x].f;
-        b_bin_r[x].live <= b_bin_nxt[x].live;
-        b_bin_r[x].base <= b_bin_nxt[x].base;
-        b_bin_r[x].sat  <= b_bin_nxt[x].sat;
+        b_bin_r[x].f     <= b_bin_nxt[x].f;
+        b_bin_r[x].inner <= b_bin_nxt[x].inner;
+        b_bin_r[x].live  <= b_bin_nxt[x].live;
+        b_bin_r[x].base  <= b_bin_nxt[x].base;
+        b_bin_r[x].sat   <= b_bin_nxt[x].sat;
       end
       b_pair_r   <= a_pair_r;
       b_tag_r    <= a_tag_r;
+      b_win_r    <= a_win_r;
       b_radius_r <= a_radius_r;
     end
   end
@@ -264,6 +263,7 @@ module bk_peak
       .i_bin       (b_bin_r),
       .i_pair      (b_pair_r),
       .i_tag       (b_tag_r),
+      .i_win       (b_win_r),
       .i_last      (b_last_r),
       .o_cand_valid(cand_valid),
       .o_cand      (cand),
@@ -275,8 +275,6 @@ module bk_peak
   // Threshold and list
   // ==========================================================================
 
-  logic                      list_load;
-  logic                      list_tag;
   pk_echo_t [    ECHOES-1:0] list;
   logic     [ECHO_CNT_W-1:0] list_count;
   logic                      keep_busy;
@@ -302,32 +300,24 @@ module bk_peak
   );
 
   // ==========================================================================
-  // Echo records
+  // Plan and items
   // ==========================================================================
 
-  logic             echo_valid;
-  rec_kind_e        echo_kind;
-  logic      [63:0] echo_data;
-
-  bk_peak_echo u_echo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_load     (list_load),
-      .i_load_tag (list_tag),
-      .i_list     (list),
-      .i_count    (list_count),
-      .i_job      (job_r[list_tag]),
-      .o_busy     (echo_busy),
-      .o_done     (echo_done),
-      .o_done_tag (echo_done_tag),
-      .o_rec_valid(echo_valid),
-      .o_rec_kind (echo_kind),
-      .o_rec_data (echo_data)
+  bk_peak_echo #(
+      .NUM_CH(NUM_CH)
+  ) u_echo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_load      (list_load),
+      .i_list      (list),
+      .i_count     (list_count),
+      .i_job       (job_r[list_tag]),
+      .o_busy      (echo_busy),
+      .o_plan      (o_plan),
+      .o_item_valid(o_item_valid),
+      .i_item_ready(i_item_ready),
+      .o_item      (o_item)
   );
-
-  assign o_rec_valid = start_valid_r || echo_valid;
-  assign o_rec_kind  = start_valid_r ? REC_START : echo_kind;
-  assign o_rec_data  = start_valid_r ? start_data_r : echo_data;
 
   // ==========================================================================
   // Assertions
@@ -335,25 +325,6 @@ module bk_peak
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  logic            col_open_r;
-  logic            rec_seen_r;
-  logic [CH_W-1:0] rec_ch_r;
-  logic [CH_W-1:0] out_ch;
-
-  // channel field of an echo beat
-  assign out_ch = o_rec_data[61:57];
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_open_r <= 1'b0;
-      rec_seen_r <= 1'b0;
-    end else if (o_rec_valid) begin
-      col_open_r <= (o_rec_kind == REC_START) || (o_rec_kind == REC_ECHO);
-      rec_seen_r <= (o_rec_kind == REC_ECHO);
-      rec_ch_r   <= out_ch;
-    end
-  end
-
   // upstream holds a beat until it is taken
   a_beat_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -362,28 +333,32 @@ module bk_peak
   a_no_take_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_ready);
 
-  a_start_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(start_valid_r && echo_valid));
-
-  a_start_opens :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rec_valid && (o_rec_kind == REC_START)) |-> !col_open_r);
-
-  a_inside_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rec_valid && (o_rec_kind != REC_START)) |-> col_open_r);
-
-  a_channel_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rec_valid && (o_rec_kind == REC_ECHO) && rec_seen_r) |-> (out_ch >= rec_ch_r));
-
   a_first_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (accept && first && job_coarse) |-> (i_beat.pair == '0));
+      (accept && first && (job_coarse || job_zoom)) |-> (i_beat.pair == '0));
 
   a_last_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (accept && job_coarse) |-> (i_beat.last == (i_beat.pair == PAIR_LAST)));
+
+  a_last_zoom_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (accept && job_zoom) |-> (i_beat.last == (i_beat.pair == ZPAIR_LAST)));
+
+  a_channel_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      accept |-> (int'(i_beat.job.ch) < NUM_CH));
+
+  // the plan of an open zoom job is written in an earlier period
+  logic   open_zoom;
+  zplan_t open_plan;
+
+  assign open_zoom = (job_r[tag_r].job.kind == JOB_ZOOM);
+  assign open_plan = o_plan[job_r[tag_r].job.bank][job_r[tag_r].job.ch];
+
+  a_plan_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (in_job_r && open_zoom && !(accept && i_beat.last)) |=> $stable(open_plan));
 
   a_list_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) list_load |-> !echo_busy);

@@ -1,29 +1,30 @@
 // ============================================================================
-// bk_peak_echo.sv : echo values and records of one job at a time
+// bk_peak_echo.sv : echo values, zoom plan and items of one job
 // ============================================================================
 
 module bk_peak_echo
   import bk_pkg::*;
   import bk_peak_pkg::*;
-(
+#(
+    parameter int NUM_CH = 32
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // finished list of a job
     input logic                      i_load,
-    input logic                      i_load_tag,
     input pk_echo_t [    ECHOES-1:0] i_list,
     input logic     [ECHO_CNT_W-1:0] i_count,
     input pk_job_t                   i_job,
 
     output logic o_busy,
-    output logic o_done,
-    output logic o_done_tag,
 
-    // records
-    output logic             o_rec_valid,
-    output rec_kind_e        o_rec_kind,
-    output logic      [63:0] o_rec_data
+    output zplan_t [1:0][NUM_CH-1:0] o_plan,
+
+    // items to the range estimator
+    output logic     o_item_valid,
+    input  logic     i_item_ready,
+    output pk_item_t o_item
 );
 
   // ==========================================================================
@@ -33,7 +34,6 @@ module bk_peak_echo
   // The largest trial is 255^2 Q, below 2^65, and R is clamped below 2^66.
   localparam int CONF_W = R_W + 1;
   localparam int PROD_W = SHOTS_W + FPOS_W;
-  localparam int SEL_W = 2;
 
   localparam int STEP_SHIFT = 14;  // Q 2^(2i) for bit 7
   localparam int SCALE_SHIFT = 11;
@@ -42,58 +42,63 @@ module bk_peak_echo
   typedef enum logic [2:0] {
     ST_IDLE   = 3'd0,
     ST_RANK   = 3'd1,
-    ST_SETUP  = 3'd2,
-    ST_SEARCH = 3'd3,
-    ST_EMIT   = 3'd4,
-    ST_FINISH = 3'd5
+    ST_SORT   = 3'd2,
+    ST_PLAN   = 3'd3,
+    ST_SETUP  = 3'd4,
+    ST_SEARCH = 3'd5,
+    ST_EMIT   = 3'd6,
+    ST_FINISH = 3'd7
   } state_e;
 
-  state_e                               state_r;
+  state_e                    state_r;
 
   // ==========================================================================
   // Job registers
   // ==========================================================================
 
-  pk_echo_t [    ECHOES-1:0]            list_r;
-  logic     [ECHO_CNT_W-1:0]            count_r;
-  logic     [      CH_W-1:0]            ch_r;
-  logic                                 coarse_r;
-  logic                                 drop_r;
-  logic                                 no_ref_r;
-  logic                                 double_talk_r;
-  logic                                 col_last_r;
-  logic     [   SHOTS_W-1:0]            shots_r;
-  logic                                 tag_r;
-  logic     [    ECHOES-1:0][SEL_W-1:0] rank_r;
-  logic     [     SEL_W-1:0]            index_r;
+  pk_echo_t [    ECHOES-1:0] list_r;
+  logic     [ECHO_CNT_W-1:0] count_r;
+  pk_job_t                   job_r;
+  logic                      coarse;
+  logic                      zoom;
+
+  assign coarse = (job_r.job.kind == JOB_COARSE);
+  assign zoom   = (job_r.job.kind == JOB_ZOOM);
 
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_IDLE) && i_load) begin
-      list_r        <= i_list;
-      count_r       <= i_count;
-      ch_r          <= i_job.ch;
-      coarse_r      <= i_job.coarse;
-      drop_r        <= i_job.drop;
-      no_ref_r      <= i_job.no_ref;
-      double_talk_r <= i_job.double_talk;
-      col_last_r    <= i_job.col_last;
-      shots_r       <= i_job.shots;
-      tag_r         <= i_load_tag;
+      list_r  <= i_list;
+      count_r <= i_count;
+      job_r   <= i_job;
     end
   end
 
   // ==========================================================================
-  // Rank by bin
+  // Order by bin
   // ==========================================================================
 
-  logic [ECHOES-1:0][SEL_W-1:0] rank_nxt;
+  logic     [ECHOES-1:0][SEL_W-1:0] rank_nxt;
+  logic     [ECHOES-1:0][SEL_W-1:0] rank_r;
+  pk_echo_t [ECHOES-1:0]            sorted_nxt;
+  pk_echo_t [ECHOES-1:0]            sorted_r;
+  logic     [ECHOES-1:0]            used;
 
   always_comb begin
     for (int k = 0; k < ECHOES; k++) begin
+      used[k]     = (k < int'(count_r));
       rank_nxt[k] = '0;
       for (int j = 0; j < ECHOES; j++) begin
         if ((j != k) && (j < int'(count_r)) && (list_r[j].bin < list_r[k].bin)) begin
           rank_nxt[k] = rank_nxt[k] + 1'b1;
+        end
+      end
+    end
+
+    sorted_nxt = list_r;
+    for (int slot = 0; slot < ECHOES; slot++) begin
+      for (int k = 0; k < ECHOES; k++) begin
+        if (used[k] && (int'(rank_r[k]) == slot)) begin
+          sorted_nxt[slot] = list_r[k];
         end
       end
     end
@@ -103,33 +108,86 @@ module bk_peak_echo
     if (state_r == ST_RANK) begin
       rank_r <= rank_nxt;
     end
+    if (state_r == ST_SORT) begin
+      sorted_r <= sorted_nxt;
+    end
   end
+
+  // ==========================================================================
+  // Zoom planner
+  // ==========================================================================
+
+  logic                          plan_start;
+  logic                          plan_done;
+  logic [ECHOES-1:0]             zoomed;
+  logic [ECHOES-1:0][RBIN_W-1:0] sorted_bin;
+  logic [ECHOES-1:0][FPOS_W-1:0] sorted_f;
+
+  assign plan_start = (state_r == ST_SORT) && coarse;
+
+  always_comb begin
+    for (int k = 0; k < ECHOES; k++) begin
+      sorted_bin[k] = sorted_r[k].bin;
+      sorted_f[k]   = sorted_r[k].f;
+    end
+  end
+
+  bk_peak_plan #(
+      .NUM_CH(NUM_CH)
+  ) u_plan (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (plan_start),
+      .i_bank  (job_r.job.bank),
+      .i_ch    (job_r.job.ch),
+      .i_r_lim (job_r.r_lim),
+      .i_used  (used),
+      .i_bin   (sorted_bin),
+      .i_f     (sorted_f),
+      .o_done  (plan_done),
+      .o_zoomed(zoomed),
+      .o_plan  (o_plan)
+  );
 
   // ==========================================================================
   // Selected echo
   // ==========================================================================
 
+  // Echoes still to be written, in bin order. A coarse job leaves out the
+  // zoomed ones.
+  logic     [ECHOES-1:0] pending_r;
+  logic     [ECHOES-1:0] wanted;
+  logic     [ SEL_W-1:0] first_pending;
   pk_echo_t              pick;
-  logic     [RBIN_W-1:0] cur_bin_r;
-  logic     [   R_W-1:0] cur_r_r;
-  logic                  cur_sat_r;
-  logic     [PROD_W-1:0] product_r;
+
+  assign wanted = coarse ? (used & ~zoomed) : used;
 
   always_comb begin
-    pick = list_r[0];
-    for (int k = 0; k < ECHOES; k++) begin
-      if ((k < int'(count_r)) && (rank_r[k] == index_r)) begin
-        pick = list_r[k];
+    first_pending = '0;
+    for (int k = ECHOES - 1; k >= 0; k--) begin
+      if (pending_r[k]) begin
+        first_pending = SEL_W'(k);
       end
     end
   end
+
+  assign pick = sorted_r[first_pending];
+
+  logic        [    RBIN_W-1:0] cur_bin_r;
+  logic        [       R_W-1:0] cur_r_r;
+  logic signed [INTERP_P_W-1:0] cur_p_r;
+  logic        [INTERP_Q_W-1:0] cur_q_r;
+  logic                         cur_sat_r;
+  logic        [    PROD_W-1:0] product_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SETUP) begin
       cur_bin_r <= pick.bin;
       cur_r_r   <= pick.r;
+      cur_p_r   <= pick.p;
+      cur_q_r   <= pick.q;
       cur_sat_r <= pick.sat;
-      product_r <= PROD_W'(shots_r) * PROD_W'(pick.f);
+      product_r <= PROD_W'(job_r.shots) * PROD_W'(pick.f);
     end
   end
 
@@ -161,7 +219,7 @@ module bk_peak_echo
     if (state_r == ST_SETUP) begin
       sum_r   <= '0;
       cross_r <= '0;
-      step_r  <= CONF_W'(pick.q) << STEP_SHIFT;
+      step_r  <= CONF_W'(pick.scale) << STEP_SHIFT;
       conf_r  <= '0;
       bit_r   <= 3'd7;
     end else if (state_r == ST_SEARCH) begin
@@ -178,51 +236,61 @@ module bk_peak_echo
   end
 
   // ==========================================================================
-  // Record fields
+  // Items
   // ==========================================================================
 
-  logic      [PROD_W-1:0] scaled;
-  logic      [      15:0] intensity;
-  echo_rec_t              echo;
+  logic     [PROD_W-1:0] scaled;
+  logic     [      15:0] intensity;
+  logic     [ WIN_W-1:0] cur_win;
+  logic     [ZPOS_W-1:0] zoom_pos;
+  pk_item_t              cand_item;
+  pk_item_t              end_item;
+  logic                  out_free;
+  logic                  job_double_talk;
 
-  assign scaled    = product_r >> SCALE_SHIFT;
-  assign intensity = (scaled > PROD_W'(INTENSITY_MAX)) ? INTENSITY_MAX : scaled[15:0];
+  assign scaled          = product_r >> SCALE_SHIFT;
+  assign intensity       = (scaled > PROD_W'(INTENSITY_MAX)) ? INTENSITY_MAX : scaled[15:0];
+  assign cur_win         = cur_bin_r[DBIN_W+:WIN_W];
+  assign zoom_pos        = job_r.starts[cur_win] + ZPOS_W'(cur_bin_r[DBIN_W-1:0]);
+  assign job_double_talk = coarse && !job_r.job.drop && job_r.double_talk;
 
   always_comb begin
-    echo             = '0;
-    echo.beat        = BEAT_ECHO;
-    echo.ch          = ch_r;
-    echo.index       = index_r;
-    echo.double_talk = double_talk_r;
-    echo.no_ref      = no_ref_r;
-    echo.saturated   = cur_sat_r;
-    echo.coarse_only = 1'b1;
-    echo.range       = signed'(RANGE_W'({cur_bin_r, 8'd128}));
-    echo.intensity   = intensity;
-    echo.confidence  = conf_r;
+    cand_item                 = '0;
+    cand_item.kind            = ITEM_CAND;
+    cand_item.job             = job_r.job;
+    cand_item.double_talk     = job_double_talk;
+    cand_item.cand.zoom       = zoom;
+    cand_item.cand.pos        = zoom ? zoom_pos : ZPOS_W'(cur_bin_r);
+    cand_item.cand.p          = cur_p_r;
+    cand_item.cand.q          = cur_q_r;
+    cand_item.cand.intensity  = intensity;
+    cand_item.cand.confidence = conf_r;
+    cand_item.cand.sat        = cur_sat_r;
+
+    end_item                  = '0;
+    end_item.kind             = ITEM_JOB_END;
+    end_item.job              = job_r.job;
+    end_item.double_talk      = job_double_talk;
   end
+
+  logic     item_valid_r;
+  pk_item_t item_r;
+
+  assign out_free = !item_valid_r || i_item_ready;
 
   // ==========================================================================
   // Control
   // ==========================================================================
 
-  logic             rec_valid_r;
-  rec_kind_e        rec_kind_r;
-  logic      [63:0] rec_data_r;
-  logic             done_r;
-  logic             echoes_wanted;
-
-  assign echoes_wanted = coarse_r && !drop_r && (count_r != '0);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= ST_IDLE;
-      index_r     <= '0;
-      rec_valid_r <= 1'b0;
-      done_r      <= 1'b0;
+      state_r      <= ST_IDLE;
+      pending_r    <= '0;
+      item_valid_r <= 1'b0;
     end else begin
-      rec_valid_r <= 1'b0;
-      done_r      <= 1'b0;
+      if (i_item_ready) begin
+        item_valid_r <= 1'b0;
+      end
       case (state_r)
         ST_IDLE: begin
           if (i_load) begin
@@ -230,11 +298,27 @@ module bk_peak_echo
           end
         end
         ST_RANK: begin
-          index_r <= '0;
-          state_r <= echoes_wanted ? ST_SETUP : ST_FINISH;
+          state_r <= ST_SORT;
+        end
+        ST_SORT: begin
+          pending_r <= wanted;
+          if (coarse) begin
+            state_r <= ST_PLAN;
+          end else if (zoom && (wanted != '0)) begin
+            state_r <= ST_SETUP;
+          end else begin
+            state_r <= ST_FINISH;
+          end
+        end
+        ST_PLAN: begin
+          if (plan_done) begin
+            pending_r <= wanted;
+            state_r   <= (wanted != '0) ? ST_SETUP : ST_FINISH;
+          end
         end
         ST_SETUP: begin
-          state_r <= ST_SEARCH;
+          pending_r[first_pending] <= 1'b0;
+          state_r                  <= ST_SEARCH;
         end
         ST_SEARCH: begin
           if (bit_r == 3'd0) begin
@@ -242,18 +326,18 @@ module bk_peak_echo
           end
         end
         ST_EMIT: begin
-          rec_valid_r <= 1'b1;
-          index_r     <= index_r + 1'b1;
-          if ((ECHO_CNT_W'(index_r) + 1'b1) == count_r) begin
-            state_r <= ST_FINISH;
-          end else begin
-            state_r <= ST_SETUP;
+          if (out_free) begin
+            item_valid_r <= 1'b1;
+            state_r      <= (pending_r != '0) ? ST_SETUP : ST_FINISH;
           end
         end
         ST_FINISH: begin
-          rec_valid_r <= coarse_r && col_last_r;
-          done_r      <= 1'b1;
-          state_r     <= ST_IDLE;
+          if (!(coarse || zoom)) begin
+            state_r <= ST_IDLE;
+          end else if (out_free) begin
+            item_valid_r <= 1'b1;
+            state_r      <= ST_IDLE;
+          end
         end
         default: begin
           state_r <= ST_IDLE;
@@ -263,36 +347,67 @@ module bk_peak_echo
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_EMIT) begin
-      rec_kind_r <= REC_ECHO;
-      rec_data_r <= echo;
-    end else begin
-      rec_kind_r <= drop_r ? REC_END_DROP : REC_END;
-      rec_data_r <= '0;
+    if ((state_r == ST_EMIT) && out_free) begin
+      item_r <= cand_item;
+    end else if ((state_r == ST_FINISH) && out_free) begin
+      item_r <= end_item;
     end
   end
 
-  assign o_busy      = (state_r != ST_IDLE);
-  assign o_done      = done_r;
-  assign o_done_tag  = tag_r;
-  assign o_rec_valid = rec_valid_r;
-  assign o_rec_kind  = rec_kind_r;
-  assign o_rec_data  = rec_data_r;
+  assign o_busy       = (state_r != ST_IDLE);
+  assign o_item_valid = item_valid_r;
+  assign o_item       = item_r;
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  logic       cands_r;
+  job_t       open_job_r;
+  logic [2:0] cand_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cands_r      <= 1'b0;
+      cand_count_r <= '0;
+    end else if (o_item_valid && i_item_ready) begin
+      cands_r      <= (o_item.kind == ITEM_CAND);
+      open_job_r   <= o_item.job;
+      cand_count_r <= (o_item.kind == ITEM_CAND) ? cand_count_r + 3'd1 : 3'd0;
+    end
+  end
+
   a_load_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> (state_r == ST_IDLE));
 
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> (i_count <= ECHO_LIMIT));
 
-  a_no_echo_on_drop :
+  a_item_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_rec_valid && (o_rec_kind == REC_ECHO)) |-> !drop_r);
+      (o_item_valid && !i_item_ready) |=> (o_item_valid && $stable(
+      o_item
+  )));
+
+  // candidates of one job, then its end item
+  a_item_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_item_valid && cands_r) |-> (o_item.job == open_job_r));
+
+  a_item_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_item_valid && (o_item.kind == ITEM_CAND)) |-> (cand_count_r < 3'(ECHOES)));
+
+  a_no_cand_on_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_item_valid && (o_item.kind == ITEM_CAND)) |-> !o_item.job.drop);
+
+  a_interp_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_item_valid && (o_item.kind == ITEM_CAND)) |->
+        ((o_item.cand.q != '0) && ((o_item.cand.p < 0 ? -(INTERP_Q_W+1)'(o_item.cand.p)
+          : (INTERP_Q_W+1)'(o_item.cand.p)) <= (INTERP_Q_W+1)'(o_item.cand.q))));
 `endif
 
 endmodule

@@ -59,22 +59,29 @@ module bk_peak_keep
   // Stage 2 : F * L, b * L, the margin and kq^2 * S2
   // ==========================================================================
 
-  logic                         s2_valid_r;
-  logic                         s2_end_r;
-  logic                         s2_tag_r;
-  logic      [      RBIN_W-1:0] s2_bin_r;
-  logic      [      FPOS_W-1:0] s2_f_r;
-  logic                         s2_sat_r;
-  logic      [         X_W-1:0] s2_x_r;
-  logic      [        BL_W-1:0] s2_bl_r;
-  logic      [        MG_W-1:0] s2_mg_r;
-  logic      [        KS_W-1:0] s2_ks_r;
-  logic      [        S2_W-1:0] s2_energy_r;
-  pk_limit_t                    s1_limit;
-  logic      [KSQ_W+TMAG_W-1:0] s1_margin;
+  logic                           s2_valid_r;
+  logic                           s2_end_r;
+  logic                           s2_tag_r;
+  logic        [      RBIN_W-1:0] s2_bin_r;
+  logic        [      FPOS_W-1:0] s2_f_r;
+  logic                           s2_sat_r;
+  logic        [         X_W-1:0] s2_x_r;
+  logic        [        BL_W-1:0] s2_bl_r;
+  logic        [        MG_W-1:0] s2_mg_r;
+  logic        [        KS_W-1:0] s2_ks_r;
+  logic        [        S2_W-1:0] s2_energy_r;
+  logic signed [  INTERP_P_W-1:0] s2_p_r;
+  logic        [  INTERP_Q_W-1:0] s2_q_r;
+  pk_limit_t                      s1_limit;
+  logic signed [  INTERP_Q_W-1:0] s1_curve;
+  logic        [KSQ_W+TMAG_W-1:0] s1_margin;
 
-  assign s1_limit  = i_limit[s1_tag_r];
+  assign s1_limit = i_limit[s1_tag_r];
   assign s1_margin = (KSQ_W + TMAG_W)'(s1_limit.k_sq) * (KSQ_W + TMAG_W)'(s1_limit.t_max);
+
+  // interpolation terms, p = 0 and q = 1 without both neighbours
+  assign s1_curve  = (INTERP_Q_W'(s1_cand_r.f) <<< 1) - INTERP_Q_W'(s1_cand_r.f_left)
+      - INTERP_Q_W'(s1_cand_r.f_right);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -96,6 +103,13 @@ module bk_peak_keep
     s2_mg_r     <= MG_W'(s1_margin >> MARGIN_SHIFT);
     s2_ks_r     <= KS_W'(s1_limit.k_sq) * KS_W'(s1_limit.energy);
     s2_energy_r <= s1_limit.energy;
+    if (s1_cand_r.near_ok) begin
+      s2_p_r <= INTERP_P_W'(s1_cand_r.f_right) - INTERP_P_W'(s1_cand_r.f_left);
+      s2_q_r <= unsigned'(s1_curve);
+    end else begin
+      s2_p_r <= '0;
+      s2_q_r <= INTERP_Q_W'(1);
+    end
   end
 
   // ==========================================================================
@@ -104,20 +118,22 @@ module bk_peak_keep
 
   // M is clamped below 2^31. M^2 * 2^11 then still exceeds every right-hand
   // side and every confidence trial, so the clamp changes no result.
-  logic              s3_valid_r;
-  logic              s3_end_r;
-  logic              s3_tag_r;
-  logic [RBIN_W-1:0] s3_bin_r;
-  logic [FPOS_W-1:0] s3_f_r;
-  logic              s3_sat_r;
-  logic              s3_pos_r;
-  logic [  MC_W-1:0] s3_mc_r;
-  logic [  BL_W-1:0] s3_bl_r;
-  logic [  KS_W-1:0] s3_ks_r;
-  logic [  S2_W-1:0] s3_energy_r;
-  logic [   X_W-1:0] s2_m;
-  logic              s2_pos;
-  logic              s2_big;
+  logic                         s3_valid_r;
+  logic                         s3_end_r;
+  logic                         s3_tag_r;
+  logic        [    RBIN_W-1:0] s3_bin_r;
+  logic        [    FPOS_W-1:0] s3_f_r;
+  logic                         s3_sat_r;
+  logic                         s3_pos_r;
+  logic        [      MC_W-1:0] s3_mc_r;
+  logic        [      BL_W-1:0] s3_bl_r;
+  logic        [      KS_W-1:0] s3_ks_r;
+  logic        [      S2_W-1:0] s3_energy_r;
+  logic signed [INTERP_P_W-1:0] s3_p_r;
+  logic        [INTERP_Q_W-1:0] s3_q_r;
+  logic        [       X_W-1:0] s2_m;
+  logic                         s2_pos;
+  logic                         s2_big;
 
   assign s2_pos = (s2_x_r > X_W'(s2_mg_r));
   assign s2_m   = s2_x_r - X_W'(s2_mg_r);
@@ -143,6 +159,8 @@ module bk_peak_keep
     s3_bl_r     <= s2_bl_r;
     s3_ks_r     <= s2_ks_r;
     s3_energy_r <= s2_energy_r;
+    s3_p_r      <= s2_p_r;
+    s3_q_r      <= s2_q_r;
   end
 
   // ==========================================================================
@@ -151,7 +169,7 @@ module bk_peak_keep
 
   logic [MSQ_W-1:0] s5_msq;
   logic [LIM_W-1:0] s5_lim;
-  logic [  Q_W-1:0] s5_q;
+  logic [  Q_W-1:0] s5_scale;
 
   bk_peak_mul #(
       .A_W  (MC_W),
@@ -183,16 +201,18 @@ module bk_peak_keep
       .i_clk    (i_clk),
       .i_a      (s3_energy_r),
       .i_b      (s3_bl_r),
-      .o_product(s5_q)
+      .o_product(s5_scale)
   );
 
-  logic [1:0]             side_valid_r;
-  logic [1:0]             side_end_r;
-  logic [1:0]             side_tag_r;
-  logic [1:0][RBIN_W-1:0] side_bin_r;
-  logic [1:0][FPOS_W-1:0] side_f_r;
-  logic [1:0]             side_sat_r;
-  logic [1:0]             side_pos_r;
+  logic [1:0]                 side_valid_r;
+  logic [1:0]                 side_end_r;
+  logic [1:0]                 side_tag_r;
+  logic [1:0][    RBIN_W-1:0] side_bin_r;
+  logic [1:0][    FPOS_W-1:0] side_f_r;
+  logic [1:0]                 side_sat_r;
+  logic [1:0]                 side_pos_r;
+  logic [1:0][INTERP_P_W-1:0] side_p_r;
+  logic [1:0][INTERP_Q_W-1:0] side_q_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,6 +230,8 @@ module bk_peak_keep
     side_f_r   <= {side_f_r[0], s3_f_r};
     side_sat_r <= {side_sat_r[0], s3_sat_r};
     side_pos_r <= {side_pos_r[0], s3_pos_r};
+    side_p_r   <= {side_p_r[0], s3_p_r};
+    side_q_r   <= {side_q_r[0], s3_q_r};
   end
 
   // ==========================================================================
@@ -237,12 +259,14 @@ module bk_peak_keep
   end
 
   always_ff @(posedge i_clk) begin
-    s6_tag_r      <= side_tag_r[1];
-    s6_echo_r.bin <= side_bin_r[1];
-    s6_echo_r.f   <= side_f_r[1];
-    s6_echo_r.r   <= (s5_r_wide[RW_W-1:R_W] != '0) ? R_MAX : s5_r_wide[R_W-1:0];
-    s6_echo_r.q   <= s5_q;
-    s6_echo_r.sat <= side_sat_r[1];
+    s6_tag_r        <= side_tag_r[1];
+    s6_echo_r.bin   <= side_bin_r[1];
+    s6_echo_r.f     <= side_f_r[1];
+    s6_echo_r.r     <= (s5_r_wide[RW_W-1:R_W] != '0) ? R_MAX : s5_r_wide[R_W-1:0];
+    s6_echo_r.scale <= s5_scale;
+    s6_echo_r.p     <= side_p_r[1];
+    s6_echo_r.q     <= side_q_r[1];
+    s6_echo_r.sat   <= side_sat_r[1];
   end
 
   // ==========================================================================
@@ -250,7 +274,8 @@ module bk_peak_keep
   // ==========================================================================
 
   // Entries are kept in decreasing F. A new peak goes behind entries of equal
-  // F, because it has the higher bin and ties go to the lower bin.
+  // F, because it has the higher bin (or later zoom window) and ties go to
+  // the lower one.
   pk_echo_t [    ECHOES-1:0] list_r;
   logic     [    ECHOES-1:0] used_r;
   pk_echo_t [    ECHOES-1:0] list_nxt;

@@ -15,6 +15,7 @@ module bk_peak_nms
     input pk_bin_t [         1:0] i_bin,
     input logic    [  PAIR_W-1:0] i_pair,
     input logic                   i_tag,
+    input logic    [   WIN_W-1:0] i_win,
     input logic                   i_last,
 
     // pair leaving the window (age 8)
@@ -38,6 +39,7 @@ module bk_peak_nms
 
   mf_t                               f_r        [BINS];
   logic  [     BINS-1:0]             part_r;
+  logic  [     BINS-1:0]             inner_r;
   live_t [     BINS-1:0]             live_r;
   base_t [     BINS-1:0]             base_r;
   logic  [     BINS-1:0]             sat_r;
@@ -45,6 +47,7 @@ module bk_peak_nms
   logic  [     BINS-1:0]             right_ok_r;
   logic  [WIN_PAIRS-1:0][PAIR_W-1:0] pair_r;
   logic  [WIN_PAIRS-1:0]             tag_r;
+  logic  [WIN_PAIRS-1:0][ WIN_W-1:0] win_r;
   logic  [WIN_PAIRS-1:0]             last_r;
 
   // ==========================================================================
@@ -54,7 +57,9 @@ module bk_peak_nms
   // One compare per bin pair serves both sides: ge_even[k] is win[k] >= new
   // even bin, so it clears the new bin's left test and passes win[k]'s right
   // test. Jobs follow each other without a gap, so a window bin of the
-  // previous job is kept out of both tests by its tag.
+  // previous job is kept out of both tests by its tag, and a bin of another
+  // zoom window by its window index.
+  logic  [WIN_PAIRS-1:0]             same;
   logic  [     DIST-1:0]             ge_even;
   logic  [     DIST-2:0]             ge_odd;
   logic                              ge_pair;
@@ -66,13 +71,16 @@ module bk_peak_nms
   logic  [     BINS-1:0]             right_upd;
 
   always_comb begin
+    for (int a = 0; a < WIN_PAIRS; a++) begin
+      same[a] = (tag_r[a] == i_tag) && (win_r[a] == i_win);
+    end
     for (int k = 0; k < DIST; k++) begin
       ge_even[k]   = (f_r[k] >= i_bin[0].f);
-      near_even[k] = ((k + 1) <= int'(i_radius)) && (tag_r[k/2] == i_tag);
+      near_even[k] = ((k + 1) <= int'(i_radius)) && same[k/2];
     end
     for (int k = 0; k < DIST - 1; k++) begin
       ge_odd[k]   = (f_r[k] >= i_bin[1].f);
-      near_odd[k] = ((k + 2) <= int'(i_radius)) && (tag_r[k/2] == i_tag);
+      near_odd[k] = ((k + 2) <= int'(i_radius)) && same[k/2];
     end
     ge_pair   = (i_bin[0].f >= i_bin[1].f);
 
@@ -111,18 +119,31 @@ module bk_peak_nms
   // Shift
   // ==========================================================================
 
+  // The odd bin of the pair that leaves is kept as the left neighbour of
+  // the next oldest even bin.
+  mf_t              gone_f_r;
+  logic             gone_part_r;
+  logic             gone_tag_r;
+  logic [WIN_W-1:0] gone_win_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      part_r <= '0;
-      last_r <= '0;
+      part_r      <= '0;
+      last_r      <= '0;
+      gone_part_r <= 1'b0;
     end else if (i_advance) begin
-      part_r <= {part_r[BINS-3:0], i_bin[0].part, i_bin[1].part};
-      last_r <= {last_r[WIN_PAIRS-2:0], i_last};
+      part_r      <= {part_r[BINS-3:0], i_bin[0].part, i_bin[1].part};
+      last_r      <= {last_r[WIN_PAIRS-2:0], i_last};
+      gone_part_r <= part_r[OLD_O];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
+      gone_f_r      <= f_r[OLD_O];
+      gone_tag_r    <= tag_r[WIN_PAIRS-1];
+      gone_win_r    <= win_r[WIN_PAIRS-1];
+      inner_r       <= {inner_r[BINS-3:0], i_bin[0].inner, i_bin[1].inner};
       f_r[0]        <= i_bin[1].f;
       live_r[0]     <= i_bin[1].live;
       base_r[0]     <= i_bin[1].base;
@@ -148,6 +169,7 @@ module bk_peak_nms
         pair_r[k+1] <= pair_r[k];
       end
       tag_r <= {tag_r[WIN_PAIRS-2:0], i_tag};
+      win_r <= {win_r[WIN_PAIRS-2:0], i_win};
     end
   end
 
@@ -159,25 +181,39 @@ module bk_peak_nms
   // passed on.
   logic peak_even;
   logic peak_odd;
+  logic left_even_ok;
+  logic right_odd_ok;
 
-  assign peak_even = part_r[OLD_E] && left_ok_r[OLD_E] && right_ok_r[OLD_E]
+  assign peak_even = part_r[OLD_E] && inner_r[OLD_E] && left_ok_r[OLD_E] && right_ok_r[OLD_E]
       && !f_r[OLD_E][MF_W-1] && (f_r[OLD_E] != '0);
-  assign peak_odd  = part_r[OLD_O] && left_ok_r[OLD_O] && right_ok_r[OLD_O]
+  assign peak_odd  = part_r[OLD_O] && inner_r[OLD_O] && left_ok_r[OLD_O] && right_ok_r[OLD_O]
       && !f_r[OLD_O][MF_W-1] && (f_r[OLD_O] != '0);
+
+  // neighbours for the interpolation, data bins of the same job and window
+  assign left_even_ok = gone_part_r && (gone_tag_r == tag_r[WIN_PAIRS-1])
+      && (gone_win_r == win_r[WIN_PAIRS-1]);
+  assign right_odd_ok = part_r[OLD_O-1] && (tag_r[WIN_PAIRS-2] == tag_r[WIN_PAIRS-1])
+      && (win_r[WIN_PAIRS-2] == win_r[WIN_PAIRS-1]);
 
   always_comb begin
     o_cand     = '0;
     o_cand.bin = {pair_r[WIN_PAIRS-1], !peak_even};
     if (peak_even) begin
-      o_cand.f    = f_r[OLD_E][FPOS_W-1:0];
-      o_cand.live = live_r[OLD_E];
-      o_cand.base = base_r[OLD_E];
-      o_cand.sat  = sat_r[OLD_E];
+      o_cand.f       = f_r[OLD_E][FPOS_W-1:0];
+      o_cand.f_left  = gone_f_r;
+      o_cand.f_right = f_r[OLD_O];
+      o_cand.near_ok = left_even_ok && part_r[OLD_O];
+      o_cand.live    = live_r[OLD_E];
+      o_cand.base    = base_r[OLD_E];
+      o_cand.sat     = sat_r[OLD_E];
     end else begin
-      o_cand.f    = f_r[OLD_O][FPOS_W-1:0];
-      o_cand.live = live_r[OLD_O];
-      o_cand.base = base_r[OLD_O];
-      o_cand.sat  = sat_r[OLD_O];
+      o_cand.f       = f_r[OLD_O][FPOS_W-1:0];
+      o_cand.f_left  = f_r[OLD_E];
+      o_cand.f_right = f_r[OLD_O-1];
+      o_cand.near_ok = part_r[OLD_E] && right_odd_ok;
+      o_cand.live    = live_r[OLD_O];
+      o_cand.base    = base_r[OLD_O];
+      o_cand.sat     = sat_r[OLD_O];
     end
   end
 

@@ -18,6 +18,7 @@ SOURCES = [
     RTL / "peak" / "bk_peak_mul.sv",
     RTL / "peak" / "bk_peak_nms.sv",
     RTL / "peak" / "bk_peak_keep.sv",
+    RTL / "peak" / "bk_peak_plan.sv",
     RTL / "peak" / "bk_peak_echo.sv",
     RTL / "peak" / "bk_peak.sv",
 ]
@@ -30,11 +31,31 @@ TESTS = [
     "wide_values",
     "double_talk_flag",
     "dropped_column",
-    "back_to_back_columns",
+    "back_to_back_jobs",
     "random_jobs",
     "random_dense",
     "reset_midstream",
-    "other_job_kinds",
+    "ref_jobs_ignored",
+    "plan_single_echo",
+    "plan_shared_window",
+    "plan_split_midpoint",
+    "plan_four_echoes",
+    "plan_crosstalk_region",
+    "plan_near_ends",
+    "plan_random",
+    "zoom_two_peaks",
+    "zoom_window_edges",
+    "zoom_invalid_windows",
+    "zoom_radius",
+    "zoom_random",
+    "zoom_throughput",
+]
+
+
+PLAN_SOURCES = [
+    RTL / "pkg" / "bk_pkg.sv",
+    RTL / "peak" / "bk_peak_pkg.sv",
+    RTL / "peak" / "bk_peak_plan.sv",
 ]
 
 
@@ -42,3 +63,8 @@ TESTS = [
 def test_peak(testcase):
     run(toplevel="bk_peak", sources=SOURCES, test_module="peak_tb",
         build_name="peak", testcase=testcase)
+
+
+def test_plan():
+    run(toplevel="bk_peak_plan", sources=PLAN_SOURCES, test_module="plan_tb",
+        build_name="peak_plan", parameters={"NUM_CH": 4}, testcase="plan_sets")
