@@ -178,6 +178,7 @@ module bk_peak_echo
   logic signed [INTERP_P_W-1:0] cur_p_r;
   logic        [INTERP_Q_W-1:0] cur_q_r;
   logic                         cur_sat_r;
+  logic        [  CAND_F_W-1:0] cur_f_r;
   logic        [    PROD_W-1:0] product_r;
 
   always_ff @(posedge i_clk) begin
@@ -187,6 +188,7 @@ module bk_peak_echo
       cur_p_r   <= pick.p;
       cur_q_r   <= pick.q;
       cur_sat_r <= pick.sat;
+      cur_f_r   <= CAND_F_W'(pick.f);
       product_r <= PROD_W'(job_r.shots) * PROD_W'(pick.f);
     end
   end
@@ -261,6 +263,7 @@ module bk_peak_echo
     cand_item.double_talk     = job_double_talk;
     cand_item.cand.zoom       = zoom;
     cand_item.cand.pos        = zoom ? zoom_pos : ZPOS_W'(cur_bin_r);
+    cand_item.cand.f          = cur_f_r;
     cand_item.cand.p          = cur_p_r;
     cand_item.cand.q          = cur_q_r;
     cand_item.cand.intensity  = intensity;

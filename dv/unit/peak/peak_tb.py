@@ -137,7 +137,8 @@ class Job:
                     continue
                 p, q = coarse_interp(self.mf, self.nodata, echo.bin)
                 items.append(item_word(ITEM_CAND, job, double_talk, {
-                    "zoom": 0, "pos": echo.bin, "p": p, "q": q, "intensity": echo.intensity,
+                    "zoom": 0, "pos": echo.bin, "f": echo.mf, "p": p, "q": q,
+                    "intensity": echo.intensity,
                     "confidence": echo.confidence, "sat": int(echo.saturated)}))
             items.append(item_word(ITEM_JOB_END, job, double_talk))
             return items
@@ -153,7 +154,7 @@ class Job:
         index = 32 * window + d
         f = self.mf[index]
         ctx = self.ctx
-        return {"zoom": 1, "pos": self.plan[window][1] + d, "p": p, "q": q,
+        return {"zoom": 1, "pos": self.plan[window][1] + d, "f": f, "p": p, "q": q,
                 "intensity": intensity(ctx.shots_zoom, f),
                 "confidence": confidence(ctx.k, f, self.base[index], self.live[index],
                                          self.energy, self.tap_max),
