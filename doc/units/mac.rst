@@ -235,18 +235,27 @@ only halves that are open.
 4.1 Stream
 ----------
 
-A job is 352 residual pairs, pair 0 first and ``last`` on pair 351, and jobs
-follow each other in any spacing. Every pair produces exactly one output
-pair with the same index, in order. The output fields are listed below.
+A coarse job is 352 residual pairs, pair 0 first and ``last`` on pair 351. A
+zoom job is 48 pairs, ``last`` on pair 47, where pairs ``16w`` to
+``16w + 15`` hold zoom window ``w``. Jobs follow each other in any spacing.
+Every pair produces exactly one output pair with the same index, in order.
+The output fields are listed below.
 
 ==============================================  =============================
 Field                                           Value
 ==============================================  =============================
-``mf[e]``                                       ``F_r`` of section 6.5 for
-                                                range bin ``r = 2j + e``, with
+``mf[e]``                                       coarse job: ``F_r`` of
+                                                section 6.5 for range bin
+                                                ``r = 2j + e``, with
                                                 residuals of other jobs and
                                                 outside bins 0 to 703 taken
-                                                as zero
+                                                as zero. Zoom job:
+                                                ``F_{w,d}`` of section 8.3
+                                                for ``w = j >> 4`` and
+                                                ``d = 2 (j mod 16) + e``, with
+                                                residuals outside the
+                                                window's 32 bins taken as
+                                                zero
 ``energy``                                      ``S2`` of the job's template
 ``tap_max``                                     ``T`` of the job's template
 ``base``, ``live``, ``nodata``, ``sat``         copied from input pair ``j``
@@ -254,9 +263,10 @@ Field                                           Value
 ==============================================  =============================
 
 The template is ``tmpl_zoom`` of ``i_ctx[job.ctx]`` for a ``JOB_ZOOM`` job and
-``tmpl_coarse`` otherwise. It is sampled once per job, in the cycle pair 0
-enters the window, and the context must not change while a job is in the
-unit. ``o_ready`` comes from a register and depends on no input of the same
+``tmpl_coarse`` otherwise. It is sampled in the cycle the first pair of a
+segment enters the window, and the context must not change while a job is in
+the unit. A coarse job is one segment. Each zoom window is a segment of its
+own, so a zoom job samples the same template three times. ``o_ready`` comes from a register and depends on no input of the same
 cycle. A beat must be held unchanged while ``o_ready`` is low, and
 ``o_beat`` is held while ``i_ready`` is low.
 
@@ -270,7 +280,10 @@ from a two-entry input buffer and the window moves by one pair. Output pair
 job the window is pushed on with empty slots, so the last four pairs leave
 without waiting for the next job. When pairs of the next job have already
 entered, only the finished job's slots move and a gap opens below the new
-ones. Slots of a different job read as zero.
+ones. Slots of a different segment read as zero. Segments alternate a parity
+bit, and a segment is at least 16 pairs long while the window holds nine, so
+two parities tell every pair apart. This is what keeps each zoom window to
+its own 32 bins, while pair 16 of a zoom job follows pair 15 with no bubble.
 
 4.3 Array beats
 ---------------
@@ -281,7 +294,7 @@ on beat ``b`` carries ``a = t[k]`` and ``b = e[2j + h + k - 7]`` for tap
 ``k = b * LANES/2 + l``. The result is rounded as
 ``(o_sum[h] + 2^13) >>> 14``.
 
-Each job first issues one energy sequence of ``BEATS`` beats, in which half
+Each segment first issues one energy sequence of ``BEATS`` beats, in which half
 0 carries ``a = b = t[k]`` and half 1 carries zeros, and
 ``S2 = (o_sum[0] + 2^13) >> 14``. It is issued before pair 0 and returns
 before it. ``T`` is found from the sampled template in the following cycle
@@ -292,7 +305,7 @@ Tag bits    Content
 ==========  ==================================================================
 2:0         output buffer entry of the pair
 3           energy sequence
-4           job parity of the energy sequence
+4           segment parity of the energy sequence
 15:5        zero
 ==========  ==================================================================
 
@@ -311,8 +324,9 @@ returns to an entry waiting for it.
 ----------
 
 With the array free and the output ready, the filter issues one pair every
-``BEATS`` cycles and one energy sequence per job, so a job takes
-``353 * BEATS`` cycles (353 at 32 lanes and 1,412 at 8 lanes). The latencies
+``BEATS`` cycles and one energy sequence per segment, so a coarse job takes
+``353 * BEATS`` cycles (353 at 32 lanes and 1,412 at 8 lanes) and a zoom job
+``51 * BEATS`` cycles (51 at 32 lanes and 204 at 8 lanes). The latencies
 are listed below for the array free of client 1, ``i_ready`` high and pairs
 offered no faster than one every ``BEATS`` cycles.
 
@@ -334,9 +348,11 @@ it, input pairs are taken and discarded until a pair 0 arrives, and no
 output leaves before the first output of that job. The array and the
 arbiter share the reset, so no result of an earlier beat returns.
 
-Assertions check that pairs of a job arrive in order 0 to 351 with ``last``
-on pair 351, that the input, output and MAC beats are held while stalled,
-and that every rounded output fits its 24 bits.
+Assertions check that pairs of a job arrive in order with ``last`` on pair
+351 of a coarse job and pair 47 of a zoom job, that a segment's energy
+sequence has been issued before the next segment asks for its own, that the
+input, output and MAC beats are held while stalled, and that every rounded
+output fits its 24 bits.
 
 5 Time sharing
 ==============
@@ -443,4 +459,10 @@ three modules with ``bk_pkg`` and ``bk_mac_pkg`` at ``LANES`` of 32, 8 and
 32 and 8 lanes passes ``check -assert`` with no latch, and ``wreduce``
 leaves every multiplier at 16 x 16 signed. The unit testbench is
 ``dv/unit/mac`` (array, arbiter and matched filter at 32, 8 and 2 lanes),
-and the top-level tests run the three modules inside the core.
+and the top-level tests run the three modules inside the core. Its zoom
+tests run zoom jobs with full-scale residuals at every window edge between
+coarse jobs, with the second client on the array and output stalls
+(``mfilt_zoom_windows``), and back to back at full rate
+(``mfilt_zoom_rate``, 51 cycles per zoom job at 32 lanes and 204 at 8
+lanes). Expected values come from the model's correlation applied to each
+window alone.

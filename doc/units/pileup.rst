@@ -13,8 +13,10 @@ Pile-up and ambient unit (bk_pileup)
 corrected rate ``lambda`` of every coarse bin, together with the live-shot
 count, the no-data and saturated flags and the ambient sum. The reference job
 of a column passes the same arithmetic and leaves as the corrected rates of
-the 64 reference bins. The bin arithmetic (``T``, ``S``, ``E``, ``L``, ``H``) follows the datapath
-specification, sections 6.2 and 6.3. The logarithm ``ln(L / M)`` with
+the 64 reference bins, and a zoom job leaves as the corrected rates of its
+96 zoom bins with the ambient sum stored from its column's coarse job. The
+bin arithmetic (``T``, ``S``, ``E``, ``L``, ``H``) follows the datapath
+specification, sections 6.2, 6.3 and 8.3. The logarithm ``ln(L / M)`` with
 ``M = L - H`` runs on two ``bk_cordic_ln`` lanes, one for the even and one
 for the odd bin of each pair, and each lane accepts one operand pair per
 cycle.
@@ -54,12 +56,15 @@ counts and 384 beats of bins, in that order. An entry beat of pair ``k``
 carries slots ``2k`` and ``2k + 1`` in ``trunc[0]`` and ``trunc[1]``. A
 reference job arrives as 32 beats of kind ``JOB_REF`` in segment
 ``SEG_BINS``, pairs 0 to 31 with ``last`` on pair 31, and ``hist`` holding
-reference bins ``2p`` and ``2p + 1``. Beats of kind ``JOB_ZOOM`` may not be
-offered, and a beat must be held unchanged while ``o_ready`` is low. Entry
-beats produce no output. Every bin beat (pair ``p``, bins ``2p`` and
+reference bins ``2p`` and ``2p + 1``. A zoom job arrives as 48 beats of
+zoom entry counts (segment ``SEG_ZENTRY``) and 48 beats of zoom bins, where
+pair ``p`` belongs to window ``p >> 4`` and carries its slots or bins
+``2 (p mod 16)`` and ``2 (p mod 16) + 1``. A beat must be held unchanged
+while ``o_ready`` is low. Entry beats produce no output. Every bin beat (pair ``p``, bins ``2p`` and
 ``2p + 1``) produces exactly one output beat, in order, with the job
 descriptor, the pair index and ``last`` copied from it, so a reference job
-leaves as 32 beats of kind ``JOB_REF``.
+leaves as 32 beats of kind ``JOB_REF`` and a zoom job as 48 beats, pairs 0 to
+47 with ``last`` on pair 47.
 
 The output fields are listed below, per bin.
 
@@ -70,7 +75,9 @@ Field          Value
 ``live``       ``L_i`` clamped to 0..4095, also for a no-data bin
 ``nodata``     range bin outside the gate, or ``L_i < max(live_floor, 1)``
 ``sat``        ``h_i = 4095``, or a data bin with ``H_i >= L_i``
-``amb_sum``    section 3 on beats with ``p >= 32``, zero on earlier beats
+``amb_sum``    coarse job: section 3 on beats with ``p >= 32``, zero on
+               earlier beats. Zoom job: the stored sum of section 3.1 on
+               every beat. Reference job: zero
 =============  ==============================================================
 
 The context is ``i_ctx[job.ctx]`` of each beat, with ``N = shots_coarse``
@@ -88,6 +95,17 @@ of a gate or in the pre-pulse gate, so ``amb_sum`` is zero on every
 reference beat. The running sums and the dead-time history restart at the
 first entry beat of a coarse job and after the last beat of every job, so
 nothing carries from one job into the next.
+
+A zoom bin ``d`` of window ``w`` uses ``N = shots_zoom`` and has no range
+gate and no pre-pulse gate. ``T`` runs over all zoom bins before it in layout
+order, so a truncation in an earlier window lowers every later window. ``S``
+runs over the bins of the same window only, within
+``Wz = max(0, min(dead_time >> 1, 32) - 1)`` bins, because the dead time of
+an event in an earlier window reaches the next window through its entry
+counts. The clamp to 32 changes nothing, since ``d`` is below 32. ``E`` is
+the sum of the window's entry counts of slots ``d`` to 31. The event prefix
+sum and the dead-time history restart after pair 15 and pair 31 of the bins,
+while ``T`` runs on.
 
 2 Logarithm
 ===========
@@ -208,6 +226,19 @@ is the sum of the output ``lambda`` values over the gate, a no-data bin
 counting as zero. All its bins arrive before pair 32, so the sum is complete
 on every beat with ``p >= 32``.
 
+3.1 Stored ambient
+------------------
+
+The unit keeps one ``A_sum`` per bank and channel in flops
+(``2 x NUM_CH x 22`` bits, cleared by reset). The output beat of pair 32 of
+every coarse job, dropped jobs included, writes the entry of ``job.bank`` and
+``job.ch``. Every output beat of a zoom job carries the entry of its own
+``job.bank`` and ``job.ch``. The zoom jobs of a column run two periods after
+its coarse jobs, in the same bank, and always ahead of the coarse jobs of
+their period, so they read their own column's sum before the next coarse job
+of that bank replaces it. A zoom job that finds no coarse job of its bank
+and channel since reset carries zero.
+
 4 Pipeline
 ==========
 
@@ -237,7 +268,8 @@ the term of each pair and adds it when the next pair is pushed, and
 ``amb_sum`` is taken from the accumulator plus that pending term, so the
 beat of pair 32 already includes bins 62 and 63. Entry beats update the entry
 prefix table, the running sums and the dead-time history at acceptance and
-leave a bubble behind them.
+leave a bubble behind them. The entry prefix table has three regions: span
+and gate for a coarse job, and one per window for a zoom job.
 
 4.1 Stall scheme
 ----------------
@@ -293,6 +325,18 @@ Test                    Stimulus                                             Max
 ``full_throughput``     no gaps or stalls, 1,248 beats in 1,273 cycles       0.628 LSB
 ``reset_midstream``     reset inside a job, next job from the first cycle    0.618 LSB
 ``ambient_bias``        20 Mcps ambient, 64 ns dead time, 4,095 shots        0.618 LSB
+``zoom_photon``         zoom jobs from a photon model between coarse jobs    0.620 LSB
+                        of both banks: entry counts, a truncation in
+                        window 0 that lowers window 1, a window dead
+                        throughout, ``h = 4095`` at 4,095 shots, adjacent
+                        windows, and the stored ``A_sum`` per bank replaced
+                        by a later coarse job
+``zoom_limits``         arbitrary zoom counts and contexts mixed with        0.617 LSB
+                        coarse and reference jobs, ``dead_time`` of 0 to
+                        1023, the store cleared by reset, at 32 and 8
+                        channels
+``zoom_throughput``     four zoom jobs with no gaps or stalls, 384 beats     0.620 LSB
+                        in 409 cycles
 ======================  ===================================================  ==========
 
 The photon stimulus applies the dead time in whole bins, as the live-shot

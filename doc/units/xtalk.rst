@@ -75,7 +75,7 @@ Port                   Dir    Type                                 Description
 ``i_beat``             in     lam_beat_t                           beat from the pile-up unit
 ``o_valid``            out    logic                                output beat valid
 ``i_ready``            in     logic                                output beat taken when high
-``o_beat``             out    xt_beat_t                            range pair to the matched filter
+``o_beat``             out    xt_beat_t                            range or zoom pair to the matched filter
 ``o_mac_valid``        out    logic                                MAC beat valid
 ``i_mac_ready``        in     logic                                MAC beat taken when high
 ``o_mac_ctl``          out    mac_ctl_t                            first, last and tag of the beat
@@ -111,7 +111,10 @@ channel order, each of 384 beats: the pre-pulse pairs 0 to 31, then the
 range pairs 32 to 383 (range bins ``2(p - 32)`` and ``2(p - 32) + 1``), with
 ``last`` on the final beat of every job and ``job.col_last`` on the beats of
 channel ``NUM_CH - 1``. Every column starts with its reference job, and its
-coarse jobs carry the same ``job.ctx``. Beats must be held unchanged while
+coarse jobs carry the same ``job.ctx``. The ``JOB_ZOOM`` jobs of another
+column (48 beats each, ``last`` on pair 47) may come between the reference
+job and the first coarse job, or without any reference or coarse job in a
+zoom-only period (section 2.7). Beats must be held unchanged while
 ``o_ready`` is low. ``o_ready`` may depend on ``i_beat``.
 
 Every context field is read from ``i_ctx[job.ctx]`` of the reference job,
@@ -237,13 +240,45 @@ batch of the last calibration column is done, ``o_calibrated`` is set,
 ``o_cal_busy`` falls and ``o_cal_done`` pulses for one cycle.
 ``o_calibrated`` is cleared only by reset.
 
+2.7 Zoom jobs
+-------------
+
+A zoom job is forwarded beat for beat, 48 output beats with ``pair`` 0 to 47
+and ``last`` on pair 47, through the same pipeline as the range pairs. Its
+output fields are listed below, with ``A`` formed from ``amb_sum`` of the
+beat and ``pre_len_log2`` of the zoom job's own context
+(``i_ctx[job.ctx]``), as in datapath section 6.3.
+
+=================  ==============================================================
+Field              Value
+=================  ==============================================================
+``job``            copied from the input beat
+``resid``          ``sat16(lambda - Az)`` with ``Az = (A + 4) >> 3``, 0 for a
+                   no-data bin
+``base``           ``min(65535, Az)``
+``live``           copied
+``nodata``         copied
+``sat``            copied
+``double_talk``    0
+``last``           copied
+=================  ==============================================================
+
+A zoom beat is never held for a prediction or for the batch, and it has no
+prediction, stores no ``d`` value and reaches neither detector. A zoom job
+never ends a column, even when it carries ``col_last``, so the regressor,
+the energies, the batch, the hold-over counts and the calibration count are
+those of the coarse columns alone. A zoom-only period can therefore follow
+a column while its batch runs. The pre-pulse length of the beat is taken
+with the beat and travels beside it into stage 1, because the reference
+job's context is that of the coarse column.
+
 3 Timing
 ========
 
 3.1 Stream
 ----------
 
-A range beat accepted at clock edge ``t`` can be taken at the output at
+A range or zoom beat accepted at clock edge ``t`` can be taken at the output at
 edge ``t + 7`` at the earliest. The stream has six register stages and a
 two-entry skid buffer, all moved by a common enable that is high while the
 skid buffer is not full, so there is no combinational path from ``i_ready``
@@ -337,6 +372,8 @@ taken.
 
 The unit was synthesized alone at 32 channels and 32 lanes with the flow of
 the synthesis document, and its timing was checked before placement. The
+figures below were taken before zoom jobs passed the stream and have not
+been measured again since. The
 cells per module are listed below, with areas from the typical Liberty
 files.
 

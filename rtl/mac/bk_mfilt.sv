@@ -138,6 +138,9 @@ module bk_mfilt
   logic                         head_take;
   logic                         head_drop;
   logic                         head_start;
+  logic                         head_zoom;
+  logic                         seg_start;
+  logic                         seg_end;
   logic                         in_par;
   logic                         can_step;
   logic                         step_in;
@@ -159,10 +162,16 @@ module bk_mfilt
   logic       [SLOT_W-1:0]      rd_ptr_r;
   logic       [  SLOT_W:0]      used_r;
 
+  // Each zoom window is filtered on its own, so it is run as a segment of
+  // its own, like a job: the parity flips at its first pair and its last
+  // pairs leave the window before the next window's bins are used.
   assign head_start = (head.pair == '0);
+  assign head_zoom  = (head.job.kind == JOB_ZOOM);
+  assign seg_start  = !job_open_r || (head_zoom && head.pair[3:0] == 4'h0);
+  assign seg_end    = head.last || (head_zoom && head.pair[3:0] == 4'hF);
   assign head_take  = head_valid && (job_open_r || head_start);
   assign head_drop  = head_valid && !job_open_r && !head_start;
-  assign in_par     = job_open_r ? par_r : !par_r;
+  assign in_par     = seg_start ? !par_r : par_r;
 
   assign can_step   = !task_r || task_done;
   assign step_in    = head_take && can_step;
@@ -249,7 +258,7 @@ module bk_mfilt
         job_open_r <= !head.last;
         par_r      <= in_par;
       end
-      if (step_in && head.last) begin
+      if (step_in && seg_end) begin
         tail_r     <= TAIL_W'(CENTRE);
         tail_par_r <= in_par;
       end else if (step && (tail_r != '0)) begin
@@ -302,8 +311,8 @@ module bk_mfilt
   assign head_ctx = i_ctx[head.job.ctx];
 
   always_ff @(posedge i_clk) begin
-    if (step_in && !job_open_r) begin
-      if (head.job.kind == JOB_ZOOM) begin
+    if (step_in && seg_start) begin
+      if (head_zoom) begin
         tmpl_r[in_par] <= head_ctx.tmpl_zoom;
       end else begin
         tmpl_r[in_par] <= head_ctx.tmpl_coarse;
@@ -319,7 +328,7 @@ module bk_mfilt
       tmax_load_r   <= 1'b0;
       tmax_par_r    <= 1'b0;
     end else begin
-      if (step_in && !job_open_r) begin
+      if (step_in && seg_start) begin
         energy_pend_r <= 1'b1;
         energy_par_r  <= in_par;
       end else if (mac_fire && issue_energy && (energy_beat_r == BEAT_W'(BEATS - 1))) begin
@@ -328,8 +337,8 @@ module bk_mfilt
       if (mac_fire && issue_energy) begin
         energy_beat_r <= (energy_beat_r == BEAT_W'(BEATS - 1)) ? '0 : energy_beat_r + 1'b1;
       end
-      tmax_load_r <= step_in && !job_open_r;
-      if (step_in && !job_open_r) begin
+      tmax_load_r <= step_in && seg_start;
+      if (step_in && seg_start) begin
         tmax_par_r <= in_par;
       end
     end
@@ -535,7 +544,13 @@ module bk_mfilt
 
   a_last_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    in_push |-> i_beat.last == (i_beat.pair == PAIR_W'(RANGE_PAIRS - 1)));
+    in_push |-> i_beat.last == (i_beat.pair == ((i_beat.job.kind == JOB_ZOOM)
+                                ? PAIR_W'(ZOOM_PAIRS - 1) : PAIR_W'(RANGE_PAIRS - 1))));
+
+  // a new segment's energy beat is issued before the previous one is used
+  a_energy_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_in && seg_start |-> !energy_pend_r || (mac_fire && issue_energy));
 
   a_in_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -149,11 +149,47 @@ module bk_pileup
     end
   end
 
+  // ==========================================================================
+  // Stored ambient sums
+  // ==========================================================================
+
+  // A zoom job runs two periods after the coarse job of its column, in the
+  // same bank. Within a period the zoom jobs come first, so a zoom job reads
+  // the sum of its own column before the next coarse job of that bank
+  // replaces it.
+  localparam int CH_SEL_W = $clog2(NUM_CH);
+
+  amb_t                amb_store_r [2][NUM_CH];
+  logic                store_write;
+  logic                result_zoom;
+  logic                result_bank;
+  logic [CH_SEL_W-1:0] result_ch;
+
+  assign result_zoom = (result_tag.job.kind == JOB_ZOOM);
+  assign result_bank = result_tag.job.bank;
+  assign result_ch = result_tag.job.ch[CH_SEL_W-1:0];
+  assign store_write = push && (result_tag.job.kind == JOB_COARSE)
+                       && (result_tag.pair == AMB_PAIR_U);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int c = 0; c < NUM_CH; c++) amb_store_r[k][c] <= '0;
+      end
+    end else if (store_write) begin
+      amb_store_r[result_bank][result_ch] <= ambient_total;
+    end
+  end
+
   always_comb begin
-    result.job     = result_tag.job;
-    result.pair    = result_tag.pair;
-    result.last    = result_tag.last;
-    result.amb_sum = (result_tag.pair >= AMB_PAIR_U) ? ambient_total : '0;
+    result.job  = result_tag.job;
+    result.pair = result_tag.pair;
+    result.last = result_tag.last;
+    if (result_zoom) begin
+      result.amb_sum = amb_store_r[result_bank][result_ch];
+    end else begin
+      result.amb_sum = (result_tag.pair >= AMB_PAIR_U) ? ambient_total : '0;
+    end
     for (int b = 0; b < 2; b++) begin
       result.lambda[b] = lane_lambda[b];
       result.live[b]   = result_bin[b].live;
@@ -187,8 +223,13 @@ module bk_pileup
 `ifndef SYNTHESIS
   known_job_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.job.kind inside {JOB_REF, JOB_COARSE})
-  else $error("pile-up received a zoom job");
+    i_valid |-> i_beat.job.kind inside {JOB_REF, JOB_COARSE, JOB_ZOOM})
+  else $error("unknown job kind");
+
+  stored_channel_in_build :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push && result_tag.job.kind != JOB_REF |-> int'(result_tag.job.ch) < NUM_CH)
+  else $error("ambient store indexed outside the build");
 
   input_held_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -209,12 +250,21 @@ module bk_pileup
   seg_e              expect_seg_r;
   logic [PAIR_W-1:0] expect_pair_r;
   logic              in_ref;
+  logic              in_zoom;
+  seg_e              first_seg;
   seg_e              want_seg;
   logic [PAIR_W-1:0] want_pair;
+  logic [PAIR_W-1:0] bin_pairs;
+  logic              entry_done;
 
-  assign in_ref    = (i_beat.job.kind == JOB_REF);
-  assign want_seg  = expect_start_r ? (in_ref ? SEG_BINS : SEG_SPAN_ENTRY) : expect_seg_r;
-  assign want_pair = expect_start_r ? '0 : expect_pair_r;
+  assign in_ref     = (i_beat.job.kind == JOB_REF);
+  assign in_zoom    = (i_beat.job.kind == JOB_ZOOM);
+  assign first_seg  = in_ref ? SEG_BINS : (in_zoom ? SEG_ZENTRY : SEG_SPAN_ENTRY);
+  assign want_seg   = expect_start_r ? first_seg : expect_seg_r;
+  assign want_pair  = expect_start_r ? '0 : expect_pair_r;
+  assign bin_pairs  = in_ref ? REF_PAIRS_U : (in_zoom ? ZOOM_PAIRS_U : BIN_PAIRS_U);
+  assign entry_done = (i_beat.seg != SEG_BINS)
+                      && (i_beat.pair == (in_zoom ? ZOOM_PAIRS_U : ENTRY_PAIRS_U) - 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -223,7 +273,7 @@ module bk_pileup
       expect_pair_r  <= '0;
     end else if (i_valid && o_ready) begin
       expect_start_r <= i_beat.last;
-      if (i_beat.seg != SEG_BINS && i_beat.pair == ENTRY_PAIRS_U - 1'b1) begin
+      if (entry_done) begin
         expect_seg_r  <= (i_beat.seg == SEG_SPAN_ENTRY) ? SEG_GATE_ENTRY : SEG_BINS;
         expect_pair_r <= '0;
       end else begin
@@ -240,8 +290,7 @@ module bk_pileup
 
   last_on_final_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.last == (i_beat.seg == SEG_BINS
-                                && i_beat.pair == (in_ref ? REF_PAIRS_U : BIN_PAIRS_U) - 1'b1))
+    i_valid |-> i_beat.last == (i_beat.seg == SEG_BINS && i_beat.pair == bin_pairs - 1'b1))
   else $error("last flag misplaced");
 
   // a job keeps its descriptor

@@ -37,10 +37,13 @@ module bk_pileup_live
   chan_cfg_t              chan;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                   is_ref;
+  logic                   is_zoom;
   count_t    [       1:0] beat_trunc;
   logic                   take_entry;
   logic                   take_bins;
   logic                   take_end;
+  logic                   window_end;
+  logic      [       8:0] dead_span;
   logic      [DBIN_W-1:0] dead_bins;
   logic                   gate_region;
   logic      [       6:0] pre_len;
@@ -51,16 +54,19 @@ module bk_pileup_live
   assign ctx        = i_ctx[i_beat.job.ctx];
   assign chan       = i_chan_ctx[i_beat.job.ctx][i_beat.job.ch[CH_SEL_W-1:0]];
   assign is_ref     = (i_beat.job.kind == JOB_REF);
+  assign is_zoom    = (i_beat.job.kind == JOB_ZOOM);
   assign beat_trunc = is_ref ? '0 : i_beat.trunc;
   assign take_entry = i_enable && i_valid && (i_beat.seg != SEG_BINS);
   assign take_bins  = i_enable && i_valid && (i_beat.seg == SEG_BINS);
   assign take_end   = take_bins && i_beat.last;
+  assign window_end = take_bins && is_zoom && (i_beat.pair[3:0] == 4'hF);
 
   // The bin that holds the end of the dead time is counted as live, because
-  // on average only half of it is dead.
+  // on average only half of it is dead. A zoom window is 32 bins, so a
+  // longer zoom dead time covers the whole window like 32 bins do.
   always_comb begin
-    dead_bins = DBIN_W'(ctx.dead_time >> CBIN_SHIFT);
-    if (dead_bins > DBIN_LIMIT) dead_bins = DBIN_LIMIT;
+    dead_span = is_zoom ? 9'(ctx.dead_time >> ZBIN_SHIFT) : 9'(ctx.dead_time >> CBIN_SHIFT);
+    dead_bins = (dead_span > 9'(DBIN_LIMIT)) ? DBIN_LIMIT : DBIN_W'(dead_span);
     if (dead_bins != '0) dead_bins = dead_bins - 1'b1;
   end
 
@@ -80,21 +86,29 @@ module bk_pileup_live
   // ==========================================================================
 
   // Prefix sums of the entry slots per region, so that the count of shots
-  // still dead d bins into a region is total - prefix[d].
-  entry_sum_t       entry_prefix_r[2] [ENTRY_SLOTS];
-  entry_sum_t       entry_total_r [2];
-  entry_sum_t       entry_run_r;
-  entry_sum_t       entry_run;
-  entry_sum_t       entry_mid;
-  entry_sum_t       entry_end;
-  logic             entry_region;
-  logic       [3:0] entry_pair;
+  // still dead d bins into a region is total - prefix[d]. Coarse jobs use
+  // regions 0 (span) and 1 (gate), zoom jobs one region per window.
+  entry_sum_t                entry_prefix_r[REGIONS] [ENTRY_SLOTS];
+  entry_sum_t                entry_total_r [REGIONS];
+  entry_sum_t                entry_run_r;
+  entry_sum_t                entry_run;
+  entry_sum_t                entry_mid;
+  entry_sum_t                entry_end;
+  logic       [REGION_W-1:0] entry_region;
+  logic       [         3:0] entry_pair;
 
-  assign entry_region = (i_beat.seg == SEG_GATE_ENTRY);
-  assign entry_pair   = i_beat.pair[3:0];
-  assign entry_run    = (i_beat.pair == '0) ? '0 : entry_run_r;
-  assign entry_mid    = entry_run + entry_sum_t'(i_beat.trunc[0]);
-  assign entry_end    = entry_mid + entry_sum_t'(i_beat.trunc[1]);
+  always_comb begin
+    unique case (i_beat.seg)
+      SEG_GATE_ENTRY: entry_region = REGION_W'(1);
+      SEG_ZENTRY:     entry_region = i_beat.pair[5:4];
+      default:        entry_region = '0;
+    endcase
+  end
+
+  assign entry_pair = i_beat.pair[3:0];
+  assign entry_run  = (entry_pair == '0) ? '0 : entry_run_r;
+  assign entry_mid  = entry_run + entry_sum_t'(i_beat.trunc[0]);
+  assign entry_end  = entry_mid + entry_sum_t'(i_beat.trunc[1]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,8 +153,11 @@ module bk_pileup_live
   assign prefix_mid = prefix_r + prefix_t'(i_beat.hist[0]);
   assign prefix_end = prefix_r + prefix_t'(pair_hist);
 
-  // Entry beats lead a coarse job and restart the running sums. A reference
-  // job has no entry beats, so the last beat of every job clears them too.
+  // Entry beats lead coarse and zoom jobs and restart the running sums. A
+  // reference job has no entry beats, so the last beat of every job clears
+  // them too. The event sum restarts at every zoom window, because the dead
+  // time of one window never reaches into the next, while the truncation sum
+  // runs on through the windows in time order.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trunc_sum_r <= '0;
@@ -150,7 +167,7 @@ module bk_pileup_live
       prefix_r    <= '0;
     end else if (take_bins) begin
       trunc_sum_r <= trunc_end;
-      prefix_r    <= prefix_end;
+      prefix_r    <= window_end ? '0 : prefix_end;
     end
   end
 
@@ -196,7 +213,7 @@ module bk_pileup_live
         even_history_r[q] <= '0;
         odd_history_r[q]  <= '0;
       end
-    end else if (take_entry || take_end) begin
+    end else if (take_entry || take_end || window_end) begin
       for (int q = 1; q <= HISTORY; q++) begin
         even_history_r[q] <= '0;
         odd_history_r[q]  <= '0;
@@ -238,23 +255,28 @@ module bk_pileup_live
 
       // reference bins have no entry counts, gate or ambient
       if (is_ref) begin
-        count_bin[b].entry_use  = 1'b0;
-        count_bin[b].entry_gate = 1'b0;
-        count_bin[b].entry_slot = '0;
+        count_bin[b].entry_use    = 1'b0;
+        count_bin[b].entry_region = '0;
+        count_bin[b].entry_slot   = '0;
+      end else if (is_zoom) begin
+        count_bin[b].entry_use    = 1'b1;
+        count_bin[b].entry_region = i_beat.pair[5:4];
+        count_bin[b].entry_slot   = {i_beat.pair[3:0], 1'(b)};
       end else if (bin < SLOTS_U) begin
-        count_bin[b].entry_use  = 1'b1;
-        count_bin[b].entry_gate = 1'b0;
-        count_bin[b].entry_slot = bin[SLOT_W-1:0];
+        count_bin[b].entry_use    = 1'b1;
+        count_bin[b].entry_region = REGION_W'(0);
+        count_bin[b].entry_slot   = bin[SLOT_W-1:0];
       end else begin
-        count_bin[b].entry_use  = gate_region && (gate_offset < SLOTS_U11);
-        count_bin[b].entry_gate = 1'b1;
-        count_bin[b].entry_slot = gate_offset[SLOT_W-1:0];
+        count_bin[b].entry_use    = gate_region && (gate_offset < SLOTS_U11);
+        count_bin[b].entry_region = REGION_W'(1);
+        count_bin[b].entry_slot   = gate_offset[SLOT_W-1:0];
       end
 
-      count_bin[b].out_gate = !is_ref && (bin >= PRE_BINS_U)
+      // zoom bins have no range gate and no ambient gate
+      count_bin[b].out_gate = !is_ref && !is_zoom && (bin >= PRE_BINS_U)
                            && ((bin - PRE_BINS_U < chan.gate_start)
                             || (bin - PRE_BINS_U > chan.gate_end));
-      count_bin[b].ambient = !is_ref && (bin >= CBIN_W'(ambient_start))
+      count_bin[b].ambient = !is_ref && !is_zoom && (bin >= CBIN_W'(ambient_start))
                           && (bin < CBIN_W'(ambient_end));
     end
   end
@@ -272,7 +294,7 @@ module bk_pileup_live
       count_tag_r.job  <= i_beat.job;
       count_tag_r.pair <= i_beat.pair;
       count_tag_r.last <= i_beat.last;
-      count_shots_r    <= ctx.shots_coarse;
+      count_shots_r    <= is_zoom ? ctx.shots_zoom : ctx.shots_coarse;
       count_floor_r    <= ctx.live_floor;
       count_bin_r      <= count_bin;
     end
@@ -296,8 +318,8 @@ module bk_pileup_live
       entry_sum_t entry_prefix;
 
       source               = count_bin_r[b];
-      entry_total          = entry_total_r[source.entry_gate];
-      entry_prefix         = entry_prefix_r[source.entry_gate][source.entry_slot];
+      entry_total          = entry_total_r[source.entry_region];
+      entry_prefix         = entry_prefix_r[source.entry_region][source.entry_slot];
 
       sum_bin[b].hist_full = (source.hist == count_t'(COUNT_MAX));
       sum_bin[b].hits      = hits_t'(source.hist) + hits_t'(source.trunc);
@@ -449,8 +471,13 @@ module bk_pileup_live
 
   entry_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_entry |-> i_beat.pair < ENTRY_PAIRS_U)
+    take_entry |-> i_beat.pair < (is_zoom ? ZOOM_PAIRS_U : ENTRY_PAIRS_U))
   else $error("entry beat pair out of range");
+
+  entry_segment_of_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_entry |-> !is_ref && (is_zoom == (i_beat.seg == SEG_ZENTRY)))
+  else $error("entry segment does not match the job kind");
 
   ref_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -465,7 +492,8 @@ module bk_pileup_live
   end
 
   bins_pair_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_bins |-> i_beat.pair < BIN_PAIRS_U)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_bins |-> i_beat.pair < (is_zoom ? ZOOM_PAIRS_U : BIN_PAIRS_U))
   else $error("bins beat pair out of range");
 `endif
 

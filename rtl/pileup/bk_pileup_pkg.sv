@@ -10,7 +10,7 @@ package bk_pileup_pkg;
   // Bin arithmetic
   // ==========================================================================
 
-  localparam int DBIN_MAX = 32;  // dead time 512 LSB in coarse bins
+  localparam int DBIN_MAX = 32;  // longest dead-time window, in bins of the job
   localparam int DBIN_W = 6;
   localparam int PREFIX_W = 17;  // event prefix sum, kept modulo 2^17
   localparam int ENTRY_SUM_W = 17;  // 32 entry counts of 4095
@@ -24,6 +24,8 @@ package bk_pileup_pkg;
   localparam int ENTRY_PAIRS = 16;
   localparam int BIN_PAIRS = 384;
   localparam int REF_PAIRS = 32;
+  localparam int REGIONS = 3;  // entry regions kept at once
+  localparam int REGION_W = 2;
   localparam int AMB_PAIR_MIN = 32;  // first pair of range bin 0
 
   // unsigned forms for compares
@@ -36,6 +38,7 @@ package bk_pileup_pkg;
   localparam logic [PAIR_W-1:0] ENTRY_PAIRS_U = PAIR_W'(unsigned'(ENTRY_PAIRS));
   localparam logic [PAIR_W-1:0] BIN_PAIRS_U = PAIR_W'(unsigned'(BIN_PAIRS));
   localparam logic [PAIR_W-1:0] REF_PAIRS_U = PAIR_W'(unsigned'(REF_PAIRS));
+  localparam logic [PAIR_W-1:0] ZOOM_PAIRS_U = PAIR_W'(unsigned'(ZOOM_PAIRS));
   localparam logic [PAIR_W-1:0] AMB_PAIR_U = PAIR_W'(unsigned'(AMB_PAIR_MIN));
 
   typedef logic [PREFIX_W-1:0] prefix_t;
@@ -119,16 +122,16 @@ package bk_pileup_pkg;
   // ==========================================================================
 
   typedef struct packed {
-    count_t     hist;
-    count_t     trunc;
-    trunc_sum_t trunc_sum;
-    prefix_t    prefix;
-    prefix_t    prefix_old;
-    logic       entry_use;
-    logic       entry_gate;
-    slot_t      entry_slot;
-    logic       out_gate;
-    logic       ambient;
+    count_t              hist;
+    count_t              trunc;
+    trunc_sum_t          trunc_sum;
+    prefix_t             prefix;
+    prefix_t             prefix_old;
+    logic                entry_use;
+    logic [REGION_W-1:0] entry_region;
+    slot_t               entry_slot;
+    logic                out_gate;
+    logic                ambient;
   } count_bin_t;
 
   typedef struct packed {

@@ -65,7 +65,11 @@ module bk_xtalk
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [ KQ2_W-1:0] kq2;
   logic        [XT_R_W-1:0] range_r;
-  logic        [       2:0] pre_log2_r;
+  logic        [       2:0] col_pre_r;
+  logic        [       2:0] zoom_pre_r;
+  logic                     zoom_beat_r;
+  logic        [       2:0] beat_pre;
+  logic        [       2:0] pre_log2;
   logic        [   KQ2_W:0] kq2_twice_r;
   logic        [ KQ2_W+2:0] kq2_eight_r;
   logic                     dt_on_r;
@@ -77,11 +81,31 @@ module bk_xtalk
 
   always_ff @(posedge i_clk) begin
     range_r     <= (col_ctx.xt_range > R_MAX) ? R_MAX : col_ctx.xt_range;
-    pre_log2_r  <= (col_ctx.pre_len_log2 > 3'd6) ? 3'd6 : col_ctx.pre_len_log2;
+    col_pre_r   <= (col_ctx.pre_len_log2 > 3'd6) ? 3'd6 : col_ctx.pre_len_log2;
     kq2_twice_r <= {kq2, 1'b0};
     kq2_eight_r <= {kq2, 3'b0};
     dt_on_r     <= (col_ctx.xt_dt_gain != '0) && (x_max_r > 0);
     dt_thr_r    <= $signed({1'b0, col_ctx.xt_dt_gain}) * x_max_r;
+  end
+
+  // ==========================================================================
+  // Ambient length of the beat in stage 0
+  // ==========================================================================
+
+  // A zoom job belongs to another column than the reference job, so its
+  // pre-pulse length comes from its own context. The stream registers a
+  // taken beat into its stage 0 in the same cycle as these two flops.
+  assign beat_pre = i_ctx[i_beat.job.ctx].pre_len_log2;
+  assign pre_log2 = zoom_beat_r ? zoom_pre_r : col_pre_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zoom_beat_r <= 1'b0;
+      zoom_pre_r  <= '0;
+    end else if (i_valid && o_ready) begin
+      zoom_beat_r <= (i_beat.job.kind == JOB_ZOOM);
+      zoom_pre_r  <= (beat_pre > 3'd6) ? 3'd6 : beat_pre;
+    end
   end
 
   // ==========================================================================
@@ -109,7 +133,7 @@ module bk_xtalk
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_range     (range_r),
-      .i_pre_log2  (pre_log2_r),
+      .i_pre_log2  (pre_log2),
       .i_kq2_twice (kq2_twice_r),
       .i_kq2_eight (kq2_eight_r),
       .i_dt_on     (dt_on_r),

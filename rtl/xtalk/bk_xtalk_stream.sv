@@ -54,6 +54,7 @@ module bk_xtalk_stream
   // ==========================================================================
 
   localparam logic [PAIR_W-1:0] RANGE_PAIR0 = PAIR_W'(unsigned'(PRE_PAIR_END));
+  localparam logic [PAIR_W-1:0] ZOOM_LAST = PAIR_W'(unsigned'(ZOOM_PAIRS - 1));
   localparam int EL_W = LAMBDA_W + LIVE_W;
   localparam int M_W = EL_W + 1;
   localparam int MU_BITS = 27;  // a positive M is below 2^27
@@ -97,16 +98,22 @@ module bk_xtalk_stream
   // Stage 0: input register
   // ==========================================================================
 
+  // Zoom beats share the pipeline with the range pairs of coarse jobs. They
+  // get no prediction, write no d value and never reach the detectors.
   logic      s0_valid_r;
   lam_beat_t s0_beat_r;
+  logic      s0_zoom;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
     end else if (advance) begin
-      s0_valid_r <= take && i_beat.job.kind == JOB_COARSE && i_beat.pair >= RANGE_PAIR0;
+      s0_valid_r <= take && ((i_beat.job.kind == JOB_COARSE && i_beat.pair >= RANGE_PAIR0)
+                             || i_beat.job.kind == JOB_ZOOM);
     end
   end
+
+  assign s0_zoom = (s0_beat_r.job.kind == JOB_ZOOM);
 
   always_ff @(posedge i_clk) begin
     if (advance) s0_beat_r <= i_beat;
@@ -117,6 +124,7 @@ module bk_xtalk_stream
   // ==========================================================================
 
   amb_t                   ambient;
+  amb_t                   zoom_ambient;
   logic    [AMB_W:0]      ambient_biased;
   carry_t                 s0_carry;
   logic    [    1:0][9:0] s0_bin;
@@ -127,16 +135,19 @@ module bk_xtalk_stream
                           + ((i_pre_log2 == '0) ? '0 : (AMB_W + 1)'(1) << (i_pre_log2 - 1'b1));
   assign ambient = AMB_W'(ambient_biased >> i_pre_log2);
 
+  // zoom bins are one eighth of a coarse bin
+  assign zoom_ambient = AMB_W'(({1'b0, ambient} + (AMB_W + 1)'(4)) >> 3);
+
   always_comb begin
     s0_carry.job    = s0_beat_r.job;
-    s0_carry.pair   = s0_beat_r.pair - RANGE_PAIR0;
+    s0_carry.pair   = s0_zoom ? s0_beat_r.pair : s0_beat_r.pair - RANGE_PAIR0;
     s0_carry.live   = s0_beat_r.live;
     s0_carry.nodata = s0_beat_r.nodata;
     s0_carry.sat    = s0_beat_r.sat;
     s0_carry.last   = s0_beat_r.last;
     for (int h = 0; h < 2; h++) begin
       s0_bin[h]      = {s0_carry.pair, 1'b0} | 10'(h);
-      s0_in_range[h] = (s0_bin[h] < 10'(i_range)) && !s0_beat_r.job.drop;
+      s0_in_range[h] = (s0_bin[h] < 10'(i_range)) && !s0_beat_r.job.drop && !s0_zoom;
       s0_y[h]        = s0_in_range[h] ? i_y[s0_bin[h][SAMPLE_W-1:0]] : '0;
     end
   end
@@ -160,7 +171,7 @@ module bk_xtalk_stream
   always_ff @(posedge i_clk) begin
     if (advance) begin
       s1_carry_r    <= s0_carry;
-      s1_ambient_r  <= ambient;
+      s1_ambient_r  <= s0_zoom ? zoom_ambient : ambient;
       s1_lambda_r   <= s0_beat_r.lambda;
       s1_y_r        <= s0_y;
       s1_in_range_r <= s0_in_range;
@@ -375,6 +386,7 @@ module bk_xtalk_stream
   logic     [1:0] hit;
   logic           job_fired_r;
   logic           talk_out;
+  logic           s5_coarse;
   xt_beat_t       result;
   logic           push;
 
@@ -388,8 +400,10 @@ module bk_xtalk_stream
     end
   end
 
-  assign talk_out = !s5_carry_r.job.drop && ((s5_carry_r.pair != '0 && job_fired_r) || hit != '0);
-  assign push     = s5_valid_r && advance;
+  assign s5_coarse = (s5_carry_r.job.kind == JOB_COARSE);
+  assign talk_out  = s5_coarse && !s5_carry_r.job.drop
+                     && ((s5_carry_r.pair != '0 && job_fired_r) || hit != '0);
+  assign push = s5_valid_r && advance;
 
   always_comb begin
     result.job         = s5_carry_r.job;
@@ -405,6 +419,7 @@ module bk_xtalk_stream
 
   logic [NUM_CH-1:0] fired_r;
 
+  // zoom jobs leave the detector results and the column end alone
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_fired_r  <= 1'b0;
@@ -413,8 +428,8 @@ module bk_xtalk_stream
       o_col_drop   <= 1'b0;
       o_col_no_ref <= 1'b0;
     end else begin
-      o_col_end <= push && s5_carry_r.last && s5_carry_r.job.col_last;
-      if (push) begin
+      o_col_end <= push && s5_coarse && s5_carry_r.last && s5_carry_r.job.col_last;
+      if (push && s5_coarse) begin
         job_fired_r <= talk_out;
         if (s5_carry_r.last && int'(s5_carry_r.job.ch) < NUM_CH) begin
           fired_r[s5_carry_r.job.ch[$clog2(NUM_CH)-1:0]] <= talk_out;
@@ -452,10 +467,15 @@ module bk_xtalk_stream
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  no_zoom_jobs :
+  known_job_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.job.kind inside {JOB_REF, JOB_COARSE})
-  else $error("canceller received a zoom job");
+    i_valid |-> i_beat.job.kind inside {JOB_REF, JOB_COARSE, JOB_ZOOM})
+  else $error("unknown job kind");
+
+  zoom_beats_stay_out_of_the_batch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && s1_carry_r.job.kind == JOB_ZOOM |-> s1_in_range_r == '0)
+  else $error("zoom beat reached the prediction or the d store");
 
   input_held_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -497,7 +517,9 @@ module bk_xtalk_stream
   last_on_final_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_valid |-> i_beat.last == (i_beat.pair == ((i_beat.job.kind == JOB_REF)
-                                ? PAIR_W'(REF_PAIR_LAST) : PAIR_W'(PRE_PAIRS + RANGE_PAIR_LAST))))
+                                ? PAIR_W'(REF_PAIR_LAST)
+                                : ((i_beat.job.kind == JOB_ZOOM)
+                                   ? ZOOM_LAST : PAIR_W'(PRE_PAIRS + RANGE_PAIR_LAST)))))
   else $error("last flag misplaced");
 `endif
   // verilog_format: on

@@ -10,9 +10,9 @@ import numpy as np
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
-from bk_layout import JOB, ctx_array, ctx_word, pack, unpack
+from bk_layout import JOB, JOB_W, ctx_array, ctx_word, pack, unpack
 from bk_model import Context
-from bk_model.peak import matched_filter
+from bk_model.peak import correlate, matched_filter, tap_max, template_energy
 from bk_model.stream import Residual
 from mac_model import Beat, MacModel, pack_ctl, pack_lanes, unpack_lanes, ACC_W, SUM_W
 
@@ -20,14 +20,16 @@ LANES   = int(os.environ.get("BK_MAC_LANES", "32"))
 MAC_LAT = int(os.environ.get("BK_MAC_LAT", "5"))
 BEATS   = 32 // LANES
 PAIRS   = 352
+ZOOM_PAIRS = 48
+ZOOM_BINS = 32
 NUM_CTX = 4
 
 JOB_REF, JOB_COARSE, JOB_ZOOM = range(3)
 
-XT_BEAT = [("job", 36), ("pair", 9), ("resid1", 16), ("resid0", 16), ("base1", 16),
+XT_BEAT = [("job", JOB_W), ("pair", 9), ("resid1", 16), ("resid0", 16), ("base1", 16),
            ("base0", 16), ("live1", 12), ("live0", 12), ("nodata", 2), ("sat", 2),
            ("double_talk", 1), ("last", 1)]
-MF_BEAT = [("job", 36), ("pair", 9), ("mf1", 24), ("mf0", 24), ("base1", 16), ("base0", 16),
+MF_BEAT = [("job", JOB_W), ("pair", 9), ("mf1", 24), ("mf0", 24), ("base1", 16), ("base0", 16),
            ("live1", 12), ("live0", 12), ("nodata", 2), ("sat", 2), ("energy", 21),
            ("tap_max", 16), ("double_talk", 1), ("last", 1)]
 
@@ -41,16 +43,27 @@ def _signed(value, width):
 # =============================================================================
 
 class Job:
-    """One job of 352 residual pairs and its expected filtered pairs."""
+    """One job of residual pairs and its expected filtered pairs.
+
+    A coarse job has 352 pairs. A zoom job has 48, three windows of 16 pairs
+    that are filtered each on its own.
+    """
 
     def __init__(self, rng, serial, ctx_slot, templates, kind=JOB_COARSE, style="random"):
         self.serial = serial
         self.kind = kind
         self.ctx_slot = ctx_slot
+        self.pairs = ZOOM_PAIRS if kind == JOB_ZOOM else PAIRS
         self.job = pack(JOB, {"kind": kind, "ch": serial % 32, "ctx": ctx_slot,
-                              "col_seq": serial, "col_addr": serial % 64})
-        bins = 2 * PAIRS
-        if style == "extreme":
+                              "bank": serial % 2, "col_seq": serial, "col_addr": serial % 64})
+        bins = 2 * self.pairs
+        if style == "edges":
+            # large values at every window edge, small ones inside
+            resid = [rng.randrange(-50, 50) for _ in range(bins)]
+            for start in range(0, bins, ZOOM_BINS):
+                for offset in (0, 1, ZOOM_BINS - 2, ZOOM_BINS - 1):
+                    resid[start + offset] = rng.choice([-32768, 32767, rng.randrange(-32768, 32768)])
+        elif style == "extreme":
             resid = rng.choice([[-32768] * bins, [32767] * bins,
                                 [(-32768, 32767)[i % 2] for i in range(bins)]])
         elif style == "sparse":
@@ -68,7 +81,10 @@ class Job:
             sat=np.array([rng.random() < 0.05 for _ in range(bins)], dtype=bool),
             double_talk=rng.random() < 0.5)
         taps = templates[ctx_slot][1 if kind == JOB_ZOOM else 0]
-        self.filtered = matched_filter(Context().copy(tmpl_coarse=tuple(taps)), self.residual)
+        if kind == JOB_ZOOM:
+            self.filtered = zoom_filter(taps, self.residual)
+        else:
+            self.filtered = matched_filter(Context().copy(tmpl_coarse=tuple(taps)), self.residual)
 
     def beat(self, pair):
         r = self.residual
@@ -80,7 +96,7 @@ class Job:
             "live1": int(r.live[odd]), "live0": int(r.live[even]),
             "nodata": (int(r.nodata[odd]) << 1) | int(r.nodata[even]),
             "sat": (int(r.sat[odd]) << 1) | int(r.sat[even]),
-            "double_talk": int(r.double_talk), "last": int(pair == PAIRS - 1)})
+            "double_talk": int(r.double_talk), "last": int(pair == self.pairs - 1)})
 
     def expected(self, pair):
         want = self.filtered.pair(pair)
@@ -90,7 +106,20 @@ class Job:
                 "nodata": (int(want["nodata"][1]) << 1) | int(want["nodata"][0]),
                 "sat": (int(want["sat"][1]) << 1) | int(want["sat"][0]),
                 "energy": want["energy"], "tap_max": want["tap_max"],
-                "double_talk": int(want["double_talk"]), "last": int(want["last"])}
+                "double_talk": int(want["double_talk"]),
+                "last": int(pair == self.pairs - 1)}
+
+
+def zoom_filter(taps, residual):
+    """Zoom filter output: each 32-bin window correlated alone, e zero outside it."""
+    e = np.asarray(residual.resid, dtype=np.int64)
+    mf = np.concatenate([correlate(e[start:start + ZOOM_BINS], taps)
+                         for start in range(0, len(e), ZOOM_BINS)])
+    filtered = matched_filter(Context().copy(tmpl_coarse=tuple(taps)), residual)
+    filtered.mf = mf
+    filtered.energy = template_energy(taps)
+    filtered.tap_max = tap_max(taps)
+    return filtered
 
 
 def random_templates(rng):
@@ -187,7 +216,7 @@ class Harness:
         """Drive the pairs of the jobs in order with random idle cycles."""
         dut = self.dut
         for job in jobs:
-            for pair in range(start_pair, PAIRS):
+            for pair in range(start_pair, job.pairs):
                 while self.rng.random() < gap:
                     dut.i_valid.value = 0
                     await FallingEdge(dut.i_clk)
@@ -239,7 +268,8 @@ class Harness:
             await FallingEdge(self.dut.i_clk)
 
     def compare(self, jobs):
-        want = [job.expected(pair) for job in jobs for pair in range(PAIRS)]
+        want = [job.expected(pair) for job in jobs for pair in range(job.pairs)]
+        where = [(number, pair) for number, job in enumerate(jobs) for pair in range(job.pairs)]
         seen = [fields for _, fields in self.outputs]
         if len(seen) != len(want):
             self.fault(f"{len(seen)} output pairs, {len(want)} expected")
@@ -249,7 +279,7 @@ class Harness:
             got["mf1"] = _signed(got["mf1"], 24)
             if got != exp:
                 names = [name for name in exp if got.get(name) != exp[name]]
-                self.fault(f"output {index} (job {index // PAIRS} pair {index % PAIRS}): "
+                self.fault(f"output {index} (job {where[index][0]} pair {where[index][1]}): "
                            + ", ".join(f"{n} {got.get(n)} expected {exp[n]}" for n in names))
                 if len(self.faults) >= 30:
                     break
@@ -367,4 +397,45 @@ async def mfilt_reset_mid_job(dut):
     await h.send(jobs)
     await h.drain()
     h.compare(jobs)
+    report(h)
+
+
+@cocotb.test()
+async def mfilt_zoom_windows(dut):
+    """Zoom jobs with large values at the window edges, between coarse jobs and
+    with the other client on the array: no window leaks into its neighbour."""
+    h = Harness(dut, 36)
+    await h.start()
+    h.ready_level = 0.8
+    jobs = []
+    for serial, (kind, style) in enumerate([
+            (JOB_ZOOM, "edges"), (JOB_ZOOM, "extreme"), (JOB_COARSE, "random"),
+            (JOB_ZOOM, "edges"), (JOB_ZOOM, "random"), (JOB_ZOOM, "sparse"),
+            (JOB_COARSE, "edges"), (JOB_ZOOM, "edges")]):
+        jobs.append(Job(h.rng, serial, serial % NUM_CTX, h.templates, kind=kind, style=style))
+    other = cocotb.start_soon(h.other_client(40))
+    await h.send(jobs, gap=0.1)
+    await other
+    await h.drain()
+    h.compare(jobs)
+    report(h)
+
+
+@cocotb.test()
+async def mfilt_zoom_rate(dut):
+    """Zoom jobs back to back with the output ready: a pair every 32 / LANES
+    cycles, plus one energy sequence per window."""
+    h = Harness(dut, 37)
+    await h.start()
+    jobs = [Job(h.rng, serial, serial % NUM_CTX, h.templates, kind=JOB_ZOOM, style="edges")
+            for serial in range(4)]
+    await h.send(jobs)
+    await h.drain(1000)
+    h.compare(jobs)
+    starts = [h.outputs[index * ZOOM_PAIRS][0] for index in range(len(jobs))
+              if index * ZOOM_PAIRS < len(h.outputs)]
+    spacing = [b - a for a, b in zip(starts, starts[1:])]
+    dut._log.info("zoom job starts %s, spacing %s, %d beats per pair", starts, spacing, BEATS)
+    if any(space != (ZOOM_PAIRS + 3) * BEATS for space in spacing):
+        h.fault(f"zoom jobs {spacing} cycles apart, {(ZOOM_PAIRS + 3) * BEATS} expected")
     report(h)

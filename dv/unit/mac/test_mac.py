@@ -40,6 +40,8 @@ MFILT_TESTS = [
     "mfilt_shared_array",
     "mfilt_dense_sharing",
     "mfilt_reset_mid_job",
+    "mfilt_zoom_windows",
+    "mfilt_zoom_rate",
 ]
 
 ARB_TESTS = [

@@ -6,7 +6,7 @@ import math
 from dataclasses import dataclass, field
 
 import numpy as np
-from bk_layout import CTX_W, chan_array, ctx_word
+from bk_layout import CTX_W, JOB, JOB_W, chan_array, ctx_word
 
 COARSE_BINS = 768
 PRE_BINS = 64
@@ -18,23 +18,26 @@ LSB = 2048.0
 # Packed layouts, most significant field first
 # =============================================================================
 
-JOB_FIELDS = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
-              ("overrun", 1), ("col_first", 1), ("col_last", 1),
-              ("col_addr", 6), ("col_seq", 16)]
+JOB_FIELDS = JOB
 
-RD_BEAT_FIELDS = [("job", 36), ("seg", 2), ("pair", 9), ("hist1", 12),
+RD_BEAT_FIELDS = [("job", JOB_W), ("seg", 2), ("pair", 9), ("hist1", 12),
                   ("hist0", 12), ("trunc1", 12), ("trunc0", 12), ("last", 1)]
 
-LAM_BEAT_FIELDS = [("job", 36), ("pair", 9), ("lambda1", 16), ("lambda0", 16),
+LAM_BEAT_FIELDS = [("job", JOB_W), ("pair", 9), ("lambda1", 16), ("lambda0", 16),
                    ("live1", 12), ("live0", 12), ("nodata", 2), ("sat", 2),
                    ("amb_sum", 22), ("last", 1)]
 
 REF_BINS = 64
+ZOOM_WINDOWS = 3
+ZOOM_BINS = 32
+ZOOM_TOTAL = ZOOM_WINDOWS * ZOOM_BINS
 JOB_REF = 0
 JOB_COARSE = 1
+JOB_ZOOM = 2
 SEG_SPAN_ENTRY = 0
 SEG_GATE_ENTRY = 1
 SEG_BINS = 2
+SEG_ZENTRY = 3
 
 
 def width(fields):
@@ -62,6 +65,7 @@ def unpack(value, fields):
 @dataclass
 class Context:
     shots_coarse: int = 128
+    shots_zoom: int = 128
     dead_time: int = 512
     pre_len_log2: int = 6
     guard: int = 0
@@ -69,7 +73,7 @@ class Context:
     gates: list = field(default_factory=lambda: [(0, 703)] * 32)
 
     def word(self):
-        return ctx_word(shots_coarse=self.shots_coarse, shots_zoom=1,
+        return ctx_word(shots_coarse=self.shots_coarse, shots_zoom=self.shots_zoom,
                         dead_time=self.dead_time,
                         pre_len_log2=self.pre_len_log2, guard=self.guard,
                         live_floor=self.live_floor, radius=1)
@@ -101,10 +105,12 @@ class Job:
     span: np.ndarray
     gate: np.ndarray
     seq: int = 0
+    bank: int = 0
 
     def beats(self):
         job = pack({"kind": JOB_COARSE, "ch": self.ch, "ctx": self.ctx_index,
-                    "col_addr": self.seq % 64, "col_seq": self.seq}, JOB_FIELDS)
+                    "bank": self.bank, "col_addr": self.seq % 64,
+                    "col_seq": self.seq}, JOB_FIELDS)
         beats = []
         for seg, counts in ((SEG_SPAN_ENTRY, self.span), (SEG_GATE_ENTRY, self.gate)):
             for pair in range(16):
@@ -148,9 +154,89 @@ class RefJob:
         return job, beats
 
 
+@dataclass
+class ZoomJob:
+    """Zoom job: entry counts, event and truncation counts of the 96 zoom bins."""
+    ch: int
+    ctx_index: int
+    hist: np.ndarray
+    trunc: np.ndarray
+    entry: np.ndarray
+    seq: int = 0
+    bank: int = 0
+    zoom: bool = True
+
+    def beats(self):
+        job = pack({"kind": JOB_ZOOM, "ch": self.ch, "ctx": self.ctx_index,
+                    "bank": self.bank, "col_addr": self.seq % 64,
+                    "col_seq": self.seq}, JOB_FIELDS)
+        beats = []
+        for pair in range(ZOOM_TOTAL // 2):
+            beats.append(pack({"job": job, "seg": SEG_ZENTRY, "pair": pair,
+                               "hist0": 0, "hist1": 0,
+                               "trunc0": self.entry[2 * pair],
+                               "trunc1": self.entry[2 * pair + 1]}, RD_BEAT_FIELDS))
+        for pair in range(ZOOM_TOTAL // 2):
+            beats.append(pack({"job": job, "seg": SEG_BINS, "pair": pair,
+                               "hist0": self.hist[2 * pair],
+                               "hist1": self.hist[2 * pair + 1],
+                               "trunc0": self.trunc[2 * pair],
+                               "trunc1": self.trunc[2 * pair + 1],
+                               "last": int(pair == ZOOM_TOTAL // 2 - 1)},
+                              RD_BEAT_FIELDS))
+        return job, beats
+
+
 # =============================================================================
 # Float64 model of the bin equations
 # =============================================================================
+
+def zoom_float_model(job, ctx):
+    """Per-bin results of a zoom job in float64, from the zoom job rules.
+
+    T runs over every zoom bin before the bin in layout order, S over the
+    bins of the same window within Wz = max(0, (D >> 1) - 1) before it, and
+    E is the suffix sum of the window's entry counts from slot d.
+    """
+    h = job.hist.astype(np.int64)
+    t = job.trunc.astype(np.int64)
+    entry_counts = job.entry.astype(np.int64)
+    n = ctx.shots_zoom
+    wz = max(0, (ctx.dead_time >> 1) - 1)
+
+    trunc_before = np.concatenate(([0], np.cumsum(t)[:-1]))
+    dead = np.zeros(ZOOM_TOTAL, dtype=np.int64)
+    entry = np.zeros(ZOOM_TOTAL, dtype=np.int64)
+    for window in range(ZOOM_WINDOWS):
+        base = window * ZOOM_BINS
+        suffix = np.cumsum(entry_counts[base:base + ZOOM_BINS][::-1])[::-1]
+        for d in range(ZOOM_BINS):
+            low = max(0, d - wz)
+            dead[base + d] = h[base + low:base + d].sum()
+            entry[base + d] = suffix[d]
+
+    hits = h + t
+    live = n - trunc_before - dead - entry
+    nodata = live < max(ctx.live_floor, 1)
+    cover = hits >= live
+    sat = (h == COUNT_MAX) | (~nodata & cover)
+    rest = np.where(cover, 1, live - hits)
+    zero = nodata | (hits == 0)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        lam = np.where(zero, 0.0, np.log(np.maximum(live, 1) / np.maximum(rest, 1)))
+    return {
+        "live": np.clip(live, 0, COUNT_MAX),
+        "live_raw": live,
+        "rest": rest,
+        "zero": zero,
+        "nodata": nodata,
+        "sat": sat,
+        "lambda": lam * LSB,
+        "ambient": np.zeros(ZOOM_TOTAL, dtype=bool),
+        "amb_sum": 0.0,
+        "hits": hits,
+    }
+
 
 def float_model(job, ctx):
     """Per-bin results of the live-shot count and corrected rate in float64.
@@ -356,3 +442,77 @@ def random_job(rng, ch, ctx_index, max_count=COUNT_MAX):
     return Job(ch=ch, ctx_index=ctx_index,
                hist=counts(COARSE_BINS, 40), trunc=counts(COARSE_BINS, 3),
                span=counts(ENTRY_SLOTS, 20), gate=counts(ENTRY_SLOTS, 20))
+
+
+def photon_zoom_job(rng, ch, ctx_index, ctx, starts, ambient_rate, targets,
+                    keep_limit, lead_bins=64):
+    """Zoom histograms of ctx.shots_zoom shots, time in zoom bins.
+
+    starts are the three window starts on one zoom-bin time line (at least
+    lead_bins, increasing, 32 apart or more), ambient_rate the photon mean
+    per zoom bin, targets a list of (zoom-bin time, mean count). Every
+    detection leaves the detector dead for D >> 1 further bins. An event in a
+    window is offered, and the first one past keep_limit truncates the shot.
+    A window start that finds the detector dead gets an entry record unless
+    the shot has already been truncated.
+    """
+    n = ctx.shots_zoom
+    dz = ctx.dead_time >> 1
+    end = starts[-1] + ZOOM_BINS
+    rate = np.full(end, ambient_rate, dtype=float)
+    for position, mean in targets:
+        rate[position] += mean
+    detect = 1.0 - np.exp(-rate)
+
+    hist = np.zeros(ZOOM_TOTAL, dtype=np.int64)
+    trunc = np.zeros(ZOOM_TOTAL, dtype=np.int64)
+    entry = np.zeros(ZOOM_TOTAL, dtype=np.int64)
+    last = np.full(n, -10_000)
+    kept = np.zeros(n, dtype=np.int64)
+    ended = np.zeros(n, dtype=bool)
+
+    def window_of(position):
+        for window, start in enumerate(starts):
+            if start <= position < start + ZOOM_BINS:
+                return window, position - start
+        return None, None
+
+    for position in range(starts[0] - lead_bins, end):
+        if position in starts:
+            window = starts.index(position)
+            dead = (last + dz >= position) & ~ended
+            offset = np.minimum(ZOOM_BINS, last[dead] + dz - position + 1)
+            np.add.at(entry, window * ZOOM_BINS + offset - 1, 1)
+        live = (position > last + dz) & ~ended
+        hit = live & (rng.random(n) < detect[position])
+        if not hit.any():
+            continue
+        last[hit] = position
+        window, d = window_of(position)
+        if window is None:
+            continue
+        keep = hit & (kept < keep_limit)
+        drop = hit & ~keep
+        hist[window * ZOOM_BINS + d] += keep.sum()
+        kept[keep] += 1
+        trunc[window * ZOOM_BINS + d] += drop.sum()
+        ended[drop] = True
+
+    return ZoomJob(ch=ch, ctx_index=ctx_index, hist=np.minimum(hist, COUNT_MAX),
+                   trunc=np.minimum(trunc, COUNT_MAX), entry=np.minimum(entry, COUNT_MAX))
+
+
+def random_zoom_job(rng, ch, ctx_index, max_count=COUNT_MAX):
+    """Arbitrary zoom counts, not physical, for the limits of the arithmetic."""
+    def counts(scale):
+        kind = rng.integers(4)
+        if kind == 0:
+            return np.zeros(ZOOM_TOTAL, dtype=np.int64)
+        if kind == 1:
+            return rng.integers(0, min(scale, max_count) + 1, ZOOM_TOTAL)
+        if kind == 2:
+            return np.where(rng.random(ZOOM_TOTAL) < 0.05, max_count,
+                            rng.integers(0, 4, ZOOM_TOTAL))
+        return rng.integers(0, max_count + 1, ZOOM_TOTAL)
+    return ZoomJob(ch=ch, ctx_index=ctx_index, hist=counts(40), trunc=counts(3),
+                   entry=counts(20))

@@ -24,10 +24,17 @@ COVER_POINTS = ["data", "hits_cover_live", "hist_full", "out_of_gate",
 SEED = int(os.environ.get("PILEUP_SEED", "2026"))
 PAIRS = pm.COARSE_BINS // 2
 REF_PAIRS = pm.REF_BINS // 2
+ZOOM_PAIRS = pm.ZOOM_TOTAL // 2
+ZOOM_COVER = ["zoom_data", "zoom_entry", "zoom_dead_window", "zoom_trunc_carry",
+              "zoom_sat", "zoom_nodata", "zoom_store"]
 
 
 def job_pairs(job):
-    return REF_PAIRS if getattr(job, "ref", False) else PAIRS
+    if getattr(job, "ref", False):
+        return REF_PAIRS
+    if getattr(job, "zoom", False):
+        return ZOOM_PAIRS
+    return PAIRS
 
 
 def set_contexts(dut, contexts):
@@ -54,7 +61,8 @@ class Harness:
         self.cycles = 0
         self.max_error = 0.0
         self.data_bins = 0
-        self.cover = dict.fromkeys(COVER_POINTS, 0)
+        self.cover = dict.fromkeys(COVER_POINTS + ZOOM_COVER, 0)
+        self.store = {}
 
     async def start(self, contexts):
         dut = self.dut
@@ -67,6 +75,7 @@ class Harness:
 
     async def reset(self, cycles=3):
         dut = self.dut
+        self.store = {}
         await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 0
         dut.i_valid.value = 0
@@ -125,6 +134,9 @@ class Harness:
     # -------------------------------------------------------------------------
 
     def check(self, job, ctx, out):
+        if getattr(job, "zoom", False):
+            self.check_zoom(job, ctx, out)
+            return
         model = pm.float_model(job, ctx)
         exact = pm.exact_lambda(model)
         job_word = job.beats()[0]
@@ -165,6 +177,58 @@ class Harness:
                 assert abs(beat["amb_sum"] - model["amb_sum"]) <= LAMBDA_LIMIT * pre_len, where
             else:
                 assert beat["amb_sum"] == 0, f"amb_sum before range bins at {where}"
+        if not ref:
+            self.store[(job.bank, job.ch)] = amb_exact
+
+    def check_zoom(self, job, ctx, out):
+        """Zoom job beats: 48 pairs, the stored A_sum of its bank and channel."""
+        model = pm.zoom_float_model(job, ctx)
+        exact = pm.exact_lambda(model)
+        job_word = job.beats()[0]
+        amb_want = self.store.get((job.bank, job.ch), 0)
+        self.tally_zoom(job, ctx, model, amb_want)
+        fields = [pm.unpack(word, pm.LAM_BEAT_FIELDS) for word in out]
+        assert len(fields) == ZOOM_PAIRS
+        for pair, beat in enumerate(fields):
+            where = f"zoom ch {job.ch} bank {job.bank} seq {job.seq} pair {pair}"
+            assert beat["job"] == job_word, where
+            assert beat["pair"] == pair, where
+            assert beat["last"] == int(pair == ZOOM_PAIRS - 1), where
+            assert beat["amb_sum"] == amb_want, \
+                f"amb_sum {beat['amb_sum']} != {amb_want} at {where}"
+            for b in range(2):
+                i = 2 * pair + b
+                lam = beat[f"lambda{b}"]
+                lam = lam - (1 << 16) if lam >= 1 << 15 else lam
+                nodata = (beat["nodata"] >> b) & 1
+                sat = (beat["sat"] >> b) & 1
+                bin_where = (f"{where} window {i // 32} bin {i % 32} "
+                             f"L {model['live_raw'][i]} H {model['hits'][i]}")
+                assert beat[f"live{b}"] == model["live"][i], f"live at {bin_where}"
+                assert nodata == int(model["nodata"][i]), f"nodata at {bin_where}"
+                assert sat == int(model["sat"][i]), f"sat at {bin_where}"
+                assert lam == exact[i], f"lambda {lam} != {exact[i]} at {bin_where}"
+                error = abs(lam - model["lambda"][i])
+                assert error <= LAMBDA_LIMIT, f"lambda error {error:.3f} at {bin_where}"
+                if not model["zero"][i]:
+                    self.data_bins += 1
+                    self.max_error = max(self.max_error, error)
+
+    def tally_zoom(self, job, ctx, model, amb_want):
+        data = ~model["nodata"]
+        trunc = job.trunc.astype(np.int64)
+        counts = {
+            "zoom_data": data.sum(),
+            "zoom_entry": int(job.entry.sum() > 0),
+            "zoom_dead_window": int(any(np.all(model["nodata"][w * 32:(w + 1) * 32])
+                                        for w in range(3))),
+            "zoom_trunc_carry": int(trunc[:64].sum() > 0 and job.hist[32:].sum() > 0),
+            "zoom_sat": (model["sat"]).sum(),
+            "zoom_nodata": model["nodata"].sum(),
+            "zoom_store": int(amb_want != 0),
+        }
+        for name, value in counts.items():
+            self.cover[name] += int(value)
 
     def check_ref_model(self, job, ctx, beat, pair, where):
         """Reference bins against the bit-exact model of the model package."""
@@ -464,3 +528,138 @@ async def reference_jobs(dut):
     await harness.run_jobs(jobs, contexts)
 
     harness.report("reference_jobs", ["reference", "data", "hits_cover_live", "hist_full"])
+
+
+# =============================================================================
+# Zoom jobs
+# =============================================================================
+
+def zoom_contexts(rng):
+    gates = [(int(rng.integers(0, 200)), int(rng.integers(300, 704))) for _ in range(32)]
+    return [
+        pm.Context(shots_coarse=128, shots_zoom=128, dead_time=512, pre_len_log2=6,
+                   live_floor=4, gates=gates),
+        pm.Context(shots_coarse=1000, shots_zoom=700, dead_time=40, pre_len_log2=5,
+                   guard=8, live_floor=0, gates=gates),
+        pm.Context(shots_coarse=300, shots_zoom=4095, dead_time=512, pre_len_log2=4,
+                   live_floor=16, gates=gates),
+        pm.Context(shots_coarse=64, shots_zoom=200, dead_time=0, pre_len_log2=3,
+                   live_floor=2, gates=gates),
+    ]
+
+
+@cocotb.test()
+async def zoom_photon(dut):
+    """Zoom jobs from a photon model, between coarse jobs of both banks."""
+    rng = np.random.default_rng(SEED + 8)
+    contexts = zoom_contexts(rng)
+    harness = Harness(dut, rng, valid_gap=0.1, ready_stall=0.25)
+    await harness.start(contexts)
+
+    # coarse jobs of both banks fill the ambient store of channels 3 and 6
+    jobs = []
+    for seq, (ch, ctx_index, bank, ambient) in enumerate(
+            [(3, 0, 0, 0.04), (3, 1, 1, 0.01), (6, 2, 1, 0.08)]):
+        job = pm.photon_job(rng, ch, ctx_index, contexts[ctx_index], ambient, [(300, 1.0)], 12)
+        job.seq, job.bank = seq, bank
+        jobs.append(job)
+
+    # ch, ctx, bank, window starts, ambient, targets, keep limit
+    cases = [
+        # plain echo, windows apart, entry counts from a target ahead of window 0
+        (3, 0, 0, [100, 300, 600], 0.005, [(90, 0.8), (310, 1.0)], 16),
+        # a strong echo in window 0 truncates shots that window 1 then misses
+        (3, 1, 1, [100, 132, 164], 0.01, [(105, 3.0), (140, 1.0)], 1),
+        # window 2 starts just after a bright return, dead throughout
+        (5, 0, 0, [100, 200, 400], 0.0, [(210, 1.0), (395, 60.0)], 16),
+        # every shot detects the echo, so h reaches 4095
+        (6, 2, 1, [100, 200, 300], 0.002, [(210, 80.0)], 16),
+        # adjacent windows with no dead time
+        (6, 3, 0, [80, 112, 144], 0.05, [(120, 0.5)], 16),
+    ]
+    for seq, (ch, ctx_index, bank, starts, ambient, targets, keep) in enumerate(cases):
+        job = pm.photon_zoom_job(rng, ch, ctx_index, contexts[ctx_index], starts,
+                                 ambient, targets, keep)
+        job.seq, job.bank = 10 + seq, bank
+        jobs.append(job)
+
+    # a new coarse job of bank 0 replaces that bank's sum for channel 3 only
+    job = pm.photon_job(rng, 3, 2, contexts[2], 0.02, [(100, 1.0)], 9)
+    job.seq, job.bank = 20, 0
+    jobs.append(job)
+    for seq, (ch, bank) in enumerate([(3, 0), (3, 1), (6, 1)]):
+        zoom = pm.photon_zoom_job(rng, ch, 0, contexts[0], [100, 300, 600], 0.01,
+                                  [(320, 1.0)], 16)
+        zoom.seq, zoom.bank = 21 + seq, bank
+        jobs.append(zoom)
+    await harness.run_jobs(jobs, contexts)
+
+    harness.report("zoom_photon", ZOOM_COVER)
+    assert harness.store[(0, 3)] != harness.store[(1, 3)], "stimulus: equal sums in both banks"
+
+
+@cocotb.test()
+async def zoom_limits(dut):
+    """Arbitrary zoom counts and contexts, mixed with coarse and reference jobs."""
+    rng = np.random.default_rng(SEED + 9)
+    num_ch = int(dut.NUM_CH.value)
+    harness = Harness(dut, rng, valid_gap=0.3, ready_stall=0.4)
+    await harness.start(zoom_contexts(rng))
+    for round_index in range(5):
+        contexts = []
+        for _ in range(4):
+            gates = [(int(rng.integers(0, 1024)), int(rng.integers(0, 1024)))
+                     for _ in range(32)]
+            contexts.append(pm.Context(
+                shots_coarse=int(rng.choice([1, 50, 4095, int(rng.integers(1, 4096))])),
+                shots_zoom=int(rng.choice([1, 2, 64, 4095, int(rng.integers(1, 4096))])),
+                dead_time=int(rng.choice([0, 2, 3, 63, 64, 65, 512, 1023,
+                                          int(rng.integers(0, 1024))])),
+                pre_len_log2=int(rng.integers(0, 8)),
+                guard=int(rng.integers(0, 64)),
+                live_floor=int(rng.choice([0, 1, 4095, int(rng.integers(0, 64))])),
+                gates=gates))
+        set_contexts(dut, contexts)
+        jobs = []
+        for number in range(6):
+            ch = int(rng.integers(num_ch))
+            ctx_index = int(rng.integers(4))
+            kind = number % 3
+            if kind == 0:
+                job = pm.random_job(rng, ch, ctx_index, max_count=int(rng.choice([15, pm.COUNT_MAX])))
+            elif kind == 1:
+                job = pm.random_zoom_job(rng, ch, ctx_index,
+                                         max_count=int(rng.choice([3, 15, pm.COUNT_MAX])))
+            else:
+                job = pm.reference_job(rng, ctx_index, contexts[ctx_index], 20, 1.0)
+            job.seq = round_index * 6 + number
+            if not getattr(job, "ref", False):
+                job.bank = int(rng.integers(2))
+            jobs.append(job)
+        await harness.run_jobs(jobs, contexts)
+
+    # a reset clears the ambient store
+    await harness.reset()
+    zoom = pm.random_zoom_job(rng, 1, 0)
+    await harness.run_jobs([zoom], contexts)
+    harness.report("zoom_limits", ["zoom_data", "zoom_entry", "zoom_nodata"])
+
+
+@cocotb.test()
+async def zoom_throughput(dut):
+    """Zoom jobs back to back: one bin pair per cycle, entry beats one per cycle."""
+    rng = np.random.default_rng(SEED + 10)
+    contexts = zoom_contexts(rng)
+    harness = Harness(dut, rng)
+    await harness.start(contexts)
+    jobs = []
+    for ch in range(4):
+        job = pm.photon_zoom_job(rng, ch, ch % 4, contexts[ch % 4], [100, 300, 500], 0.02,
+                                 [(310, 1.0)], 16)
+        job.seq = ch
+        jobs.append(job)
+    beats = sum(len(job.beats()[1]) for job in jobs)
+    await harness.run_jobs(jobs, contexts)
+    dut._log.info("%d beats in %d cycles", beats, harness.cycles)
+    harness.report("zoom_throughput")
+    assert harness.cycles - beats <= 30, f"{harness.cycles} cycles for {beats} beats"

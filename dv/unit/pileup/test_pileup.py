@@ -29,6 +29,9 @@ TESTS = [
     "reset_midstream",
     "ambient_bias",
     "reference_jobs",
+    "zoom_photon",
+    "zoom_limits",
+    "zoom_throughput",
 ]
 
 
@@ -46,9 +49,10 @@ def test_pileup(testcase):
         build_name="pileup", testcase=testcase, parameters={"NUM_CH": 32})
 
 
-def test_pileup_8ch():
+@pytest.mark.parametrize("testcase", ["reference_jobs", "zoom_limits"])
+def test_pileup_8ch(testcase):
     run(toplevel="bk_pileup", sources=SOURCES, test_module="pileup_tb",
-        build_name="pileup_8", testcase="reference_jobs", parameters={"NUM_CH": 8})
+        build_name="pileup_8", testcase=testcase, parameters={"NUM_CH": 8})
 
 
 def test_cordic_sweep():

@@ -51,6 +51,8 @@ CASES = [
     ("xtalk8", "random_columns"),
     ("xtalk8", "glass_scene"),
     ("xtalk8", "backpressure"),
+    ("xtalk32", "zoom_passthrough"),
+    ("xtalk8", "zoom_passthrough"),
 ]
 
 

@@ -22,7 +22,8 @@ NUM_CTX = 4
 REF_PAIRS = REF_BINS // 2
 COARSE_PAIRS = COARSE_BINS // 2
 RANGE_PAIRS = RANGE_BINS // 2
-JOB_REF, JOB_COARSE = 0, 1
+JOB_REF, JOB_COARSE, JOB_ZOOM = 0, 1, 2
+ZOOM_PAIRS = 48
 
 # =============================================================================
 # Beat layouts, fields MSB first
@@ -647,4 +648,178 @@ async def reset_midcolumn(dut):
     await h.run_column(make_column(rng, ctx, 0, 2), label="column after reset")
     await h.calibrate(1)
     await h.run_column(make_column(rng, ctx, 0, 3), label="calibration after reset")
+    h.report()
+
+
+# =============================================================================
+# Zoom jobs
+# =============================================================================
+
+class ZoomJob:
+    """Pile-up output of one zoom job and the beats the canceller must forward."""
+
+    def __init__(self, rng, ctx, ctx_index, ch, bank, last, seq, drop=False):
+        self.ctx = ctx
+        self.ctx_index = ctx_index
+        self.ch = ch
+        self.bank = bank
+        self.last = last
+        self.seq = seq
+        self.drop = drop
+        bins = 2 * ZOOM_PAIRS
+        scale = rng.choice([0, 5, 40, 300, 3000])
+        self.lam = np.array([rng.randrange(-32768, 32768) if rng.random() < 0.1
+                             else max(-32768, min(32767, scale + int(rng.gauss(0, 1 + scale))))
+                             for _ in range(bins)], dtype=np.int64)
+        self.live = np.array([rng.randrange(0, 4096) for _ in range(bins)], dtype=np.int64)
+        self.nodata = np.array([rng.random() < 0.08 for _ in range(bins)])
+        self.sat = np.array([rng.random() < 0.05 for _ in range(bins)])
+        self.lam[self.nodata] = 0
+        self.amb_sum = rng.choice([0, 1, 7, 40 * 64, 300 * 64, rng.randrange(0, 1 << 22),
+                                   (1 << 22) - 1])
+
+    def job(self):
+        return bk_layout.pack(bk_layout.JOB, {
+            "kind": JOB_ZOOM, "ch": self.ch, "ctx": self.ctx_index, "drop": int(self.drop),
+            "col_first": int(self.ch == 0), "col_last": int(self.last),
+            "bank": self.bank, "col_addr": self.seq % 64, "col_seq": self.seq})
+
+    def beats(self):
+        job = self.job()
+        for pair in range(ZOOM_PAIRS):
+            bins = (2 * pair, 2 * pair + 1)
+            yield bk_layout.pack(LAM_BEAT, {
+                "job": job, "pair": pair,
+                "lambda": pair_word([self.lam[b] for b in bins], 16),
+                "live": pair_word([self.live[b] for b in bins], 12),
+                "nodata": pair_word([self.nodata[b] for b in bins], 1),
+                "sat": pair_word([self.sat[b] for b in bins], 1),
+                "amb_sum": self.amb_sum, "last": int(pair == ZOOM_PAIRS - 1)})
+
+    def compare(self, beats, label):
+        """Forwarded beats against A, Az = (A + 4) >> 3 and e = sat16(lambda - Az)."""
+        faults = []
+        zoom_amb = (bk.stream.ambient(self.ctx, self.amb_sum) + 4) >> 3
+        resid = np.where(self.nodata, 0, bk.stream.sat16(self.lam - zoom_amb))
+        # the base field saturates as in the coarse stream
+        base = min(65535, zoom_amb)
+        for pair, word in enumerate(beats):
+            got = bk_layout.unpack(XT_BEAT, word)
+            bins = (2 * pair, 2 * pair + 1)
+            fields = {
+                "job": (got["job"], self.job()),
+                "pair": (got["pair"], pair),
+                "resid": (split_pair(got["resid"], 16, True), [int(resid[b]) for b in bins]),
+                "base": (split_pair(got["base"], 16), [base, base]),
+                "live": (split_pair(got["live"], 12), [int(self.live[b]) for b in bins]),
+                "nodata": (split_pair(got["nodata"], 1), [int(self.nodata[b]) for b in bins]),
+                "sat": (split_pair(got["sat"], 1), [int(self.sat[b]) for b in bins]),
+                "double_talk": (got["double_talk"], 0),
+                "last": (got["last"], int(pair == ZOOM_PAIRS - 1)),
+            }
+            for name, (seen, expected) in fields.items():
+                if seen != expected:
+                    faults.append(f"{label} zoom ch {self.ch} pair {pair} {name}: got {seen}, "
+                                  f"model {expected} (A_sum {self.amb_sum}, "
+                                  f"pre_len_log2 {self.ctx.pre_len_log2})")
+        return faults
+
+
+def zoom_jobs(rng, ctx, ctx_index, bank, seq, channels=None, drop=False):
+    channels = list(range(NUM_CH)) if channels is None else channels
+    return [ZoomJob(rng, ctx, ctx_index, ch, bank, ch == channels[-1], seq, drop)
+            for ch in channels]
+
+
+async def run_periods(h, periods, gap=0.0, label="periods"):
+    """Send periods back to back, each (column or None, zoom jobs), then check all.
+
+    A period streams its column's reference job, its zoom jobs and then its
+    coarse jobs, so zoom beats meet the batch of the previous column and a
+    zoom-only period follows a column without waiting for it.
+    """
+    start = len(h.out)
+    beats = []
+    for column, zooms in periods:
+        if column is not None:
+            beats += list(column.ref_beats())
+        for zoom in zooms:
+            beats += list(zoom.beats())
+        if column is not None:
+            for ch in range(NUM_CH):
+                beats += list(column.coarse_beats(ch))
+    await h.send(beats, gap)
+
+    total = sum(len(zooms) * ZOOM_PAIRS + (NUM_CH * RANGE_PAIRS if column else 0)
+                for column, zooms in periods)
+    if not await h.wait_output(start + total):
+        h.faults.append(f"{label}: {len(h.out) - start} of {total} output beats")
+        return
+    if not await h.wait_idle():
+        h.faults.append(f"{label}: o_busy stays high after the periods")
+
+    index = start
+    for number, (column, zooms) in enumerate(periods):
+        for zoom in zooms:
+            h.faults += zoom.compare(h.out[index:index + ZOOM_PAIRS], f"{label} period {number}")
+            index += ZOOM_PAIRS
+        if column is not None:
+            result = h.model.column(column.ctx, column.ref_out.lambda_q, column.ref_out.nodata,
+                                    column.channels, drop=column.drop, no_ref=column.no_ref)
+            h.compare(column, result, h.out[index:index + NUM_CH * RANGE_PAIRS],
+                      f"{label} period {number}")
+            index += NUM_CH * RANGE_PAIRS
+
+
+@cocotb.test()
+async def zoom_passthrough(dut):
+    """Zoom jobs between reference and coarse jobs and in zoom-only periods.
+
+    Zoom beats are forwarded with the zoom ambient of their own context, and
+    the weights, detector results and calibration count follow the model of
+    the coarse columns alone.
+    """
+    h = Harness(dut)
+    await h.start()
+    rng = random.Random(41)
+    ctxs = []
+    for index in range(NUM_CTX):
+        ctx, raw = random_ctx(rng)
+        ctx = ctx.copy(xt_adapt=True)
+        raw["xt_adapt"] = 1
+        raw["pre_len_log2"] = [6, 0, 3, 7][index]
+        ctx.pre_len_log2 = min(raw["pre_len_log2"], 6)
+        h.set_ctx(index, {**ctx_fields(ctx), **raw})
+        ctxs.append(ctx)
+
+    # calibration over two columns that carry zoom jobs of other contexts
+    await h.calibrate(2)
+    await run_periods(h, [
+        (make_column(rng, ctxs[0], 0, 0), zoom_jobs(rng, ctxs[1], 1, 0, 60)),
+        (make_column(rng, ctxs[0], 0, 1), zoom_jobs(rng, ctxs[2], 2, 1, 61, [0, 3, 5])),
+    ], label="calibration")
+    h.check_status("after calibration")
+    await h.check_weights("after calibration")
+
+    # a zoom-only period right behind a column, while its batch runs, then a
+    # dropped zoom column and a column without zoom jobs
+    await run_periods(h, [
+        (make_column(rng, ctxs[1], 1, 2), zoom_jobs(rng, ctxs[3], 3, 0, 62)),
+        (None, zoom_jobs(rng, ctxs[0], 0, 1, 63)),
+        (None, zoom_jobs(rng, ctxs[2], 2, 0, 64, [1, 2], drop=True)),
+        (make_column(rng, ctxs[2], 2, 3), []),
+        (make_column(rng, ctxs[3], 3, 4, no_ref=True), zoom_jobs(rng, ctxs[1], 1, 1, 65, [7])),
+    ], gap=0.1, label="tracking")
+    h.check_status("after tracking")
+    await h.check_weights("after tracking")
+
+    # output stalls with zoom jobs on both sides of a column end
+    h.ready_rate = 0.6
+    await run_periods(h, [
+        (make_column(rng, ctxs[0], 0, 5), zoom_jobs(rng, ctxs[3], 3, 0, 66, [0])),
+        (None, zoom_jobs(rng, ctxs[1], 1, 1, 67, [NUM_CH - 1])),
+        (make_column(rng, ctxs[0], 0, 6), zoom_jobs(rng, ctxs[2], 2, 0, 68, [2, 4])),
+    ], gap=0.05, label="stalls")
+    h.check_status("after stalls")
+    await h.check_weights("after stalls")
     h.report()
