@@ -712,7 +712,9 @@ channel's zoom job. The canceller forwards zoom beats without prediction or
 adaptation: with ``A`` from ``A_sum`` and the zoom column's ``pre_len`` as in
 section 6.3, the zoom ambient is ``Az = (A + 4) >> 3`` (one eighth, the zoom
 bin width), the residual is ``e = sat16(lambda - Az)`` (0 for a no-data bin),
-the base is ``Az`` and the double-talk flag is 0.
+the base is ``min(65535, Az)`` and the double-talk flag is 0. Every coarse
+job, dropped or not, replaces the stored ambient sum of its bank and
+channel.
 
 The matched filter correlates each window on its own with the zoom template
 ``tz`` (context field ``tmpl_zoom``),

@@ -345,7 +345,7 @@ package bk_pkg;
   // canceller to matched filter, range pairs only
   typedef struct packed {
     job_t                    job;
-    logic [PAIR_W-1:0]       pair;         // range pair, 0..351
+    logic [PAIR_W-1:0]       pair;         // range pair 0..351, zoom pair 0..47
     lambda_t [1:0]           resid;        // lambda - A - y, Q4.11
     base_t [1:0]             base;         // A + max(0, y), Q5.11
     live_t [1:0]             live;
