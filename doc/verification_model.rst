@@ -174,9 +174,11 @@ Call                                                Result
                                                     and its 48 beats with ``A_sum`` on each
 ``zoom_residual(ch)``, ``zoom_filtered(ch)``        canceller pass and matched filter of the
                                                     zoom job
-``zoom_candidates(ch)``                             the four strongest zoom peaks
+``zoom_candidates(ch)``                             the four strongest zoom peaks, before
+                                                    the duplicate rule
 ``ref_stats()``, ``zoom_no_ref()``, ``t0()``        ``S0``, ``S1``, ``Z``, the flag and ``t0``
-``selected(ch)``                                    the reported candidates in record order
+``selected(ch)``                                    the reported candidates in record order,
+                                                    duplicates dropped and ranked on ``F``
 ``echoes()``                                        decoded ``Echo`` records per channel
 ``beats()``, ``known_beats()``                      record beats of the column, header first,
                                                     or the echo beats of the known channels
@@ -186,13 +188,18 @@ Call                                                Result
 ==================================================  ==========================================
 
 A ``Candidate`` mirrors ``cand_t``: the zoom flag, the position (``s_w + d``
-or ``r``), ``p``, ``q``, ``u``, ``F``, intensity, confidence and the
-saturated flag, with ``centre(hist_start)`` and ``time(hist_start)`` giving
-``te - u`` and ``te``. The module functions ``plan_channel``,
-``interpolate``, ``reference_window``, ``reference_time``, ``walk_index``,
-``sat19`` and ``select`` take plain values, so a unit testbench of the
-planner or the range estimator can use them alone. ``zoom_shot`` and
-``ref_zoom_shot`` are the zoom lanes of ingress.
+or ``r``), ``F`` (field ``f``, also readable as ``mf``), ``p``, ``q``,
+``u``, intensity, confidence and the saturated flag, with
+``centre(hist_start)`` and ``time(hist_start)`` giving ``te - u`` and
+``te``. The walk index of a range is taken from ``f``. ``select`` drops
+every zoom peak whose bin centre time is within 256 of a coarse-only
+echo's (``repeats``), then orders the rest on decreasing ``F``, equal values
+to the smaller bin centre time and then to the zoom peak. The module
+functions ``plan_channel``, ``interpolate``, ``reference_window``,
+``reference_time``, ``walk_index``, ``sat19``, ``repeats`` and ``select``
+take plain values, so a unit testbench of the planner or the range
+estimator can use them alone. ``zoom_shot`` and ``ref_zoom_shot`` are the
+zoom lanes of ingress.
 
 5 Exact predictions
 ===================
@@ -377,7 +384,8 @@ reset context, 128 coarse and 128 zoom shots, a 1 ns pulse with a mean of one
 signal photon per shot, and the reference pulse of the stimulus. The channel
 offset is set to 4,096 (the 256 LSB from the emission to the reference pulse
 at the reset ``REF_START`` and ``HIST_START``), so the range field reads the
-round-trip time. The strongest echo of the channel is the trial's result.
+round-trip time. The first echo of the channel (largest ``F``) is the
+trial's result.
 Channels that offer more than ``G`` events keep the ideal max-min share of
 their engine's pool, which the design reaches only approximately, and the
 dither of the trigger does not change a timestamp. The results of 100 trials
@@ -393,8 +401,10 @@ Condition         Echoes    Coarse-only  Bias      Std       Ambient     Spread
 100 m, 20 Mcps    100       0            -0.07     1.60      1.67 %      7.8 %
 ================  ========  ===========  ========  ========  ==========  ========
 
-Every target is met on the model: bias within 2 cm and spread within 3 cm at
-2 Mcps, bias within 5 cm and a mean ambient within 5 % at 20 Mcps. The
+The walk table is zero in the reset context, so ranking and indexing on
+``F`` leave these figures unchanged. Every target is met on the model: bias
+within 2 cm and spread within 3 cm at 2 Mcps, bias within 5 cm and a mean
+ambient within 5 % at 20 Mcps. The
 per-trial ambient spread at 20 Mcps is near the 8 % that the design review
 expected from the 64-bin gate. The figures measure the specification, not the
 design, and the top-level environment measures the design.
@@ -472,7 +482,6 @@ Second command before the first is taken   It replaces the count.
 ``y`` in the batch                         Not saturated, as written, while
                                            the prediction of the stream is.
 ``d_{c,i}``                                Not saturated (18 bits at most).
-Start of an invalid zoom window            Reported as 0.
 Zoom peak in a bin without data            Never a peak, as in section 6.6,
                                            which tests only data bins.
 ``Z`` used by a zoom column's ``t0``       The ``Z`` that its own coarse
@@ -481,8 +490,21 @@ Zoom peak in a bin without data            Never a peak, as in section 6.6,
                                            reference job of the period of its
                                            zoom jobs writes for the next
                                            column of the bank.
-Empty reference window with ``ref_min``    Not covered (``S0 = 0``), so
-at 0                                       ``t0`` raises ``ValueError``.
+Zoom peaks that the duplicate rule tests   The four that zoom detection
+                                           keeps (section 8.6), because the
+                                           rule works on the job's echoes. A
+                                           duplicate can therefore take the
+                                           place of a weaker peak that would
+                                           otherwise be reported.
+Gap of exactly 256 in the duplicate rule   Dropped (at most 256). A zoom and
+                                           a coarse bin centre differ by an
+                                           odd multiple of 16, so the
+                                           reachable edges are 240 (dropped)
+                                           and 272 (kept).
+Zoom peak and coarse-only echo with equal  Cannot occur, because the zoom
+``F`` and equal bin centre time            peak is then a duplicate. The
+                                           tie-break to the zoom peak is kept
+                                           in ``select`` as written.
 Window beyond 5600 after a split           Only the last windows can pass
                                            5600, because a split never lowers
                                            a start below the previous window's
@@ -533,10 +555,15 @@ apart split at the midpoint, a second split held by the first window, four
 echoes for three windows, echoes in the crosstalk region and near bin 703),
 the zoom lanes and entry offsets at their boundaries, the zoom live-shot
 terms, interpolation rounding and signs against exact fractions, the
-interpolation of a sampled Gaussian against float64, ``t0``, the walk index
-at its edges, ``sat19``, selection order, a column through both passes with
-its records, a zoom pass without shots, dropped and disabled channels, zoom
-admission and a short run of the target study.
+interpolation of a sampled Gaussian against float64, ``t0`` (with an empty
+window at ``ref_min`` 0 setting the no-reference flag), the walk index at its
+edges on ``F`` (up to 23 bits) and its independence from the intensity,
+``sat19``, selection order on ``F`` against the intensity order of unequal
+shot counts, the duplicate rule at 256 and 257 and at the reachable gaps of
+240 and 272 on either side, a duplicate at a window edge in a column, a
+column through both passes with its records, a zoom pass without shots,
+dropped and disabled channels, zoom admission and a short run of the target
+study.
 
 13 Canceller unit testbench
 ===========================

@@ -284,21 +284,41 @@ def test_t0_cases():
     counts[4] = 4
     assert bk.reference_time(ctx.copy(ref_enable=False), zoom.ref_stats(ctx.copy(ref_enable=False),
                                                                        counts, 0)) == 0
+
+    # empty window with ref_min 0: the S0 = 0 term sets the flag
+    loose = ctx.copy(ref_min=0)
+    empty = zoom.ref_stats(loose, np.zeros(32), 488)
+    assert (empty.sum, empty.moment, empty.start, empty.no_ref) == (0, 0, 488, True)
+    assert bk.reference_time(loose, empty) == 0
+    counts[:] = 0
+    counts[31] = 1
+    single = zoom.ref_stats(loose, counts, 0)
+    assert not single.no_ref and bk.reference_time(loose, single) == 16 * 768 + 16 * 63
     with pytest.raises(ValueError):
-        bk.reference_time(ctx.copy(ref_min=0), zoom.ref_stats(ctx.copy(ref_min=0),
-                                                              np.zeros(32), 0))
+        bk.reference_time(loose, zoom.RefStats(0, 0, 0, False))
 
 
 @pytest.mark.parametrize("value, index", [
     (0, 0), (1, 0), (2, 1), (3, 1), (4, 2), (255, 7), (256, 8), (32767, 14), (32768, 15),
-    (65535, 15)])
+    (65535, 15), (65536, 15), ((1 << 22) - 1, 15)])
 def test_walk_index_edges(value, index):
     assert bk.walk_index(value) == index
 
 
-def candidate(zoom_peak, pos, intensity, u=0):
-    return bk.Candidate(zoom=zoom_peak, pos=pos, p=0, q=1, u=u, mf=1, intensity=intensity,
+def candidate(zoom_peak, pos, f, u=0, intensity=None):
+    intensity = f if intensity is None else intensity
+    return bk.Candidate(zoom=zoom_peak, pos=pos, p=0, q=1, u=u, f=f, intensity=intensity,
                         confidence=1, saturated=False)
+
+
+@pytest.mark.parametrize("f, intensity, index", [
+    (1, 65535, 0), (2, 0, 1), (255, 1, 7), (256, 1, 8), (32767, 65535, 14), (32768, 1, 15),
+    ((1 << 22) - 1, 16, 15)])
+def test_walk_index_follows_f(f, intensity, index):
+    ctx = bk.Context.reset()
+    ctx.walk = tuple(1000 * n + 1 for n in range(16))
+    cand = candidate(True, 802, f, intensity=intensity)
+    assert zoom.echo_range(ctx, 0, cand, 0) == cand.time(512) - 1000 * index - 1
 
 
 def test_range_walk_offset_and_sat19():
@@ -324,11 +344,55 @@ def test_range_walk_offset_and_sat19():
 
 
 def test_selection_order():
-    items = [candidate(False, 100, 9), candidate(True, 900, 9), candidate(True, 300, 4),
+    # zoom peak 100 (centre 3216) is 13 zoom bins before coarse-only 14 (centre 3712)
+    items = [candidate(False, 14, 9), candidate(True, 900, 9), candidate(True, 300, 4),
              candidate(False, 20, 12), candidate(True, 100, 9), candidate(False, 2, 3)]
     chosen = bk.select(items, 512)
-    assert [(c.zoom, c.pos, c.intensity) for c in chosen] == \
-        [(False, 20, 12), (True, 100, 9), (False, 100, 9), (True, 900, 9)]
+    assert [(c.zoom, c.pos, c.f) for c in chosen] == \
+        [(False, 20, 12), (True, 100, 9), (False, 14, 9), (True, 900, 9)]
+
+
+def test_selection_ranks_on_f_not_intensity():
+    # 128 coarse and 16 zoom shots: the zoom intensities are an eighth of the coarse ones
+    items = [candidate(False, 40, 3000, intensity=(128 * 3000) >> 11),
+             candidate(True, 1200, 4000, intensity=(16 * 4000) >> 11),
+             candidate(False, 90, 1000, intensity=(128 * 1000) >> 11),
+             candidate(True, 2000, 2000, intensity=(16 * 2000) >> 11),
+             candidate(True, 2400, 500, intensity=(16 * 500) >> 11)]
+    by_intensity = sorted(items, key=lambda c: -c.intensity)
+    assert [c.pos for c in by_intensity[:4]] == [40, 90, 1200, 2000]
+    assert [c.pos for c in bk.select(items, 512)] == [1200, 40, 2000, 90]
+
+
+def test_selection_equal_f_to_the_earlier_centre():
+    items = [candidate(True, 2000, 7), candidate(False, 200, 7), candidate(True, 1000, 7)]
+    assert [(c.zoom, c.pos) for c in bk.select(items, 0)] == \
+        [(True, 1000), (False, 200), (True, 2000)]
+
+
+def test_duplicate_gap():
+    coarse = 16 * 512 + 16384 + 256 * 100 + 128
+    assert zoom.repeats(coarse + 256, coarse) and zoom.repeats(coarse - 256, coarse)
+    assert not zoom.repeats(coarse + 257, coarse) and not zoom.repeats(coarse - 257, coarse)
+    assert zoom.repeats(coarse, coarse)
+
+
+@pytest.mark.parametrize("pos, gap, dropped", [
+    (795, -272, False), (796, -240, True), (803, -16, True), (804, 16, True), (811, 240, True),
+    (812, 272, False)])
+def test_duplicate_zoom_peak(pos, gap, dropped):
+    # the gap between a zoom and a coarse bin centre is an odd multiple of 16,
+    # so 240 and 272 are the reachable edges of the 256 rule
+    coarse, peak = candidate(False, 100, 5), candidate(True, pos, 50)
+    assert peak.centre(512) - coarse.centre(512) == gap
+    chosen = bk.select([coarse, peak, candidate(True, 2000, 40)], 512)
+    expect = [(True, 2000), (False, 100)] if dropped else [(True, pos), (True, 2000), (False, 100)]
+    assert [(c.zoom, c.pos) for c in chosen] == expect
+
+
+def test_duplicate_needs_a_coarse_only_echo():
+    peaks = [candidate(True, 800, 50), candidate(True, 801, 40)]
+    assert [c.pos for c in bk.select(peaks, 512)] == [800, 801]
 
 
 # =============================================================================
@@ -397,7 +461,7 @@ def test_column_records():
     assert echoes[0][0].range == zoom_time - t0 and not echoes[0][0].coarse_only
     near = echoes[1][0]
     assert near.coarse_only and near.range == 16 * 512 + 16384 + 256 * 5 + 128 - t0
-    # both echoes of channel 2 have the same intensity, the nearer one comes first
+    # both echoes of channel 2 have the same F, the nearer one comes first
     assert [(r.index, r.coarse_only) for r in echoes[2]] == [(0, True), (1, False)]
 
     beats = model.beats()
@@ -414,7 +478,8 @@ def test_column_offset_and_walk():
     ctx.walk = tuple(range(16))
     plain = two_pass_column().echoes()[0][0]
     moved = two_pass_column(ctx=ctx).echoes()[0][0]
-    assert moved.range == plain.range - 4096 - bk.walk_index(plain.intensity)
+    f = two_pass_column().selected(0)[0].f
+    assert moved.range == plain.range - 4096 - bk.walk_index(f)
 
 
 def test_column_without_zoom_shots():
@@ -480,3 +545,36 @@ def test_target_study_runs():
     ranges = np.array(result.ranges)
     assert not np.isnan(ranges).any() and not any(result.coarse_only)
     assert np.abs(ranges - 100.0).max() < 0.10
+
+
+def test_column_duplicate_at_window_edge():
+    # echoes at range bins 100, 103 and 106 get windows 784, 816 and 848, and
+    # bin 106 (centre 852) is not more than 1 ns inside its window
+    ctx = bk.Context.reset().copy(shots_coarse=16, shots_zoom=16, k=0x20, dead_time=0)
+    model = bk.ColumnModel(ctx)
+    cycle = 0
+
+    def events(shot):
+        stamps = [1536 + 2 * pos for pos in (804, 828, 852, 876)]
+        stamps = stamps if shot % 2 == 0 else stamps[:3]
+        return {0: [(cycle + 10 + 4 * n, stamp) for n, stamp in enumerate(stamps)]}
+
+    for shot in range(16):
+        model.add_shot(events(shot), [(cycle + 5, REF)])
+        cycle += 112
+    model.cancel(bk.Canceller(ctx.num_ch))
+    assert model.zoom_plan().windows[0] == [(True, 784), (True, 816), (True, 848)]
+    assert [c.pos for c in model.echo_list(0)] == [106]
+    for shot in range(16):
+        model.add_zoom_shot(events(shot), [(cycle + 5, REF)])
+        cycle += 112
+
+    peaks = model.zoom_candidates(0)
+    coarse = model.echo_list(0)[0]
+    assert [c.pos for c in peaks] == [803, 827, 851, 875]
+    assert peaks[2].centre(512) - coarse.centre(512) == -16
+    chosen = model.selected(0)
+    assert [(c.zoom, c.pos) for c in chosen] == [(True, 803), (True, 827), (False, 106),
+                                                 (True, 875)]
+    records = model.echoes()[0]
+    assert [r.coarse_only for r in records] == [False, False, True, False]

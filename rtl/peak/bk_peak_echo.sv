@@ -188,7 +188,7 @@ module bk_peak_echo
       cur_p_r   <= pick.p;
       cur_q_r   <= pick.q;
       cur_sat_r <= pick.sat;
-      cur_f_r   <= CAND_F_W'(pick.f);
+      cur_f_r   <= pick.f;
       product_r <= PROD_W'(job_r.shots) * PROD_W'(pick.f);
     end
   end

@@ -23,6 +23,7 @@ PRE_UNITS     = 16384   # 64 pre-pulse bins in 1/16 LSB
 RANGE_MIN     = -(1 << 18)
 RANGE_MAX     = (1 << 18) - 1
 WALK_LAST     = 15
+DUPLICATE_GAP = 256     # 8 zoom bins in 1/16 LSB
 
 
 # =============================================================================
@@ -120,20 +121,26 @@ def interpolate(centre, before, after, gain):
 class Candidate:
     """One echo before selection (cand_t), zoom peak or coarse-only echo.
 
-    pos is s_w + d for a zoom peak and the range bin r for a coarse-only echo.
+    pos is s_w + d for a zoom peak and the range bin r for a coarse-only echo,
+    f the filter output of the peak bin (Q12.11 per shot).
     """
     zoom:        bool
     pos:         int
     p:           int
     q:           int
     u:           int
-    mf:          int
+    f:           int
     intensity:   int
     confidence:  int
     saturated:   bool
     window:      int = -1
     bin:         int = -1
     double_talk: bool = False
+
+    @property
+    def mf(self):
+        """F under its earlier name."""
+        return self.f
 
     def centre(self, hist_start):
         """te - u, the bin centre time in 1/16 LSB from the trigger after skew removal."""
@@ -160,7 +167,7 @@ def coarse_candidate(echo, filtered, double_talk=False):
     before = neighbour(filtered.mf, data, r - 1, 0, RANGE_BINS - 1)
     after = neighbour(filtered.mf, data, r + 1, 0, RANGE_BINS - 1)
     p, q, u = interpolate(echo.mf, before, after, GAIN_COARSE)
-    return Candidate(zoom=False, pos=r, p=p, q=q, u=u, mf=echo.mf, intensity=echo.intensity,
+    return Candidate(zoom=False, pos=r, p=p, q=q, u=u, f=echo.mf, intensity=echo.intensity,
                      confidence=echo.confidence, saturated=echo.saturated, bin=r,
                      double_talk=double_talk)
 
@@ -277,7 +284,7 @@ def zoom_candidates(ctx, filtered, windows, double_talk=False):
         live = int(filtered.live[base + d])
         amb = int(filtered.base[base + d])
         result.append(Candidate(
-            zoom=True, pos=windows[w][1] + d, p=p, q=q, u=u, mf=value,
+            zoom=True, pos=windows[w][1] + d, p=p, q=q, u=u, f=value,
             intensity=intensity(ctx.shots_zoom, value),
             confidence=confidence(ctx.k, value, amb, live, filtered.energy, filtered.tap_max),
             saturated=bool(filtered.sat[base + d]), window=w, bin=d, double_talk=double_talk))
@@ -302,26 +309,21 @@ def ref_stats(ctx, ref_zoom, ref_start):
     counts = np.asarray(ref_zoom, dtype=np.int64)[:REF_ZOOM_BINS]
     total = int(counts.sum())
     moment = int((counts * (2 * np.arange(REF_ZOOM_BINS) + 1)).sum())
-    no_ref = (not ctx.ref_enable) or int(counts.max()) < ctx.ref_min
+    no_ref = (not ctx.ref_enable) or int(counts.max()) < ctx.ref_min or total == 0
     return RefStats(total, moment, ref_start, no_ref)
 
 
 def reference_time(ctx, stats):
-    """t0 in 1/16 LSB, 0 when the no-reference flag is set.
-
-    With ref_min at 0 an empty window passes the flag test and leaves
-    S0 = 0, which the specification does not cover, so that raises
-    ValueError.
-    """
+    """t0 in 1/16 LSB, 0 when the no-reference flag is set."""
     if stats.no_ref:
         return 0
     if stats.sum == 0:
-        raise ValueError("reference window empty with the no-reference flag clear")
+        raise ValueError("empty reference window without the no-reference flag")
     return 16 * (ctx.ref_start + stats.start) + (32 * stats.moment + stats.sum) // (2 * stats.sum)
 
 
 def walk_index(value):
-    """Position of the highest set bit of the intensity, 0 for 0 and 1, at most 15."""
+    """Position of the highest set bit of F, 0 for 0 and 1, at most 15."""
     return min(WALK_LAST, max(0, int(value).bit_length() - 1))
 
 
@@ -333,16 +335,31 @@ def sat19(value):
 def echo_range(ctx, ch, cand, t0):
     """range = sat19(te - t0 - offset - walk[i])."""
     te = cand.time(ctx.hist_start)
-    return sat19(te - t0 - ctx.chan[ch].offset - ctx.walk[walk_index(cand.intensity)])
+    return sat19(te - t0 - ctx.chan[ch].offset - ctx.walk[walk_index(cand.f)])
+
+
+def repeats(zoom_centre, coarse_centre):
+    """Bin centre times at most 256 apart."""
+    return abs(int(zoom_centre) - int(coarse_centre)) <= DUPLICATE_GAP
+
+
+def is_duplicate(cand, coarse_only, hist_start):
+    """A zoom peak that repeats one of the coarse-only echoes."""
+    if not cand.zoom:
+        return False
+    centre = cand.centre(hist_start)
+    return any(repeats(centre, other.centre(hist_start)) for other in coarse_only)
 
 
 def select(candidates, hist_start):
-    """The four reported candidates in record order.
+    """The four reported candidates of one channel in record order.
 
-    Largest intensity first, equal intensities to the smaller bin centre
-    time and then to the zoom peak.
+    Zoom peaks that repeat a coarse-only echo are dropped first. Then the
+    largest F goes first, equal values to the smaller bin centre time and
+    then to the zoom peak.
     """
-    ordered = sorted(candidates, key=lambda c: (-c.intensity, c.centre(hist_start),
-                                                0 if c.zoom else 1))
+    coarse_only = [cand for cand in candidates if not cand.zoom]
+    kept = [cand for cand in candidates if not is_duplicate(cand, coarse_only, hist_start)]
+    ordered = sorted(kept, key=lambda c: (-c.f, c.centre(hist_start), 0 if c.zoom else 1))
     return ordered[:ECHOES_MAX]
 
