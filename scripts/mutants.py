@@ -36,6 +36,7 @@ UNITS = {
     "seq":     {"dir": "seq",     "share": 2, "test": "dv/unit/seq/test_shot_seq.py"},
     "dsp":     {"dir": "dsp",     "share": 2, "test": "dv/unit/dsp/test_dsp_sched.py"},
     "peak":    {"dir": "peak",    "share": 2, "test": "dv/unit/peak/test_peak.py"},
+    "range":   {"dir": "range",   "share": 2, "test": "dv/unit/range/test_range.py"},
     # the DMA files belong to the host-attached top, which the host unit
     # testbench does not build
     "host":    {"dir": "host",    "share": 3, "test": "dv/unit/host/test_host.py",
@@ -46,7 +47,7 @@ UNITS = {
 
 # Units whose rows run in CI; a unit joins once its own tests pass
 ACTIVE = ["admit", "hist", "pileup", "ingress", "seq", "dsp", "peak", "host", "mac",
-          "xtalk"]
+          "xtalk", "range"]
 
 CONTROL_NAMES = re.compile(
     r"\b\w*(valid|ready|state|enable|pending|done|start|last|full|empty|"
