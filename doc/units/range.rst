@@ -79,7 +79,10 @@ last job end of a period   (coarse or reference job) a record of the period
 
 Each candidate starts a division with numerator ``2 G |p| + q`` and
 denominator ``2 q``, with ``G = 16`` in a zoom job and ``G = 128`` in a
-coarse job. The 8-bit quotient is negated when ``p < 0``. A division takes
+coarse job. The 8-bit quotient is negated when ``p < 0``. The bin centre
+time ``te - u`` (``16 hist_start + 16384 + 32 pos + 16`` or
+``16 hist_start + 16384 + 256 r + 128``, 18 bits) is formed when the
+candidate is taken, with ``hist_start`` of the job's context. A division takes
 nine cycles and one more to collect, so each divider takes a new candidate
 every eleven cycles. The two dividers are started alternately, and because
 their latency is equal the results return in item order.
@@ -88,9 +91,9 @@ their latency is equal the results return in item order.
 --------------
 
 The echo lists hold, per bank and channel, up to four coarse-only echoes as
-range bin, ``u``, intensity, confidence and saturated flag. They are stored
-in one ``bk_ram_1p`` of ``2 x NUM_CH x 4`` words of 44 bits (256 words at 32
-channels, one 512 x 64 macro). The entry count and the double-talk flag of
+bin centre time, ``u``, ``F``, intensity, confidence and saturated flag. They
+are stored in one ``bk_ram_1p`` of ``2 x NUM_CH x 4`` words of 75 bits (256
+words at 32 channels). The entry count and the double-talk flag of
 each list are flops, written at the coarse job end. A dropped coarse job
 leaves a count of zero. The emitter's reads have the port first, and a
 coarse echo waits while they run, so a zoom job always reads the list as it
@@ -113,16 +116,21 @@ been emitted, for a dropped column as well.
 2.5 Selection and range
 -----------------------
 
-A zoom job has up to four zoom peaks and four listed echoes. Every pair is
-compared in one cycle (larger intensity, then earlier bin centre, then the
-zoom peak), the ranks are counted in the next, and the four best leave in
-rank order. For each the output pipeline forms
+A zoom job has up to four zoom peaks and four listed echoes. While the
+emitter waits for the reference time, each zoom peak is compared with every
+listed echo, and a peak whose bin centre time lies within 256 of a listed
+one (``|difference| <= 256``) is removed. Bin centre times are multiples of
+16, so with one context per column the closest kept and removed distances
+are 272 and 240. The remaining candidates are compared pairwise in one cycle
+(larger ``F``, then earlier bin centre, then the zoom peak), the ranks are
+counted in the next, and the four best leave in rank order. For each the
+output pipeline forms
 
-``range = sat19(16 hist_start + 16384 - t0 - offset + c + u - walk[i])``,
+``range = sat19(te - t0 - offset - walk[i])``,
 
-where ``c`` is the bin centre (``32 pos + 16`` or ``256 r + 128``) and ``i``
-the highest set bit of the intensity. The sum is 21 bits wide, so it cannot
-wrap before the clamp.
+where ``i`` is the highest set bit of ``F`` (0 for 0 and 1), limited to 15.
+The sum is 21 bits wide, so it cannot wrap before the clamp. The reported
+intensity is the one found by the peak detector.
 
 2.6 Records and period done
 ---------------------------
@@ -181,6 +189,8 @@ Assertion                      Checks
 ``a_zoom_before_coarse``       no zoom job after a coarse job in a period
 ``a_cand_terms``               ``q > 0`` and ``|p| <= q``
 ``a_cand_kind``                the candidate's zoom flag matches its job
+``a_cand_pos``                 the position lies in the range bins or the
+                               zoom windows
 ``a_t0_no_overflow``           reference sums never arrive to a full queue
 ``a_t0_pop_full``              a column never ends with an empty queue
 ``a_t0_moment``                ``S1 <= 63 S0``, so the fraction fits
@@ -191,6 +201,7 @@ Assertion                      Checks
 ``a_echo_limit``               at most 128 echo records per column
 ``a_no_echo_on_drop``          no echo record for a dropped job
 ``a_selected_echo``            a reported echo is valid and within ``G``
+``a_f_order``                  the echoes of a job leave in decreasing ``F``
 =============================  ==============================================
 
 6 Verification
@@ -209,8 +220,13 @@ Test                    Content
                         gains, widest operands
 ``t0_cases``            ``S0 = 0``, no-reference, largest sums and starts
 ``sat19_ends``          ranges clamped at both ends
-``walk_edges``          intensities 0, 1, 2, 3, 32767, 32768 and 65535
-``ordering_ties``       equal intensities, zoom peaks and listed echoes
+``walk_edges``          ``F`` of 0, 1, 2, 3, 32767, 32768, 65535 and
+                        ``2^23 - 1``, intensities unrelated to ``F``
+``rank_by_f``           ranking on ``F`` with intensities in the opposite order
+``ordering_ties``       equal ``F``, zoom peaks and listed echoes
+``repeat_window``       zoom peaks at 240 and 256 from a listed echo removed,
+                        at 272 and 288 kept, both signs, ``u`` across the
+                        limit
 ``more_than_four``      eight candidates per channel, four reported
 ``dropped_columns``     dropped zoom column and dropped coarse job
 ``per_done_periods``    coarse-only and zoom-only periods

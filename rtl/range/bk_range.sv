@@ -75,6 +75,8 @@ module bk_range
   logic                                    take_r;
   logic                                    take;
   logic                                    cand_zoom;
+  logic     [    KEY_W-1:0]                cand_centre;
+  logic     [    KEY_W-1:0]                cand_key;
 
   // u = floor((2 G |p| + q) / (2 q)), G = 16 for zoom and 128 for coarse
   assign cand_zoom = (i_item.job.kind == JOB_ZOOM);
@@ -82,6 +84,11 @@ module bk_range
   assign div_num   = cand_zoom ? (DIV_NUM_W'(p_mag) << G_ZOOM_LOG) + DIV_NUM_W'(i_item.cand.q)
                                : (DIV_NUM_W'(p_mag) << G_COARSE_LOG) + DIV_NUM_W'(i_item.cand.q);
   assign div_den = {i_item.cand.q, 1'b0};
+
+  // bin centre from the trigger, with HIST_START of the job's context
+  assign cand_centre = cand_zoom ? {i_item.cand.pos, 5'(ZOOM_CENTRE)}
+                                 : {i_item.cand.pos[CBIN_W-1:0], 8'(COARSE_CENTRE)};
+  assign cand_key = KEY_W'({i_ctx[i_item.job.ctx].hist_start, 4'd0}) + KEY_W'(PRE_TIME) + cand_centre;
 
   for (genvar k = 0; k < DIVIDERS; k++) begin : g_div
     assign div_start[k] = accept_cand && (issue_r == k[0]);
@@ -108,7 +115,8 @@ module bk_range
         pending_r[k].bank       <= i_item.job.bank;
         pending_r[k].ch         <= i_item.job.ch;
         pending_r[k].negative   <= i_item.cand.p[INTERP_P_W-1];
-        pending_r[k].pos        <= i_item.cand.pos;
+        pending_r[k].key        <= cand_key;
+        pending_r[k].f          <= i_item.cand.f;
         pending_r[k].intensity  <= i_item.cand.intensity;
         pending_r[k].confidence <= i_item.cand.confidence;
         pending_r[k].sat        <= i_item.cand.sat;
@@ -149,37 +157,46 @@ module bk_range
   // Collector
   // ==========================================================================
 
-  pending_t                                           result;
-  logic                                               result_coarse;
-  logic                                               list_read;
-  logic     [LIST_ADDR_W-1:0]                         read_addr;
-  logic     [     FILL_W-1:0]                         fill_r;
-  echo_t    [     ECHOES-1:0]                         zoom_r;
-  logic     [            1:0][NUM_CH-1:0][FILL_W-1:0] list_count_r;
-  logic     [            1:0][NUM_CH-1:0]             double_talk_r;
-  logic                                               emit_idle;
-  logic                                               emit_quiet;
-  logic                                               emit_load;
-  logic                                               end_zoom;
-  logic                                               end_other_last;
-  logic                                               list_write;
-  logic                                               per_done_r;
+  pending_t                                              result;
+  logic                                                  result_coarse;
+  logic                                                  list_read;
+  logic        [LIST_ADDR_W-1:0]                         read_addr;
+  logic        [     FILL_W-1:0]                         fill_r;
+  echo_t       [     ECHOES-1:0]                         zoom_r;
+  logic        [            1:0][NUM_CH-1:0][FILL_W-1:0] list_count_r;
+  logic        [            1:0][NUM_CH-1:0]             double_talk_r;
+  logic                                                  emit_idle;
+  logic                                                  emit_quiet;
+  logic                                                  emit_load;
+  logic                                                  end_zoom;
+  logic                                                  end_other_last;
+  logic                                                  list_write;
+  logic                                                  per_done_r;
+  list_entry_t                                           entry;
 
-  assign result         = pending_r[take_r];
-  assign result_coarse  = !result.zoom;
+  assign result           = pending_r[take_r];
+  assign result_coarse    = !result.zoom;
+
+  // interpolated echo
+  assign entry.key        = result.key;
+  assign entry.u          = sub_bin(result.negative, result_quo_r[take_r]);
+  assign entry.f          = result.f;
+  assign entry.intensity  = result.intensity;
+  assign entry.confidence = result.confidence;
+  assign entry.sat        = result.sat;
 
   // The echo list port serves the emitter's reads first, and a coarse echo
   // waits for it.
-  assign take           = result_valid_r[take_r] && !(result_coarse && list_read);
-  assign list_write     = take && result_coarse && (fill_r < FILL_W'(ECHOES));
+  assign take             = result_valid_r[take_r] && !(result_coarse && list_read);
+  assign list_write       = take && result_coarse && (fill_r < FILL_W'(ECHOES));
 
   // A zoom job end needs a free emitter. The end of the period's last other
   // job also waits until every record before it has left, so the period is
   // closed only after its records.
-  assign end_zoom       = (i_item.job.kind == JOB_ZOOM);
-  assign end_other_last = !end_zoom && i_item.job.per_last;
-  assign end_ok         = end_zoom ? emit_idle : (!end_other_last || emit_quiet);
-  assign emit_load      = accept_end && end_zoom;
+  assign end_zoom         = (i_item.job.kind == JOB_ZOOM);
+  assign end_other_last   = !end_zoom && i_item.job.per_last;
+  assign end_ok           = end_zoom ? emit_idle : (!end_other_last || emit_quiet);
+  assign emit_load        = accept_end && end_zoom;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,14 +222,7 @@ module bk_range
 
   always_ff @(posedge i_clk) begin
     if (take && result.zoom && (fill_r < FILL_W'(ECHOES))) begin
-      zoom_r[SLOT_W'(fill_r)] <= zoom_echo(
-          result.pos,
-          result.negative,
-          result_quo_r[take_r],
-          result.intensity,
-          result.confidence,
-          result.sat
-      );
+      zoom_r[SLOT_W'(fill_r)] <= to_echo(entry, 1'b1, 1'b1);
     end
     if (!i_rst_n || accept_end) begin
       for (int e = 0; e < ECHOES; e++) begin
@@ -225,22 +235,11 @@ module bk_range
   // Echo lists
   // ==========================================================================
 
-  list_entry_t                   list_wdata;
   list_entry_t                   list_rdata;
   logic        [LIST_ADDR_W-1:0] list_addr;
   logic                          list_en;
-  logic        [  DIV_QUO_W-1:0] coarse_quo;
-  logic signed [        U_W-1:0] coarse_u;
 
-  assign coarse_quo = result_quo_r[take_r];
-  assign coarse_u = result.negative ? -signed'(U_W'(coarse_quo)) : signed'(U_W'(coarse_quo));
-  assign list_wdata.bin = CBIN_W'(result.pos);
-  assign list_wdata.u = coarse_u;
-  assign list_wdata.intensity = result.intensity;
-  assign list_wdata.confidence = result.confidence;
-  assign list_wdata.sat = result.sat;
-
-  assign list_en = list_read || list_write;
+  assign list_en   = list_read || list_write;
   assign list_addr = list_read ? read_addr : {result.bank, result.ch[CHAN_W-1:0], SLOT_W'(fill_r)};
 
   bk_ram_1p #(
@@ -251,7 +250,7 @@ module bk_range
       .i_en   (list_en),
       .i_we   (list_write),
       .i_addr (list_addr),
-      .i_wdata(list_wdata),
+      .i_wdata(entry),
       .o_rdata(list_rdata)
   );
 
@@ -436,6 +435,11 @@ module bk_range
   a_cand_terms :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_item_valid && item_cand |-> (i_item.cand.q != '0) && (DIV_DEN_W'(p_mag) <= DIV_DEN_W'(i_item.cand.q)));
+
+  a_cand_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_item_valid && item_cand
+      |-> (int'(i_item.cand.pos) <= (cand_zoom ? ZOOM_POS_MAX : RANGE_BINS - 1)));
 
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

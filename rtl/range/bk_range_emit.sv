@@ -96,7 +96,7 @@ module bk_range_emit
       double_talk_r      <= i_double_talk;
       offset_r           <= i_offset;
     end else if ((state_r == ST_READ) && (read_step_r != '0)) begin
-      cand_r[ECHOES+int'(list_slot)] <= list_echo(i_list_data, list_valid);
+      cand_r[ECHOES+int'(list_slot)] <= to_echo(i_list_data, list_valid, 1'b0);
     end
   end
 
@@ -124,22 +124,50 @@ module bk_range_emit
   logic            t0_wait;
   logic [T0_W-1:0] t0_coarse;
   logic [T0_W-1:0] t0_value;
-  logic [     9:0] hist_start;
 
   // Only the first job of a kept column takes the queue head, and later jobs
   // of the column reuse it.
-  assign t0_needed  = job_r.col_first && !job_r.drop;
-  assign t0_wait    = t0_needed && !i_t0_ready;
-  assign t0_coarse  = T0_W'({i_ctx[job_r.ctx].ref_start, 4'd0}) + T0_W'({i_t0_start, 4'd0});
-  assign t0_value   = i_t0_zero ? '0 : t0_coarse + T0_W'(i_t0_frac);
-  assign hist_start = i_ctx[job_r.ctx].hist_start;
+  assign t0_needed = job_r.col_first && !job_r.drop;
+  assign t0_wait   = t0_needed && !i_t0_ready;
+  assign t0_coarse = T0_W'({i_ctx[job_r.ctx].ref_start, 4'd0}) + T0_W'({i_t0_start, 4'd0});
+  assign t0_value  = i_t0_zero ? '0 : t0_coarse + T0_W'(i_t0_frac);
 
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_T0) && t0_needed && i_t0_ready) begin
       t0_col_r <= t0_value;
     end
     if (state_r == ST_BASE) begin
-      base_r <= SUM_W'({hist_start, 4'd0}) + SUM_W'(PRE_TIME) - SUM_W'(t0_col_r) - SUM_W'(offset_r);
+      base_r <= -SUM_W'(t0_col_r) - SUM_W'(offset_r);
+    end
+  end
+
+  // ==========================================================================
+  // Repeated zoom peaks
+  // ==========================================================================
+
+  // A zoom peak within NEAR of a listed echo's bin centre is the same target
+  // seen from the coarse pass and is not reported. The list is complete in
+  // every cycle of ST_T0.
+  logic        [ECHOES-1:0] repeat_peak;
+  logic        [ECHOES-1:0] repeat_r;
+  logic signed [   KEY_W:0] key_gap;
+
+  always_comb begin
+    repeat_peak = '0;
+    key_gap     = '0;
+    for (int z = 0; z < ECHOES; z++) begin
+      for (int l = ECHOES; l < CANDS; l++) begin
+        key_gap = signed'({1'b0, cand_r[z].key}) - signed'({1'b0, cand_r[l].key});
+        if (cand_r[l].valid && (key_gap >= -(KEY_W + 1)'(NEAR)) && (key_gap <= (KEY_W + 1)'(NEAR))) begin
+          repeat_peak[z] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_T0) begin
+      repeat_r <= repeat_peak;
     end
   end
 
@@ -147,9 +175,9 @@ module bk_range_emit
   // Ranking
   // ==========================================================================
 
-  // Candidate i beats j on a larger intensity, then on the earlier bin
-  // centre, then as a zoom peak, and finally on the lower index so that every
-  // rank is distinct.
+  // Candidate i beats j on a larger F, then on the earlier bin centre, then
+  // as a zoom peak, and finally on the lower index so that every rank is
+  // distinct.
   logic [CANDS-1:0][ CANDS-1:0] beats;
   logic [CANDS-1:0][ CANDS-1:0] beats_r;
   logic [CANDS-1:0][RANK_W-1:0] rank;
@@ -159,11 +187,19 @@ module bk_range_emit
   always_comb begin
     for (int i = 0; i < CANDS; i++) begin
       valid[i] = cand_r[i].valid;
+    end
+    for (int z = 0; z < ECHOES; z++) begin
+      valid[z] = cand_r[z].valid && !repeat_r[z];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < CANDS; i++) begin
       for (int j = 0; j < CANDS; j++) begin
         if (i == j) begin
           beats[i][j] = 1'b0;
-        end else if (cand_r[i].intensity != cand_r[j].intensity) begin
-          beats[i][j] = cand_r[i].intensity > cand_r[j].intensity;
+        end else if (cand_r[i].f != cand_r[j].f) begin
+          beats[i][j] = cand_r[i].f > cand_r[j].f;
         end else if (cand_r[i].key != cand_r[j].key) begin
           beats[i][j] = cand_r[i].key < cand_r[j].key;
         end else if (cand_r[i].zoom != cand_r[j].zoom) begin
@@ -508,6 +544,19 @@ module bk_range_emit
       sel_valid_r && (sel_kind_r == SLOT_ECHO)
       |-> sel_echo_r.valid && (sel_echo_r.arrival + KEY_W'(COARSE_CENTRE) >= sel_echo_r.key)
           && (sel_echo_r.arrival <= sel_echo_r.key + KEY_W'(COARSE_CENTRE)));
+
+  // reported echoes of a job leave in decreasing F
+  logic [F_W-1:0] last_f_r;
+
+  always_ff @(posedge i_clk) begin
+    if (sel_valid_r && (sel_kind_r == SLOT_ECHO)) begin
+      last_f_r <= sel_echo_r.f;
+    end
+  end
+
+  a_f_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_valid_r && (sel_kind_r == SLOT_ECHO) && (sel_index_r != '0) |-> (sel_echo_r.f <= last_f_r));
 
   a_steps_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,12 +19,14 @@ package bk_range_pkg;
   localparam int CANDS       = 2 * ECHOES;  // zoom peaks and listed echoes
   localparam int CAND_IDX_W  = 3;
   localparam int RANK_W      = 3;
-  localparam int KEY_W       = 18;  // bin centre, 1/16 LSB after 16 HIST_START + 16384
+  localparam int KEY_W       = 18;  // bin centre, 1/16 LSB from the trigger
+  localparam int NEAR        = 256; // zoom peak repeats a listed echo
   localparam int U_W         = 9;   // sub-bin offset, -128 to 128
   localparam int WALK_IDX_W  = 4;
   localparam int T0_W        = 20;  // 1/16 LSB
   localparam int SUM_W       = 21;  // signed range before saturation
   localparam int INTENSITY_W = 16;
+  localparam int F_W         = CAND_F_W;
   localparam int CONF_W      = 8;
 
   // interpolation divider, quotient at most G = 128
@@ -40,9 +42,10 @@ package bk_range_pkg;
   localparam int T0_DEN_W    = 19;
   localparam int T0_QUO_W    = 10;
 
-  localparam int PRE_TIME    = 16 * 16 * PRE_BINS;  // 16384
-  localparam int ZOOM_CENTRE = 16;
+  localparam int PRE_TIME      = 16 * 16 * PRE_BINS;  // 16384
+  localparam int ZOOM_CENTRE   = 16;
   localparam int COARSE_CENTRE = 128;
+  localparam int ZOOM_POS_MAX  = ZPOS_MAX + ZOOM_BINS - 1;
 
   localparam int RANGE_MAX   = (1 << (RANGE_W - 1)) - 1;
   localparam int RANGE_MIN   = -(1 << (RANGE_W - 1));
@@ -55,8 +58,9 @@ package bk_range_pkg;
 
   // a coarse-only echo in the echo list
   typedef struct packed {
-    logic [CBIN_W-1:0]      bin;
+    logic [KEY_W-1:0]       key;         // bin centre
     logic signed [U_W-1:0]  u;
+    logic [F_W-1:0]         f;
     logic [INTENSITY_W-1:0] intensity;
     logic [CONF_W-1:0]      confidence;
     logic                   sat;
@@ -68,6 +72,7 @@ package bk_range_pkg;
     logic                   zoom;
     logic [KEY_W-1:0]       key;         // bin centre
     logic [KEY_W-1:0]       arrival;     // bin centre plus u
+    logic [F_W-1:0]         f;
     logic [INTENSITY_W-1:0] intensity;
     logic [CONF_W-1:0]      confidence;
     logic                   sat;
@@ -80,7 +85,8 @@ package bk_range_pkg;
     logic                   bank;
     logic [CH_W-1:0]        ch;
     logic                   negative;
-    logic [ZPOS_W-1:0]      pos;
+    logic [KEY_W-1:0]       key;
+    logic [F_W-1:0]         f;
     logic [INTENSITY_W-1:0] intensity;
     logic [CONF_W-1:0]      confidence;
     logic                   sat;
@@ -90,48 +96,39 @@ package bk_range_pkg;
   // Functions
   // ==========================================================================
 
-  // highest set bit, 0 for intensities 0 and 1
-  function automatic logic [WALK_IDX_W-1:0] walk_index(input logic [INTENSITY_W-1:0] intensity);
+  // highest set bit of F, 0 for F of 0 and 1, at most 15
+  function automatic logic [WALK_IDX_W-1:0] walk_index(input logic [F_W-1:0] f);
     logic [WALK_IDX_W-1:0] index;
     index = '0;
-    for (int b = 1; b < INTENSITY_W; b++) begin
-      if (intensity[b]) begin
+    for (int b = 1; b < WALK_ENTRIES - 1; b++) begin
+      if (f[b]) begin
         index = WALK_IDX_W'(b);
       end
+    end
+    if (|f[F_W-1:WALK_ENTRIES-1]) begin
+      index = WALK_IDX_W'(WALK_ENTRIES - 1);
     end
     return index;
   endfunction
 
-  // bin centre and echo time of a zoom peak
-  function automatic echo_t zoom_echo(input logic [ZPOS_W-1:0] pos, input logic negative,
-                                      input logic [DIV_QUO_W-1:0] quo,
-                                      input logic [INTENSITY_W-1:0] intensity,
-                                      input logic [CONF_W-1:0] confidence, input logic sat);
-    echo_t                 echo;
-    logic signed [U_W-1:0] u;
-    u               = negative ? -signed'(U_W'(quo)) : signed'(U_W'(quo));
-    echo.valid      = 1'b1;
-    echo.zoom       = 1'b1;
-    echo.key        = {pos, 5'(ZOOM_CENTRE)};
-    echo.arrival    = echo.key + KEY_W'(u);
-    echo.intensity  = intensity;
-    echo.confidence = confidence;
-    echo.sat        = sat;
-    echo.walk_index = walk_index(intensity);
-    return echo;
+  // signed offset from the quotient
+  function automatic logic signed [U_W-1:0] sub_bin(input logic negative,
+                                                    input logic [DIV_QUO_W-1:0] quo);
+    return negative ? -signed'(U_W'(quo)) : signed'(U_W'(quo));
   endfunction
 
-  // bin centre and echo time of a listed coarse-only echo
-  function automatic echo_t list_echo(input list_entry_t entry, input logic valid);
+  // a zoom peak or a listed coarse-only echo, ready for ranking
+  function automatic echo_t to_echo(input list_entry_t entry, input logic valid, input logic zoom);
     echo_t echo;
     echo.valid      = valid;
-    echo.zoom       = 1'b0;
-    echo.key        = {entry.bin, 8'(COARSE_CENTRE)};
-    echo.arrival    = echo.key + KEY_W'(entry.u);
+    echo.zoom       = zoom;
+    echo.key        = entry.key;
+    echo.arrival    = entry.key + KEY_W'(entry.u);
+    echo.f          = entry.f;
     echo.intensity  = entry.intensity;
     echo.confidence = entry.confidence;
     echo.sat        = entry.sat;
-    echo.walk_index = walk_index(entry.intensity);
+    echo.walk_index = walk_index(entry.f);
     return echo;
   endfunction
 

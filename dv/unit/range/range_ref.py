@@ -11,6 +11,8 @@ RANGE_MAX = (1 << 18) - 1
 RANGE_MIN = -(1 << 18)
 PRE_TIME = 16384
 ECHOES = 4
+NEAR = 256
+WALK_TOP = 15
 
 REC_START, REC_ECHO, REC_END, REC_END_DROP = range(4)
 JOB_REF, JOB_COARSE, JOB_ZOOM = range(3)
@@ -30,10 +32,11 @@ def t0_value(ref_start, start, s0, s1, no_ref):
     return 16 * (ref_start + start) + (32 * s1 + s0) // (2 * s0)
 
 
-def walk_index(intensity):
-    if intensity < 2:
+def walk_index(f):
+    """Highest set bit of F, 0 for F of 0 or 1, limited to 15."""
+    if f < 2:
         return 0
-    return min(15, intensity.bit_length() - 1)
+    return min(WALK_TOP, f.bit_length() - 1)
 
 
 def sat19(value):
@@ -47,6 +50,7 @@ class Cand:
     p: int
     q: int
     intensity: int
+    f: int = 1
     confidence: int = 0
     sat: int = 0
 
@@ -124,16 +128,20 @@ class RangeRef:
                                    stats["moment"], stats["no_ref"])
             self.records.append((REC_START, encode_header(job)))
         if not job.drop:
-            echoes = list(self.lists[job.bank][job.ch])
+            listed = self.lists[job.bank][job.ch]
+            echoes = list(listed)
             for cand in job.cands:
                 u = interp_u(cand.p, cand.q, 16)
                 centre = base + 32 * cand.pos + 16
+                # a zoom peak near a listed echo repeats it
+                if any(abs(centre - other[1]) <= NEAR for other in listed):
+                    continue
                 echoes.append((centre + u, centre, 0, cand))
-            # larger intensity, then earlier bin centre, then the zoom peak
-            echoes.sort(key=lambda e: (-e[3].intensity, e[1], e[2]))
+            # larger F, then earlier bin centre, then the zoom peak
+            echoes.sort(key=lambda e: (-e[3].f, e[1], e[2]))
             offset = self.chans[job.ctx][job.ch]
             for index, (te, _, coarse_only, cand) in enumerate(echoes[:ECHOES]):
-                walk = ctx["walk"][walk_index(cand.intensity)]
+                walk = ctx["walk"][walk_index(cand.f)]
                 rng = sat19(te - self.t0 - offset - walk)
                 self.records.append((REC_ECHO, encode_echo(
                     job.ch, index, self.double_talk[job.bank][job.ch], job.no_ref, cand.sat,

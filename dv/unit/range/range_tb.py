@@ -103,7 +103,8 @@ class Harness:
                 await FallingEdge(self.dut.i_clk)
             await self.item(item_word(ITEM_CAND, fields, cand={
                 "zoom": int(job.kind == JOB_ZOOM), "pos": cand.pos, "p": cand.p, "q": cand.q,
-                "intensity": cand.intensity, "confidence": cand.confidence, "sat": cand.sat}))
+                "f": cand.f, "intensity": cand.intensity, "confidence": cand.confidence,
+                "sat": cand.sat}))
         while self.cycle - start < pace - 1:
             await FallingEdge(self.dut.i_clk)
         await self.item(item_word(ITEM_JOB_END, fields, double_talk=job.double_talk))
@@ -175,6 +176,8 @@ def random_cand(rng, zoom):
     pos = rng.randrange(5632) if zoom else rng.randrange(704)
     return Cand(pos=pos, p=p, q=q, intensity=rng.choice([0, 1, rng.randrange(65536), 65535,
                                                           rng.randrange(64)]),
+                f=rng.choice([1, 2, 100, rng.randrange(1, 1 << 23), (1 << 23) - 1,
+                              rng.randrange(1, 64)]),
                 confidence=rng.randrange(256), sat=rng.randrange(2))
 
 
@@ -275,17 +278,19 @@ async def sat19_ends(dut):
 
 @cocotb.test()
 async def walk_edges(dut):
-    """Walk index at intensities 0, 1, 2, 3, 32767, 32768 and 65535."""
+    """Walk index at F edges from 0 to 2^23 - 1, intensities unrelated."""
     walk = [1000 * (i + 1) * (-1) ** i for i in range(16)]
     tb = Harness(dut, [dict(hist_start=512, ref_start=768, walk=walk)],
                  [[(ch * 37) - 500 for ch in range(NUM_CH)]])
     await tb.start()
-    levels = [0, 1, 2, 3, 4, 7, 8, 32767, 32768, 65535, 255, 256]
+    levels = [0, 1, 2, 3, 4, 7, 8, 255, 256, 16383, 16384, 32767, 32768, 65535, 65536,
+              1 << 22, (1 << 23) - 1]
     zoom, coarse = {}, {}
     for ch in range(NUM_CH):
-        zoom[ch] = [Cand(pos=1000 + 10 * ch, p=1, q=4, intensity=levels[ch % len(levels)])]
-        coarse[ch] = [Cand(pos=500 + ch, p=-1, q=4,
-                           intensity=levels[(ch + 3) % len(levels)])]
+        zoom[ch] = [Cand(pos=1000 + 10 * ch, p=1, q=4, f=levels[ch % len(levels)],
+                         intensity=65535 - ch)]
+        coarse[ch] = [Cand(pos=500 + ch, p=-1, q=4, f=levels[(ch + 5) % len(levels)],
+                           intensity=ch)]
     await tb.send_period(period(0, NUM_CH, coarse=coarse_col(0, coarse)))
     await tb.send_period(period(0, NUM_CH, zoom=zoom_col(0, zoom)), stats(s0=10, s1=200))
     await tb.drain()
@@ -293,24 +298,88 @@ async def walk_edges(dut):
 
 
 @cocotb.test()
+async def rank_by_f(dut):
+    """Echoes ranked on F with intensities in the opposite order."""
+    tb = Harness(dut)
+    await tb.start()
+    zoom, coarse = {}, {}
+    for ch in range(NUM_CH):
+        r = 200 + 8 * ch
+        fs = [1000 + 37 * ((ch + k) % 6) for k in range(6)]
+        coarse[ch] = [Cand(pos=r, p=1, q=3, f=fs[0], intensity=60000 - fs[0]),
+                      Cand(pos=r + 5, p=-1, q=3, f=fs[1], intensity=60000 - fs[1])]
+        zoom[ch] = [Cand(pos=8 * r + 16 + 4 * k, p=0, q=1, f=fs[2 + k],
+                         intensity=60000 - fs[2 + k]) for k in range(4)]
+    await tb.send_period(period(0, NUM_CH, coarse=coarse_col(0, coarse)))
+    await tb.send_period(period(0, NUM_CH, zoom=zoom_col(0, zoom)), stats())
+    await tb.drain()
+    faults = tb.check(2)
+    indices = [(data >> 55) & 3 for kind, data, _ in tb.records if kind == REC_ECHO]
+    if len(indices) != 4 * NUM_CH:
+        faults.append(f"{len(indices)} echoes, expected {4 * NUM_CH}")
+    report(dut, faults)
+
+
+@cocotb.test()
 async def ordering_ties(dut):
-    """Equal intensities go to the earlier bin centre, then to the zoom peak."""
+    """Equal F goes to the earlier bin centre, across zoom peaks and listed echoes."""
     tb = Harness(dut)
     await tb.start()
     zoom, coarse = {}, {}
     for ch in range(NUM_CH):
         level = 500 + (ch % 4)
         r = 300 + ch
-        # zoom bins around the coarse bin centre 8 r + 4 of zoom positions
-        coarse[ch] = [Cand(pos=r, p=(ch % 3) - 1, q=2, intensity=level),
-                      Cand(pos=r + 2, p=0, q=1, intensity=level)]
-        zoom[ch] = [Cand(pos=8 * r + 4, p=-1, q=2, intensity=level),
-                    Cand(pos=8 * r + 3, p=1, q=2, intensity=level),
-                    Cand(pos=8 * r + 12, p=0, q=1, intensity=level + (ch % 2))]
+        coarse[ch] = [Cand(pos=r, p=(ch % 3) - 1, q=2, f=level, intensity=ch),
+                      Cand(pos=r + 6, p=0, q=1, f=level, intensity=7)]
+        zoom[ch] = [Cand(pos=8 * r + 16, p=-1, q=2, f=level, intensity=9),
+                    Cand(pos=8 * r + 40, p=1, q=2, f=level, intensity=3),
+                    Cand(pos=8 * r + 80, p=0, q=1, f=level + (ch % 2), intensity=1)]
     await tb.send_period(period(1, NUM_CH, coarse=coarse_col(0, coarse)))
     await tb.send_period(period(1, NUM_CH, zoom=zoom_col(0, zoom)), stats())
     await tb.drain()
     report(dut, tb.check(2))
+
+
+@cocotb.test()
+async def repeat_window(dut):
+    """Zoom peaks within 256 of a listed bin centre are dropped, beyond it kept."""
+    # Bin centre differences are multiples of 16, so 256 is followed by 272.
+    # Window contexts one and two HIST_START steps later reach 256 and 272.
+    ctxs = [dict(hist_start=500, ref_start=768, walk=[0] * 16),
+            dict(hist_start=501, ref_start=768, walk=[0] * 16),
+            dict(hist_start=502, ref_start=768, walk=[0] * 16),
+            dict(hist_start=500, ref_start=768, walk=[0] * 16)]
+    tb = Harness(dut, ctxs)
+    await tb.start()
+    coarse = {}
+    for ch in range(NUM_CH):
+        r = 100 + 16 * (ch % 32)
+        coarse[ch] = [Cand(pos=r, p=ch % 2, q=1, f=5000, intensity=100)]
+    await tb.send_period(period(0, NUM_CH, coarse=coarse_col(0, coarse)))
+
+    # gap = 16 (HIST_START step) + 32 (pos - 8 r) - 112, u pushes te across
+    steps = {1: [(11, -1), (-5, 1), (12, -1), (-6, 1)],     # 256, -256, 288, -288
+             2: [(10, 0), (-4, 0), (11, -1), (-6, 1)],      # 240, -208, 272, -272
+             3: [(11, 0), (-4, 0), (12, 1), (-5, -1)]}      # 240, -240, 272, -272
+    step_of = {1: 1, 2: 2, 3: 0}
+    seq = 0
+    for ctx, offsets in steps.items():
+        assert step_of[ctx] == ctxs[ctx]["hist_start"] - ctxs[0]["hist_start"]
+        zoom = {}
+        for ch in range(NUM_CH):
+            r = 100 + 16 * (ch % 32)
+            zoom[ch] = [Cand(pos=8 * r + k, p=sign, q=1, f=9000 - 10 * n, intensity=n)
+                        for n, (k, sign) in enumerate(offsets)]
+        await tb.send_period(period(0, NUM_CH, zoom=zoom_col(seq, zoom, ctx=ctx)),
+                             stats(s0=20, s1=400))
+        seq += 1
+    await tb.drain()
+    faults = tb.check(4)
+    zoom_echoes = sum(1 for kind, data, _ in tb.records
+                      if kind == REC_ECHO and not (data >> 51) & 1)
+    if zoom_echoes != 3 * 2 * NUM_CH:
+        faults.append(f"{zoom_echoes} zoom echoes, expected {6 * NUM_CH}")
+    report(dut, faults)
 
 
 @cocotb.test()
