@@ -6,7 +6,8 @@ SPAD die. It runs on one 64 MHz clock in IHP SG13G2. Photon timestamps from 32
 TDC channels and a reference channel are admitted under a guaranteed
 per-channel budget, histogrammed in SRAM, corrected for pile-up on hyperbolic
 CORDIC logarithm lanes, cleared of cover-glass crosstalk by an NLMS canceller,
-filtered on a folded MAC array and searched for echoes. Echoes leave as 64-bit
+filtered on a folded MAC array and searched for echoes, which a zoom pass
+at 250 ps resolution and a range estimator refine. Echoes leave as 64-bit
 point records on AXI4-Stream (sensor-die variant, APB4 registers) or through
 an AXI4 DMA descriptor ring (host-attached variant, AXI4-Lite registers).
 
@@ -21,11 +22,13 @@ an AXI4 DMA descriptor ring (host-attached variant, AXI4-Lite registers).
  shot sequencer --> laser trigger,     | bank reader|   | CORDIC  |   | NLMS   |
    coarse/zoom      column             +------------+   +---------+   +---+----+
    interleave                                                             |  ^
-                                       +-----------+   +----------+   +---v--+-+
-                                       |   peak    |<--| matched  |<--| MAC    |
-                                       | detector  |   | filter   |-->| array  |
-                                       +-----+-----+   +----------+   +--------+
-                                             v
+                     +---------+   +-----------+   +----------+   +---v--+-+
+                     |  range  |<--|   peak    |<--| matched  |<--| MAC    |
+                     |estimator|   | detector, |   | filter   |-->| array  |
+                     +----+----+   | zoom plans|   +----------+   +--------+
+                          |        +-----+-----+
+                          |              +------> zoom windows to ingress
+                          v
  APB4 or AXI4-Lite <---------> host: registers, contexts, IRQ, record buffer
  AXI4-Stream or AXI4 DMA <-------------------- point records (and histogram
                                                export in the DMA variant)
@@ -64,8 +67,18 @@ an AXI4 DMA descriptor ring (host-attached variant, AXI4-Lite registers).
   and the canceller's prediction, energies and adaptation.
 - Peak detector: a count-domain threshold on the matched-filter output with a
   Poisson margin of k^2/4 counts and the predicted crosstalk in the variance,
-  non-maximum suppression, the four strongest echoes per channel, intensity,
-  confidence and the double-talk flag.
+  non-maximum suppression and the four strongest echoes per channel.
+- Zoom planner and zoom pass: up to three 32-bin windows of 250 ps per
+  channel, adjacent echoes sharing a window and close windows split at the
+  midpoint, windows outside the crosstalk region, zoom-window mapping and zoom
+  entry records in the ingress, a reference zoom window, zoom pile-up
+  correction with the zoom ambient, and a zoom matched filter per window.
+- Range estimator: detection at zoom resolution over each window, up to four
+  echoes per channel ranked on the filter output, three-point sub-bin
+  interpolation on restoring dividers, the reference time from the reference
+  zoom window, per-channel offset, a 16-entry walk-correction table,
+  intensity, confidence and the coarse-only, saturated, no-reference and
+  double-talk flags.
 - Host side: registers with a shadow set committed at column boundaries into
   one of four contexts, interrupts, counters, and a two-column record buffer
   that drops a column whole when no slot is free and recovers on its own from
@@ -75,10 +88,6 @@ an AXI4 DMA descriptor ring (host-attached variant, AXI4-Lite registers).
   ring (bursts of at most 16 beats within 4 KB pages, halting on a bus error
   or a used descriptor), and the export of raw coarse and truncation
   histograms of chosen channels to a second ring.
-
-This release has no zoom planner and no range estimator. The zoom shots of
-the interleave fire but offer no event, and records carry the coarse range
-bin and are flagged coarse-only.
 
 ## Repository
 
