@@ -36,7 +36,7 @@ harness numbers the cycles and keeps counting through a reset.
 ------------
 
 ``dv/stim/photon_mc.py`` is a NumPy photon Monte Carlo with one named fixed
-seed per test (``SEED_QUIET_SCENE`` = 101 to ``SEED_COUNTER_CLEAR`` = 135).
+seed per test (``SEED_QUIET_SCENE`` = 101 to ``SEED_STOP_MID_RUN`` = 146).
 Per shot and channel it draws Poisson ambient photons uniformly over the
 shot, Poisson signal photons with a Gaussian pulse (FWHM given per target)
 and, where the scene has one, a cover-glass return. It then applies a
@@ -82,20 +82,30 @@ Tap                                                 Use
                                                     context, first shot
 ``u_seq.o_col_boundary``                            commit timing, strobe
                                                     cycle
-``u_seq.o_col_done``, ``o_col_info``                column address, sequence,
-                                                    context, drop, overrun
-                                                    and zoom-only flags
+``u_seq.o_col_done``, ``o_col_info``                bank, and the coarse and
+                                                    zoom column of the
+                                                    period with their
+                                                    address, sequence,
+                                                    context, drop and
+                                                    overrun
 ``u_ingress.o_shot_start``, ``o_shot``              wakes the monitor
 ``u_ingress.o_offer_valid``, ``o_offer``            offered events per channel
 ``g_engine[e].u_admit.o_upd_valid``, ``o_upd``      kept events
 ``g_engine[e].u_admit.o_tr_valid``, ``o_tr``        truncation and entry
                                                     records
-``u_dsp.o_valid``, ``i_ready``, ``o_beat``          bank read of reference and
-                                                    coarse jobs (counts as
-                                                    read)
-``u_peak.o_rec_valid``, ``o_rec_kind``,             cycles of each column's
+``u_dsp.o_valid``, ``i_ready``, ``o_beat``          bank read of reference,
+                                                    zoom and coarse jobs
+                                                    (counts as read)
+``u_range.o_rec_valid``, ``o_rec_kind``,            cycles of each column's
 ``o_rec_data``                                      first and last record
+``tvalid``, ``tready`` and ``tlast`` at the port    cycle at which each
+                                                    column's last beat
+                                                    leaves
 ==================================================  ==========================
+
+The 16 reference zoom pairs that the reference job reads are not streamed,
+so the reference zoom window is checked only through the reference time of
+the records.
 
 2 Checks
 ========
@@ -103,36 +113,79 @@ Tap                                                 Use
 2.1 Column checks
 -----------------
 
-Every test runs the checks below on every column, in the order the column is
-read by the DSP.
+Every column is checked in two steps, because its records leave two
+periods after its coarse pass. The shots of one period belong to two columns
+(the coarse pass of column ``j`` and the zoom pass of column ``j - 2``) and
+land in one bank, so the tap streams of a period are split and run through
+both columns' ``ColumnModel`` in firing order, once, when the first job of
+the period's DSP work has been read. The ingress port state and the counters
+are shared by all models, so both follow the shots in time order.
 
-1. The events offered by ingress for a channel and bank equal the offered
-   events of the model's lane (``ingress_shot``) fed with the stimulus as
-   driven, including events in the trigger cycle. Zoom shots offer nothing
-   in this build. The model still runs their order and port checks, because
-   these count in ``CNT_ORDER`` and ``CNT_PORT``.
+1. The events offered by ingress for a channel and bank over the period
+   equal the offered events of the model's lanes fed with the stimulus as
+   driven, including events in the trigger cycle. Coarse shots are mapped
+   through the gate and zoom shots through the plan of the zoom column
+   (``add_shot`` and ``add_zoom_shot``).
 2. The kept-event stream and the truncation stream of each channel are split
-   into one prefix per shot, at least ``min(G, offered)`` long, with each
-   shot's truncation bin and due entry records. A stream that cannot be split
-   this way is reported as a prefix or guarantee violation.
+   into one prefix per shot of either pass, at least ``min(G, offered)``
+   long with the ``G`` of the shot's own column, with each shot's truncation
+   bin and due entry records (span, gate and zoom window). A stream that
+   cannot be split this way is reported as a prefix or guarantee violation.
 3. Non-guaranteed kept events per engine and shot stay within the pool
    (``check_pool``).
-4. The histogram sum of each channel read by the DSP equals its kept events
-   in that column (and is not larger when a bin saturates).
-5. Event, truncation, span-entry and gate-entry counts read by the DSP equal
-   the model's ``ColumnHist`` of the column, bin by bin, and every segment of
-   a coarse job is read whole and in order. The reference histogram read by
-   the column's reference job is compared in the same way.
-6. The column's records are predicted by ``ColumnModel`` fed with the
-   observed kept counts, which equals the prediction when every channel
-   offers at most ``G`` events. The model's crosstalk canceller is chained
-   over the columns in the order they are read. Each column's corrected
-   reference and channel rates pass through it, and its residuals feed the
-   model's matched filter and detection. A calibration command is taken by
+4. The coarse and the zoom histogram sums of each channel read by the DSP
+   equal its kept events of that pass (and are not larger when a bin
+   saturates).
+
+When the coarse jobs of column ``j`` have been read:
+
+5. Event, truncation, span-entry and gate-entry counts equal the model's
+   ``ColumnHist`` of the column, bin by bin, and every segment of a coarse
+   job is read whole and in order. The reference coarse histogram read by
+   the period's reference job is compared in the same way.
+6. The model's crosstalk canceller is chained over the columns in the order
+   they are read (``ColumnModel.cancel``). A calibration command is taken by
    the first column whose reference job is read after the ``CTRL.CAL``
-   write. The received column must equal the predicted beats exactly.
-   Columns are split on ``tlast``, so a column that leaves in part, with a
-   wrong count or without its header is an error.
+   write. The zoom plan of the column (``zoom_plan``) is then formed, and
+   every zoom shot of the column two periods later is offered through it.
+
+When the zoom jobs of column ``j`` have been read:
+
+7. The zoom entry counts (``SEG_ZENTRY``) and the zoom event and truncation
+   counts (``SEG_BINS``, pairs 0 to 47) equal the model's ``zoom_entries``,
+   ``zoom_events`` and ``zoom_trunc`` bin by bin. Both segments are read
+   whole and in order, the entry segment carries no event counts, and the
+   job's column address, context and drop flag are those that the
+   column-done strobe of the period names for its zoom column, whose address
+   must equal the one the column had at its coarse pass.
+   The descriptor of every coarse and zoom job also carries the bank and
+   overrun flag of that strobe, the first and last flags on channels 0 and
+   ``NUM_CH - 1``, and the period-last flag on the last job of the period's
+   DSP work (the last coarse job, or the last zoom job of a zoom-only
+   period). Its no-reference flag equals the model's, from the coarse
+   reference bins for a coarse job (``no_ref``) and from the reference zoom
+   window for a zoom job (``zoom_no_ref``).
+8. The column's records are predicted by ``ColumnModel.beats`` with the
+   header fields of the zoom column (address, sequence and overrun), fed
+   with the observed kept counts, which equals the prediction when every
+   channel offers at most ``G`` events. The received column must equal the
+   predicted beats exactly. Columns are split on ``tlast``, so a column that
+   leaves in part, with a wrong count or without its header is an error. A
+   column whose zoom column is dropped must not be delivered.
+
+A model call that fails or does not exist is reported as an error, so a
+column is never passed without its prediction.
+
+The scoreboard is checked without a simulator by ``test_scoreboard_model.py``
+in ``dv/top``. It drives the period bookkeeping of the environment and every
+tap of the scoreboard with traffic built from a second, independent run of
+the model over four columns of 16 coarse and 16 zoom shots at 8 channels
+(one channel flooded and truncated in every shot), then with the two
+zoom-only periods of a stop, then with a stop in the first period and with
+an abort in the fourth period. Each run must pass with every delivered
+column compared and the dropped ones neither delivered nor expected. One wrong zoom bin, one wrong
+record beat and one wrong no-reference flag must each be reported. It also
+compares the monitor field lists with the shared package layouts.
 7. ``tdata`` and ``tlast`` hold while ``tvalid`` is high and ``tready`` low,
    ``pready`` is high in every access phase, the trigger is a one-cycle
    pulse, the column address moves only with a trigger, and the outputs are
@@ -201,12 +254,16 @@ a test fails when any check of this section or its own fails.
 The tests are listed below. Unless stated, a test runs 32 channels, 64 coarse
 and 64 zoom shots per column, four emitter columns, ``G`` = 4,
 ``HIST_START`` = 512, dither on and random backpressure with ``tready`` low
-30% of the time, and stops after two or three columns. The canceller keeps
-its reset settings (``R`` = 32, adaptation on, hold-over of four columns)
-and is calibrated only where stated. Because zoom shots offer no events in
-this build, tests that do not need the interleave run 16 zoom shots (written
-128 + 16 below). The shot counts are below the 128 + 128 of the
-requirements' targets to keep the suite short. The backpressure is drawn by
+30% of the time, and stops after two or three columns, whose records the
+zoom-only periods of the stop deliver. The canceller keeps its reset
+settings (``R`` = 32, adaptation on, hold-over of four columns) and is
+calibrated only where stated. The false-echo and canceller tests count
+echoes of the coarse pass, and the first ``R`` range bins are never zoomed,
+so they run 16 zoom shots (written 128 + 16 below). The shot counts of the
+older tests are below the 128 + 128 of the requirements' targets to keep the
+suite short. The range offset register keeps its reset value of zero unless
+stated, and the checks of those tests convert the range field to a range bin
+with the reference pulse 512 LSB after ``REF_START``. The backpressure is drawn by
 an LFSR in the harness, which lowers ``tready`` to the block and masks
 ``tvalid`` toward the cocotbext-axi sink in the same cycles, so both agree on
 every transfer.
@@ -224,7 +281,7 @@ Test                            Stimulus and what it checks
 ``test_flood_eight``            100 Mcps on channels 0 to 7 (one engine),
                                 nominal 10.
 ``test_flood_one``              100 Mcps on channel 5, nominal 16.
-``test_retro_saturation``       4,095 coarse shots and one zoom shot, 40
+``test_retro_saturation``       4,095 coarse shots and 64 zoom shots, 40
                                 photons per shot in one bin on channel 2, two
                                 quiet channels, one column, dither off. The
                                 bin holds 4,095 and the echo is flagged
@@ -299,7 +356,7 @@ Test                            Stimulus and what it checks
                                 channel-column.
 ``test_false_echo_bright``      The same at 20 Mcps over six columns.
 ``test_strongest_100m``         20 Mcps and a 100 m target of one photon per
-                                shot on every channel, 128 + 16 shots, four
+                                shot on every channel, 128 + 128 shots, four
                                 columns. The target is found within two bins
                                 and is the strongest echo of its channel in
                                 every channel-column.
@@ -318,11 +375,12 @@ Test                            Stimulus and what it checks
                                 exceeded, and ``LASER_IDLE`` counts the held
                                 cycles.
 ``test_dsp_worst_column``       Targets at 20, 55, 100 and 160 m, 0.6 photons
-                                per shot each, on every channel, 128 + 16
+                                per shot each, on every channel, 128 + 128
                                 shots, four columns. Four echoes on every
                                 channel, and at most 28,672 cycles (one
-                                column period) from the reference job to the
-                                column's last record.
+                                column period) from a period's reference job
+                                to the later of its last coarse beat and the
+                                last record of its zoom column.
 ``test_counter_clear``          Light that ends 9,000 LSB into the shot.
                                 ``CNT_CLEAR`` in the quiet tail of a shot in
                                 mid-run and of the last shot of a period,
@@ -356,23 +414,74 @@ Test                            Stimulus and what it checks
                                 limit for 2.9e-7 per bin.
 ``test_xt_ranges``              Targets at 4, 30, 90 and 170 m, one photon
                                 per shot, at 2 or 20 Mcps in groups of four
-                                channels, 128 + 16 shots, four columns,
+                                channels, 128 + 128 shots, four columns,
                                 canceller not calibrated. Every target found
                                 within two bins. Expected failure.
 ``test_xt_large_mu``            Glass of 0.5, 400 reference photons per shot,
                                 ``mu`` written as ``0xFFFF`` and ``eps`` as
                                 1, three calibration columns, eight columns.
                                 No weight at the format limit.
+``test_target_range``           Targets at 20, 100 and 180 m in turn over the
+                                channels, 1 ns pulse, one photon per shot,
+                                2 Mcps, 128 + 128 shots, ten columns (at
+                                least 100 trials per distance). Range bias
+                                and standard deviation against truth
+                                (section 7).
+``test_target_flood``           20 Mcps and a 100 m target of one photon per
+                                shot on every channel, 128 + 128 shots, four
+                                columns. Corrected ambient of every coarse
+                                job and the range bias against truth.
+``test_target_isolation``       Channels 2, 5, 9, 14, 17, 20, 27 and 30 at
+                                100 Mcps with a 20-photon target, the others
+                                cut to ``G`` stamps per shot, three columns.
+                                The same shots are then replayed with the
+                                eight disabled. Every echo beat of the other
+                                24 channels is equal in both runs.
+``test_target_latency``         Four echoes on every channel as in
+                                ``test_dsp_worst_column``, 128 + 128 shots,
+                                seven columns, no backpressure.
+                                ``LASER_IDLE`` does not move and no trigger
+                                is late while both passes run, and each
+                                column's last beat leaves within 9,600
+                                cycles of its final zoom shot.
+``test_close_echoes``           Two targets of 1.5 photons per shot one, two
+                                or three coarse bins apart behind 60 m,
+                                three columns. Both are reported as zoom
+                                echoes within 0.15 m, from one window up to
+                                two bins apart and from two windows at three.
+``test_four_groups``            Targets at 20, 55, 100 and 160 m of 1.5, 2,
+                                0.5 and 1.2 photons per shot, three columns.
+                                Three zoom echoes and one coarse-only echo,
+                                the weakest target, on every channel.
+``test_xt_region_target``       A 3 m target of 1.5 photons per shot on every
+                                channel, inside the first ``R`` range bins.
+                                It gets no window and is reported coarse-only
+                                within 0.3 m.
+``test_flood_second_echo``      Two targets of one photon per shot 10 ns
+                                apart behind 60 m at 20 Mcps, three columns.
+                                Both are reported as zoom echoes, and the
+                                mean ratio of their intensities is within
+                                10% of the true ratio of 1.
+``test_commit_in_flight``       Commit of 96 coarse and 64 zoom shots and
+                                three columns with two columns in flight,
+                                seven columns. Each column fires both passes
+                                with its own counts, and every record
+                                matches the model.
+``test_stop_mid_run``           Stop 5,000 cycles into the fourth column. Two
+                                zoom-only periods follow, and every started
+                                column is delivered.
 ==============================  ==============================================
 
 ``test_top`` runs every test above except the two marked for 8 channels.
 ``test_top_8ch`` runs the configuration of two engines of four channels with
 ``test_quiet_scene``, ``test_flood_one``, ``test_stop_abort_reenable``,
 ``test_host_stall_drop``, ``test_counter_clear``,
-``test_xt_glass_calibrate``, ``test_xt_wide_object`` and
-``test_xt_long_glass``. The runs of many columns (``test_laser_never_idles``,
-the two false-echo tests, ``test_xt_wide_object`` and ``test_xt_long_glass``)
-are marked ``long`` and can be left out with ``-m "not long"``.
+``test_xt_glass_calibrate``, ``test_xt_wide_object``,
+``test_xt_long_glass``, ``test_close_echoes``, ``test_stop_mid_run`` and
+``test_xt_region_target``. The runs of many columns
+(``test_laser_never_idles``, the two false-echo tests, the range, isolation
+and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
+marked ``long`` and can be left out with ``-m "not long"``.
 
 4 Cover points
 ==============
@@ -405,12 +514,34 @@ Adaptation off after calibration            ``test_xt_frozen``
 Target inside the crosstalk region          ``test_xt_near_target``
 Hold-over over 40 columns                   ``test_xt_wide_object``
 Step near 2 with a large regressor          ``test_xt_large_mu``
+Two echoes one coarse bin apart, one window ``test_close_echoes``
+Echoes three bins apart, split windows      ``test_close_echoes``
+Four groups, one coarse-only echo           ``test_four_groups``
+Echo inside the first ``R`` bins            ``test_xt_region_target``
+Second echo 10 ns behind under 20 Mcps      ``test_flood_second_echo``
+Commit of shot and column counts in flight  ``test_commit_in_flight``
+Zoom-only periods after a stop              ``test_stop_mid_run``
 ==========================================  ==================================
 
 5 Results
 =========
 
-The results below are from ``make ci`` run by ``.ci/run`` on a clean clone,
+The two-step column check and the zoom taps were first run on the
+integration build that holds the zoom path, on 13 tests at 32 channels (one
+or two workers, simulator seed 12345). The records, histograms, counters and
+weights of every column matched the model in 12 of them. In
+``test_four_groups`` one echo beat of 129 differs (column 1, channel 4, echo
+1 is the 20 m zoom echo in the design and the 160 m one in the model, both
+of intensity 138). ``test_quiet_scene``, ``test_commit_in_flight``,
+``test_stop_mid_run``, ``test_flood_one``, ``test_few_columns``,
+``test_column_count_change``, ``test_xt_region_target`` and
+``test_bright_saturated_echo`` passed. ``test_close_echoes`` and
+``test_flood_second_echo`` failed on their own checks with the model in
+agreement, and ``test_stop_abort_reenable`` and ``test_host_stall_drop``
+failed because ``COL_DROPS`` stayed 0 (two aborted columns in the first, a
+stalled stream in the second). The tests of section 7 and the remaining
+tests were not run on that build. The results below are those of the
+previous build, whose records carried the coarse range only. They are from ``make ci`` run by ``.ci/run`` on a clean clone,
 with ``make test`` on eight workers at simulator seed 12345 and the named
 stimulus seeds. The whole ``make test`` (unit, top-level, host-variant and
 model tests) gave 247 passed and 4 expected failures in 20 min 39 s of wall
@@ -512,25 +643,16 @@ channels in each column at 128 shots. The model agrees in both.
 6 Not covered
 =============
 
-The zoom pass, the zoom planner and the range estimator are not built. Zoom
-shots fire, and their number, column, order and timing are checked (section
-2.2), but they offer no events, and the bank of a zoom-only period is read
-and cleared without results. Records therefore carry the coarse range only
-and are flagged coarse-only. The items below are not checked by these tests.
+The items below are not checked by these tests.
 
-* The zoom windows, the zoom histograms and the fine range of the records.
-* The performance targets of the requirements (range bias and spread, the
-  range bias at 100 m under 20 Mcps, isolation, and the record latency after
-  the final zoom shot), because they are stated for the zoom pass at 128
-  coarse and 128 zoom shots. The corrected ambient is measured at 64 coarse
-  shots, and the laser idle time at 128 + 128 shots in dim light rather than
-  with four echoes on every channel.
+* The reference zoom histogram, which is read but not streamed, except
+  through the reference time in the records.
 * The overrun flag of the header, which is taken from the sequencer's column
   information rather than predicted.
 * The order of the shots in a period whose passes differ in length. Only
   equal passes are checked for alternation here, and the unit testbench of
   the sequencer checks the rest.
-* The 8-channel configuration beyond the eight tests of ``test_top_8ch``.
+* The 8-channel configuration beyond the tests of ``test_top_8ch``.
 * Line, branch and cover-point coverage, which is not measured.
 
 The kept events of a shot are found by splitting each channel's update
@@ -540,29 +662,46 @@ same stream. The truncation stream must then match as well, and the split
 that is kept satisfies every rule, but it need not be the one the design
 took.
 
-7 Planned tests
-===============
+7 Targets
+=========
 
-The cases below need the zoom pass and the range estimator. They are part of
-the plan and run once those units exist, at 128 coarse and 128 zoom shots per
-column with dither on, as the requirements state.
+The targets of the requirements are measured at 128 coarse and 128 zoom
+shots per column with dither on, using the 32 channels as parallel trials.
+Each test writes its figures to ``build/top/figures`` and logs them on one
+line that starts with ``FIGURE`` and the test's name, followed by the
+figures in JSON. A missed limit fails the test.
 
-====================================  =========================================
-Case                                  Planned check
-====================================  =========================================
-Two echoes one coarse bin apart       Both reported from one zoom window.
-Targets at 20, 100 and 180 m, one     Range bias within 2 cm and standard
-photon per shot, 1 ns pulse, 2 Mcps,  deviation at most 3 cm.
-100 trials each
-A 100 m target at 20 Mcps             Corrected ambient within 5% of truth
-                                      and range bias within 5 cm.
-Eight channels blinded                Records of the other 24 channels
-                                      bit-identical to a run with the eight
-                                      disabled.
-Four echoes on all 32 channels        The laser never idles, and each
-                                      column's last record leaves within
-                                      150 us of its final zoom shot.
-====================================  =========================================
+The truth of a range is the distance of the stimulus. The Monte Carlo places
+range bin 0 at the emission, ``HIST_START + 1024`` LSB after the trigger,
+and the reference pulse 512 LSB after ``REF_START``. The target tests
+therefore write every channel's offset register with
+``16 (HIST_START + 1024 - REF_START - 512)`` (4,096 at the reset values),
+as a calibration would, so the range field reads the round-trip time. An
+echo within 1 m of the truth counts as the target's, and a trial without one
+fails the test.
+
+The measurements and their limits are listed below.
+
+================================  ==========================  ================
+Measurement                       Test                        Limit
+================================  ==========================  ================
+Range bias at 20, 100 and 180 m   ``test_target_range``       2 cm
+Range standard deviation          ``test_target_range``       3 cm
+Corrected ambient at 20 Mcps,     ``test_target_flood``       5% of truth
+mean over at least 100 trials
+(spread reported)
+Range bias at 100 m, 20 Mcps      ``test_target_flood``       5 cm
+24 channels beside 8 blinded      ``test_target_isolation``   bit-identical
+Laser idle with both passes       ``test_target_latency``     none
+Last record after the final       ``test_target_latency``     9,600 cycles
+zoom shot                                                     (150 us)
+================================  ==========================  ================
+
+The corrected ambient is taken from the counts that the design read for
+each coarse job, through the model's pile-up correction, as in
+``test_pre_gate_ambient_wide``. In ``test_target_isolation`` the 24 channels
+never offer more than ``G`` events in a shot, which the test checks from the
+offered events of every shot of both passes.
 
 8 Unit testbenches
 ==================

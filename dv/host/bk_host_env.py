@@ -473,6 +473,7 @@ class HostEnv(TopEnv):
         self.source = None
         self.sb = Scoreboard(self)
         self.frames = []
+        self.frame_end_cycles = []
         self.errors = self.sb.errors
         self._reset_state()
         self.shadow = dict(SHADOW_RESET)

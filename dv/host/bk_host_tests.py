@@ -412,7 +412,7 @@ async def test_run_cleared(dut):
     rec = env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
     await env.start_dma()
     await env.enable(mc_source(env, scene, SEED_STALL + 10))
-    await wait_for(env, lambda: rec.landed, 3 * CYCLES_COLUMN, "first column")
+    await wait_for(env, lambda: rec.landed, 5 * CYCLES_COLUMN, "first column")
 
     # RUN cleared with a column's data on the bus
     mark = len(env.memory.aw_log)
@@ -586,7 +586,7 @@ async def error_run(dut, phase, ring=RING_REC):
     await env.start_dma(mask=mask)
     await env.enable(mc_source(env, scene, seed))
     software = env.rings[ring]
-    await wait_for(env, lambda: software.landed, 3 * CYCLES_COLUMN, "first landing")
+    await wait_for(env, lambda: software.landed, 5 * CYCLES_COLUMN, "first landing")
     responses = (RESP_SLVERR, RESP_DECERR)
     if phase == ERR_DATA and ring == RING_REC:
         responses += (RESP_EXOKAY,)
@@ -677,7 +677,7 @@ async def used_descriptor_run(dut, ring):
     await env.start_dma(mask=mask)
     await env.enable(mc_source(env, scene, seed))
     software = env.rings[ring]
-    await wait_for(env, lambda: software.landed, 3 * CYCLES_COLUMN, "first landing")
+    await wait_for(env, lambda: software.landed, 5 * CYCLES_COLUMN, "first landing")
     await used_descriptor_case(env, software)
     await env.run_columns(len(env.columns) + 1, 3 * CYCLES_COLUMN, DRAIN_CYCLES)
     await wait_dma_idle(env)

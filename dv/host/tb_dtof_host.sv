@@ -592,9 +592,9 @@ module tb_dtof_host
   logic [ 1:0] mon_rec_kind;
   logic [63:0] mon_rec_data;
 
-  assign mon_rec_valid = `BK_HOST_CORE.u_peak.o_rec_valid;
-  assign mon_rec_kind  = `BK_HOST_CORE.u_peak.o_rec_kind;
-  assign mon_rec_data  = `BK_HOST_CORE.u_peak.o_rec_data;
+  assign mon_rec_valid = `BK_HOST_CORE.u_range.o_rec_valid;
+  assign mon_rec_kind  = `BK_HOST_CORE.u_range.o_rec_kind;
+  assign mon_rec_data  = `BK_HOST_CORE.u_range.o_rec_data;
 
   // any activity, so the Python monitor reads the rest only when needed
   logic mon_active;

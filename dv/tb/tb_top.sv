@@ -311,14 +311,19 @@ module tb_top
   assign mon_rd_fire = u_dut.u_core.u_dsp.o_valid && u_dut.u_core.u_dsp.i_ready;
   assign mon_rd_beat = u_dut.u_core.u_dsp.o_beat;
 
-  // peak records
+  // range estimator records
   logic        mon_rec_valid;
   logic [ 1:0] mon_rec_kind;
   logic [63:0] mon_rec_data;
 
-  assign mon_rec_valid = u_dut.u_core.u_peak.o_rec_valid;
-  assign mon_rec_kind  = u_dut.u_core.u_peak.o_rec_kind;
-  assign mon_rec_data  = u_dut.u_core.u_peak.o_rec_data;
+  assign mon_rec_valid = u_dut.u_core.u_range.o_rec_valid;
+  assign mon_rec_kind  = u_dut.u_core.u_range.o_rec_kind;
+  assign mon_rec_data  = u_dut.u_core.u_range.o_rec_data;
+
+  // last beat of a column at the stream port
+  logic mon_axis_last;
+
+  assign mon_axis_last = axis_tvalid && dut_tready && axis_tlast;
 
   // any activity, so the Python monitor reads the rest only when needed
   logic mon_active;
@@ -326,7 +331,7 @@ module tb_top
   assign mon_active = !rst_n || mon_seq_shot_start || mon_col_done || mon_col_boundary
                    || mon_ing_shot_start || (|mon_offer_valid) || (|mon_upd_valid)
                    || (|mon_tr_valid) || mon_rd_fire || laser_trig
-                   || mon_rec_valid || (apb_psel && apb_penable);
+                   || mon_rec_valid || mon_axis_last || (apb_psel && apb_penable);
 
   // ==========================================================================
   // Assertions

@@ -22,8 +22,8 @@ from bk_model.config import (CTRL_ABORT, CTRL_CAL, CTRL_COMMIT, CTRL_ENABLE,
                              REG_CTRL, REG_DITHER, REG_IRQ_RAW, REG_LASER_IDLE,
                              REG_REC_ERRS, REG_STATUS, REG_XT_CAL, REG_XT_WDATA,
                              REG_XT_WSEL, SHADOW_RESET)
-from bk_top_fields import (COL_INFO_FIELDS, HUPD_FIELDS, OFFER_FIELDS,
-                           RD_BEAT_FIELDS, SHOT_FIELDS, unpack, unpack_array)
+from bk_top_fields import (HUPD_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS,
+                           SHOT_FIELDS, col_info, unpack, unpack_array)
 from bk_top_scoreboard import Scoreboard
 from stim.photon_mc import arrival_offset
 
@@ -43,6 +43,7 @@ SHOT_CYCLES       = 112
 RATE_MIN_INTERVAL = 224
 RATE_BUCKET_DEPTH = 64
 RATE_REFILL_CYC   = 256
+DSP_MARGIN        = 20000       # DSP work of the last period at 32 channels
 STATUS_CALIBRATED = 17
 STATUS_CAL_BUSY   = 18
 
@@ -75,7 +76,7 @@ class Shot:
 
 @dataclass
 class Period:
-    """One column period: the coarse pass of its column and the zoom shots it carries."""
+    """One column period: the coarse pass of one column and the zoom pass of another."""
     serial:       int
     run:          int
     index:        int                      # period number within its run
@@ -83,7 +84,9 @@ class Period:
     regs:         dict
     shots:        list = field(default_factory=list)
     column:       object = None            # Column of the coarse pass, if any
-    counted:      bool = False             # zoom-only period taken by the scoreboard
+    info:         dict | None = None       # column-done fields at the period's end
+    done_cycle:   int | None = None
+    settled:      bool = False             # run through the models by the scoreboard
 
 
 @dataclass
@@ -135,6 +138,7 @@ class TopEnv:
         self.set_backpressure(backpressure)
 
         self.h = {name: getattr(dut, name) for name in (
+            "mon_axis_last",
             "rst_n", "laser_trig", "column", "mon_active", "mon_seq_shot_start",
             "mon_seq_shot", "mon_col_done", "mon_col_info", "mon_col_boundary",
             "mon_ing_shot_start", "mon_offer_valid", "mon_offer", "mon_upd_valid",
@@ -148,6 +152,7 @@ class TopEnv:
         self.source = None
         self.sb = Scoreboard(self)
         self.frames = []
+        self.frame_end_cycles = []     # cycle of every tlast transfer, in frame order
         self.errors = self.sb.errors
         self._reset_state()
         self.shadow = dict(SHADOW_RESET)
@@ -259,6 +264,14 @@ class TopEnv:
         self._write_stim()
         await self.write(REG_CTRL, 1 << CTRL_ENABLE)
 
+    async def reenable(self, source=None):
+        """Start another run from idle, optionally with a new shot source."""
+        if source is not None:
+            self.source = source
+        self._load_next(len(self.shots), 0)
+        self._write_stim()
+        await self.write(REG_CTRL, 1 << CTRL_ENABLE)
+
     async def stop(self):
         await self.write(REG_CTRL, 1 << CTRL_STOP)
 
@@ -333,22 +346,36 @@ class TopEnv:
             await self.clocks(32)
 
     async def wait_delivered(self, limit_cycles):
-        """Wait until every started column is checked and its records are in."""
+        """Wait until both passes of every started column are checked and its records are in."""
         start = self.cycle
         while True:
-            checked = all(column.serial in self.sb.results for column in self.columns)
+            checked = all(column.serial in self.sb.results and self.sb.zoom_resolved(column)
+                          for column in self.columns)
             if checked and len(self.frames) >= len(self.sb.expected):
                 return all(seq in self.sb.received for seq in self.sb.expected)
             if self.cycle - start > limit_cycles:
                 return False
             await self.clocks(64)
 
+    def drain_floor(self):
+        """Cycles a stop needs at the current shot counts: the running period and two zoom-only ones.
+
+        Every shot of a zoom-only period fires the same column, so the
+        per-column rate limit sets its length rather than the shot time.
+        """
+        ctx = Context.from_registers(self.current_regs, self.num_ch)
+        both = (SHOT_CYCLES + 8) * (ctx.shots_coarse + ctx.shots_zoom)
+        zoom_only = RATE_MIN_INTERVAL * ctx.shots_zoom
+        return max(both, RATE_MIN_INTERVAL * ctx.shots_coarse) + 2 * zoom_only + DSP_MARGIN
+
     async def run_columns(self, count, limit_cycles, drain_cycles=60000):
         """Run until count columns have started, stop, drain and wait for records."""
         await self.wait_columns_started(count, limit_cycles)
         await self.stop()
+        drain_cycles = max(drain_cycles, self.drain_floor())
         if not await self.wait_delivered(drain_cycles):
-            unchecked = [c.serial for c in self.columns if c.serial not in self.sb.results]
+            unchecked = [c.serial for c in self.columns if c.serial not in self.sb.results
+                         or not (self.sb.zoom_resolved(c) or self.sb.missing_allowed)]
             missing = self.sb.missing_columns()
             if not self.sb.missing_allowed or unchecked:
                 self.sb.error(f"after stop: columns {unchecked} not read, "
@@ -361,6 +388,7 @@ class TopEnv:
 
     async def settle(self, drain_cycles):
         """After a stop: records in, then idle; failures are recorded, not raised."""
+        drain_cycles = max(drain_cycles, self.drain_floor())
         if not await self.wait_delivered(drain_cycles):
             self.sb.error(f"columns not delivered within {drain_cycles} cycles after stop")
         try:
@@ -472,8 +500,7 @@ class TopEnv:
             if h["mon_seq_shot_start"].value:
                 self._on_seq_shot(unpack(h["mon_seq_shot"].value.to_unsigned(), SHOT_FIELDS))
             if h["mon_col_done"].value:
-                self._on_col_done(unpack(h["mon_col_info"].value.to_unsigned(),
-                                         COL_INFO_FIELDS))
+                self._on_col_done(col_info(h["mon_col_info"].value.to_unsigned()))
             offer_valid = h["mon_offer_valid"].value.to_unsigned()
             if offer_valid:
                 offers = unpack_array(h["mon_offer"].value.to_unsigned(), OFFER_FIELDS,
@@ -499,6 +526,9 @@ class TopEnv:
             if h["mon_rec_valid"].value:
                 self._on_record(h["mon_rec_kind"].value.to_unsigned(),
                                 h["mon_rec_data"].value.to_unsigned())
+            last = h.get("mon_axis_last")
+            if last is not None and last.value:
+                self.frame_end_cycles.append(self.cycle)
 
     def _predict_position(self):
         """Position in its period of the shot after the last trigger."""
@@ -507,7 +537,7 @@ class TopEnv:
         return len(self.periods[-1].shots)
 
     def _on_record(self, kind, data):
-        """Peak detector records: the cycles of each column's first and last."""
+        """Range estimator records: the cycles of each column's first and last."""
         if kind == REC_START:
             seq = (data >> 32) & 0xFFFF
             self.record_open = seq
@@ -606,13 +636,32 @@ class TopEnv:
         period.column.shots.append(shot)
 
     def zoom_column(self, period):
-        """Column whose zoom pass a period carries: the coarse column two periods back."""
+        """Column whose zoom pass a period carries.
+
+        Once the period has ended this is the zoom column its column-done
+        strobe names. Before, it is the coarse column two periods back.
+        """
+        if period.info is not None:
+            zoom = period.info["zoom"]
+            if not zoom["valid"]:
+                return None
+            return next((c for c in self.columns if c.serial == zoom["seq"]), None)
         if period.index < 2:
             return None
         earlier = self.periods[period.serial - 2]
         return earlier.column if earlier.run == period.run else None
 
     def _on_col_done(self, info):
+        self.bind_pending_seq()
+        period = next((p for p in self.periods if p.info is None), None)
+        if period is None:
+            self.sb.error(f"column-done strobe at cycle {self.cycle} without a period")
+        else:
+            period.info = info
+            period.done_cycle = self.cycle
+            if period.column is not None:
+                period.column.info = info["coarse"]
+                period.column.done_cycle = self.cycle
         self.sb.on_col_done(info)
 
     async def _axis_reader(self):

@@ -7,8 +7,10 @@
 SHOT_FIELDS = [("live", 1), ("zoom", 1), ("parity", 1), ("bank", 1),
                ("ctx", 2), ("first", 1)]
 
-COL_INFO_FIELDS = [("addr", 6), ("seq", 16), ("ctx", 2), ("bank", 1),
-                   ("drop", 1), ("overrun", 1), ("quiet", 1)]
+COL_REF_FIELDS = [("valid", 1), ("addr", 6), ("seq", 16), ("ctx", 2), ("drop", 1),
+                  ("overrun", 1)]
+
+COL_INFO_FIELDS = [("bank", 1), ("coarse", 27), ("zoom", 27)]
 
 OFFER_FIELDS = [("bin", 10), ("parity", 1), ("bank", 1)]
 
@@ -16,9 +18,9 @@ HUPD_FIELDS = [("bank", 1), ("ch", 4), ("bin", 10)]
 
 JOB_FIELDS = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
               ("overrun", 1), ("col_first", 1), ("col_last", 1),
-              ("col_addr", 6), ("col_seq", 16)]
+              ("per_last", 1), ("bank", 1), ("col_addr", 6), ("col_seq", 16)]
 
-RD_BEAT_FIELDS = [("job", 36), ("seg", 2), ("pair", 9), ("hist1", 12),
+RD_BEAT_FIELDS = [("job", 38), ("seg", 2), ("pair", 9), ("hist1", 12),
                   ("hist0", 12), ("trunc1", 12), ("trunc0", 12), ("last", 1)]
 
 JOB_REF    = 0
@@ -28,9 +30,20 @@ JOB_ZOOM   = 2
 SEG_SPAN_ENTRY = 0
 SEG_GATE_ENTRY = 1
 SEG_BINS       = 2
+SEG_ZENTRY     = 3
 
 TR_SPAN_BASE = 864
 TR_GATE_BASE = 896
+TR_ZENTRY_BASE = 928
+EV_ZOOM_BASE = 768
+
+
+def col_info(value):
+    """col_info_t with its two column references unpacked."""
+    info = unpack(value, COL_INFO_FIELDS)
+    for name in ("coarse", "zoom"):
+        info[name] = unpack(info[name], COL_REF_FIELDS)
+    return info
 
 
 def width(fields):

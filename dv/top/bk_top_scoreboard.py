@@ -2,6 +2,7 @@
 # bk_top_scoreboard.py : invariant checks and record scoreboard
 # =============================================================================
 
+import copy
 from collections import defaultdict
 from dataclasses import dataclass, field
 
@@ -10,22 +11,24 @@ import numpy as np
 from bk_model import ColumnInfo, ColumnModel, Context, Counters, check_pool
 from bk_model.admission import entries_due
 from bk_model.config import CAP, COARSE_BINS, COUNT_MAX, ENTRY_SLOTS, REF_BINS
-from bk_model.ingress import REGION_SPAN, ingress_shot, ref_shot
-from bk_model.pileup import ambient_sum, corrected
+from bk_model.ingress import REGION_SPAN, REGION_GATE, ingress_shot, ref_shot
 
 try:
-    from bk_model.pileup import corrected_ref
     from bk_model.xtalk import Canceller
-except ImportError as missing:      # the canceller model is required, see _cancel
+except ImportError as missing:      # the canceller model is required, see _check_coarse
     Canceller = None
     CANCELLER_MISSING = str(missing)
 from bk_model.records import check_column, decode_echo, decode_header
-from bk_top_fields import (JOB_COARSE, JOB_FIELDS, JOB_REF, SEG_BINS,
-                           SEG_GATE_ENTRY, SEG_SPAN_ENTRY, TR_GATE_BASE,
-                           TR_SPAN_BASE, unpack)
+from bk_top_fields import (EV_ZOOM_BASE, JOB_COARSE, JOB_FIELDS, JOB_REF,
+                           JOB_ZOOM, SEG_BINS, SEG_GATE_ENTRY, SEG_SPAN_ENTRY,
+                           SEG_ZENTRY, TR_GATE_BASE, TR_SPAN_BASE,
+                           TR_ZENTRY_BASE, unpack)
 
 ERRORS_MAX = 200
 REF_LANE   = 32
+ZOOM_BINS  = 96
+ZOOM_PAIRS = ZOOM_BINS // 2
+WINDOW_BINS = 32
 PAIRS      = {SEG_SPAN_ENTRY: ENTRY_SLOTS // 2, SEG_GATE_ENTRY: ENTRY_SLOTS // 2,
               SEG_BINS: COARSE_BINS // 2}
 
@@ -36,31 +39,48 @@ PAIRS      = {SEG_SPAN_ENTRY: ENTRY_SLOTS // 2, SEG_GATE_ENTRY: ENTRY_SLOTS // 2
 
 @dataclass
 class JobRead:
-    """Counts one DSP job read from the bank, in bin order."""
+    """Counts of one DSP job read from the bank, in bin order."""
     job:    dict
     events: np.ndarray = field(default_factory=lambda: np.zeros(COARSE_BINS, np.int64))
     trunc:  np.ndarray = field(default_factory=lambda: np.zeros(COARSE_BINS, np.int64))
     span:   np.ndarray = field(default_factory=lambda: np.zeros(ENTRY_SLOTS, np.int64))
     gate:   np.ndarray = field(default_factory=lambda: np.zeros(ENTRY_SLOTS, np.int64))
     ref:    np.ndarray = field(default_factory=lambda: np.zeros(REF_BINS, np.int64))
+    zevents: np.ndarray = field(default_factory=lambda: np.zeros(ZOOM_BINS, np.int64))
+    ztrunc:  np.ndarray = field(default_factory=lambda: np.zeros(ZOOM_BINS, np.int64))
+    zentry:  np.ndarray = field(default_factory=lambda: np.zeros(ZOOM_BINS, np.int64))
     beats:  dict = field(default_factory=lambda: defaultdict(list))
+    segments: list = field(default_factory=list)
 
 
 @dataclass
 class ColumnResult:
-    """What one checked column gave."""
+    """What one checked column gave, filled at its coarse check and its zoom check."""
     serial:   int
     ctx:      Context
-    kept:     list              # per shot: per channel kept count
-    offered:  list              # per shot: per channel offered count
+    kept:     list              # per coarse shot: per channel kept count
+    offered:  list              # per coarse shot: per channel offered count
     model:    ColumnModel
     dropped:  bool
     expected: list | None
     xtalk:    object = None     # canceller result of the column
+    plan:     object = None     # zoom plan of the coarse jobs
+    zoom_kept:    list = field(default_factory=list)
+    zoom_offered: list = field(default_factory=list)
+    zoom_info:    dict | None = None
+    zoom_checked: bool = False
 
 
 class Scoreboard:
-    """Collects the taps, checks the invariants and predicts the records."""
+    """Collects the taps, checks the invariants and predicts the records.
+
+    A column is checked twice. When the coarse jobs of column j have been
+    read, its coarse histograms, counters, canceller pass and zoom plan are
+    compared. When its zoom jobs have been read, two periods later, its zoom
+    histograms are compared and its records predicted. The shots of one
+    period belong to two columns and share one bank, so the tap streams of a
+    period are split and run through both models in firing order, once.
+    """
 
     def __init__(self, env):
         self.env = env
@@ -80,9 +100,14 @@ class Scoreboard:
         self.counters = {lane: Counters() for lane in list(range(32)) + [REF_LANE]}
         self.canceller = Canceller(num_ch=self.env.num_ch) if Canceller else None
         self.cal_taken = 0
-        self.next_period = 0
         self.clears_done = 0
         self.ref_cycles = {}
+        self.zoom_cycles = {}          # column -> cycle of its first zoom beat
+        self.coarse_end_cycles = {}    # column -> cycle of its last coarse beat
+        self.models = {}
+        self.accepted = {}             # (column, pass) -> per channel update count
+        self.kept_rows = {}            # (column, pass) -> per shot kept and offered rows
+        self.model_errors_seen = {}
 
     def reset_stream_state(self):
         self.upd = defaultdict(list)
@@ -129,51 +154,87 @@ class Scoreboard:
         key = (job["col_seq"], job["kind"], job["ch"])
         if job["kind"] == JOB_REF and job["col_seq"] not in self.ref_cycles:
             self.ref_cycles[job["col_seq"]] = cycle
+        if job["kind"] == JOB_ZOOM and job["col_seq"] not in self.zoom_cycles:
+            self.zoom_cycles[job["col_seq"]] = cycle
+        if job["kind"] == JOB_COARSE:
+            self.coarse_end_cycles[job["col_seq"]] = cycle
         read = self.jobs.get(key)
         if read is None:
             read = JobRead(job=job)
             self.jobs[key] = read
         seg, pair = beat["seg"], beat["pair"]
         read.beats[seg].append(pair)
+        if not read.segments or read.segments[-1] != seg:
+            read.segments.append(seg)
+        low, high = slice(2 * pair, 2 * pair + 2), (beat["hist0"], beat["hist1"])
+        trunc = (beat["trunc0"], beat["trunc1"])
         if job["kind"] == JOB_REF:
             if 2 * pair + 1 < REF_BINS:
-                read.ref[2 * pair] = beat["hist0"]
-                read.ref[2 * pair + 1] = beat["hist1"]
+                read.ref[low] = high
+            else:
+                self.error(f"column {job['col_seq']}: reference job streamed pair {pair}, "
+                           "only the 32 coarse pairs are streamed")
         elif job["kind"] == JOB_COARSE:
             if seg == SEG_BINS and pair < PAIRS[SEG_BINS]:
-                read.events[2 * pair:2 * pair + 2] = (beat["hist0"], beat["hist1"])
-                read.trunc[2 * pair:2 * pair + 2] = (beat["trunc0"], beat["trunc1"])
+                read.events[low] = high
+                read.trunc[low] = trunc
             elif seg == SEG_SPAN_ENTRY and pair < PAIRS[seg]:
-                read.span[2 * pair:2 * pair + 2] = (beat["trunc0"], beat["trunc1"])
+                read.span[low] = trunc
             elif seg == SEG_GATE_ENTRY and pair < PAIRS[seg]:
-                read.gate[2 * pair:2 * pair + 2] = (beat["trunc0"], beat["trunc1"])
+                read.gate[low] = trunc
             else:
-                self.error(f"column {job['col_seq']} ch {job['ch']}: beat seg {seg} pair {pair}")
+                self.error(f"column {job['col_seq']} ch {job['ch']}: coarse beat seg {seg} "
+                           f"pair {pair}")
+        elif job["kind"] == JOB_ZOOM:
+            if seg == SEG_ZENTRY and pair < ZOOM_PAIRS:
+                read.zentry[low] = trunc
+                if high != (0, 0):
+                    self.error(f"column {job['col_seq']} ch {job['ch']}: zoom entry pair "
+                               f"{pair} carries event counts {high}")
+            elif seg == SEG_BINS and pair < ZOOM_PAIRS:
+                read.zevents[low] = high
+                read.ztrunc[low] = trunc
+            else:
+                self.error(f"column {job['col_seq']} ch {job['ch']}: zoom beat seg {seg} "
+                           f"pair {pair}")
+        else:
+            self.error(f"column {job['col_seq']}: beat of job kind {job['kind']}")
         if beat["last"]:
             del self.jobs[key]
             self._job_done(job, read)
 
     def _job_done(self, job, read):
         seq = job["col_seq"]
-        if seq in self.results:
-            # the bank of a zoom-only period is read and cleared under the
-            # zoom column's number with drop set; anything else is a repeat
-            if not job["drop"]:
-                self.error(f"column {seq} read again (job kind {job['kind']} ch {job['ch']})")
+        stage = "zoom" if job["kind"] == JOB_ZOOM else "coarse"
+        result = self.results.get(seq)
+        if result is not None and (stage == "coarse" or result.zoom_checked):
+            self.error(f"column {seq} read again (job kind {job['kind']} ch {job['ch']})")
             return
-        self.env.log.debug("job done: %s, beats per segment %s", job,
-                          {seg: len(pairs) for seg, pairs in read.beats.items()})
         if job["kind"] == JOB_COARSE:
+            order = [seg for seg in (SEG_SPAN_ENTRY, SEG_GATE_ENTRY, SEG_BINS)]
+            if read.segments != order:
+                self.error(f"column {seq} ch {job['ch']}: coarse segments read in order "
+                           f"{read.segments}")
             for seg, pairs in PAIRS.items():
                 if read.beats[seg] != list(range(pairs)):
                     seen = read.beats[seg]
                     self.error(f"column {seq} ch {job['ch']}: segment {seg} read "
                                f"{len(seen)} pairs out of order or incomplete")
-        self.done_jobs[seq][(job["kind"], job["ch"])] = read
-        jobs = self.done_jobs[seq]
-        coarse = sum(1 for kind, _ in jobs if kind == JOB_COARSE)
-        if coarse == self.env.num_ch:
-            self._check_column(seq)
+        if job["kind"] == JOB_ZOOM:
+            if read.segments != [SEG_ZENTRY, SEG_BINS]:
+                self.error(f"column {seq} ch {job['ch']}: zoom segments read in order "
+                           f"{read.segments}")
+            for seg in (SEG_ZENTRY, SEG_BINS):
+                if read.beats[seg] != list(range(ZOOM_PAIRS)):
+                    self.error(f"column {seq} ch {job['ch']}: zoom segment {seg} read "
+                               f"{len(read.beats[seg])} pairs out of order or incomplete")
+        jobs = self.done_jobs[(seq, stage)]
+        jobs[(job["kind"], job["ch"])] = read
+        if stage == "coarse":
+            if sum(1 for kind, _ in jobs if kind == JOB_COARSE) == self.env.num_ch:
+                self._check_coarse(seq, self.done_jobs.pop((seq, stage)))
+        elif sum(1 for kind, _ in jobs if kind == JOB_ZOOM) == self.env.num_ch:
+            self._check_zoom(seq, self.done_jobs.pop((seq, stage)))
 
     def on_frame(self, beats):
         for text in check_column(beats):
@@ -200,7 +261,7 @@ class Scoreboard:
         self._compare_frame(header.sequence)
 
     # =========================================================================
-    # Column check
+    # Periods: both passes through the models in firing order
     # =========================================================================
 
     def _column(self, serial):
@@ -210,150 +271,321 @@ class Scoreboard:
                 return column
         return None
 
-    def _check_column(self, seq):
-        column = self._column(seq)
-        jobs = self.done_jobs.pop(seq)
-        if column is None:
-            self.error(f"bank read of column {seq}, which never started")
-            return
+    def _zoom_serial(self, period):
+        """Serial of the column whose zoom pass the period fired, or None."""
+        info = period.info
+        if info is not None:
+            return info["zoom"]["seq"] if info["zoom"]["valid"] else None
+        column = self.env.zoom_column(period)
+        return column.serial if column is not None else None
+
+    def _model_call(self, where, function, *args, **kwargs):
+        """Call into the model; a missing or failing call is an error, never a pass."""
+        try:
+            return function(*args, **kwargs)
+        except (AttributeError, TypeError, ValueError, KeyError, IndexError) as failure:
+            self.error(f"{where}: model: {type(failure).__name__}: {failure}")
+            return None
+
+    def settle_through(self, period):
+        """Run every period up to this one through the models, in order."""
+        self.env.bind_pending_seq()
+        for earlier in self.env.periods[:period.serial + 1]:
+            if not earlier.settled:
+                self._settle(earlier)
+
+    def _settle(self, period):
+        period.settled = True
         num_ch = self.env.num_ch
-        ctx = Context.from_registers(column.regs, num_ch)
-        info = self._info_for(seq, jobs)
-        bank = column.shots[0].seq["bank"] if column.shots and column.shots[0].seq else None
-        if bank is None:
-            self.error(f"column {seq}: no sequencer shot fields")
+        name = f"period {period.serial}"
+        shots = [shot for shot in period.shots if shot.seq is not None]
+        if not shots:
             return
+        bank = shots[0].seq["bank"]
 
-        # earlier zoom-only periods first, so ports and counters stay in time order
-        period = column.period
-        self.account_periods(period.serial)
-        self.next_period = period.serial + 1
+        # the two columns of the period and their models
+        coarse_col = period.column
+        model_c = None
+        ctx_c = None
+        if coarse_col is not None:
+            ctx_c = Context.from_registers(coarse_col.regs, num_ch)
+            info = period.info["coarse"] if period.info else {}
+            model_c = ColumnModel(ctx_c, info=ColumnInfo(addr=info.get("addr", 0),
+                                                         seq=coarse_col.serial),
+                                  ports=self.ports, counters=self.counters)
+            self.models[coarse_col.serial] = model_c
+        zoom_serial = self._zoom_serial(period)
+        model_z = self.models.get(zoom_serial) if zoom_serial is not None else None
+        zoom_shots = [shot for shot in shots if shot.zoom]
+        if zoom_shots and model_z is None:
+            self.error(f"{name}: {len(zoom_shots)} zoom shots for column {zoom_serial}, "
+                       "which has no checked coarse pass")
+            return
+        ctx_z = model_z.ctx if model_z is not None else None
 
-        # events per shot in firing order; zoom shots offer nothing yet
-        sequence = []
-        for shot in period.shots:
-            sequence.append((shot, _shot_events(shot)))
-        shots = [events for shot, events in sequence if not shot.zoom]
-        zoom_ctx = self._zoom_context(period, ctx)
-
-        # ingress model on a copy of the port state
-        ports = dict(self.ports)
+        # offered events of every shot, from copies of both models
+        trial_c, trial_z = copy.deepcopy((model_c, model_z))
+        unknown = {ch: None for ch in range(num_ch)}
         lanes = []
-        for shot, events in sequence:
-            row = {}
-            use = zoom_ctx if shot.zoom else ctx
-            for ch in range(num_ch):
-                row[ch] = ingress_shot(use, ch, events.get(ch, []), ports.get(ch))
-                ports[ch] = row[ch].last_arrival
-            if not shot.zoom:
-                lanes.append(row)
+        for shot in shots:
+            events = _shot_events(shot)
+            channel_events = {ch: events.get(ch, []) for ch in range(num_ch)}
+            ref_events = events.get(num_ch, [])
+            if shot.zoom:
+                outcome = self._model_call(f"{name} zoom shot", trial_z.add_zoom_shot,
+                                           channel_events, ref_events, observed=unknown)
+            else:
+                outcome = self._model_call(f"{name} coarse shot", trial_c.add_shot,
+                                           channel_events, ref_events, observed=unknown)
+            if outcome is None:
+                return
+            lanes.append(outcome.lanes)
+        shot_g = [(ctx_z if shot.zoom else ctx_c).g for shot in shots]
 
-        # observed offers and admission outcome
+        # observed offers and admission outcome, per channel over the whole period
         kept = [dict() for _ in shots]
         for ch in range(num_ch):
             offered_model = [b for row in lanes for b in row[ch].offered]
             offered_seen = self.offers.pop((ch, bank), [])
             if offered_seen != offered_model:
-                self.error(f"column {seq} ch {ch}: ingress offered {len(offered_seen)} events, "
+                self.error(f"{name} ch {ch}: ingress offered {len(offered_seen)} events, "
                            f"model {len(offered_model)}; first difference at "
                            f"{_first_difference(offered_seen, offered_model)}")
             upd = self.upd.pop((ch, bank), [])
             trs = self.tr.pop((ch, bank), [])
-            counts = self._decompose(seq, ch, ctx, [row[ch] for row in lanes], upd, trs)
+            counts = self._decompose(name, ch, [(row[ch], g) for row, g in zip(lanes, shot_g)],
+                                     upd, trs)
             if counts is None:
-                counts = [min(len(row[ch].offered), ctx.g) for row in lanes]
+                counts = [min(len(row[ch].offered), g) for row, g in zip(lanes, shot_g)]
             for index, count in enumerate(counts):
                 kept[index][ch] = count
-            self._sum_check(seq, ch, jobs.get((JOB_COARSE, ch)), len(upd))
+            if coarse_col is not None:
+                self.accepted.setdefault((coarse_col.serial, "coarse"), {})[ch] = \
+                    sum(1 for b in upd if b < EV_ZOOM_BASE)
+            if zoom_serial is not None:
+                self.accepted.setdefault((zoom_serial, "zoom"), {})[ch] = \
+                    sum(1 for b in upd if b >= EV_ZOOM_BASE)
 
-        # pool bound per engine and shot
-        totals = {}
-        for index, row in enumerate(kept):
+        # pool bound per engine and shot, with the shot's own G
+        for index, (row, g) in enumerate(zip(kept, shot_g)):
+            eng_ch = num_ch // 2
+            totals = {}
             for engine in range(2):
-                chans = range(engine * ctx.eng_ch, (engine + 1) * ctx.eng_ch)
-                totals[(seq, index, engine)] = sum(max(0, row[ch] - ctx.g) for ch in chans)
-        for text in check_pool(totals, ctx.g, ctx.eng_ch):
-            self.error(f"pool: {text}")
+                chans = range(engine * eng_ch, (engine + 1) * eng_ch)
+                totals[(period.serial, index, engine)] = sum(max(0, row[ch] - g) for ch in chans)
+            for text in check_pool(totals, g, eng_ch):
+                self.error(f"pool: {text}")
 
-        # model on the observed outcome
-        model = ColumnModel(ctx, info=ColumnInfo(addr=info["addr"], seq=seq,
-                                                 overrun=bool(info["overrun"])),
-                            ports=self.ports, counters=self.counters)
-        index = 0
-        for shot, events in sequence:
+        # both models on the observed outcome
+        for index, shot in enumerate(shots):
             self._apply_clears(shot.trig_cycle)
-            if shot.zoom:
-                self._zoom_shot(zoom_ctx, events)
-                continue
+            events = _shot_events(shot)
             channel_events = {ch: events.get(ch, []) for ch in range(num_ch)}
-            try:
-                model.add_shot(channel_events, events.get(num_ch, []), observed=kept[index])
-            except ValueError as failure:
-                self.error(f"column {seq}: model: {failure}")
-            index += 1
-        for text in model.errors:
-            self.error(f"column {seq}: {text}")
-        dropped = bool(info["drop"])
-        xtalk = self._cancel(seq, ctx, model, dropped)
+            ref_events = events.get(num_ch, [])
+            model = model_z if shot.zoom else model_c
+            call = model.add_zoom_shot if shot.zoom else model.add_shot
+            self._model_call(f"{name} shot {index}", call, channel_events, ref_events,
+                             observed=kept[index])
+        for serial, model in ((zoom_serial, model_z),
+                              (coarse_col.serial if coarse_col else None, model_c)):
+            if model is None:
+                continue
+            seen = self.model_errors_seen.get(serial, 0)
+            for text in model.errors[seen:]:
+                self.error(f"column {serial}: {text}")
+            self.model_errors_seen[serial] = len(model.errors)
 
-        # bank read against the model
+        # kept and offered rows per pass
+        for serial, zoom in ((coarse_col.serial if coarse_col else None, False),
+                             (zoom_serial, True)):
+            if serial is None:
+                continue
+            rows = [(index, shot) for index, shot in enumerate(shots) if shot.zoom == zoom]
+            self.kept_rows[(serial, "zoom" if zoom else "coarse")] = (
+                [[kept[index][ch] for ch in range(num_ch)] for index, _ in rows],
+                [[len(lanes[index][ch].offered) for ch in range(num_ch)] for index, _ in rows])
+
+    def settle_all(self):
+        """Run every period that is still open through the models (end of test)."""
+        self.env.bind_pending_seq()
+        if self.env.periods:
+            self.settle_through(self.env.periods[-1])
+
+    # =========================================================================
+    # Coarse check of a column
+    # =========================================================================
+
+    def _check_coarse(self, seq, jobs):
+        column = self._column(seq)
+        if column is None:
+            self.error(f"bank read of column {seq}, which never started")
+            return
+        num_ch = self.env.num_ch
+        period = column.period
+        self.settle_through(period)
+        model = self.models.get(seq)
+        if model is None:
+            self.error(f"column {seq}: no model after its period was run")
+            return
+        ctx = model.ctx
+        info = period.info["coarse"] if period.info else None
+        if info is None or not info["valid"] or info["seq"] != seq:
+            self.error(f"column {seq}: column-done strobe of its period names coarse column "
+                       f"{info}")
+            info = {"addr": 0, "drop": 0, "overrun": 0}
+        dropped = bool(info["drop"])
+        kept, offered = self.kept_rows.get((seq, "coarse"), ([], []))
+
+        # histogram sums and the bank read against the model
         for ch in range(num_ch):
             read = jobs.get((JOB_COARSE, ch))
             if read is None:
                 self.error(f"column {seq} ch {ch}: no coarse job read")
                 continue
-            for name, seen, want in (("events", read.events, model.hist.events[ch]),
-                                     ("trunc", read.trunc, model.hist.trunc[ch]),
-                                     ("span entries", read.span, model.hist.span[ch]),
-                                     ("gate entries", read.gate, model.hist.gate[ch])):
-                if not np.array_equal(seen, want):
-                    diff = np.nonzero(seen != want)[0][:4]
-                    pairs = ", ".join(f"bin {b}: read {seen[b]} model {want[b]}" for b in diff)
-                    self.error(f"column {seq} ch {ch}: {name} differ ({pairs})")
+            self._check_job(seq, ch, read.job, period.info, "coarse", model.no_ref(),
+                            per_last=ch == num_ch - 1)
+            self._sum_check(seq, ch, read.events,
+                            self.accepted.get((seq, "coarse"), {}).get(ch, 0), "coarse")
+            for label, seen, want in (("events", read.events, model.hist.events[ch]),
+                                      ("trunc", read.trunc, model.hist.trunc[ch]),
+                                      ("span entries", read.span, model.hist.span[ch]),
+                                      ("gate entries", read.gate, model.hist.gate[ch])):
+                _compare_bins(self, f"column {seq} ch {ch}: {label}", seen, want)
         ref = jobs.get((JOB_REF, 0))
-        if ref is not None and not np.array_equal(ref.ref, model.hist.ref):
-            diff = np.nonzero(ref.ref != model.hist.ref)[0][:4]
-            self.error(f"column {seq}: reference histogram differs at bins {list(diff)}")
+        if ref is not None:
+            _compare_bins(self, f"column {seq}: reference histogram", ref.ref[:64],
+                          model.hist.ref[:64])
+        elif not dropped:
+            self.error(f"column {seq}: no reference job streamed before its coarse jobs")
 
-        self.env.log.info("column %d checked: %d shots, %d error(s) so far", seq,
-                          len(shots), len(self.errors))
+        # canceller, chained over the columns in read order, then the plan
+        xtalk = None
+        if self.canceller is None:
+            self.error(f"column {seq}: the model has no canceller ({CANCELLER_MISSING}), "
+                       "so records cannot be predicted")
+        else:
+            start = self.ref_cycles.get(seq)
+            writes = self.env.cal_writes
+            while self.cal_taken < len(writes) and (start is None
+                                                    or writes[self.cal_taken][0] < start):
+                self.canceller.calibrate(writes[self.cal_taken][1])
+                self.cal_taken += 1
+            xtalk = self._model_call(f"column {seq} canceller", model.cancel, self.canceller,
+                                     drop=dropped)
+        plan = self._model_call(f"column {seq} zoom plan", model.zoom_plan)
+
+        self.env.log.info("column %d coarse pass checked: %d shots, %d error(s) so far", seq,
+                          len(kept), len(self.errors))
+        self.results[seq] = ColumnResult(serial=seq, ctx=ctx, kept=kept, offered=offered,
+                                         model=model, dropped=dropped, expected=None,
+                                         xtalk=xtalk, plan=plan)
+
+    # =========================================================================
+    # Zoom check of a column
+    # =========================================================================
+
+    def _zoom_period(self, seq):
+        for period in self.env.periods:
+            if self._zoom_serial(period) == seq and any(s.zoom for s in period.shots):
+                return period
+        for period in self.env.periods:
+            if period.info is not None and period.info["zoom"]["valid"] \
+                    and period.info["zoom"]["seq"] == seq:
+                return period
+        return None
+
+    def _check_zoom(self, seq, jobs):
+        result = self.results.get(seq)
+        if result is None:
+            self.error(f"zoom jobs of column {seq}, whose coarse pass was not checked")
+            return
+        num_ch = self.env.num_ch
+        period = self._zoom_period(seq)
+        if period is None:
+            self.error(f"zoom jobs of column {seq} without a period that fired its zoom pass")
+            return
+        self.settle_through(period)
+        model = result.model
+        info = period.info["zoom"] if period.info else None
+        if info is None or not info["valid"] or info["seq"] != seq:
+            self.error(f"column {seq}: column-done strobe of its zoom period names zoom column "
+                       f"{info}")
+            info = {"addr": 0, "drop": 0, "overrun": 0, "seq": seq}
+        coarse_addr = result.model.info.addr
+        if info["addr"] != coarse_addr:
+            self.error(f"column {seq}: zoom column address {info['addr']}, coarse pass had "
+                       f"{coarse_addr}")
+        dropped = bool(info["drop"]) or result.dropped
+        kept, offered = self.kept_rows.get((seq, "zoom"), ([], []))
+        result.zoom_kept, result.zoom_offered, result.zoom_info = kept, offered, info
+
+        hist = model.hist
+        no_ref = None if dropped else self._model_call(f"column {seq} reference window",
+                                                       model.zoom_no_ref)
+        coarse_too = bool(period.info and period.info["coarse"]["valid"])
+        for ch in range(num_ch):
+            read = jobs.get((JOB_ZOOM, ch))
+            if read is None:
+                self.error(f"column {seq} ch {ch}: no zoom job read")
+                continue
+            job = read.job
+            self._check_job(seq, ch, job, period.info, "zoom", no_ref,
+                            per_last=ch == num_ch - 1 and not coarse_too)
+            for key in ("col_addr", "ctx", "drop"):
+                want = {"col_addr": info["addr"], "ctx": info.get("ctx", job["ctx"]),
+                        "drop": info["drop"]}[key]
+                if job[key] != want:
+                    self.error(f"column {seq} ch {ch}: zoom job {key} {job[key]}, column-done "
+                               f"strobe has {want}")
+            self._sum_check(seq, ch, read.zevents,
+                            self.accepted.get((seq, "zoom"), {}).get(ch, 0), "zoom")
+            try:
+                wanted = (("zoom events", hist.zoom_events[ch]),
+                          ("zoom trunc", hist.zoom_trunc[ch]),
+                          ("zoom entries", hist.zoom_entries[ch]))
+            except AttributeError as failure:
+                self.error(f"column {seq}: model has no zoom histograms ({failure})")
+                break
+            for (label, want), seen in zip(wanted, (read.zevents, read.ztrunc, read.zentry)):
+                _compare_bins(self, f"column {seq} ch {ch}: {label}", seen, want)
+
+        # records of the column, with the header fields of its zoom period
+        model.info = ColumnInfo(addr=info["addr"], seq=seq, overrun=bool(info["overrun"]))
         expected = None
         if not dropped:
-            try:
-                expected = model.beats()
-            except ValueError as failure:
-                self.error(f"column {seq}: no record prediction: {failure}")
-        self.results[seq] = ColumnResult(serial=seq, ctx=ctx, kept=[
-            [row[ch] for ch in range(num_ch)] for row in kept], offered=[
-            [len(row[ch].offered) for ch in range(num_ch)] for row in lanes],
-            model=model, dropped=dropped, expected=expected, xtalk=xtalk)
+            expected = self._model_call(f"column {seq} records", model.beats)
+        result.expected = expected
+        result.zoom_checked = True
+        self.env.log.info("column %d zoom pass checked: %d shots, %d error(s) so far", seq,
+                          len(kept), len(self.errors))
         if expected is not None:
             self.expected[seq] = expected
             self._compare_frame(seq)
         for check in self.extra_checks:
-            check(self.results[seq])
+            check(result)
 
     # =========================================================================
-    # Zoom shots, counters and the canceller
+    # Job descriptors
     # =========================================================================
 
-    def _zoom_context(self, period, fallback):
-        column = self.env.zoom_column(period)
-        if column is None:
-            return fallback
-        return Context.from_registers(column.regs, self.env.num_ch)
+    def _check_job(self, seq, ch, job, info, stage, no_ref, per_last):
+        """Flags of a coarse or zoom job descriptor against its period and the model."""
+        last_ch = self.env.num_ch - 1
+        want = {"col_first": int(ch == 0), "col_last": int(ch == last_ch),
+                "per_last": int(per_last)}
+        if info is not None:
+            want["bank"] = info["bank"]
+            want["overrun"] = info[stage]["overrun"]
+        if no_ref is not None and not job["drop"]:
+            want["no_ref"] = int(no_ref)
+        for key, value in want.items():
+            if job[key] != value:
+                self.error(f"column {seq} ch {ch}: {stage} job {key} {job[key]}, expected "
+                           f"{value}")
 
-    def _zoom_shot(self, ctx, events):
-        """A zoom shot offers nothing, but runs the order and port checks and their counters."""
-        for ch in range(self.env.num_ch):
-            lane = ingress_shot(ctx, ch, events.get(ch, []), self.ports.get(ch))
-            self.ports[ch] = lane.last_arrival
-            self.counters[ch].order += lane.order_errors
-            self.counters[ch].port += lane.port_errors
-        ref = ref_shot(ctx, events.get(self.env.num_ch, []), self.ports.get(REF_LANE))
-        self.ports[REF_LANE] = ref.last_arrival
-        self.counters[REF_LANE].order += ref.order_errors
-        self.counters[REF_LANE].port += ref.port_errors
+    # =========================================================================
+    # Counters
+    # =========================================================================
 
     def _apply_clears(self, trig_cycle):
         """CNT_CLEAR writes before this trigger zero every model counter."""
@@ -363,92 +595,51 @@ class Scoreboard:
                 self.counters[lane] = Counters()
             self.clears_done += 1
 
-    def account_periods(self, upto=None):
-        """Counters of the periods without a coarse column before period upto."""
-        periods = self.env.periods
-        upto = len(periods) if upto is None else upto
-        for period in periods[self.next_period:upto]:
-            if period.column is not None:
-                if period.column.serial not in self.results:
-                    self.error(f"period {period.serial}: column {period.column.serial} "
-                               "not checked before a later one")
-                continue
-            ctx = self._zoom_context(period, Context.from_registers(period.regs,
-                                                                    self.env.num_ch))
-            for shot in period.shots:
-                self._apply_clears(shot.trig_cycle)
-                self._zoom_shot(ctx, _shot_events(shot))
-            period.counted = True
-        self.next_period = max(self.next_period, upto)
-
-    def _cancel(self, seq, ctx, model, dropped):
-        """Chain the model's canceller through the columns in order; residuals to the model."""
-        if self.canceller is None:
-            self.error(f"column {seq}: the model has no canceller ({CANCELLER_MISSING}), "
-                       "so records cannot be predicted")
-            return None
-        start = self.ref_cycles.get(seq)
-        writes = self.env.cal_writes
-        while self.cal_taken < len(writes) and (start is None or writes[self.cal_taken][0] < start):
-            self.canceller.calibrate(writes[self.cal_taken][1])
-            self.cal_taken += 1
-        ref_out = corrected_ref(ctx, model.hist.ref)
-        channels = {}
-        for ch in range(self.env.num_ch):
-            out = corrected(ctx, ch, model.hist)
-            channels[ch] = (out, ambient_sum(ctx, out))
-        result = self.canceller.column(ctx, ref_out.lambda_q, ref_out.nodata, channels,
-                                       drop=dropped, no_ref=model.no_ref())
-        model.residuals = result.residuals
-        return result
-
     def final_counters(self):
-        """Model counters once every period is accounted, by lane."""
-        self.account_periods()
+        """Model counters once every period is run, by lane."""
+        self.settle_all()
         self._apply_clears(float("inf") if not self.env.running else self.env.cycle)
         return {lane: counters.saturated() for lane, counters in self.counters.items()}
 
-    def _info_for(self, seq, jobs):
-        # a zoom-only period reports its zoom column with quiet set
-        for info in self.col_infos:
-            if info["seq"] == seq and not info["quiet"]:
-                return info
-        job = next(iter(jobs.values())).job
-        seen = [(info["seq"], info["addr"], info["drop"]) for info in self.col_infos]
-        self.error(f"column {seq}: no column-done strobe seen, using the job descriptor "
-                   f"(column records seen: {seen})")
-        return {"addr": job["col_addr"], "seq": seq, "overrun": job["overrun"],
-                "drop": job["drop"], "ctx": job["ctx"], "bank": 0}
+    def zoom_resolved(self, column):
+        """The column's zoom pass was checked, or it was dropped and has none."""
+        result = self.results.get(column.serial)
+        if result is None:
+            return False
+        if result.zoom_checked or result.dropped:
+            return True
+        run = self.env.runs[column.period.run] if column.period else None
+        return run is not None and run.aborted
 
-    def _sum_check(self, seq, ch, read, accepted):
+    def _sum_check(self, seq, ch, events, accepted, label):
         """Histogram sum of a channel equals its accepted events."""
-        if read is None:
-            return
-        total = int(read.events.sum())
-        if read.events.max(initial=0) >= COUNT_MAX:
+        total = int(events.sum())
+        if events.max(initial=0) >= COUNT_MAX:
             if total > accepted:
-                self.error(f"column {seq} ch {ch}: histogram sum {total} above "
+                self.error(f"column {seq} ch {ch}: {label} histogram sum {total} above "
                            f"{accepted} accepted with saturation")
         elif total != accepted:
-            self.error(f"column {seq} ch {ch}: histogram sum {total}, accepted {accepted}")
+            self.error(f"column {seq} ch {ch}: {label} histogram sum {total}, accepted "
+                       f"{accepted}")
 
     # =========================================================================
     # Admission outcome from the update streams
     # =========================================================================
 
-    def _decompose(self, seq, ch, ctx, lanes, upd, trs):
+    def _decompose(self, name, ch, shots, upd, trs):
         """Kept count per shot that explains the update and truncation streams.
 
-        The update stream of a channel must split into one prefix of the
-        offered events per shot, at least min(G, offered) long, and the
-        truncation stream into each shot's truncation bin and due entries.
+        shots holds (lane, G) per shot in firing order, both passes mixed. The
+        update stream of a channel must split into one prefix of the offered
+        events per shot, at least min(G, offered) long, and the truncation
+        stream into each shot's truncation bin and due entries.
         """
         reachable = {(0, 0): None}
         history = []
-        for index, lane in enumerate(lanes):
+        for index, (lane, g) in enumerate(shots):
             offered = lane.offered
             step = {}
-            low = min(ctx.g, len(offered))
+            low = min(g, len(offered))
             for state in reachable:
                 position, tr_position = state
                 for count in range(low, min(len(offered), CAP) + 1):
@@ -460,14 +651,14 @@ class Scoreboard:
                     step.setdefault((position + count, tr_position + len(records)),
                                     (state, count))
             if not step:
-                self.error(self._explain(seq, ch, index, ctx, lane, reachable, upd, trs))
+                self.error(self._explain(name, ch, index, g, lane, reachable, upd, trs))
                 return None
             history.append(step)
             reachable = step
         final = (len(upd), len(trs))
         if final not in reachable:
             ends = sorted(reachable)[:3]
-            self.error(f"column {seq} ch {ch}: {len(upd)} updates and {len(trs)} truncation "
+            self.error(f"{name} ch {ch}: {len(upd)} updates and {len(trs)} truncation "
                        f"records, only {ends} explained by the offered events")
             return None
         counts = []
@@ -477,14 +668,14 @@ class Scoreboard:
             counts.append(count)
         return list(reversed(counts))
 
-    def _explain(self, seq, ch, index, ctx, lane, reachable, upd, trs):
+    def _explain(self, name, ch, index, g, lane, reachable, upd, trs):
         position, tr_position = min(reachable)
         offered = lane.offered
         seen = upd[position:position + len(offered) + 1]
-        return (f"column {seq} ch {ch} shot {index}: offered {offered} (G {ctx.g}), "
+        return (f"{name} ch {ch} shot {index}: offered {offered} (G {g}), "
                 f"next updates {seen}, next truncation records "
                 f"{trs[tr_position:tr_position + 4]}; no prefix of at least "
-                f"{min(ctx.g, len(offered))} events fits")
+                f"{min(g, len(offered))} events fits")
 
     # =========================================================================
     # Records
@@ -499,10 +690,6 @@ class Scoreboard:
             return
         self.error(f"column {seq}: {len(seen)} beats received, {len(want)} expected; "
                    f"{_describe_difference(seen, want)}")
-        result = self.results.get(seq)
-        if result is not None:
-            for text in _explain_echoes(result, seen, want)[:6]:
-                self.env.log.warning("column %d: %s", seq, text)
 
     def expected_frame_count(self):
         """Columns that will be delivered once the checked ones are all in."""
@@ -515,13 +702,17 @@ class Scoreboard:
                 result = self.results.get(seq)
                 if result is not None and result.dropped:
                     self.error(f"column {seq} was read with drop set but was delivered")
-                elif result is None:
-                    self.error(f"column {seq} delivered but its bank read was not seen")
+                elif result is None or not result.zoom_checked:
+                    self.error(f"column {seq} delivered but its zoom read was not seen")
         for seq in self.expected:
             if seq not in self.received and not self.missing_allowed:
                 self.error(f"column {seq} never delivered")
-        for seq in sorted(self.done_jobs):
-            self.error(f"column {seq}: bank read incomplete at the end of the test")
+        for column in self.env.columns:
+            if column.serial in self.results and not self.zoom_resolved(column) \
+                    and not self.missing_allowed:
+                self.error(f"column {column.serial}: zoom pass never read")
+        for key in sorted(self.done_jobs):
+            self.error(f"column {key[0]}: {key[1]} bank read incomplete at the end of the test")
 
     def missing_columns(self):
         return sorted(seq for seq in self.expected if seq not in self.received)
@@ -531,13 +722,24 @@ class Scoreboard:
     # =========================================================================
 
     def kept_per_shot(self, channels, skip_first=0):
-        """Mean kept events per shot of the given channels over checked columns."""
+        """Mean kept events per coarse shot of the given channels over checked columns."""
         values = []
         for seq in sorted(self.results):
             result = self.results[seq]
             for row in result.kept[skip_first:]:
                 values.extend(row[ch] for ch in channels)
         return float(np.mean(values)) if values else float("nan")
+
+
+def _compare_bins(board, label, seen, want):
+    want = np.asarray(want, dtype=np.int64)
+    if seen.shape != want.shape or not np.array_equal(seen, want):
+        if seen.shape != want.shape:
+            board.error(f"{label}: read {seen.shape[0]} bins, model {want.shape[0]}")
+            return
+        diff = np.nonzero(seen != want)[0][:4]
+        pairs = ", ".join(f"bin {b}: read {seen[b]} model {want[b]}" for b in diff)
+        board.error(f"{label} differ ({pairs})")
 
 
 def _shot_events(shot):
@@ -558,9 +760,20 @@ def _finalization(lane, count):
     trunc = offered[count] if count < len(offered) else None
     records = [] if trunc is None else [trunc]
     for entry in entries_due(lane.entries, trunc):
-        base = TR_SPAN_BASE if entry.region == REGION_SPAN else TR_GATE_BASE
-        records.append(base + entry.slot)
+        records.append(_entry_bin(entry))
     return records
+
+
+def _entry_bin(entry):
+    """Truncation-memory bin of an entry record: span, gate or zoom window slot."""
+    if entry.start_bin >= EV_ZOOM_BASE:
+        window = (entry.start_bin - EV_ZOOM_BASE) // WINDOW_BINS
+        return TR_ZENTRY_BASE + WINDOW_BINS * window + entry.slot
+    if entry.region == REGION_SPAN:
+        return TR_SPAN_BASE + entry.slot
+    if entry.region == REGION_GATE:
+        return TR_GATE_BASE + entry.slot
+    raise ValueError(f"entry record of region {entry.region} at bin {entry.start_bin}")
 
 
 def _first_difference(seen, want):
@@ -586,32 +799,3 @@ def _describe_difference(seen, want):
             return (f"beat {index}: received {None if a is None else _describe(a)}, "
                     f"model {None if b is None else _describe(b)}")
     return "equal"
-
-
-def _echo_keys(beats):
-    keys = {}
-    for beat in beats:
-        if beat >> 62 == 1:
-            echo = decode_echo(beat)
-            keys[(echo.channel, echo.range >> 8)] = echo
-    return keys
-
-
-def _explain_echoes(result, seen, want):
-    """Model figures at the bins where received and predicted echoes differ."""
-    from bk_model.peak import matched_filter
-    got, expected = _echo_keys(seen), _echo_keys(want)
-    texts = []
-    ctx = result.ctx
-    for key in sorted(set(got) | set(expected)):
-        a, b = got.get(key), expected.get(key)
-        if a == b:
-            continue
-        ch, range_bin = key
-        _, amb_sum, stream = result.model.channel_stream(ch)
-        filtered = matched_filter(ctx, stream)
-        texts.append(f"ch {ch} range bin {range_bin}: received {a}, model {b}; model "
-                     f"F {int(filtered.mf[range_bin])}, L {int(filtered.live[range_bin])}, "
-                     f"b {int(filtered.base[range_bin])}, A_sum {amb_sum}, "
-                     f"double_talk {stream.double_talk}")
-    return texts

@@ -12,11 +12,11 @@ import numpy as np
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from bk_model import Context, ambient_gate, ambient_sum, corrected, decode_echo, \
-    decode_header, reg_gate
+    decode_header, reg_gate, reg_skew
 from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_CHAN_EN, REG_CNT_OFFERED, REG_CNT_SEL,
                              REG_COL_DROPS, REG_COLUMNS, REG_CTRL, REG_DITHER,
-                             REG_ID, REG_IRQ_RAW, REG_SHOTS,
+                             REG_ID, REG_IRQ_RAW, REG_LASER_IDLE, REG_SHOTS,
                              REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
                              CTRL_COMMIT)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
@@ -101,8 +101,24 @@ def echoes_of(env):
     return result
 
 
-def echo_bins(echo):
-    return echo.range >> 8
+RANGE_W = 19
+
+
+def signed_range(echo):
+    """Range field of an echo as a signed value (1/16 LSB)."""
+    value = echo.range & ((1 << RANGE_W) - 1)
+    return value - (1 << RANGE_W) if value >> (RANGE_W - 1) else value
+
+
+def echo_bins(echo, hist_start=512, ref_start=768, offset=0):
+    """Range bin of an echo, for a reference pulse REF_OFFSET after REF_START.
+
+    The range counts from the reference time, so the distance from the
+    emission to the start of range bin 0 is added back. An echo flagged
+    no-reference is measured from the trigger.
+    """
+    t0 = 0 if echo.no_ref else 16 * (ref_start + mc.REF_OFFSET)
+    return (signed_range(echo) + offset + t0 - 16 * hist_start - 16384) >> 8
 
 
 def model_echoes(env):
@@ -192,7 +208,9 @@ async def test_flood_one(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_retro_saturation(dut):
     shots = 4095
-    env = await start(dut, mc.SEED_RETRO, base_regs(shots=shots, zoom=1), dither=False,
+    # 64 zoom shots: the saturated echo is reported from its zoom window, where
+    # the shot that fires in every live shot is flagged again
+    env = await start(dut, mc.SEED_RETRO, base_regs(shots=shots, zoom=64), dither=False,
                       limit_cycles=shots * 240 + 150000)
     scene = scenes.retro_scene(env.num_ch, retro_ch=2, range_m=30.0, quiet_channels=(9, 20))
     # centre the return in its bin
@@ -582,7 +600,9 @@ async def test_flood_echo_live_floor(dut):
                 if source_name == "design" and result is not None:
                     out = corrected(result.ctx, ch, result.model.hist)
                     for b in bins:
-                        if out.live[64 + b] < max(result.ctx.live_floor, 1):
+                        if not 0 <= b < RANGE_BINS:
+                            low_live.append((seq, ch, b))
+                        elif out.live[64 + b] < max(result.ctx.live_floor, 1):
                             low_live.append((seq, ch, b))
         tally[source_name] = (found, phantom)
     found, phantom = tally["design"]
@@ -754,7 +774,8 @@ async def false_echo_run(dut, name, seed, rate_mcps, columns):
     await conclude(env, name, figures)
 
 
-# zoom shots offer nothing yet, so runs that do not need them keep them short
+# The false-echo and canceller runs count echoes of the coarse pass (the
+# first R bins are never zoomed), so their zoom passes stay short.
 ZOOM_SHORT = 16
 
 # columns that fit in about three minutes of simulation
@@ -780,8 +801,7 @@ async def test_false_echo_bright(dut):
 async def test_strongest_100m(dut):
     """At 20 Mcps a target at 100 m is the strongest echo of its channel in every column."""
     regs = base_regs(shots=128, columns=4)
-    regs[REG_SHOTS] = shots_reg(128, ZOOM_SHORT)
-    env = await start(dut, mc.SEED_STRONGEST_100M, regs, limit_cycles=250000)
+    env = await start(dut, mc.SEED_STRONGEST_100M, regs, limit_cycles=350000)
     scene = scenes.target_scene(env.num_ch, scenes.BRIGHT_MCPS, 100.0)
     await env.enable(mc_source(env, scene, mc.SEED_STRONGEST_100M))
     await env.run_columns(4, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
@@ -1063,8 +1083,7 @@ async def test_xt_ranges(dut):
     ranges = (4.0, 30.0, 90.0, 170.0)
     loads = (scenes.QUIET_MCPS, scenes.BRIGHT_MCPS)
     regs = base_regs(shots=128, columns=4)
-    regs[REG_SHOTS] = shots_reg(128, ZOOM_SHORT)
-    env = await start(dut, mc.SEED_XT_RANGES, regs, limit_cycles=300000)
+    env = await start(dut, mc.SEED_XT_RANGES, regs, limit_cycles=400000)
     channels = {}
     for ch in range(env.num_ch):
         channels[ch] = mc.Channel(ambient_mcps=loads[(ch // 4) % 2],
@@ -1108,18 +1127,28 @@ COLUMN_PERIOD = 28672
 
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def test_dsp_worst_column(dut):
-    """Four echoes on every channel: bank release to the last record within a column period."""
+    """Four echoes on every channel: a period's DSP work ends within a column period."""
     regs = base_regs(shots=128, columns=4)
-    regs[REG_SHOTS] = shots_reg(128, ZOOM_SHORT)
-    env = await start(dut, mc.SEED_DSP_WORST, regs, limit_cycles=300000)
+    env = await start(dut, mc.SEED_DSP_WORST, regs, limit_cycles=400000)
     scene = scenes.four_echo_scene(env.num_ch)
     await env.enable(mc_source(env, scene, mc.SEED_DSP_WORST))
     await env.run_columns(4, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+
+    # The DSP work of a period starts with the reference job of its coarse
+    # column and ends with the later of that column's last coarse beat and
+    # the last record of its zoom column.
     spans, short = {}, []
-    for seq, (_, end) in sorted(env.record_marks.items()):
-        start_cycle = env.sb.ref_cycles.get(seq)
-        if start_cycle is not None and end is not None:
-            spans[seq] = end - start_cycle
+    for period in env.periods:
+        info = period.info
+        if info is None or not info["coarse"]["valid"]:
+            continue
+        coarse = info["coarse"]["seq"]
+        start_cycle = env.sb.ref_cycles.get(coarse)
+        ends = [env.sb.coarse_end_cycles.get(coarse)]
+        if info["zoom"]["valid"]:
+            ends.append(env.record_marks.get(info["zoom"]["seq"], (None, None))[1])
+        if start_cycle is not None and all(end is not None for end in ends):
+            spans[period.serial] = max(ends) - start_cycle
     for seq, per_channel in echoes_of(env).items():
         count = sum(len(echoes) for echoes in per_channel.values())
         if count != 4 * env.num_ch:
@@ -1166,3 +1195,547 @@ async def test_counter_clear(dut):
     await clear_in_tail(env)
     await env.run_columns(6, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
     await conclude(env, "counter_clear", {"clears": env.counter_clears})
+
+
+# =============================================================================
+# 15 Targets of the requirements
+# =============================================================================
+
+BIAS_LIMIT_M        = 0.02
+STD_LIMIT_M         = 0.03
+FLOOD_BIAS_LIMIT_M  = 0.05
+AMBIENT_LIMIT       = 0.05
+LATENCY_LIMIT       = 9600         # cycles, 150 us at 64 MHz
+TARGET_TRIALS       = 100
+TARGET_RANGES_M     = (20.0, 100.0, 180.0)
+MATCH_M             = 1.0          # echo taken as the target's within this distance
+PERIOD_CYCLES       = 31000        # 256 shots with dither, with margin
+
+
+def report_figure(dut, name, figures):
+    """One parseable log line per measured figure set, and the figures file."""
+    dut._log.info("FIGURE %s %s", name, json.dumps(figures, sort_keys=True))
+    record_figures(name, figures)
+
+
+def emission_offset(hist_start=512, ref_start=768):
+    """Emission-to-reference distance of the stimulus in 1/16 LSB.
+
+    The stimulus places range bin 0 at the emission, HIST_START + 1024 LSB
+    after the trigger, and the reference pulse REF_OFFSET after REF_START.
+    An offset register holding the difference makes the range field read the
+    round-trip time, which is the calibration an integrator does.
+    """
+    return 16 * (hist_start + 1024 - ref_start - mc.REF_OFFSET)
+
+
+async def calibrate_offsets(env, hist_start=512, ref_start=768):
+    """Write the emission-to-reference offset of every channel and commit."""
+    offset = emission_offset(hist_start, ref_start)
+    for ch in range(env.num_ch):
+        await env.write(reg_skew(ch), (offset & 0xFFFF) << 16)
+    await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+    return offset
+
+
+def echo_distance(echo):
+    """Distance of a calibrated echo in metres."""
+    return mc.lsb_to_range(signed_range(echo) / 16.0)
+
+
+def nearest_echo(echoes, distance_m, window_m=MATCH_M):
+    """The echo closest to a distance, or None when none is within the window."""
+    near = [e for e in echoes if abs(echo_distance(e) - distance_m) <= window_m]
+    return min(near, key=lambda e: abs(echo_distance(e) - distance_m)) if near else None
+
+
+def centred(range_m, hist_start=512):
+    """The distance moved to the centre of its coarse bin."""
+    t = hist_start + 1024 + range_to_lsb(range_m)
+    return range_m + (8 - (t % 16)) * mc.LSB_S * mc.C_LIGHT / 2
+
+
+def range_errors(env, truth_of):
+    """Errors in metres by truth distance, and the trials without an echo near the truth."""
+    errors, misses = {}, []
+    for seq, per_channel in echoes_of(env).items():
+        for ch in range(env.num_ch):
+            truth = truth_of(ch)
+            if truth is None:
+                continue
+            echo = nearest_echo(per_channel.get(ch, []), truth)
+            if echo is None:
+                misses.append((seq, ch, truth))
+                continue
+            errors.setdefault(truth, []).append(echo_distance(echo) - truth)
+    return errors, misses
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="ms")
+async def test_target_range(dut):
+    """Range bias and spread at 20, 100 and 180 m: 1 ns pulse, one photon per shot, 2 Mcps."""
+    env = await start(dut, mc.SEED_TARGET_RANGE, base_regs(shots=128, columns=4),
+                      limit_cycles=60 * PERIOD_CYCLES)
+    await calibrate_offsets(env)
+    channels = {ch: mc.Channel(ambient_mcps=scenes.QUIET_MCPS,
+                               targets=[mc.Target(TARGET_RANGES_M[ch % 3], photons=1.0,
+                                                  pulse_ns=1.0)])
+                for ch in range(env.num_ch)}
+    scene = mc.Scene(channels=channels)
+    fewest = min(sum(1 for ch in range(env.num_ch) if ch % 3 == index)
+                 for index in range(len(TARGET_RANGES_M)))
+    columns = -(-TARGET_TRIALS // fewest)
+    env.watchdog((columns + 8) * PERIOD_CYCLES)
+    await env.enable(mc_source(env, scene, mc.SEED_TARGET_RANGE))
+    await env.run_columns(columns, (columns + 4) * PERIOD_CYCLES, DRAIN_CYCLES)
+
+    errors, misses = range_errors(env, lambda ch: TARGET_RANGES_M[ch % 3])
+    figures = {"columns": len(env.frames), "misses": len(misses), "ranges": {}}
+    for distance in TARGET_RANGES_M:
+        values = np.array(errors.get(distance, []))
+        trials = len(values)
+        bias = float(values.mean()) if trials else float("nan")
+        spread = float(values.std(ddof=1)) if trials > 1 else float("nan")
+        figures["ranges"][f"{distance:g}"] = {"trials": trials, "bias_m": round(bias, 4),
+                                              "std_m": round(spread, 4)}
+        env.check(trials >= TARGET_TRIALS, f"{distance:g} m: {trials} trials")
+        env.check(abs(bias) <= BIAS_LIMIT_M, f"{distance:g} m: bias {bias:.4f} m")
+        env.check(spread <= STD_LIMIT_M, f"{distance:g} m: standard deviation {spread:.4f} m")
+    report_figure(dut, "target_range", figures)
+    env.check(not misses, f"{len(misses)} trials without an echo near the target: "
+                          f"{misses[:6]}")
+    await conclude(env)
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_target_flood(dut):
+    """20 Mcps and a 100 m target: corrected ambient against truth and the range bias."""
+    env = await start(dut, mc.SEED_TARGET_FLOOD, base_regs(shots=128, columns=4),
+                      limit_cycles=20 * PERIOD_CYCLES)
+    await calibrate_offsets(env)
+    scene = scenes.target_scene(env.num_ch, scenes.BRIGHT_MCPS, 100.0)
+    columns = -(-TARGET_TRIALS // env.num_ch)
+    env.watchdog((columns + 8) * PERIOD_CYCLES)
+    await env.enable(mc_source(env, scene, mc.SEED_TARGET_FLOOD))
+    await env.run_columns(columns, (columns + 4) * PERIOD_CYCLES, DRAIN_CYCLES)
+
+    # ambient of every coarse job, from the counts the design read
+    truth = scenes.BRIGHT_MCPS * 1e6 * 16 * mc.LSB_S
+    measured = []
+    for result in env.sb.results.values():
+        ctx = result.ctx
+        for ch in range(env.num_ch):
+            out = corrected(ctx, ch, result.model.hist)
+            measured.append(ambient_sum(ctx, out) / (ctx.pre_len * 2048))
+    ambient_error = float(np.mean(measured)) / truth - 1.0 if measured else float("nan")
+    spread = float(np.std(measured)) / truth if measured else float("nan")
+
+    errors, misses = range_errors(env, lambda ch: 100.0)
+    values = np.array(errors.get(100.0, []))
+    bias = float(values.mean()) if len(values) else float("nan")
+    figures = {"ambient_samples": len(measured), "ambient_mean_error": round(ambient_error, 4),
+               "ambient_spread": round(spread, 4), "range_trials": len(values),
+               "range_bias_m": round(bias, 4),
+               "range_std_m": round(float(values.std(ddof=1)), 4) if len(values) > 1 else None,
+               "misses": len(misses)}
+    report_figure(dut, "target_flood", figures)
+    env.check(len(measured) >= TARGET_TRIALS, f"{len(measured)} ambient samples")
+    env.check(abs(ambient_error) <= AMBIENT_LIMIT, f"ambient mean error {ambient_error:.4f}")
+    env.check(len(values) >= TARGET_TRIALS, f"{len(values)} range trials")
+    env.check(abs(bias) <= FLOOD_BIAS_LIMIT_M, f"range bias {bias:.4f} m at 20 Mcps")
+    env.check(not misses, f"{len(misses)} trials without the 100 m echo: {misses[:6]}")
+    await conclude(env)
+
+
+# -----------------------------------------------------------------------------
+# Isolation
+# -----------------------------------------------------------------------------
+
+BLINDED = (2, 5, 9, 14, 17, 20, 27, 30)
+ISOLATION_COLUMNS = 3
+
+
+class ReplaySource:
+    """Shots drawn once and replayed from the start of every run.
+
+    The 24 channels come from their own generator and are cut to G stamps
+    per shot, so they never offer more than G events. The blinded channels
+    come from a second generator, so their draws do not move the others.
+    """
+
+    def __init__(self, env, blinded, g):
+        self.env = env
+        self.blinded = blinded
+        self.g = g
+        others = {ch: mc.Channel(ambient_mcps=0.5,
+                                 targets=[mc.Target(scenes.QUIET_RANGES_M[ch % 4], photons=1.0)])
+                  for ch in range(env.num_ch) if ch not in blinded}
+        flood = {ch: mc.Channel(ambient_mcps=scenes.SUNLIGHT_MCPS,
+                                targets=[mc.Target(30.0, photons=20.0)]) for ch in blinded}
+        self.quiet = PhotonMC(mc.Scene(channels=others), mc.SEED_ISOLATION_SCENE)
+        self.flood = PhotonMC(mc.Scene(channels=flood), mc.SEED_ISOLATION_BLIND)
+        self.drawn = []
+        self.base = 0
+
+    def __call__(self, index, position):
+        number = index - self.base
+        while len(self.drawn) <= number:
+            lanes = self.quiet.shot(self.env.num_ch)
+            for ch in list(lanes):
+                if ch < self.env.num_ch:
+                    lanes[ch] = lanes[ch][:self.g]
+            bright = self.flood.shot(self.env.num_ch)
+            for ch in self.blinded:
+                if ch in bright:
+                    lanes[ch] = bright[ch]
+            self.drawn.append(lanes)
+        return ShotStim(lanes={lane: list(stamps) for lane, stamps in self.drawn[number].items()})
+
+
+@cocotb.test(timeout_time=1000, timeout_unit="ms")
+async def test_target_isolation(dut):
+    """Eight channels blinded, then the same eight disabled: the other 24 report the same."""
+    env = await start(dut, mc.SEED_ISOLATION_SCENE, base_regs(shots=128, columns=4),
+                      limit_cycles=4 * (ISOLATION_COLUMNS + 4) * PERIOD_CYCLES)
+    blinded = [ch for ch in BLINDED if ch < env.num_ch]
+    others = [ch for ch in range(env.num_ch) if ch not in blinded]
+    source = ReplaySource(env, set(blinded), g=4)
+
+    # blinded run
+    await env.enable(source)
+    await env.run_columns(ISOLATION_COLUMNS, (ISOLATION_COLUMNS + 4) * PERIOD_CYCLES,
+                          DRAIN_CYCLES)
+    first = list(env.columns)
+
+    # the same shots with the eight disabled
+    mask = 0
+    for ch in others:
+        mask |= 1 << ch
+    await env.write(REG_CHAN_EN, mask)
+    await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+    source.base = len(env.shots)
+    await env.reenable()
+    await env.run_columns(2 * len(first), (ISOLATION_COLUMNS + 4) * PERIOD_CYCLES,
+                          DRAIN_CYCLES)
+    second = env.columns[len(first):]
+
+    def echo_beats(seq):
+        frame = env.sb.received.get(seq)
+        if frame is None:
+            return None
+        return [beat for beat in frame[1:] if decode_echo(beat).channel in others]
+
+    differ, compared, heavy = [], 0, []
+    for a, b in zip(first, second):
+        beats_a, beats_b = echo_beats(a.serial), echo_beats(b.serial)
+        if beats_a is None or beats_b is None:
+            differ.append((a.serial, b.serial, "not delivered"))
+            continue
+        compared += 1
+        if beats_a != beats_b:
+            differ.append((a.serial, b.serial, _describe_change(beats_a, beats_b)))
+    for result in env.sb.results.values():
+        for row in list(result.offered) + list(result.zoom_offered):
+            heavy += [(result.serial, ch, row[ch]) for ch in others if row[ch] > 4]
+    figures = {"columns_compared": compared, "differing": len(differ),
+               "echo_beats_first_run": sum(len(echo_beats(c.serial) or []) for c in first),
+               "shots_over_g": len(heavy)}
+    report_figure(dut, "target_isolation", figures)
+    env.check(compared >= ISOLATION_COLUMNS, f"{compared} column pairs compared")
+    env.check(not heavy, f"shots of the 24 channels offering more than G: {heavy[:6]}")
+    env.check(not differ, f"records of the 24 channels differ: {differ[:4]}")
+    await conclude(env)
+
+
+def _describe_change(beats_a, beats_b):
+    for index in range(max(len(beats_a), len(beats_b))):
+        a = decode_echo(beats_a[index]) if index < len(beats_a) else None
+        b = decode_echo(beats_b[index]) if index < len(beats_b) else None
+        if a != b:
+            return f"echo {index}: blinded run {a}, disabled run {b}"
+    return "equal"
+
+
+# -----------------------------------------------------------------------------
+# Latency and laser idle with four echoes on every channel
+# -----------------------------------------------------------------------------
+
+def final_zoom_shots(env):
+    """Trigger cycle of every column's last zoom shot."""
+    last = {}
+    for period in env.periods:
+        column = env.zoom_column(period)
+        zoom = [shot.trig_cycle for shot in period.shots if shot.zoom]
+        if column is not None and zoom:
+            last[column.serial] = max(zoom)
+    return last
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def test_target_latency(dut):
+    """Four echoes on all 32 channels: no laser idle, records out within 150 us."""
+    columns = 7
+    env = await start(dut, mc.SEED_TARGET_LATENCY, base_regs(shots=128, columns=4),
+                      backpressure=0.0, limit_cycles=(columns + 8) * PERIOD_CYCLES)
+    scene = scenes.four_echo_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, mc.SEED_TARGET_LATENCY))
+
+    # LASER_IDLE over the periods that carry both passes
+    await env.wait_columns_started(3, 4 * PERIOD_CYCLES)
+    idle_start = await env.read(REG_LASER_IDLE)
+    await env.wait_columns_started(columns, (columns + 2) * PERIOD_CYCLES)
+    idle_end = await env.read(REG_LASER_IDLE)
+    await env.run_columns(columns, PERIOD_CYCLES, DRAIN_CYCLES)
+
+    late, measured = interleaved_gaps(env)
+    zoom_end = final_zoom_shots(env)
+    latency, short = {}, []
+    for index, frame in enumerate(env.frames):
+        seq = decode_header(frame[0]).sequence
+        if index < len(env.frame_end_cycles) and seq in zoom_end:
+            latency[seq] = env.frame_end_cycles[index] - zoom_end[seq]
+        echoes = sum(1 for beat in frame[1:])
+        if echoes != 4 * env.num_ch:
+            short.append((seq, echoes))
+    worst = max(latency.values(), default=None)
+    figures = {"laser_idle_steady": idle_end - idle_start, "late_triggers": len(late),
+               "triggers_measured": measured, "latency_cycles": latency,
+               "worst_latency_cycles": worst, "limit_cycles": LATENCY_LIMIT,
+               "columns_not_full": short}
+    report_figure(dut, "target_latency", figures)
+    env.check(idle_end == idle_start, f"LASER_IDLE rose by {idle_end - idle_start} while "
+                                      "both passes ran")
+    env.check(not late, f"{len(late)} triggers late while both passes run: {late[:6]}")
+    env.check(len(latency) >= columns - 1, f"latency measured on {len(latency)} columns")
+    env.check(worst is not None and worst <= LATENCY_LIMIT,
+              f"last record {worst} cycles after the final zoom shot")
+    env.check(not short, f"columns without four echoes on every channel: {short}")
+    await conclude(env)
+
+
+# =============================================================================
+# 16 Zoom and ranging corner cases
+# =============================================================================
+
+CLOSE_SEPARATIONS = (1, 2, 3)      # coarse bins between the two echoes
+CLOSE_FIRST_M = 60.0
+ZOOM_MATCH_M = 0.15
+
+
+def zoom_bin(range_m, hist_start=512):
+    """Zoom bin from the start of range bin 0 of a return."""
+    return range_to_lsb(range_m) / 2.0
+
+
+def window_of(plan, ch, position):
+    """Index of the valid window of a plan that holds a zoom position, or None."""
+    for index, (valid, start_bin) in enumerate(plan.windows[ch]):
+        if valid and start_bin <= position < start_bin + 32:
+            return index
+    return None
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_close_echoes(dut):
+    """Two echoes one, two and three coarse bins apart: one window for up to two, both found."""
+    env = await start(dut, mc.SEED_CLOSE_ECHOES, base_regs(shots=128, columns=4),
+                      limit_cycles=10 * PERIOD_CYCLES)
+    await calibrate_offsets(env)
+    first = centred(CLOSE_FIRST_M)
+    bin_m = mc.lsb_to_range(16)
+    pairs = {}
+    channels = {}
+    for ch in range(env.num_ch):
+        separation = CLOSE_SEPARATIONS[ch % 3]
+        pairs[ch] = (separation, first, first + separation * bin_m)
+        channels[ch] = mc.Channel(ambient_mcps=scenes.QUIET_MCPS,
+                                  targets=[mc.Target(pairs[ch][1], photons=1.5),
+                                           mc.Target(pairs[ch][2], photons=1.5)])
+    await env.enable(mc_source(env, mc.Scene(channels=channels), mc.SEED_CLOSE_ECHOES))
+    await env.run_columns(3, 5 * PERIOD_CYCLES, DRAIN_CYCLES)
+
+    failures, counted = [], {separation: 0 for separation in CLOSE_SEPARATIONS}
+    for seq, per_channel in echoes_of(env).items():
+        result = env.sb.results.get(seq)
+        for ch in range(env.num_ch):
+            separation, near, far = pairs[ch]
+            echoes = [e for e in per_channel.get(ch, []) if not e.coarse_only]
+            found = [nearest_echo(echoes, d, ZOOM_MATCH_M) for d in (near, far)]
+            if None in found:
+                failures.append((seq, ch, separation, "echo missing",
+                                 [round(echo_distance(e), 3) for e in per_channel.get(ch, [])]))
+                continue
+            if result is None or result.plan is None:
+                failures.append((seq, ch, separation, "no plan"))
+                continue
+            windows = [window_of(result.plan, ch, zoom_bin(d)) for d in (near, far)]
+            shared = windows[0] is not None and windows[0] == windows[1]
+            if (separation <= 2) != shared:
+                failures.append((seq, ch, separation, f"windows {windows}"))
+                continue
+            counted[separation] += 1
+    report_figure(dut, "close_echoes", {"resolved": {str(k): v for k, v in counted.items()},
+                                        "failures": len(failures)})
+    env.check(not failures, f"close echoes not resolved as specified: {failures[:6]}")
+    await conclude(env)
+
+
+FOUR_GROUP_TARGETS = ((20.0, 1.5), (55.0, 2.0), (100.0, 0.5), (160.0, 1.2))
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_four_groups(dut):
+    """Four echoes too far apart for three windows: the weakest is reported coarse-only."""
+    env = await start(dut, mc.SEED_FOUR_GROUPS, base_regs(shots=128, columns=4),
+                      limit_cycles=10 * PERIOD_CYCLES)
+    await calibrate_offsets(env)
+    targets = [(centred(d), photons) for d, photons in FOUR_GROUP_TARGETS]
+    weakest = min(targets, key=lambda item: item[1])[0]
+    channels = {ch: mc.Channel(ambient_mcps=scenes.QUIET_MCPS,
+                               targets=[mc.Target(d, photons=p) for d, p in targets])
+                for ch in range(env.num_ch)}
+    await env.enable(mc_source(env, mc.Scene(channels=channels), mc.SEED_FOUR_GROUPS))
+    await env.run_columns(3, 5 * PERIOD_CYCLES, DRAIN_CYCLES)
+
+    failures, coarse_errors = [], []
+    for seq, per_channel in echoes_of(env).items():
+        for ch in range(env.num_ch):
+            echoes = per_channel.get(ch, [])
+            coarse = [e for e in echoes if e.coarse_only]
+            if len(echoes) != 4 or len(coarse) != 1:
+                failures.append((seq, ch, len(echoes), len(coarse)))
+                continue
+            coarse_errors.append(echo_distance(coarse[0]) - weakest)
+            zoomed = [e for e in echoes if not e.coarse_only]
+            for d, _ in targets:
+                if d != weakest and nearest_echo(zoomed, d, ZOOM_MATCH_M) is None:
+                    failures.append((seq, ch, f"no zoom echo at {d:.2f} m"))
+    wrong = [error for error in coarse_errors if abs(error) > 0.3]
+    report_figure(dut, "four_groups", {
+        "failures": len(failures), "coarse_only_trials": len(coarse_errors),
+        "coarse_only_error_mean_m": round(float(np.mean(coarse_errors)), 4)
+        if coarse_errors else None, "coarse_only_off_target": len(wrong)})
+    env.check(not failures, f"channel-columns not reporting three zoomed and one coarse-only "
+                            f"echo: {failures[:6]}")
+    env.check(not wrong, f"coarse-only echo not the weakest target: {wrong[:6]}")
+    await conclude(env)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_xt_region_target(dut):
+    """A target inside the crosstalk region gets no window and is reported coarse-only."""
+    env = await start(dut, mc.SEED_XT_REGION_ECHO, base_regs(shots=128, columns=4),
+                      limit_cycles=10 * PERIOD_CYCLES)
+    await calibrate_offsets(env)
+    distance = centred(3.0)
+    scene = scenes.target_scene(env.num_ch, scenes.QUIET_MCPS, distance, photons=1.5)
+    await env.enable(mc_source(env, scene, mc.SEED_XT_REGION_ECHO))
+    await env.run_columns(2, 4 * PERIOD_CYCLES, DRAIN_CYCLES)
+    failures, errors = [], []
+    for seq, per_channel in echoes_of(env).items():
+        result = env.sb.results.get(seq)
+        for ch in range(env.num_ch):
+            echo = nearest_echo(per_channel.get(ch, []), distance, 0.3)
+            if echo is None or not echo.coarse_only:
+                failures.append((seq, ch, echo))
+                continue
+            errors.append(echo_distance(echo) - distance)
+            if result is not None and result.plan is not None \
+                    and window_of(result.plan, ch, zoom_bin(distance)) is not None:
+                failures.append((seq, ch, "zoom window over the crosstalk region"))
+    report_figure(dut, "xt_region_target", {
+        "trials": len(errors), "failures": len(failures),
+        "error_mean_m": round(float(np.mean(errors)), 4) if errors else None})
+    env.check(not failures, f"target in the crosstalk region: {failures[:6]}")
+    await conclude(env)
+
+
+SECOND_ECHO_M = (60.0, 60.0 + 1.5)    # 10 ns apart
+INTENSITY_RATIO_LIMIT = 0.10
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_flood_second_echo(dut):
+    """A second echo 10 ns behind a first one under 20 Mcps: both intensities right."""
+    env = await start(dut, mc.SEED_FLOOD_SECOND, base_regs(shots=128, columns=4),
+                      limit_cycles=10 * PERIOD_CYCLES)
+    await calibrate_offsets(env)
+    first, second = (centred(d) for d in SECOND_ECHO_M)
+    channels = {ch: mc.Channel(ambient_mcps=scenes.BRIGHT_MCPS,
+                               targets=[mc.Target(first, photons=1.0),
+                                        mc.Target(second, photons=1.0)])
+                for ch in range(env.num_ch)}
+    await env.enable(mc_source(env, mc.Scene(channels=channels), mc.SEED_FLOOD_SECOND))
+    await env.run_columns(3, 5 * PERIOD_CYCLES, DRAIN_CYCLES)
+
+    # Equal photon counts, so the truth ratio of the two intensities is 1.
+    ratios, missing = [], []
+    for seq, per_channel in echoes_of(env).items():
+        for ch in range(env.num_ch):
+            echoes = [e for e in per_channel.get(ch, []) if not e.coarse_only]
+            a, b = (nearest_echo(echoes, d, ZOOM_MATCH_M) for d in (first, second))
+            if a is None or b is None or a.intensity == 0:
+                missing.append((seq, ch))
+                continue
+            ratios.append(b.intensity / a.intensity)
+    mean = float(np.mean(ratios)) if ratios else float("nan")
+    report_figure(dut, "flood_second_echo", {
+        "trials": len(ratios), "missing": len(missing), "ratio_mean": round(mean, 4),
+        "ratio_spread": round(float(np.std(ratios)), 4) if ratios else None})
+    env.check(not missing, f"one of the two echoes missing: {missing[:6]}")
+    env.check(abs(mean - 1.0) <= INTENSITY_RATIO_LIMIT,
+              f"second to first intensity {mean:.3f}, truth 1")
+    await conclude(env)
+
+
+@cocotb.test(timeout_time=800, timeout_unit="ms")
+async def test_commit_in_flight(dut):
+    """Shot counts and the column count change with columns in flight; each keeps its own."""
+    env = await start(dut, mc.SEED_COMMIT_FLIGHT, base_regs(shots=128, columns=4),
+                      limit_cycles=14 * PERIOD_CYCLES)
+    scene = scenes.quiet_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, mc.SEED_COMMIT_FLIGHT))
+    await env.wait_columns_started(3, 4 * PERIOD_CYCLES)
+    await env.clocks(3000)
+    await env.write(REG_SHOTS, shots_reg(96, 64))
+    await env.write(REG_COLUMNS, 3)
+    await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+    await env.run_columns(7, 8 * PERIOD_CYCLES, DRAIN_CYCLES)
+    coarse = [len(column.shots) for column in env.columns]
+    zoom = {}
+    for period in env.periods:
+        column = env.zoom_column(period)
+        if column is not None:
+            zoom[column.serial] = sum(1 for shot in period.shots if shot.zoom)
+    addresses = [column.shots[0].column for column in env.columns if column.shots]
+    figures = {"coarse_shots": coarse, "zoom_shots": zoom, "addresses": addresses}
+    report_figure(dut, "commit_in_flight", figures)
+    env.check(128 in coarse and 96 in coarse, f"coarse shot counts {coarse}")
+    env.check(128 in zoom.values() and 64 in zoom.values(), f"zoom shot counts {zoom}")
+    env.check(len(env.frames) == len(env.columns),
+              f"{len(env.frames)} columns delivered of {len(env.columns)}")
+    await conclude(env)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_stop_mid_run(dut):
+    """A stop in mid-period: two zoom-only periods deliver every started column."""
+    env = await start(dut, mc.SEED_STOP_MID_RUN, base_regs(shots=64, columns=4),
+                      limit_cycles=12 * PERIOD_CYCLES)
+    scene = scenes.quiet_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, mc.SEED_STOP_MID_RUN))
+    await env.wait_columns_started(4, 6 * PERIOD_CYCLES)
+    await env.clocks(5000)
+    await env.stop()
+    await env.settle(DRAIN_CYCLES)
+    started = [column.serial for column in env.columns]
+    delivered = sorted(env.sb.received)
+    zoom_only = [period.serial for period in env.periods
+                 if period.info is not None and not period.info["coarse"]["valid"]]
+    raw = await env.read(REG_IRQ_RAW)
+    report_figure(dut, "stop_mid_run", {"started": started, "delivered": delivered,
+                                        "zoom_only_periods": zoom_only})
+    env.check(delivered == started, f"started {started}, delivered {delivered}")
+    env.check(len(zoom_only) == 2, f"zoom-only periods {zoom_only}")
+    env.check(raw >> IRQ_STOPPED & 1, "STOPPED interrupt not raised")
+    await conclude(env)

@@ -22,6 +22,16 @@ TB         = DV / "tb" / "tb_top.sv"
 
 # longest first, so parallel workers finish together
 TESTS = [
+    "test_target_range",
+    "test_target_latency",
+    "test_target_isolation",
+    "test_target_flood",
+    "test_commit_in_flight",
+    "test_close_echoes",
+    "test_four_groups",
+    "test_flood_second_echo",
+    "test_stop_mid_run",
+    "test_xt_region_target",
     "test_laser_never_idles",
     "test_false_echo_quiet",
     "test_false_echo_bright",
@@ -83,7 +93,8 @@ def _run(testcase, num_ch=NUM_CH, **options):
 # Runs of many columns, marked long: the canceller's hold-over over 40 columns
 # and the glass return over 100 columns, at 8 channels to keep the DSP short.
 LONG = {"test_laser_never_idles", "test_false_echo_quiet", "test_false_echo_bright",
-        "test_xt_wide_object", "test_xt_long_glass"}
+        "test_xt_wide_object", "test_xt_long_glass", "test_target_range",
+        "test_target_latency", "test_target_isolation"}
 
 
 # Failing tests stay in the suite, each listed in the README's known issues.
@@ -96,6 +107,16 @@ KNOWN_FAILING = {
     "test_xt_near_target": "a 3 m target that appears in mid-column is partly learned "
                            "before the freeze rules fire, and one channel-column misses it "
                            "(the model agrees)",
+    "test_close_echoes": "echoes two coarse bins apart are often one coarse echo after the "
+                         "radius-2 suppression, so the window centred on it leaves the far "
+                         "echo on its edge (15 of 30 channel-columns), and one pair one bin "
+                         "apart loses an echo (the model agrees)",
+    "test_flood_second_echo": "under 20 Mcps the echo 10 ns behind the first is missing in "
+                              "11 of 85 trials and the intensity ratio averages 1.13 against "
+                              "a truth of 1 with a spread of 0.42 (the model agrees)",
+    "test_four_groups": "column 1 ch 4 reports the 20 m zoom echo as echo 1 where the model "
+                        "ranks the 160 m one there (equal intensity 138), an open difference "
+                        "between the design and the model",
     "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
                            "found on 2 to 6 of 8 channels per column at 128 shots, not on "
                            "all (the model agrees)",
@@ -127,6 +148,9 @@ TESTS_8CH = [
     "test_host_stall_drop",
     "test_counter_clear",
     "test_xt_glass_calibrate",
+    "test_close_echoes",
+    "test_stop_mid_run",
+    "test_xt_region_target",
 ]
 
 

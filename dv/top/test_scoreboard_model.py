@@ -1,0 +1,352 @@
+# =============================================================================
+# test_scoreboard_model.py : scoreboard self-check on model-built traffic
+# =============================================================================
+
+import logging
+import sys
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+for _path in (DV, DV / "common", DV / "top", DV / "model"):
+    if str(_path) not in sys.path:
+        sys.path.insert(0, str(_path))
+
+import bk_layout  # noqa: E402
+import bk_top_env as top_env  # noqa: E402
+from bk_model import ColumnInfo, ColumnModel, Context, Counters, decode_echo  # noqa: E402
+from bk_model.config import (CAP, COARSE_BINS, ENTRY_SLOTS, REF_BINS,  # noqa: E402
+                             REG_ADMIT, REG_COLUMNS, REG_SHOTS, SHADOW_RESET)
+from bk_model.xtalk import Canceller  # noqa: E402
+from bk_top_fields import (COL_REF_FIELDS, JOB_COARSE, JOB_FIELDS,  # noqa: E402
+                           JOB_REF, JOB_ZOOM, SEG_BINS, SEG_GATE_ENTRY,
+                           SEG_SPAN_ENTRY, SEG_ZENTRY, SHOT_FIELDS, col_info,
+                           width)
+from bk_top_scoreboard import (REF_LANE, ZOOM_PAIRS, Scoreboard,  # noqa: E402
+                               _entry_bin)
+from stim import photon_mc as mc  # noqa: E402
+
+NUM_CH      = 8
+SHOTS       = 16
+COLUMNS     = 4
+SHOT_GAP    = 120
+PERIOD_GAP  = 400
+SEED        = 7
+FLOODED     = 5
+FLOOD_KEPT  = 6
+ABORT_SHOTS = 5
+
+
+# =============================================================================
+# Stand-in environment
+# =============================================================================
+
+def make_env(num_ch=NUM_CH):
+    """TopEnv without a simulator: the period bookkeeping and the scoreboard."""
+    env = object.__new__(top_env.TopEnv)
+    env.num_ch = num_ch
+    env.eng_ch = num_ch // 2
+    env.lanes = num_ch + 1
+    env.log = logging.getLogger("scoreboard_model")
+    env.cycle = 0
+    env.sb = Scoreboard(env)
+    env.frames = []
+    env.frame_end_cycles = []
+    env.errors = env.sb.errors
+    env._reset_state()
+    env.shadow = dict(SHADOW_RESET)
+    env.current_regs = dict(SHADOW_RESET)
+    env.live = dict(top_env.LIVE_RESET)
+    env.commit_pending = False
+    env.running = False
+    env.watchdog_limit = None
+    env.irq_cleared = 0
+    env.weights = {}
+    return env
+
+
+def pack(values, fields):
+    """Packed struct value from named fields, most significant first."""
+    word = 0
+    for name, bits in fields:
+        word = (word << bits) | (values.get(name, 0) & ((1 << bits) - 1))
+    return word
+
+
+def scene(num_ch=NUM_CH):
+    channels = {}
+    for ch in range(num_ch):
+        targets = [mc.Target(30.0 + 12.5 * ch, photons=2.0)]
+        if ch % 2:
+            targets.append(mc.Target(150.0 + 3.0 * ch, photons=1.5))
+        ambient = 20.0 if ch == FLOODED else 1.0
+        channels[ch] = mc.Channel(ambient_mcps=ambient, targets=targets)
+    return mc.Scene(channels=channels)
+
+
+# =============================================================================
+# Synthetic monitor traffic from an independent run of the model
+# =============================================================================
+
+class Driver:
+    """Fires periods into the environment and feeds the taps the model's results."""
+
+    def __init__(self, env, columns=COLUMNS, shots=SHOTS, corrupt=None):
+        self.env = env
+        self.num_ch = env.num_ch
+        self.columns = columns
+        self.corrupt = corrupt or {}
+        self.photons = mc.PhotonMC(scene(env.num_ch), SEED)
+        self.regs = dict(SHADOW_RESET)
+        self.regs.update({REG_SHOTS: (shots << 16) | shots, REG_COLUMNS: columns,
+                          REG_ADMIT: (1 << 8) | 4})
+        env.current_regs = dict(self.regs)
+        env.shadow = dict(self.regs)
+        env.runs.append(top_env.Run(serial=0, enable_cycle=0, dither=False, seed=1))
+        env.running = True
+        self.cycle = 100
+        self.shot_index = 0
+        self.ports = {}
+        self.counters = {lane: Counters() for lane in list(range(32)) + [REF_LANE]}
+        self.canceller = Canceller(num_ch=env.num_ch)
+        self.truth = {}
+        self.records = {}
+
+    def run(self, started, abort=None):
+        """Columns 0 to started - 1, then the zoom-only periods of a stop.
+
+        A period without a pass (the second one when only one column was
+        started) is skipped, as the sequencer does. With abort, the run ends
+        after ABORT_SHOTS shots of that period, both of its columns dropped.
+        """
+        for period in range(started + 2):
+            coarse = period if period < started else None
+            zoom = period - 2 if period >= 2 else None
+            self.period(period, coarse, zoom, period == abort)
+            if period == abort:
+                self.env.runs[-1].aborted = True
+                break
+        self.env.running = False
+
+    def period(self, index, coarse, zoom, dropped=False):
+        env = self.env
+        self.dropped = dropped
+        if coarse is None and zoom is None:
+            return
+        bank = (coarse if coarse is not None else zoom) & 1
+        env.cycle = self.cycle
+        env.strobes.append((self.cycle, dict(self.regs)))
+        if coarse is not None:
+            self.truth[coarse] = ColumnModel(
+                Context.from_registers(self.regs, self.num_ch),
+                info=ColumnInfo(addr=coarse % self.columns, seq=coarse),
+                ports=self.ports, counters=self.counters)
+        kinds = []
+        shots = Context.from_registers(self.regs, self.num_ch).shots_coarse
+        for _ in range(shots):
+            if coarse is not None:
+                kinds.append(False)
+            if zoom is not None:
+                kinds.append(True)
+        if dropped:
+            kinds = kinds[:ABORT_SHOTS]
+        for position, is_zoom in enumerate(kinds):
+            serial = zoom if is_zoom else coarse
+            self.fire(serial, is_zoom, position == 0, bank)
+        self.cycle += PERIOD_GAP
+
+        # column-done strobe
+        def ref(serial):
+            if serial is None:
+                return {"valid": 0, "addr": 0, "seq": 0, "ctx": 0, "drop": 0, "overrun": 0}
+            return {"valid": 1, "addr": serial % self.columns, "seq": serial, "ctx": 0,
+                    "drop": int(dropped), "overrun": 0}
+        env.cycle = self.cycle
+        env._on_col_done({"bank": bank, "coarse": ref(coarse), "zoom": ref(zoom)})
+
+        # DSP work: reference job, zoom jobs, coarse jobs
+        if coarse is not None:
+            model = self.truth[coarse]
+            model.cancel(self.canceller, drop=dropped)
+            model.zoom_plan()
+            ref_counts = model.hist.ref
+            for pair in range(REF_BINS // 2):
+                self.beat(JOB_REF, 0, coarse, bank, 0, pair,
+                          ref_counts[2 * pair:2 * pair + 2], (0, 0), pair == REF_BINS // 2 - 1)
+        if zoom is not None:
+            model = self.truth[zoom]
+            for ch in range(self.num_ch):
+                per_last = coarse is None and ch == self.num_ch - 1
+                events = model.hist.zoom_events[ch].copy()
+                if self.corrupt.get("zoom_bin") == (zoom, ch):
+                    events[40] += 1
+                for pair in range(ZOOM_PAIRS):
+                    low = slice(2 * pair, 2 * pair + 2)
+                    self.beat(JOB_ZOOM, ch, zoom, bank, SEG_ZENTRY, pair, (0, 0),
+                              model.hist.zoom_entries[ch][low], False, per_last)
+                for pair in range(ZOOM_PAIRS):
+                    low = slice(2 * pair, 2 * pair + 2)
+                    self.beat(JOB_ZOOM, ch, zoom, bank, SEG_BINS, pair, events[low],
+                              model.hist.zoom_trunc[ch][low], pair == ZOOM_PAIRS - 1,
+                              per_last)
+        if coarse is not None:
+            model = self.truth[coarse]
+            for ch in range(self.num_ch):
+                segments = ((SEG_SPAN_ENTRY, None, model.hist.span[ch]),
+                            (SEG_GATE_ENTRY, None, model.hist.gate[ch]),
+                            (SEG_BINS, model.hist.events[ch], model.hist.trunc[ch]))
+                for seg, events, trunc in segments:
+                    pairs = (COARSE_BINS if seg == SEG_BINS else ENTRY_SLOTS) // 2
+                    for pair in range(pairs):
+                        low = slice(2 * pair, 2 * pair + 2)
+                        hist = (0, 0) if events is None else events[low]
+                        self.beat(JOB_COARSE, ch, coarse, bank, seg, pair, hist, trunc[low],
+                                  seg == SEG_BINS and pair == pairs - 1,
+                                  ch == self.num_ch - 1)
+
+        # records of the zoom column
+        if zoom is not None and not dropped:
+            beats = list(self.truth[zoom].beats())
+            self.records[zoom] = list(beats)
+            if self.corrupt.get("record") == zoom and len(beats) > 1:
+                beats[1] ^= 1 << 20
+            env.frames.append(beats)
+            env.sb.on_frame(beats)
+        self.cycle += PERIOD_GAP
+
+    def fire(self, serial, is_zoom, first, bank):
+        env = self.env
+        env.cycle = self.cycle
+        stamps = self.photons.shot(self.num_ch)
+        lanes = {lane: [(mc.arrival_offset(ts), ts) for ts in values]
+                 for lane, values in stamps.items()}
+        shot = top_env.Shot(index=self.shot_index, trig_cycle=self.cycle,
+                            column=serial % self.columns, lanes=lanes, carry={})
+        env.shots.append(shot)
+        env.runs[-1].triggers.append((self.cycle, shot.column))
+        env.seq_shots.append({"live": 1, "zoom": int(is_zoom), "parity": self.shot_index & 1,
+                              "bank": bank, "ctx": 0, "first": int(first)})
+        env._bind_seq(shot, env.seq_shots[-1])
+        self.shot_index += 1
+
+        # the model's outcome: the flooded channel truncated, the others kept up to the cap
+        events = {lane: [(self.cycle + offset, ts) for offset, ts in values]
+                  for lane, values in lanes.items()}
+        channel_events = {ch: events.get(ch, []) for ch in range(self.num_ch)}
+        keep = {ch: FLOOD_KEPT if ch == FLOODED else CAP for ch in range(self.num_ch)}
+        model = self.truth[serial]
+        call = model.add_zoom_shot if is_zoom else model.add_shot
+        result = call(channel_events, events.get(self.num_ch, []), observed=keep)
+        assert not result.errors, result.errors
+
+        # offer, update and truncation taps
+        for ch in range(self.num_ch):
+            lane = result.lanes[ch]
+            outcome = result.outcomes[ch]
+            engine, local = divmod(ch, env.eng_ch)
+            for bin_ in lane.offered:
+                env.sb.on_offer(ch, {"bin": bin_, "parity": self.shot_index & 1, "bank": bank})
+            for bin_ in outcome.kept:
+                env.sb.on_upd(engine, {"bank": bank, "ch": local, "bin": bin_})
+            trunc = [] if outcome.trunc_bin is None else [outcome.trunc_bin]
+            for bin_ in trunc + [_entry_bin(entry) for entry in outcome.entries_written]:
+                env.sb.on_tr(engine, {"bank": bank, "ch": local, "bin": bin_})
+        self.cycle += SHOT_GAP
+
+    def beat(self, kind, ch, serial, bank, seg, pair, hist, trunc, last, per_last=False):
+        model = self.truth[serial]
+        no_ref = model.zoom_no_ref() if kind == JOB_ZOOM else model.no_ref()
+        if kind == JOB_ZOOM and self.corrupt.get("no_ref") == serial:
+            no_ref = not no_ref
+        job = {"kind": kind, "ch": ch, "bank": bank, "col_addr": serial % self.columns,
+               "col_seq": serial, "no_ref": int(no_ref), "col_first": int(ch == 0),
+               "col_last": int(ch == self.num_ch - 1), "per_last": int(per_last),
+               "drop": int(self.dropped)}
+        self.env.cycle = self.cycle
+        self.env.sb.on_beat({"job": pack(job, JOB_FIELDS), "seg": seg, "pair": pair,
+                             "hist0": int(hist[0]), "hist1": int(hist[1]),
+                             "trunc0": int(trunc[0]), "trunc1": int(trunc[1]),
+                             "last": int(last)}, self.cycle)
+        self.cycle += 1
+
+
+def run_board(started=COLUMNS, corrupt=None, abort=None):
+    env = make_env()
+    driver = Driver(env, corrupt=corrupt)
+    driver.run(started, abort)
+    return env, driver
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+def test_tap_layouts_match_shared():
+    """The monitor field lists agree with the shared package layouts."""
+    assert JOB_FIELDS == bk_layout.JOB and width(JOB_FIELDS) == bk_layout.JOB_W
+    assert SHOT_FIELDS == bk_layout.SHOT
+    assert COL_REF_FIELDS == bk_layout.COL_REF
+    coarse = {"valid": 1, "addr": 37, "seq": 0xBEEF, "ctx": 2, "drop": 0, "overrun": 1}
+    zoom = {"valid": 1, "addr": 35, "seq": 0xBEED, "ctx": 1, "drop": 1, "overrun": 0}
+    info = col_info(bk_layout.col_info_word(1, coarse, zoom))
+    assert info == {"bank": 1, "coarse": coarse, "zoom": zoom}
+
+
+def test_clean_run_passes():
+    """Four columns and the zoom-only drain of a stop: no error, every column compared."""
+    env, driver = run_board()
+    board = env.sb
+    board.finish()
+    assert board.errors == []
+    assert sorted(board.expected) == list(range(COLUMNS))
+    assert sorted(board.compared) == list(range(COLUMNS))
+    assert all(board.results[seq].zoom_checked for seq in range(COLUMNS))
+    assert env.sequence_errors() == []
+
+    # records carry zoom echoes and the coarse-only ones of the plan
+    echoes = [decode_echo(beat) for beats in driver.records.values() for beat in beats[1:]]
+    assert any(not echo.coarse_only for echo in echoes)
+    assert {echo.channel for echo in echoes} >= set(range(NUM_CH)) - {FLOODED}
+
+    # the flooded channel truncates in every coarse shot
+    assert all(model.hist.trunc[FLOODED].sum() == SHOTS for model in driver.truth.values())
+
+    # counters of the two model runs agree
+    counters = board.final_counters()
+    for lane in list(range(NUM_CH)) + [REF_LANE]:
+        assert counters[lane] == driver.counters[lane].saturated(), lane
+
+
+def test_zoom_only_stop_first_columns():
+    """A stop after one column: its zoom pass runs in two zoom-only periods."""
+    env, _ = run_board(started=1)
+    env.sb.finish()
+    assert env.sb.errors == []
+    assert sorted(env.sb.compared) == [0]
+    assert env.sequence_errors() == []
+
+
+def test_abort_drops_columns():
+    """An abort in period 3: column 0 delivered, 1 and 3 read dropped, 2 never zoomed."""
+    env, driver = run_board(abort=3)
+    board = env.sb
+    board.finish()
+    assert board.errors == []
+    assert sorted(board.expected) == [0] and sorted(board.compared) == [0]
+    assert board.results[1].zoom_checked and board.results[1].expected is None
+    assert board.results[3].dropped
+    assert 2 in board.results and not board.results[2].zoom_checked
+    assert sorted(driver.records) == [0]
+    assert env.sequence_errors() == []
+
+
+@pytest.mark.parametrize("corrupt, text", [
+    ({"zoom_bin": (1, 3)}, "column 1 ch 3: zoom events differ"),
+    ({"record": 2}, "column 2:"),
+    ({"no_ref": 3}, "column 3 ch 0: zoom job no_ref"),
+])
+def test_fault_is_reported(corrupt, text):
+    env, _ = run_board(corrupt=corrupt)
+    env.sb.finish()
+    assert any(text in error for error in env.sb.errors), env.sb.errors[:4]
