@@ -765,9 +765,14 @@ increasing range bin ``r``, the planner works as follows.
    two bins above that first echo's ``r``.
 3. A group's strength is the largest ``F`` of its echoes. Windows go to at
    most three groups, strongest first (equal strengths to the lower range).
-4. A group from ``r_a`` to ``r_b`` wants the window start
-   ``d = min(5600, max(8 R, 4 (r_a + r_b) - 12))``, which centres the window
-   between the two echoes.
+4. A group from ``r_a`` to ``r_b``, with ``u_a`` and ``u_b`` the sub-bin
+   offsets of its first and last echo on the coarse filter output (section
+   8.7, ``G = 128``), wants the window start
+   ``d = min(5600, max(8 R, 4 (r_a + r_b) - 12 + ((u_a + u_b) >>> 6)))``,
+   which centres the window between the interpolated echo positions. Two
+   echoes two bins apart leave a flat filter output over three bins, so
+   suppression often keeps only one of them, and its offset then moves the
+   window by up to 4 zoom bins towards the other.
 5. The chosen groups are taken in order of range. The first keeps
    ``s_0 = d_0``. Group ``j`` keeps ``s_j = d_j`` when
    ``d_j >= s_{j-1} + 32``. Otherwise the two windows are split at the
