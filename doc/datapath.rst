@@ -772,7 +772,9 @@ increasing range bin ``r``, the planner works as follows.
    which centres the window between the interpolated echo positions. Two
    echoes two bins apart leave a flat filter output over three bins, so
    suppression often keeps only one of them, and its offset then moves the
-   window by up to 4 zoom bins towards the other.
+   window by up to 4 zoom bins towards the other. For a group of one echo
+   ``u_a`` and ``u_b`` are both its offset, and ``>>>`` rounds the signed
+   sum towards minus infinity.
 5. The chosen groups are taken in order of range. The first keeps
    ``s_0 = d_0``. Group ``j`` keeps ``s_j = d_j`` when
    ``d_j >= s_{j-1} + 32``. Otherwise the two windows are split at the

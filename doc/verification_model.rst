@@ -51,6 +51,8 @@ Module             Content
                    range
 ``column``         ``ColumnModel`` tying the above together per column
 ``targets``        model-only study of the range and ambient targets
+``echo_study``     model-only study of close echoes and of a second echo
+                   under flood, with planner variants for comparison
 ``glass``          cover-glass scene drawn at histogram level
 ``false_echo``     vectorized ambient-only path for long false-echo counts
 =================  ===========================================================
@@ -194,7 +196,11 @@ or ``r``), ``F`` (field ``f``, also readable as ``mf``), ``p``, ``q``,
 ``te``. The walk index of a range is taken from ``f``. ``select`` drops
 every zoom peak whose bin centre time is within 256 of a coarse-only
 echo's (``repeats``), then orders the rest on decreasing ``F``, equal values
-to the smaller bin centre time and then to the zoom peak. The module
+to the smaller bin centre time and then to the zoom peak. The planner
+takes the coarse echoes as coarse ``Candidate`` values, because the window
+start needs the sub-bin offset ``u`` of each group's first and last echo,
+interpolated on the coarse filter output before the plan is made. Any object
+with ``bin``, ``mf`` and ``u`` will do in a unit test. The module
 functions ``plan_channel``, ``interpolate``, ``reference_window``,
 ``reference_time``, ``walk_index``, ``sat19``, ``repeats`` and ``select``
 take plain values, so a unit testbench of the planner or the range
@@ -377,6 +383,9 @@ because the truncations leave fewer than 8 live shots late in the range.
 9 Range targets
 ===============
 
+9.1 Single targets
+------------------
+
 ``python -m bk_model.targets`` in ``dv/model`` runs the range and ambient
 targets of the requirements on the model alone, in about 15 seconds. Each
 trial is one channel of a column drawn by the photon Monte Carlo with the
@@ -408,6 +417,47 @@ ambient within 5 % at 20 Mcps. The
 per-trial ambient spread at 20 Mcps is near the 8 % that the design review
 expected from the 64-bin gate. The figures measure the specification, not the
 design, and the top-level environment measures the design.
+
+The window start follows the interpolated coarse positions (section 8.5 of
+the datapath specification). For a single target this moves a window by one
+zoom bin at most (in 10 of 64 channels at 100 m and 2 Mcps, 53 of 64 at
+180 m, 23 of 64 at 100 m and 20 Mcps, none at 20 m), and every figure above
+is the same with windows centred on the bin centres alone. This is expected,
+because zoom bins are placed in absolute time and the echo stays well inside
+its window either way.
+
+9.2 Close echoes
+----------------
+
+``python -m bk_model.echo_study --part close`` draws two echoes of 1.5
+signal photons per shot each, the first at 60 m moved to the centre of its
+coarse bin and the second one, two or three coarse bins behind it, with
+2 Mcps of ambient in every channel of three columns (96 trials per
+separation, seeds of the top-level close-echo test). An echo is found when a
+zoom record lies within 15 cm of it. The window rule holds when both echoes
+are found and share a window at a separation of one or two bins, or lie in
+separate windows at three bins. The results with the specified planner at
+both suppression radii, and at radius 2 with windows centred on the bin
+centres alone, are listed below (bias and spread in cm).
+
+================  ==========  ======  ======  ==========  ==========  ==========  ==========
+Planner, radius   Separation  Both    Rule    Near bias   Near std    Far bias    Far std
+================  ==========  ======  ======  ==========  ==========  ==========  ==========
+Specified, 2      1           94      94      0.25        1.02        -0.86       2.01
+Specified, 2      2           96      94      2.38        2.74        -1.04       2.01
+Specified, 2      3           94      94      -0.28       1.18        -1.44       2.12
+Specified, 1      1           94      94      0.25        1.02        -0.86       2.01
+Specified, 1      2           96      94      2.38        2.74        -1.04       2.01
+Specified, 1      3           96      96      -0.30       1.18        -1.43       2.12
+Bin centres, 2    2           96      56      2.80        2.72        -2.64       2.61
+================  ==========  ======  ======  ==========  ==========  ==========  ==========
+
+Two bins apart, the filter output is flat over three bins and suppression
+often keeps one echo. Its offset now moves the window towards the other, so
+the rule holds in 94 of 96 trials against 56, and the far echo's bias falls
+from -2.64 cm to -1.04 cm. The near echo's bias of 2.38 cm at this
+separation comes from the tail of the far pulse and is not a single-target
+figure. At one and three bins the two planners give the same results.
 
 10 Decisions
 ============
@@ -512,6 +562,19 @@ Window beyond 5600 after a split           Only the last windows can pass
                                            whole plan is placed.
 Channel whose echoes all lie below ``R``   Empty plan, its echoes in the
                                            echo list.
+``>>>`` in the window start                An arithmetic shift of the signed
+                                           sum, so it rounds towards minus
+                                           infinity (-1 gives -1, -65 gives
+                                           -2).
+Offsets of a group of one echo             The echo is both ends, so the
+                                           sum is ``2 u``.
+Offset of an echo inside a group           Not used. Only the first and last
+                                           echo count.
+``u`` of a planned echo                    The coarse interpolation of
+                                           section 8.7, with the same
+                                           neighbour rules as a coarse-only
+                                           echo, taken for every echo before
+                                           the plan.
 Double-talk flag of a zoom peak record     The channel's flag stored with
                                            its echo list.
 Dropped zoom column                        No beats at all, because the
@@ -553,6 +616,10 @@ column assembly. For the zoom pass they cover the zoom registers, the
 planner (one echo, echoes one and two bins apart in one window, three bins
 apart split at the midpoint, a second split held by the first window, four
 echoes for three windows, echoes in the crosstalk region and near bin 703),
+the window offset (a single echo at ``u`` of +128 and -128, the floor of
+negative and odd sums, a middle echo that does not count, the clamps at
+``8 R`` and 5600 reached through the offset, offsets ahead of a split and a
+column whose flat filter top gives ``u = +128``),
 the zoom lanes and entry offsets at their boundaries, the zoom live-shot
 terms, interpolation rounding and signs against exact fractions, the
 interpolation of a sampled Gaussian against float64, ``t0`` (with an empty

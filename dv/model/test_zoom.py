@@ -20,14 +20,15 @@ from bk_model.cordic import cordic_ln
 from bk_model.ingress import REGION_ZOOM0, Entry
 
 
-def echo(r, mf=100):
-    """Coarse echo as the planner sees it."""
-    return SimpleNamespace(bin=r, mf=mf)
+def echo(r, mf=100, u=0):
+    """Coarse candidate as the planner sees it."""
+    return SimpleNamespace(bin=r, mf=mf, u=u)
 
 
-def plan(bins, strengths=None, first_range=32):
+def plan(bins, strengths=None, first_range=32, offsets=None):
     strengths = strengths or [100] * len(bins)
-    echoes = [echo(r, f) for r, f in zip(bins, strengths)]
+    offsets = offsets or [0] * len(bins)
+    echoes = [echo(r, f, u) for r, f, u in zip(bins, strengths, offsets)]
     windows = zoom.plan_windows(zoom.plan_channel(echoes, first_range))
     zoomed = [zoom.is_zoomed(r, windows, first_range) for r in bins]
     return windows, zoomed
@@ -110,6 +111,72 @@ def test_plan_near_the_last_bin():
     windows, zoomed = plan([695, 699, 703])
     assert windows == [(True, 5548), (True, 5580), (False, 0)]
     assert zoomed == [True, True, False]
+
+
+@pytest.mark.parametrize("u, start", [(128, 792), (-128, 784), (127, 791), (-127, 784),
+                                      (32, 789), (-32, 787), (31, 788), (-31, 787),
+                                      (-1, 787), (0, 788)])
+def test_plan_one_echo_offset(u, start):
+    # a lone echo is both ends of its group, so the sum is 2 u
+    windows, zoomed = plan([100], offsets=[u])
+    assert windows == [(True, start), (False, 0), (False, 0)] and zoomed == [True]
+
+
+@pytest.mark.parametrize("offsets, start", [
+    ((-1, 0), 795), ((-63, 0), 795), ((-64, 0), 795), ((-65, 0), 794),
+    ((-127, 0), 794), ((-128, -1), 793), ((-129 + 1, -128), 792),
+    ((63, 0), 796), ((64, 0), 797), ((65, 0), 797), ((127, -128), 795),
+    ((128, 127), 799), ((100, -100), 796)])
+def test_plan_group_offset_floors(offsets, start):
+    # >>> 6 floors the signed sum, so odd and small negative sums step down
+    windows, zoomed = plan([100, 102], offsets=list(offsets))
+    assert windows == [(True, start), (False, 0), (False, 0)]
+
+    # bin 102 is more than 1 ns inside only from start 793
+    assert zoomed == [True, start > 792]
+
+
+def test_plan_middle_echo_offset_ignored():
+    windows, _ = plan([100, 101, 102], offsets=[0, 128, 0])
+    assert windows[0] == (True, 796)
+    windows, _ = plan([100, 101, 102], offsets=[0, 128, 64])
+    assert windows[0] == (True, 797)
+
+
+def test_plan_offset_clamped_at_8r():
+    # R = 32 puts the lowest start at 256
+    assert plan([33], offsets=[128])[0][0] == (True, 256)
+    assert plan([33], offsets=[127])[0][0] == (True, 256)
+    assert plan([33], offsets=[-128])[0][0] == (True, 256)
+    assert plan([34], offsets=[-128])[0][0] == (True, 256)
+    assert plan([34], offsets=[-97])[0][0] == (True, 256)
+    assert plan([34], offsets=[-96])[0][0] == (True, 257)
+    assert plan([6], offsets=[-128], first_range=5)[0][0] == (True, 40)
+    assert plan([7], offsets=[-97], first_range=5)[0][0] == (True, 40)
+    assert plan([7], offsets=[-96], first_range=5)[0][0] == (True, 41)
+    assert plan([40], offsets=[-128], first_range=0)[0][0] == (True, 304)
+    assert plan([1], offsets=[-128], first_range=0)[0][0] == (True, 0)
+
+
+def test_plan_offset_clamped_at_5600():
+    assert plan([701], offsets=[128]) == ([(True, 5600), (False, 0), (False, 0)], [True])
+    assert plan([701], offsets=[127])[0][0] == (True, 5599)
+    assert plan([701], offsets=[-128])[0][0] == (True, 5592)
+    assert plan([702], offsets=[-128])[0][0] == (True, 5600)
+    assert plan([702], offsets=[128])[0][0] == (True, 5600)
+    assert plan([703], offsets=[-128]) == ([(True, 5600), (False, 0), (False, 0)], [False])
+
+
+def test_plan_offsets_before_the_split():
+    # wanted 792 and 808 overlap and split at the midpoint 816 of the centres
+    windows, zoomed = plan([100, 103], offsets=[128, -128])
+    assert windows == [(True, 784), (True, 816), (False, 0)] and zoomed == [True, True]
+    # wanted 784 and 816 no longer overlap
+    windows, zoomed = plan([100, 103], offsets=[-128, 128])
+    assert windows == [(True, 784), (True, 816), (False, 0)]
+    # wanted 790 and 814 split at 818
+    windows, zoomed = plan([100, 103], offsets=[64, 64])
+    assert windows == [(True, 786), (True, 818), (False, 0)] and zoomed == [True, True]
 
 
 def test_reference_window():
@@ -578,3 +645,23 @@ def test_column_duplicate_at_window_edge():
                                                  (True, 875)]
     records = model.echoes()[0]
     assert [r.coarse_only for r in records] == [False, False, True, False]
+
+
+def test_column_plan_follows_coarse_offset():
+    # equal counts in range bins 100 and 101 leave a flat filter top, and
+    # suppression keeps bin 100 alone with u = +128
+    ctx = bk.Context.reset().copy(shots_coarse=16, shots_zoom=16, k=0x20, dead_time=0)
+    model = bk.ColumnModel(ctx)
+    cycle = 0
+    for _ in range(16):
+        model.add_shot({0: [(cycle + 10, 1536 + 16 * 100 + 5), (cycle + 14, 1536 + 16 * 101 + 5)]},
+                       [(cycle + 5, REF)])
+        cycle += 112
+    model.cancel(bk.Canceller(ctx.num_ch))
+
+    mf = model.coarse_filtered(0).mf
+    assert mf[100] == mf[101] > mf[99] == mf[102]
+    _, _, u = zoom.interpolate(mf[100], mf[99], mf[101], 128)
+    assert u == 128
+    assert model.zoom_plan().windows[0] == [(True, 788 + 4), (False, 0), (False, 0)]
+    assert model.echo_list(0) == []

@@ -274,9 +274,10 @@ class ColumnModel:
         if not echoes:
             return empty, []
         first_range = self.ctx.xt_bins
-        windows = zoom.plan_windows(zoom.plan_channel(echoes, first_range))
-        coarse_only = [zoom.coarse_candidate(echo, filtered, stream.double_talk)
-                       for echo in echoes if not zoom.is_zoomed(echo.bin, windows, first_range)]
+        candidates = [zoom.coarse_candidate(echo, filtered, stream.double_talk) for echo in echoes]
+        windows = zoom.plan_windows(zoom.plan_channel(candidates, first_range))
+        coarse_only = [cand for cand in candidates
+                       if not zoom.is_zoomed(cand.bin, windows, first_range)]
         return windows, coarse_only
 
     def zoom_plan(self):

@@ -31,7 +31,11 @@ DUPLICATE_GAP = 256     # 8 zoom bins in 1/16 LSB
 # =============================================================================
 
 def group_echoes(echoes, first_range):
-    """Groups of echoes at r >= R, each taking the echoes up to two bins above its first."""
+    """Groups of echoes at r >= R, each taking the echoes up to two bins above its first.
+
+    An echo needs bin, mf (its F) and u (its coarse sub-bin offset), as a
+    coarse Candidate has.
+    """
     eligible = sorted((echo for echo in echoes if echo.bin >= first_range), key=lambda e: e.bin)
     groups = []
     for echo in eligible:
@@ -43,8 +47,10 @@ def group_echoes(echoes, first_range):
 
 
 def wanted_start(group, first_range):
-    """d = min(5600, max(8 R, 4 (r_a + r_b) - 12))."""
-    return min(ZPOS_MAX, max(8 * first_range, 4 * (group[0].bin + group[-1].bin) - 12))
+    """d = min(5600, max(8 R, 4 (r_a + r_b) - 12 + ((u_a + u_b) >>> 6)))."""
+    shift = (int(group[0].u) + int(group[-1].u)) >> 6
+    want = 4 * (group[0].bin + group[-1].bin) - 12 + shift
+    return min(ZPOS_MAX, max(8 * first_range, want))
 
 
 def place_windows(wanted, first_range):
@@ -62,7 +68,7 @@ def place_windows(wanted, first_range):
 
 
 def plan_channel(echoes, first_range):
-    """Window starts of one channel from its coarse echoes, in increasing order."""
+    """Window starts of one channel from its coarse candidates, in increasing order."""
     groups = group_echoes(echoes, first_range)
     strongest = sorted(groups, key=lambda g: (-max(e.mf for e in g), g[0].bin))[:ZOOM_WINDOWS]
     chosen = sorted(strongest, key=lambda g: g[0].bin)
