@@ -26,7 +26,8 @@ Module             Content
 ``bk_peak``        input stages, job table, plan read of zoom jobs
 ``bk_peak_nms``    suppression window and interpolation neighbours
 ``bk_peak_keep``   threshold pipeline, ``p`` and ``q``, the four strongest
-``bk_peak_echo``   order by bin, confidence, intensity and the item output
+``bk_peak_echo``   order by bin, sub-bin offsets on two ``bk_div``
+                   dividers, confidence, intensity and the item output
 ``bk_peak_plan``   zoom planner and plan store
 ``bk_peak_mul``    two-stage multiplier, used three times in the threshold
 ``bk_peak_pkg``    widths and types
@@ -163,19 +164,25 @@ the list is handed to the echo unit and cleared.
 2.4 Zoom planner
 ----------------
 
-After a coarse job the echo unit sorts the list by bin and starts the
-planner, which runs the rules of section 8.5 in the five registered steps
-listed below.
+After a coarse job the echo unit sorts the list by bin and finds the
+sub-bin offset ``u = floor((256 |p| + q) / (2 q))`` of every echo, negated
+for ``p < 0``, from the ``p`` and ``q`` of the list (section 8.7 with
+``G = 128``). Two restoring dividers (``bk_div``, 8 quotient bits) take
+echoes 0 and 1 and then, when there is a third echo, echoes 2 and 3. A
+round takes 10 cycles, and an unused slot divides 0 by 2. The planner then
+runs the rules of section 8.5 in the five registered steps listed below.
 
 =========  ==================================================================
 Step       Work
 =========  ==================================================================
 Group      echoes at ``r >= R`` are grouped in one pass in bin order, each
-           group with its first and last bin and its largest ``F``
+           group with its first and last bin, their offsets ``ua`` and
+           ``ub`` and its largest ``F``
 Choose     with four groups the weakest loses (the higher one of equal
            strengths), the wanted start
-           ``d = min(5600, max(8 R, 4 (ra + rb) - 12))`` is formed for each
-           group and the three windows are packed in range order
+           ``d = min(5600, max(8 R, 4 (ra + rb) - 12 + ((ua + ub) >>> 6)))``
+           is formed for each group on signed 16-bit values and the three
+           windows are packed in range order
 Split 1    window 1 against window 0, with ``L = 8 R``
 Split 2    window 2 against window 1, with ``L = s_0 + 32``
 Write      windows up to 5600 are valid, the plan of ``(job.bank, job.ch)``
@@ -244,14 +251,14 @@ up output stalls the input as described below, and no item is dropped.
 
 The last pair of a job leaves the window 11 steps after it is taken, and its
 end flag reaches the echo unit 6 cycles later. The echo unit then needs 2
-cycles to order the list, 6 cycles for the planner of a coarse job, 10
-cycles per item and one cycle for the job end, so with the output always
-ready a job's items are out at most 66 cycles after its last beat. A coarse
-job of four echoes keeps the echo unit busy for at most 49 cycles against
-its 352 beats, so coarse jobs never stall. A zoom job of four peaks keeps it
-busy for 43 cycles against its 48 beats, but its list arrives 17 cycles
-after its last beat, so the end of the next such job waits for about 2
-cycles. In ``zoom_throughput`` 32 zoom jobs of four peaks each took 1,596
+cycles to order the list, 10 or 20 cycles for the offsets and 6 cycles for
+the planner of a coarse job, 10 cycles per item and one cycle for the job
+end, so with the output always ready a job's items are out at most 86
+cycles after its last beat. A coarse job of four coarse-only echoes keeps
+the echo unit busy for 69 cycles against its 352 beats, so coarse jobs
+never stall. A zoom job of four peaks keeps it busy for 43 cycles against
+its 48 beats, but its list arrives 17 cycles after its last beat, so the
+end of the next such job waits for about 2 cycles. In ``zoom_throughput`` 32 zoom jobs of four peaks each took 1,596
 cycles for 1,536 beats. A slow item output adds its own wait.
 
 3 Verification
@@ -259,11 +266,11 @@ cycles for 1,536 beats. A slow item output adds its own wait.
 
 The unit tests are in ``dv/unit/peak`` and run with
 ``pytest dv/unit/peak``. Expected coarse echoes come from the bit-exact
-reference model (``bk_model.peak``). The planner, the interpolation terms and
-the zoom peaks are computed by independent Python functions in
-``dv/unit/peak/plan_spec.py``, written from the text of sections 8.5 to 8.7,
-with the threshold and confidence of the model. ``bk_peak_plan`` is also
-run alone (``plan_tb.py``). Every item is compared
+reference model (``bk_model.peak``). The planner, the interpolation terms,
+the sub-bin offsets and the zoom peaks are computed by independent Python
+functions in ``dv/unit/peak/plan_spec.py``, written from the text of
+sections 8.5 to 8.7, with the threshold and confidence of the model.
+``bk_peak_plan`` is also run alone (``plan_tb.py``). Every item is compared
 bit for bit, in order for coarse jobs and as a sorted set for zoom jobs, and
 the plan of every coarse job is compared when its job end item is taken. The
 tests are listed below.
@@ -306,6 +313,10 @@ Test                         Content
 ``plan_crosstalk_region``    echoes below ``R`` at ``R`` of 0, 10 and 32
 ``plan_near_ends``           windows pushed past 5600 and dropped, windows
                              near ``8 R``
+``plan_offsets``             offsets of +128 and -128 on flat tops and
+                             steep flanks, a group with ``ua + ub = -1``,
+                             the clamps to ``8 R`` and 5600 with offsets,
+                             each with hand-worked starts and offsets
 ``plan_random``              64 random sets of one to four echoes, ``R`` of
                              0, 7, 32 and 50 (clamped to 32)
 ``zoom_two_peaks``           two peaks in one window, interpolation terms
@@ -322,20 +333,26 @@ Test                         Content
                              most 4 stall cycles per job
 ``plan_sets``                ``bk_peak_plan`` alone at 4 channels: 3,000
                              random sets of up to four echoes, also one bin
-                             apart, with random ``R``, banks and unused
-                             entries
+                             apart, with random offsets (often 0, +128 and
+                             -128), ``R``, banks and unused entries
+``plan_limits``              ``bk_peak_plan`` alone: 23 hand-worked sets
+                             with offsets of 127 and 128 of either sign,
+                             sums of -65 and -1 (floored to -2 and -1), a
+                             group whose middle offset is ignored, the
+                             clamps to ``8 R`` and 5600, a split after the
+                             offsets
 ===========================  ================================================
 
-All 26 tests pass on Verilator 5.052 with assertions on. The assertions
+All 28 tests pass on Verilator 5.052 with assertions on. The assertions
 check the input and item handshakes, the item order (candidates of one job,
-at most four, then its job end item), ``q > 0`` and ``|p| <= q``, and that
-every plan holds its valid windows first, ordered, at least 32 apart and
-not above 5600. The unit alone is clean under ``verilator --lint-only
--Wall`` and ``slang -Wextra`` at 32 and 8 channels, and a Yosys elaboration
-through ``read_slang`` finds no latch.
+at most four, then its job end item), ``q > 0`` and ``|p| <= q``, offsets
+of at most 128, and that every plan holds its valid windows first, ordered,
+at least 32 apart and not above 5600. The unit alone is clean under
+``verilator --lint-only -Wall`` and ``slang -Wextra`` at 32 and 8 channels,
+and a Yosys elaboration through ``read_slang`` finds no latch.
 
 Two echoes one bin apart cannot both leave the detection, because the radius
-is at least 1, so only ``plan_sets`` drives such sets into the planner. The
-radius clamp is not exercised, because the tests take
+is at least 1, so only ``plan_sets`` and ``plan_limits`` drive such sets
+into the planner. The radius clamp is not exercised, because the tests take
 the context as committed. The unit has not been synthesized since the zoom
 path was added.

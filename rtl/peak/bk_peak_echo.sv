@@ -39,15 +39,18 @@ module bk_peak_echo
   localparam int SCALE_SHIFT = 11;
   localparam logic [15:0] INTENSITY_MAX = 16'hFFFF;
 
-  typedef enum logic [2:0] {
-    ST_IDLE   = 3'd0,
-    ST_RANK   = 3'd1,
-    ST_SORT   = 3'd2,
-    ST_PLAN   = 3'd3,
-    ST_SETUP  = 3'd4,
-    ST_SEARCH = 3'd5,
-    ST_EMIT   = 3'd6,
-    ST_FINISH = 3'd7
+  localparam int DIVIDERS = 2;
+
+  typedef enum logic [3:0] {
+    ST_IDLE   = 4'd0,
+    ST_RANK   = 4'd1,
+    ST_SORT   = 4'd2,
+    ST_OFFSET = 4'd3,
+    ST_PLAN   = 4'd4,
+    ST_SETUP  = 4'd5,
+    ST_SEARCH = 4'd6,
+    ST_EMIT   = 4'd7,
+    ST_FINISH = 4'd8
   } state_e;
 
   state_e                    state_r;
@@ -114,6 +117,90 @@ module bk_peak_echo
   end
 
   // ==========================================================================
+  // Sub-bin offsets of the coarse echoes
+  // ==========================================================================
+
+  // Two dividers take echoes 0 and 1, then 2 and 3 when there is a third.
+  // Unused slots divide 0 by 2, so that stale list entries never reach a
+  // divider with q = 0.
+  logic                               offset_go_r;
+  logic                               offset_round_r;
+  logic                               offset_last;
+  logic [DIVIDERS-1:0]                div_busy;
+  logic [DIVIDERS-1:0]                div_done;
+  logic [DIVIDERS-1:0][DIV_QUO_W-1:0] div_quo;
+  logic [DIVIDERS-1:0][DIV_NUM_W-1:0] div_num;
+  logic [DIVIDERS-1:0][DIV_DEN_W-1:0] div_den;
+  logic [DIVIDERS-1:0]                div_negative;
+  logic [DIVIDERS-1:0][ OFFSET_W-1:0] offset_nxt;
+  logic [  ECHOES-1:0][ OFFSET_W-1:0] offset_r;
+
+  assign offset_last = div_done[0] && (offset_round_r || !used[2]);
+
+  always_comb begin
+    for (int k = 0; k < DIVIDERS; k++) begin
+      logic signed [INTERP_P_W-1:0] slot_p;
+      logic        [INTERP_Q_W-1:0] slot_q;
+      logic        [    PMAG_W-1:0] p_mag;
+      slot_p          = sorted_r[{offset_round_r, k[0]}].p;
+      slot_q          = sorted_r[{offset_round_r, k[0]}].q;
+      p_mag           = slot_p[INTERP_P_W-1] ? unsigned'(-slot_p) : unsigned'(slot_p);
+      div_negative[k] = slot_p[INTERP_P_W-1];
+      if (used[{offset_round_r, k[0]}]) begin
+        div_num[k] = (DIV_NUM_W'(p_mag) << GAIN_COARSE_LOG) + DIV_NUM_W'(slot_q);
+        div_den[k] = {slot_q, 1'b0};
+      end else begin
+        div_num[k] = '0;
+        div_den[k] = DIV_DEN_W'(2);
+      end
+
+      // u = floor((2 G |p| + q) / (2 q)), negated for p < 0
+      offset_nxt[k] = div_negative[k] ? -OFFSET_W'(div_quo[k]) : OFFSET_W'(div_quo[k]);
+    end
+  end
+
+  for (genvar k = 0; k < DIVIDERS; k++) begin : g_div
+    bk_div #(
+        .NUM_W(DIV_NUM_W),
+        .DEN_W(DIV_DEN_W),
+        .QUO_W(DIV_QUO_W)
+    ) u_div (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_start(offset_go_r),
+        .i_num  (div_num[k]),
+        .i_den  (div_den[k]),
+        .o_busy (div_busy[k]),
+        .o_done (div_done[k]),
+        .o_quo  (div_quo[k])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((state_r == ST_OFFSET) && div_done[0]) begin
+      for (int k = 0; k < DIVIDERS; k++) begin
+        offset_r[{offset_round_r, k[0]}] <= offset_nxt[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offset_go_r    <= 1'b0;
+      offset_round_r <= 1'b0;
+    end else begin
+      offset_go_r <= 1'b0;
+      if ((state_r == ST_SORT) && coarse) begin
+        offset_go_r    <= 1'b1;
+        offset_round_r <= 1'b0;
+      end else if ((state_r == ST_OFFSET) && div_done[0] && !offset_last) begin
+        offset_go_r    <= 1'b1;
+        offset_round_r <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Zoom planner
   // ==========================================================================
 
@@ -123,7 +210,7 @@ module bk_peak_echo
   logic [ECHOES-1:0][RBIN_W-1:0] sorted_bin;
   logic [ECHOES-1:0][FPOS_W-1:0] sorted_f;
 
-  assign plan_start = (state_r == ST_SORT) && coarse;
+  assign plan_start = (state_r == ST_OFFSET) && offset_last;
 
   always_comb begin
     for (int k = 0; k < ECHOES; k++) begin
@@ -144,6 +231,7 @@ module bk_peak_echo
       .i_used  (used),
       .i_bin   (sorted_bin),
       .i_f     (sorted_f),
+      .i_u     (offset_r),
       .o_done  (plan_done),
       .o_zoomed(zoomed),
       .o_plan  (o_plan)
@@ -306,11 +394,16 @@ module bk_peak_echo
         ST_SORT: begin
           pending_r <= wanted;
           if (coarse) begin
-            state_r <= ST_PLAN;
+            state_r <= ST_OFFSET;
           end else if (zoom && (wanted != '0)) begin
             state_r <= ST_SETUP;
           end else begin
             state_r <= ST_FINISH;
+          end
+        end
+        ST_OFFSET: begin
+          if (offset_last) begin
+            state_r <= ST_PLAN;
           end
         end
         ST_PLAN: begin
@@ -380,6 +473,14 @@ module bk_peak_echo
       cand_count_r <= (o_item.kind == ITEM_CAND) ? cand_count_r + 3'd1 : 3'd0;
     end
   end
+
+  a_divider_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offset_go_r |-> (div_busy == '0));
+
+  a_offset_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_OFFSET) && div_done[0] |-> (div_quo[0] <= DIV_QUO_W'(128))
+        && (div_quo[1] <= DIV_QUO_W'(128)) && (div_done[1]));
 
   a_load_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_load |-> (state_r == ST_IDLE));

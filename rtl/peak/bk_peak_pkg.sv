@@ -29,6 +29,12 @@ package bk_peak_pkg;
   localparam int WIN_W = 2;  // zoom window index
   localparam int DBIN_W = 5;  // bin within a zoom window
   localparam int XR_W = XT_R_W;  // R of the planner, 0 to 32
+  localparam int OFFSET_W = 9;  // sub-bin offset u, -128 to 128
+  localparam int PMAG_W = INTERP_P_W;  // |p|
+  localparam int DIV_NUM_W = PMAG_W + 8;  // 256 |p| + q
+  localparam int DIV_DEN_W = INTERP_Q_W + 1;  // 2 q
+  localparam int DIV_QUO_W = 8;
+  localparam int GAIN_COARSE_LOG = 8;  // 2 G of a coarse peak
 
   // ==========================================================================
   // Stream positions

@@ -12,13 +12,14 @@ module bk_peak_plan
     input logic i_rst_n,
 
     // echoes of a coarse job in increasing bin, held until o_done
-    input logic                          i_start,
-    input logic                          i_bank,
-    input logic [  CH_W-1:0]             i_ch,
-    input logic [  XR_W-1:0]             i_r_lim,
-    input logic [ECHOES-1:0]             i_used,
-    input logic [ECHOES-1:0][RBIN_W-1:0] i_bin,
-    input logic [ECHOES-1:0][FPOS_W-1:0] i_f,
+    input logic                            i_start,
+    input logic                            i_bank,
+    input logic [  CH_W-1:0]               i_ch,
+    input logic [  XR_W-1:0]               i_r_lim,
+    input logic [ECHOES-1:0]               i_used,
+    input logic [ECHOES-1:0][  RBIN_W-1:0] i_bin,
+    input logic [ECHOES-1:0][  FPOS_W-1:0] i_f,
+    input logic [ECHOES-1:0][OFFSET_W-1:0] i_u,
 
     output logic              o_done,
     output logic [ECHOES-1:0] o_zoomed,
@@ -29,11 +30,14 @@ module bk_peak_plan
   localparam int GROUPS = ECHOES;
   localparam int POS_W = ZPOS_W + 1;
   localparam int SUM_W = RBIN_W + 1;
+  localparam int MID_W = POS_W + 2;
+  localparam int USUM_W = OFFSET_W + 1;
   localparam logic [POS_W-1:0] POS_MAX = POS_W'(unsigned'(ZPOS_MAX));
   localparam logic [POS_W-1:0] WIN_SPAN = POS_W'(unsigned'(ZOOM_BINS));
   localparam logic [POS_W-1:0] CENTRE_BACK = POS_W'(12);
   localparam logic [POS_W-1:0] EDGE_SPAN = POS_W'(24);
   localparam logic [RBIN_W-1:0] GROUP_SPAN = RBIN_W'(2);
+  localparam int OFFSET_SHIFT = 6;
 
   // ==========================================================================
   // Steps
@@ -89,31 +93,38 @@ module bk_peak_plan
 
   // A group takes every later echo within two bins of its first echo. The
   // echoes arrive sorted, so one pass in bin order finds them.
-  logic [GROUPS-1:0]             group_valid_nxt;
-  logic [GROUPS-1:0][RBIN_W-1:0] group_first_nxt;
-  logic [GROUPS-1:0][RBIN_W-1:0] group_last_nxt;
-  logic [GROUPS-1:0][FPOS_W-1:0] group_f_nxt;
-  logic [GROUPS-1:0]             group_valid_r;
-  logic [GROUPS-1:0][RBIN_W-1:0] group_first_r;
-  logic [GROUPS-1:0][RBIN_W-1:0] group_last_r;
-  logic [GROUPS-1:0][FPOS_W-1:0] group_f_r;
+  logic [GROUPS-1:0]               group_valid_nxt;
+  logic [GROUPS-1:0][  RBIN_W-1:0] group_first_nxt;
+  logic [GROUPS-1:0][  RBIN_W-1:0] group_last_nxt;
+  logic [GROUPS-1:0][  FPOS_W-1:0] group_f_nxt;
+  logic [GROUPS-1:0][OFFSET_W-1:0] group_u_first_nxt;
+  logic [GROUPS-1:0][OFFSET_W-1:0] group_u_last_nxt;
+  logic [GROUPS-1:0]               group_valid_r;
+  logic [GROUPS-1:0][  RBIN_W-1:0] group_first_r;
+  logic [GROUPS-1:0][  RBIN_W-1:0] group_last_r;
+  logic [GROUPS-1:0][  FPOS_W-1:0] group_f_r;
+  logic [GROUPS-1:0][OFFSET_W-1:0] group_u_first_r;
+  logic [GROUPS-1:0][OFFSET_W-1:0] group_u_last_r;
 
   always_comb begin
     logic              open;
     logic [ SEL_W-1:0] current;
     logic [RBIN_W-1:0] head;
 
-    group_valid_nxt = '0;
-    group_first_nxt = '0;
-    group_last_nxt  = '0;
-    group_f_nxt     = '0;
-    open            = 1'b0;
-    current         = '0;
-    head            = '0;
+    group_valid_nxt   = '0;
+    group_first_nxt   = '0;
+    group_last_nxt    = '0;
+    group_f_nxt       = '0;
+    group_u_first_nxt = '0;
+    group_u_last_nxt  = '0;
+    open              = 1'b0;
+    current           = '0;
+    head              = '0;
     for (int i = 0; i < ECHOES; i++) begin
       if (eligible[i]) begin
         if (open && (i_bin[i] <= head + GROUP_SPAN)) begin
-          group_last_nxt[current] = i_bin[i];
+          group_last_nxt[current]   = i_bin[i];
+          group_u_last_nxt[current] = i_u[i];
           if (i_f[i] > group_f_nxt[current]) begin
             group_f_nxt[current] = i_f[i];
           end
@@ -121,12 +132,14 @@ module bk_peak_plan
           if (open) begin
             current = current + 1'b1;
           end
-          open                     = 1'b1;
-          head                     = i_bin[i];
-          group_valid_nxt[current] = 1'b1;
-          group_first_nxt[current] = i_bin[i];
-          group_last_nxt[current]  = i_bin[i];
-          group_f_nxt[current]     = i_f[i];
+          open                       = 1'b1;
+          head                       = i_bin[i];
+          group_valid_nxt[current]   = 1'b1;
+          group_first_nxt[current]   = i_bin[i];
+          group_last_nxt[current]    = i_bin[i];
+          group_f_nxt[current]       = i_f[i];
+          group_u_first_nxt[current] = i_u[i];
+          group_u_last_nxt[current]  = i_u[i];
         end
       end
     end
@@ -134,10 +147,12 @@ module bk_peak_plan
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_GROUP) begin
-      group_valid_r <= group_valid_nxt;
-      group_first_r <= group_first_nxt;
-      group_last_r  <= group_last_nxt;
-      group_f_r     <= group_f_nxt;
+      group_valid_r   <= group_valid_nxt;
+      group_first_r   <= group_first_nxt;
+      group_last_r    <= group_last_nxt;
+      group_f_r       <= group_f_nxt;
+      group_u_first_r <= group_u_first_nxt;
+      group_u_last_r  <= group_u_last_nxt;
     end
   end
 
@@ -172,18 +187,21 @@ module bk_peak_plan
       end
     end
 
-    // d = min(5600, max(8 R, 4 (ra + rb) - 12))
+    // d = min(5600, max(8 R, 4 (ra + rb) - 12 + ((ua + ub) >>> 6)))
     for (int k = 0; k < GROUPS; k++) begin
-      logic [SUM_W-1:0] span_sum;
-      logic [POS_W+1:0] middle;
+      logic        [ SUM_W-1:0] span_sum;
+      logic signed [USUM_W-1:0] offset_sum;
+      logic signed [ MID_W-1:0] middle;
       span_sum = SUM_W'(group_first_r[k]) + SUM_W'(group_last_r[k]);
-      middle   = (POS_W + 2)'(span_sum) << 2;
-      if (middle < ((POS_W + 2)'(floor_pos) + (POS_W + 2)'(CENTRE_BACK))) begin
+      offset_sum = USUM_W'(signed'(group_u_first_r[k])) + USUM_W'(signed'(group_u_last_r[k]));
+      middle     = signed'(MID_W'({span_sum, 2'b00})) - signed'(MID_W'(CENTRE_BACK))
+          + MID_W'(offset_sum >>> OFFSET_SHIFT);
+      if (middle < signed'(MID_W'(floor_pos))) begin
         want[k] = floor_pos;
-      end else if (middle > ((POS_W + 2)'(POS_MAX) + (POS_W + 2)'(CENTRE_BACK))) begin
+      end else if (middle > signed'(MID_W'(POS_MAX))) begin
         want[k] = POS_MAX;
       end else begin
-        want[k] = POS_W'(middle - (POS_W + 2)'(CENTRE_BACK));
+        want[k] = middle[POS_W-1:0];
       end
     end
   end
@@ -317,7 +335,7 @@ module bk_peak_plan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((state_r != ST_IDLE) && (state_r != ST_WRITE))
         |=> $stable(
-      {i_bank, i_ch, i_r_lim, i_used, i_bin, i_f}
+      {i_bank, i_ch, i_r_lim, i_used, i_bin, i_f, i_u}
   ));
 
   // valid windows first, ordered and disjoint, in every plan

@@ -15,7 +15,7 @@ from bk_layout import CAND, ITEM_CAND, ITEM_JOB_END, JOB, JOB_W, CAND_W, ctx_arr
     item_word, pack, unpack
 from bk_model import Filtered, detect_filtered, tap_max, template_energy
 from bk_model.peak import confidence, intensity, passes_threshold
-from plan_spec import coarse_interp, plan_windows, zoom_peaks
+from plan_spec import coarse_interp, plan_windows, sub_bin, zoom_peaks
 
 NUM_CH = 32
 NUM_CTX = 4
@@ -122,8 +122,12 @@ class Job:
 
     def expected_plan(self):
         """Windows and zoomed bins of the planner, from the spec function."""
-        echoes = [(echo.bin, echo.mf) for echo in self.echoes()]
+        echoes = [(echo.bin, echo.mf, self.offset(echo.bin)) for echo in self.echoes()]
         return plan_windows(echoes, min(self.ctx.xt_range, 32))
+
+    def offset(self, r):
+        """Sub-bin offset u of a coarse echo at range bin r."""
+        return sub_bin(*coarse_interp(self.mf, self.nodata, r))
 
     def expected_items(self):
         """Item words of the job, in order (coarse) or as a sorted list (zoom)."""
@@ -700,18 +704,29 @@ def echo_job(ch, ctx, ctx_index, bins, height=4000, **desc):
 
 
 async def plan_case(dut, cases, ctx=None):
-    """cases: list of (bins, heights, expected windows or None, expected zoomed or None)."""
+    """cases: list of (ctx, bins, heights, expected windows or None, expected zoomed or None),
+    optionally followed by F of further bins {bin: F} and the expected offsets u of the echoes."""
     ctx = ctx or Ctx(radius=1)
     ctxs = [ctx, Ctx(radius=1, xt_range=0), Ctx(radius=1, xt_range=10), Ctx(radius=1)]
     jobs = []
-    for number, (ctx_index, bins, heights, _, _) in enumerate(cases):
-        jobs.append(echo_job(number % NUM_CH, ctxs[ctx_index], ctx_index, bins, heights))
+    for number, case in enumerate(cases):
+        ctx_index, bins, heights = case[:3]
+        job = echo_job(number % NUM_CH, ctxs[ctx_index], ctx_index, bins, heights)
+        if len(case) > 5:
+            for r, f in case[5].items():
+                job.mf[r] = f
+        jobs.append(job)
     column(jobs, col_addr=1, col_seq=1)
     h, faults = await run_jobs(dut, ctxs, jobs)
-    for job, (_, bins, _, windows, zoomed) in zip(jobs, cases):
+    for job, case in zip(jobs, cases):
+        _, bins, _, windows, zoomed = case[:5]
         got = [e.bin for e in job.echoes()]
         if got != sorted(bins):
             faults.append(f"ch {job.ch}: model echoes {got}, case wants {sorted(bins)}")
+        if len(case) > 6:
+            offsets = [job.offset(r) for r in got]
+            if offsets != case[6]:
+                faults.append(f"ch {job.ch}: offsets {offsets}, case wants {case[6]}")
         spec_windows, spec_zoomed = job.expected_plan()
         if windows is not None and spec_windows != windows:
             faults.append(f"ch {job.ch}: spec function gives {spec_windows}, case {windows}")
@@ -790,6 +805,33 @@ async def plan_near_ends(dut):
         (0, [690, 694, 698, 702], 4000, None, None),
         (0, [32, 35, 38], 4000, None, None),
         (2, [10, 12, 15], 4000, None, None),
+    ])
+
+
+@cocotb.test()
+async def plan_offsets(dut):
+    """Windows moved by the sub-bin offsets of the first and last echo, then clamped."""
+    await plan_case(dut, [
+        # flat top to the right: u = 128, 4 (200) - 12 + (256 >>> 6) = 792
+        (0, [100], (4000,), [792], [100], {101: 4000}, [128]),
+        # p = -3999, q = 4001: u = -128, 788 - 4 = 784
+        (0, [100], (4000,), [784], [100], {99: 3999}, [-128]),
+        # u_a + u_b = -1, which the arithmetic shift takes to -1: 1608 - 12 - 1
+        (0, [200, 202], (4000, 4100), [1595], [200, 202], {199: 100, 201: 60, 203: 60},
+         [-1, 0]),
+        # 252 + (86 >>> 6) = 253, raised to 8 R = 256
+        (0, [33], (4000,), [256], [33], {34: 2000}, [43]),
+        # 256 exactly with u = 128
+        (0, [33], (4000,), [256], [33], {34: 4000}, [128]),
+        # R = 10: 76 - 4 = 72, raised to 80
+        (2, [11], (4000,), [80], [11], {10: 3999}, [-128]),
+        # 5600 exactly from below and above, and 5605 lowered to 5600
+        (0, [701], (4000,), [5600], [701], {702: 4000}, [128]),
+        (0, [702], (4000,), [5600], [702], {701: 3999}, [-128]),
+        (0, [702], (4000,), [5600], [702], {703: 2000}, [43]),
+        # no bin beyond 703, so u = 0 and 5612 is lowered to 5600, not zoomed
+        (0, [703], (4000,), [5600], [], {702: 3999}, [0]),
+        (0, [700], (4000,), [5592], [700], {701: 4000}, [128]),
     ])
 
 

@@ -10,6 +10,7 @@ WINDOWS = 3
 WINDOW_SPAN = 32
 START_MAX = 5600
 ECHOES_MAX = 4
+GAIN_COARSE = 128
 
 
 # =============================================================================
@@ -17,24 +18,28 @@ ECHOES_MAX = 4
 # =============================================================================
 
 def plan_windows(echoes, r_lim):
-    """Window starts and the set of zoomed range bins for echoes [(r, F), ...]."""
+    """Window starts and the set of zoomed range bins for echoes [(r, F, u), ...]."""
     echoes = sorted(echoes)
 
-    # groups in order of range
+    # groups in order of range, with the offsets of their first and last echo
     groups = []
-    for r, f in echoes:
+    for r, f, u in echoes:
         if r < r_lim:
             continue
         if groups and r <= groups[-1]["first"] + 2:
-            groups[-1]["last"] = r
+            groups[-1].update(last=r, u_last=u)
             groups[-1]["strength"] = max(groups[-1]["strength"], f)
         else:
-            groups.append({"first": r, "last": r, "strength": f})
+            groups.append({"first": r, "last": r, "strength": f, "u_first": u, "u_last": u})
 
     # the three strongest, then in order of range
     chosen = sorted(groups, key=lambda g: (-g["strength"], g["first"]))[:WINDOWS]
     chosen.sort(key=lambda g: g["first"])
-    wanted = [min(START_MAX, max(8 * r_lim, 4 * (g["first"] + g["last"]) - 12)) for g in chosen]
+    wanted = []
+    for g in chosen:
+        # Python's >> on a negative int is the arithmetic shift >>> of the spec
+        middle = 4 * (g["first"] + g["last"]) - 12 + ((g["u_first"] + g["u_last"]) >> 6)
+        wanted.append(min(START_MAX, max(8 * r_lim, middle)))
 
     starts = []
     for j, d in enumerate(wanted):
@@ -47,7 +52,7 @@ def plan_windows(echoes, r_lim):
         starts.append(starts[j - 1] + WINDOW_SPAN)
     windows = [s for s in starts if s <= START_MAX]
 
-    zoomed = {r for r, _ in echoes
+    zoomed = {r for r, _, _ in echoes
               if r >= r_lim and any(s + 4 < 8 * r + 4 < s + 28 for s in windows)}
     return windows, zoomed
 
@@ -67,6 +72,12 @@ def interp(values, data, index, low, high):
 
 def coarse_interp(mf, nodata, r):
     return interp(mf, [not n for n in nodata], r, 0, RANGE_BINS)
+
+
+def sub_bin(p, q, gain=GAIN_COARSE):
+    """u = floor((2 G |p| + q) / (2 q)), negated for p < 0."""
+    u = (2 * gain * abs(p) + q) // (2 * q)
+    return -u if p < 0 else u
 
 
 # =============================================================================

@@ -14,6 +14,7 @@ from bk_runner import RTL, run  # noqa: E402
 
 SOURCES = [
     RTL / "pkg" / "bk_pkg.sv",
+    RTL / "common" / "bk_div.sv",
     RTL / "peak" / "bk_peak_pkg.sv",
     RTL / "peak" / "bk_peak_mul.sv",
     RTL / "peak" / "bk_peak_nms.sv",
@@ -42,6 +43,7 @@ TESTS = [
     "plan_four_echoes",
     "plan_crosstalk_region",
     "plan_near_ends",
+    "plan_offsets",
     "plan_random",
     "zoom_two_peaks",
     "zoom_window_edges",
@@ -65,6 +67,7 @@ def test_peak(testcase):
         build_name="peak", testcase=testcase)
 
 
-def test_plan():
+@pytest.mark.parametrize("testcase", ["plan_sets", "plan_limits"])
+def test_plan(testcase):
     run(toplevel="bk_peak_plan", sources=PLAN_SOURCES, test_module="plan_tb",
-        build_name="peak_plan", parameters={"NUM_CH": 4}, testcase="plan_sets")
+        build_name="peak_plan", parameters={"NUM_CH": 4}, testcase=testcase)
