@@ -341,6 +341,34 @@ async def ordering_ties(dut):
 
 
 @cocotb.test()
+async def equal_intensity(dut):
+    """Equal intensities with F apart by less than one intensity step rank on F."""
+    # Candidates of a four-target scene (channel 4 of its second column). Both
+    # 138-intensity peaks have F >> 4 = 138, and the later one has the larger F.
+    tb = Harness(dut, offsets=[[4096] * NUM_CH])
+    await tb.start()
+    listed = [Cand(pos=333, p=30, q=906, f=919, intensity=57, confidence=255)]
+    peaks = [Cand(pos=531, p=174, q=532, f=2209, intensity=138, confidence=255),
+             Cand(pos=1468, p=-636, q=754, f=3189, intensity=199, confidence=255),
+             Cand(pos=4267, p=110, q=500, f=2221, intensity=138, confidence=255)]
+    coarse = {ch: listed for ch in range(NUM_CH)}
+    zoom = {ch: peaks for ch in range(NUM_CH)}
+    await tb.send_period(period(1, NUM_CH, coarse=coarse_col(1, coarse)))
+    await tb.send_period(period(1, NUM_CH, zoom=zoom_col(1, zoom)),
+                         stats(s0=100, s1=781, start=504))
+    await tb.drain()
+    faults = tb.check(2)
+
+    # ranges of that scene's top-level model, 100 m coarse-only last
+    ranges = [((data >> 32) & 0x7FFFF, (data >> 16) & 0xFFFF)
+              for kind, data, _ in tb.records if kind == REC_ECHO][4 * 4:4 * 5]
+    want = [(46982, 199), (136567, 138), (17016, 138), (85383, 57)]
+    if ranges != want:
+        faults.append(f"channel 4 ranges and intensities {ranges}, expected {want}")
+    report(dut, faults)
+
+
+@cocotb.test()
 async def repeat_window(dut):
     """Zoom peaks within 256 of a listed bin centre are dropped, beyond it kept."""
     # Bin centre differences are multiples of 16, so 256 is followed by 272.

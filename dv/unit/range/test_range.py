@@ -27,6 +27,7 @@ TESTS = [
     "walk_edges",
     "rank_by_f",
     "ordering_ties",
+    "equal_intensity",
     "repeat_window",
     "more_than_four",
     "dropped_columns",
