@@ -625,7 +625,13 @@ its zoom pass was held. The first two periods after an enable carry no zoom
 column, and the zoom-only periods of a stop carry no coarse column. An abort
 sets the drop flag of both columns of the period in which it takes effect,
 and the columns whose zoom pass has not yet run are dropped without a period
-of their own (counted in ``COL_DROPS`` as before). A column is alive from its
+of their own. The zoom column of that period reaches the range estimator
+with its drop flag and ends as a dropped column in the record stream. The
+coarse column of that period and a column whose coarse pass is complete but
+whose zoom pass has not started have no records, so the sequencer reports
+them to the host. Every started column therefore ends exactly once,
+delivered or dropped, and a dropped column counts once in ``COL_DROPS`` with
+the ``COL_DROP`` interrupt. A column is alive from its
 bind until its zoom period is closed or it is dropped, and its context slot
 stays in use for that whole time, including the period between its coarse
 jobs and its zoom pass. A column whose valid bit is 0 reads

@@ -121,6 +121,11 @@ when an end record and the next start record are both lost. An echo or end
 record outside a column is ignored. Queued columns and the column leaving the
 stream are not affected.
 
+An abort ends every started column that has not been delivered. Each such
+column counts once in ``COL_DROPS`` and raises ``COL_DROP``, whether it
+reaches the buffer as a dropped column or has no records at all because its
+zoom pass never ran. A stop lets every started column fire its zoom pass.
+
 5.1 Header beat
 ---------------
 

@@ -74,6 +74,9 @@ Port                 Dir    Type                  Description
 ``i_rec_valid``      in     logic                 record from the DSP path
 ``i_rec_kind``       in     rec_kind_e            START, ECHO, END or END_DROP
 ``i_rec_data``       in     logic [63:0]          header template or echo beat
+``i_lost_valid``     in     logic                 columns lost to an abort,
+                                                  pulse
+``i_lost_count``     in     logic [1:0]           number of lost columns
 ``o_cnt_sel``        out    logic [5:0]           CNT_SEL
 ``o_cnt_clear``      out    logic                 CNT_CLEAR pulse
 ``i_cnt_*``          in     logic [31:0]          selected channel counters
@@ -135,7 +138,10 @@ access phase. ``o_enable``, ``o_stop``, ``o_abort``, ``o_cal`` and
 from that cycle. ``CTRL`` bits 0 to 2 and ``CNT_CLEAR`` read as zero.
 
 ``OVERRUNS``, ``COL_DROPS``, ``COL_DONE`` and ``REC_ERRS`` are 32-bit counters
-that stop at ``0xFFFFFFFF``. They are cleared only by reset. ``LASER_IDLE`` and the
+that stop at ``0xFFFFFFFF``. They are cleared only by reset. ``COL_DROPS``
+adds the record buffer's drops and ``i_lost_count`` at ``i_lost_valid``,
+which is the number of columns the sequencer ends without a zoom pass after
+an abort. Both can arrive in one cycle and then add together. ``LASER_IDLE`` and the
 per-channel counters are read straight from their inputs, which are
 registered upstream.
 
@@ -235,7 +241,8 @@ Bit            Source
 =============  ==============================================================
 COL_READY      END of a kept column
 COL_DROP       START with no free slot, END_DROP of a kept column, START
-               inside a kept column, or the 129th ECHO of a kept column
+               inside a kept column, the 129th ECHO of a kept column, or
+               ``i_lost_valid``
 OVERRUN        ``i_overrun``, also counted in ``OVERRUNS``
 STOPPED        ``i_stopped``
 PORT_ERR       ``i_port_err``
@@ -403,6 +410,9 @@ back_to_back              24 columns of 0 to 128 echoes, backpressure
 drop_when_full            third column dropped whole, later columns kept
 start_on_release          START in the cycle the last beat is taken
 end_drop                  END_DROP release and drop counts
+lost_columns              lost-column pulses of one and two columns, a pulse
+                          in every cycle around an END_DROP including the
+                          same cycle, COL_DROPS and COL_DROP
 stall_then_backpressure   ready low over five columns, three dropped whole,
                           then 30% backpressure from mid-column
 random_columns            60 random columns with drops and END_DROP

@@ -59,6 +59,11 @@ Port                 Dir    Type                 Description
 ``o_overrun``        out    logic                one pulse per held boundary
 ``o_stopped``        out    logic                idle reached after a stop or
                                                  an abort
+``o_lost_valid``     out    logic                columns lost to an abort, one
+                                                 cycle
+``o_lost_count``     out    logic [1:0]          number of lost columns (1 or
+                                                 2), zero without
+                                                 ``o_lost_valid``
 ===================  =====  ===================  ==============================
 
 1.2 Parameters
@@ -289,6 +294,38 @@ scheduler, which receives the same pulse, drops what it already holds. The
 queued column, whose coarse pass was recorded earlier, loses its zoom pass and
 gets no record of its own.
 
+5.1 Lost columns
+----------------
+
+Every column that is bound ends exactly once. It ends either as the zoom
+column of a period record, dropped or not, or as a lost column. The records
+of the host stream come only from zoom jobs, so a column whose zoom pass never
+runs would otherwise leave no trace. The zoom column of the aborted period
+reaches the range estimator with its drop flag and is counted by the record
+buffer. The sequencer counts the others.
+
+An abort taken in ``RUN`` or ``STOPPING`` loses the columns below, as they
+stand in the abort cycle.
+
+==========================  ==================================================
+Column                      Lost when
+==========================  ==================================================
+Coarse column of the        always, because its zoom pass would run two
+period in flight            periods later
+Queued column               always, because its zoom pass has not started
+Zoom column of the period   never, it ends in the dropped record
+in flight
+==========================  ==================================================
+
+The period in flight is the one whose ``o_col_done`` is still to come. It
+is the previous period when the abort falls into the strobe or bind cycle,
+and the new one when it falls into the cycle after a first trigger. When the
+count is not zero, ``o_lost_valid`` pulses one cycle after the abort with the
+count on ``o_lost_count`` (at most 2). A stop loses nothing, because every
+started column fires its zoom pass in the drain, and an abort in
+``ABORTING``, ``IDLE`` or ``INIT`` finds nothing left to lose. The host adds
+the count to ``COL_DROPS`` and raises ``COL_DROP``.
+
 6 Verification
 ==============
 
@@ -298,7 +335,8 @@ the engines' cleared flags (low from the first trigger of a period, high a
 set time after its ``o_col_done``). A schedule model written from the
 datapath specification walks every run shot by shot and predicts each
 trigger's cycle, column, pass, bank and context slot, each strobe, overrun
-pulse and column record (both columns, field by field), and the idle count, from the LFSR model, the bench's
+pulse and column record (both columns, field by field), the lost-column
+pulses, and the idle count, from the LFSR model, the bench's
 clear edges, the commands and a model of both rate limits. Five builds are
 used: the default rate limit (three of them, so the long 128-shot runs go in
 parallel), the rate limit out of the way (interval 8, refill every 2 cycles)
@@ -338,12 +376,19 @@ stop_in_strobe         free      the strobed column starts and is the last
 stop_before_strobe     free      no new column after a stop one cycle ahead,
                                  in the first and in a later period
 abort_mid_column       free      no trigger after the abort, drop flag on
-                                 both columns, abort wins over stop
+                                 both columns, abort wins over stop, two
+                                 lost columns
 abort_in_zoom          free      abort in an interleaved period, both columns
-                                 dropped, queued column without a record
+                                 dropped, queued column without a record,
+                                 two lost columns
 abort_in_trigger       free      the trigger of the abort cycle is the last,
-                                 both periods dropped
-abort_in_strobe        free      the strobed period never starts
+                                 both periods dropped, two lost columns
+abort_in_strobe        free      the strobed period never starts, one lost
+                                 column
+abort_in_drain         free      abort during a stop's drain: before the
+                                 first zoom-only period (two lost), inside
+                                 it (one lost), after the last marker (none),
+                                 and after a stop in the first period (one)
 idle_cut_short         free      a held boundary ended by an abort and by a
                                  stop adds no idle cycles, a stop in the
                                  strobe that ends a hold adds the whole delay
@@ -371,22 +416,28 @@ rate_bucket            bucket    bucket depth, then one shot per refill
 Every test except reset_mid_run and rate_bucket checks its runs against the
 schedule model, and with it that the zoom column of every record is the
 coarse column two records earlier (address, sequence number, context and
-bank), taken from the records alone. The concurrent assertions check the trigger spacing, the end
+bank), taken from the records alone. For every finished run it also checks
+from the records alone that each started column ends once, as a zoom column
+or in the lost count. The concurrent assertions check the trigger spacing, the end
 marker spacing, the rate limit on every trigger, the strobe-to-bind and
 bind-to-trigger steps, that ``o_column`` and ``o_idle_cycles`` hold between
 triggers, that a boundary only starts on a cleared bank, that the shot
 counts stay bounded, that every record has a valid column and that the slots
-of both columns are busy at ``o_col_done``.
+of both columns are busy at ``o_col_done``. A ledger of bound columns, less
+zoom columns at ``o_col_done`` and lost columns, must be zero in ``IDLE`` and
+``INIT``, and ``o_lost_valid`` may only follow an abort taken in ``RUN`` or
+``STOPPING``.
 
 6.1 Results
 -----------
 
-All 25 tests passed on Verilator 5.052 with assertions on, in five builds
+All 26 tests passed on Verilator 5.052 with assertions on, in five builds
 (free, default, sweep, settings and bucket) run with two pytest workers. The
-schedule model agreed with every trigger, strobe, overrun pulse, column record
-and idle count of the runs it checked. The random run covered 12 runs with 624
-triggers and 107 periods, of which 17 held a boundary, 6 were dropped and 12
-were zoom-only, and 31 zoom columns carried the overrun flag.
+schedule model agreed with every trigger, strobe, overrun pulse, column record,
+lost-column pulse and idle count of the runs it checked. The random run
+covered 12 runs with 624 triggers and 107 periods, of which 17 held a
+boundary, 6 were dropped and 12 were zoom-only, 31 zoom columns carried the
+overrun flag, and its aborts lost 12 columns.
 
 The idle cycles measured with the default limit and dither on are listed
 below. The testbench clears a bank 20,200 cycles after its ``o_col_done``,

@@ -65,6 +65,10 @@ module bk_host
     input rec_kind_e        i_rec_kind,
     input logic      [63:0] i_rec_data,
 
+    // columns the sequencer ends without a record
+    input logic       i_lost_valid,
+    input logic [1:0] i_lost_count,
+
     // per-channel counters
     output logic [        5:0] o_cnt_sel,
     output logic               o_cnt_clear,
@@ -118,6 +122,8 @@ module bk_host
       .i_col_drop    (col_drop),
       .i_col_done    (col_done),
       .i_rec_err     (rec_err),
+      .i_lost_valid  (i_lost_valid),
+      .i_lost_count  (i_lost_count),
       .o_cal         (o_cal),
       .o_cal_cols    (o_cal_cols),
       .i_cal_pending (i_cal_pending),

@@ -47,6 +47,10 @@ module bk_host_regs
     input logic i_col_done,
     input logic i_rec_err,
 
+    // columns the sequencer ends without a record
+    input logic       i_lost_valid,
+    input logic [1:0] i_lost_count,
+
     // crosstalk canceller
     output logic                    o_cal,
     output logic        [CAL_W-1:0] o_cal_cols,
@@ -320,6 +324,7 @@ module bk_host_regs
   logic                                   commit_set;
   logic      [     IRQ_W-1:0]             irq_event;
   logic      [     IRQ_W-1:0]             irq_clear;
+  logic      [     CNT32_W:0]             drops_sum;
 
   // weight read-back
   logic                                   wsel_set;
@@ -504,10 +509,14 @@ module bk_host_regs
 
   assign commit_set = ctrl_wr && i_reg_wdata[CTRL_COMMIT];
 
+  // a buffer drop and lost columns can land in one cycle
+  assign drops_sum = {1'b0, col_drops_r} + (CNT32_W + 1)'(i_col_drop)
+                     + (i_lost_valid ? (CNT32_W + 1)'(i_lost_count) : '0);
+
   always_comb begin
     irq_event                = '0;
     irq_event[IRQ_COL_READY] = i_col_ready;
-    irq_event[IRQ_COL_DROP]  = i_col_drop;
+    irq_event[IRQ_COL_DROP]  = i_col_drop || i_lost_valid;
     irq_event[IRQ_OVERRUN]   = i_overrun;
     irq_event[IRQ_STOPPED]   = i_stopped;
     irq_event[IRQ_PORT_ERR]  = i_port_err;
@@ -552,8 +561,8 @@ module bk_host_regs
       if (i_overrun) begin
         overruns_r <= sat_inc(overruns_r);
       end
-      if (i_col_drop) begin
-        col_drops_r <= sat_inc(col_drops_r);
+      if (i_col_drop || i_lost_valid) begin
+        col_drops_r <= drops_sum[CNT32_W] ? '1 : drops_sum[CNT32_W-1:0];
       end
       if (i_col_done) begin
         col_done_r <= sat_inc(col_done_r);
@@ -725,6 +734,13 @@ module bk_host_regs
 
   a_req_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_reg_req));
+
+  // the sequencer loses at most its coarse and its queued column
+  a_lost_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lost_valid |-> i_lost_count inside {2'd1, 2'd2});
+  a_lost_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_lost_valid |-> i_lost_count == '0);
 
   a_bus_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_reg_req |-> !$isunknown({i_reg_write, i_reg_addr}));

@@ -44,7 +44,11 @@ module bk_shot_seq
     output seq_state_e               o_state,
     output logic       [CNT32_W-1:0] o_idle_cycles,
     output logic                     o_overrun,
-    output logic                     o_stopped
+    output logic                     o_stopped,
+
+    // columns an abort ends before their zoom pass
+    output logic       o_lost_valid,
+    output logic [1:0] o_lost_count
 );
 
   localparam int GAP_W = 8;
@@ -127,6 +131,8 @@ module bk_shot_seq
   logic       [ CNT32_W-1:0]                 late_r;
   logic                                      overrun_r;
   logic                                      stopped_r;
+  logic                                      lost_valid_r;
+  logic       [         1:0]                 lost_count_r;
 
   // ==========================================================================
   // Dither and rate limit
@@ -254,6 +260,15 @@ module bk_shot_seq
   assign late = timer_idle && (in_run || stopping);
   assign idle_add = fire && !first_col_r && (first_go ? launch_coarse_r : coarse_valid_r);
   assign idle_sum = {1'b0, idle_r} + {1'b0, late_r} + (CNT32_W + 1)'(late);
+
+  // An abort loses the running coarse column and the queued one. The zoom
+  // column of the aborted period is left out, because it reaches the range
+  // estimator with its drop flag and the record buffer counts it there.
+  logic       abort_take;
+  logic [1:0] lost_count;
+
+  assign abort_take = i_abort && (in_run || stopping);
+  assign lost_count = 2'(coarse_valid_r) + 2'(queued_valid_r);
 
   // ==========================================================================
   // State
@@ -579,6 +594,8 @@ module bk_shot_seq
       late_r       <= '0;
       overrun_r    <= 1'b0;
       stopped_r    <= 1'b0;
+      lost_valid_r <= 1'b0;
+      lost_count_r <= '0;
     end else begin
       trig_r       <= fire;
       shot_start_r <= fire || marker_go;
@@ -642,6 +659,9 @@ module bk_shot_seq
 
       overrun_r <= hold_bank && !hold_seen_r;
       stopped_r <= end_go;
+
+      lost_valid_r <= abort_take && (lost_count != '0);
+      lost_count_r <= abort_take ? lost_count : '0;
     end
   end
 
@@ -657,6 +677,8 @@ module bk_shot_seq
   assign o_idle_cycles  = idle_r;
   assign o_overrun      = overrun_r;
   assign o_stopped      = stopped_r;
+  assign o_lost_valid   = lost_valid_r;
+  assign o_lost_count   = lost_count_r;
 
   // ==========================================================================
   // Assertions
@@ -786,6 +808,42 @@ module bk_shot_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
       o_idle_cycles
   ) |-> o_laser_trig);
+  // Every bound column ends once, as the zoom column of a period record or
+  // as a lost column, so none is alive when the sequencer is idle. Four are
+  // alive from a bind until the col_done of the period it closes.
+  logic [2:0] check_live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_live_r <= '0;
+    end else begin
+      check_live_r <= check_live_r + 3'(first_go && launch_coarse_r)
+                      - 3'(o_col_done && o_col_info.zoom.valid)
+                      - 3'(o_lost_count);
+    end
+  end
+
+  a_live_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) check_live_r <= 3'd4);
+  a_none_live_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_IDLE || state_r == SEQ_INIT) |-> check_live_r == '0);
+  a_lost_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lost_valid |-> $past(
+      i_abort
+  ) && $past(
+      in_run || stopping
+  ));
+  a_lost_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lost_valid |-> o_lost_count inside {2'd1, 2'd2});
+  a_lost_strobe :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_lost_valid |-> o_lost_count == '0);
+  a_abort_no_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aborting |-> !first_go && !strobe_go && !queued_valid_r);
+  a_coarse_in_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coarse_valid_r |-> period_active_r);
   a_no_trig_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == SEQ_IDLE || state_r == SEQ_INIT) |-> !fire && !marker_go);

@@ -67,6 +67,8 @@ module bk_dtof_core
   logic                     overrun;
   logic                     stopped;
   logic                     port_err;
+  logic                     lost_valid;
+  logic       [        1:0] lost_count;
 
   logic                     rec_valid;
   rec_kind_e                rec_kind;
@@ -131,6 +133,8 @@ module bk_dtof_core
       .i_rec_valid   (rec_valid),
       .i_rec_kind    (rec_kind),
       .i_rec_data    (rec_data),
+      .i_lost_valid  (lost_valid),
+      .i_lost_count  (lost_count),
       .o_cnt_sel     (cnt_sel),
       .o_cnt_clear   (cnt_clear),
       .i_cnt_offered (cnt_offered),
@@ -188,7 +192,9 @@ module bk_dtof_core
       .o_state       (seq_state),
       .o_idle_cycles (idle_cycles),
       .o_overrun     (overrun),
-      .o_stopped     (stopped)
+      .o_stopped     (stopped),
+      .o_lost_valid  (lost_valid),
+      .o_lost_count  (lost_count)
   );
 
   assign dsp_col_done = col_done;

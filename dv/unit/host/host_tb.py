@@ -239,7 +239,7 @@ class Tb:
         for name in ("i_col_boundary", "i_ctx_busy", "i_bank_clear", "i_idle_cycles",
                      "i_overrun", "i_stopped", "i_port_err", "i_rec_valid", "i_rec_kind",
                      "i_rec_data", "i_cal_pending", "i_calibrated", "i_cal_busy",
-                     "i_cal_done", *CNT_REGS.values()):
+                     "i_cal_done", "i_lost_valid", "i_lost_count", *CNT_REGS.values()):
             getattr(dut, name).value = 0
         dut.i_seq_state.value = SEQ_RUN
         dut.i_rst_n.value = 0
@@ -379,6 +379,9 @@ class StreamModel:
                     self.done += 1
             if int(d.i_rec_valid.value):
                 self.record(int(d.i_rec_kind.value), int(d.i_rec_data.value))
+            # columns the sequencer lost add to the same count
+            if int(d.i_lost_valid.value):
+                self.drops += int(d.i_lost_count.value)
 
     def record(self, kind, data):
         # A protocol error drops the open column whole, then the record is
@@ -952,6 +955,53 @@ async def end_drop(dut):
     tb.sink.pause = False
     frames = await check_stream(tb)
     assert [f[0] >> 32 & 0xFFFF for f in frames] == [1, 2]
+
+
+@cocotb.test()
+async def lost_columns(dut):
+    """Columns lost to an abort add to COL_DROPS and raise COL_DROP."""
+    tb = await start(dut)
+    rng = random.Random(23)
+    await tb.write(REG_IRQ_EN, IRQ_COL_DROP)
+
+    # one pulse per abort, one or two columns each
+    for count, total in ((2, 2), (1, 3)):
+        await RisingEdge(dut.i_clk)
+        tb.pulse("i_lost_valid")
+        tb.pulse("i_lost_count", count)
+        await tb.cycles(2)
+        assert tb.stream.drops == total
+        assert await tb.read(REG_COL_DROPS) == total
+        assert await tb.read(REG_IRQ_RAW) == IRQ_COL_DROP
+        assert int(dut.o_irq.value) == 1
+        await tb.write(REG_IRQ_RAW, IRQ_ALL)
+        assert int(dut.o_irq.value) == 0
+
+    # lost columns in every cycle around an END_DROP, one of them coinciding
+    # with the buffer's drop, count both
+    for offset in range(6):
+        seq = 10 + offset
+        records = column_records(*make_column(rng, seq, 3), end=REC_END_DROP)
+        before = tb.stream.drops
+
+        async def lose():
+            for _ in range(len(records) - 3 + offset):
+                await RisingEdge(dut.i_clk)
+            tb.pulse("i_lost_valid")
+            tb.pulse("i_lost_count", 2)
+
+        await RisingEdge(dut.i_clk)
+        cocotb.start_soon(lose())
+        await send_records(tb, records)
+        await tb.cycles(8)
+        assert tb.stream.drops == before + 3
+        assert await tb.read(REG_COL_DROPS) == tb.stream.drops
+
+    # kept columns still pass whole
+    for seq in (20, 21):
+        await send_records(tb, column_records(*make_column(rng, seq, 4)))
+    frames = await check_stream(tb)
+    assert [f[0] >> 32 & 0xFFFF for f in frames] == [20, 21]
 
 
 @cocotb.test()

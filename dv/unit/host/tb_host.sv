@@ -64,6 +64,9 @@ module tb_host
     input logic [ 1:0] i_rec_kind,
     input logic [63:0] i_rec_data,
 
+    input logic       i_lost_valid,
+    input logic [1:0] i_lost_count,
+
     output logic [        5:0] o_cnt_sel,
     output logic               o_cnt_clear,
     input  logic [CNT32_W-1:0] i_cnt_offered,
@@ -156,6 +159,8 @@ module tb_host
       .i_rec_valid   (i_rec_valid),
       .i_rec_kind    (rec_kind_e'(i_rec_kind)),
       .i_rec_data    (i_rec_data),
+      .i_lost_valid  (i_lost_valid),
+      .i_lost_count  (i_lost_count),
       .o_cnt_sel     (o_cnt_sel),
       .o_cnt_clear   (o_cnt_clear),
       .i_cnt_offered (i_cnt_offered),

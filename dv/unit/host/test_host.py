@@ -37,6 +37,7 @@ TESTS = [
     "drop_when_full",
     "start_on_release",
     "end_drop",
+    "lost_columns",
     "stall_then_backpressure",
     "random_columns",
     "protocol_fault",

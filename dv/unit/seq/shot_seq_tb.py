@@ -130,6 +130,7 @@ class ScheduleModel:
 
         period = None
         queued = None
+        lost = []
         first_period = True
         last_addr = 0
         next_bank = 0
@@ -188,6 +189,11 @@ class ScheduleModel:
 
             # abort: end marker after the period in flight
             if abort < NEVER and (shot is None or shot["cycle"] > abort):
+                # the running coarse column and the queued one never fire a zoom pass
+                count = int(period is not None and period["coarse"] is not None) \
+                    + int(queued is not None)
+                if count:
+                    lost.append((abort + 1, count))
                 if period is not None:
                     t = max(earliest(), abort + 2)
                     assert shot is not None and not shot["live"] and shot["cycle"] == t, \
@@ -290,7 +296,10 @@ class ScheduleModel:
         done = [d for d in done if d["cycle"] <= hi]
         assert got == done, f"col_done {got} expected {done}"
         check_zoom_columns(observed)
+        seen_lost = [e for e in bench.lost if lo <= e[0] <= hi]
+        assert seen_lost == lost, f"lost columns {seen_lost} expected {lost}"
         if "stopped" in run:
+            check_columns_end(observed, seen_lost)
             measured = bench.idle_at(hi) - bench.idle_at(lo)
             assert measured == idle, f"idle {measured}, expected {idle}"
         return dict(idle=idle, triggers=live, periods=len(done))
@@ -336,6 +345,7 @@ class Bench:
         self.done = []
         self.overruns = []
         self.stopped = []
+        self.lost = []
         self.states = []
         self.stops_seen = []
         self.aborts_seen = []
@@ -446,6 +456,8 @@ class Bench:
             self.overruns.append(now)
         if int(dut.o_stopped.value):
             self.stopped.append(now)
+        if int(dut.o_lost_valid.value):
+            self.lost.append((now, int(dut.o_lost_count.value)))
         if int(dut.o_stop_seen.value):
             self.stops_seen.append(now)
         if int(dut.o_abort_seen.value):
@@ -575,6 +587,26 @@ def check_zoom_columns(dones):
         if zoom["valid"]:
             assert {key: zoom[key] for key in REF_KEYS} == \
                 {key: coarse[key] for key in REF_KEYS}, (k, zoom, coarse)
+
+
+def check_columns_end(dones, lost):
+    """Every column started in a run ends once, in a record or as lost.
+
+    A column ends as the zoom column of a record, dropped or not, or it is
+    counted in the lost pulses. Nothing else may end it, and no column ends
+    twice.
+    """
+    started = [d["coarse"]["seq"] for d in dones if d["coarse"]["valid"]]
+    zoomed = [d["zoom"]["seq"] for d in dones if d["zoom"]["valid"]]
+    assert len(set(zoomed)) == len(zoomed), f"zoom columns repeated: {zoomed}"
+    assert set(zoomed) <= set(started), (zoomed, started)
+    missing = len(started) - len(zoomed)
+    counted = sum(count for _, count in lost)
+    assert counted == missing, f"{counted} columns lost, {missing} without a zoom record"
+
+
+def lost_counts(bench):
+    return [count for _, count in bench.lost]
 
 
 def period_drops(bench):
@@ -817,6 +849,7 @@ async def stop_mid_run(dut):
     assert len(check_marker(bench, run)) == 1
     # the zoom-only periods name columns 2 and 3 and are not dropped
     assert period_drops(bench) == [0] * 6
+    assert not bench.lost
     assert valids(bench) == [(1, 0), (1, 0), (1, 1), (1, 1), (0, 1), (0, 1)]
     assert [(i["zoom"]["seq"], i["zoom"]["addr"]) for i in bench.done[4:]] == [(2, 2), (3, 0)]
     assert all(i["coarse"] == dict(valid=0, addr=0, seq=0, ctx=0, drop=0, overrun=0)
@@ -865,6 +898,7 @@ async def stop_first_period(dut):
     assert groups[1][0]["cycle"] == bench.done[0]["cycle"] + 400 + 3
     assert period_drops(bench) == [0, 0]
     assert valids(bench) == [(1, 0), (0, 1)]
+    assert not bench.lost
     assert [(i["zoom"]["seq"], i["zoom"]["addr"], i["bank"]) for i in bench.done] == \
         [(0, 0, 0), (0, 0, 0)]
     assert not bench.overruns and bench.idle == 0
@@ -926,6 +960,8 @@ async def abort_mid_column(dut):
     assert len(check_marker(bench, run)) == 1
     assert period_drops(bench) == [0, 1]
     assert valids(bench) == [(1, 0), (1, 0)]
+    # columns 0 and 1 never fire their zoom passes
+    assert bench.lost == [(abort_cycle + 1, 2)], bench.lost
     assert bench.state_at(abort_cycle + 1) == SEQ_ABORTING
     assert bench.state_at(bench.stopped[0]) == SEQ_IDLE
 
@@ -946,6 +982,8 @@ async def abort_in_zoom(dut):
     assert period_drops(bench) == [0, 0, 1]
     # column 1 waits for its zoom pass and is dropped without a period
     assert bench.done[2]["zoom"]["valid"] and bench.done[2]["zoom"]["addr"] == 0
+    # columns 1 and 2 are lost, column 0 ends in the dropped record
+    assert lost_counts(bench) == [2]
     await bench.wait_cycles(300)
     assert bench.busy[bench.cycle] == 0
 
@@ -967,6 +1005,7 @@ async def abort_in_trigger(dut):
     assert len(check_marker(bench, run)) == 1
     assert [i["coarse"]["seq"] for i in bench.done] == [0, 1]
     assert period_drops(bench) == [1, 1]
+    assert bench.lost == [(bench.aborts_seen[0] + 1, 2)], bench.lost
 
 
 @cocotb.test()
@@ -985,7 +1024,65 @@ async def abort_in_strobe(dut):
     assert len(check_marker(bench, run)) == 1
     assert [i["coarse"]["seq"] for i in bench.done] == [0]
     assert period_drops(bench) == [1]
+    # the strobed column never binds, so only column 0 is lost
+    assert bench.lost == [(bench.aborts_seen[0] + 1, 1)], bench.lost
     assert bench.busy[bench.cycle] == 0
+
+
+@cocotb.test()
+async def abort_in_drain(dut):
+    """An abort during the drain of a stop loses the columns still waiting."""
+    ctxs = [default_ctx(shots_coarse=4, shots_zoom=4, columns=3) for _ in range(4)]
+    # every boundary waits for its bank, so the drain has gaps to abort in
+    bench = Bench(dut, ctxs, clear_delay=1500)
+    await bench.reset()
+    runs = []
+
+    # while the first zoom-only period waits for its bank: columns 2 and 3
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.periods()) >= 4)
+    bench.pulse("i_stop", bench.cycle + 5)
+    last = bench.periods()[3][0]["cycle"] + 8 * SHOT_CYC
+    await bench.wait_until(lambda: bench.cycle >= last + 50)
+    assert len(bench.periods()) == 4
+    bench.pulse("i_abort", bench.cycle + 1)
+    runs.append(await finish(bench, run))
+    assert lost_counts(bench) == [2]
+    assert bench.done[-1]["coarse"]["seq"] == 3 and bench.done[-1]["coarse"]["drop"]
+
+    # inside the first zoom-only period: column 3 only
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.periods()) >= 4 + 4)
+    bench.pulse("i_stop", bench.cycle + 5)
+    await bench.wait_until(lambda: len(bench.periods()) >= 4 + 5)
+    bench.pulse("i_abort", bench.cycle + 2 * SHOT_CYC)
+    runs.append(await finish(bench, run))
+    assert lost_counts(bench) == [2, 1]
+    info = bench.done[-1]
+    assert not info["coarse"]["valid"] and info["zoom"]["valid"] and info["zoom"]["drop"]
+
+    # after the last marker nothing is left to lose
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.periods()) >= 9 + 3)
+    bench.pulse("i_stop", bench.cycle + 5)
+    await bench.wait_until(lambda: len(bench.periods()) >= 9 + 5)
+    markers = len([s for s in bench.shots if not s["live"]])
+    await bench.wait_until(lambda: len([s for s in bench.shots if not s["live"]]) > markers)
+    bench.pulse("i_abort", bench.cycle + 20)
+    runs.append(await finish(bench, run))
+    assert lost_counts(bench) == [2, 1]
+    assert not bench.done[-1]["zoom"]["drop"]
+
+    # a stop in the first period, then an abort while column 0 waits for bank 0
+    run = await start_run(bench)
+    await bench.wait_cycles(3 * SHOT_CYC)
+    bench.pulse("i_stop", bench.cycle + 1)
+    markers = len([s for s in bench.shots if not s["live"]])
+    await bench.wait_until(lambda: len([s for s in bench.shots if not s["live"]]) > markers)
+    bench.pulse("i_abort", bench.cycle + 100)
+    runs.append(await finish(bench, run))
+    assert lost_counts(bench) == [2, 1, 1]
+    check_model(bench, runs)
 
 
 @cocotb.test()
@@ -1337,11 +1434,12 @@ async def random_run(dut):
     zoom_held = sum(info["zoom"]["overrun"] for info in bench.done)
     dropped = sum(period_drops(bench))
     zoom_only = sum(1 for p in model.periods if p["coarse"] is None)
+    lost = sum(lost_counts(bench))
     record(dut, "%d runs, %d triggers, %d periods, %d held, %d zoom columns held, "
-                  "%d dropped, %d zoom-only, %d idle", len(runs), len(bench.trigs),
-                  len(bench.done), held, zoom_held, dropped, zoom_only,
+                  "%d dropped, %d zoom-only, %d lost, %d idle", len(runs), len(bench.trigs),
+                  len(bench.done), held, zoom_held, dropped, zoom_only, lost,
                   sum(r["idle"] for r in results))
-    assert held and zoom_held and dropped and zoom_only and len(bench.done) > 50
+    assert held and zoom_held and dropped and zoom_only and lost and len(bench.done) > 50
 
 
 @cocotb.test()

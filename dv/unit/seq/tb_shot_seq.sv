@@ -39,6 +39,8 @@ module tb_shot_seq
     output logic       [CNT32_W-1:0] o_idle_cycles,
     output logic                     o_overrun,
     output logic                     o_stopped,
+    output logic                     o_lost_valid,
+    output logic       [        1:0] o_lost_count,
     output logic                     o_stop_seen,
     output logic                     o_abort_seen,
     output logic                     o_activity
@@ -65,6 +67,7 @@ module tb_shot_seq
   end
 
   assign o_activity = o_col_boundary || o_shot_start || o_col_done || o_overrun || o_stopped
+                      || o_lost_valid
                       || stop || abort || !i_rst_n || (o_ctx_busy != busy_q)
                       || (o_state != state_q);
 
@@ -96,7 +99,9 @@ module tb_shot_seq
       .o_state       (o_state),
       .o_idle_cycles (o_idle_cycles),
       .o_overrun     (o_overrun),
-      .o_stopped     (o_stopped)
+      .o_stopped     (o_stopped),
+      .o_lost_valid  (o_lost_valid),
+      .o_lost_count  (o_lost_count)
   );
 
 endmodule

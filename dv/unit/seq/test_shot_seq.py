@@ -28,7 +28,7 @@ BUILDS = {
               "ctx_binding", "column_commit", "stop_mid_run",
               "stop_first_period", "stop_in_strobe", "stop_before_strobe",
               "abort_mid_column", "abort_in_zoom", "abort_in_trigger",
-              "abort_in_strobe", "idle_cut_short", "enable_in_init",
+              "abort_in_strobe", "abort_in_drain", "idle_cut_short", "enable_in_init",
               "stop_before_first", "reset_mid_run"]),
     "default": ({}, ["rate_one_column", "abort_in_rate_hold", "rate_columns",
                      "unequal_counts", "random_run"]),
