@@ -124,150 +124,125 @@ Exception                               Where                          Reason
 4 Results
 =========
 
-The figures below were measured by ``make synth`` (``NUM_CH`` = 32) and by
-``make -C syn synth NUM_CH=8`` on the units listed in ``rtl/bk_dtof_core.f``.
+The figures below were measured by ``make synth`` (``NUM_CH`` = 32) on the
+units listed in ``rtl/bk_dtof_core.f``, with the zoom pass and the range
+estimator, at the revision before the interpolated window placement of the
+planner and the lost-column count of the sequencer (both small, in
+``bk_peak_echo``, ``bk_peak_plan``, ``bk_shot_seq`` and ``bk_host_regs``).
 Cells are standard cells, the macros are counted apart, and areas are cell
-areas from the typical Liberty files. Neither netlist contains a latch, and
-no inferred memory exceeded the limit of 4,096 bits.
+areas from the typical Liberty files. The netlist contains no latch, and no
+inferred memory exceeded the limit of 4,096 bits. The 8-channel synthesis
+has not been repeated for this release. Its last figures (485,533 cells,
+45,887 flops, 19 macros) predate the MAC fanout fix and the zoom path.
 
 4.1 Cells and macros
 --------------------
 
-The totals at both channel counts are listed below.
+The totals at 32 channels are listed below.
 
-============================  ===========  ==========
-Quantity                      32 channels  8 channels
-============================  ===========  ==========
-Standard cells                698,585      485,533
-Flops                         73,967       45,887
-SRAM macros                   63           19
-Standard cell area (mm2)      10.14        6.67
-Macro area (mm2)              16.41        4.68
-Timing endpoints              77,012       46,904
-============================  ===========  ==========
+============================  ===========
+Quantity                      32 channels
+============================  ===========
+Standard cells                901,545
+Flops                         90,506
+SRAM macros                   65
+Standard cell area (mm2)      12.87
+Macro area (mm2)              16.71
+Timing endpoints              93,644
+============================  ===========
 
 The cells and flops of each unit are listed below. The ``mac`` row combines
 ``bk_mfilt`` and ``bk_mac_arb`` with the ``bk_mac_array`` inside it, and the
-``bk_dtof_core`` row holds only the logic outside the units.
+``core glue`` row holds only the logic outside the units.
 
-================  =====  =======  ======  =======  ======  ===============
-Unit              Inst   Cells    Flops   Cells    Flops   Macros
-                         (32)     (32)    (8)      (8)     (32 / 8)
-================  =====  =======  ======  =======  ======  ===============
-``mac``           2      206,871  9,053   206,764  9,053   0 / 0
-``bk_xtalk``      1      159,466  15,888  88,173   9,528   1 / 1
-``bk_admit``      2      92,883   16,454  24,864   4,478   0 / 0
-``bk_ingress``    1      66,800   8,178   17,403   2,202   0 / 0
-``bk_peak``       1      50,369   4,268   50,357   4,268   0 / 0
-``bk_host``       1      46,297   8,910   26,261   5,214   2 / 2
-``bk_pileup``     1      42,572   6,311   41,196   6,311   0 / 0
-``bk_ref_hist``   1      13,578   2,350   13,578   2,350   0 / 0
-``bk_shot_seq``   1      10,005   1,276   9,912    1,276   0 / 0
-``bk_hist``       2      6,626    664     3,904    592     60 / 16
-``bk_dsp_sched``  1      2,790    606     2,793    606     0 / 0
-``bk_dtof_core``  1      202      9       202      9       0 / 0
-``bk_apb_slave``  1      126      0       126      0       0 / 0
-Total                    698,585  73,967  485,533  45,887  63 / 19
-================  =====  =======  ======  =======  ======  ===============
+================  =====  =======  ======  ======
+Unit              Inst   Cells    Flops   Macros
+================  =====  =======  ======  ======
+``mac``           2      208,829  9,141   0
+``bk_xtalk``      1      158,108  15,906  1
+``bk_ingress``    1      147,256  11,252  0
+``bk_host``       1      102,741  12,751  2
+``bk_admit``      2      91,873   16,454  0
+``bk_peak``       1      82,394   9,151   0
+``bk_pileup``     1      52,803   8,334   0
+``bk_range``      1      19,662   2,276   2
+``bk_ref_hist``   1      14,531   2,350   0
+``bk_shot_seq``   1      10,736   1,362   0
+``bk_hist``       2      6,578    664     60
+``bk_dsp_sched``  1      5,648    848     0
+core glue         1      260      17      0
+``bk_apb_slave``  1      126      0       0
+Total                    901,545  90,506  65
+================  =====  =======  ======  ======
 
-The MAC array has 32 lanes at either channel count, so ``mac`` keeps its
-size, and it holds 187,551 cells of its own. ``bk_peak``, ``bk_pileup``,
-``bk_ref_hist``, ``bk_shot_seq`` and ``bk_dsp_sched`` do not depend on
-``NUM_CH`` either. Of the units that scale, ``bk_host`` loses 20,036 cells
-and 3,696 flops from 32 to 8 channels, nearly all of them in the context
-registers of ``bk_host_regs``.
+The zoom path added about 207,000 cells to the previous release's 694,297.
+Most of it is in the ingress lanes, which hold three window regions each,
+in the context copies of ``bk_host`` (walk table, zoom radius and channel
+offsets in every context), in the planner and zoom detection of ``bk_peak``,
+in the ambient store of ``bk_pileup`` and in ``bk_range``.
 
 The weight store of the canceller (``bk_xtalk_wstore``) is built from flops
-on purpose and holds 16 weights of 16 bits per channel. It is listed below.
+on purpose and holds 16 weights of 16 bits per channel (8,192 bits at 32
+channels). The macros are listed below.
 
-==============  ============  ======  =======  ===============
-Channels        Weight bits   Flops   Cells    Cell area (um2)
-==============  ============  ======  =======  ===============
-32              8,192         8,480   79,826   1,210,000
-8               2,048         2,312   10,646   219,000
-==============  ============  ======  =======  ===============
-
-The flops beyond the weight bits are one written flag per channel and the
-256-bit read register. The two read ports account for most of the cells.
-
-The macros are listed below.
-
-=========================  ===========  ==========  ===========================
-Macro                      Count (32)   Count (8)   Area (um2, 32 / 8)
-=========================  ===========  ==========  ===========================
-``RM_IHPSG13_2P_1024x32``  61           16          16,104,000 / 4,224,000
-``RM_IHPSG13_2P_512x32``   2            3           301,000 / 452,000
-Total                      63           19          16,405,000 / 4,676,000
-=========================  ===========  ==========  ===========================
+=========================  =====  ==========
+Macro                      Count  Area (um2)
+=========================  =====  ==========
+``RM_IHPSG13_2P_1024x32``  61     16,104,000
+``RM_IHPSG13_2P_512x32``   2      301,000
+``RM_IHPSG13_1P_512x64``   2      300,000
+Total                      65     16,705,000
+=========================  =====  ==========
 
 Besides the 60 histogram macros and the two of the record buffer, the
-regressor store of the canceller takes one ``RM_IHPSG13_2P_1024x32`` at 32
-channels (1,024 words of 24 bits) and one ``RM_IHPSG13_2P_512x32`` at 8
-channels.
+regressor store of the canceller takes one ``RM_IHPSG13_2P_1024x32``, and the
+echo lists of the range estimator take two ``RM_IHPSG13_1P_512x64``.
 
 4.2 Timing
 ----------
 
 The slack at each corner is listed below.
 
-========  ======  ================  ===============  ===============  ===============
-Channels  Corner  Worst setup (ns)  Setup failing    Worst hold (ns)  Hold failing
-========  ======  ================  ===============  ===============  ===============
-32        slow    -48.392           1,250 of 77,012  -0.611           1,595 of 77,012
-32        fast    -10.041           1,159 of 77,012  -0.249           2,123 of 77,012
-8         slow    -48.392           1,250 of 46,904  -0.614           827 of 46,904
-8         fast    -10.041           1,159 of 46,904  -0.250           1,007 of 46,904
-========  ======  ================  ===============  ===============  ===============
-
-Every failing setup endpoint starts at the single flop ``s4_valid_r`` of
-``bk_mac_array`` and ends at an output accumulator of the array (``o_lane``,
-``o_sum``, ``o_tag`` or ``o_valid``). That flop drives about 3,500 cell
-inputs, mostly the enables of the lane and sum accumulators. Before placement the flow has built no buffer tree for it, so the
-net from the flop has a fanout of 1,952 and the inverter that ABC added has
-1,594, and the two stages alone take 60.8 ns at the slow corner. The logic
-between them and the accumulators takes less than 3 ns. With that flop's
-paths cut, the worst path at the slow corner starts at a ``first`` bit of
-``s4_ctl_r`` in the same array and fails by 3.381 ns, for the same reason.
-The 8-channel netlist was also timed once after the flow's electrical
-repair (``repair_design``, which inserted 2,500 buffers on 17,364 nets over
-their fanout limit). Its worst setup slack at the slow corner was then
-+3.240 ns, on the canceller path listed below, so no MAC path failed.
-Section 6 gives the fix.
+========  ======  ================  =============  ===============  ===============
+Channels  Corner  Worst setup (ns)  Setup failing  Worst hold (ns)  Hold failing
+========  ======  ================  =============  ===============  ===============
+32        slow    +2.169            0 of 93,644    -0.623           1,680 of 93,644
+32        fast    +4.369            0 of 93,644    -0.250           2,212 of 93,644
+========  ======  ================  =============  ===============  ===============
 
 A negative hold slack before the clock tree is expected, and the layout run
-repairs it. At the slow corner every failing hold check is a macro address
-or data input driven straight from a flop, in ``bk_hist``, ``bk_host`` (the
-record buffer) and ``bk_xtalk`` (the regressor store). At the fast corner
-the TDC time inputs, which go straight into the first flop of each ingress
-lane, fail as well.
+repairs it. The failing hold checks are macro address and data inputs driven
+straight from flops (histogram engines, record buffer, regressor store and
+echo lists) and, at the fast corner, the TDC time inputs that go straight
+into the first flop of each ingress lane.
 
 The worst setup path into each unit at the slow corner is listed below,
-with the module of its start and end point, at 32 channels. The last
-column gives the slack of the worst path into the same unit at 8 channels.
+with the module of its start and end point.
 
-================  ==========  =================================  =====================================  =========
-Unit              Slack (ns)  Start (module)                     End (module)                           8 ch (ns)
-================  ==========  =================================  =====================================  =========
-``mac``           -48.392     ``s4_valid_r`` (bk_mac_array)      ``o_lane[718]`` (bk_mac_array)         -48.392
-``bk_xtalk``      2.556       ``macro A_DOUT[0]`` (bk_ram_2p)    ``step_err_r[7]`` (bk_xtalk_batch)     3.240
-ports             3.445       ``i_paddr[3]``                     ``o_prdata[0]``                        3.854
-``bk_admit``      4.701       ``o_queued[1]`` (bk_admit_fifo)    ``item_valid_r[3]`` (bk_admit_lane)    4.947
-``bk_hist``       5.503       ``macro A_DOUT[13]`` (bk_ram_2p)   ``s3_word_r[22]`` (bk_hist_rmw)        5.678
-``bk_host``       7.317       ``i_paddr[8]``                     ``shadow_chan[641]`` (bk_host_regs)    8.248
-``bk_ingress``    8.085       ``marker_shot_r[1]`` (bk_ingress)  ``span_base_r[14]`` (bk_ingress_lane)  9.652
-``bk_peak``       8.222       ``index_r[0]`` (bk_peak_echo)      ``product_r[31]`` (bk_peak_echo)       8.222
-``bk_pileup``     9.263       ``rd_ptr_r[0]`` (bk_dsp_fifo)      ``count_bin_r[1]`` (bk_pileup_live)    9.194
-``bk_shot_seq``   9.571       ``o_ctx_cur[0]`` (bk_host_regs)    ``token_r[76]`` (bk_seq_rate)          9.530
-``bk_dsp_sched``  9.978       ``bank_r`` (bk_ingress)            ``pair_r[6]`` (bk_dsp_reader)          10.899
-``bk_ref_hist``   11.820      ``upd_bin_r[0]`` (bk_ref_hist)     ``count_r[259]`` (bk_ref_hist)         11.820
-``bk_dtof_core``  13.434      ``start_valid_r`` (bk_peak)        ``flight_bank_r[1]`` (bk_dtof_core)    13.267
-================  ==========  =================================  =====================================  =========
+================  ==========  ==================================  ======================================
+Unit              Slack (ns)  Start (module)                      End (module)
+================  ==========  ==================================  ======================================
+ports             2.169       ``i_paddr[2]``                      ``o_prdata[8]``
+``bk_xtalk``      2.454       ``macro A_DOUT[0]`` (bk_ram_2p)     ``step_err_r[7]`` (bk_xtalk_batch)
+``bk_admit``      4.323       ``o_queued[1]`` (bk_admit_fifo)     ``item_valid_r[3]`` (bk_admit_lane)
+``mac``           4.414       ``s1_b_r[485]`` (bk_mac_array)      ``s2_prod_r[990]`` (bk_mac_array)
+``bk_range``      5.344       ``macro A_DOUT[57]`` (bk_ram_1p)    ``cand_r[518]`` (bk_range_emit)
+``bk_hist``       5.491       ``macro A_DOUT[12]`` (bk_ram_2p)    ``s3_word_r[5]`` (bk_hist_rmw)
+``bk_peak``       6.749       ``count_r[2]`` (bk_peak_echo)       ``group_f_r[13]`` (bk_peak_plan)
+``bk_host``       6.760       ``i_paddr[2]``                      ``gate_r[997]`` (bk_host_regs)
+``bk_ingress``    7.249       ``marker_shot_r[1]`` (bk_ingress)   ``region_base_r[31]`` (bk_ingress_lane)
+``bk_dsp_sched``  8.910       ``beat_in[52]`` (bk_dsp_reader)     ``moment_r[22]`` (bk_dsp_ref)
+``bk_pileup``     9.344       ``rd_ptr_r[0]`` (bk_dsp_fifo)       ``entry_total_r[1][16]`` (bk_pileup_live)
+``bk_shot_seq``   9.419       ``o_ctx_cur[0]`` (bk_host_regs)     ``token_r[76]`` (bk_seq_rate)
+``bk_ref_hist``   11.537      ``upd_bin_r[0]`` (bk_ref_hist)      ``count_r[136]`` (bk_ref_hist)
+core glue         13.843      ``o_per_done`` (bk_range_emit)      ``flight_info_r[54]`` (bk_dtof_core)
+================  ==========  ==================================  ======================================
 
-Apart from the MAC array, the worst internal path runs from the regressor
-store through the error step of the adaptation batch, and APB read data
-follows with the 40 % of the period left between the port budgets. At 8
-channels the worst path into ``bk_host`` runs from ``i_axis_tready`` to a
-drop counter of ``bk_host_regs`` instead.
+The worst internal path runs from the regressor store through the error
+step of the adaptation batch, and APB read data follows with the part of the
+period left between the port budgets. The one-flop fanout fault of the MAC
+array found in the previous release's first netlist (section 6) no longer
+appears.
 
 5 Layout set-up
 ===============
@@ -306,29 +281,21 @@ turned by 90 degrees would get no grid.
 
 The following checks have not been run or do not yet pass.
 
-* Setup failed before placement at both channel counts in the first
-  synthesis, on the enable net of ``s4_valid_r`` in ``bk_mac_array`` alone
-  (section 4.2). The array now loads a valid and a first flop per lane from
-  stage 3, each marked keep so that synthesis does not merge the copies.
-  ``make synth`` on the changed RTL at 32 channels gave 694,297 cells and
-  74,040 flops, a worst setup slack of +1.927 ns (slow) and +4.910 ns (fast)
-  with no failing endpoint, and hold of -0.611 ns and -0.249 ns before the
-  clock tree. Its worst path runs from the canceller's rate store into the
-  error step of the adaptation batch, and the worst MAC path (+4.392 ns)
-  is now a multiplier. The tables of section 4 are from the first
-  synthesis, and the 8-channel synthesis has not been repeated.
+* The first synthesis of the previous release failed setup before
+  placement on the enable net of ``s4_valid_r`` in ``bk_mac_array`` alone.
+  The array now loads a valid and a first flop per lane from stage 3, each
+  marked keep so that synthesis does not merge the copies, and the tables
+  of section 4 meet setup at both corners.
+* The 8-channel synthesis has not been repeated for this release.
 * ``make pnr`` has not been run, so there are no layout figures, and the
   layout summary of ``syn/report.py`` has not been exercised. Only the
   flow's floorplan step has been run with this configuration at 8
   channels, before the canceller and the MAC array were added, when it
   placed 18 macros.
-* At 8 channels the netlist has 485,533 standard cells and 19 macros, about
-  twelve times the 40,000 cells at which the specification calls for a
-  reduced size or a layout unit by unit. About 325,000 of these cells are
-  in units that do not scale with ``NUM_CH`` (``mac``, ``bk_peak``,
-  ``bk_pileup``, ``bk_ref_hist``, ``bk_shot_seq`` and ``bk_dsp_sched``),
-  and the MAC array alone holds 187,551.
-* The range estimator and the host-attached variant are not part of
-  ``rtl/bk_dtof_sensor.f``, so their cells and paths are missing from the
-  figures above.
+* At 8 channels the last netlist had 485,533 standard cells and 19 macros,
+  about twelve times the 40,000 cells at which the specification calls for
+  a reduced size or a layout unit by unit. Most of it is in units that do
+  not scale with ``NUM_CH``, and the MAC array alone held 187,551.
+* The host-attached variant is not part of ``rtl/bk_dtof_sensor.f``, so
+  its DMA, AXI4-Lite slave and export are missing from the figures above.
 * The timing above is before placement and without wire parasitics.
