@@ -339,7 +339,7 @@ async def test_export_mask_change(dut):
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def test_ring_stall_drops(dut):
-    env = await start(dut, SEED_STALL)
+    env = await start(dut, SEED_STALL, limit_cycles=260000)
     scene = scenes.quiet_scene(env.num_ch)
     env.sb.missing_allowed = True
     size = 8
@@ -349,8 +349,10 @@ async def test_ring_stall_drops(dut):
     await env.start_dma(rec_give=3)
     await env.enable(mc_source(env, scene, SEED_STALL))
 
-    # three descriptors, the third of 15 bytes, one beat once bits 2:0 are dropped
-    await env.wait_columns_started(7, 8 * CYCLES_COLUMN)
+    # Three descriptors, the third of 15 bytes, one beat once bits 2:0 are
+    # dropped. The records of column j arrive in period j + 3, so by the start
+    # of column 8 at least columns 3 and 4 have found no descriptor.
+    await env.wait_columns_started(9, 10 * CYCLES_COLUMN)
     landed = list(rec.landed)
     env.check(len(landed) == 3, f"{len(landed)} descriptors returned of the 3 given")
     for index in range(3, size):
@@ -742,18 +744,19 @@ RESET_VALUES = {
     0x024: 0, 0x028: 0, 0x02C: 0, 0x030: 0, 0x034: 0, 0x038: 0, 0x03C: 0,
     0x040: 0, 0x044: 0, 0x048: 0, 0x04C: 0, 0x050: 16, 0x054: 0, 0x05C: 0,
     0x100: 0x00800080, 0x104: 1, 0x108: 0x104, 0x10C: 0x02000200, 0x110: 0x80040300,
-    0x114: 0x00080006, 0x118: 0x250, 0x11C: 0xFFFFFFFF, 0x120: 0x08040120,
+    0x114: 0x00080006, 0x118: 0x4250, 0x11C: 0xFFFFFFFF, 0x120: 0x08040120,
     0x124: 0x01002000, 0x128: 32,
     0x140: 0, 0x144: 0, 0x148: 0, 0x14C: 0x40002000, 0x150: 0x2000, 0x154: 0,
     0x158: 0, 0x15C: 0,
-    0x160: 0, 0x164: 0, 0x168: 0, 0x16C: 0x40004000, 0x170: 0x40004000, 0x174: 0,
-    0x178: 0, 0x17C: 0,
+    0x160: 0, 0x164: 0, 0x168: 0x20000000, 0x16C: 0x40004000, 0x170: 0x20004000,
+    0x174: 0, 0x178: 0, 0x17C: 0,
 }
+RESET_VALUES.update({0x180 + 4 * n: 0 for n in range(8)})
 RESET_VALUES.update({0x300 + 4 * n: 0 for n in range(18)})
 
 LIVE_RO = (0x008, 0x020, 0x058)
 
-UNMAPPED = (0x01C, 0x060, 0x0FC, 0x12C, 0x13C, 0x180, 0x1FC, 0x348, 0x3FC,
+UNMAPPED = (0x01C, 0x060, 0x0FC, 0x12C, 0x13C, 0x1A0, 0x1FC, 0x348, 0x3FC,
             0x2FC + 0x104, 0x301, 0x302, 0x303, 0x005)
 
 

@@ -73,7 +73,7 @@ def _environment(testcase, num_ch=NUM_CH):
     return {
         "PYTHONPATH": os.pathsep.join([str(p) for p in paths] + ([existing] if existing else [])),
         "BK_NUM_CH": str(num_ch),
-        "BK_FIGURES_DIR": str(BUILD / "top" / "figures"),
+        "BK_FIGURES_DIR": str(BUILD / "top" / ("figures" if num_ch == 32 else f"figures_ch{num_ch}")),
     }
 
 
@@ -100,8 +100,8 @@ LONG = {"test_laser_never_idles", "test_false_echo_quiet", "test_false_echo_brig
 # Failing tests stay in the suite, each listed in the README's known issues.
 KNOWN_FAILING = {
     "test_xt_ranges": "at 20 Mcps a 170 m target of one photon per shot lies where few "
-                      "shots are still live, and 3 of its 16 channel-columns miss it (the "
-                      "model agrees)",
+                      "shots are still live, and 6 of its 16 channel-columns miss it on the "
+                      "zoom build (the model agrees)",
     "test_pre_gate_ambient": "16 samples give a standard error near 2.2%, so the "
                              "5% check on their mean fails by chance",
     "test_xt_near_target": "a 3 m target that appears in mid-column is partly learned "
