@@ -815,7 +815,11 @@ valid window, with the zoom template's ``S2`` and ``T``, the zoom base and
   data bin of the window among the ``zradius`` bins after it.
 
 The four zoom peaks of the job with the largest ``F`` are kept, equal values
-to the lower window and then the lower bin. Their intensity is
+to the lower window and then the lower bin. A zoom peak is flagged saturated
+when bin ``d - 1``, ``d`` or ``d + 1`` of its window is saturated, because a
+retroreflector fills a single zoom bin and the box of the zoom template then
+gives equal outputs on that bin and its neighbours, of which suppression
+keeps the first. Their intensity is
 ``min(65535, (N * F) >> 11)`` with ``N = shots_zoom`` and their confidence
 follows section 6.7 with the zoom terms.
 
