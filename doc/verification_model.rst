@@ -193,10 +193,13 @@ A ``Candidate`` mirrors ``cand_t``: the zoom flag, the position (``s_w + d``
 or ``r``), ``F`` (field ``f``, also readable as ``mf``), ``p``, ``q``,
 ``u``, intensity, confidence and the saturated flag, with
 ``centre(hist_start)`` and ``time(hist_start)`` giving ``te - u`` and
-``te``. The walk index of a range is taken from ``f``. ``select`` drops
-every zoom peak whose bin centre time is within 256 of a coarse-only
-echo's (``repeats``), then orders the rest on decreasing ``F``, equal values
-to the smaller bin centre time and then to the zoom peak. The planner
+``te``. A zoom peak is flagged saturated when bin ``d - 1``, ``d`` or
+``d + 1`` of its window is saturated (``zoom_saturated``), while a coarse
+candidate keeps the flag of its own bin. The walk index of a range is taken
+from ``f``. ``select`` drops every zoom peak whose bin centre time is within
+256 of a coarse-only echo's (``repeats``), then orders the rest on
+decreasing ``F``, equal values to the smaller bin centre time and then to
+the zoom peak. The planner
 takes the coarse echoes as coarse ``Candidate`` values, because the window
 start needs the sub-bin offset ``u`` of each group's first and last echo,
 interpolated on the coarse filter output before the plan is made. Any object
@@ -622,7 +625,10 @@ negative and odd sums, a middle echo that does not count, the clamps at
 column whose flat filter top gives ``u = +128``),
 the zoom lanes and entry offsets at their boundaries, the zoom live-shot
 terms, interpolation rounding and signs against exact fractions, the
-interpolation of a sampled Gaussian against float64, ``t0`` (with an empty
+interpolation of a sampled Gaussian against float64, the saturated flag of
+a zoom peak (set by bin ``d - 1``, ``d`` or ``d + 1`` at the window edges
+too, not by ``d - 2``, ``d + 2`` or another window, and the own-bin flag of a
+coarse peak), ``t0`` (with an empty
 window at ``ref_min`` 0 setting the no-reference flag), the walk index at its
 edges on ``F`` (up to 23 bits) and its independence from the intensity,
 ``sat19``, selection order on ``F`` against the intensity order of unequal

@@ -17,7 +17,7 @@ if str(DV) not in sys.path:
 import bk_model as bk
 from bk_model import config, zoom
 from bk_model.cordic import cordic_ln
-from bk_model.ingress import REGION_ZOOM0, Entry
+from bk_model.ingress import REGION_ZOOM0, ZOOM_BINS, Entry
 
 
 def echo(r, mf=100, u=0):
@@ -322,6 +322,72 @@ def test_interpolation_recovers_gaussian_centre(sigma):
 
 
 # =============================================================================
+# Zoom peak flags
+# =============================================================================
+
+def zoom_filtered(peaks, sat=()):
+    """Zoom filter output with given (window, bin, F) peaks and saturated (window, bin)."""
+    mf = np.zeros(zoom.ZOOM_LAYOUT, dtype=np.int64)
+    for w, d, value in peaks:
+        mf[ZOOM_BINS * w + d] = value
+    flags = np.zeros(zoom.ZOOM_LAYOUT, dtype=bool)
+    for w, d in sat:
+        flags[ZOOM_BINS * w + d] = True
+    taps = bk.Context.reset().tmpl_zoom
+    return bk.Filtered(mf, np.zeros(zoom.ZOOM_LAYOUT, np.int64),
+                       np.full(zoom.ZOOM_LAYOUT, 16, np.int64),
+                       np.zeros(zoom.ZOOM_LAYOUT, bool), flags,
+                       bk.template_energy(taps), bk.tap_max(taps))
+
+
+TWO_WINDOWS = [(True, 788), (True, 820), (False, 0)]
+
+
+@pytest.mark.parametrize("sat, flagged", [
+    ((), False),
+    (((0, 9),), True),
+    (((0, 10),), True),
+    (((0, 11),), True),
+    (((0, 12),), False),
+    (((0, 8),), False),
+    (((1, 10),), False),
+    (((1, 9), (1, 11)), False),
+])
+def test_zoom_peak_saturated_neighbours(sat, flagged):
+    ctx = bk.Context.reset().copy(k=0x20)
+    filtered = zoom_filtered([(0, 10, 4000), (1, 20, 3000)], sat)
+    peaks = zoom.zoom_candidates(ctx, filtered, TWO_WINDOWS)
+    assert [(c.window, c.bin) for c in peaks] == [(0, 10), (1, 20)]
+    assert peaks[0].saturated == flagged
+    assert not peaks[1].saturated
+
+
+@pytest.mark.parametrize("d, sat, flagged", [
+    (1, 0, True), (1, 2, True), (30, 31, True), (30, 29, True), (1, 3, False), (30, 28, False)])
+def test_zoom_peak_saturated_at_window_edges(d, sat, flagged):
+    # bins 0 and 31 of a window belong to it, bin 32 is the next window's first
+    ctx = bk.Context.reset().copy(k=0x20)
+    filtered = zoom_filtered([(0, d, 4000)], [(0, sat), (1, 0)])
+    peaks = zoom.zoom_candidates(ctx, filtered, TWO_WINDOWS)
+    assert [(c.window, c.bin, c.saturated) for c in peaks] == [(0, d, flagged)]
+
+
+def test_coarse_peak_keeps_own_flag():
+    ctx = bk.Context.reset().copy(k=0x20)
+    values = np.zeros(config.RANGE_BINS, dtype=np.int64)
+    values[[100, 200]] = 4000
+    flags = np.zeros(config.RANGE_BINS, dtype=bool)
+    flags[[99, 101, 200]] = True
+    taps = ctx.tmpl_coarse
+    filtered = bk.Filtered(values, np.zeros(config.RANGE_BINS, np.int64),
+                           np.full(config.RANGE_BINS, 16, np.int64),
+                           np.zeros(config.RANGE_BINS, bool), flags,
+                           bk.template_energy(taps), bk.tap_max(taps))
+    echoes = bk.detect_filtered(ctx, filtered)
+    assert [(e.bin, e.saturated) for e in echoes] == [(100, False), (200, True)]
+
+
+# =============================================================================
 # Reference time, walk and range
 # =============================================================================
 
@@ -520,12 +586,14 @@ def test_column_records():
     p, q = e - f12, 2 * e - f12 - e
     assert (peak[0].p, peak[0].q, peak[0].mf) == (p, q, e)
     assert peak[0].u == (32 * p + q) // (2 * q)
-    assert peak[0].intensity == (16 * e) >> 11 and not peak[0].saturated
+    # every shot hits bin 14, so it is full and flags the peak on bin 13
+    assert peak[0].intensity == (16 * e) >> 11 and peak[0].saturated
 
     echoes = model.echoes()
     assert sorted(echoes) == [0, 1, 2]
     zoom_time = 16 * 512 + 16384 + 32 * (788 + 13) + 16 + peak[0].u
     assert echoes[0][0].range == zoom_time - t0 and not echoes[0][0].coarse_only
+    assert echoes[0][0].saturated
     near = echoes[1][0]
     assert near.coarse_only and near.range == 16 * 512 + 16384 + 256 * 5 + 128 - t0
     # both echoes of channel 2 have the same F, the nearer one comes first

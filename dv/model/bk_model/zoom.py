@@ -293,8 +293,16 @@ def zoom_candidates(ctx, filtered, windows, double_talk=False):
             zoom=True, pos=windows[w][1] + d, p=p, q=q, u=u, f=value,
             intensity=intensity(ctx.shots_zoom, value),
             confidence=confidence(ctx.k, value, amb, live, filtered.energy, filtered.tap_max),
-            saturated=bool(filtered.sat[base + d]), window=w, bin=d, double_talk=double_talk))
+            saturated=zoom_saturated(filtered, w, d), window=w, bin=d, double_talk=double_talk))
     return result
+
+
+def zoom_saturated(filtered, window, d):
+    """Saturated flag of zoom peak d: bin d - 1, d or d + 1 of its window saturated."""
+    base = ZOOM_BINS * window
+    low = base + max(0, d - 1)
+    high = base + min(ZOOM_BINS - 1, d + 1)
+    return bool(np.any(filtered.sat[low:high + 1]))
 
 
 # =============================================================================
