@@ -819,7 +819,8 @@ to the lower window and then the lower bin. A zoom peak is flagged saturated
 when bin ``d - 1``, ``d`` or ``d + 1`` of its window is saturated, because a
 retroreflector fills a single zoom bin and the box of the zoom template then
 gives equal outputs on that bin and its neighbours, of which suppression
-keeps the first. Their intensity is
+keeps the first. The flags of bins ``d - 1`` and ``d + 1`` count whether or
+not those bins carry data. Their intensity is
 ``min(65535, (N * F) >> 11)`` with ``N = shots_zoom`` and their confidence
 follows section 6.7 with the zoom terms.
 

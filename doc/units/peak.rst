@@ -124,6 +124,13 @@ carries data and belongs to the same job and window, otherwise the terms
 are ``p = 0`` and ``q = 1``. This covers range bins 0 and 703 and the window
 edges.
 
+The saturated flag of a coarse candidate is the flag of its bin. A zoom
+candidate is flagged saturated when its bin or either neighbour is
+saturated (section 8.6). The neighbours' flags are taken with or without
+data, but only from the same job and window. The bins of a zoom peak are 1 to
+30, so both neighbours always lie in its window, and an assertion checks
+this.
+
 Every window pair carries the tag of its job and its window index. Between
 jobs, when no job is open, the window is pushed on with empty steps until
 the last pair of the finished job has been decided.
@@ -225,7 +232,8 @@ Item                       Content
 ``ITEM_CAND``, zoom job    one per kept zoom peak in increasing ``32 w + d``:
                            ``zoom = 1``, ``pos = s_w + d``, ``p``, ``q``,
                            intensity ``min(65535, (shots_zoom F) >> 11)``,
-                           confidence, the ``sat`` flag of the bin
+                           confidence, ``sat`` of bins ``d - 1`` to
+                           ``d + 1``
 ``ITEM_JOB_END``           last item of every coarse and zoom job
 =========================  ==================================================
 
@@ -326,6 +334,12 @@ Test                         Content
                              without a plan
 ``zoom_radius``              ``zradius`` of 1, 3, 8 and 15 with a no-data
                              bin, giving 4, 3, 2 and 1 peaks
+``zoom_saturated_flag``      saturated bins at ``d - 1``, ``d`` and
+                             ``d + 1`` on both sides of a pair, a saturated no-data
+                             neighbour, bins at ``d - 2`` and ``d + 2``, also
+                             across a window boundary, which are not
+                             flagged, and coarse-only echoes beside and on
+                             saturated bins
 ``zoom_random``              random zoom jobs on random plans of both
                              banks, a dropped zoom column, input gaps and an
                              item output ready 60% of the time
@@ -343,8 +357,9 @@ Test                         Content
                              offsets
 ===========================  ================================================
 
-All 28 tests pass on Verilator 5.052 with assertions on. The assertions
-check the input and item handshakes, the item order (candidates of one job,
+All 29 tests pass on Verilator 5.052 with assertions on. The assertions
+check the input and item handshakes, that a zoom peak has both
+neighbours in its window, the item order (candidates of one job,
 at most four, then its job end item), ``q > 0`` and ``|p| <= q``, offsets
 of at most 128, and that every plan holds its valid windows first, ordered,
 at least 32 apart and not above 5600. The unit alone is clean under

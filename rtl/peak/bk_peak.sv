@@ -163,6 +163,7 @@ module bk_peak
   logic  [         1:0] a_inner_r;
   logic                 a_last_r;
   logic                 a_tag_r;
+  logic                 a_zoom_r;
   logic  [   WIN_W-1:0] a_win_r;
   logic  [RADIUS_W-1:0] a_radius_r;
 
@@ -190,6 +191,7 @@ module bk_peak
       a_inner_r[0] <= !job_zoom || (beat_half != '0);
       a_inner_r[1] <= !job_zoom || (beat_half != '1);
       a_tag_r      <= tag_r;
+      a_zoom_r     <= job_zoom;
       a_win_r      <= beat_win;
       a_radius_r   <= beat_radius;
     end
@@ -203,6 +205,7 @@ module bk_peak
   logic    [  PAIR_W-1:0] b_pair_r;
   logic                   b_last_r;
   logic                   b_tag_r;
+  logic                   b_zoom_r;
   logic    [   WIN_W-1:0] b_win_r;
   logic    [RADIUS_W-1:0] b_radius_r;
   pk_bin_t [         1:0] b_bin_nxt;
@@ -241,6 +244,7 @@ module bk_peak
       end
       b_pair_r   <= a_pair_r;
       b_tag_r    <= a_tag_r;
+      b_zoom_r   <= a_zoom_r;
       b_win_r    <= a_win_r;
       b_radius_r <= a_radius_r;
     end
@@ -263,6 +267,7 @@ module bk_peak
       .i_bin       (b_bin_r),
       .i_pair      (b_pair_r),
       .i_tag       (b_tag_r),
+      .i_zoom      (b_zoom_r),
       .i_win       (b_win_r),
       .i_last      (b_last_r),
       .o_cand_valid(cand_valid),

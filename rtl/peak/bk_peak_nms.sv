@@ -15,6 +15,7 @@ module bk_peak_nms
     input pk_bin_t [         1:0] i_bin,
     input logic    [  PAIR_W-1:0] i_pair,
     input logic                   i_tag,
+    input logic                   i_zoom,
     input logic    [   WIN_W-1:0] i_win,
     input logic                   i_last,
 
@@ -47,6 +48,7 @@ module bk_peak_nms
   logic  [     BINS-1:0]             right_ok_r;
   logic  [WIN_PAIRS-1:0][PAIR_W-1:0] pair_r;
   logic  [WIN_PAIRS-1:0]             tag_r;
+  logic  [WIN_PAIRS-1:0]             zoom_r;
   logic  [WIN_PAIRS-1:0][ WIN_W-1:0] win_r;
   logic  [WIN_PAIRS-1:0]             last_r;
 
@@ -123,6 +125,7 @@ module bk_peak_nms
   // the next oldest even bin.
   mf_t              gone_f_r;
   logic             gone_part_r;
+  logic             gone_sat_r;
   logic             gone_tag_r;
   logic [WIN_W-1:0] gone_win_r;
 
@@ -141,6 +144,7 @@ module bk_peak_nms
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       gone_f_r      <= f_r[OLD_O];
+      gone_sat_r    <= sat_r[OLD_O];
       gone_tag_r    <= tag_r[WIN_PAIRS-1];
       gone_win_r    <= win_r[WIN_PAIRS-1];
       inner_r       <= {inner_r[BINS-3:0], i_bin[0].inner, i_bin[1].inner};
@@ -168,8 +172,9 @@ module bk_peak_nms
       for (int k = 0; k < WIN_PAIRS - 1; k++) begin
         pair_r[k+1] <= pair_r[k];
       end
-      tag_r <= {tag_r[WIN_PAIRS-2:0], i_tag};
-      win_r <= {win_r[WIN_PAIRS-2:0], i_win};
+      tag_r  <= {tag_r[WIN_PAIRS-2:0], i_tag};
+      zoom_r <= {zoom_r[WIN_PAIRS-2:0], i_zoom};
+      win_r  <= {win_r[WIN_PAIRS-2:0], i_win};
     end
   end
 
@@ -181,8 +186,12 @@ module bk_peak_nms
   // passed on.
   logic peak_even;
   logic peak_odd;
+  logic left_even_same;
+  logic right_odd_same;
   logic left_even_ok;
   logic right_odd_ok;
+  logic sat_even;
+  logic sat_odd;
 
   assign peak_even = part_r[OLD_E] && inner_r[OLD_E] && left_ok_r[OLD_E] && right_ok_r[OLD_E]
       && !f_r[OLD_E][MF_W-1] && (f_r[OLD_E] != '0);
@@ -190,10 +199,19 @@ module bk_peak_nms
       && !f_r[OLD_O][MF_W-1] && (f_r[OLD_O] != '0);
 
   // neighbours for the interpolation, data bins of the same job and window
-  assign left_even_ok = gone_part_r && (gone_tag_r == tag_r[WIN_PAIRS-1])
-      && (gone_win_r == win_r[WIN_PAIRS-1]);
-  assign right_odd_ok = part_r[OLD_O-1] && (tag_r[WIN_PAIRS-2] == tag_r[WIN_PAIRS-1])
+  assign left_even_same = (gone_tag_r == tag_r[WIN_PAIRS-1]) && (gone_win_r == win_r[WIN_PAIRS-1]);
+  assign right_odd_same = (tag_r[WIN_PAIRS-2] == tag_r[WIN_PAIRS-1])
       && (win_r[WIN_PAIRS-2] == win_r[WIN_PAIRS-1]);
+  assign left_even_ok = gone_part_r && left_even_same;
+  assign right_odd_ok = part_r[OLD_O-1] && right_odd_same;
+
+  // A zoom peak also takes the saturated flags of its two neighbours, with
+  // or without data. A saturated bin gives the box template equal outputs
+  // on itself and its neighbours, and suppression may keep a neighbour.
+  assign sat_even = sat_r[OLD_E]
+      || (zoom_r[WIN_PAIRS-1] && (sat_r[OLD_O] || (left_even_same && gone_sat_r)));
+  assign sat_odd = sat_r[OLD_O]
+      || (zoom_r[WIN_PAIRS-1] && (sat_r[OLD_E] || (right_odd_same && sat_r[OLD_O-1])));
 
   always_comb begin
     o_cand     = '0;
@@ -205,7 +223,7 @@ module bk_peak_nms
       o_cand.near_ok = left_even_ok && part_r[OLD_O];
       o_cand.live    = live_r[OLD_E];
       o_cand.base    = base_r[OLD_E];
-      o_cand.sat     = sat_r[OLD_E];
+      o_cand.sat     = sat_even;
     end else begin
       o_cand.f       = f_r[OLD_O][FPOS_W-1:0];
       o_cand.f_left  = f_r[OLD_E];
@@ -213,7 +231,7 @@ module bk_peak_nms
       o_cand.near_ok = part_r[OLD_E] && right_odd_ok;
       o_cand.live    = live_r[OLD_O];
       o_cand.base    = base_r[OLD_O];
-      o_cand.sat     = sat_r[OLD_O];
+      o_cand.sat     = sat_odd;
     end
   end
 
@@ -229,6 +247,11 @@ module bk_peak_nms
   // neighbours with data cannot both be maxima
   a_one_peak_per_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(peak_even && peak_odd));
+
+  // bins 1 to 30 of a zoom window have both neighbours in the window
+  a_zoom_neighbours :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_cand_valid && zoom_r[WIN_PAIRS-1]) |-> (peak_even ? left_even_same : right_odd_same));
 
   a_peak_is_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

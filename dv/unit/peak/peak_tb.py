@@ -15,7 +15,7 @@ from bk_layout import CAND, ITEM_CAND, ITEM_JOB_END, JOB, JOB_W, CAND_W, ctx_arr
     item_word, pack, unpack
 from bk_model import Filtered, detect_filtered, tap_max, template_energy
 from bk_model.peak import confidence, intensity, passes_threshold
-from plan_spec import coarse_interp, plan_windows, sub_bin, zoom_peaks
+from plan_spec import coarse_interp, plan_windows, sub_bin, zoom_peaks, zoom_saturated
 
 NUM_CH = 32
 NUM_CTX = 4
@@ -162,7 +162,7 @@ class Job:
                 "intensity": intensity(ctx.shots_zoom, f),
                 "confidence": confidence(ctx.k, f, self.base[index], self.live[index],
                                          self.energy, self.tap_max),
-                "sat": self.sat[index]}
+                "sat": zoom_saturated(self.sat, window, d)}
 
 
 def flat_job(ch, ctx, ctx_index, level=0, base=100, live=128, kind=JOB_COARSE, **desc):
@@ -963,6 +963,57 @@ async def zoom_radius(dut):
     dut._log.info(f"zoom peaks per radius {counts}")
     if len(set(counts)) < 3:
         faults.append(f"radius makes too little difference: {counts}")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def zoom_saturated_flag(dut):
+    """A zoom peak is saturated with bin d - 1, d or d + 1 of its window, a coarse peak with its own."""
+    ctxs = [Ctx(radius=1, zradius=2) for _ in range(NUM_CTX)]
+
+    # (windows, peak bin, saturated bins, no-data bins, expected flag), layout indices
+    cases = [
+        ([200], 10, [9], [], 1),
+        ([200], 10, [11], [], 1),
+        ([200], 11, [10], [], 1),
+        ([200], 11, [12], [], 1),
+        ([200], 10, [10], [], 1),
+        ([200], 11, [13], [], 0),
+        ([200], 10, [8], [], 0),
+        ([200], 12, [13], [13], 1),
+        ([200, 400, 600], 33, [31], [], 0),
+        ([200, 400, 600], 30, [32], [], 0),
+        ([200, 400, 600], 62, [64], [], 0),
+        ([200, 400, 600], 62, [63], [], 1),
+    ]
+    coarse = []
+    zooms = []
+    for ch, (windows, peak, saturated, nodata, _) in enumerate(cases):
+        coarse.append(planned(ch, ctxs[0], 0, windows))
+        job = zoom_job(ch, ctxs[0], 0)
+        job.mf[peak] = 4000
+        for index in saturated:
+            job.sat[index] = 1
+        for index in nodata:
+            job.nodata[index] = 1
+        zooms.append(job)
+
+    # coarse-only echoes below R, one beside saturated bins and one saturated
+    lone = echo_job(len(cases), ctxs[0], 0, [20, 25])
+    lone.sat[19] = 1
+    lone.sat[21] = 1
+    lone.sat[25] = 1
+    coarse.append(lone)
+
+    h, faults = await zoom_case(dut, ctxs, coarse, zooms)
+    for job, (_, peak, _, _, flag) in zip(zooms, cases):
+        peaks = zoom_peaks(job, job.plan)
+        found = [(32 * w + d, zoom_saturated(job.sat, w, d)) for w, d, _, _ in peaks]
+        if found != [(peak, flag)]:
+            faults.append(f"ch {job.ch}: spec function gives {found}, case ({peak}, {flag})")
+    flags = [(echo.bin, int(echo.saturated)) for echo in lone.echoes()]
+    if flags != [(20, 0), (25, 1)]:
+        faults.append(f"coarse echoes {flags}, case wants [(20, 0), (25, 1)]")
     report(dut, faults)
 
 

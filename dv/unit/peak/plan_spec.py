@@ -114,3 +114,9 @@ def zoom_peaks(job, plan):
         p, q = interp(job.mf[base:base + ZOOM_BINS], data, d, 0, ZOOM_BINS)
         result.append((w, d, p, q))
     return result
+
+
+def zoom_saturated(sat, w, d):
+    """Saturated flag of zoom peak d of window w: bin d - 1, d or d + 1 of the window."""
+    base = ZOOM_BINS * w
+    return int(any(sat[base + j] for j in (d - 1, d, d + 1)))

@@ -49,6 +49,7 @@ TESTS = [
     "zoom_window_edges",
     "zoom_invalid_windows",
     "zoom_radius",
+    "zoom_saturated_flag",
     "zoom_random",
     "zoom_throughput",
 ]
