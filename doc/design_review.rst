@@ -29,9 +29,11 @@ the test or run that covers it.
        so at 20 Mcps the pre-pulse ambient came out 11 to 18% low.
      - High
      - Ingress tracks the last port event of every shot and emits entry
-       records at the span start and the gate start. The pile-up unit
-       subtracts the shots still dead at each bin.
-     - ``test_pre_gate_ambient``
+       records at the span start, the gate start and each zoom window start.
+       The pile-up unit subtracts the shots still dead at each bin.
+     - ``test_pre_gate_ambient_wide``, ``test_target_flood``,
+       ``test_flood_second_echo_strong``, ``test_ingress`` and
+       ``test_pileup`` (unit, zoom cases)
    * - 2
      - Bins with only one to four live shots turn a single ambient count into
        a spike above a real echo.
@@ -51,8 +53,10 @@ the test or run that covers it.
        columns already in flight.
      - High
      - Every column carries its context, and a commit waits for a free one of
-       four slots.
-     - ``test_context_in_flight``
+       four slots. The zoom pass fires the column address stored with its
+       plan.
+     - ``test_context_in_flight``, ``test_commit_in_flight``,
+       ``test_column_count_change``
    * - 5
      - Disabling the sequencer in mid-period stranded a bank, and a disabled
        channel with queued events blocked release.
@@ -60,13 +64,17 @@ the test or run that covers it.
      - Stop drains at a column boundary, abort drops whole columns at a shot
        boundary, enable starts only from idle, and channel enable gates
        ingress only.
-     - ``test_stop_abort_reenable``, ``test_stop_disable_channel``
+     - ``test_stop_abort_reenable``, ``test_stop_disable_channel``,
+       ``test_stop_mid_run``
    * - 6
      - Two echoes one coarse bin apart merge after the matched filter.
      - High
-     - Zoom jobs run detection at zoom resolution. The zoom pass is not part
-       of this release.
-     - None yet, the zoom pass is not built.
+     - Zoom jobs run detection at zoom resolution over the whole window.
+       Echoes up to two coarse bins apart share a window centred on their
+       interpolated positions, further ones get disjoint windows split at the
+       midpoint, and an echo within 1 ns of an edge is reported coarse-only.
+     - ``test_close_echoes``, ``test_four_groups``, ``test_peak`` (unit,
+       planner cases)
    * - 7
      - Discarding the ending shot's tail at the trigger lost pool slots in
        about 37% of shots.
@@ -85,7 +93,7 @@ the test or run that covers it.
      - A single column's ambient estimate at 20 Mcps has a spread near 8%.
      - Medium
      - The 5% target is a bias over 100 trials, reported with the spread.
-     - None yet, the target is measured with the zoom pass.
+     - ``test_target_flood``
 
 2 Second review
 ===============
