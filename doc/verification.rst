@@ -270,223 +270,229 @@ an LFSR in the harness, which lowers ``tready`` to the block and masks
 ``tvalid`` toward the cocotbext-axi sink in the same cycles, so both agree on
 every transfer.
 
-==============================  ==============================================
-Test                            Stimulus and what it checks
-==============================  ==============================================
-``test_quiet_scene``            Targets at 15, 60, 120 and 190 m, one photon
-                                per shot, 2 Mcps, every eighth channel
-                                without a target, three columns. Records
-                                exact, every target found within two bins,
-                                echoes on target-free channels counted.
-``test_flood_all``              100 Mcps on all 32 channels, two columns.
-                                Kept events per shot measured (nominal 7).
-``test_flood_eight``            100 Mcps on channels 0 to 7 (one engine),
-                                nominal 10.
-``test_flood_one``              100 Mcps on channel 5, nominal 16.
-``test_retro_saturation``       4,095 coarse shots and 64 zoom shots, 40
-                                photons per shot in one bin on channel 2, two
-                                quiet channels, one column, dither off. The
-                                coarse bin holds 4,095 and the target is
-                                reported once, from its zoom window, within
-                                one coarse bin.
-``test_trigger_cycle_event``    Stamps between 12,100 and 12,400 LSB arriving
-                                in the next trigger cycle on four channels,
-                                including column boundaries. They count in
-                                the ending shot and its bank.
-``test_bank_swap_same_bin``     Every channel hits coarse bin 0 in the
-                                trigger cycle and again eight cycles into the
-                                new shot, so hits on one word meet across
-                                each bank swap, three columns, dither off.
-                                Counts exact per column.
-``test_commit_on_boundary``     128 + 128 shots, dither off. Shadow write of
-                                ``SHOTS`` in the strobe cycle with a commit
-                                pending, ``CTRL.COMMIT`` in the strobe cycle,
-                                and one cycle before it, each tried again at
-                                the next boundary when the strobe moves. The
-                                shot count and ``G`` of the next columns
-                                follow section 8 of the interface
-                                specification.
-``test_host_stall_drop``        ``tready`` low from the start until eight
-                                columns have started, then random, eleven
-                                columns. Columns 0 and 1 fill the record
-                                buffer and at least columns 2 and 3 find no
-                                slot. ``COL_DROPS`` equals the columns
-                                missing, which run on from column 2,
-                                ``COL_DROP`` is raised, no column leaves in
-                                part, no trigger inside a period is late
-                                during the stall, and the later columns are
-                                whole.
-``test_stop_abort_reenable``    Stop in mid-column delivers every started
-                                column and raises ``STOPPED``. Abort in
-                                mid-column drops the columns in flight whole
-                                and counts them. Re-enable runs normally.
-``test_reset_mid_traffic``      Reset in mid-column, an APB read of ``ID``
-                                and a TDC event in the first cycle after
-                                reset, then a normal run.
-``test_pre_gate_ambient``       20 Mcps on every fourth channel with
-                                ``HIST_START`` = 1,023, two columns.
-                                Pre-pulse ambient within 5% of truth on
-                                average, ``A_sum`` within the float64 bound,
-                                and the same figure with the entry records
-                                removed. Expected failure.
-``test_pre_gate_ambient_wide``  The same on all 32 channels over three
-                                columns (96 samples).
-``test_flood_echo_live_floor``  20 Mcps on all channels, a 100 m target on
-                                every second one, 128 + 128 shots. The echo
-                                is found in every channel-column, and no echo
-                                sits on a bin under the live floor. Further
-                                echoes are counted for design and model.
-``test_clear_many_columns``     100 Mcps on every third channel with
-                                ``HIST_START`` = 1,000, 32 + 32 shots, eight
-                                columns. Truncation and entry counts exact in
-                                every column of both engines, no deadlock.
-``test_context_in_flight``      Every fifth channel at 100 Mcps. Commit of
-                                ``SHOTS`` = 96, ``G`` = 2 and new gates in
-                                mid-column. The column in flight keeps its
-                                shot count and context (64, 96, 96 shots).
-``test_stop_disable_channel``   Two channels at 100 Mcps disabled by a commit
-                                with events queued, stop after three columns,
-                                re-enable for two more. Every column
-                                delivered.
-``test_bright_saturated_echo``  Ten photons per shot in one bin on channel 6,
-                                128 + 128 shots. The echo is reported within
-                                one bin and flagged saturated.
-``test_late_gate``              Gate opening at 10 m (range bin 33) on five
-                                channels with a target at 5 m before it and
-                                one at 60 m. No echo before the gate,
-                                pre-pulse ambient present, gate entry records
-                                written.
-``test_false_echo_quiet``       2 Mcps on every channel and no target,
-                                128 + 16 shots, ten columns. False echoes at
-                                most the 99.9% Poisson limit for 2.9e-7 per
-                                range bin (section 6.6 of the datapath
-                                specification) and 704 bins per
-                                channel-column.
-``test_false_echo_bright``      The same at 20 Mcps over six columns.
-``test_strongest_100m``         20 Mcps and a 100 m target of one photon per
-                                shot on every channel, 128 + 128 shots, four
-                                columns. The target is found within two bins
-                                and is the strongest echo of its channel in
-                                every channel-column.
-``test_laser_never_idles``      128 + 128 shots, four columns, dither on, dim
-                                light, eleven columns (two sweeps and the
-                                wrap). No trigger later than ``112 + d`` in
-                                the periods that carry both passes, over at
-                                least 2,048 triggers.
-``test_column_count_change``    48 + 48 shots, column count committed from 4
-                                to 3 after five columns and to 6 after ten,
-                                17 columns. Addresses and zoom passes follow
-                                each column's own context (section 2.2).
-``test_few_columns``            40 + 40 shots at one, two and three columns,
-                                six columns each with a stop between. The
-                                rate limit may hold the trigger but is never
-                                exceeded, and ``LASER_IDLE`` counts the held
-                                cycles.
-``test_dsp_worst_column``       Targets at 20, 55, 100 and 160 m, 0.6 photons
-                                per shot each, on every channel, 128 + 128
-                                shots, four columns. Four echoes on every
-                                channel, and at most 28,672 cycles (one
-                                column period) from a period's reference job
-                                to the later of its last coarse beat and the
-                                last record of its zoom column.
-``test_counter_clear``          Light that ends 9,000 LSB into the shot.
-                                ``CNT_CLEAR`` in the quiet tail of a shot in
-                                mid-run and of the last shot of a period,
-                                six columns. Counters against the model.
-``test_xt_glass_calibrate``     Cover glass of 0.25 photons per shot at
-                                2 Mcps on every channel, 64 + 16 shots,
-                                ``XT_CAL`` = 4 and ``CTRL.CAL`` before the
-                                enable, ten columns. The glass gives echoes
-                                in the first 32 range bins during calibration
-                                and none after it.
-``test_xt_frozen``              Glass of 0.3, three calibration columns, then
-                                ``xt_adapt`` committed to 0, nine columns.
-                                The weights at the end equal those left by
-                                the last column that adapted.
-``test_xt_near_target``         Glass of 0.25, three calibration columns,
-                                then a 3 m target of 0.5 photons per shot on
-                                five channels, ten columns. The target is
-                                found in every later column, every echo of
-                                those channels carries ``double_talk``, and
-                                their weights do not move. Expected failure.
-``test_xt_wide_object``         8 channels only. Glass of 0.25, three
-                                calibration columns, 128 + 16 shots, then a
-                                2.4 m object of 0.2 photons per shot on every
-                                channel for 40 columns. The object is found
-                                on every channel in the last column. Expected
-                                failure.
-``test_xt_long_glass``          8 channels only. Glass of 0.25, four
-                                calibration columns, 32 + 16 shots, 100
-                                columns after calibration. Echoes in the
-                                first 32 range bins at most the 99.9% Poisson
-                                limit for 2.9e-7 per bin.
-``test_xt_ranges``              Targets at 4, 30, 90 and 170 m, one photon
-                                per shot, at 2 or 20 Mcps in groups of four
-                                channels, 128 + 128 shots, four columns,
-                                canceller not calibrated. Every target found
-                                within two bins. Expected failure.
-``test_xt_large_mu``            Glass of 0.5, 400 reference photons per shot,
-                                ``mu`` written as ``0xFFFF`` and ``eps`` as
-                                1, three calibration columns, eight columns.
-                                No weight at the format limit.
-``test_target_range``           Targets at 20, 100 and 180 m in turn over the
-                                channels, 1 ns pulse, one photon per shot,
-                                2 Mcps, 128 + 128 shots, ten columns (at
-                                least 100 trials per distance). Range bias
-                                and standard deviation against truth
-                                (section 7).
-``test_target_flood``           20 Mcps and a 100 m target of one photon per
-                                shot on every channel, 128 + 128 shots, four
-                                columns. Corrected ambient of every coarse
-                                job and the range bias against truth.
-``test_target_isolation``       Channels 2, 5, 9, 14, 17, 20, 27 and 30 at
-                                100 Mcps with a 20-photon target, the others
-                                cut to ``G`` stamps per shot, three columns.
-                                The same shots are then replayed with the
-                                eight disabled. Every echo beat of the other
-                                24 channels is equal in both runs.
-``test_target_latency``         Four echoes on every channel as in
-                                ``test_dsp_worst_column``, 128 + 128 shots,
-                                seven columns, no backpressure.
-                                ``LASER_IDLE`` does not move and no trigger
-                                is late while both passes run, and each
-                                column's last beat leaves within 9,600
-                                cycles of its final zoom shot.
-``test_close_echoes``           Two targets of 1.5 photons per shot one, two
-                                or three coarse bins apart behind 60 m,
-                                three columns. Both are reported as zoom
-                                echoes within 0.15 m, from one window up to
-                                two bins apart and from two windows at three.
-``test_four_groups``            Targets at 20, 55, 100 and 160 m of 1.5, 2,
-                                0.5 and 1.2 photons per shot, three columns.
-                                Three zoom echoes and one coarse-only echo,
-                                the weakest target, on every channel.
-``test_xt_region_target``       A 3 m target of 1.5 photons per shot on every
-                                channel, inside the first ``R`` range bins.
-                                It gets no window and is reported coarse-only
-                                within 0.3 m.
-``test_flood_second_echo``      Two targets of one photon per shot 10 ns
-                                apart behind 60 m at 20 Mcps, three columns.
-                                Both are reported as zoom echoes, and the
-                                mean ratio of their intensities is within
-                                10% of the true ratio of 1.
-``test_commit_in_flight``       Commit of 96 coarse and 64 zoom shots and
-                                three columns with two columns in flight,
-                                seven columns. Each column fires both passes
-                                with its own counts, and every record
-                                matches the model.
-``test_stop_mid_run``           Stop 5,000 cycles into the fourth column. Two
-                                zoom-only periods follow, and every started
-                                column is delivered.
-==============================  ==============================================
+==================================  ==============================================
+Test                                Stimulus and what it checks
+==================================  ==============================================
+``test_quiet_scene``                Targets at 15, 60, 120 and 190 m, one photon
+                                    per shot, 2 Mcps, every eighth channel
+                                    without a target, three columns. Records
+                                    exact, every target found within two bins,
+                                    echoes on target-free channels counted.
+``test_flood_all``                  100 Mcps on all 32 channels, two columns.
+                                    Kept events per shot measured (nominal 7).
+``test_flood_eight``                100 Mcps on channels 0 to 7 (one engine),
+                                    nominal 10.
+``test_flood_one``                  100 Mcps on channel 5, nominal 16.
+``test_retro_saturation``           4,095 coarse shots and 64 zoom shots, 40
+                                    photons per shot in one bin on channel 2, two
+                                    quiet channels, one column, dither off. The
+                                    coarse bin holds 4,095 and the target is
+                                    reported once, from its zoom window, within
+                                    one coarse bin and flagged saturated.
+``test_trigger_cycle_event``        Stamps between 12,100 and 12,400 LSB arriving
+                                    in the next trigger cycle on four channels,
+                                    including column boundaries. They count in
+                                    the ending shot and its bank.
+``test_bank_swap_same_bin``         Every channel hits coarse bin 0 in the
+                                    trigger cycle and again eight cycles into the
+                                    new shot, so hits on one word meet across
+                                    each bank swap, three columns, dither off.
+                                    Counts exact per column.
+``test_commit_on_boundary``         128 + 128 shots, dither off. Shadow write of
+                                    ``SHOTS`` in the strobe cycle with a commit
+                                    pending, ``CTRL.COMMIT`` in the strobe cycle,
+                                    and one cycle before it, each tried again at
+                                    the next boundary when the strobe moves. The
+                                    shot count and ``G`` of the next columns
+                                    follow section 8 of the interface
+                                    specification.
+``test_host_stall_drop``            ``tready`` low from the start until eight
+                                    columns have started, then random, eleven
+                                    columns. Columns 0 and 1 fill the record
+                                    buffer and at least columns 2 and 3 find no
+                                    slot. ``COL_DROPS`` equals the columns
+                                    missing, which run on from column 2,
+                                    ``COL_DROP`` is raised, no column leaves in
+                                    part, no trigger inside a period is late
+                                    during the stall, and the later columns are
+                                    whole.
+``test_stop_abort_reenable``        Stop in mid-column delivers every started
+                                    column and raises ``STOPPED``. Abort in
+                                    mid-column drops the columns in flight whole
+                                    and counts them. Re-enable runs normally.
+``test_reset_mid_traffic``          Reset in mid-column, an APB read of ``ID``
+                                    and a TDC event in the first cycle after
+                                    reset, then a normal run.
+``test_pre_gate_ambient``           20 Mcps on every fourth channel with
+                                    ``HIST_START`` = 1,023, two columns.
+                                    Pre-pulse ambient within 5% of truth on
+                                    average, ``A_sum`` within the float64 bound,
+                                    and the same figure with the entry records
+                                    removed. Expected failure.
+``test_pre_gate_ambient_wide``      The same on all 32 channels over three
+                                    columns (96 samples).
+``test_flood_echo_live_floor``      20 Mcps on all channels, a 100 m target on
+                                    every second one, 128 + 128 shots. The echo
+                                    is found in every channel-column, and no echo
+                                    sits on a bin under the live floor. Further
+                                    echoes are counted for design and model.
+``test_clear_many_columns``         100 Mcps on every third channel with
+                                    ``HIST_START`` = 1,000, 32 + 32 shots, eight
+                                    columns. Truncation and entry counts exact in
+                                    every column of both engines, no deadlock.
+``test_context_in_flight``          Every fifth channel at 100 Mcps. Commit of
+                                    ``SHOTS`` = 96, ``G`` = 2 and new gates in
+                                    mid-column. The column in flight keeps its
+                                    shot count and context (64, 96, 96 shots).
+``test_stop_disable_channel``       Two channels at 100 Mcps disabled by a commit
+                                    with events queued, stop after three columns,
+                                    re-enable for two more. Every column
+                                    delivered.
+``test_bright_saturated_echo``      Ten photons per shot in one bin on channel 6,
+                                    128 + 128 shots. The echo is reported within
+                                    one bin and flagged saturated.
+``test_late_gate``                  Gate opening at 10 m (range bin 33) on five
+                                    channels with a target at 5 m before it and
+                                    one at 60 m. No echo before the gate,
+                                    pre-pulse ambient present, gate entry records
+                                    written.
+``test_false_echo_quiet``           2 Mcps on every channel and no target,
+                                    128 + 16 shots, ten columns. False echoes at
+                                    most the 99.9% Poisson limit for 2.9e-7 per
+                                    range bin (section 6.6 of the datapath
+                                    specification) and 704 bins per
+                                    channel-column.
+``test_false_echo_bright``          The same at 20 Mcps over six columns.
+``test_strongest_100m``             20 Mcps and a 100 m target of one photon per
+                                    shot on every channel, 128 + 128 shots, four
+                                    columns. The target is found within two bins
+                                    and is the strongest echo of its channel in
+                                    every channel-column.
+``test_laser_never_idles``          128 + 128 shots, four columns, dither on, dim
+                                    light, eleven columns (two sweeps and the
+                                    wrap). No trigger later than ``112 + d`` in
+                                    the periods that carry both passes, over at
+                                    least 2,048 triggers.
+``test_column_count_change``        48 + 48 shots, column count committed from 4
+                                    to 3 after five columns and to 6 after ten,
+                                    17 columns. Addresses and zoom passes follow
+                                    each column's own context (section 2.2).
+``test_few_columns``                40 + 40 shots at one, two and three columns,
+                                    six columns each with a stop between. The
+                                    rate limit may hold the trigger but is never
+                                    exceeded, and ``LASER_IDLE`` counts the held
+                                    cycles.
+``test_dsp_worst_column``           Targets at 20, 55, 100 and 160 m, 0.6 photons
+                                    per shot each, on every channel, 128 + 128
+                                    shots, four columns. Four echoes on every
+                                    channel, and at most 28,672 cycles (one
+                                    column period) from a period's reference job
+                                    to the later of its last coarse beat and the
+                                    last record of its zoom column.
+``test_counter_clear``              Light that ends 9,000 LSB into the shot.
+                                    ``CNT_CLEAR`` in the quiet tail of a shot in
+                                    mid-run and of the last shot of a period,
+                                    six columns. Counters against the model.
+``test_xt_glass_calibrate``         Cover glass of 0.25 photons per shot at
+                                    2 Mcps on every channel, 64 + 16 shots,
+                                    ``XT_CAL`` = 4 and ``CTRL.CAL`` before the
+                                    enable, ten columns. The glass gives echoes
+                                    in the first 32 range bins during calibration
+                                    and none after it.
+``test_xt_frozen``                  Glass of 0.3, three calibration columns, then
+                                    ``xt_adapt`` committed to 0, nine columns.
+                                    The weights at the end equal those left by
+                                    the last column that adapted.
+``test_xt_near_target``             Glass of 0.25, three calibration columns,
+                                    then a 3 m target of 0.5 photons per shot on
+                                    five channels, ten columns. The target is
+                                    found in every later column, every echo of
+                                    those channels carries ``double_talk``, and
+                                    their weights do not move. Expected failure.
+``test_xt_wide_object``             8 channels only. Glass of 0.25, three
+                                    calibration columns, 128 + 16 shots, then a
+                                    2.4 m object of 0.2 photons per shot on every
+                                    channel for 40 columns. The object is found
+                                    on every channel in the last column. Expected
+                                    failure.
+``test_xt_long_glass``              8 channels only. Glass of 0.25, four
+                                    calibration columns, 32 + 16 shots, 100
+                                    columns after calibration. Echoes in the
+                                    first 32 range bins at most the 99.9% Poisson
+                                    limit for 2.9e-7 per bin.
+``test_xt_ranges``                  Targets at 4, 30, 90 and 170 m, one photon
+                                    per shot, at 2 or 20 Mcps in groups of four
+                                    channels, 128 + 128 shots, four columns,
+                                    canceller not calibrated. Every target found
+                                    within two bins. Expected failure.
+``test_xt_large_mu``                Glass of 0.5, 400 reference photons per shot,
+                                    ``mu`` written as ``0xFFFF`` and ``eps`` as
+                                    1, three calibration columns, eight columns.
+                                    No weight at the format limit.
+``test_target_range``               Targets at 20, 100 and 180 m in turn over the
+                                    channels, 1 ns pulse, one photon per shot,
+                                    2 Mcps, 128 + 128 shots, ten columns (at
+                                    least 100 trials per distance). Range bias
+                                    and standard deviation against truth
+                                    (section 7).
+``test_target_flood``               20 Mcps and a 100 m target of one photon per
+                                    shot on every channel, 128 + 128 shots, four
+                                    columns. Corrected ambient of every coarse
+                                    job and the range bias against truth.
+``test_target_isolation``           Channels 2, 5, 9, 14, 17, 20, 27 and 30 at
+                                    100 Mcps with a 20-photon target, the others
+                                    cut to ``G`` stamps per shot, three columns.
+                                    The same shots are then replayed with the
+                                    eight disabled. Every echo beat of the other
+                                    24 channels is equal in both runs.
+``test_target_latency``             Four echoes on every channel as in
+                                    ``test_dsp_worst_column``, 128 + 128 shots,
+                                    seven columns, no backpressure.
+                                    ``LASER_IDLE`` does not move and no trigger
+                                    is late while both passes run, and each
+                                    column's last beat leaves within 9,600
+                                    cycles of its final zoom shot.
+``test_close_echoes``               Two targets of 1.5 photons per shot one, two
+                                    or three coarse bins apart behind 60 m,
+                                    three columns. Both are reported as zoom
+                                    echoes within 0.15 m, from one window up to
+                                    two bins apart and from two windows at three.
+``test_four_groups``                Targets at 20, 55, 100 and 160 m of 1.5, 2,
+                                    0.5 and 1.2 photons per shot, three columns.
+                                    Three zoom echoes and one coarse-only echo,
+                                    the weakest target, on every channel.
+``test_xt_region_target``           A 3 m target of 1.5 photons per shot on every
+                                    channel, inside the first ``R`` range bins.
+                                    It gets no window and is reported coarse-only
+                                    within 0.3 m.
+``test_flood_second_echo``          Two targets of one photon per shot 10 ns
+                                    apart behind 60 m at 20 Mcps, three columns.
+                                    Both are reported as zoom echoes, and the
+                                    mean ratio of their intensities is within
+                                    10% of the true ratio of 1.
+``test_flood_second_echo_strong``   As ``test_flood_second_echo`` with 1.75
+                                    photons per shot in the second target. Both
+                                    are reported as zoom echoes, and the ratio
+                                    of their mean intensities is within 10% of
+                                    the true ratio of 1.75.
+``test_commit_in_flight``           Commit of 96 coarse and 64 zoom shots and
+                                    three columns with two columns in flight,
+                                    seven columns. Each column fires both passes
+                                    with its own counts, and every record
+                                    matches the model.
+``test_stop_mid_run``               Stop 5,000 cycles into the fourth column. Two
+                                    zoom-only periods follow, and every started
+                                    column is delivered.
+==================================  ==============================================
 
 ``test_top`` runs every test above except the two marked for 8 channels.
 ``test_top_8ch`` runs the configuration of two engines of four channels with
 ``test_quiet_scene``, ``test_flood_one``, ``test_stop_abort_reenable``,
 ``test_host_stall_drop``, ``test_counter_clear``,
 ``test_xt_glass_calibrate``, ``test_xt_wide_object``,
-``test_xt_long_glass``, ``test_close_echoes``, ``test_stop_mid_run`` and
-``test_xt_region_target``. The runs of many columns
+``test_xt_long_glass``, ``test_close_echoes``, ``test_four_groups``, the
+two second-echo tests, ``test_retro_saturation``, ``test_stop_mid_run``
+and ``test_xt_region_target``. The runs of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
 marked ``long`` and can be left out with ``-m "not long"``.
@@ -527,7 +533,7 @@ Two echoes one coarse bin apart, one window   ``test_close_echoes``
 Echoes three bins apart, split windows        ``test_close_echoes``
 Four groups, one coarse-only echo             ``test_four_groups``
 Echo inside the first ``R`` bins              ``test_xt_region_target``
-Second echo 10 ns behind under 20 Mcps        ``test_flood_second_echo``
+Second echo 10 ns behind under 20 Mcps        ``test_flood_second_echo*``
 Commit of shot and column counts in flight    ``test_commit_in_flight``
 Zoom-only periods after a stop                ``test_stop_mid_run``
 ============================================  ==================================
@@ -537,14 +543,17 @@ Zoom-only periods after a stop                ``test_stop_mid_run``
 
 The results below are from the build that holds the zoom path. The suite
 was run with pytest on three workers of a shared machine, at simulator seed
-12345 and the named stimulus seeds. Thirteen tests at 32 channels were run
-first on the same RTL (``test_quiet_scene``, ``test_commit_in_flight``,
-``test_stop_mid_run``, ``test_flood_one``, ``test_few_columns``,
-``test_column_count_change``, ``test_xt_region_target``,
-``test_bright_saturated_echo``, ``test_close_echoes``,
-``test_flood_second_echo``, ``test_four_groups``,
-``test_stop_abort_reenable`` and ``test_host_stall_drop``), and every other
-test at 32 and 8 channels and the host-variant suite afterwards. The time
+12345 and the named stimulus seeds. A later build adds the window placement
+on interpolated coarse positions, the count of the columns lost at an
+abort and the saturated flag of a zoom peak taken from its bin and both
+neighbours. On that build, ``test_stop_abort_reenable``,
+``test_close_echoes``, ``test_four_groups``, the two second-echo tests and
+``test_retro_saturation`` were run at 32 and 8 channels, and
+``test_quiet_scene``, ``test_commit_in_flight``, ``test_stop_mid_run``,
+``test_xt_region_target`` and ``test_strongest_100m`` at 32 channels, on
+two workers. Their rows give those runs. Every other row is from the earlier
+build, on which every other test at 32 and 8 channels and the host-variant
+suite were run. The time
 is the wall time of the simulation of one test, with other runs beside it,
 and does not include the build. The figures are those that the tests write
 to ``build/top/figures`` (``build/top/figures_ch8`` for the runs at 8
@@ -556,105 +565,120 @@ model in every check of section 2.1, and the end-of-test checks of section
 
 The runs at 32 channels are listed below.
 
-==============================  ======  =====  ========================================
-Test                            Result  Time   Figures from the log
-                                        (s)
-==============================  ======  =====  ========================================
-``test_target_range``           pass    243    Bias -0.2, +1.6 and +0.6 mm, standard
-                                               deviation 11.0, 10.7 and 10.2 mm at 20,
-                                               100 and 180 m (110, 110 and 100 trials)
-``test_target_latency``         pass    184    Worst 3,698 cycles from the final zoom
-                                               shot to the last beat, no late trigger
-                                               in 1,280 interleaved triggers
-``test_target_isolation``       pass    228    72 echo beats, none different, no shot
-                                               over ``G``
-``test_target_flood``           pass    115    Ambient +2.15% over 128 samples (spread
-                                               9.33%), range bias +1.0 mm, standard
-                                               deviation 16 mm over 128 trials
-``test_commit_in_flight``       pass    148    Coarse shots 128, 128, 128, then 96,
-                                               zoom shots 128 then 64
-``test_close_echoes``           xfail   100    Resolved 9, 3 and 6 pairs at one, two
-                                               and three bins, 6 failures
-``test_four_groups``            xfail   101    One echo beat differs from the model
-                                               (below)
-``test_flood_second_echo``      xfail   80     Second echo missing in 11 of 85 trials,
-                                               intensity ratio 1.13 (spread 0.42)
-``test_stop_mid_run``           pass    56     Columns 0 to 3 delivered by two
-                                               zoom-only periods
-``test_xt_region_target``       pass    77     16 trials, mean error -1.2 mm
-``test_laser_never_idles``      pass    243    2,304 interleaved triggers, none late
-``test_false_echo_quiet``       pass    255    No false echo in 320 channel-columns
-                                               (2 allowed)
-``test_false_echo_bright``      pass    126    No false echo in 192 channel-columns
-                                               (1 allowed)
-``test_few_columns``            pass    217    880, 400 and 160 triggers per column at
-                                               one, two and three columns
-``test_column_count_change``    pass    197    17 columns
-``test_dsp_worst_column``       pass    123    Worst 16,495 of 28,672 cycles
-``test_strongest_100m``         pass    110    Target strongest in 128 of 128
-                                               channel-columns
-``test_xt_glass_calibrate``     pass    141    10 columns
-``test_xt_near_target``         xfail   223    One channel-column misses the target
-``test_xt_frozen``              pass    167    5 columns with adaptation off
-``test_xt_ranges``              xfail   113    170 m target at 20 Mcps missed in 6 of
-                                               its 16 channel-columns
-``test_xt_large_mu``            pass    199    Largest weight 2,837
-``test_counter_clear``          pass    102    Two clears, counters as the model
-``test_retro_saturation``       pass    494    Bin at 4,095, one echo within one bin
-                                               (fail at 415 s before the fix below)
-``test_quiet_scene``            pass    61     3 columns, no target missed
-``test_flood_all``              pass    93     7.00 kept per channel and shot in both
-                                               engines (21.01 offered)
-``test_flood_eight``            pass    70     9.83 kept per channel and shot (21.05
-                                               offered)
-``test_flood_one``              pass    41     One channel flooded
-``test_trigger_cycle_event``    pass    50     253 shots with a stamp in the trigger
-                                               cycle, one at a column boundary
-``test_bank_swap_same_bin``     pass    53     3 columns
-``test_commit_on_boundary``     pass    132    Three variants aligned with a strobe,
-                                               5 columns of 128 shots
-``test_host_stall_drop``        pass    178    Columns 2 and 3 dropped and counted,
-                                               7 boundaries held about 1,800 cycles
-                                               for the DSP, none inside a period
-``test_stop_abort_reenable``    fail    90     Abort dropped no column, ``COL_DROPS``
-                                               0 with columns 2 and 3 started and not
-                                               delivered
-``test_reset_mid_traffic``      pass    54     2 columns after the reset
-``test_pre_gate_ambient``       xfail   34     +6.01% over 16 samples (spread 8.95%)
-``test_pre_gate_ambient_wide``  pass    61     +0.18% over 96 samples (spread
-                                               12.48%), -19.08% without entry records
-``test_flood_echo_live_floor``  pass    56     Echo found in 32 of 32 channel-columns,
-                                               none under the live floor
-``test_clear_many_columns``     pass    68     8 columns, 370 to 375 truncations each
-``test_context_in_flight``      pass    50     Shots per column 64, 96, 96
-``test_stop_disable_channel``   pass    54     Every column delivered
-``test_bright_saturated_echo``  pass    78     Echo flagged saturated
-``test_late_gate``              pass    30     No echo before the gate
-==============================  ======  =====  ========================================
+==================================  ======  =====  ========================================
+Test                                Result  Time   Figures from the log
+                                            (s)
+==================================  ======  =====  ========================================
+``test_target_range``               pass    243    Bias -0.2, +1.6 and +0.6 mm, standard
+                                                   deviation 11.0, 10.7 and 10.2 mm at 20,
+                                                   100 and 180 m (110, 110 and 100 trials)
+``test_target_latency``             pass    184    Worst 3,698 cycles from the final zoom
+                                                   shot to the last beat, no late trigger
+                                                   in 1,280 interleaved triggers
+``test_target_isolation``           pass    228    72 echo beats, none different, no shot
+                                                   over ``G``
+``test_target_flood``               pass    115    Ambient +2.15% over 128 samples (spread
+                                                   9.33%), range bias +1.0 mm, standard
+                                                   deviation 16 mm over 128 trials
+``test_commit_in_flight``           pass    158    Coarse shots 128, 128, 128, then 96,
+                                                   zoom shots 128 then 64
+``test_close_echoes``               xfail   107    Resolved 31, 33 and 30 pairs at one, two
+                                                   and three bins, 2 one-bin pairs reported
+                                                   as the near echo alone
+``test_four_groups``                pass    95     96 trials, the weakest target
+                                                   coarse-only in each, mean error +0.1 mm
+``test_flood_second_echo``          xfail   107    Second echo missing in 11 of 96 trials,
+                                                   intensity ratio 1.13 (spread 0.42) over
+                                                   the other 85
+``test_flood_second_echo_strong``   pass    105    None missing in 96 trials, ratio of mean
+                                                   intensities 1.598 (95.75 and 152.96)
+                                                   against 1.75, 8.7% under
+``test_stop_mid_run``               pass    74     Columns 0 to 3 delivered by two
+                                                   zoom-only periods
+``test_xt_region_target``           pass    81     64 trials, mean error +1.1 mm
+``test_laser_never_idles``          pass    243    2,304 interleaved triggers, none late
+``test_false_echo_quiet``           pass    255    No false echo in 320 channel-columns
+                                                   (2 allowed)
+``test_false_echo_bright``          pass    126    No false echo in 192 channel-columns
+                                                   (1 allowed)
+``test_few_columns``                pass    217    880, 400 and 160 triggers per column at
+                                                   one, two and three columns
+``test_column_count_change``        pass    197    17 columns
+``test_dsp_worst_column``           pass    123    Worst 16,495 of 28,672 cycles
+``test_strongest_100m``             pass    121    Target strongest in 128 of 128
+                                                   channel-columns
+``test_xt_glass_calibrate``         pass    141    10 columns
+``test_xt_near_target``             xfail   223    One channel-column misses the target
+``test_xt_frozen``                  pass    167    5 columns with adaptation off
+``test_xt_ranges``                  xfail   113    170 m target at 20 Mcps missed in 6 of
+                                                   its 16 channel-columns
+``test_xt_large_mu``                pass    199    Largest weight 2,837
+``test_counter_clear``              pass    102    Two clears, counters as the model
+``test_retro_saturation``           pass    470    Bin at 4,095, one echo within one bin,
+                                                   flagged saturated
+``test_quiet_scene``                pass    64     3 columns, no target missed
+``test_flood_all``                  pass    93     7.00 kept per channel and shot in both
+                                                   engines (21.01 offered)
+``test_flood_eight``                pass    70     9.83 kept per channel and shot (21.05
+                                                   offered)
+``test_flood_one``                  pass    41     One channel flooded
+``test_trigger_cycle_event``        pass    50     253 shots with a stamp in the trigger
+                                                   cycle, one at a column boundary
+``test_bank_swap_same_bin``         pass    53     3 columns
+``test_commit_on_boundary``         pass    132    Three variants aligned with a strobe,
+                                                   5 columns of 128 shots
+``test_host_stall_drop``            pass    178    Columns 2 and 3 dropped and counted,
+                                                   7 boundaries held about 1,800 cycles
+                                                   for the DSP, none inside a period
+``test_stop_abort_reenable``        pass    103    Columns 2 and 3 lost at the abort and
+                                                   counted in ``COL_DROPS``, 0, 1, 4 and 5
+                                                   delivered
+``test_reset_mid_traffic``          pass    54     2 columns after the reset
+``test_pre_gate_ambient``           xfail   34     +6.01% over 16 samples (spread 8.95%)
+``test_pre_gate_ambient_wide``      pass    61     +0.18% over 96 samples (spread
+                                                   12.48%), -19.08% without entry records
+``test_flood_echo_live_floor``      pass    56     Echo found in 32 of 32 channel-columns,
+                                                   none under the live floor
+``test_clear_many_columns``         pass    68     8 columns, 370 to 375 truncations each
+``test_context_in_flight``          pass    50     Shots per column 64, 96, 96
+``test_stop_disable_channel``       pass    54     Every column delivered
+``test_bright_saturated_echo``      pass    78     Echo flagged saturated
+``test_late_gate``                  pass    30     No echo before the gate
+==================================  ======  =====  ========================================
 
 The runs at 8 channels are listed below.
 
-==============================  ======  =====  ========================================
-Test                            Result  Time   Figures from the log
-                                        (s)
-==============================  ======  =====  ========================================
-``test_xt_long_glass``          pass    300    No near echo in 800 channel-columns
-                                               after calibration
-``test_xt_wide_object``         xfail   436    Object found on 2 to 6 of 8 channels
-                                               per column, 3 in the last
-``test_quiet_scene``            pass    26     3 columns
-``test_flood_one``              pass    18     16.00 kept per shot (20.88 offered)
-``test_stop_abort_reenable``    fail    48     Abort dropped no column, ``COL_DROPS``
-                                               0 with 6 columns started and 4
-                                               delivered
-``test_host_stall_drop``        pass    76     Columns 2 and 3 dropped and counted,
-                                               no trigger late during the stall
-``test_counter_clear``          pass    40     6 columns
-``test_xt_glass_calibrate``     pass    56     10 columns
-``test_close_echoes``           xfail   47     As at 32 channels
-``test_stop_mid_run``           pass    32     Columns 0 to 3 delivered
-``test_xt_region_target``       pass    37     No failure
-==============================  ======  =====  ========================================
+==================================  ======  =====  ========================================
+Test                                Result  Time   Figures from the log
+                                            (s)
+==================================  ======  =====  ========================================
+``test_xt_long_glass``              pass    300    No near echo in 800 channel-columns
+                                                   after calibration
+``test_xt_wide_object``             xfail   436    Object found on 2 to 6 of 8 channels
+                                                   per column, 3 in the last
+``test_quiet_scene``                pass    26     3 columns
+``test_flood_one``                  pass    18     16.00 kept per shot (20.88 offered)
+``test_stop_abort_reenable``        pass    41     Two columns lost at the abort and
+                                                   counted, 0, 1, 4 and 5 delivered
+``test_host_stall_drop``            pass    76     Columns 2 and 3 dropped and counted,
+                                                   no trigger late during the stall
+``test_counter_clear``              pass    40     6 columns
+``test_xt_glass_calibrate``         pass    56     10 columns
+``test_close_echoes``               xpass   45     Resolved 9, 9 and 6 pairs at one, two
+                                                   and three bins, no failure
+``test_four_groups``                pass    46     24 trials, the weakest target
+                                                   coarse-only in each, mean error +0.3 mm
+``test_flood_second_echo``          xfail   40     Second echo missing in 5 of 24 trials,
+                                                   intensity ratio 1.24 (spread 0.35) over
+                                                   the other 19
+``test_flood_second_echo_strong``   pass    33     None missing in 24 trials, ratio of mean
+                                                   intensities 1.659 (99.58 and 165.17)
+                                                   against 1.75, 5.2% under
+``test_retro_saturation``           pass    243    Bin at 4,095, one echo within one bin,
+                                                   flagged saturated
+``test_stop_mid_run``               pass    32     Columns 0 to 3 delivered
+``test_xt_region_target``           pass    37     No failure
+==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
 ``test_axil_register_map`` and ``test_ring_stall_drops`` failed on their
@@ -692,19 +716,35 @@ for two dropped columns once seven columns had started, but with records
 leaving three periods after the coarse pass only one column had been
 dropped by then. It now waits for nine columns.
 
-Two failures are open in the design. ``test_stop_abort_reenable`` fails at
-both widths because ``COL_DROPS`` does not count the columns lost at an
-abort. In ``test_four_groups`` one echo beat of 129 differs (column 1,
-channel 4, echo 1 is the 20 m zoom echo in the design and the 160 m one in
-the model, both of intensity 138).
+No failure is open in the design. ``test_stop_abort_reenable`` passes at
+both widths now that ``COL_DROPS`` counts the columns lost at an abort.
+``test_four_groups`` passes at both widths. Its earlier failure (column 1,
+channel 4, echo 1 the 20 m zoom echo in the design and the 160 m one in the
+model, both of intensity 138) came from a build made before the range
+estimator ranked echoes on ``F``. A difference in the records is now
+reported with the index of every differing beat, so two swapped echoes show
+as two beats.
 
-``test_retro_saturation`` no longer requires the saturated flag on the
-retroreflector's echo. The return lands in one 2 LSB zoom bin in every
-shot, which is flagged saturated, but the box zoom template gives equal
-filter outputs on that bin and the bins on either side, and the peak rule
-takes the first of them. The reported echo therefore carries the flag of
-the bin before the saturated one, in the design and in the model alike. The
-4,095 count is still checked on the coarse histogram.
+``test_retro_saturation`` requires the saturated flag on the
+retroreflector's echo again. The return lands in one 2 LSB zoom bin in
+every shot, and the box zoom template gives equal filter outputs on that
+bin and its neighbours, of which the peak rule keeps the first. A zoom peak
+is flagged saturated when its bin or either neighbour is saturated, so the
+reported echo carries the flag.
+
+The weak second echo of ``test_flood_second_echo`` sees about 17 live shots
+in its bin, because the first echo and the 20 Mcps flood keep most shots
+dead at that point. On the model alone, 16% of trials miss it, and scoring
+only the trials that find both gives a mean ratio near 1.10 where the ratio
+of the mean filter outputs is 0.994. The test stays an expected failure.
+``test_flood_second_echo_strong`` checks the same requirement with a second
+echo of 1.75 photons per shot, taken from a model study of 1,920 trials on
+seeds other than the test's. At 1.5, 1.75 and 2 photons the model missed
+the second echo in 21, 5 and 5 trials, and the ratio of mean intensities
+was 1.8%, 4.4% and 10.2% under the truth. A stronger echo takes live shots
+from its own bin, so it is read lower and is missed no less often. No
+strength was found at which the model never misses it, so the test can
+fail on a rare miss that the model shares.
 
 ``test_host_stall_drop`` held ``tready`` low for five columns, which no
 longer fills the record buffer now that records leave three periods after
@@ -718,13 +758,15 @@ now excludes the first trigger of a period.
 
 ``test_xt_ranges``, ``test_xt_near_target``, ``test_xt_wide_object``,
 ``test_close_echoes`` and ``test_flood_second_echo`` are expected failures
-of detection. ``test_xt_ranges``, ``test_xt_near_target`` and
-``test_pre_gate_ambient`` were run again with ``--runxfail``, and each failed
-on its own check alone, with every record matching the model. The two
-corner-case tests failed the same way on the earlier run of the same RTL.
-The failure message of ``test_xt_wide_object`` was not read in this round.
-``test_pre_gate_ambient`` stays in the suite as an expected failure. Its 16 samples have a standard
-error near 2.2%, so the 5% check on their mean is too weak to decide, and
+of detection. The last two failed on their own checks alone, with every
+record matching the model. ``test_close_echoes`` passed at 8 channels, where
+it has 9 one-bin pairs instead of 33. ``test_xt_ranges``,
+``test_xt_near_target`` and ``test_pre_gate_ambient`` were run again with
+``--runxfail`` on the earlier build, and each failed on its own check alone,
+with every record matching the model. The failure message of
+``test_xt_wide_object`` was not read. ``test_pre_gate_ambient`` stays in
+the suite as an expected failure. Its 16 samples have a standard error near
+2.2%, so the 5% check on their mean is too weak to decide, and
 ``test_pre_gate_ambient_wide`` makes the same measurement on 96 samples.
 
 6 Not covered

@@ -791,11 +791,23 @@ def _describe(beat):
         return str(failure)
 
 
+DESCRIBED_BEATS = 8
+
+
 def _describe_difference(seen, want):
+    """Every differing beat by index, the first few decoded on both sides."""
+    differing = []
     for index in range(max(len(seen), len(want))):
         a = seen[index] if index < len(seen) else None
         b = want[index] if index < len(want) else None
         if a != b:
-            return (f"beat {index}: received {None if a is None else _describe(a)}, "
-                    f"model {None if b is None else _describe(b)}")
-    return "equal"
+            differing.append((index, a, b))
+    if not differing:
+        return "equal"
+    indices = ", ".join(str(index) for index, _, _ in differing)
+    details = "; ".join(f"beat {index}: received {None if a is None else _describe(a)}, "
+                        f"model {None if b is None else _describe(b)}"
+                        for index, a, b in differing[:DESCRIBED_BEATS])
+    more = len(differing) - DESCRIBED_BEATS
+    tail = f"; {more} more not decoded" if more > 0 else ""
+    return f"{len(differing)} beats differ (beats {indices}); {details}{tail}"

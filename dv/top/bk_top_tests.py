@@ -235,13 +235,13 @@ async def test_retro_saturation(dut):
                                         "echo_bins": [echo_bins(e) for e in echoes]})
     env.check(count == 4095, f"retroreflector bin holds {count}, expected 4095")
 
-    # The echo comes from its zoom window and carries the flag of its zoom peak
-    # bin, which the record check compares with the model. The box template
-    # puts that peak one bin before the saturated zoom bin, so the flag is
-    # not required here.
+    # The box template peaks one zoom bin before the saturated one, so the
+    # flag comes from the peak's neighbour.
     env.check(len(echoes) == 1 and not echoes[0].coarse_only
               and abs(echo_bins(echoes[0]) - want) <= 1,
               f"retroreflector not reported once from its zoom window near bin {want}: {echoes}")
+    env.check(len(echoes) == 1 and echoes[0].saturated,
+              f"retroreflector echo not flagged saturated: {echoes}")
     await conclude(env)
 
 
@@ -1685,24 +1685,23 @@ async def test_xt_region_target(dut):
 
 SECOND_ECHO_M = (60.0, 60.0 + 1.5)    # 10 ns apart
 INTENSITY_RATIO_LIMIT = 0.10
+STRONG_SECOND_PHOTONS = 1.75
 
 
-@cocotb.test(timeout_time=600, timeout_unit="ms")
-async def test_flood_second_echo(dut):
-    """A second echo 10 ns behind a first one under 20 Mcps: both intensities right."""
-    env = await start(dut, mc.SEED_FLOOD_SECOND, base_regs(shots=128, columns=4),
+async def second_echo_run(dut, seed, photons):
+    """Two echoes 10 ns apart under 20 Mcps, the first of one photon per shot."""
+    env = await start(dut, seed, base_regs(shots=128, columns=4),
                       limit_cycles=10 * PERIOD_CYCLES)
     await calibrate_offsets(env)
     first, second = (centred(d) for d in SECOND_ECHO_M)
     channels = {ch: mc.Channel(ambient_mcps=scenes.BRIGHT_MCPS,
                                targets=[mc.Target(first, photons=1.0),
-                                        mc.Target(second, photons=1.0)])
+                                        mc.Target(second, photons=photons)])
                 for ch in range(env.num_ch)}
-    await env.enable(mc_source(env, mc.Scene(channels=channels), mc.SEED_FLOOD_SECOND))
+    await env.enable(mc_source(env, mc.Scene(channels=channels), seed))
     await env.run_columns(3, 5 * PERIOD_CYCLES, DRAIN_CYCLES)
 
-    # Equal photon counts, so the truth ratio of the two intensities is 1.
-    ratios, missing = [], []
+    pairs, missing = [], []
     for seq, per_channel in echoes_of(env).items():
         for ch in range(env.num_ch):
             echoes = [e for e in per_channel.get(ch, []) if not e.coarse_only]
@@ -1710,7 +1709,17 @@ async def test_flood_second_echo(dut):
             if a is None or b is None or a.intensity == 0:
                 missing.append((seq, ch))
                 continue
-            ratios.append(b.intensity / a.intensity)
+            pairs.append((a.intensity, b.intensity))
+    return env, pairs, missing
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_flood_second_echo(dut):
+    """A second echo 10 ns behind a first one under 20 Mcps: both intensities right."""
+    env, pairs, missing = await second_echo_run(dut, mc.SEED_FLOOD_SECOND, 1.0)
+
+    # Equal photon counts, so the truth ratio of the two intensities is 1.
+    ratios = [b / a for a, b in pairs]
     mean = float(np.mean(ratios)) if ratios else float("nan")
     report_figure(dut, "flood_second_echo", {
         "trials": len(ratios), "missing": len(missing), "ratio_mean": round(mean, 4),
@@ -1718,6 +1727,30 @@ async def test_flood_second_echo(dut):
     env.check(not missing, f"one of the two echoes missing: {missing[:6]}")
     env.check(abs(mean - 1.0) <= INTENSITY_RATIO_LIMIT,
               f"second to first intensity {mean:.3f}, truth 1")
+    await conclude(env)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_flood_second_echo_strong(dut):
+    """The same pair with a second echo of 1.75 photons: both found, ratio of means right."""
+    # Chosen on the model over 1,920 trials of other seeds. At 1.75 photons
+    # it misses the second echo in 5 trials and reads the ratio of mean
+    # intensities 4.4% under the truth. A stronger echo leaves fewer live
+    # shots in its own bin, so it is missed no less often and read lower
+    # (10.2% under at 2 photons), and at 1.5 photons 21 trials miss it.
+    env, pairs, missing = await second_echo_run(dut, mc.SEED_FLOOD_STRONG,
+                                                STRONG_SECOND_PHOTONS)
+    truth = STRONG_SECOND_PHOTONS / 1.0
+    means = [float(np.mean([pair[index] for pair in pairs])) if pairs else float("nan")
+             for index in (0, 1)]
+    ratio = means[1] / means[0] if pairs else float("nan")
+    report_figure(dut, "flood_second_echo_strong", {
+        "trials": len(pairs), "missing": len(missing), "truth_ratio": truth,
+        "intensity_means": [round(value, 2) for value in means],
+        "ratio_of_means": round(ratio, 4)})
+    env.check(not missing, f"one of the two echoes missing: {missing[:6]}")
+    env.check(abs(ratio / truth - 1.0) <= INTENSITY_RATIO_LIMIT,
+              f"ratio of mean intensities {ratio:.3f}, truth {truth:.3f}")
     await conclude(env)
 
 

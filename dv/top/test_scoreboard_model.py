@@ -211,6 +211,8 @@ class Driver:
             self.records[zoom] = list(beats)
             if self.corrupt.get("record") == zoom and len(beats) > 1:
                 beats[1] ^= 1 << 20
+            if self.corrupt.get("swap") == zoom and len(beats) > 2:
+                beats[1], beats[2] = beats[2], beats[1]
             env.frames.append(beats)
             env.sb.on_frame(beats)
         self.cycle += PERIOD_GAP
@@ -345,6 +347,7 @@ def test_abort_drops_columns():
     ({"zoom_bin": (1, 3)}, "column 1 ch 3: zoom events differ"),
     ({"record": 2}, "column 2:"),
     ({"no_ref": 3}, "column 3 ch 0: zoom job no_ref"),
+    ({"swap": 2}, "2 beats differ (beats 1, 2)"),
 ])
 def test_fault_is_reported(corrupt, text):
     env, _ = run_board(corrupt=corrupt)

@@ -30,6 +30,7 @@ TESTS = [
     "test_close_echoes",
     "test_four_groups",
     "test_flood_second_echo",
+    "test_flood_second_echo_strong",
     "test_stop_mid_run",
     "test_xt_region_target",
     "test_laser_never_idles",
@@ -107,16 +108,12 @@ KNOWN_FAILING = {
     "test_xt_near_target": "a 3 m target that appears in mid-column is partly learned "
                            "before the freeze rules fire, and one channel-column misses it "
                            "(the model agrees)",
-    "test_close_echoes": "echoes two coarse bins apart are often one coarse echo after the "
-                         "radius-2 suppression, so the window centred on it leaves the far "
-                         "echo on its edge (15 of 30 channel-columns), and one pair one bin "
-                         "apart loses an echo (the model agrees)",
-    "test_flood_second_echo": "under 20 Mcps the echo 10 ns behind the first is missing in "
-                              "11 of 85 trials and the intensity ratio averages 1.13 against "
-                              "a truth of 1 with a spread of 0.42 (the model agrees)",
-    "test_four_groups": "column 1 ch 4 reports the 20 m zoom echo as echo 1 where the model "
-                        "ranks the 160 m one there (equal intensity 138), an open difference "
-                        "between the design and the model",
+    "test_close_echoes": "2 of the 33 channel-columns with echoes one coarse bin apart "
+                         "report only the near echo (the model agrees)",
+    "test_flood_second_echo": "under 20 Mcps about 17 shots are live at the bin of the weak echo "
+                              "10 ns behind the first, so the model itself misses it in about 16% "
+                              "of trials, and scoring only the trials that find both gives a mean "
+                              "ratio near 1.10 against a ratio of mean F of 0.994",
     "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
                            "found on 2 to 6 of 8 channels per column at 128 shots, not on "
                            "all (the model agrees)",
@@ -149,6 +146,10 @@ TESTS_8CH = [
     "test_counter_clear",
     "test_xt_glass_calibrate",
     "test_close_echoes",
+    "test_four_groups",
+    "test_flood_second_echo",
+    "test_flood_second_echo_strong",
+    "test_retro_saturation",
     "test_stop_mid_run",
     "test_xt_region_target",
 ]
