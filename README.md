@@ -120,13 +120,18 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 
 ## Measured results
 
-The figures below come from real runs of the make target named. The range,
-ambient, isolation and latency targets of the requirements need the zoom pass
-and are not measured yet.
+The figures below come from real runs of the make target named. The
+targets of the requirements are measured at 128 coarse and 128 zoom shots per
+column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 and 8 channels, host-attached variant at 8, model | 247 passed, 4 expected failures (known issues 4 to 7), 20 min 39 s on 8 cores | `make test` |
+| Test suite: unit, top-level at 32 and 8 channels, host-attached variant at 8, model | 456 passed, 6 expected failures and 2 expected failures that passed (known issues 3 to 8), 32 min 38 s on 6 workers of a shared 8-core machine, before the last five tests were added | `make test` |
+| Range bias and spread, 2 Mcps, 1 ns pulse, one signal photon per shot (target: bias within 2 cm, spread at most 3 cm) | 20 m: -0.2 mm, 11.0 mm (110 trials); 100 m: +1.6 mm, 10.7 mm (110); 180 m: +0.6 mm, 10.2 mm (100); no echo missed | `make test` (`test_target_range`) |
+| Corrected ambient and range at 20 Mcps, 100 m (target: ambient within 5% as a mean of 100 trials, bias within 5 cm) | ambient +2.15% over 128 trials (per-trial spread 9.33%), range bias +1.0 mm, spread 16 mm | `make test` (`test_target_flood`) |
+| Isolation: 24 channels that never offer more than G events, 8 others blinded against disabled | records of the 24 bit-identical (72 echo beats) | `make test` (`test_target_isolation`) |
+| Record latency and laser idle, all 32 channels with four echoes (target: last record within 9,600 cycles of the final zoom shot, laser never idles) | worst 3,698 cycles, no late trigger in 1,280 interleaved triggers, no idle cycle in steady state | `make test` (`test_target_latency`) |
+| Same targets on the model alone, 100 trials each | bias +0.13, +0.22, -0.52 cm and spread 1.18, 1.10, 1.10 cm at 20, 100, 180 m; at 20 Mcps bias -0.07 cm, ambient +1.67% | `make stats` |
 | Records against the bit-exact model | exact in every top-level test of both variants | `make test` (`dv/top`, `dv/host`) |
 | Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
 | Kept events per channel and shot, all 32 channels flooded (nominal 7) | 7.00 | `make test` (`test_flood_all`) |
@@ -137,82 +142,93 @@ and are not measured yet.
 | False echoes with no target, 2 Mcps and 20 Mcps, 128 shots | 0 in 320 and 0 in 192 channel-columns | `make test` (`test_false_echo_quiet`, `test_false_echo_bright`) |
 | False-echo rate per data bin, model only, k = 5 and k = 3 | k = 5: 0 crossings in 14.1 million data bins at 2 Mcps and 9.4 million at 20 Mcps (Gaussian tail 2.9e-7); k = 3: 1.3e-4 and 3.9e-4 (tail 1.35e-3), 20,000 columns each | `make stats` |
 | 100 m target at 20 Mcps on every channel | strongest echo of its channel in 128 of 128 channel-columns | `make test` (`test_strongest_100m`) |
-| Laser idle with 128 coarse and 128 zoom shots, 4 columns, dither on | 0 late triggers of 2,304 while both passes run (the two start-up periods excluded, known issue 3) | `make test` (`test_laser_never_idles`) |
-| Worst-case DSP time of one column, 32 channels with four echoes each | 13,447 cycles from the first reference read to the last record, of a 28,672-cycle column | `make test` (`test_dsp_worst_column`) |
+| Laser idle with 128 coarse and 128 zoom shots, 4 columns, dither on | 0 late triggers of 2,304 while both passes run (the two start-up periods excluded, known issue 1) | `make test` (`test_laser_never_idles`) |
 | Cover-glass return after calibration (0.25 photons per shot) | no echo in the first R bins over 800 channel-columns (104 columns, 8 channels) | `make test` (`test_xt_long_glass`) |
 | NLMS residual after convergence, RTL against the float64 model (cover-glass scene) | RMS difference 0.026 of the shot-noise floor (bound 0.10), RMS ratio 1.002 (bound 1.01), float64 residual 1.018 of the floor (bound 1.25) | `make test` (`test_xtalk`, `glass_scene`) |
 | Admission prefix and guarantee, 4 channels | proved, unbounded (k-induction) | `make formal` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
-| Mutants, 28 of the 30 drawn so far | 25 killed, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
+| Mutants, 30 rows | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2 | 694,297 cells, 74,040 flops, 63 two-port SRAM macros (16.41 mm2) plus 10.13 mm2 of standard cells, no latch | `make synth` |
-| Worst setup slack at 64 MHz before placement, slow and fast corner | +1.927 ns and +4.910 ns, no failing endpoint (worst path from the canceller's rate store into its adaptation step) | `make synth` |
-| Worst hold slack before the clock tree, slow and fast corner | -0.611 ns and -0.249 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
-| Synthesis at 8 channels (netlist before the MAC fanout fix) | 485,533 cells, 45,887 flops, 19 macros | `make -C syn synth NUM_CH=8` |
+| Synthesis at 32 channels with the zoom path, IHP SG13G2 | 901,545 cells, 90,506 flops, 65 SRAM macros (16.71 mm2) plus 12.87 mm2 of standard cells, no latch | `make synth` |
+| Worst setup slack at 64 MHz before placement, slow and fast corner | +2.169 ns and +4.369 ns, no failing endpoint (worst internal path from the canceller's regressor store into its adaptation step) | `make synth` |
+| Worst hold slack before the clock tree, slow and fast corner | -0.623 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
+| Synthesis at 8 channels (previous release, before the MAC fanout fix and the zoom path) | 485,533 cells, 45,887 flops, 19 macros | `make -C syn synth NUM_CH=8` |
 
 ## Known issues
 
-Each line is a feature not yet built, a missed or unmeasured target, a
-failing test or a weakness found by test, review or reasoning.
+Each line is a missed target, a failing test or a weakness found by test,
+review or reasoning.
 
-1. Not built yet: the zoom planner, the zoom-window mapping and zoom entry
-   records of the event path, the zoom jobs of the pile-up unit and the
-   matched filter, and the range estimator. Zoom shots fire in the interleave
-   but offer no event, and records carry the coarse range, flagged
-   coarse-only.
-2. The range bias and spread at 20, 100 and 180 m, the ambient and range at
-   20 Mcps, the isolation of 24 channels and the 150 us record latency are
-   not measured, because they need the zoom pass.
-3. In the two start-up periods of every run, and in the zoom-only periods of
+1. In the two start-up periods of every run, and in the zoom-only periods of
    a stop, every shot fires one column, so the per-column rate limit idles
    the laser for about 27,600 cycles per run. Passes of unequal coarse and
    zoom counts hold about `|Nc - Nz|` shots per period. With 1 or 2 columns
-   the limit holds every shot to 224 cycles.
-4. `test_pre_gate_ambient` fails its 5% check at +6.0%. Its 16 samples give
+   the limit holds every shot to 224 cycles. The DSP work of the first
+   period fits into the second only because the limit stretches it.
+2. The DSP work of a period at 32 channels (about 16,400 bank reads plus
+   pipeline) is sized for 128 coarse and 128 zoom shots. At 64 and 64 shots
+   a period lasts 14,336 cycles, so each boundary is held about 1,800 cycles
+   (seen in `test_host_stall_drop`, which excludes those triggers).
+3. `test_pre_gate_ambient` fails its 5% check at +6.0%. Its 16 samples give
    a standard error near 2.2%, so the check cannot decide. It stays in the
    suite as an expected failure, and `test_pre_gate_ambient_wide` (96
    samples) measures +0.18%.
-5. `test_xt_wide_object` (expected failure): a 0.2 photons-per-shot object
+4. `test_xt_wide_object` (expected failure): a 0.2 photons-per-shot object
    at 2.4 m behind a 0.25 glass return is found on 2 to 6 of 8 channels per
-   column and on 3 in the last of 40 columns, so the required "still
-   detected in the last column" is not met. The model agrees, so the cause is
-   the detection rule's sensitivity in the crosstalk region, not learning.
-6. `test_xt_near_target` (expected failure): a 3 m target that appears in
+   column, so the required "still detected in the last column" is not met.
+   The model agrees, so the cause is the detection rule's sensitivity in the
+   crosstalk region, not learning.
+5. `test_xt_near_target` (expected failure): a 3 m target that appears in
    mid-column is partly learned before the freeze rules fire, and one
    channel-column misses it (the model agrees).
-7. `test_xt_ranges` (expected failure): at 20 Mcps a 170 m target of one
-   photon per shot lies where few shots are still live, and 3 of its 16
-   channel-columns miss it (the model agrees).
-8. After calibration, a step change of the crosstalk above the detection
+6. `test_xt_ranges` (expected failure): at 20 Mcps a 170 m target of one
+   photon per shot lies where few shots are still live, and 6 of its 16
+   channel-columns miss it with the zoom pass (3 before it, the model
+   agrees).
+7. `test_close_echoes` (expected failure at 32 channels, passes at 8): two
+   1.5-photon echoes one coarse bin apart are both reported in 31 of 33
+   channel-columns, and 2 report only the near echo (the model agrees).
+   Two placements were tried: windows centred on the coarse bins, which also
+   lost the far echo of pairs two bins apart in about half the cases, and
+   the present centring on the interpolated coarse positions, which fixed
+   those (94 of 96 on the model) but not the two one-bin cases.
+8. `test_flood_second_echo` (expected failure): under 20 Mcps about 17 shots
+   are live at the bin of a one-photon echo 10 ns behind another, so it is
+   missed in 11 of 96 trials and the intensity ratio over the trials that
+   find both is 1.134 against 1. The model predicts the same (16% missing,
+   1.10 from scoring only trials that find both, 0.994 for the ratio of
+   mean filter outputs). `test_flood_second_echo_strong` (1.75 photons)
+   passes with the ratio of mean intensities 8.7% under the truth against a
+   10% limit, and the model gives it a miss rate near 0.26% per trial.
+9. After calibration, a step change of the crosstalk above the detection
    threshold freezes the channel, with the double-talk flag set in every
    column, until the host calibrates again.
-9. With the full export mask at 32 channels the DMA keeps up only while the
-   read latency plus twice the write-response latency stays within 9 cycles.
-   Otherwise the same channels are dropped in every column (counted).
-10. Layout (`make pnr`) has not been run. The 8-channel netlist has 485,533 cells,
-    of which the 32-lane MAC array and matched filter take about 207,000,
-    far above the 40,000 cells at which the layout must go unit by unit or at
-    reduced size. The layout configuration may reduce the lane count to 8,
-    which has not been synthesized. Timing so far is before placement,
-    without wires, and hold is met only after the layout's repair.
-11. Line and branch coverage is not measured, and the 8-channel
-    configuration runs 8 of the top-level tests.
-12. Admission serves every guaranteed event within 64 cycles by argument and
+10. With the full export mask at 32 channels the DMA keeps up only while the
+    read latency plus twice the write-response latency stays within 9 cycles.
+    Otherwise the same channels are dropped in every column (counted).
+11. Layout (`make pnr`) has not been run. The 32-channel netlist has 901,545
+    cells and the last 8-channel netlist 485,533, far above the 40,000 cells
+    at which the layout must go unit by unit or at reduced size. Timing so
+    far is before placement, without wires, and hold is met only after the
+    layout's repair. The 32-channel synthesis was run before the last two
+    small changes (window placement on interpolated positions and the
+    lost-column count), and the 8-channel synthesis has not been repeated
+    for this release.
+12. Line and branch coverage is not measured, and the 8-channel
+    configuration runs 15 of the top-level tests.
+13. Admission serves every guaranteed event within 64 cycles by argument and
     simulation assertion, not by proof. The DMA ring's held-address rule was
     checked by a bounded proof outside the repository, and `make formal` has
     no DMA proof.
-13. `test_commit_on_boundary` checks every column's shot count against the
+14. `test_commit_on_boundary` checks every column's shot count against the
     model, but in its present stimulus every column ends up with 128 shots,
     so a shot-count change at a boundary commit is not exercised by it.
-14. The top-level checker still infers which events of a shot were kept by
+15. The top-level checker still infers which events of a shot were kept by
     splitting each channel's update stream, backed by the prefix assertion
     in the admission lane.
-15. The canceller's weight store is in flops (about 1.26 mm2 at 32
+16. The canceller's weight store is in flops (about 1.26 mm2 at 32
     channels), because the batch reads two channel words per cycle, and the
-    two templates are held in every context copy.
-16. Two of the 30 mutant rows belong to the range estimator, which is not
-    built.
-17. The first synthesis of this release failed setup at 64 MHz by -48.392 ns,
-    because one valid flop of the MAC array drove about 3,500 accumulator
-    enables. One valid and one first flop per lane fixed it at 32 channels
-    (+1.927 ns). The 8-channel synthesis has not been repeated since.
+    two templates and the walk table are held in every context copy.
+17. The plans of the zoom planner are checked at the top level only through
+    the zoom-shot offers and entry records they cause, because the testbench
+    has no tap on them (the peak unit's tests check them directly).
