@@ -126,7 +126,7 @@ column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 and 8 channels, host-attached variant at 8, model | 456 passed, 6 expected failures and 2 expected failures that passed (known issues 3 to 8), 32 min 38 s on 6 workers of a shared 8-core machine, before the last five tests were added | `make test` |
+| Test suite: unit, top-level at 32 and 8 channels, host-attached variant at 8, model | 462 passed, 7 expected failures and 1 expected failure that passed (`test_close_echoes` at 8 channels), known issues 3 to 8, 29 min 44 s on 8 cores | `make test` |
 | Range bias and spread, 2 Mcps, 1 ns pulse, one signal photon per shot (target: bias within 2 cm, spread at most 3 cm) | 20 m: -0.2 mm, 11.0 mm (110 trials); 100 m: +1.6 mm, 10.7 mm (110); 180 m: +0.6 mm, 10.2 mm (100); no echo missed | `make test` (`test_target_range`) |
 | Corrected ambient and range at 20 Mcps, 100 m (target: ambient within 5% as a mean of 100 trials, bias within 5 cm) | ambient +2.15% over 128 trials (per-trial spread 9.33%), range bias +1.0 mm, spread 16 mm | `make test` (`test_target_flood`) |
 | Isolation: 24 channels that never offer more than G events, 8 others blinded against disabled | records of the 24 bit-identical (72 echo beats) | `make test` (`test_target_isolation`) |
