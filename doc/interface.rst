@@ -182,6 +182,8 @@ shadow set is committed, and reads return the value as written.
 ``hist_start`` is clamped to at least the dead time, because the lane does
 not carry the last event of one shot into the next, and an event just before
 the trigger leaves the detector dead for up to the dead time after it.
+A shot count below ``PASS_MIN`` is not clamped. The commit that would apply
+it is refused instead (section 7).
 
 6.1 Live registers
 ------------------
@@ -229,6 +231,8 @@ Offset   Name             Type  Reset       Description
                                             an XT_WSEL write until the fetch is done,
                                             and 1 from then on
 0x05C    REC_ERRS         RO    0           record-stream protocol errors, saturating
+0x060    PASS_MIN         RO    7.1         bits 11:0 the least shot count of a pass
+                                            that a commit accepts, fixed by the build
 =======  ===============  ====  ==========  ============================================
 
 The sequencer states in ``STATUS`` are 0 init clear, 1 idle, 2 running,
@@ -246,8 +250,10 @@ context in use after reset.
 =======  ===========  ==============  =============  ==========================
 Offset   Name         Field           Reset          Range and clamp
 =======  ===========  ==============  =============  ==========================
-0x100    SHOTS        11:0 coarse     128            1 to 4095, 0 clamps to 1
-                      27:16 zoom      128            1 to 4095, 0 clamps to 1
+0x100    SHOTS        11:0 coarse     128            ``PASS_MIN`` to 4095, 0
+                                                     clamps to 1
+                      27:16 zoom      128            ``PASS_MIN`` to 4095, 0
+                                                     clamps to 1
 0x104    COLUMNS      6:0 columns     1              1 to 64
 0x108    ADMIT        2:0 G           4              0 to 4
                       11:8 quantum    1              1 to 15
@@ -309,7 +315,12 @@ Bit   Name         Set when
 5     COMMIT       a commit is applied
 6     REC_ERR      a record-stream protocol error is counted in ``REC_ERRS``
 7     CAL_DONE     the last calibration column is processed
+8     COMMIT_ERR   a commit is refused for a shot count below
+                   ``PASS_MIN``
 ====  ===========  ===================================================
+
+``IRQ_EN`` and the W1C clear of ``IRQ_RAW`` apply to bits 8:0. Bit 8 sits in
+byte 1, so its clear and its enable act only with byte strobe 1 set.
 
 7 Commits and contexts
 ======================
@@ -321,6 +332,54 @@ not current and no live column uses it. A column lives from its bind until
 its zoom period has left the DSP path (datapath section 8.1). Up to four contexts are alive.
 When none is free the commit stays pending until a later boundary. While the
 sequencer is idle a pending commit is applied at once.
+
+A commit is taken when it would be applied, at a boundary strobe with a free
+slot or at once while idle. If the shadow ``SHOTS.coarse`` or
+``SHOTS.zoom``, after the clamp of 0 to 1, is then below ``PASS_MIN``, the
+commit is refused. No context slot is written and the current context stays
+current. ``CTRL.COMMIT`` reads 0 again from the next cycle, exactly as after
+an applied commit, the ``COMMIT`` interrupt is not raised and
+``COMMIT_ERR`` is raised instead. Software corrects ``SHOTS`` and writes
+``CTRL.COMMIT`` again. A commit that stays pending for want of a free slot is
+not checked until it is taken.
+
+7.1 Minimum pass length
+-----------------------
+
+The DSP work of a period runs while the next period fires, and the boundary
+after that next period waits until the work is done and its bank cleared
+(datapath specification, section 5.3). The laser never waits for the DSP
+path when every pass of every period lasts at least the worst-case work
+``W`` of one period. ``W`` counts the cycles from ``i_col_done`` of a period
+with both columns and four echoes on every channel until the boundary that
+reuses its bank may be strobed. It is derived in the description of the DSP
+scheduler, section 7, as
+
+``W(NUM_CH) = 512 NUM_CH + 32 max(NUM_CH, 26) + 1365``
+
+cycles, which includes a margin of 1,024 cycles. Both passes of a period
+together fire ``Nc + Nz`` shots at 112 cycles at the least, and a period with
+one pass only (the first periods of a run and the zoom-only periods of a
+stop) fires at the column rate limit of 224 cycles per shot. The coarse pass
+of a period and its zoom pass come from the contexts of two different
+columns, so the rule applies to each pass on its own:
+
+``PASS_MIN = ceil(W(NUM_CH) / 224)``,
+
+and every committed context must have ``SHOTS.coarse`` and ``SHOTS.zoom`` at
+or above ``PASS_MIN``. A period then lasts at least ``224 PASS_MIN`` cycles,
+which covers ``W``. The values of both builds are listed below. The reset
+context (128 and 128 shots) meets the rule in both.
+
+==========  ==========  ============  ==================================
+Channels    ``W``       ``PASS_MIN``  Shortest period at ``PASS_MIN``
+==========  ==========  ============  ==================================
+32          18,773      84            18,816 cycles
+8           6,293       29            6,496 cycles
+==========  ==========  ============  ==================================
+
+``PASS_MIN`` is fixed by the build and reads from the register of the same
+name.
 
 8 Requests that meet
 ====================
@@ -340,6 +399,14 @@ resource is listed below.
      - Pending from the next cycle, so it applies at the next boundary.
    * - ``CTRL.COMMIT`` written before the strobe
      - Applied at the strobe. The column that starts two cycles later uses it.
+   * - Commit taken at the strobe, or while idle, with ``SHOTS.coarse`` or ``SHOTS.zoom`` below ``PASS_MIN``
+     - Refused. No slot is written, the current context stays, ``CTRL.COMMIT`` reads 0 from the next cycle and ``COMMIT_ERR`` is raised in place of ``COMMIT``. The column that starts two cycles later uses the current context.
+   * - ``CTRL.COMMIT`` written in the strobe cycle of a refused commit
+     - The refused commit ends, the new one is pending from the next cycle and is checked at the next boundary.
+   * - ``SHOTS`` written in the strobe cycle of a pending commit
+     - The check, like the copy, uses the value before the write.
+   * - Commit pending with no free slot and a shot count below ``PASS_MIN``
+     - Stays pending without an interrupt until a slot is free, then refused.
    * - TDC event in the trigger cycle
      - Belongs to the ending shot.
    * - Update to a histogram word in flight
