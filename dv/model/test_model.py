@@ -92,6 +92,27 @@ def test_register_clamps():
     assert (ctx.pre_len, ctx.guard, ctx.columns) == (16, 48, 1)
 
 
+@pytest.mark.parametrize("num_ch, work, least", [(32, 18773, 84), (8, 6293, 29)])
+def test_pass_min(num_ch, work, least):
+    assert config.dsp_work(num_ch) == work and config.pass_min(num_ch) == least
+    assert 224 * least >= work > 224 * (least - 1)
+    assert bk.Context.reset(num_ch=num_ch).legal
+
+    def shots(coarse, zoom):
+        return {config.REG_SHOTS: (zoom << 16) | coarse}
+
+    # each pass on its own, after the clamp of 0 to 1
+    assert config.commit_accepted(shots(least, least), num_ch)
+    assert config.commit_accepted(shots(4095, least), num_ch)
+    assert not config.commit_accepted(shots(least - 1, least), num_ch)
+    assert not config.commit_accepted(shots(least, least - 1), num_ch)
+    assert not config.commit_accepted(shots(0, 4095), num_ch)
+    assert not config.commit_accepted(shots(4095, 0), num_ch)
+
+    # a legal set at 8 channels can be refused at 32
+    assert config.commit_accepted(shots(29, 29), 8) and not config.commit_accepted(shots(29, 29), 32)
+
+
 # =============================================================================
 # Ingress
 # =============================================================================

@@ -48,6 +48,7 @@ REG_XT_CAL      = 0x050
 REG_XT_WSEL     = 0x054
 REG_XT_WDATA    = 0x058
 REG_REC_ERRS    = 0x05C
+REG_PASS_MIN    = 0x060
 
 REG_SHOTS       = 0x100
 REG_COLUMNS     = 0x104
@@ -75,14 +76,15 @@ CTRL_ABORT  = 2
 CTRL_COMMIT = 3
 CTRL_CAL    = 4
 
-IRQ_COL_READY = 0
-IRQ_COL_DROP  = 1
-IRQ_OVERRUN   = 2
-IRQ_STOPPED   = 3
-IRQ_PORT_ERR  = 4
-IRQ_COMMIT    = 5
-IRQ_REC_ERR   = 6
-IRQ_CAL_DONE  = 7
+IRQ_COL_READY  = 0
+IRQ_COL_DROP   = 1
+IRQ_OVERRUN    = 2
+IRQ_STOPPED    = 3
+IRQ_PORT_ERR   = 4
+IRQ_COMMIT     = 5
+IRQ_REC_ERR    = 6
+IRQ_CAL_DONE   = 7
+IRQ_COMMIT_ERR = 8
 
 # template and canceller geometry
 TAPS         = 16
@@ -150,6 +152,28 @@ SHADOW_RESET.update({reg_tmpl(REG_TMPL_ZOOM, n): word
 SHADOW_RESET.update({reg_walk(n): 0 for n in range(WALK_ENTRIES // 2)})
 SHADOW_RESET.update({reg_skew(ch): 0 for ch in range(NUM_CH)})
 SHADOW_RESET.update({reg_gate(ch): (RANGE_BINS - 1) << 16 for ch in range(NUM_CH)})
+
+
+# =============================================================================
+# Minimum pass length
+# =============================================================================
+
+RATE_SHOT_CYCLES = 224
+
+
+def dsp_work(num_ch=NUM_CH):
+    """Worst-case DSP cycles W of one period, margin included."""
+    return 512 * num_ch + 32 * max(num_ch, 26) + 1365
+
+
+def pass_min(num_ch=NUM_CH):
+    """Least shot count of a pass that a commit accepts, ceil(W / 224)."""
+    return -(-dsp_work(num_ch) // RATE_SHOT_CYCLES)
+
+
+def commit_accepted(regs, num_ch=NUM_CH):
+    """True when a commit of the shadow values regs is applied, False when refused."""
+    return Context.from_registers(regs, num_ch).legal
 
 
 def _field(value, low, width):
@@ -285,6 +309,12 @@ class Context:
         )
 
     # -------------------------------------------------------------------------
+    @property
+    def legal(self):
+        """Both passes at or above PASS_MIN, so a commit of this context is taken."""
+        least = pass_min(self.num_ch)
+        return self.shots_coarse >= least and self.shots_zoom >= least
+
     @property
     def eng_ch(self):
         """Channels per histogram engine."""
