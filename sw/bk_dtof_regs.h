@@ -42,6 +42,7 @@
 #define BK_REG_XT_WSEL               0x054u
 #define BK_REG_XT_WDATA              0x058u
 #define BK_REG_REC_ERRS              0x05Cu
+#define BK_REG_PASS_MIN              0x060u
 
 #define BK_ID_VALUE                  0x424B0100u
 
@@ -81,7 +82,8 @@
 #define BK_IRQ_COMMIT                (1u << 5)
 #define BK_IRQ_REC_ERR               (1u << 6)
 #define BK_IRQ_CAL_DONE              (1u << 7)
-#define BK_IRQ_ALL                   0xFFu
+#define BK_IRQ_COMMIT_ERR            (1u << 8)
+#define BK_IRQ_ALL                   0x1FFu
 
 /* DITHER */
 #define BK_DITHER_EN                 (1u << 0)
@@ -109,6 +111,10 @@
 #define BK_XT_WDATA_WEIGHT_MASK      0xFFFFu
 #define BK_XT_WDATA_DONE             (1u << 31)
 #define BK_XT_WDATA_WEIGHT(word)     ((int16_t)(uint16_t)((word) & BK_XT_WDATA_WEIGHT_MASK))
+
+/* PASS_MIN, least shots of either pass that a commit accepts */
+#define BK_PASS_MIN_SHIFT            0u
+#define BK_PASS_MIN_MASK             0xFFFu
 
 /* live reset values */
 #define BK_RST_CTRL                  0x00000000u

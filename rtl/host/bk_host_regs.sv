@@ -89,7 +89,7 @@ module bk_host_regs
   localparam logic [31:0] MASK_SKEW = 32'hFFFF_03FF;
   localparam logic [31:0] MASK_GATE = 32'h03FF_03FF;
   localparam logic [31:0] MASK_DITHER = 32'hFFFF_0001;
-  localparam logic [31:0] MASK_IRQ = 32'h0000_00FF;
+  localparam logic [31:0] MASK_IRQ = 32'h0000_01FF;
   localparam logic [31:0] MASK_CNT_SEL = 32'h0000_003F;
   localparam logic [31:0] MASK_XT_CTRL = 32'hFF0F_013F;
   localparam logic [31:0] MASK_XT_ALIGN = 32'h0000_003F;
@@ -141,6 +141,8 @@ module bk_host_regs
   localparam logic [6:0] TMPL_COARSE_PAGE = REG_TMPL_COARSE[11:5];
   localparam logic [6:0] TMPL_ZOOM_PAGE = REG_TMPL_ZOOM[11:5];
   localparam logic [6:0] WALK_PAGE = REG_WALK[11:5];
+  localparam int PASS_MIN_SHOTS = pass_min(NUM_CH);
+  localparam logic [SHOTS_W-1:0] PASS_MIN = PASS_MIN_SHOTS[SHOTS_W-1:0];
 
   // ==========================================================================
   // Helpers
@@ -320,10 +322,14 @@ module bk_host_regs
   logic      [   NUM_CTX-1:0]             slot_free;
   logic      [   NUM_CTX-1:0]             ctx_in_use;
   logic      [     CTX_W-1:0]             free_index;
+  logic                                   commit_take;
+  logic                                   commit_short;
   logic                                   commit_go;
+  logic                                   commit_refused;
   logic                                   commit_set;
   logic      [     IRQ_W-1:0]             irq_event;
   logic      [     IRQ_W-1:0]             irq_clear;
+  logic      [     IRQ_W-1:0]             irq_written;
   logic      [     CNT32_W:0]             drops_sum;
 
   // weight read-back
@@ -350,8 +356,8 @@ module bk_host_regs
       REG_LASER_IDLE, REG_OVERRUNS, REG_COL_DROPS, REG_COL_DONE, REG_CNT_SEL,
       REG_CNT_OFFERED, REG_CNT_ACCEPT, REG_CNT_TRUNC, REG_CNT_NOTKEPT, REG_CNT_ORDER,
       REG_CNT_PORT, REG_CNT_CLEAR, REG_XT_CAL, REG_XT_WSEL, REG_XT_WDATA, REG_REC_ERRS,
-      REG_SHOTS, REG_COLUMNS, REG_ADMIT, REG_TIMING, REG_REF, REG_AMBIENT, REG_PEAK,
-      REG_CHAN_EN, REG_XT_CTRL, REG_XT_STEP, REG_XT_ALIGN:
+      REG_PASS_MIN, REG_SHOTS, REG_COLUMNS, REG_ADMIT, REG_TIMING, REG_REF, REG_AMBIENT,
+      REG_PEAK, REG_CHAN_EN, REG_XT_CTRL, REG_XT_STEP, REG_XT_ALIGN:
       mapped = 1'b1;
       default:
       mapped = (is_chan && (chan_index < CHAN_LIMIT)) || is_tmpl_coarse || is_tmpl_zoom || is_walk;
@@ -411,6 +417,7 @@ module bk_host_regs
       REG_XT_WSEL:     o_reg_rdata = wsel_r;
       REG_XT_WDATA:    o_reg_rdata = {i_wdata_valid, 15'd0, i_wdata};
       REG_REC_ERRS:    o_reg_rdata = rec_errs_r;
+      REG_PASS_MIN:    o_reg_rdata[SHOTS_W-1:0] = PASS_MIN;
       REG_SHOTS:       o_reg_rdata = shots_r;
       REG_COLUMNS:     o_reg_rdata = columns_r;
       REG_ADMIT:       o_reg_rdata = admit_r;
@@ -504,8 +511,9 @@ module bk_host_regs
   // Live registers
   // ==========================================================================
 
-  assign irq_clear = (wr_ok && i_reg_addr == REG_IRQ_RAW && i_reg_strb[0]) ?
-                     i_reg_wdata[IRQ_W-1:0] : '0;
+  // each byte of IRQ_RAW clears only under its own strobe
+  assign irq_written = IRQ_W'(merge_strobes('0, i_reg_wdata, i_reg_strb, MASK_IRQ));
+  assign irq_clear = (wr_ok && i_reg_addr == REG_IRQ_RAW) ? irq_written : '0;
 
   assign commit_set = ctrl_wr && i_reg_wdata[CTRL_COMMIT];
 
@@ -514,15 +522,16 @@ module bk_host_regs
                      + (i_lost_valid ? (CNT32_W + 1)'(i_lost_count) : '0);
 
   always_comb begin
-    irq_event                = '0;
-    irq_event[IRQ_COL_READY] = i_col_ready;
-    irq_event[IRQ_COL_DROP]  = i_col_drop || i_lost_valid;
-    irq_event[IRQ_OVERRUN]   = i_overrun;
-    irq_event[IRQ_STOPPED]   = i_stopped;
-    irq_event[IRQ_PORT_ERR]  = i_port_err;
-    irq_event[IRQ_COMMIT]    = commit_go;
-    irq_event[IRQ_REC_ERR]   = i_rec_err;
-    irq_event[IRQ_CAL_DONE]  = i_cal_done;
+    irq_event                 = '0;
+    irq_event[IRQ_COL_READY]  = i_col_ready;
+    irq_event[IRQ_COL_DROP]   = i_col_drop || i_lost_valid;
+    irq_event[IRQ_OVERRUN]    = i_overrun;
+    irq_event[IRQ_STOPPED]    = i_stopped;
+    irq_event[IRQ_PORT_ERR]   = i_port_err;
+    irq_event[IRQ_COMMIT]     = commit_go;
+    irq_event[IRQ_REC_ERR]    = i_rec_err;
+    irq_event[IRQ_CAL_DONE]   = i_cal_done;
+    irq_event[IRQ_COMMIT_ERR] = commit_refused;
   end
 
   always_ff @(posedge i_clk) begin
@@ -646,7 +655,13 @@ module bk_host_regs
 
   // A commit written in the strobe cycle is pending only from the next cycle,
   // and the copy reads the shadow words before any write of this cycle.
-  assign commit_go = commit_pend_r && (|slot_free) && (i_col_boundary || i_seq_state == SEQ_IDLE);
+  assign commit_take = commit_pend_r && (|slot_free) && (i_col_boundary || i_seq_state == SEQ_IDLE);
+
+  // A pass shorter than the DSP work of a period would hold the laser at every
+  // boundary, so such a commit is refused rather than clamped.
+  assign commit_short = (shadow_ctx.shots_coarse < PASS_MIN) || (shadow_ctx.shots_zoom < PASS_MIN);
+  assign commit_go = commit_take && !commit_short;
+  assign commit_refused = commit_take && commit_short;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -675,7 +690,7 @@ module bk_host_regs
     end else begin
       if (commit_set) begin
         commit_pend_r <= 1'b1;
-      end else if (commit_go) begin
+      end else if (commit_take) begin
         commit_pend_r <= 1'b0;
       end
 
@@ -714,9 +729,30 @@ module bk_host_regs
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  initial begin
+    assert (RST_SHOTS[11:0] >= PASS_MIN && RST_SHOTS[27:16] >= PASS_MIN)
+    else $fatal(1, "reset shot counts below the minimum pass of %0d", PASS_MIN_SHOTS);
+  end
+
   a_commit_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     commit_go |-> !i_ctx_busy[free_index] && free_index != ctx_cur_r);
+
+  // a refused commit writes no slot and keeps the current context
+  a_refused_no_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit_refused |=> $stable(ctx_r) && $stable(chan_ctx_r) && $stable(ctx_cur_r));
+
+  a_refused_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    commit_refused && !commit_set |=> !commit_pend_r);
+
+  // every context keeps both passes at or above the minimum
+  for (genvar s = 0; s < NUM_CTX; s++) begin : g_ctx_pass
+    a_pass_min :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctx_r[s].shots_coarse >= PASS_MIN && ctx_r[s].shots_zoom >= PASS_MIN);
+  end
 
   // a slot in use by a column never changes
   for (genvar s = 0; s < NUM_CTX; s++) begin : g_ctx_stable

@@ -493,6 +493,7 @@ package bk_pkg;
   localparam logic [11:0] REG_XT_WSEL     = 12'h054;
   localparam logic [11:0] REG_XT_WDATA    = 12'h058;
   localparam logic [11:0] REG_REC_ERRS    = 12'h05C;
+  localparam logic [11:0] REG_PASS_MIN    = 12'h060;
 
   localparam logic [11:0] REG_SHOTS       = 12'h100;
   localparam logic [11:0] REG_COLUMNS     = 12'h104;
@@ -522,7 +523,7 @@ package bk_pkg;
   localparam int CTRL_CAL    = 4;
 
   // interrupt bits
-  localparam int IRQ_W          = 8;
+  localparam int IRQ_W          = 9;
   localparam int IRQ_COL_READY  = 0;
   localparam int IRQ_COL_DROP   = 1;
   localparam int IRQ_OVERRUN    = 2;
@@ -531,6 +532,7 @@ package bk_pkg;
   localparam int IRQ_COMMIT     = 5;
   localparam int IRQ_REC_ERR    = 6;
   localparam int IRQ_CAL_DONE   = 7;
+  localparam int IRQ_COMMIT_ERR = 8;
 
   // ==========================================================================
   // Per-column shot-rate limit defaults (synthesis parameters)
@@ -539,6 +541,29 @@ package bk_pkg;
   localparam int RATE_MIN_INTERVAL = 224;
   localparam int RATE_BUCKET_DEPTH = 64;
   localparam int RATE_REFILL_CYC   = 256;
+
+  // ==========================================================================
+  // Minimum pass length
+  // ==========================================================================
+
+  // Worst DSP work of a period with both columns and 32 MAC lanes, from
+  // i_col_done to the strobe of the boundary that reuses its bank.
+  localparam int WORK_JOB_CYC    = 512;   // zoom and coarse reads per channel
+  localparam int WORK_BATCH_CYC  = 32;    // batch pairs per channel spacing, R = 32
+  localparam int WORK_BATCH_LOOP = 26;    // batch loop, least channel spacing
+  localparam int WORK_FIXED_CYC  = 341;   // release, reference job, loop, tail, strobe
+  localparam int WORK_MARGIN_CYC = 1024;
+
+  function automatic int dsp_work_cyc(input int num_ch);
+    int spacing;
+    spacing = (num_ch > WORK_BATCH_LOOP) ? num_ch : WORK_BATCH_LOOP;
+    return WORK_JOB_CYC * num_ch + WORK_BATCH_CYC * spacing + WORK_FIXED_CYC + WORK_MARGIN_CYC;
+  endfunction
+
+  // Elaboration constant only, so the divide never reaches a signal.
+  function automatic int pass_min(input int num_ch);
+    return (dsp_work_cyc(num_ch) + RATE_MIN_INTERVAL - 1) / RATE_MIN_INTERVAL;
+  endfunction
 
   // verilog_format: on
 
