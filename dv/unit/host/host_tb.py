@@ -24,14 +24,15 @@ REG_DITHER, REG_LASER_IDLE = 0x018, 0x020
 REG_OVERRUNS, REG_COL_DROPS, REG_COL_DONE = 0x024, 0x028, 0x02C
 REG_CNT_SEL, REG_CNT_CLEAR = 0x030, 0x04C
 REG_XT_CAL, REG_XT_WSEL, REG_XT_WDATA, REG_REC_ERRS = 0x050, 0x054, 0x058, 0x05C
+REG_PASS_MIN, REG_SHOTS, REG_COLUMNS = 0x060, 0x100, 0x104
 CNT_REGS = {0x034: "i_cnt_offered", 0x038: "i_cnt_accepted", 0x03C: "i_cnt_trunc",
             0x040: "i_cnt_notkept", 0x044: "i_cnt_order", 0x048: "i_cnt_port"}
 
 CTRL_ENABLE, CTRL_STOP, CTRL_ABORT, CTRL_COMMIT, CTRL_CAL = 1, 2, 4, 8, 16
 IRQ_COL_READY, IRQ_COL_DROP, IRQ_OVERRUN = 1, 2, 4
 IRQ_STOPPED, IRQ_PORT_ERR, IRQ_COMMIT = 8, 16, 32
-IRQ_REC_ERR, IRQ_CAL_DONE = 64, 128
-IRQ_ALL = 0xFF
+IRQ_REC_ERR, IRQ_CAL_DONE, IRQ_COMMIT_ERR = 64, 128, 256
+IRQ_ALL = 0x1FF
 STATUS_CALIBRATED, STATUS_CAL_RUNNING = 1 << 17, 1 << 18
 
 SEQ_INIT, SEQ_IDLE, SEQ_RUN = 0, 1, 2
@@ -72,8 +73,18 @@ CHAN_SKEW = [("skew", 0, 10, 0), ("offset", 16, 16, 0)]
 CHAN_GATE = [("gate_start", 0, 10, 0), ("gate_end", 16, 10, 703)]
 
 # live read-write registers: offset -> (mask, reset)
-LIVE_RW = {REG_IRQ_EN: (0xFF, 0), REG_DITHER: (0xFFFF0001, 0x10000), REG_CNT_SEL: (0x3F, 0),
+LIVE_RW = {REG_IRQ_EN: (0x1FF, 0), REG_DITHER: (0xFFFF0001, 0x10000), REG_CNT_SEL: (0x3F, 0),
            REG_XT_CAL: (0xFF, 16), REG_XT_WSEL: (0x0F1F, 0)}
+
+
+def pass_min(num_ch):
+    """Least shot count of a pass, from the worst DSP work of a period."""
+    work = 512 * num_ch + 32 * max(num_ch, 26) + 1365
+    return -(-work // 224)
+
+
+def shots_word(coarse, zoom):
+    return zoom << 16 | coarse
 
 
 def field_mask(fields):
@@ -523,6 +534,7 @@ async def reset_values(dut):
         assert await tb.read(off) == 0, f"register 0x{off:03x}"
     assert await tb.read(REG_DITHER) == 0x10000
     assert await tb.read(REG_XT_CAL) == 16
+    assert await tb.read(REG_PASS_MIN) == pass_min(tb.num_ch)
     assert int(dut.o_cal_cols.value) == 16
     for off, fields in SHADOW.items():
         assert await tb.read(off) == field_reset(fields), f"register 0x{off:03x}"
@@ -569,7 +581,7 @@ async def register_strobes(dut):
 
     # read-only registers ignore writes without an error
     for off in (REG_ID, REG_STATUS, REG_IRQ_STATUS, REG_LASER_IDLE, REG_COL_DONE, 0x034,
-                REG_XT_WDATA, REG_REC_ERRS):
+                REG_XT_WDATA, REG_REC_ERRS, REG_PASS_MIN):
         before = await tb.read(off)
         await tb.write(off, 0xFFFFFFFF)
         assert await tb.read(off) == before
@@ -579,7 +591,7 @@ async def register_strobes(dut):
 async def unmapped_addresses(dut):
     """Addresses outside the map raise PSLVERR and writes to them do nothing."""
     tb = await start(dut)
-    unmapped = [0x01C, 0x060, 0x0FC, 0x12C, 0x13C, 0x142, 0x182, 0x1A0, 0x1FC,
+    unmapped = [0x01C, 0x064, 0x0FC, 0x12C, 0x13C, 0x142, 0x182, 0x1A0, 0x1FC,
                 0x200 + 8 * tb.num_ch, 0x204 + 8 * tb.num_ch, 0x3FC, 0x400, 0xFFC, 0x002,
                 0x101, 0x203]
     before = {off: await tb.read(off) for off in list(SHADOW) + list(LIVE_RW)}
@@ -654,8 +666,8 @@ async def counters_and_commands(dut):
 # =============================================================================
 
 async def write_odd_shadow(tb):
-    """Shadow values that need every clamp of the register table."""
-    await tb.write(0x100, 0x00000000)
+    """Shadow values that need every clamp of the register table but the shot clamp."""
+    await tb.write(REG_SHOTS, shots_word(pass_min(tb.num_ch), 4095))
     await tb.write(0x104, 100)
     await tb.write(0x108, 0x0007)
     await tb.write(0x10C, 0x03FF0123)
@@ -700,17 +712,19 @@ async def commit_at_boundary(dut):
     assert await tb.read(REG_CTRL) == 0
     assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT
     assert await tb.read(0x104) == 100
-    assert await tb.read(0x100) == 0
+    assert await tb.read(REG_SHOTS) == shots_word(pass_min(tb.num_ch), 4095)
 
     # shadow write in the strobe cycle goes to the next commit
+    low = pass_min(tb.num_ch)
     await tb.write(REG_CTRL, CTRL_COMMIT)
     expected = tb.model.context()
-    await tb.manual(0x100, True, 0x00400020, hook=lambda: tb.pulse("i_col_boundary"))
+    await tb.manual(REG_SHOTS, True, shots_word(low + 1, low + 2),
+                    hook=lambda: tb.pulse("i_col_boundary"))
     await ReadOnly()
     second = tb.cur()
     assert second not in (first,)
     assert tb.ctx(second) == expected
-    assert tb.ctx(second)["shots_coarse"] == 1
+    assert tb.ctx(second)["shots_coarse"] == low
     await RisingEdge(dut.i_clk)
     assert await tb.read(REG_CTRL) == 0
 
@@ -730,8 +744,8 @@ async def commit_at_boundary(dut):
     await ReadOnly()
     third = tb.cur()
     assert third != second
-    assert tb.ctx(third)["shots_coarse"] == 0x20
-    assert tb.ctx(third)["shots_zoom"] == 0x40
+    assert tb.ctx(third)["shots_coarse"] == low + 1
+    assert tb.ctx(third)["shots_zoom"] == low + 2
     await RisingEdge(dut.i_clk)
 
     await tb.write(0x108, 0x0302)
@@ -788,6 +802,140 @@ async def commit_waits_for_slot(dut):
     assert tb.cur() != 2
     assert tb.ctx(tb.cur())["columns"] == 9
     assert await tb.read(REG_CTRL) == 0
+
+
+async def strobe(tb, hook=None):
+    """One boundary strobe, and the edge that takes it."""
+    await RisingEdge(tb.dut.i_clk)
+    tb.pulse("i_col_boundary")
+    if hook:
+        hook()
+    await RisingEdge(tb.dut.i_clk)
+    await ReadOnly()
+    await RisingEdge(tb.dut.i_clk)
+
+
+@cocotb.test()
+async def commit_refused(dut):
+    """A commit with a pass below PASS_MIN is refused whole and raises COMMIT_ERR."""
+    tb = await start(dut)
+    low = pass_min(tb.num_ch)
+    await tb.write(REG_IRQ_EN, IRQ_COMMIT_ERR)
+    before = [tb.ctx(s) for s in range(4)]
+
+    # each pass on its own, and the clamp of 0 to 1, at a boundary
+    for coarse, zoom in ((low - 1, 4095), (4095, low - 1), (0, 0), (1, low)):
+        await tb.write(REG_SHOTS, shots_word(coarse, zoom))
+        await tb.write(REG_COLUMNS, 7)
+        await tb.write(REG_CTRL, CTRL_COMMIT)
+        assert await tb.read(REG_CTRL) == CTRL_COMMIT
+        await strobe(tb)
+        assert tb.cur() == 0
+        assert [tb.ctx(s) for s in range(4)] == before
+        assert await tb.read(REG_CTRL) == 0
+        assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT_ERR
+        assert await tb.read(REG_IRQ_STATUS) == IRQ_COMMIT_ERR
+        assert int(dut.o_irq.value) == 1
+        assert await tb.read(REG_SHOTS) == shots_word(coarse, zoom)
+
+        # bit 8 clears only under byte strobe 1
+        await tb.write(REG_IRQ_RAW, IRQ_ALL, strb=0x1)
+        assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT_ERR
+        await tb.write(REG_IRQ_RAW, IRQ_COMMIT_ERR, strb=0x2)
+        assert await tb.read(REG_IRQ_RAW) == 0
+        assert int(dut.o_irq.value) == 0
+
+    # the enable of bit 8 needs byte strobe 1
+    await tb.write(REG_IRQ_EN, 0, strb=0x1)
+    assert await tb.read(REG_IRQ_EN) == IRQ_COMMIT_ERR
+    await tb.write(REG_IRQ_EN, 0, strb=0x2)
+    assert await tb.read(REG_IRQ_EN) == 0
+
+    # while idle the refusal comes at once
+    dut.i_seq_state.value = SEQ_IDLE
+    await tb.write(REG_SHOTS, shots_word(low, low - 1))
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await tb.cycles(2)
+    assert tb.cur() == 0 and [tb.ctx(s) for s in range(4)] == before
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT_ERR
+    await tb.write(REG_IRQ_RAW, IRQ_ALL)
+    dut.i_seq_state.value = SEQ_RUN
+
+    # a commit waiting for a slot is checked only when it is taken
+    dut.i_ctx_busy.value = 0b1110
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    for _ in range(2):
+        await strobe(tb)
+    assert await tb.read(REG_CTRL) == CTRL_COMMIT
+    assert await tb.read(REG_IRQ_RAW) == 0
+    dut.i_ctx_busy.value = 0b1010
+    await strobe(tb)
+    assert tb.cur() == 0 and [tb.ctx(s) for s in range(4)] == before
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT_ERR
+    await tb.write(REG_IRQ_RAW, IRQ_ALL)
+    dut.i_ctx_busy.value = 0
+
+    # a legal SHOTS written in the strobe cycle comes too late for the check
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await tb.manual(REG_SHOTS, True, shots_word(low, low),
+                    hook=lambda: tb.pulse("i_col_boundary"))
+    await tb.cycles(1)
+    assert tb.cur() == 0 and [tb.ctx(s) for s in range(4)] == before
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT_ERR
+    await tb.write(REG_IRQ_RAW, IRQ_ALL)
+
+    # a commit written in the strobe cycle of a refusal waits for the next boundary
+    await tb.write(REG_SHOTS, shots_word(low - 1, low))
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await tb.manual(REG_CTRL, True, CTRL_COMMIT, hook=lambda: tb.pulse("i_col_boundary"))
+    await tb.cycles(1)
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT_ERR
+    assert await tb.read(REG_CTRL) == CTRL_COMMIT
+    await tb.write(REG_SHOTS, shots_word(low, low))
+    await strobe(tb)
+    assert tb.cur() != 0
+    assert tb.ctx(tb.cur()) == tb.model.context()
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT_ERR | IRQ_COMMIT
+
+
+@cocotb.test()
+async def commit_at_minimum(dut):
+    """Both passes exactly at PASS_MIN commit like any other setting."""
+    tb = await start(dut)
+    low = pass_min(tb.num_ch)
+    await tb.write(REG_SHOTS, shots_word(low, low))
+    await tb.write(REG_COLUMNS, 3)
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await strobe(tb)
+    first = tb.cur()
+    assert first != 0
+    assert tb.ctx(first) == tb.model.context()
+    assert tb.ctx(first)["shots_coarse"] == low and tb.ctx(first)["shots_zoom"] == low
+    assert await tb.read(REG_CTRL) == 0
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT
+
+    # one shot less on either pass is refused, the context at the minimum stays
+    for coarse, zoom in ((low - 1, low), (low, low - 1)):
+        await tb.write(REG_IRQ_RAW, IRQ_ALL)
+        await tb.write(REG_SHOTS, shots_word(coarse, zoom))
+        await tb.write(REG_CTRL, CTRL_COMMIT)
+        await strobe(tb)
+        assert tb.cur() == first
+        assert tb.ctx(first)["shots_coarse"] == low and tb.ctx(first)["shots_zoom"] == low
+        assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT_ERR
+
+    # idle, at the minimum, applies at once
+    await tb.write(REG_IRQ_RAW, IRQ_ALL)
+    dut.i_seq_state.value = SEQ_IDLE
+    await tb.write(REG_SHOTS, shots_word(low, 4095))
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await tb.cycles(2)
+    assert tb.cur() != first
+    assert tb.ctx(tb.cur()) == tb.model.context()
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT
 
 
 # =============================================================================
