@@ -247,50 +247,50 @@ and ``CNT_PORT`` count, and the other four read 0.
 The shadow registers are listed below with their reset values, which form the
 context in use after reset.
 
-=======  ===========  ==============  =============  ==========================
-Offset   Name         Field           Reset          Range and clamp
-=======  ===========  ==============  =============  ==========================
-0x100    SHOTS        11:0 coarse     128            ``PASS_MIN`` to 4095, 0
-                                                     clamps to 1
-                      27:16 zoom      128            ``PASS_MIN`` to 4095, 0
-                                                     clamps to 1
-0x104    COLUMNS      6:0 columns     1              1 to 64
-0x108    ADMIT        2:0 G           4              0 to 4
-                      11:8 quantum    1              1 to 15
-0x10C    TIMING       9:0 hist_start  512            dead to 1023 LSB
-                      25:16 dead      512            0 to 512 LSB
-0x110    REF          13:0 ref_start  768            LSB
-                      27:16 ref_min   4              counts
-                      31 ref_enable   1
-0x114    AMBIENT      2:0 pre_len     6              0 to 6, bins ``2^n``
-                      13:8 guard      0              0 to ``64 - 2^n``
-                      27:16 floor     8              shots
-0x118    PEAK         7:0 k           0x50           unsigned Q4.4
-                      11:8 radius     2              1 to 15
-                      15:12 zradius   4              1 to 15, zoom bins
-0x11C    CHAN_EN      31:0            0xFFFFFFFF     channel enables
-0x120    XT_CTRL      5:0 range R     32             0 to 32
-                      8 adapt         1
-                      19:16 hold      4              columns
-                      31:24 dt_gain   0x08           unsigned Q4.4, 0 is off
-0x124    XT_STEP      15:0 mu         0x2000         Q1.15, 0 clamps to 1, above
-                                                     0xFFF0 to 0xFFF0
-                      31:16 eps       0x0100         ``2^-14`` lambda^2, 0 clamps
-                                                     to 1
-0x128    XT_ALIGN     5:0 align       32             reference bin under range
-                                                     bin 0
-0x140    TMPL_C n     15:0 tap 2n     see below      coarse template, Q2.14,
-                      31:16 tap 2n+1                 ``0x140 + 4n``, n 0 to 7
-0x160    TMPL_Z n     15:0 tap 2n     see below      zoom template, Q2.14,
-                      31:16 tap 2n+1                 ``0x160 + 4n``, n 0 to 7
-0x180    WALK n       15:0 entry 2n   0              signed, 1/16 LSB,
-                      31:16 entry 2n+1               ``0x180 + 4n``, n 0 to 7
-0x200    CHn_SKEW     9:0 skew        0              LSB, channel n at
-                                                     ``0x200 + 8n``
-                      31:16 offset    0              signed, 1/16 LSB
-0x204    CHn_GATE     9:0 start       0              range bin 0 to 703
-                      25:16 end       703            range bin 0 to 703
-=======  ===========  ==============  =============  ==========================
+=======  ===========  ================  =============  ==========================
+Offset   Name         Field             Reset          Range and clamp
+=======  ===========  ================  =============  ==========================
+0x100    SHOTS        11:0 coarse       128            ``PASS_MIN`` to 4095, 0
+                                                       clamps to 1
+                      27:16 zoom        128            ``PASS_MIN`` to 4095, 0
+                                                       clamps to 1
+0x104    COLUMNS      6:0 columns       1              1 to 64
+0x108    ADMIT        2:0 G             4              0 to 4
+                      11:8 quantum      1              1 to 15
+0x10C    TIMING       9:0 hist_start    512            dead to 1023 LSB
+                      25:16 dead        512            0 to 512 LSB
+0x110    REF          13:0 ref_start    768            LSB
+                      27:16 ref_min     4              counts
+                      31 ref_enable     1
+0x114    AMBIENT      2:0 pre_len       6              0 to 6, bins ``2^n``
+                      13:8 guard        0              0 to ``64 - 2^n``
+                      27:16 floor       8              shots
+0x118    PEAK         7:0 k             0x50           unsigned Q4.4
+                      11:8 radius       2              1 to 15
+                      15:12 zradius     4              1 to 15, zoom bins
+0x11C    CHAN_EN      31:0              0xFFFFFFFF     channel enables
+0x120    XT_CTRL      5:0 range R       32             0 to 32
+                      8 adapt           1
+                      19:16 hold        4              columns
+                      31:24 dt_gain     0x08           unsigned Q4.4, 0 is off
+0x124    XT_STEP      15:0 mu           0x2000         Q1.15, 0 clamps to 1, above
+                                                       0xFFF0 to 0xFFF0
+                      31:16 eps         0x0100         ``2^-14`` lambda^2, 0 clamps
+                                                       to 1
+0x128    XT_ALIGN     5:0 align         32             reference bin under range
+                                                       bin 0
+0x140    TMPL_C n     15:0 tap 2n       see below      coarse template, Q2.14,
+                      31:16 tap 2n+1                   ``0x140 + 4n``, n 0 to 7
+0x160    TMPL_Z n     15:0 tap 2n       see below      zoom template, Q2.14,
+                      31:16 tap 2n+1                   ``0x160 + 4n``, n 0 to 7
+0x180    WALK n       15:0 entry 2n     0              signed, 1/16 LSB,
+                      31:16 entry 2n+1                 ``0x180 + 4n``, n 0 to 7
+0x200    CHn_SKEW     9:0 skew          0              LSB, channel n at
+                                                       ``0x200 + 8n``
+                      31:16 offset      0              signed, 1/16 LSB
+0x204    CHn_GATE     9:0 start         0              range bin 0 to 703
+                      25:16 end         703            range bin 0 to 703
+=======  ===========  ================  =============  ==========================
 
 The coarse template resets to ``0x2000`` at taps 6 and 8, ``0x4000`` at tap 7
 and zero elsewhere. The zoom template resets to ``0x2000`` at taps 5 and 9, ``0x4000`` at taps 6
