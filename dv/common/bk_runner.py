@@ -5,7 +5,9 @@
 import fcntl
 import inspect
 import os
+import re
 import sys
+import uuid
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -16,6 +18,11 @@ REPO = Path(__file__).resolve().parents[2]
 # A mutant run points BK_RTL_ROOT at a patched copy of rtl/
 RTL = Path(os.environ.get("BK_RTL_ROOT", REPO / "rtl"))
 BUILD = Path(os.environ.get("BK_BUILD_ROOT", REPO / "build"))
+
+# Coverage builds live in their own folders and write one data file per run
+COVERAGE_DIR = os.environ.get("BK_COVERAGE_DIR")
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVER = REPO / "dv" / "cover"
 
 # Verilator options shared by every testbench
 BUILD_ARGS = [
@@ -47,6 +54,10 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         extra_args=None, test_dir=None):
     """Build once per build_name and run test_module; fail on any failed test."""
     build_dir = BUILD / build_name
+    if COVERAGE_DIR:
+        build_dir = BUILD / f"{build_name}_cov"
+        sources = list(sources) + _cover_binds(sources)
+        extra_args = list(extra_args or []) + COVERAGE_ARGS
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
 
@@ -76,6 +87,13 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         test_dir = build_dir / f"run_{name}"
     Path(test_dir).mkdir(parents=True, exist_ok=True)
 
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE_DIR:
+        Path(COVERAGE_DIR).mkdir(parents=True, exist_ok=True)
+        label = build_name.replace("/", "_") + "_" + _run_name(testcase, test_module)
+        data = Path(COVERAGE_DIR) / f"{label}_{uuid.uuid4().hex[:12]}.dat"
+        plusargs.append(f"+verilator+coverage+file+{data}")
+
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module=test_module,
@@ -83,11 +101,31 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         build_dir=build_dir,
         test_dir=test_dir,
         seed=seed,
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=env,
     )
     _, failed = get_results(results)
     assert failed == 0, f"{failed} cocotb test(s) failed in {test_module}"
+
+
+def _run_name(testcase, test_module):
+    """Name of one run for its coverage data file."""
+    if isinstance(testcase, str):
+        return testcase
+    if testcase:
+        return "_".join(testcase)[:80]
+    return test_module.replace(".", "_")
+
+
+def _cover_binds(sources):
+    """Cover-point bind files whose target modules are all among the sources."""
+    names = {Path(s).stem for s in sources}
+    binds = []
+    for path in sorted(COVER.glob("*.sv")):
+        targets = re.findall(r"^\s*bind\s+(\w+)", path.read_text(), re.MULTILINE)
+        if targets and set(targets) <= names:
+            binds.append(path)
+    return binds
 
 
 def _build(runner, toplevel, sources, parameters, defines, extra_args,
