@@ -1,0 +1,227 @@
+#!/usr/bin/env python3
+# =============================================================================
+# coverage.py : merges and checks RTL line, branch and cover-point coverage
+# =============================================================================
+
+import fnmatch
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+REPO = Path(__file__).resolve().parents[1]
+EXCLUSIONS = REPO / "dv" / "coverage" / "exclusions.txt"
+PLAN = REPO / "doc" / "verification.rst"
+LIMIT = 90.0
+
+
+def fail(message):
+    print(f"coverage: FAILED: {message}")
+    sys.exit(1)
+
+
+def run(command):
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        fail(f"{' '.join(command[:2])} exited with {result.returncode}\n{result.stderr}")
+    return result.stdout
+
+
+# -----------------------------------------------------------------------------
+# Exclusions
+# -----------------------------------------------------------------------------
+
+def assertion_lines(text):
+    """Lines from each `ifndef SYNTHESIS to its own `endif."""
+    lines, depth = set(), 0
+    for number, line in enumerate(text.splitlines(), 1):
+        word = line.strip().split(" ")[0]
+        if depth == 0 and line.strip().startswith("`ifndef SYNTHESIS"):
+            depth = 1
+        elif depth and word in ("`ifdef", "`ifndef"):
+            depth += 1
+        elif depth and word == "`endif":
+            depth -= 1
+            lines.add(number)
+        if depth:
+            lines.add(number)
+    return lines
+
+
+def read_exclusions(files):
+    """Excluded line numbers per file, from 'glob  lines|assertions  reason'."""
+    excluded = defaultdict(set)
+    count = 0
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split(None, 2)
+        if len(fields) < 3:
+            fail(f"exclusions.txt:{number}: no reason given")
+        pattern, what, _ = fields
+        matches = [f for f in files if fnmatch.fnmatch(f, pattern)]
+        if not matches:
+            fail(f"exclusions.txt:{number}: {pattern} names no measured file")
+        for name in matches:
+            text = (REPO / name).read_text()
+            if what == "assertions":
+                lines = assertion_lines(text)
+            elif re.fullmatch(r"\d+(-\d+)?", what):
+                first, _, last = what.partition("-")
+                lines = set(range(int(first), int(last or first) + 1))
+                if max(lines) > len(text.splitlines()):
+                    fail(f"exclusions.txt:{number}: {name} has no line {max(lines)}")
+            else:
+                fail(f"exclusions.txt:{number}: unknown construct {what}")
+            excluded[name] |= lines
+        count += 1
+    return excluded, count
+
+
+# -----------------------------------------------------------------------------
+# Merged data
+# -----------------------------------------------------------------------------
+
+def read_info(path):
+    """Line and branch counts per RTL file from an lcov tracefile."""
+    lines = defaultdict(dict)
+    branches = defaultdict(list)
+    name = None
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        key, _, value = line.partition(":")
+        if key == "SF":
+            source = Path(value).resolve()
+            name = str(source.relative_to(REPO)) if source.is_relative_to(REPO) else value
+        elif key == "DA":
+            line_no, hits = value.split(",")[:2]
+            lines[name][int(line_no)] = int(hits)
+        elif key == "BRDA":
+            line_no, block, branch, taken = value.split(",")
+            hits = 0 if taken == "-" else int(taken)
+            branches[name].append((int(line_no), block, branch, hits))
+        elif line in ("end_of_record",) or key in ("TN", "BRF", "BRH", "LF", "LH"):
+            continue
+        else:
+            fail(f"{path.name}:{number}: unparsed line {line!r}")
+    return lines, branches
+
+
+def read_cover_points(path):
+    """Hit count of every user cover point in the merged data, by label."""
+    points = defaultdict(int)
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            fail(f"{path.name}:{number}: unparsed line")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        if fields.get("t") == "user":
+            points[fields["o"]] += int(match.group(2))
+    return points
+
+
+def planned_cover_points():
+    """Labels of every cover property in dv/cover and rtl."""
+    labels = []
+    for path in sorted((REPO / "dv" / "cover").glob("*.sv")) + sorted(REPO.glob("rtl/*/*.sv")):
+        labels += re.findall(r"(\w+)\s*:\s*cover\s+property", path.read_text())
+    return labels
+
+
+# -----------------------------------------------------------------------------
+# Report
+# -----------------------------------------------------------------------------
+
+def percent(hit, found):
+    return 100.0 * hit / found if found else 100.0
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: coverage.py <data folder> <output folder>")
+    data, out = Path(sys.argv[1]), Path(sys.argv[2])
+    runs = sorted(data.glob("*.dat"))
+    if not runs:
+        fail(f"no coverage data in {data}")
+    out.mkdir(parents=True, exist_ok=True)
+
+    # merge every run
+    merged, info = out / "merged.dat", out / "merged.info"
+    run(["verilator_coverage", "--write", str(merged)] + [str(r) for r in runs])
+    run(["verilator_coverage", "--write-info", str(info), str(merged)])
+    lines, branches = read_info(info)
+    rtl = sorted(name for name in lines if name.startswith("rtl/"))
+    if not rtl:
+        fail("the merged data holds no RTL file")
+    excluded, count = read_exclusions(rtl)
+
+    # per unit figures and the filtered tracefile
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    filtered = []
+    for name in rtl:
+        skip = excluded.get(name, set())
+        kept = {n: h for n, h in lines[name].items() if n not in skip}
+        taken = [b for b in branches[name] if b[0] not in skip]
+        unit = units[name.split("/")[1]]
+        unit[0] += sum(1 for h in kept.values() if h)
+        unit[1] += len(kept)
+        unit[2] += sum(1 for b in taken if b[3])
+        unit[3] += len(taken)
+        filtered.append(f"SF:{REPO / name}")
+        filtered += [f"DA:{n},{h}" for n, h in sorted(kept.items())]
+        filtered += ["BRDA:{},{},{},{}".format(*b) for b in taken]
+        filtered.append("end_of_record")
+    (out / "rtl.info").write_text("\n".join(filtered) + "\n")
+
+    print(f"{'unit':10} {'lines':>16} {'branches':>16}")
+    total = [0, 0, 0, 0]
+    for unit, (lh, lf, bh, bf) in sorted(units.items()):
+        print(f"{unit:10} {lh:6}/{lf:<6} {percent(lh, lf):5.1f}% {bh:6}/{bf:<6} {percent(bh, bf):5.1f}%")
+        total = [a + b for a, b in zip(total, (lh, lf, bh, bf))]
+    line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
+    print(f"{'total':10} {total[0]:6}/{total[1]:<6} {line_pct:5.1f}% "
+          f"{total[2]:6}/{total[3]:<6} {branch_pct:5.1f}%")
+    print(f"{len(runs)} runs merged, {count} exclusions applied")
+
+    # standard summary and HTML
+    branch_rc = ["--rc", "branch_coverage=1"]
+    summary = run(["lcov", "--summary", str(out / "rtl.info")] + branch_rc)
+    print(summary.strip())
+    for kind, hit, found in (("lines", total[0], total[1]), ("branches", total[2], total[3])):
+        match = re.search(rf"{kind}\.+: [\d.]+% \((\d+) of (\d+) {kind}\)", summary)
+        if not match or (int(match.group(1)), int(match.group(2))) != (hit, found):
+            fail(f"lcov --summary does not give {hit} of {found} {kind}")
+    run(["genhtml", "--quiet", "--output-directory", str(out / "html"),
+         str(out / "rtl.info")] + branch_rc)
+
+    # cover points of the test plan
+    points = read_cover_points(merged)
+    plan = PLAN.read_text()
+    missed, unnamed = [], []
+    for label in planned_cover_points():
+        hits = points.get(label)
+        state = "not built" if hits is None else f"{hits}"
+        print(f"cover {label:32} {state}")
+        if not hits:
+            missed.append(label)
+        if f"``{label}``" not in plan:
+            unnamed.append(label)
+
+    errors = []
+    if unnamed:
+        errors.append(f"cover points not named in the test plan: {', '.join(unnamed)}")
+    if line_pct < LIMIT:
+        errors.append(f"line coverage {line_pct:.1f}% below {LIMIT}%")
+    if branch_pct < LIMIT:
+        errors.append(f"branch coverage {branch_pct:.1f}% below {LIMIT}%")
+    if missed:
+        errors.append(f"cover points not hit: {', '.join(missed)}")
+    if errors:
+        fail("; ".join(errors))
+    print("coverage: passed")
+
+
+if __name__ == "__main__":
+    main()
