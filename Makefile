@@ -26,6 +26,17 @@ elab:
 formal:
 	bash scripts/formal.sh
 
+# The suite once more, built with line and user coverage, then the merged
+# report of scripts/coverage.py. CI runs this in place of test, so the suite
+# runs once, and a failed test still gets its report before the target fails.
+.PHONY: coverage
+coverage: COVERAGE_DIR = build/coverage
+coverage:
+	rm -rf $(COVERAGE_DIR)/data
+	BK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR))/data $(PYTHON) -m pytest dv -n $(JOBS) -q \
+	  -p no:cacheprovider; status=$$?; \
+	$(PYTHON) scripts/coverage.py $(COVERAGE_DIR)/data $(COVERAGE_DIR) && exit $$status
+
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(JOBS)
 
