@@ -235,6 +235,72 @@ The reference beats pass under the same credit as the job beats, so with
 beat leaves two cycles after ``o_bank_done``. A stalled ``i_ready`` adds its
 stall cycles one for one.
 
+7.1 Minimum pass length
+-----------------------
+
+The DSP work of period ``k`` runs while period ``k + 1`` fires, and the
+boundary that ends period ``k + 1`` starts period ``k + 2`` on the same bank.
+That boundary is strobed only when the bank is cleared and period ``k`` has
+left the range estimator. The work ``W`` of a period is counted from its
+``i_col_done`` to the cycle in which the sequencer may take that strobe
+decision, for a period with both columns, four echoes on every channel and
+``R = 32``. Its parts are listed below for the builds, which all have 32 MAC
+lanes.
+
+==================================  ============================  ======  =====
+Part                                Cycles                        32 ch   8 ch
+==================================  ============================  ======  =====
+release wait, start, reference job  ``RELEASE_WAIT + 1 + 48``     53      53
+zoom and coarse jobs                ``512 NUM_CH``                16,384  4,096
+batch of the previous column        ``32 max(NUM_CH, 26) + 26``   1,050   858
+last beat after ``o_bank_done``     2                             2       2
+pipeline tail to the period close   256                           256     256
+col_done and strobe decision        4                             4       4
+margin                              1,024                         1,024   1,024
+total ``W``                                                       18,773  6,293
+==================================  ============================  ======  =====
+
+The job reads are those of section 7 with ``i_ready`` high. The canceller
+takes the reference job of a column only after the batch of the previous
+column, which starts at that column's end and takes ``R NUM_CH + 26`` cycles
+at 32 lanes when ``NUM_CH`` is at least the 26-cycle loop, and at most
+``26 R + 26`` below it (840 measured at 8 channels). The whole batch is
+counted, although it overlaps the tail of the previous period. The tail
+allowance covers the pile-up pipeline (25 cycles), the canceller stream (7),
+the matched filter (12), the peak detector's window and echo unit (at most
+103 after the last beat), the range estimator's period close (1) and the
+flight register that feeds ``bank_clear`` (1), 149 cycles in all. The
+stall of about 2 cycles per zoom job in the peak detector does not arise
+here, because a zoom job reaches it at half rate behind its entry beats.
+``i_col_done`` comes one cycle after the first trigger of the next period,
+and the strobe decision for the period after that is taken three cycles
+before its first trigger.
+
+A period with both passes fires at least every 112 cycles, and a period
+with one pass fires each shot at the column rate limit of 224 cycles. With
+every pass at least ``PASS_MIN = ceil(W / 224)`` shots long, a period lasts at
+least ``224 PASS_MIN`` cycles, which covers ``W`` however the coarse and zoom
+contexts of a period differ. The package function ``pass_min`` returns it,
+and the host refuses a commit below it (interface specification, section
+7.1).
+
+==========  ==========  ============  ================================
+Channels    ``W``       ``PASS_MIN``  Shortest period at ``PASS_MIN``
+==========  ==========  ============  ================================
+32          18,773      84            18,816
+8           6,293       29            6,496
+==========  ==========  ============  ================================
+
+The margin was checked against ``test_dsp_worst_column``, which measured
+16,495 cycles at 32 channels and 128 + 128 shots from the first reference
+beat of a period to the later of its last coarse beat and the last record
+of its zoom column. The same span in the table, without the batch and the
+margin, is 16,699 cycles. At ``PASS_MIN``, ``test_min_period`` (``make
+test``) ran seven columns at 84 + 84 shots and 32 channels with four echoes
+on every channel. No trigger of the 840 interleaved ones was late,
+``LASER_IDLE`` and ``OVERRUNS`` stayed unchanged, and the longest span was
+again 16,495 cycles.
+
 8 Verification
 ==============
 

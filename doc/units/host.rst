@@ -184,19 +184,28 @@ canceller also returns zero for a channel at or above ``NUM_CH``.
 ======================
 
 The four context slots are flops. Reset loads every slot with the reset
-values and makes slot 0 current. A commit is applied in a cycle in which
+values and makes slot 0 current. A commit is taken in a cycle in which
 ``CTRL.COMMIT`` is pending, at least one slot is free, and either
 ``i_col_boundary`` is high or ``i_seq_state`` is ``SEQ_IDLE``. A slot is free
-when it is neither current nor marked in ``i_ctx_busy``. The lowest free slot
-receives the clamped shadow set, ``o_ctx_cur`` points to it from the next
-cycle, the pending bit clears and the ``COMMIT`` interrupt is raised in the
-same edge.
+when it is neither current nor marked in ``i_ctx_busy``. The pending bit
+clears at the edge that ends that cycle, whatever the outcome.
+
+A taken commit is applied when both shot counts of the clamped shadow set are
+at least ``PASS_MIN``. The lowest free slot then receives the clamped shadow
+set, ``o_ctx_cur`` points to it from the next cycle and the ``COMMIT``
+interrupt is raised in the same edge. Otherwise the commit is refused. No
+slot is written, ``o_ctx_cur`` stays and ``COMMIT_ERR`` is raised in place of
+``COMMIT``. ``PASS_MIN`` is ``pass_min(NUM_CH)`` of ``bk_pkg``, 84 at 32
+channels and 29 at 8, and reads from the register of that name. An
+elaboration check stops the build when the reset shot counts are below it.
 
 The copy uses the shadow words as they stand at the start of the cycle, so a
 shadow write in the strobe cycle goes to the next commit. A ``CTRL.COMMIT``
 write in the strobe cycle sets the pending bit at the end of that cycle and
 is applied at the next boundary. A ``CTRL.COMMIT`` write in the cycle in
-which a commit is applied leaves the bit pending for the next boundary. A slot
+which a commit is applied or refused leaves the bit pending for the next
+boundary. The check of the shot counts reads the same shadow words as the
+copy. A slot
 is written only while it is free, so ``o_ctx`` of a busy or current slot
 never changes.
 
@@ -206,7 +215,7 @@ way into the slot. They are listed below with the value used for each case.
 ==================  ===============================  =========================
 Field               Written value                    Value in the context
 ==================  ===============================  =========================
-coarse, zoom        0                                1
+coarse, zoom        0                                1, then refused
 columns             0, above 64                      1, 64
 G                   above 4                          4
 quantum             0                                1
@@ -232,8 +241,9 @@ in the same edge.
 ============
 
 ``IRQ_RAW`` collects the events of the interface specification, section 6.3,
-one cycle after they occur. A write of ones clears the bits with byte lane 0
-enabled, and an event in the same cycle keeps its bit set. ``o_irq`` is the
+one cycle after they occur. A write of ones clears the bits whose byte lane is
+enabled (bits 7:0 in lane 0, bit 8 in lane 1), and an event in the same cycle
+keeps its bit set. ``IRQ_EN`` holds bits 8:0 under the same strobes. ``o_irq`` is the
 OR of ``IRQ_RAW & IRQ_EN`` from flops. The sources are listed below.
 
 =============  ==============================================================
@@ -249,6 +259,7 @@ PORT_ERR       ``i_port_err``
 COMMIT         commit applied
 REC_ERR        record-stream protocol error, also counted in ``REC_ERRS``
 CAL_DONE       ``i_cal_done``
+COMMIT_ERR     commit refused for a shot count below ``PASS_MIN``
 =============  ==============================================================
 
 6 Record buffer
@@ -327,7 +338,7 @@ END_DROP of a column already dropped at START        Counted once
 COMMIT pending, boundary strobe and idle state       One commit
 together
 ``CTRL.COMMIT`` write in the cycle a commit is       Stays pending, next
-applied                                              boundary commits again
+applied or refused                                   boundary commits again
 START inside a kept column while the other slot is   Open column dropped, new
 held                                                 column kept in its slot
 ===================================================  =========================
@@ -354,7 +365,11 @@ Module                      Property
                             address, direction, data and strobes stable from
                             setup to access, controls known
 ``bk_host_regs``            commit only into a free slot, busy slot (both
-                            parts) unchanged in the next cycle,
+                            parts) unchanged in the next cycle, a refused
+                            commit writes no slot, keeps the current one and
+                            clears the pending bit, both shot counts of every
+                            slot at least ``PASS_MIN``, reset shot counts at
+                            least ``PASS_MIN`` (elaboration),
                             ``i_wdata_valid`` low in the cycle after the fetch
                             pulse, request and address known
 ``bk_rec_buf``              beat and last held while stalled, beat known when
@@ -385,9 +400,10 @@ a cycle model of the buffer rules above, which decides drops from the
 handshakes seen on the ports, including the protocol-error rules. A stand-in
 for the weight register of the canceller follows the rules of the canceller
 unit document, with a weight computed from the channel and tap and a chosen
-fetch latency. The tests are listed below. All of
-them pass at ``NUM_CH = 32``, and the seven tests marked 8 also run at
-``NUM_CH = 8``.
+fetch latency. The tests are listed below. All of them passed on Verilator
+5.052 with assertions on at ``NUM_CH = 32``, and the nine marked 8 also at
+``NUM_CH = 8``. The expected ``PASS_MIN`` is computed in the testbench from
+the formula of the interface specification, section 7.1.
 
 ========================  ====================================================
 Test                      Checks
@@ -404,6 +420,13 @@ commit_at_boundary (8)    clamps, shadow write and COMMIT write in the strobe
                           cycle, COMMIT written the cycle before the strobe
 commit_waits_for_slot     no free slot at a boundary, one slot freed, idle
                           commit with and without a free slot
+commit_refused (8)        coarse or zoom one below ``PASS_MIN``, zero shots,
+                          no slot written, COMMIT reads 0, COMMIT_ERR and
+                          o_irq, bit 8 clear and enable under byte strobe 1,
+                          refusal while idle, a short commit waiting for a
+                          slot, SHOTS and COMMIT written in the strobe cycle
+commit_at_minimum (8)     both passes at ``PASS_MIN`` applied at a boundary
+                          and while idle, one shot less on either refused
 irq_w1c                   W1C with a same-cycle event, strobes, IRQ_EN, o_irq
 column_full               128 echoes at one beat per cycle, empty column
 back_to_back              24 columns of 0 to 128 echoes, backpressure
