@@ -348,12 +348,12 @@ not checked until it is taken.
 
 The DSP work of a period runs while the next period fires, and the boundary
 after that next period waits until the work is done and its bank cleared
-(datapath specification, section 5.3). The laser never waits for the DSP
-path when every pass of every period lasts at least the worst-case work
-``W`` of one period. ``W`` counts the cycles from ``i_col_done`` of a period
-with both columns and four echoes on every channel until the boundary that
-reuses its bank may be strobed. It is derived in the description of the DSP
-scheduler, section 7, as
+(datapath specification, section 5.3). The laser therefore never waits for
+the DSP path when every period lasts at least the worst-case work ``W`` of
+one period. ``W`` counts the cycles from ``i_col_done`` of a period with both
+columns, four echoes on every channel and a canceller range of 32 until the
+boundary that reuses its bank may be strobed. It is derived in the
+description of the DSP scheduler, section 7.1, as
 
 ``W(NUM_CH) = 512 NUM_CH + 32 max(NUM_CH, 26) + 1365``
 
