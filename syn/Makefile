@@ -7,7 +7,6 @@ ROOT_DIR  := $(abspath $(SYN_DIR)/..)
 BUILD_DIR ?= $(ROOT_DIR)/build/syn
 
 NUM_CH     ?= 32
-PNR_NUM_CH ?= 8
 FILELIST   ?= $(ROOT_DIR)/rtl/bk_dtof_sensor.f
 PYTHON     ?= python3
 
@@ -25,16 +24,20 @@ DESIGN   := bk_dtof_sensor
 # Flow call
 # -----------------------------------------------------------------------------
 
-# $(1) channel count, $(2) flow targets and settings, $(3) timing stage
+# $(1) build selection (NUM_CH=n or BLOCK=name), $(2) flow targets and
+# settings, $(3) timing stage
 flow = cd $(BUILD_DIR) && STA_STAGE=$(3) $(MAKE) --no-print-directory \
   -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(SYN_DIR)/config.mk \
   WORK_HOME=$(BUILD_DIR) \
   FILELIST=$(FILELIST) \
-  NUM_CH=$(1) \
+  $(1) \
   $(2)
 
-reports = $(BUILD_DIR)/reports/$(PLATFORM)/$(DESIGN)/ch$(1)
+reports = $(BUILD_DIR)/reports/$(PLATFORM)/$(DESIGN)/$(1)
+
+BLOCK  ?=
+BLOCKS := $(shell awk '!/^\#/ && NF { print $$1 }' $(SYN_DIR)/blocks.txt)
 
 .PHONY: synth sta report pnr pnr-report clean check-flow
 
@@ -48,28 +51,35 @@ check-flow:
 # -----------------------------------------------------------------------------
 
 synth: check-flow
-	$(call flow,$(NUM_CH),synth)
+	$(call flow,NUM_CH=$(NUM_CH),synth)
 	$(MAKE) --no-print-directory sta report NUM_CH=$(NUM_CH)
 
 sta: check-flow
-	$(call flow,$(NUM_CH),run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=1_9_sta,synth)
+	$(call flow,NUM_CH=$(NUM_CH),run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=1_9_sta,synth)
 
 report:
-	$(PYTHON) $(SYN_DIR)/report.py $(call reports,$(NUM_CH)) \
-	  | tee $(call reports,$(NUM_CH))/summary.txt
+	$(PYTHON) $(SYN_DIR)/report.py synth $(call reports,ch$(NUM_CH)) \
+	  | tee $(call reports,ch$(NUM_CH))/summary.txt
 
 # -----------------------------------------------------------------------------
-# Layout at PNR_NUM_CH channels
+# Layout, one block of blocks.txt at a time
 # -----------------------------------------------------------------------------
 
+# Without BLOCK every block is laid out in turn, and the run fails at the end
+# if any block failed.
 pnr: check-flow
-	$(call flow,$(PNR_NUM_CH),finish)
-	$(call flow,$(PNR_NUM_CH),run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=6_9_sta,layout)
+ifeq ($(BLOCK),)
+	status=0; for block in $(BLOCKS); do \
+	  $(MAKE) --no-print-directory pnr BLOCK=$$block || status=1; \
+	done; exit $$status
+else
+	$(call flow,BLOCK=$(BLOCK),finish)
+	$(call flow,BLOCK=$(BLOCK),run RUN_SCRIPT=$(SYN_DIR)/sta.tcl RUN_LOG_NAME_STEM=6_9_sta,layout)
 	$(MAKE) --no-print-directory pnr-report
+endif
 
 pnr-report:
-	$(PYTHON) $(SYN_DIR)/report.py --layout $(call reports,$(PNR_NUM_CH)) \
-	  | tee $(call reports,$(PNR_NUM_CH))/layout_summary.txt
+	$(PYTHON) $(SYN_DIR)/report.py layout $(BUILD_DIR) $(or $(BLOCK),$(BLOCKS))
 
 clean:
 	rm -rf $(BUILD_DIR)

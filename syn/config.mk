@@ -2,6 +2,7 @@
 # config.mk : flow configuration for bk_dtof_sensor on IHP SG13G2
 # =============================================================================
 
+COMMA    := ,
 SYN_DIR  := $(patsubst %/,%,$(dir $(abspath $(DESIGN_CONFIG))))
 ROOT_DIR := $(abspath $(SYN_DIR)/..)
 RTL_DIR  := $(ROOT_DIR)/rtl
@@ -13,11 +14,36 @@ SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
 
 NUM_CH   ?= 32
 FILELIST ?= $(RTL_DIR)/bk_dtof_sensor.f
+BLOCK    ?=
 
-export DESIGN_NAME     = bk_dtof_sensor
 export DESIGN_NICKNAME = bk_dtof_sensor
 export PLATFORM        = ihp-sg13g2
-export FLOW_VARIANT    = ch$(NUM_CH)
+
+# A layout block is one unit taken from blocks.txt. Its row gives the top
+# module, its parameters (comma separated, - for none) and either the
+# utilisation in percent or, for a block limited by its pins, the side of
+# its square core in um.
+ifeq ($(BLOCK),)
+  export DESIGN_NAME        = bk_dtof_sensor
+  export FLOW_VARIANT       = ch$(NUM_CH)
+  export VERILOG_TOP_PARAMS = NUM_CH $(NUM_CH)
+else
+  BLOCK_ROW := $(shell awk '$$1 == "$(BLOCK)"' $(SYN_DIR)/blocks.txt)
+  ifneq ($(words $(BLOCK_ROW)),4)
+    $(error block $(BLOCK) has no row of four fields in blocks.txt)
+  endif
+  export DESIGN_NAME        = $(word 2,$(BLOCK_ROW))
+  export FLOW_VARIANT       = block_$(BLOCK)
+  export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(COMMA), ,$(filter-out -,$(word 3,$(BLOCK_ROW)))))
+  BLOCK_SIZE := $(word 4,$(BLOCK_ROW))
+  ifeq ($(patsubst %um,,$(BLOCK_SIZE)),)
+    CORE_SIDE := $(patsubst %um,%,$(BLOCK_SIZE))
+    export CORE_AREA = 20 20 $(shell echo $$(( $(CORE_SIDE) + 20 ))) $(shell echo $$(( $(CORE_SIDE) + 20 )))
+    export DIE_AREA  = 0 0 $(shell echo $$(( $(CORE_SIDE) + 40 ))) $(shell echo $$(( $(CORE_SIDE) + 40 )))
+  else
+    export CORE_UTILIZATION = $(BLOCK_SIZE)
+  endif
+endif
 
 ifeq ($(wildcard $(FILELIST)),)
   $(error file list $(FILELIST) not found)
@@ -37,7 +63,6 @@ export VERILOG_FILES        = $(addprefix $(RTL_DIR)/,$(filter-out +% -%,$(FILEL
 export VERILOG_INCLUDE_DIRS = $(addprefix $(RTL_DIR)/,$(patsubst +incdir+%,%,$(filter +incdir+%,$(FILELIST_LINES))))
 export VERILOG_DEFINES      = -D BK_SG13G2_MACROS \
   $(addprefix -D ,$(patsubst +define+%,%,$(filter +define+%,$(FILELIST_LINES))))
-export VERILOG_TOP_PARAMS   = NUM_CH $(NUM_CH)
 export SDC_FILE             = $(SYN_DIR)/constraint.sdc
 
 # =============================================================================
@@ -85,14 +110,18 @@ export CORNERS = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
 # =============================================================================
-# Layout (make pnr, NUM_CH = 8)
+# Layout (make pnr BLOCK=<name>)
 # =============================================================================
 
-# The macros (19 at 8 channels, about 4.7 mm2) make up most of the area, so
-# utilisation is kept low enough to leave room for their halos and channels.
-# The power ring needs a margin of 20 um inside the die edge.
-export CORE_UTILIZATION ?= 40
-export CORE_MARGIN      ?= 20
+# Utilisation or core size comes from the block's row. Blocks with SRAM
+# macros keep utilisation at 40 % or less to leave room for the macro halos
+# and channels. The power ring needs a margin of 20 um inside the die edge
+# and a core of 100 um or more, which sets the size of the smallest block.
+export CORE_MARGIN ?= 20
+
+# Most blocks take every context as ports (about 4,000 pins), so pins may
+# sit on adjacent tracks to keep the die from growing for them alone.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PDN_TCL           = $(SYN_DIR)/pdn.tcl
 export USE_FILL          = 1
 

@@ -95,6 +95,54 @@ proc write_checks { channel scene delay } {
 }
 
 # -----------------------------------------------------------------------------
+# Layout contents
+# -----------------------------------------------------------------------------
+
+# Fill cells are left out of the cell count and area. A signal net with two
+# or more pins and no wire is unrouted.
+proc write_layout { channel } {
+  set block [ord::get_db_block]
+  set dbu2 [expr { double([$block getDbUnitsPerMicron]) ** 2 }]
+  set cells 0
+  set cell_area 0.0
+  set macros 0
+  set macro_area 0.0
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if { [string match "sg13g2_fill_*" [$master getName]] } {
+      continue
+    }
+    set area [expr { [$master getWidth] * [$master getHeight] / $dbu2 }]
+    if { [$master isBlock] } {
+      incr macros
+      set macro_area [expr { $macro_area + $area }]
+    } else {
+      incr cells
+      set cell_area [expr { $cell_area + $area }]
+    }
+  }
+  set unrouted 0
+  foreach net [$block getNets] {
+    if { [$net getSigType] in {POWER GROUND} } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    if { [$net getWire] == "NULL" } {
+      incr unrouted
+    }
+  }
+  set die [$block getDieArea]
+  puts $channel "cells $cells"
+  puts $channel [format "cell_area %.1f" $cell_area]
+  puts $channel "macros $macros"
+  puts $channel [format "macro_area %.1f" $macro_area]
+  puts $channel [format "die_area %.1f" [expr { [$die dx] * [$die dy] / $dbu2 }]]
+  puts $channel "unrouted_nets $unrouted"
+}
+
+# -----------------------------------------------------------------------------
 # One report per corner
 # -----------------------------------------------------------------------------
 
@@ -107,6 +155,9 @@ foreach corner $::env(CORNERS) {
   puts $channel "stage $stage"
   puts $channel "corner $corner"
   puts $channel "clock_period [get_property [get_clocks clk] period]"
+  if { $stage == "layout" } {
+    write_layout $channel
+  }
   foreach delay {max min} {
     write_checks $channel $scene $delay
   }
