@@ -1,0 +1,510 @@
+// ============================================================================
+// bk_dma_port_fv.sv : AXI4 manager held-request proof harness
+// ============================================================================
+
+module bk_dma_port_fv
+  import bk_dma_pkg::*;
+(
+    input logic i_clk,
+
+    // ring sources and control
+    input logic      [NUM_RINGS-1:0]                  i_src_valid,
+    input logic      [NUM_RINGS-1:0][ AXI_DATA_W-1:0] i_src_data,
+    input logic      [NUM_RINGS-1:0][JOB_BEATS_W-1:0] i_job_beats,
+    input job_info_t [NUM_RINGS-1:0]                  i_job_info,
+    input logic      [NUM_RINGS-1:0]                  i_run,
+    input logic      [NUM_RINGS-1:0]                  i_halted,
+    input logic      [NUM_RINGS-1:0]                  i_owned_any,
+    input logic      [NUM_RINGS-1:0][ AXI_ADDR_W-1:0] i_desc_addr,
+
+    // subordinate
+    input logic                  i_awready,
+    input logic                  i_wready,
+    input logic [  AXI_ID_W-1:0] i_bid,
+    input logic [           1:0] i_bresp,
+    input logic                  i_bvalid,
+    input logic                  i_arready,
+    input logic [  AXI_ID_W-1:0] i_rid,
+    input logic [AXI_DATA_W-1:0] i_rdata,
+    input logic [           1:0] i_rresp,
+    input logic                  i_rlast,
+    input logic                  i_rvalid
+);
+
+  localparam int ORDER_DEPTH = 8;
+  localparam int ORDER_PTR_W = 3;
+  localparam int ORDER_CNT_W = 4;
+  localparam int PEND_W = 4;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  // The proof starts from this initial value, which only the formal tools see.
+
+  /* verilator lint_off PROCASSINIT */
+
+  logic init_r = 1'b1;
+
+  /* verilator lint_on PROCASSINIT */
+  logic rst_n;
+
+  assign rst_n = !init_r;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+
+  logic      [NUM_RINGS-1:0]                  src_ready;
+  logic      [NUM_RINGS-1:0]                  job_done;
+  logic      [NUM_RINGS-1:0]                  busy;
+  logic      [NUM_RINGS-1:0]                  head_adv;
+  logic      [NUM_RINGS-1:0]                  done;
+  logic      [NUM_RINGS-1:0]                  drop;
+  logic      [NUM_RINGS-1:0]                  err;
+  err_src_e  [NUM_RINGS-1:0]                  err_src;
+  logic      [NUM_RINGS-1:0][            1:0] err_resp;
+
+  logic      [NUM_RINGS-1:0]                  ar_valid;
+  logic      [NUM_RINGS-1:0][ AXI_ADDR_W-1:0] ar_addr;
+  logic      [NUM_RINGS-1:0]                  ar_ready;
+  logic      [NUM_RINGS-1:0]                  r_valid;
+  logic      [ AXI_DATA_W-1:0]                r_data;
+  logic      [            1:0]                r_resp;
+  logic                                       r_last;
+  logic      [NUM_RINGS-1:0]                  aw_valid;
+  logic      [NUM_RINGS-1:0][ AXI_ADDR_W-1:0] aw_addr;
+  logic      [NUM_RINGS-1:0][BURST_LEN_W-1:0] aw_len;
+  logic      [NUM_RINGS-1:0]                  aw_ready;
+  logic      [NUM_RINGS-1:0]                  w_valid;
+  logic      [NUM_RINGS-1:0][ AXI_DATA_W-1:0] w_data;
+  logic      [NUM_RINGS-1:0]                  w_ready;
+  logic      [NUM_RINGS-1:0]                  b_valid;
+  logic      [            1:0]                b_resp;
+
+  logic      [   AXI_ID_W-1:0]                awid;
+  logic      [ AXI_ADDR_W-1:0]                awaddr;
+  logic      [            7:0]                awlen;
+  logic      [            2:0]                awsize;
+  logic      [            1:0]                awburst;
+  logic                                       awlock;
+  logic      [            3:0]                awcache;
+  logic      [            2:0]                awprot;
+  logic                                       awvalid;
+  logic      [ AXI_DATA_W-1:0]                wdata;
+  logic      [ AXI_STRB_W-1:0]                wstrb;
+  logic                                       wlast;
+  logic                                       wvalid;
+  logic                                       bready;
+  logic      [   AXI_ID_W-1:0]                arid;
+  logic      [ AXI_ADDR_W-1:0]                araddr;
+  logic      [            7:0]                arlen;
+  logic      [            2:0]                arsize;
+  logic      [            1:0]                arburst;
+  logic                                       arlock;
+  logic      [            3:0]                arcache;
+  logic      [            2:0]                arprot;
+  logic                                       arvalid;
+  logic                                       rready;
+
+  logic unused_outputs;
+  assign unused_outputs = ^{job_done, busy, head_adv, done, drop, err, err_src, err_resp};
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
+    bk_dma_ring #(
+        .KIND(1'(r))
+    ) u_ring (
+        .i_clk      (i_clk),
+        .i_rst_n    (rst_n),
+        .i_src_valid(i_src_valid[r]),
+        .i_src_data (i_src_data[r]),
+        .o_src_ready(src_ready[r]),
+        .i_job_beats(i_job_beats[r]),
+        .i_job_info (i_job_info[r]),
+        .o_job_done (job_done[r]),
+        .i_run      (i_run[r]),
+        .i_halted   (i_halted[r]),
+        .i_owned_any(i_owned_any[r]),
+        .i_desc_addr(i_desc_addr[r]),
+        .o_busy     (busy[r]),
+        .o_head_adv (head_adv[r]),
+        .o_done     (done[r]),
+        .o_drop     (drop[r]),
+        .o_err      (err[r]),
+        .o_err_src  (err_src[r]),
+        .o_err_resp (err_resp[r]),
+        .o_ar_valid (ar_valid[r]),
+        .o_ar_addr  (ar_addr[r]),
+        .i_ar_ready (ar_ready[r]),
+        .i_r_valid  (r_valid[r]),
+        .i_r_data   (r_data),
+        .i_r_resp   (r_resp),
+        .i_r_last   (r_last),
+        .o_aw_valid (aw_valid[r]),
+        .o_aw_addr  (aw_addr[r]),
+        .o_aw_len   (aw_len[r]),
+        .i_aw_ready (aw_ready[r]),
+        .o_w_valid  (w_valid[r]),
+        .o_w_data   (w_data[r]),
+        .i_w_ready  (w_ready[r]),
+        .i_b_valid  (b_valid[r]),
+        .i_b_resp   (b_resp)
+    );
+  end
+
+  bk_dma_axi u_axi (
+      .i_clk     (i_clk),
+      .i_rst_n   (rst_n),
+      .i_ar_valid(ar_valid),
+      .i_ar_addr (ar_addr),
+      .o_ar_ready(ar_ready),
+      .o_r_valid (r_valid),
+      .o_r_data  (r_data),
+      .o_r_resp  (r_resp),
+      .o_r_last  (r_last),
+      .i_aw_valid(aw_valid),
+      .i_aw_addr (aw_addr),
+      .i_aw_len  (aw_len),
+      .o_aw_ready(aw_ready),
+      .i_w_valid (w_valid),
+      .i_w_data  (w_data),
+      .o_w_ready (w_ready),
+      .o_b_valid (b_valid),
+      .o_b_resp  (b_resp),
+      .o_awid    (awid),
+      .o_awaddr  (awaddr),
+      .o_awlen   (awlen),
+      .o_awsize  (awsize),
+      .o_awburst (awburst),
+      .o_awlock  (awlock),
+      .o_awcache (awcache),
+      .o_awprot  (awprot),
+      .o_awvalid (awvalid),
+      .i_awready (i_awready),
+      .o_wdata   (wdata),
+      .o_wstrb   (wstrb),
+      .o_wlast   (wlast),
+      .o_wvalid  (wvalid),
+      .i_wready  (i_wready),
+      .i_bid     (i_bid),
+      .i_bresp   (i_bresp),
+      .i_bvalid  (i_bvalid),
+      .o_bready  (bready),
+      .o_arid    (arid),
+      .o_araddr  (araddr),
+      .o_arlen   (arlen),
+      .o_arsize  (arsize),
+      .o_arburst (arburst),
+      .o_arlock  (arlock),
+      .o_arcache (arcache),
+      .o_arprot  (arprot),
+      .o_arvalid (arvalid),
+      .i_arready (i_arready),
+      .i_rid     (i_rid),
+      .i_rdata   (i_rdata),
+      .i_rresp   (i_rresp),
+      .i_rlast   (i_rlast),
+      .i_rvalid  (i_rvalid),
+      .o_rready  (rready)
+  );
+
+  // ==========================================================================
+  // Subordinate bookkeeping
+  // ==========================================================================
+
+  // IDs of the accepted write bursts in data order, and per ID the bursts
+  // whose data are complete and the reads still owed.
+  logic [ORDER_DEPTH-1:0][AXI_ID_W-1:0] order_r;
+  logic [ORDER_PTR_W-1:0]               order_wr_r;
+  logic [ORDER_PTR_W-1:0]               order_rd_r;
+  logic [ORDER_CNT_W-1:0]               order_cnt_r;
+  logic [  NUM_RINGS-1:0][  PEND_W-1:0] b_owed_r;
+  logic [  NUM_RINGS-1:0][  PEND_W-1:0] r_owed_r;
+  logic [  NUM_RINGS-1:0]               r_second_r;
+  logic                                 aw_take;
+  logic                                 w_take;
+  logic                                 w_end;
+  logic                                 ar_take;
+  logic                                 b_take;
+  logic                                 r_take;
+
+  assign aw_take = awvalid && i_awready;
+  assign w_take  = wvalid && i_wready;
+  assign w_end   = w_take && wlast;
+  assign ar_take = arvalid && i_arready;
+  assign b_take  = i_bvalid && bready;
+  assign r_take  = i_rvalid && rready;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      order_wr_r  <= '0;
+      order_rd_r  <= '0;
+      order_cnt_r <= '0;
+      b_owed_r    <= '0;
+      r_owed_r    <= '0;
+      r_second_r  <= '0;
+    end else begin
+      if (aw_take) begin
+        order_r[order_wr_r] <= awid;
+        order_wr_r          <= order_wr_r + 1'b1;
+      end
+      if (w_end) begin
+        order_rd_r <= order_rd_r + 1'b1;
+      end
+      if (aw_take != w_end) begin
+        order_cnt_r <= aw_take ? order_cnt_r + 1'b1 : order_cnt_r - 1'b1;
+      end
+
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if ((w_end && order_r[order_rd_r] == AXI_ID_W'(r)) != (b_take && i_bid == AXI_ID_W'(r)))
+        begin
+          b_owed_r[r] <= (b_take && i_bid == AXI_ID_W'(r)) ? b_owed_r[r] - 1'b1
+                                                           : b_owed_r[r] + 1'b1;
+        end
+        if ((ar_take && arid == AXI_ID_W'(r)) != (r_take && i_rlast && i_rid == AXI_ID_W'(r)))
+        begin
+          r_owed_r[r] <= (ar_take && arid == AXI_ID_W'(r)) ? r_owed_r[r] + 1'b1
+                                                           : r_owed_r[r] - 1'b1;
+        end
+        if (r_take && i_rid == AXI_ID_W'(r)) begin
+          r_second_r[r] <= !i_rlast;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assumptions, AXI4 subordinate and source streams
+  // ==========================================================================
+
+  // A response comes only for a burst whose data are complete, read data
+  // only for an address taken, and every read has two beats.
+  always_comb begin
+    assume (!i_bvalid || (b_owed_r[i_bid] != '0));
+    assume (!i_rvalid || (r_owed_r[i_rid] != '0));
+    assume (!i_rvalid || (i_rlast == r_second_r[i_rid]));
+    assume (order_cnt_r != ORDER_CNT_W'(ORDER_DEPTH));
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      assume (!i_src_valid[r] || (i_job_beats[r] != '0));
+    end
+  end
+
+  // A source beat stays offered, unchanged, until it is taken.
+  logic [NUM_RINGS-1:0]                  src_hold_r;
+  logic [NUM_RINGS-1:0][ AXI_DATA_W-1:0] src_data_r;
+  logic [NUM_RINGS-1:0][JOB_BEATS_W-1:0] job_beats_r;
+  job_info_t [NUM_RINGS-1:0]             job_info_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      src_hold_r <= '0;
+    end else begin
+      src_hold_r <= i_src_valid & ~src_ready;
+    end
+    src_data_r  <= i_src_data;
+    job_beats_r <= i_job_beats;
+    job_info_r  <= i_job_info;
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (src_hold_r[r]) begin
+        assume (i_src_valid[r]);
+        assume (i_src_data[r] == src_data_r[r]);
+        assume (i_job_beats[r] == job_beats_r[r]);
+        assume (i_job_info[r] == job_info_r[r]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Held requests
+  // ==========================================================================
+
+  // A valid that was not taken stays up in the next cycle with the same
+  // payload, whatever the subordinate does.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [7:0]            len;
+    logic [2:0]            size;
+    logic [1:0]            burst;
+    logic                  lock;
+    logic [3:0]            cache;
+    logic [2:0]            prot;
+  } addr_req_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } data_req_t;
+
+  addr_req_t aw_req;
+  addr_req_t ar_req;
+  data_req_t w_req;
+  addr_req_t aw_req_r;
+  addr_req_t ar_req_r;
+  data_req_t w_req_r;
+  logic      aw_wait_r;
+  logic      ar_wait_r;
+  logic      w_wait_r;
+
+  assign aw_req = '{awid, awaddr, awlen, awsize, awburst, awlock, awcache, awprot};
+  assign ar_req = '{arid, araddr, arlen, arsize, arburst, arlock, arcache, arprot};
+  assign w_req  = '{wdata, wstrb, wlast};
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      aw_wait_r <= 1'b0;
+      ar_wait_r <= 1'b0;
+      w_wait_r  <= 1'b0;
+    end else begin
+      aw_wait_r <= awvalid && !i_awready;
+      ar_wait_r <= arvalid && !i_arready;
+      w_wait_r  <= wvalid && !i_wready;
+    end
+    aw_req_r <= aw_req;
+    ar_req_r <= ar_req;
+    w_req_r  <= w_req;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+`ifndef DMA_NO_AW
+      assert (!aw_wait_r || (awvalid && (aw_req == aw_req_r)));
+`endif
+`ifndef DMA_NO_AR
+      assert (!ar_wait_r || (arvalid && (ar_req == ar_req_r)));
+`endif
+`ifndef DMA_NO_W
+      assert (!w_wait_r || (wvalid && (w_req == w_req_r)));
+`endif
+    end
+  end
+
+  // a waiting request of each kind, and a record and an export burst waiting
+  // for their data together
+  always_comb begin
+    if (rst_n) begin
+      cover (aw_wait_r && ar_wait_r && w_wait_r);
+      cover (w_wait_r && (u_axi.wq_cnt_r == 3'd2) && (u_axi.wq_r[u_axi.wq_rd_r].id !=
+                                                      u_axi.wq_r[u_axi.wq_rd_r+1'b1].id));
+    end
+  end
+
+`ifndef DMA_NO_W
+  // ==========================================================================
+  // Lemmas for the induction
+  // ==========================================================================
+
+  // The order queue holds the bursts of the harness's order list, and each
+  // ring's outstanding count is its burst in the address slice, its queued
+  // bursts and its bursts waiting for a response.
+  localparam int WQ_DEPTH = 4;
+  localparam int TOTAL_W = 5;
+
+  // ring engine states, as encoded in bk_dma_ring
+  localparam logic [2:0] RING_DESC_AR = 3'd1;
+  localparam logic [2:0] RING_DESC_R = 3'd2;
+  localparam logic [2:0] RING_DATA = 3'd3;
+  localparam logic [2:0] RING_WB_AW = 3'd4;
+  localparam logic [2:0] RING_WB_B = 3'd5;
+
+  logic [NUM_RINGS-1:0][TOTAL_W-1:0] queued;
+  logic [NUM_RINGS-1:0][TOTAL_W-1:0] total;
+  logic [          1:0]              wq_span;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      queued[r] = '0;
+      for (int k = 0; k < WQ_DEPTH; k++) begin
+        if ((3'(unsigned'(k)) < u_axi.wq_cnt_r) &&
+            (u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].id == AXI_ID_W'(r))) begin
+          queued[r] = queued[r] + 1'b1;
+        end
+      end
+      total[r] = queued[r] + TOTAL_W'(b_owed_r[r]) +
+                 TOTAL_W'(u_axi.aw_valid_r && (u_axi.aw_id_r == AXI_ID_W'(r)));
+    end
+    wq_span = u_axi.wq_wr_r - u_axi.wq_rd_r;
+  end
+
+  // a burst of a ring in its write-back is the one-beat status write
+  logic [NUM_RINGS-1:0] status_long;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      status_long[r] = u_axi.aw_valid_r && (u_axi.aw_id_r == AXI_ID_W'(r)) &&
+                       (u_axi.aw_len_r != '0);
+      for (int k = 0; k < WQ_DEPTH; k++) begin
+        if ((3'(unsigned'(k)) < u_axi.wq_cnt_r) &&
+            (u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].id == AXI_ID_W'(r)) &&
+            (u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].len != '0)) begin
+          status_long[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (u_axi.wq_cnt_r <= 3'(WQ_DEPTH));
+      assert (wq_span == u_axi.wq_cnt_r[1:0]);
+      assert (order_cnt_r == 4'(u_axi.wq_cnt_r));
+      assert ((order_wr_r - order_rd_r) == order_cnt_r[ORDER_PTR_W-1:0]);
+      assert ((u_axi.wq_cnt_r != '0) || (u_axi.w_beat_r == '0));
+      assert ((u_axi.wq_cnt_r == '0) || (u_axi.w_beat_r <= u_axi.wq_head.len));
+      assert ((4'(u_axi.wq_cnt_r) + 4'(u_axi.aw_valid_r)) <= 4'(WQ_DEPTH));
+      for (int k = 0; k < WQ_DEPTH; k++) begin
+        if (3'(unsigned'(k)) < u_axi.wq_cnt_r) begin
+          assert (order_r[order_rd_r+3'(unsigned'(k))] ==
+                  u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].id);
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_lemma
+    always_comb begin
+      if (rst_n) begin
+        assert (b_owed_r[r] <= PEND_W'(OUTSTANDING));
+        assert (g_ring[r].u_ring.out_cnt_r <= OUT_CNT_W'(OUTSTANDING));
+        assert (!g_ring[r].u_ring.aw_wait_r ||
+                (g_ring[r].u_ring.out_cnt_r < OUT_CNT_W'(OUTSTANDING)));
+        case (3'(g_ring[r].u_ring.state_r))
+          RING_DATA: begin
+            assert (total[r] == TOTAL_W'(g_ring[r].u_ring.out_cnt_r));
+            assert (!g_ring[r].u_ring.wb_sent_r);
+          end
+          RING_WB_AW: begin
+            assert (total[r] == '0);
+            assert (!g_ring[r].u_ring.wb_sent_r);
+            assert (g_ring[r].u_ring.out_cnt_r == '0);
+          end
+          RING_WB_B: begin
+            assert (total[r] == TOTAL_W'(1));
+            assert (!status_long[r]);
+            assert (g_ring[r].u_ring.wb_sent_r == (b_owed_r[r] != '0));
+            assert (g_ring[r].u_ring.out_cnt_r == '0);
+          end
+          RING_DESC_AR, RING_DESC_R: begin
+            assert (total[r] == '0);
+            assert (!g_ring[r].u_ring.wb_sent_r);
+            assert (g_ring[r].u_ring.out_cnt_r == '0);
+          end
+          default: begin
+            assert (total[r] == '0);
+            assert (g_ring[r].u_ring.out_cnt_r == '0);
+          end
+        endcase
+      end
+    end
+  end
+`endif
+
+endmodule
