@@ -152,11 +152,27 @@ Guaranteed events are never removed and never find the queue full. When one
 arrives, the queue holds at most the ending shot's guaranteed entries (at most
 ``G``) and the current shot's earlier guaranteed entries (at most ``G - 1``),
 because the ending shot's other entries were removed at the current shot's
-first arrival. That is ``2G - 1`` entries, 7 at ``G = 4``. Guaranteed entries
-of a retired slot would be lost, so the strict-priority service must clear
-them within a shot. Each channel is served within 16 guaranteed services and
-holds at most 4 guaranteed entries of a shot, so this takes at most 64 cycles
-plus the input stage.
+first arrival. That is ``2G - 1`` entries, 7 at ``G = 4``.
+
+Guaranteed entries of a retired slot would be lost, so the strict-priority
+service must clear them within a shot. A guaranteed head is served within
+``ENG_CH`` cycles, because the round robin serves every other channel at most
+once before it. The ending shot's guaranteed entries, at most ``G``, lead the
+queue from the second cycle after its marker, so they are served within
+``G_MAX * ENG_CH`` cycles of that point, long before the slot is retired at
+the next marker. A guaranteed entry has at most ``2G - 1`` entries ahead of
+it, all guaranteed, so it is served within ``2 * G_MAX * ENG_CH`` cycles of
+its queue write and appears on ``o_upd`` at most two cycles later than that
+bound after its offer. The bounds are listed below.
+
+==========================================  ===============  ==============
+Bound (cycles)                              ``ENG_CH = 16``  ``ENG_CH = 4``
+==========================================  ===============  ==============
+Guaranteed head to grant                    16               4
+Ending shot's guaranteed entries cleared    64               16
+Queue write to grant                        128              32
+Offer to ``o_upd``                          130              34
+==========================================  ===============  ==============
 
 5 Finalization
 ==============
@@ -312,12 +328,26 @@ Task               Property                                    Induction
 ``prefix_ch0`` to  on ``o_upd`` the kept events of channel     3
 ``prefix_ch3``     ``c`` in a shot are offers 0, 1, 2 and so
                    on without a gap (one task per channel)
+``progress``       a guaranteed head is granted within 4       4
+                   cycles, and a guaranteed offer appears on
+                   ``o_upd`` within 34 cycles
 =================  ==========================================  ===========
 
 The induction closes with lemmas on the queue occupancy (in the lanes) and on
 the kept-event stream of the checked channel (in the harness), which are
 proved together with the property. The tasks take about two minutes in all
-when run in parallel. The same rules run as concurrent assertions in every
+when run in parallel.
+
+In the ``progress`` task the solver picks one offer among the first ``G`` of
+its channel's shot, with ``G`` taken from the context at the live marker, and
+the harness counts the cycles from the offer until its bin and channel appear
+on ``o_upd``. Its lemmas tie the watched entry to its queue position, bound
+the time it has waited by its position and the wait of the head, and bound
+the time since a shot ended by its guaranteed entries still queued. The task
+takes about one minute of processor time. The same bounds run in every
+simulation at the engine's own ``ENG_CH`` as ``a_g_head_served`` and
+``a_g_entry_served`` in ``bk_admit``. The latter reads an observer that stamps
+every guaranteed queue write with its cycle. The same rules run as concurrent assertions in every
 unit test (``a_guarantee_space``, ``a_no_push_after_end``,
 ``a_removal_clears_slot``).
 

@@ -1,5 +1,5 @@
 # =============================================================================
-# admit.sby : admission prefix rule and guarantee at four channels
+# admit.sby : admission prefix, guarantee and progress at four channels
 # =============================================================================
 
 [tasks]
@@ -9,6 +9,7 @@ prefix_ch0 prefix
 prefix_ch1 prefix
 prefix_ch2 prefix
 prefix_ch3 prefix
+progress
 
 [options]
 guarantee: mode prove
@@ -17,16 +18,20 @@ rules: mode prove
 rules: depth 6
 prefix: mode prove
 prefix: depth 3
+progress: mode prove
+progress: depth 4
 
 [engines]
 guarantee: smtbmc yices
 rules: smtbmc yices
 prefix: smtbmc bitwuzla
 prefix: smtbmc yices
+progress: smtbmc yices
 
 [script]
 guarantee: read_slang -DFORMAL -DSYNTHESIS -DADMIT_NO_PREFIX -DADMIT_NO_RULES bk_pkg.sv bk_admit_pkg.sv bk_admit_pick.sv bk_admit_fifo.sv bk_admit_lane.sv bk_admit.sv bk_admit_formal.sv --top bk_admit_formal
 rules: read_slang -DFORMAL -DSYNTHESIS -DADMIT_NO_PREFIX bk_pkg.sv bk_admit_pkg.sv bk_admit_pick.sv bk_admit_fifo.sv bk_admit_lane.sv bk_admit.sv bk_admit_formal.sv --top bk_admit_formal
+progress: read_slang -DFORMAL -DSYNTHESIS -DADMIT_NO_PREFIX -DADMIT_NO_RULES -DADMIT_PROGRESS bk_pkg.sv bk_admit_pkg.sv bk_admit_pick.sv bk_admit_fifo.sv bk_admit_lane.sv bk_admit.sv bk_admit_formal.sv --top bk_admit_formal
 prefix_ch0: read_slang -DFORMAL -DSYNTHESIS -DADMIT_NO_GUARANTEE -DADMIT_NO_RULES -G CHECK_MASK=1 bk_pkg.sv bk_admit_pkg.sv bk_admit_pick.sv bk_admit_fifo.sv bk_admit_lane.sv bk_admit.sv bk_admit_formal.sv --top bk_admit_formal
 prefix_ch1: read_slang -DFORMAL -DSYNTHESIS -DADMIT_NO_GUARANTEE -DADMIT_NO_RULES -G CHECK_MASK=2 bk_pkg.sv bk_admit_pkg.sv bk_admit_pick.sv bk_admit_fifo.sv bk_admit_lane.sv bk_admit.sv bk_admit_formal.sv --top bk_admit_formal
 prefix_ch2: read_slang -DFORMAL -DSYNTHESIS -DADMIT_NO_GUARANTEE -DADMIT_NO_RULES -G CHECK_MASK=4 bk_pkg.sv bk_admit_pkg.sv bk_admit_pick.sv bk_admit_fifo.sv bk_admit_lane.sv bk_admit.sv bk_admit_formal.sv --top bk_admit_formal

@@ -16,7 +16,8 @@ module bk_admit_formal
     input logic                              i_shot_bank,
     input logic [  CTX_W-1:0]                i_shot_ctx,
     input logic [NUM_CTX-1:0][      G_W-1:0] i_ctx_g,
-    input logic [NUM_CTX-1:0][QUANTUM_W-1:0] i_ctx_quantum
+    input logic [NUM_CTX-1:0][QUANTUM_W-1:0] i_ctx_quantum,
+    input logic [        3:0]                i_watch
 );
 
   localparam int CH = 4;
@@ -66,7 +67,7 @@ module bk_admit_formal
 
   logic unused_outputs;
   assign unused_outputs = ^{
-    upd.bank, tr_valid, tr, pending, cnt_offered, cnt_accepted, cnt_trunc, cnt_notkept
+    upd.bank, tr_valid, tr, pending, cnt_offered, cnt_accepted, cnt_trunc, cnt_notkept, i_watch
   };
 
   always_ff @(posedge i_clk) begin
@@ -360,6 +361,281 @@ module bk_admit_formal
         if (!u_dut.offer_valid_r[c] && live_r && !u_dut.marker_r
             && !u_dut.g_lane[c].u_lane.ended_r[parity_r]) begin
           assert (idx_r[c] == next_open);
+        end
+      end
+    end
+  end
+`endif
+
+`ifdef ADMIT_PROGRESS
+  // ==========================================================================
+  // Guaranteed service within a bound
+  // ==========================================================================
+
+  // A guaranteed head waits behind at most one head of every other channel.
+  // A guaranteed entry has at most 2 G_MAX - 1 entries ahead of it, all of
+  // them guaranteed, and reaches o_upd two cycles after its grant at most.
+  localparam int HEAD_BOUND = CH;
+  localparam int AHEAD_MAX = 2 * G_MAX - 1;
+  localparam int OFFER_BOUND = 2 * G_MAX * CH + 2;
+  localparam int TIMER_W = 6;
+  localparam int POS_W = 4;
+  localparam int QCNT_W = bk_admit_pkg::QCNT_W;
+  localparam int QPTR_W = bk_admit_pkg::QPTR_W;
+  localparam logic [1:0] HEAD_LAST = 2'(HEAD_BOUND - 1);
+  localparam logic [TIMER_W-1:0] TIMER_LIMIT = TIMER_W'(OFFER_BOUND);
+  localparam logic [POS_W-1:0] POS_LIMIT = POS_W'(AHEAD_MAX);
+
+  logic [      G_W-1:0]            g_open_r;
+  logic [       CH-1:0][      1:0] g_wait_r;
+  logic [       CH-1:0]            g_req;
+  logic [       CH-1:0]            grant;
+  logic [       CH-1:0]            offer_g;
+
+  // queue state of every lane, for the lemmas
+  logic [       CH-1:0][QCNT_W-1:0] lane_count;
+  logic [       CH-1:0][QCNT_W-1:0] lane_removed;
+  logic [       CH-1:0][1:0][QCNT_W-1:0] lane_queued;
+  logic [       CH-1:0][1:0][QCNT_W-1:0] lane_queued_g;
+  logic [       CH-1:0]            lane_head_slot;
+  logic [       CH-1:0][QPTR_W-1:0] lane_rd;
+  logic [       CH-1:0][FIFO_DEPTH-1:0][HBIN_W-1:0] lane_bin;
+
+  logic [CH-1:0][G_W:0] lane_offered;
+  logic [CH-1:0]        lane_within_g;
+  logic [CH-1:0]        lane_ended;
+
+  for (genvar c = 0; c < CH; c++) begin : g_view
+    assign lane_ended[c] = u_dut.g_lane[c].u_lane.ended_r[u_dut.cur_parity_r];
+    assign lane_within_g[c] = (u_dut.g_lane[c].u_lane.offered_r[u_dut.cur_parity_r]
+                               <= u_dut.slot_g_r[u_dut.cur_parity_r]);
+    assign lane_offered[c] = {1'b0, u_dut.g_lane[c].u_lane.offered_r[parity_r]}
+                             + (G_W + 1)'(u_dut.offer_valid_r[c]
+                                          && (u_dut.offer_r[c].parity == parity_r));
+    assign g_req[c]          = u_dut.g_req[c];
+    assign grant[c]          = u_dut.grant[c];
+    assign lane_count[c]     = u_dut.g_lane[c].u_lane.count;
+    assign lane_removed[c]   = u_dut.g_lane[c].u_lane.removed;
+    assign lane_queued[c]    = u_dut.g_lane[c].u_lane.queued;
+    assign lane_queued_g[c]  = u_dut.g_lane[c].u_lane.queued_g;
+    assign lane_head_slot[c] = u_dut.g_lane[c].u_lane.u_fifo.head_slot;
+    assign lane_rd[c]        = u_dut.g_lane[c].u_lane.u_fifo.rd_r;
+    for (genvar k = 0; k < FIFO_DEPTH; k++) begin : g_entry
+      assign lane_bin[c][k] = u_dut.g_lane[c].u_lane.u_fifo.mem_r[k].bin;
+    end
+    assign offer_g[c] = i_offer_valid[c] && (idx_r[c] < IDX_W'(g_open_r));
+  end
+
+  // G of the open shot, and the wait of every guaranteed head
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      g_open_r <= '0;
+      g_wait_r <= '0;
+    end else begin
+      if (i_shot_start && i_shot_live) begin
+        g_open_r <= i_ctx_g[i_shot_ctx];
+      end
+      for (int c = 0; c < CH; c++) begin
+        g_wait_r[c] <= (g_req[c] && !grant[c]) ? g_wait_r[c] + 1'b1 : '0;
+      end
+    end
+  end
+
+  // watched offer, picked by the solver among the guaranteed ones
+  logic                        watch_r;
+  logic [              1:0]    watch_ch_r;
+  logic [       HBIN_W-1:0]    watch_bin_r;
+  logic                        watch_slot_r;
+  logic [      TIMER_W-1:0]    timer_r;
+  logic [        POS_W-1:0]    pos_r;
+  logic                        popped_r;
+  logic [              1:0]    marks_r;
+  logic                        watch_start;
+  logic [              1:0]    watch_pick;
+  logic                        watch_served;
+  logic                        watch_pop;
+
+  always_comb begin
+    watch_start = 1'b0;
+    watch_pick  = '0;
+    for (int c = CH - 1; c >= 0; c--) begin
+      if (i_watch[c] && offer_g[c]) begin
+        watch_start = !watch_r;
+        watch_pick  = 2'(c);
+      end
+    end
+  end
+
+  assign watch_served = watch_r && popped_r;
+  assign watch_pop = watch_r && (timer_r >= TIMER_W'(2)) && !popped_r && grant[watch_ch_r]
+                     && (pos_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      watch_r      <= 1'b0;
+      watch_ch_r   <= '0;
+      watch_bin_r  <= '0;
+      watch_slot_r <= 1'b0;
+      timer_r      <= '0;
+      pos_r        <= '0;
+      popped_r     <= 1'b0;
+      marks_r      <= '0;
+    end else if (watch_start) begin
+      watch_r      <= 1'b1;
+      watch_ch_r   <= watch_pick;
+      watch_bin_r  <= {sid_r, idx_r[watch_pick]};
+      watch_slot_r <= parity_r;
+      timer_r      <= TIMER_W'(1);
+      pos_r        <= '0;
+      popped_r     <= 1'b0;
+      marks_r      <= 2'(i_shot_start);
+    end else if (watch_r) begin
+      if (watch_served) begin
+        watch_r <= 1'b0;
+      end
+      if (timer_r != '1) begin
+        timer_r <= timer_r + 1'b1;
+      end
+      if (i_shot_start && (marks_r != '1)) begin
+        marks_r <= marks_r + 1'b1;
+      end
+
+      // entries ahead, once written and until popped
+      if (timer_r == TIMER_W'(1)) begin
+        pos_r <= POS_W'(lane_count[watch_ch_r] - lane_removed[watch_ch_r]
+                        - QCNT_W'(grant[watch_ch_r]));
+      end else if (grant[watch_ch_r] && (pos_r != '0)) begin
+        pos_r <= pos_r - 1'b1;
+      end
+      if (watch_pop) begin
+        popped_r <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < CH; c++) begin
+        assert (g_wait_r[c] != HEAD_LAST || !g_req[c] || grant[c]);
+      end
+      assert (!watch_r || (timer_r <= TIMER_LIMIT));
+    end
+  end
+
+  // ==========================================================================
+  // Lemmas for the progress induction
+  // ==========================================================================
+
+  // cycles since each slot's shot ended, saturating
+  logic [1:0][GAP_W-1:0] since_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      since_end_r <= '1;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (i_shot_start && live_r && (parity_r == s[0])) begin
+          since_end_r[s] <= '0;
+        end else if (since_end_r[s] != '1) begin
+          since_end_r[s] <= since_end_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic [1:0] after_last;
+  logic [QCNT_W-1:0] back_ahead;
+
+  assign after_last = 2'(u_dut.g_last_r);
+  assign back_ahead = lane_queued[watch_ch_r][!watch_slot_r];
+
+  always_comb begin
+    if (rst_n) begin
+      assert (u_dut.g_last_r < 4'(CH));
+      assert (parity_r == !sid_r[0]);
+      if (!u_dut.marker_r) begin
+        assert (u_dut.cur_live_r == live_r);
+        assert (!live_r || (u_dut.cur_parity_r == parity_r));
+        assert (!live_r || (u_dut.slot_g_r[parity_r] == g_open_r));
+      end else begin
+        assert (u_dut.shot_live_r == live_r);
+        assert (!live_r || (u_dut.shot_parity_r == parity_r));
+        assert (!live_r || (u_dut.shot_g_r == g_open_r));
+      end
+      assert (g_open_r <= bk_admit_pkg::G_LIMIT);
+
+      // offered count of the open shot against the offer index
+      for (int c = 0; c < CH; c++) begin
+        if (live_r && !u_dut.marker_r) begin
+          if (idx_r[c] < IDX_W'(7)) begin
+            assert (IDX_W'(lane_offered[c]) == idx_r[c]);
+          end else begin
+            assert (lane_offered[c] >= (G_W + 1)'(7));
+          end
+        end
+      end
+
+      // no event past G of the current shot is queued before G were offered
+      for (int c = 0; c < CH; c++) begin
+        if (u_dut.cur_live_r && lane_within_g[c]) begin
+          assert (lane_queued[c][u_dut.cur_parity_r] == lane_queued_g[c][u_dut.cur_parity_r]);
+          assert (!lane_ended[c]);
+        end
+      end
+
+      // an ended shot's guaranteed entries lead the queue and drain within
+      // G_MAX turns of the guaranteed round robin
+      for (int s = 0; s < 2; s++) begin
+        if (!(live_r && (parity_r == s[0]))) begin
+          assert (since_end_r[s] >= shot_gap_r);
+        end
+      end
+      for (int c = 0; c < CH; c++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (!(live_r && (parity_r == s[0])) && (lane_queued_g[c][s] != '0)) begin
+            if (since_end_r[s] != '0) begin
+              assert (lane_head_slot[c] == s[0]);
+              assert ({1'b0, since_end_r[s]} <= 8'd1
+                      + 8'(HEAD_BOUND * (G_MAX - int'(lane_queued_g[c][s])))
+                      + {6'b0, g_wait_r[c]});
+            end
+          end
+        end
+      end
+
+      // a waiting head loses only to the channels ahead of it in the turn
+      for (int c = 0; c < CH; c++) begin
+        if (g_req[c] && (g_wait_r[c] != '0)) begin
+          assert ({1'b0, g_wait_r[c]} + {1'b0, 2'(2'(c) - after_last - 2'd1)} <= 3'(CH - 1));
+        end
+      end
+
+      if (watch_r) begin
+        assert (marks_r <= 2'd1);
+        assert (timer_r != '0);
+        if (marks_r != '0) begin
+          assert (({1'b0, shot_gap_r} + 1'b1) <= (GAP_W + 1)'(timer_r));
+        end
+        if (timer_r == TIMER_W'(1)) begin
+          assert (u_dut.offer_valid_r[watch_ch_r]);
+          assert (u_dut.offer_r[watch_ch_r].bin == watch_bin_r);
+          assert (u_dut.offer_r[watch_ch_r].parity == watch_slot_r);
+          assert (!popped_r);
+        end else if (!popped_r) begin
+          assert (pos_r <= POS_LIMIT);
+          assert (QCNT_W'(pos_r) < lane_count[watch_ch_r]);
+          assert (lane_bin[watch_ch_r][lane_rd[watch_ch_r] + QPTR_W'(pos_r)] == watch_bin_r);
+          if (lane_head_slot[watch_ch_r] == watch_slot_r) begin
+            assert (QCNT_W'(pos_r) < lane_queued_g[watch_ch_r][watch_slot_r]);
+          end else begin
+            assert (back_ahead == lane_queued_g[watch_ch_r][!watch_slot_r]);
+            assert (QCNT_W'(pos_r) >= back_ahead);
+            assert ((QCNT_W'(pos_r) - back_ahead) < lane_queued_g[watch_ch_r][watch_slot_r]);
+          end
+          assert ({2'b0, timer_r} <= 8'd2 + 8'(HEAD_BOUND * (AHEAD_MAX - int'(pos_r)))
+                  + {6'b0, g_wait_r[watch_ch_r]});
+        end else begin
+          assert (upd_valid && (upd_ch == watch_ch_r) && (upd.bin == watch_bin_r));
         end
       end
     end

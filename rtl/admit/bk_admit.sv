@@ -547,6 +547,73 @@ module bk_admit
   endproperty
   a_upd_known :
   assert property (p_upd_known);
+
+  // Guaranteed service bound. A guaranteed head is granted within ENG_CH
+  // cycles, and a guaranteed entry within 2 G_MAX ENG_CH cycles of its queue
+  // write, because at most 2 G_MAX - 1 guaranteed entries are ahead of it.
+  localparam int HEAD_WAIT_W = $clog2(ENG_CH + 1);
+  localparam logic [HEAD_WAIT_W-1:0] HEAD_LAST = HEAD_WAIT_W'(ENG_CH - 1);
+  localparam int ENTRY_BOUND = 2 * G_MAX * ENG_CH;
+
+  logic [ENG_CH-1:0][HEAD_WAIT_W-1:0] g_wait_r;
+  logic [      31:0]                  cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      g_wait_r <= '0;
+      cycle_r  <= '0;
+    end else begin
+      cycle_r <= cycle_r + 1'b1;
+      for (int c = 0; c < ENG_CH; c++) begin
+        g_wait_r[c] <= (g_req[c] && !grant[c]) ? g_wait_r[c] + 1'b1 : '0;
+      end
+    end
+  end
+
+  for (genvar c = 0; c < ENG_CH; c++) begin : g_service
+    logic [FIFO_DEPTH-1:0][31:0] stamp_r;
+    logic [    QPTR_W-1:0]       stamp_wr_r;
+    logic [    QPTR_W-1:0]       stamp_rd_r;
+    logic                        g_push;
+    logic                        g_pop;
+
+    assign g_push = g_lane[c].u_lane.fifo_push && g_lane[c].u_lane.fifo_entry.guaranteed;
+    assign g_pop  = grant[c] && head[c].guaranteed;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        stamp_wr_r <= '0;
+        stamp_rd_r <= '0;
+      end else begin
+        if (g_push) begin
+          stamp_wr_r <= stamp_wr_r + 1'b1;
+        end
+        if (g_pop) begin
+          stamp_rd_r <= stamp_rd_r + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (g_push) begin
+        stamp_r[stamp_wr_r] <= cycle_r;
+      end
+    end
+
+    property p_g_head_served;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (g_req[c] && (g_wait_r[c] == HEAD_LAST)) |-> grant[c];
+    endproperty
+    a_g_head_served :
+    assert property (p_g_head_served);
+
+    property p_g_entry_served;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        g_pop |-> (cycle_r - stamp_r[stamp_rd_r]) <= 32'(ENTRY_BOUND);
+    endproperty
+    a_g_entry_served :
+    assert property (p_g_entry_served);
+  end
 `endif
 // verilog_format: on
 
