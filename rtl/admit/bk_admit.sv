@@ -553,7 +553,7 @@ module bk_admit
   // write, because at most 2 G_MAX - 1 guaranteed entries are ahead of it.
   localparam int HEAD_WAIT_W = $clog2(ENG_CH + 1);
   localparam logic [HEAD_WAIT_W-1:0] HEAD_LAST = HEAD_WAIT_W'(ENG_CH - 1);
-  localparam int ENTRY_BOUND = 2 * G_MAX * ENG_CH;
+  localparam logic [31:0] ENTRY_BOUND = 2 * G_MAX * ENG_CH;
 
   logic [ENG_CH-1:0][HEAD_WAIT_W-1:0] g_wait_r;
   logic [      31:0]                  cycle_r;
@@ -609,7 +609,7 @@ module bk_admit
 
     property p_g_entry_served;
       @(posedge i_clk) disable iff (!i_rst_n)
-        g_pop |-> (cycle_r - stamp_r[stamp_rd_r]) <= 32'(ENTRY_BOUND);
+        g_pop |-> (cycle_r - stamp_r[stamp_rd_r]) <= ENTRY_BOUND;
     endproperty
     a_g_entry_served :
     assert property (p_g_entry_served);
