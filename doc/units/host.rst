@@ -380,7 +380,12 @@ Module                      Property
                             count covers the filling and queued columns,
                             released slot owned, every held slot owned by the
                             filling, a queued or the leaving column, one drop
-                            per cycle, FIFO never overfilled
+                            per cycle, FIFO never overfilled, every beat from
+                            the oldest column that ended whole (its header
+                            with the echo count, then its echoes in order,
+                            last on the final one), a column owed exactly
+                            when it found a slot and ended within the echo
+                            limit
 ==========================  ==================================================
 
 Protocol errors are recovered, so they are covers rather than assertions
@@ -465,3 +470,27 @@ first_cycle_write         write in the first cycle after reset
 
 The saturation of the 32-bit counters is not simulated, because it needs
 2^32 events.
+
+The SymbiYosys proof in ``formal/recbuf`` (``recbuf.sby``, task ``prove``)
+shows that a column leaves the record buffer whole or not at all. It runs
+``bk_rec_buf`` with its parameter ``ECHO_MAX`` at 3 instead of 128, on a
+RAM model (``bk_ram_2p_fv.sv``) that stores words 0 to 3 of each slot and
+fails on any other address. The record stream and ``i_tready`` are free,
+protocol errors included. Each record carries its
+column number and echo index in its data. Every beat on the stream must then
+belong to the oldest column whose END was taken (``o_col_ready``), the header
+first with the echo count in bits 55:48, then echoes 1 to the count in order,
+with ``o_tlast`` on the final beat only. A column is owed exactly when it
+found a slot at its START (fewer than two columns owed after that cycle's
+last beat) and its END came after at most ``ECHO_MAX`` echoes. A column that
+is dropped is never owed, so none of its beats can pass, and a column that
+has started to leave is completed before any other. The proof is unbounded,
+by k-induction at depth 4. Its lemmas place every FIFO entry, the read in
+flight and the reader's next word in the owed columns, and hold the RAM words
+of the open and the queued columns. The ``cover`` task reaches a column of
+two echoes leaving whole, an END while another column is owed, a drop with
+two columns owed and a START in the cycle a column completes, within 14
+cycles. Both tasks together take under a minute. The same properties run in
+every simulation as ``a_column_beat``, ``a_column_ends_whole``,
+``a_column_kept`` and ``a_column_ready_at_end`` in ``bk_rec_buf``, from an
+observer that keeps each column as its records give it.

@@ -4,7 +4,9 @@
 
 module bk_rec_buf
   import bk_pkg::*;
-(
+#(
+    parameter int ECHO_MAX = REC_BEATS_MAX - 1
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -34,7 +36,6 @@ module bk_rec_buf
   localparam int WORD_W = 8;  // word index within a slot
   localparam int RAM_DEPTH = 512;
   localparam int RAM_ADDR_W = 9;
-  localparam int ECHO_MAX = REC_BEATS_MAX - 1;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_PTR_W = 2;
   localparam int COUNT_LSB = 48;  // header count field
@@ -432,6 +433,113 @@ module bk_rec_buf
         (q_count_r == 2'd2) || (q_count_r == 2'd1 && q_first_r == s[0]) ||
         draining_r[s]);
   end
+
+  // Whole columns on the stream. An observer keeps each column as its
+  // records give it, in one of three buffers, and every beat must come from
+  // the oldest column that ended whole: its header with the echo count, then
+  // its echoes in order, with last on the final one. A dropped column is never
+  // owed, so none of its beats can pass.
+  localparam int SHADOW_N = 3;
+
+  logic [          63:0] shadow_r      [SHADOW_N][ECHO_MAX+1];
+  logic                  shadow_open_r;
+  logic                  shadow_kept_r;
+  logic [           1:0] shadow_buf_r;
+  logic [    WORD_W-1:0] shadow_count_r;
+  logic [           1:0] shadow_pick;
+  logic [           1:0] owed_n_r;
+  logic [1:0][      1:0] owed_buf_r;
+  logic [1:0][WORD_W-1:0] owed_count_r;
+  logic [    WORD_W-1:0] out_pos_r;
+  logic [          63:0] shadow_header;
+  logic [          63:0] shadow_expect;
+  logic                  stream_beat;
+  logic                  stream_done;
+  logic [           1:0] owed_after;
+
+  assign stream_beat = o_tvalid && i_tready;
+  assign stream_done = stream_beat && o_tlast;
+  assign owed_after  = owed_n_r - 2'(stream_done);
+
+  always_comb begin
+    shadow_pick = 2'd2;
+    for (int b = SHADOW_N - 1; b >= 0; b--) begin
+      if (!((owed_n_r != '0 && owed_buf_r[0] == 2'(b))
+            || (owed_n_r == 2'd2 && owed_buf_r[1] == 2'(b)))) begin
+        shadow_pick = 2'(b);
+      end
+    end
+    shadow_header = shadow_r[owed_buf_r[0]][0];
+    shadow_header[COUNT_LSB+:WORD_W] = owed_count_r[0];
+    shadow_expect = (out_pos_r == '0) ? shadow_header : shadow_r[owed_buf_r[0]][out_pos_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_open_r  <= 1'b0;
+      shadow_kept_r  <= 1'b0;
+      shadow_buf_r   <= '0;
+      shadow_count_r <= '0;
+      owed_n_r       <= '0;
+      owed_buf_r     <= '0;
+      owed_count_r   <= '0;
+      out_pos_r      <= '0;
+    end else begin
+      // a START finds a slot unless two columns stay owed after this cycle
+      if (rec_start) begin
+        shadow_open_r  <= 1'b1;
+        shadow_kept_r  <= owed_after < 2'd2;
+        shadow_buf_r   <= shadow_pick;
+        shadow_count_r <= '0;
+      end else if (rec_end || rec_end_drop) begin
+        shadow_open_r <= 1'b0;
+      end else if (rec_echo && shadow_open_r && shadow_count_r != ECHO_OVER) begin
+        shadow_count_r <= shadow_count_r + 1'b1;
+      end
+
+      if (stream_beat) begin
+        out_pos_r <= o_tlast ? '0 : out_pos_r + 1'b1;
+      end
+      if (stream_done) begin
+        owed_buf_r[0]   <= owed_buf_r[1];
+        owed_count_r[0] <= owed_count_r[1];
+      end
+      if (o_col_ready) begin
+        if (owed_after == 2'd1) begin
+          owed_buf_r[1]   <= shadow_buf_r;
+          owed_count_r[1] <= shadow_count_r;
+        end else begin
+          owed_buf_r[0]   <= shadow_buf_r;
+          owed_count_r[0] <= shadow_count_r;
+        end
+      end
+      owed_n_r <= owed_after + 2'(o_col_ready);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rec_start) begin
+      shadow_r[shadow_pick][0] <= i_rec_data;
+    end else if (rec_echo && shadow_open_r && shadow_count_r < ECHO_LIMIT) begin
+      shadow_r[shadow_buf_r][shadow_count_r+1'b1] <= i_rec_data;
+    end
+  end
+
+  a_column_ends_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_col_ready |-> shadow_open_r && shadow_count_r <= ECHO_LIMIT && owed_after < 2'd2);
+
+  a_column_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rec_end && shadow_open_r) |-> o_col_ready == (shadow_kept_r && shadow_count_r <= ECHO_LIMIT));
+
+  a_column_ready_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_col_ready |-> rec_end);
+
+  a_column_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tvalid |-> owed_n_r != '0 && o_tdata == shadow_expect
+                 && o_tlast == (out_pos_r == owed_count_r[0]));
 `endif
 // verilog_format: on
 
