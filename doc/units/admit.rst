@@ -344,7 +344,7 @@ the harness counts the cycles from the offer until its bin and channel appear
 on ``o_upd``. Its lemmas tie the watched entry to its queue position, bound
 the time it has waited by its position and the wait of the head, and bound
 the time since a shot ended by its guaranteed entries still queued. The task
-takes about one minute of processor time. The same bounds run in every
+takes under half a minute of processor time. The same bounds run in every
 simulation at the engine's own ``ENG_CH`` as ``a_g_head_served`` and
 ``a_g_entry_served`` in ``bk_admit``. The latter reads an observer that stamps
 every guaranteed queue write with its cycle. The same rules run as concurrent assertions in every
