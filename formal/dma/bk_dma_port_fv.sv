@@ -59,59 +59,59 @@ module bk_dma_port_fv
   // Design
   // ==========================================================================
 
-  logic      [NUM_RINGS-1:0]                  src_ready;
-  logic      [NUM_RINGS-1:0]                  job_done;
-  logic      [NUM_RINGS-1:0]                  busy;
-  logic      [NUM_RINGS-1:0]                  head_adv;
-  logic      [NUM_RINGS-1:0]                  done;
-  logic      [NUM_RINGS-1:0]                  drop;
-  logic      [NUM_RINGS-1:0]                  err;
-  err_src_e  [NUM_RINGS-1:0]                  err_src;
-  logic      [NUM_RINGS-1:0][            1:0] err_resp;
+  logic     [ NUM_RINGS-1:0]                  src_ready;
+  logic     [ NUM_RINGS-1:0]                  job_done;
+  logic     [ NUM_RINGS-1:0]                  busy;
+  logic     [ NUM_RINGS-1:0]                  head_adv;
+  logic     [ NUM_RINGS-1:0]                  done;
+  logic     [ NUM_RINGS-1:0]                  drop;
+  logic     [ NUM_RINGS-1:0]                  err;
+  err_src_e [ NUM_RINGS-1:0]                  err_src;
+  logic     [ NUM_RINGS-1:0][            1:0] err_resp;
 
-  logic      [NUM_RINGS-1:0]                  ar_valid;
-  logic      [NUM_RINGS-1:0][ AXI_ADDR_W-1:0] ar_addr;
-  logic      [NUM_RINGS-1:0]                  ar_ready;
-  logic      [NUM_RINGS-1:0]                  r_valid;
-  logic      [ AXI_DATA_W-1:0]                r_data;
-  logic      [            1:0]                r_resp;
+  logic     [ NUM_RINGS-1:0]                  ar_valid;
+  logic     [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] ar_addr;
+  logic     [ NUM_RINGS-1:0]                  ar_ready;
+  logic     [ NUM_RINGS-1:0]                  r_valid;
+  logic     [AXI_DATA_W-1:0]                  r_data;
+  logic     [           1:0]                  r_resp;
   logic                                       r_last;
-  logic      [NUM_RINGS-1:0]                  aw_valid;
-  logic      [NUM_RINGS-1:0][ AXI_ADDR_W-1:0] aw_addr;
-  logic      [NUM_RINGS-1:0][BURST_LEN_W-1:0] aw_len;
-  logic      [NUM_RINGS-1:0]                  aw_ready;
-  logic      [NUM_RINGS-1:0]                  w_valid;
-  logic      [NUM_RINGS-1:0][ AXI_DATA_W-1:0] w_data;
-  logic      [NUM_RINGS-1:0]                  w_ready;
-  logic      [NUM_RINGS-1:0]                  b_valid;
-  logic      [            1:0]                b_resp;
+  logic     [ NUM_RINGS-1:0]                  aw_valid;
+  logic     [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] aw_addr;
+  logic     [ NUM_RINGS-1:0][BURST_LEN_W-1:0] aw_len;
+  logic     [ NUM_RINGS-1:0]                  aw_ready;
+  logic     [ NUM_RINGS-1:0]                  w_valid;
+  logic     [ NUM_RINGS-1:0][ AXI_DATA_W-1:0] w_data;
+  logic     [ NUM_RINGS-1:0]                  w_ready;
+  logic     [ NUM_RINGS-1:0]                  b_valid;
+  logic     [           1:0]                  b_resp;
 
-  logic      [   AXI_ID_W-1:0]                awid;
-  logic      [ AXI_ADDR_W-1:0]                awaddr;
-  logic      [            7:0]                awlen;
-  logic      [            2:0]                awsize;
-  logic      [            1:0]                awburst;
+  logic     [  AXI_ID_W-1:0]                  awid;
+  logic     [AXI_ADDR_W-1:0]                  awaddr;
+  logic     [           7:0]                  awlen;
+  logic     [           2:0]                  awsize;
+  logic     [           1:0]                  awburst;
   logic                                       awlock;
-  logic      [            3:0]                awcache;
-  logic      [            2:0]                awprot;
+  logic     [           3:0]                  awcache;
+  logic     [           2:0]                  awprot;
   logic                                       awvalid;
-  logic      [ AXI_DATA_W-1:0]                wdata;
-  logic      [ AXI_STRB_W-1:0]                wstrb;
+  logic     [AXI_DATA_W-1:0]                  wdata;
+  logic     [AXI_STRB_W-1:0]                  wstrb;
   logic                                       wlast;
   logic                                       wvalid;
   logic                                       bready;
-  logic      [   AXI_ID_W-1:0]                arid;
-  logic      [ AXI_ADDR_W-1:0]                araddr;
-  logic      [            7:0]                arlen;
-  logic      [            2:0]                arsize;
-  logic      [            1:0]                arburst;
+  logic     [  AXI_ID_W-1:0]                  arid;
+  logic     [AXI_ADDR_W-1:0]                  araddr;
+  logic     [           7:0]                  arlen;
+  logic     [           2:0]                  arsize;
+  logic     [           1:0]                  arburst;
   logic                                       arlock;
-  logic      [            3:0]                arcache;
-  logic      [            2:0]                arprot;
+  logic     [           3:0]                  arcache;
+  logic     [           2:0]                  arprot;
   logic                                       arvalid;
   logic                                       rready;
 
-  logic unused_outputs;
+  logic                                       unused_outputs;
   assign unused_outputs = ^{job_done, busy, head_adv, done, drop, err, err_src, err_resp};
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
@@ -265,8 +265,7 @@ module bk_dma_port_fv
           b_owed_r[r] <= (b_take && i_bid == AXI_ID_W'(r)) ? b_owed_r[r] - 1'b1
                                                            : b_owed_r[r] + 1'b1;
         end
-        if ((ar_take && arid == AXI_ID_W'(r)) != (r_take && i_rlast && i_rid == AXI_ID_W'(r)))
-        begin
+        if ((ar_take && arid == AXI_ID_W'(r)) != (r_take && i_rlast && i_rid == AXI_ID_W'(r))) begin
           r_owed_r[r] <= (ar_take && arid == AXI_ID_W'(r)) ? r_owed_r[r] + 1'b1
                                                            : r_owed_r[r] - 1'b1;
         end
@@ -294,10 +293,10 @@ module bk_dma_port_fv
   end
 
   // A source beat stays offered, unchanged, until it is taken.
-  logic [NUM_RINGS-1:0]                  src_hold_r;
-  logic [NUM_RINGS-1:0][ AXI_DATA_W-1:0] src_data_r;
-  logic [NUM_RINGS-1:0][JOB_BEATS_W-1:0] job_beats_r;
-  job_info_t [NUM_RINGS-1:0]             job_info_r;
+  logic      [NUM_RINGS-1:0]                  src_hold_r;
+  logic      [NUM_RINGS-1:0][ AXI_DATA_W-1:0] src_data_r;
+  logic      [NUM_RINGS-1:0][JOB_BEATS_W-1:0] job_beats_r;
+  job_info_t [NUM_RINGS-1:0]                  job_info_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -397,7 +396,7 @@ module bk_dma_port_fv
     end
   end
 
-`ifndef DMA_NO_W
+`ifndef DMA_NO_LEMMAS
   // ==========================================================================
   // Lemmas for the induction
   // ==========================================================================

@@ -1,0 +1,704 @@
+// ============================================================================
+// bk_dma_owner_fv.sv : record ring writes only owned descriptors
+// ============================================================================
+
+module bk_dma_owner_fv
+  import bk_pkg::*;
+  import bk_dma_pkg::*;
+#(
+    parameter int RING_MAX = 4
+) (
+    input logic i_clk,
+
+    // software, register writes and descriptor rewrites
+    input logic                  i_reg_req,
+    input logic [REG_ADDR_W-1:0] i_reg_addr,
+    input logic [          31:0] i_reg_wdata,
+    input logic [  RING_MAX-1:0] i_rearm,
+    input logic [  RING_MAX-1:0] i_armed_init,
+    input logic                  i_landed,
+
+    // record source, whose data cannot steer a write
+    input logic                   i_src_valid,
+    input logic [JOB_BEATS_W-1:0] i_job_beats,
+
+    // subordinate
+    input logic                  i_awready,
+    input logic                  i_wready,
+    input logic [           1:0] i_bresp,
+    input logic                  i_bvalid,
+    input logic                  i_arready,
+    input logic [AXI_DATA_W-1:0] i_rdata,
+    input logic [           1:0] i_rresp,
+    input logic                  i_rlast,
+    input logic                  i_rvalid
+);
+
+  localparam int SLOT_W = $clog2(RING_MAX);
+  localparam int DIST_W = SLOT_W + 1;
+  localparam int PEND_W = 4;
+  localparam int BEAT_W = AXI_ADDR_W - BEAT_SHIFT;
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+
+  // The proof starts from this initial value, which only the formal tools see.
+
+  /* verilator lint_off PROCASSINIT */
+
+  logic init_r = 1'b1;
+
+  /* verilator lint_on PROCASSINIT */
+  logic rst_n;
+
+  assign rst_n = !init_r;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // ==========================================================================
+  // Design, the export ring idle
+  // ==========================================================================
+
+  logic     [ NUM_RINGS-1:0]                  run;
+  logic     [ NUM_RINGS-1:0]                  halted;
+  logic     [ NUM_RINGS-1:0][ RING_IDX_W-1:0] owned;
+  logic     [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] desc_addr;
+  logic     [           0:0]                  exp_mask;
+  logic     [          31:0]                  reg_rdata;
+  logic                                       reg_err;
+  logic                                       irq;
+
+  logic                                       src_ready;
+  logic                                       job_done;
+  logic                                       busy;
+  logic                                       head_adv;
+  logic                                       done;
+  logic                                       drop;
+  logic                                       err;
+  err_src_e                                   err_src;
+  logic     [           1:0]                  err_resp;
+
+  logic     [ NUM_RINGS-1:0]                  ar_valid;
+  logic     [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] ar_addr;
+  logic     [ NUM_RINGS-1:0]                  ar_ready;
+  logic     [ NUM_RINGS-1:0]                  r_valid;
+  logic     [AXI_DATA_W-1:0]                  r_data;
+  logic     [           1:0]                  r_resp;
+  logic                                       r_last;
+  logic     [ NUM_RINGS-1:0]                  aw_valid;
+  logic     [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] aw_addr;
+  logic     [ NUM_RINGS-1:0][BURST_LEN_W-1:0] aw_len;
+  logic     [ NUM_RINGS-1:0]                  aw_ready;
+  logic     [ NUM_RINGS-1:0]                  w_valid;
+  logic     [ NUM_RINGS-1:0][ AXI_DATA_W-1:0] w_data;
+  logic     [ NUM_RINGS-1:0]                  w_ready;
+  logic     [ NUM_RINGS-1:0]                  b_valid;
+  logic     [           1:0]                  b_resp;
+
+  logic     [  AXI_ID_W-1:0]                  awid;
+  logic     [AXI_ADDR_W-1:0]                  awaddr;
+  logic     [           7:0]                  awlen;
+  logic     [           2:0]                  awsize;
+  logic     [           1:0]                  awburst;
+  logic                                       awlock;
+  logic     [           3:0]                  awcache;
+  logic     [           2:0]                  awprot;
+  logic                                       awvalid;
+  logic     [AXI_DATA_W-1:0]                  wdata;
+  logic     [AXI_STRB_W-1:0]                  wstrb;
+  logic                                       wlast;
+  logic                                       wvalid;
+  logic                                       bready;
+  logic     [  AXI_ID_W-1:0]                  arid;
+  logic     [AXI_ADDR_W-1:0]                  araddr;
+  logic     [           7:0]                  arlen;
+  logic     [           2:0]                  arsize;
+  logic     [           1:0]                  arburst;
+  logic                                       arlock;
+  logic     [           3:0]                  arcache;
+  logic     [           2:0]                  arprot;
+  logic                                       arvalid;
+  logic                                       rready;
+
+  logic                                       unused_outputs;
+  assign unused_outputs = ^{
+    owned[RING_EXP], desc_addr, exp_mask, reg_rdata, reg_err, irq, job_done, done, drop,
+    err_resp, r_valid[RING_EXP], b_valid[RING_EXP], ar_ready[RING_EXP], aw_ready[RING_EXP],
+    w_ready[RING_EXP], run[RING_EXP], halted[RING_EXP], awsize, awburst, awlock, awcache,
+    awprot, wdata, wstrb, arlen, arsize, arburst, arlock, arcache, arprot
+  };
+
+  bk_dma_regs #(
+      .NUM_CH(1)
+  ) u_regs (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_reg_req    (i_reg_req),
+      .i_reg_write  (1'b1),
+      .i_reg_addr   (i_reg_addr),
+      .i_reg_wdata  (i_reg_wdata),
+      .i_reg_strb   (4'hF),
+      .o_reg_rdata  (reg_rdata),
+      .o_reg_err    (reg_err),
+      .o_irq        (irq),
+      .o_run        (run),
+      .o_halted     (halted),
+      .o_owned      (owned),
+      .o_desc_addr  (desc_addr),
+      .o_exp_mask   (exp_mask),
+      .i_busy       ({1'b0, busy}),
+      .i_head_adv   ({1'b0, head_adv}),
+      .i_done       ({1'b0, done}),
+      .i_drop       ({1'b0, drop}),
+      .i_err        ({1'b0, err}),
+      .i_err_src    ({ERR_NONE, err_src}),
+      .i_err_resp   ({2'b00, err_resp}),
+      .i_exp_refused(1'b0)
+  );
+
+  bk_dma_ring #(
+      .KIND(1'b0)
+  ) u_ring (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n),
+      .i_src_valid(i_src_valid),
+      .i_src_data ('0),
+      .o_src_ready(src_ready),
+      .i_job_beats(i_job_beats),
+      .i_job_info ('0),
+      .o_job_done (job_done),
+      .i_run      (run[RING_REC]),
+      .i_halted   (halted[RING_REC]),
+      .i_owned_any(owned[RING_REC] != '0),
+      .i_desc_addr(desc_addr[RING_REC]),
+      .o_busy     (busy),
+      .o_head_adv (head_adv),
+      .o_done     (done),
+      .o_drop     (drop),
+      .o_err      (err),
+      .o_err_src  (err_src),
+      .o_err_resp (err_resp),
+      .o_ar_valid (ar_valid[RING_REC]),
+      .o_ar_addr  (ar_addr[RING_REC]),
+      .i_ar_ready (ar_ready[RING_REC]),
+      .i_r_valid  (r_valid[RING_REC]),
+      .i_r_data   (r_data),
+      .i_r_resp   (r_resp),
+      .i_r_last   (r_last),
+      .o_aw_valid (aw_valid[RING_REC]),
+      .o_aw_addr  (aw_addr[RING_REC]),
+      .o_aw_len   (aw_len[RING_REC]),
+      .i_aw_ready (aw_ready[RING_REC]),
+      .o_w_valid  (w_valid[RING_REC]),
+      .o_w_data   (w_data[RING_REC]),
+      .i_w_ready  (w_ready[RING_REC]),
+      .i_b_valid  (b_valid[RING_REC]),
+      .i_b_resp   (b_resp)
+  );
+
+  assign ar_valid[RING_EXP] = 1'b0;
+  assign ar_addr[RING_EXP]  = '0;
+  assign aw_valid[RING_EXP] = 1'b0;
+  assign aw_addr[RING_EXP]  = '0;
+  assign aw_len[RING_EXP]   = '0;
+  assign w_valid[RING_EXP]  = 1'b0;
+  assign w_data[RING_EXP]   = '0;
+
+  bk_dma_axi u_axi (
+      .i_clk     (i_clk),
+      .i_rst_n   (rst_n),
+      .i_ar_valid(ar_valid),
+      .i_ar_addr (ar_addr),
+      .o_ar_ready(ar_ready),
+      .o_r_valid (r_valid),
+      .o_r_data  (r_data),
+      .o_r_resp  (r_resp),
+      .o_r_last  (r_last),
+      .i_aw_valid(aw_valid),
+      .i_aw_addr (aw_addr),
+      .i_aw_len  (aw_len),
+      .o_aw_ready(aw_ready),
+      .i_w_valid (w_valid),
+      .i_w_data  (w_data),
+      .o_w_ready (w_ready),
+      .o_b_valid (b_valid),
+      .o_b_resp  (b_resp),
+      .o_awid    (awid),
+      .o_awaddr  (awaddr),
+      .o_awlen   (awlen),
+      .o_awsize  (awsize),
+      .o_awburst (awburst),
+      .o_awlock  (awlock),
+      .o_awcache (awcache),
+      .o_awprot  (awprot),
+      .o_awvalid (awvalid),
+      .i_awready (i_awready),
+      .o_wdata   (wdata),
+      .o_wstrb   (wstrb),
+      .o_wlast   (wlast),
+      .o_wvalid  (wvalid),
+      .i_wready  (i_wready),
+      .i_bid     ('0),
+      .i_bresp   (i_bresp),
+      .i_bvalid  (i_bvalid),
+      .o_bready  (bready),
+      .o_arid    (arid),
+      .o_araddr  (araddr),
+      .o_arlen   (arlen),
+      .o_arsize  (arsize),
+      .o_arburst (arburst),
+      .o_arlock  (arlock),
+      .o_arcache (arcache),
+      .o_arprot  (arprot),
+      .o_arvalid (arvalid),
+      .i_arready (i_arready),
+      .i_rid     ('0),
+      .i_rdata   (i_rdata),
+      .i_rresp   (i_rresp),
+      .i_rlast   (i_rlast),
+      .i_rvalid  (i_rvalid),
+      .o_rready  (rready)
+  );
+
+  // ==========================================================================
+  // Subordinate bookkeeping
+  // ==========================================================================
+
+  logic [PEND_W-1:0] w_open_r;
+  logic [PEND_W-1:0] b_owed_r;
+  logic [PEND_W-1:0] r_owed_r;
+  logic              r_second_r;
+  logic              aw_take;
+  logic              w_end;
+  logic              ar_take;
+  logic              b_take;
+  logic              r_take;
+
+  assign aw_take = awvalid && i_awready;
+  assign w_end   = wvalid && i_wready && wlast;
+  assign ar_take = arvalid && i_arready;
+  assign b_take  = i_bvalid && bready;
+  assign r_take  = i_rvalid && rready;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      w_open_r   <= '0;
+      b_owed_r   <= '0;
+      r_owed_r   <= '0;
+      r_second_r <= 1'b0;
+    end else begin
+      if (aw_take != w_end) begin
+        w_open_r <= aw_take ? w_open_r + 1'b1 : w_open_r - 1'b1;
+      end
+      if (w_end != b_take) begin
+        b_owed_r <= w_end ? b_owed_r + 1'b1 : b_owed_r - 1'b1;
+      end
+      if (ar_take != (r_take && i_rlast)) begin
+        r_owed_r <= ar_take ? r_owed_r + 1'b1 : r_owed_r - 1'b1;
+      end
+      if (r_take) begin
+        r_second_r <= !i_rlast;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Software's view of the ring
+  // ==========================================================================
+
+  // Ownership of each descriptor as the interface defines it, kept apart
+  // from the DMA registers: handed over when TAIL moves over it, returned
+  // when its write-back response advances HEAD.
+  logic                              sw_run_r;
+  logic [          31:4]             sw_base_r;
+  logic [RING_IDX_W-1:0]             sw_size_r;
+  logic [    SLOT_W-1:0]             sw_tail_r;
+  logic [  RING_MAX-1:0]             owns_r;
+  logic [  RING_MAX-1:0]             armed_r;
+
+  logic                              ctrl_wr;
+  logic                              base_wr;
+  logic                              size_wr;
+  logic                              tail_wr;
+  logic                              ring_idle;
+  logic [    SLOT_W-1:0]             tail_new;
+  logic [  RING_MAX-1:0]             moved;
+  logic [  RING_MAX-1:0][DIST_W-1:0] dist_slot;
+  logic [    DIST_W-1:0]             dist_tail;
+  logic [  RING_MAX-1:0]             in_ring;
+
+  assign ctrl_wr   = i_reg_req && (i_reg_addr == REG_DMA_CTRL);
+  assign ring_idle = !sw_run_r && !busy;
+  assign base_wr   = i_reg_req && (i_reg_addr == REG_REC_BASE) && ring_idle;
+  assign size_wr   = i_reg_req && (i_reg_addr == REG_REC_SIZE) && ring_idle;
+  assign tail_wr   = i_reg_req && (i_reg_addr == REG_REC_TAIL) && (i_reg_wdata < 32'(sw_size_r));
+  assign tail_new  = i_reg_wdata[SLOT_W-1:0];
+
+  // forward distance from the old TAIL, modulo SIZE
+  function automatic logic [DIST_W-1:0] ahead(input logic [SLOT_W-1:0] from,
+                                              input logic [SLOT_W-1:0] to);
+    if (to >= from) begin
+      return DIST_W'(to) - DIST_W'(from);
+    end
+    return DIST_W'(to) + DIST_W'(sw_size_r) - DIST_W'(from);
+  endfunction
+
+  always_comb begin
+    dist_tail = ahead(sw_tail_r, tail_new);
+    for (int n = 0; n < RING_MAX; n++) begin
+      in_ring[n]   = RING_IDX_W'(n) < sw_size_r;
+      dist_slot[n] = ahead(sw_tail_r, SLOT_W'(n));
+      moved[n]     = tail_wr && in_ring[n] && (dist_slot[n] < dist_tail);
+    end
+  end
+
+  // descriptor in use, from its read
+  logic [AXI_ADDR_W-1:0] rd_addr_r;
+  logic [    SLOT_W-1:0] rd_slot_r;
+  logic                  rd_ok_r;
+  logic [    BEAT_W-1:0] rd_buf_r;
+  logic                  cur_ok_r;
+  logic [    SLOT_W-1:0] cur_slot_r;
+  logic [AXI_ADDR_W-1:0] cur_desc_r;
+  logic [    BEAT_W-1:0] cur_buf_r;
+  logic [    BEAT_W-1:0] cur_len_r;
+  logic [AXI_ADDR_W-1:0] ar_offset;
+  logic                  landed;
+
+  assign ar_offset = araddr - {sw_base_r, 4'h0};
+  assign landed = head_adv || (err && (err_src == ERR_WBACK) && i_landed);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      sw_run_r  <= 1'b0;
+      sw_base_r <= '0;
+      sw_size_r <= '0;
+      sw_tail_r <= '0;
+      owns_r    <= '0;
+      armed_r   <= i_armed_init;
+      cur_ok_r  <= 1'b0;
+      rd_ok_r   <= 1'b0;
+    end else begin
+      if (ctrl_wr) begin
+        sw_run_r <= i_reg_wdata[CTRL_REC_RUN];
+      end
+
+      // a new ring starts empty, over descriptors of any content
+      if (base_wr || size_wr) begin
+        sw_tail_r <= '0;
+        owns_r    <= '0;
+        armed_r   <= i_armed_init;
+        if (base_wr) begin
+          sw_base_r <= i_reg_wdata[31:4];
+        end
+        if (size_wr) begin
+          sw_size_r <= i_reg_wdata[RING_IDX_W-1:0];
+        end
+      end else begin
+        if (tail_wr) begin
+          sw_tail_r <= tail_new;
+        end
+        for (int n = 0; n < RING_MAX; n++) begin
+          if (moved[n]) begin
+            owns_r[n] <= 1'b1;
+          end else if (head_adv && (cur_slot_r == SLOT_W'(n))) begin
+            owns_r[n] <= 1'b0;
+          end
+          if (i_rearm[n]) begin
+            armed_r[n] <= 1'b1;
+          end else if (landed && (cur_slot_r == SLOT_W'(n))) begin
+            armed_r[n] <= 1'b0;
+          end
+        end
+      end
+
+      // descriptor reads, word 0 holds the buffer and word 1 its length
+      if (r_take && !i_rlast) begin
+        rd_ok_r <= (i_rresp == RESP_OKAY);
+      end
+      if (r_take && i_rlast) begin
+        cur_ok_r   <= rd_ok_r && (i_rresp == RESP_OKAY) && armed_r[rd_slot_r];
+        cur_slot_r <= rd_slot_r;
+        cur_desc_r <= rd_addr_r;
+        cur_buf_r  <= rd_buf_r;
+        cur_len_r  <= i_rdata[AXI_ADDR_W-1:BEAT_SHIFT];
+      end
+    end
+
+    if (ar_take) begin
+      rd_addr_r <= araddr;
+      rd_slot_r <= ar_offset[DESC_SHIFT+:SLOT_W];
+    end
+    if (r_take && !i_rlast) begin
+      rd_buf_r <= i_rdata[AXI_ADDR_W-1:BEAT_SHIFT];
+    end
+  end
+
+  // ==========================================================================
+  // Assumptions, software rules, subordinate and source stream
+  // ==========================================================================
+
+  logic                   src_hold_r;
+  logic [JOB_BEATS_W-1:0] job_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      src_hold_r <= 1'b0;
+    end else begin
+      src_hold_r <= i_src_valid && !src_ready;
+    end
+    job_beats_r <= i_job_beats;
+  end
+
+  always_comb begin
+    // a ring of at most RING_MAX descriptors
+    assume (!size_wr || (i_reg_wdata <= 32'(RING_MAX)));
+
+    // TAIL moves only over descriptors that HEAD has passed, never onto HEAD
+    for (int n = 0; n < RING_MAX; n++) begin
+      assume (!moved[n] || !owns_r[n]);
+    end
+    assume (!tail_wr || (dist_tail == '0) || ((~owns_r & ~moved & in_ring) != '0));
+
+    // word 1 is rewritten only in a descriptor software holds, or in the
+    // one at HEAD of a halted ring before its restart
+    for (int n = 0; n < RING_MAX; n++) begin
+      assume (!i_rearm[n] || !owns_r[n] || (halted[RING_REC] && !busy));
+    end
+
+    // AXI4 responses for requests taken, reads of two beats
+    assume (!i_bvalid || (b_owed_r != '0));
+    assume (!i_rvalid || (r_owed_r != '0));
+    assume (!i_rvalid || (i_rlast == r_second_r));
+
+    // the done flag as it is in memory, and a buffer that ends below 4 GB
+    if (i_rvalid && i_rlast) begin
+      assume (i_rdata[DONE_BIT] == !armed_r[rd_slot_r]);
+      assume ((33'(rd_buf_r) + 33'(i_rdata[AXI_ADDR_W-1:BEAT_SHIFT])) < 33'(1 << BEAT_W));
+    end
+
+    // a source beat stays offered, unchanged, until it is taken
+    assume (!i_src_valid || (i_job_beats != '0));
+    if (src_hold_r) begin
+      assume (i_src_valid);
+      assume (i_job_beats == job_beats_r);
+    end
+  end
+
+  // ==========================================================================
+  // Writes only to an owned descriptor and its buffer
+  // ==========================================================================
+
+  logic [BEAT_W:0] aw_first;
+  logic [BEAT_W:0] aw_end;
+  logic [BEAT_W:0] buf_end;
+  logic            aw_in_buffer;
+  logic            aw_is_status;
+  logic            ar_in_ring;
+
+  assign aw_first = {1'b0, awaddr[AXI_ADDR_W-1:BEAT_SHIFT]};
+  assign aw_end = aw_first + (BEAT_W + 1)'(awlen) + 1'b1;
+  assign buf_end = {1'b0, cur_buf_r} + {1'b0, cur_len_r};
+  assign aw_in_buffer = (awaddr[BEAT_SHIFT-1:0] == '0) && (aw_first >= {1'b0, cur_buf_r}) &&
+                        (aw_end <= buf_end);
+  assign aw_is_status = (awaddr == cur_desc_r + STATUS_OFS) && (awlen == '0);
+  assign ar_in_ring   = (ar_offset[DESC_SHIFT-1:0] == '0) &&
+                        (ar_offset < (AXI_ADDR_W'(sw_size_r) << DESC_SHIFT));
+
+  always_comb begin
+    if (rst_n) begin
+`ifndef DMA_NO_READ
+      // a descriptor is read only inside the ring and while it is owned
+      if (ar_take) begin
+        assert (ar_in_ring && owns_r[ar_offset[DESC_SHIFT+:SLOT_W]]);
+      end
+`endif
+`ifndef DMA_NO_WRITE
+      // every write goes to a descriptor read with its done flag clear and
+      // still owned, either to its buffer or to its status word
+      if (aw_take) begin
+        assert (cur_ok_r && (r_owed_r == '0) && owns_r[cur_slot_r]);
+        assert (aw_in_buffer || aw_is_status);
+      end
+`endif
+    end
+  end
+
+  // a job written back in a ring of two, a job of several bursts, and a
+  // descriptor found still marked done
+  always_comb begin
+    if (rst_n) begin
+      cover (head_adv && (sw_size_r == RING_IDX_W'(2)));
+      cover (aw_take && (awlen != '0) && (u_ring.aw_left_r != '0));
+      cover (err && (err_src == ERR_USED));
+    end
+  end
+
+`ifndef DMA_NO_LEMMAS
+  // ==========================================================================
+  // Lemmas for the induction
+  // ==========================================================================
+
+  // ring engine states, as encoded in bk_dma_ring
+  localparam logic [2:0] RING_IDLE = 3'd0;
+  localparam logic [2:0] RING_DESC_AR = 3'd1;
+  localparam logic [2:0] RING_DESC_R = 3'd2;
+  localparam logic [2:0] RING_DATA = 3'd3;
+  localparam logic [2:0] RING_WB_AW = 3'd4;
+  localparam logic [2:0] RING_WB_B = 3'd5;
+  localparam logic [2:0] RING_DRAIN = 3'd6;
+  localparam int TOTAL_W = 5;
+
+  logic [           2:0] ring_state;
+  logic [RING_IDX_W-1:0] head;
+  logic [RING_IDX_W-1:0] tail;
+  logic [    SLOT_W-1:0] head_slot;
+  logic                  taken;
+  logic [   TOTAL_W-1:0] total;
+  logic                  status_long;
+  logic [    DIST_W-1:0] dist_owned;
+  logic [  RING_MAX-1:0] in_owned;
+  logic [      BEAT_W:0] slice_first;
+  logic [      BEAT_W:0] slice_end;
+  logic [      BEAT_W:0] issued_end;
+  logic [      BEAT_W:0] job_end;
+  logic [      BEAT_W:0] read_end;
+
+  assign ring_state = 3'(u_ring.state_r);
+  assign head = u_regs.head_r[RING_REC];
+  assign tail = u_regs.tail_r[RING_REC];
+  assign head_slot = head[SLOT_W-1:0];
+  assign taken      = (ring_state == RING_DESC_AR) || (ring_state == RING_DESC_R) ||
+                      (ring_state == RING_DATA) || (ring_state == RING_WB_AW) ||
+                      (ring_state == RING_WB_B);
+  assign total = TOTAL_W'(u_axi.aw_valid_r) + TOTAL_W'(u_axi.wq_cnt_r) + TOTAL_W'(b_owed_r);
+
+  always_comb begin
+    status_long = u_axi.aw_valid_r && (u_axi.aw_len_r != '0);
+    for (int k = 0; k < 4; k++) begin
+      if ((3'(unsigned'(k)) < u_axi.wq_cnt_r) && (u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].len != '0))
+      begin
+        status_long = 1'b1;
+      end
+    end
+    dist_owned = ahead(head_slot, sw_tail_r);
+    for (int n = 0; n < RING_MAX; n++) begin
+      in_owned[n] = in_ring[n] && (ahead(head_slot, SLOT_W'(n)) < dist_owned);
+    end
+  end
+
+  assign slice_first = {1'b0, u_axi.aw_addr_r[AXI_ADDR_W-1:BEAT_SHIFT]};
+  assign slice_end   = slice_first + (BEAT_W + 1)'(u_axi.aw_len_r) + 1'b1;
+  assign issued_end  = {1'b0, u_ring.buf_addr_r};
+  assign job_end     = {1'b0, cur_buf_r} + (BEAT_W + 1)'(u_ring.job_beats_r);
+  assign read_end    = {1'b0, cur_buf_r} + {1'b0, cur_len_r};
+
+  always_comb begin
+    if (rst_n) begin
+      // registers against software's view
+      assert (u_regs.run_r[RING_REC] == sw_run_r);
+      assert (u_regs.base_r[RING_REC] == sw_base_r);
+      assert (u_regs.size_r[RING_REC] == sw_size_r);
+      assert (tail == RING_IDX_W'(sw_tail_r));
+      assert (sw_size_r <= RING_IDX_W'(RING_MAX));
+      if (sw_size_r == '0) begin
+        assert (head == '0 && sw_tail_r == '0);
+      end else begin
+        assert (head < sw_size_r && tail < sw_size_r);
+      end
+      assert (owns_r == in_owned);
+      assert (ring_state <= RING_DRAIN);
+
+      // port bookkeeping
+      assert (w_open_r == PEND_W'(u_axi.wq_cnt_r));
+      assert (u_axi.wq_cnt_r <= 3'd4);
+      assert ((u_axi.wq_wr_r - u_axi.wq_rd_r) == u_axi.wq_cnt_r[1:0]);
+      assert ((4'(u_axi.wq_cnt_r) + 4'(u_axi.aw_valid_r)) <= 4'd4);
+      assert ((u_axi.wq_cnt_r != '0) || (u_axi.w_beat_r == '0));
+      assert ((u_axi.wq_cnt_r == '0) || (u_axi.w_beat_r <= u_axi.wq_head.len));
+      assert (b_owed_r <= PEND_W'(OUTSTANDING));
+      assert (u_ring.out_cnt_r <= OUT_CNT_W'(OUTSTANDING));
+      assert (!u_ring.aw_wait_r || (u_ring.out_cnt_r < OUT_CNT_W'(OUTSTANDING)));
+      assert (!u_axi.aw_valid_r || (u_axi.aw_id_r == '0));
+      assert (!u_axi.ar_valid_r || (u_axi.ar_id_r == '0));
+      assert (r_owed_r <= PEND_W'(1));
+      assert (!r_second_r || (r_owed_r != '0));
+
+      // a taken job works on the owned descriptor at HEAD
+      if (taken) begin
+        assert (owns_r[head_slot]);
+        assert (u_ring.desc_addr_r == ({sw_base_r, 4'h0} + (AXI_ADDR_W'(head) << DESC_SHIFT)));
+      end
+
+      // descriptor read
+      if (ring_state == RING_DESC_AR) begin
+        assert (!u_axi.ar_valid_r && (r_owed_r == '0));
+        assert (!u_ring.r_second_r && !u_ring.r_err_r);
+      end else if (ring_state == RING_DESC_R) begin
+        assert (u_axi.ar_valid_r != (r_owed_r != '0));
+        if (u_axi.ar_valid_r) begin
+          assert (u_axi.ar_addr_r == u_ring.desc_addr_r);
+          assert (!u_ring.r_second_r);
+        end else begin
+          assert (rd_addr_r == u_ring.desc_addr_r);
+          assert (rd_slot_r == head_slot);
+          assert (u_ring.r_second_r == r_second_r);
+        end
+        if (!u_ring.r_second_r) begin
+          assert (!u_ring.r_err_r);
+        end
+        if (r_second_r) begin
+          assert (rd_buf_r == u_ring.buf_addr_r);
+          assert (rd_ok_r == !u_ring.r_err_r);
+        end
+      end else begin
+        assert (!u_axi.ar_valid_r && (r_owed_r == '0));
+      end
+
+      // writes of the job
+      if ((ring_state == RING_DATA) || (ring_state == RING_WB_AW) || (ring_state == RING_WB_B))
+      begin
+        assert (cur_ok_r);
+        assert (cur_slot_r == head_slot);
+        assert (cur_desc_r == u_ring.desc_addr_r);
+        assert (read_end < (BEAT_W + 1)'(1 << BEAT_W));
+      end
+      case (ring_state)
+        RING_DATA: begin
+          assert (total == TOTAL_W'(u_ring.out_cnt_r));
+          assert (!u_ring.wb_sent_r);
+          assert (u_ring.aw_left_r <= u_ring.job_beats_r);
+          assert (job_end <= read_end);
+          assert (issued_end + (BEAT_W + 1)'(u_ring.aw_left_r) == job_end);
+          if (u_axi.aw_valid_r) begin
+            assert (u_axi.aw_addr_r[BEAT_SHIFT-1:0] == '0);
+            assert (slice_first >= {1'b0, cur_buf_r});
+            assert (slice_end <= issued_end);
+          end
+        end
+        RING_WB_AW: begin
+          assert (total == '0);
+          assert (!u_ring.wb_sent_r);
+          assert (u_ring.out_cnt_r == '0);
+        end
+        RING_WB_B: begin
+          assert (total == TOTAL_W'(1));
+          assert (!status_long);
+          assert (u_ring.wb_sent_r == (b_owed_r != '0));
+          assert (u_ring.out_cnt_r == '0);
+          assert (!u_axi.aw_valid_r || (u_axi.aw_addr_r == cur_desc_r + STATUS_OFS));
+        end
+        default: begin
+          assert (total == '0);
+          assert (u_ring.out_cnt_r == '0);
+          assert (!u_ring.wb_sent_r || (ring_state != RING_DESC_AR && ring_state != RING_DESC_R));
+        end
+      endcase
+    end
+  end
+`endif
+
+endmodule
