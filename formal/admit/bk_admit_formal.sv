@@ -386,24 +386,24 @@ module bk_admit_formal
   localparam logic [TIMER_W-1:0] TIMER_LIMIT = TIMER_W'(OFFER_BOUND);
   localparam logic [POS_W-1:0] POS_LIMIT = POS_W'(AHEAD_MAX);
 
-  logic [      G_W-1:0]            g_open_r;
-  logic [       CH-1:0][      1:0] g_wait_r;
-  logic [       CH-1:0]            g_req;
-  logic [       CH-1:0]            grant;
-  logic [       CH-1:0]            offer_g;
+  logic [G_W-1:0]                             g_open_r;
+  logic [ CH-1:0][           1:0]             g_wait_r;
+  logic [ CH-1:0]                             g_req;
+  logic [ CH-1:0]                             grant;
+  logic [ CH-1:0]                             offer_g;
 
   // queue state of every lane, for the lemmas
-  logic [       CH-1:0][QCNT_W-1:0] lane_count;
-  logic [       CH-1:0][QCNT_W-1:0] lane_removed;
-  logic [       CH-1:0][1:0][QCNT_W-1:0] lane_queued;
-  logic [       CH-1:0][1:0][QCNT_W-1:0] lane_queued_g;
-  logic [       CH-1:0]            lane_head_slot;
-  logic [       CH-1:0][QPTR_W-1:0] lane_rd;
-  logic [       CH-1:0][FIFO_DEPTH-1:0][HBIN_W-1:0] lane_bin;
+  logic [ CH-1:0][    QCNT_W-1:0]             lane_count;
+  logic [ CH-1:0][    QCNT_W-1:0]             lane_removed;
+  logic [ CH-1:0][           1:0][QCNT_W-1:0] lane_queued;
+  logic [ CH-1:0][           1:0][QCNT_W-1:0] lane_queued_g;
+  logic [ CH-1:0]                             lane_head_slot;
+  logic [ CH-1:0][    QPTR_W-1:0]             lane_rd;
+  logic [ CH-1:0][FIFO_DEPTH-1:0][HBIN_W-1:0] lane_bin;
 
-  logic [CH-1:0][G_W:0] lane_offered;
-  logic [CH-1:0]        lane_within_g;
-  logic [CH-1:0]        lane_ended;
+  logic [ CH-1:0][         G_W:0]             lane_offered;
+  logic [ CH-1:0]                             lane_within_g;
+  logic [ CH-1:0]                             lane_ended;
 
   for (genvar c = 0; c < CH; c++) begin : g_view
     assign lane_ended[c] = u_dut.g_lane[c].u_lane.ended_r[u_dut.cur_parity_r];
@@ -412,14 +412,14 @@ module bk_admit_formal
     assign lane_offered[c] = {1'b0, u_dut.g_lane[c].u_lane.offered_r[parity_r]}
                              + (G_W + 1)'(u_dut.offer_valid_r[c]
                                           && (u_dut.offer_r[c].parity == parity_r));
-    assign g_req[c]          = u_dut.g_req[c];
-    assign grant[c]          = u_dut.grant[c];
-    assign lane_count[c]     = u_dut.g_lane[c].u_lane.count;
-    assign lane_removed[c]   = u_dut.g_lane[c].u_lane.removed;
-    assign lane_queued[c]    = u_dut.g_lane[c].u_lane.queued;
-    assign lane_queued_g[c]  = u_dut.g_lane[c].u_lane.queued_g;
+    assign g_req[c] = u_dut.g_req[c];
+    assign grant[c] = u_dut.grant[c];
+    assign lane_count[c] = u_dut.g_lane[c].u_lane.count;
+    assign lane_removed[c] = u_dut.g_lane[c].u_lane.removed;
+    assign lane_queued[c] = u_dut.g_lane[c].u_lane.queued;
+    assign lane_queued_g[c] = u_dut.g_lane[c].u_lane.queued_g;
     assign lane_head_slot[c] = u_dut.g_lane[c].u_lane.u_fifo.head_slot;
-    assign lane_rd[c]        = u_dut.g_lane[c].u_lane.u_fifo.rd_r;
+    assign lane_rd[c] = u_dut.g_lane[c].u_lane.u_fifo.rd_r;
     for (genvar k = 0; k < FIFO_DEPTH; k++) begin : g_entry
       assign lane_bin[c][k] = u_dut.g_lane[c].u_lane.u_fifo.mem_r[k].bin;
     end
@@ -442,18 +442,18 @@ module bk_admit_formal
   end
 
   // watched offer, picked by the solver among the guaranteed ones
-  logic                        watch_r;
-  logic [              1:0]    watch_ch_r;
-  logic [       HBIN_W-1:0]    watch_bin_r;
-  logic                        watch_slot_r;
-  logic [      TIMER_W-1:0]    timer_r;
-  logic [        POS_W-1:0]    pos_r;
-  logic                        popped_r;
-  logic [              1:0]    marks_r;
-  logic                        watch_start;
-  logic [              1:0]    watch_pick;
-  logic                        watch_served;
-  logic                        watch_pop;
+  logic               watch_r;
+  logic [        1:0] watch_ch_r;
+  logic [ HBIN_W-1:0] watch_bin_r;
+  logic               watch_slot_r;
+  logic [TIMER_W-1:0] timer_r;
+  logic [  POS_W-1:0] pos_r;
+  logic               popped_r;
+  logic [        1:0] marks_r;
+  logic               watch_start;
+  logic [        1:0] watch_pick;
+  logic               watch_served;
+  logic               watch_pop;
 
   always_comb begin
     watch_start = 1'b0;
@@ -624,7 +624,7 @@ module bk_admit_formal
         end else if (!popped_r) begin
           assert (pos_r <= POS_LIMIT);
           assert (QCNT_W'(pos_r) < lane_count[watch_ch_r]);
-          assert (lane_bin[watch_ch_r][lane_rd[watch_ch_r] + QPTR_W'(pos_r)] == watch_bin_r);
+          assert (lane_bin[watch_ch_r][lane_rd[watch_ch_r]+QPTR_W'(pos_r)] == watch_bin_r);
           if (lane_head_slot[watch_ch_r] == watch_slot_r) begin
             assert (QCNT_W'(pos_r) < lane_queued_g[watch_ch_r][watch_slot_r]);
           end else begin

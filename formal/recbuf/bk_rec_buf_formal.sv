@@ -56,25 +56,28 @@ module bk_rec_buf_formal
     echo_tag[POS_W-1:0] = index;
   endfunction
 
-  rec_kind_e        rec_kind;
-  logic      [63:0] rec_data;
-  logic             rec_start;
-  logic             rec_echo;
-  logic             rec_close;
+  rec_kind_e             rec_kind;
+  logic      [     63:0] rec_data;
+  logic                  rec_start;
+  logic                  rec_echo;
+  logic                  rec_close;
 
-  logic [ID_W-1:0]  next_id_r;
-  logic             open_r;
-  logic [ID_W-1:0]  open_id_r;
-  logic [POS_W-1:0] open_count_r;
-  logic             open_kept_r;
-  logic             slot_left;
+  logic      [ ID_W-1:0] next_id_r;
+  logic                  open_r;
+  logic      [ ID_W-1:0] open_id_r;
+  logic      [POS_W-1:0] open_count_r;
+  logic                  open_kept_r;
+  logic                  slot_left;
 
-  assign rec_kind  = rec_kind_e'(i_rec_kind);
+  assign rec_kind = rec_kind_e'(i_rec_kind);
   assign rec_start = i_rec_valid && (rec_kind == REC_START);
-  assign rec_echo  = i_rec_valid && (rec_kind == REC_ECHO);
+  assign rec_echo = i_rec_valid && (rec_kind == REC_ECHO);
   assign rec_close = i_rec_valid && ((rec_kind == REC_END) || (rec_kind == REC_END_DROP));
-  assign rec_data  = rec_start ? header_tag(next_id_r, i_count_field)
-                               : echo_tag(open_id_r, open_count_r + 1'b1);
+  assign rec_data = rec_start ? header_tag(
+      next_id_r, i_count_field
+  ) : echo_tag(
+      open_id_r, open_count_r + 1'b1
+  );
 
   // open column as the records describe it
   always_ff @(posedge i_clk) begin
@@ -136,20 +139,23 @@ module bk_rec_buf_formal
 
   // A column is owed from its END, in END order, until its last beat is
   // taken. Its beats must be its header, then echoes 1 to its count.
-  logic [1:0]            owed_n_r;
-  logic [1:0][ID_W-1:0]  owed_id_r;
-  logic [1:0][POS_W-1:0] owed_count_r;
-  logic [1:0]            owed_slot_r;
-  logic [POS_W-1:0]      out_pos_r;
-  logic                  beat;
-  logic                  done;
-  logic [63:0]           expect_data;
-  logic                  expect_last;
+  logic [      1:0]            owed_n_r;
+  logic [      1:0][ ID_W-1:0] owed_id_r;
+  logic [      1:0][POS_W-1:0] owed_count_r;
+  logic [      1:0]            owed_slot_r;
+  logic [POS_W-1:0]            out_pos_r;
+  logic                        beat;
+  logic                        done;
+  logic [     63:0]            expect_data;
+  logic                        expect_last;
 
-  assign beat        = tvalid && i_tready;
-  assign done        = beat && tlast;
-  assign expect_data = (out_pos_r == '0) ? header_tag(owed_id_r[0], owed_count_r[0])
-                                         : echo_tag(owed_id_r[0], out_pos_r);
+  assign beat = tvalid && i_tready;
+  assign done = beat && tlast;
+  assign expect_data = (out_pos_r == '0) ? header_tag(
+      owed_id_r[0], owed_count_r[0]
+  ) : echo_tag(
+      owed_id_r[0], out_pos_r
+  );
   assign expect_last = (out_pos_r == owed_count_r[0]);
 
   // A START finds a free slot unless two columns are owed after this cycle's
@@ -232,20 +238,20 @@ module bk_rec_buf_formal
   localparam int PEND = 4;
   localparam int OUT_DEPTH = 3;
 
-  logic [PEND-1:0][1:0]      pend_col;
-  logic [PEND-1:0][POS_W-1:0] pend_pos;
-  logic [PEND-1:0][63:0]     pend_data;
-  logic [PEND-1:0]           pend_last;
-  logic [PEND-1:0]           pend_slot;
-  logic [1:0]                pend_n;
-  logic [1:0]                next_col;
-  logic [POS_W-1:0]          next_pos;
-  logic [1:0]                step_col;
-  logic [POS_W-1:0]          step_pos;
-  logic [1:0]                fifo_index;
-  logic [63:0]               fifo_word;
-  logic                      fifo_last;
-  logic                      fifo_slot;
+  logic [ PEND-1:0][      1:0] pend_col;
+  logic [ PEND-1:0][POS_W-1:0] pend_pos;
+  logic [ PEND-1:0][     63:0] pend_data;
+  logic [ PEND-1:0]            pend_last;
+  logic [ PEND-1:0]            pend_slot;
+  logic [      1:0]            pend_n;
+  logic [      1:0]            next_col;
+  logic [POS_W-1:0]            next_pos;
+  logic [      1:0]            step_col;
+  logic [POS_W-1:0]            step_pos;
+  logic [      1:0]            fifo_index;
+  logic [     63:0]            fifo_word;
+  logic                        fifo_last;
+  logic                        fifo_slot;
 
   always_comb begin
     step_col = '0;
@@ -257,8 +263,9 @@ module bk_rec_buf_formal
       pend_last[j] = 1'b0;
       pend_slot[j] = 1'b0;
       if (step_col < 2'd2) begin
-        pend_data[j] = (step_pos == '0) ? header_tag(owed_id_r[step_col[0]], owed_count_r[step_col[0]])
-                                        : echo_tag(owed_id_r[step_col[0]], step_pos);
+        pend_data[j] = (step_pos == '0) ?
+            header_tag(owed_id_r[step_col[0]], owed_count_r[step_col[0]]) :
+            echo_tag(owed_id_r[step_col[0]], step_pos);
         pend_last[j] = (step_pos == owed_count_r[step_col[0]]);
         pend_slot[j] = owed_slot_r[step_col[0]];
       end
@@ -365,9 +372,9 @@ module bk_rec_buf_formal
           assert (u_dut.slot_count_r[owed_slot_r[k]] == owed_count_r[k]);
           for (int w = 0; w <= ECHO_MAX; w++) begin
             if (POS_W'(w) <= owed_count_r[k]) begin
-              assert (u_dut.u_ram.mem_r[{owed_slot_r[k], 2'(w)}]
-                      == ((w == 0) ? header_tag(owed_id_r[k], owed_count_r[k])
-                                   : echo_tag(owed_id_r[k], POS_W'(w))));
+              assert (u_dut.u_ram.mem_r[{owed_slot_r[k], 2'(w)}] ==
+                      ((w == 0) ? header_tag(owed_id_r[k], owed_count_r[k]) :
+                       echo_tag(owed_id_r[k], POS_W'(w))));
             end
           end
         end
