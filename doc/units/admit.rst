@@ -335,8 +335,11 @@ Task               Property                                    Induction
 
 The induction closes with lemmas on the queue occupancy (in the lanes) and on
 the kept-event stream of the checked channel (in the harness), which are
-proved together with the property. The tasks take about two minutes in all
-when run in parallel.
+proved together with the property. The same rules run as concurrent
+assertions in every unit test (``a_guarantee_space``, ``a_no_push_after_end``,
+``a_removal_clears_slot``). Run as part of ``make formal``, the seven tasks
+took 7 minutes 41 seconds in all in parallel on a machine loaded by other
+jobs, with 5 minutes 40 seconds of processor time.
 
 In the ``progress`` task the solver picks one offer among the first ``G`` of
 its channel's shot, with ``G`` taken from the context at the live marker, and
@@ -344,12 +347,10 @@ the harness counts the cycles from the offer until its bin and channel appear
 on ``o_upd``. Its lemmas tie the watched entry to its queue position, bound
 the time it has waited by its position and the wait of the head, and bound
 the time since a shot ended by its guaranteed entries still queued. The task
-takes under half a minute of processor time. The same bounds run in every
-simulation at the engine's own ``ENG_CH`` as ``a_g_head_served`` and
-``a_g_entry_served`` in ``bk_admit``. The latter reads an observer that stamps
-every guaranteed queue write with its cycle. The same rules run as concurrent assertions in every
-unit test (``a_guarantee_space``, ``a_no_push_after_end``,
-``a_removal_clears_slot``).
+takes between half a minute and a minute of processor time. The same bounds
+run in every simulation at the engine's own ``ENG_CH`` as ``a_g_head_served``
+and ``a_g_entry_served`` in ``bk_admit``. The latter reads an observer that
+stamps every guaranteed queue write with its cycle.
 
 The prefix property itself is also a concurrent assertion in every
 simulation, ``a_accepted_prefix`` in ``bk_admit_lane``. It does not read the
