@@ -231,8 +231,9 @@ Offset   Name             Type  Reset       Description
                                             an XT_WSEL write until the fetch is done,
                                             and 1 from then on
 0x05C    REC_ERRS         RO    0           record-stream protocol errors, saturating
-0x060    PASS_MIN         RO    7.1         bits 11:0 the least shot count of a pass
+0x060    PASS_MIN         RO    84          bits 11:0 the least shot count of a pass
                                             that a commit accepts, fixed by the build
+                                            (29 at 8 channels, section 7.1)
 =======  ===============  ====  ==========  ============================================
 
 The sequencer states in ``STATUS`` are 0 init clear, 1 idle, 2 running,
@@ -367,9 +368,15 @@ columns, so the rule applies to each pass on its own:
 ``PASS_MIN = ceil(W(NUM_CH) / 224)``,
 
 and every committed context must have ``SHOTS.coarse`` and ``SHOTS.zoom`` at
-or above ``PASS_MIN``. A period then lasts at least ``224 PASS_MIN`` cycles,
-which covers ``W``. The values of both builds are listed below. The reset
-context (128 and 128 shots) meets the rule in both.
+or above ``PASS_MIN``. A period with both passes then lasts at least
+``224 PASS_MIN`` cycles, which covers ``W``. In a period with one pass the
+first shot can follow the previous period's last shot of another column
+after 112 cycles, so such a period lasts at least ``224 (PASS_MIN - 1) + 112``
+cycles (18,704 at 32 channels and 6,384 at 8). After a start-up period this
+covers the coarse-only work it follows. In the zoom-only periods of a stop it
+is 69 cycles short of ``W`` at 32 channels, which the margin of ``W`` absorbs.
+The values of both builds are listed below. The reset context (128 and 128
+shots) meets the rule in both.
 
 ==========  ==========  ============  ==================================
 Channels    ``W``       ``PASS_MIN``  Shortest period at ``PASS_MIN``

@@ -252,7 +252,7 @@ Part                                Cycles                        32 ch   8 ch
 ==================================  ============================  ======  =====
 release wait, start, reference job  ``RELEASE_WAIT + 1 + 48``     53      53
 zoom and coarse jobs                ``512 NUM_CH``                16,384  4,096
-batch of the previous column        ``32 max(NUM_CH, 26) + 26``   1,050   858
+canceller adaptation batch          ``32 max(NUM_CH, 26) + 26``   1,050   858
 last beat after ``o_bank_done``     2                             2       2
 pipeline tail to the period close   256                           256     256
 col_done and strobe decision        4                             4       4
@@ -260,12 +260,16 @@ margin                              1,024                         1,024   1,024
 total ``W``                                                       18,773  6,293
 ==================================  ============================  ======  =====
 
-The job reads are those of section 7 with ``i_ready`` high. The canceller
-takes the reference job of a column only after the batch of the previous
-column, which starts at that column's end and takes ``R NUM_CH + 26`` cycles
-at 32 lanes when ``NUM_CH`` is at least the 26-cycle loop, and at most
-``26 R + 26`` below it (840 measured at 8 channels). The whole batch is
-counted, although it overlaps the tail of the previous period. The tail
+The job reads are those of section 7 with ``i_ready`` high. The adaptation
+batch of a column starts when its last coarse beat enters the canceller and
+takes ``R NUM_CH + 26`` cycles at 32 lanes when ``NUM_CH`` is at least the
+26-cycle loop, and at most ``26 R + 26`` below it (840 measured at 8
+channels). The batch is client 1 of the MAC array and has priority over the
+matched filter, so it holds the filter's last pairs of the same period, and
+with them the period close, for up to its whole length. The batch of the
+previous period has then long ended, because it ended before that period's
+close. The reference job of a column also waits for the previous batch
+(``ref_ok`` in the canceller), which this row covers as well. The tail
 allowance covers the pile-up pipeline (25 cycles), the canceller stream (7),
 the matched filter (12), the peak detector's window and echo unit (at most
 103 after the last beat), the range estimator's period close (1) and the
@@ -274,13 +278,23 @@ stall of about 2 cycles per zoom job in the peak detector does not arise
 here, because a zoom job reaches it at half rate behind its entry beats.
 ``i_col_done`` comes one cycle after the first trigger of the next period,
 and the strobe decision for the period after that is taken three cycles
-before its first trigger.
+before its first trigger. The release row counts only ``RELEASE_WAIT``. The
+non-guaranteed entries of the ending shot can stay queued until the next
+shot marker (at most 119 cycles), finalization waits 8 more, and up to 64
+truncation and entry items per engine then leave one per cycle, so the bank
+can be released about 190 cycles after ``i_col_done``. This delay is taken
+from the margin.
 
 A period with both passes fires at least every 112 cycles, and a period
 with one pass fires each shot at the column rate limit of 224 cycles. With
-every pass at least ``PASS_MIN = ceil(W / 224)`` shots long, a period lasts at
-least ``224 PASS_MIN`` cycles, which covers ``W`` however the coarse and zoom
-contexts of a period differ. The package function ``pass_min`` returns it,
+every pass at least ``PASS_MIN = ceil(W / 224)`` shots long, a period with
+both passes lasts at least ``224 PASS_MIN`` cycles, which covers ``W`` however
+the coarse and zoom contexts of a period differ. A period with one pass lasts
+at least ``224 (PASS_MIN - 1) + 112`` cycles, because its first shot can come
+112 cycles after the previous period's last shot of another column. That
+covers the coarse-only work of a start-up period, and in the zoom-only
+periods of a stop it is 69 cycles short of ``W`` at 32 channels, inside the
+margin. The package function ``pass_min`` returns it,
 and the host refuses a commit below it (interface specification, section
 7.1).
 

@@ -142,6 +142,11 @@ A boundary in the running state that is ready but finds its bank uncleared is
 held. The first cycle of each such hold produces one ``o_overrun`` pulse, and
 both columns of the period that then starts are flagged with ``overrun = 1``
 in its column record. The coarse column keeps the flag for its zoom pass.
+The host refuses a commit whose coarse or zoom pass is below ``PASS_MIN``
+(interface specification, section 7.1), so in operation the bank of a new
+period is cleared before its boundary and no boundary is held. A hold remains
+possible only for a clear later than that derivation allows, which the unit
+testbench produces on purpose.
 
 3.1 Column records
 ------------------
@@ -441,8 +446,12 @@ overrun flag, and its aborts lost 12 columns.
 
 The idle cycles measured with the default limit and dither on are listed
 below. The testbench clears a bank 20,200 cycles after its ``o_col_done``,
-which is the DSP budget of a period. A period's figure runs from its first
-trigger to the first trigger of the next period.
+which is above the worst DSP work ``W`` of a period at 32 channels (18,773
+cycles, interface specification, section 7.1). A period's figure runs from its
+first trigger to the first trigger of the next period. The testbench drives
+the contexts directly, so the rows with 64 or 16 shots run passes that the
+host refuses at 32 channels (``PASS_MIN`` of 84), and 16 shots is refused at 8
+channels as well (29). They show the sequencer's own timing only.
 
 =======  =========  ======================  ==================================
 Columns  Shots      Periods 0 and 1         Each later period
