@@ -251,10 +251,10 @@ context in use after reset.
 =======  ===========  ================  =============  ==========================
 Offset   Name         Field             Reset          Range and clamp
 =======  ===========  ================  =============  ==========================
-0x100    SHOTS        11:0 coarse       128            ``PASS_MIN`` to 4095, 0
-                                                       clamps to 1
-                      27:16 zoom        128            ``PASS_MIN`` to 4095, 0
-                                                       clamps to 1
+0x100    SHOTS        11:0 coarse       128            ``PASS_MIN`` to 4095, a
+                                                       commit below is refused
+                      27:16 zoom        128            ``PASS_MIN`` to 4095, a
+                                                       commit below is refused
 0x104    COLUMNS      6:0 columns       1              1 to 64
 0x108    ADMIT        2:0 G             4              0 to 4
                       11:8 quantum      1              1 to 15
