@@ -285,17 +285,22 @@ module bk_dma_axi
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // requests held with every attribute until taken, also proved in formal/dma
   a_awvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_awvalid && !i_awready |=> o_awvalid && $stable(o_awaddr) && $stable(o_awlen) && $stable(o_awid));
+    o_awvalid && !i_awready |=> o_awvalid && $stable(o_awid) && $stable(o_awaddr) && $stable(o_awlen)
+      && $stable(o_awsize) && $stable(o_awburst) && $stable(o_awlock) && $stable(o_awcache)
+      && $stable(o_awprot));
 
   a_arvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_arvalid && !i_arready |=> o_arvalid && $stable(o_araddr) && $stable(o_arid));
+    o_arvalid && !i_arready |=> o_arvalid && $stable(o_arid) && $stable(o_araddr) && $stable(o_arlen)
+      && $stable(o_arsize) && $stable(o_arburst) && $stable(o_arlock) && $stable(o_arcache)
+      && $stable(o_arprot));
 
   a_wvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wlast));
+    o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wstrb) && $stable(o_wlast));
 
   a_wq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

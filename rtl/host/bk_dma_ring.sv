@@ -391,6 +391,40 @@ module bk_dma_ring
 
   a_job_not_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> i_job_beats != '0);
+
+  // Copy of the descriptor as read, kept apart from the job registers. Data
+  // go only into its buffer, and the status word only into a descriptor
+  // read with OKAY and its done flag clear. Also proved in formal/dma.
+  logic                   read_ok_r;
+  logic [BUF_BEATS_W-1:0] read_buf_r;
+  logic [BUF_BEATS_W-1:0] read_len_r;
+  logic [  BUF_BEATS_W:0] burst_end;
+  logic [  BUF_BEATS_W:0] buffer_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      read_ok_r <= 1'b0;
+    end else if ((state_r == ST_DESC_R) && i_r_valid) begin
+      if (!r_second_r) begin
+        read_ok_r  <= (i_r_resp == RESP_OKAY);
+        read_buf_r <= i_r_data[AXI_ADDR_W-1:BEAT_SHIFT];
+      end else begin
+        read_ok_r  <= read_ok_r && (i_r_resp == RESP_OKAY) && !desc_used;
+        read_len_r <= i_r_data[AXI_ADDR_W-1:BEAT_SHIFT];
+      end
+    end
+  end
+
+  assign burst_end  = {1'b0, buf_addr_r} + (BUF_BEATS_W + 1)'(burst_beats);
+  assign buffer_end = {1'b0, read_buf_r} + {1'b0, read_len_r};
+
+  a_data_in_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    data_aw |-> read_ok_r && buf_addr_r >= read_buf_r && burst_end <= buffer_end);
+
+  a_status_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_WB_AW |-> read_ok_r && o_aw_addr == desc_addr_r + STATUS_OFS);
 `endif
 // verilog_format: on
 
