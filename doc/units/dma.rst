@@ -178,10 +178,14 @@ an output port.
 ============
 
 The modules carry concurrent assertions on the AXI4 and AXI4-Lite handshakes
-(valid held and payload stable until ready), on burst length and 4 KB
-boundaries, on the write order queue (never pushed when full, never popped
-when empty), on the export reservation (never above 1,024 words) and on the
-outstanding-burst counters.
+(valid held and every attribute and payload field stable until ready), on
+burst length and 4 KB boundaries, on the write order queue (never pushed when
+full, never popped when empty), on the export reservation (never above 1,024
+words) and on the outstanding-burst counters. ``bk_dma_ring`` keeps its own
+copy of the descriptor as read, and ``a_data_in_buffer`` and
+``a_status_after_read`` check that data bursts go only into its buffer and
+that the status word is written only after a read with ``OKAY`` and the done
+flag clear.
 
 8 Verification status
 =====================
@@ -195,3 +199,92 @@ section 5 were measured in a simulation of ``bk_export``, ``bk_dma_ring``,
 not part of the repository. The variant's testbench covers the halt with
 ``ERR_SRC`` 4 on both rings (``test_error_used_descriptor``,
 ``test_error_export_used``).
+
+8.1 Formal proofs
+-----------------
+
+Two SymbiYosys harnesses in ``formal/dma`` run in ``make formal``. Both start
+from one reset cycle. The subordinate is free in every ready and in the timing
+and code of every response, within the AXI4 rules: a write response only for
+a burst whose data are complete, read data only for an address taken, two
+beats per read. A source beat stays offered, unchanged, until it is taken,
+and a job has at least one beat.
+
+``bk_dma_port_fv`` holds both ring engines and ``bk_dma_axi`` at their only
+size, with free ring control inputs and descriptor contents.
+``bk_dma_owner_fv`` holds ``bk_dma_regs``, the record ring engine and
+``bk_dma_axi``, with the export ring idle. Software there is a free sequence
+of register writes with every strobe set and a ring of at most four
+descriptors. The harness keeps its own record of which descriptors the ring
+owns (handed over when ``TAIL`` moves over them, returned when the
+write-back response advances ``HEAD``) and of the done flag of each
+descriptor in memory (set when the status word lands, cleared when software
+rewrites word 1). The buffer address and length are free at every read.
+
+The tasks are listed below. Every task is an unbounded proof except the
+``reach`` tasks, which show that the harness reaches the checked cases. The
+times are wall times of each file run as ``make formal`` runs it (``sby -f``,
+with the tasks of a file side by side) on an 8-core machine shared with other
+jobs. The whole of ``dma_port`` took 79 s and ``dma_owner`` 78 s.
+
+=====================  =========================================  ============  ====
+Task                   Property                                   Proof         Time
+=====================  =========================================  ============  ====
+``dma_port aw``        ``awvalid`` not taken stays high with ID,  abc pdr       41 s
+                       address, length and every attribute
+                       unchanged
+``dma_port ar``        the same for ``arvalid``                   abc pdr       40 s
+``dma_port w``         ``wvalid`` not taken stays high with       k-induction,  37 s
+                       data, strobes and ``wlast`` unchanged      depth 4
+``dma_port reach``     all three channels waiting at once, and    cover, 24     75 s
+                       record and export bursts queued together   steps
+``dma_owner read``     a descriptor is read only inside the       k-induction,  34 s
+                       ring bounds and only while the ring owns   depth 4
+                       it
+``dma_owner write``    every write goes to a descriptor that the  k-induction,  37 s
+                       ring still owns and that was read with     depth 4
+                       ``OKAY`` and its done flag clear, either
+                       into the buffer given by that read or to
+                       its status word
+``dma_owner reach``    a write-back in a ring of two, a job of    cover, 16     76 s
+                       several bursts, a descriptor still marked  steps
+                       done
+=====================  =========================================  ============  ====
+
+Because ownership returns only with ``HEAD`` and comes back only with a
+later ``TAIL`` write, and the status word sets the done flag, the ``write``
+task also shows that no descriptor is written again before software has
+rewritten word 1 and moved ``TAIL`` over it. The ``w``, ``read`` and
+``write`` proofs close with lemmas in the harnesses that tie the
+outstanding-burst counters, the write order queue and the ring state to the
+harness's own records.
+
+The same properties run in every simulation as concurrent assertions:
+``a_awvalid_held``, ``a_arvalid_held`` and ``a_wvalid_held`` in
+``bk_dma_axi``, ``a_data_in_buffer`` and ``a_status_after_read`` in
+``bk_dma_ring``, and ``a_head_owned`` and ``a_indices_in_ring`` in
+``bk_dma_regs`` for the descriptor at ``HEAD``.
+
+The harness treats the cases that the interface leaves to software as
+follows.
+
+* ``TAIL`` moves only over descriptors that ``HEAD`` has passed and never onto
+  ``HEAD``, as section 9.5 of the interface specification requires. If it is
+  moved onto ``HEAD``, the ring owns ``SIZE - 1`` descriptors that software
+  did not hand back, and only the done flag keeps the ring from writing them.
+  This case is not proved.
+* Software rewrites word 1 only of a descriptor the ring does not own, or of
+  any descriptor while the ring is halted and not busy, which covers the
+  rewrite at ``HEAD`` before ``RESTART``.
+* A status write-back with an error response may or may not land.
+* A buffer does not reach the last beat of the 32-bit address space. The
+  interface does not say what happens there, and the ring's address counter
+  wraps to 0.
+* Record data landing on the descriptors of the ring (a buffer that overlaps
+  the ring) are not modelled.
+
+Three faults were planted in copies of ``bk_dma_ring`` to check that the
+properties can fail: the done flag ignored, a job taken while the ring owns
+no descriptor, and the data phase left before every response has arrived.
+Each was caught by a bounded run of the ``write``, ``read`` and ``w``
+property respectively, at step 10, 4 and 9.
