@@ -1,10 +1,10 @@
 .. ============================================================================
-.. synthesis.rst : synthesis, static timing and layout set-up
+.. synthesis.rst : synthesis, static timing, layout and gate-level runs
 .. ============================================================================
 
-====================================
-Synthesis and timing (IHP SG13G2)
-====================================
+==============================================
+Synthesis, layout and gate level (IHP SG13G2)
+==============================================
 
 1 Flow
 ======
@@ -12,50 +12,50 @@ Synthesis and timing (IHP SG13G2)
 ``bk_dtof_sensor`` is synthesized for IHP SG13G2 by the stock OpenROAD flow
 scripts with the platform ``ihp-sg13g2``. One configuration
 (``syn/config.mk``) and one constraint file (``syn/constraint.sdc``) serve
-both the full 32-channel synthesis and the 8-channel layout. The channel
-count reaches the top level as the parameter ``NUM_CH``, and the make
-variable of the same name selects it.
+the synthesis of the whole design at any channel count and the layout of
+every block. The channel count reaches the top level as the parameter
+``NUM_CH``, and the make variable of the same name selects it.
 
 Yosys reads the sources named in ``rtl/bk_dtof_sensor.f`` through its slang
 frontend, with ``BK_SG13G2_MACROS`` defined. That list includes the core list
 ``rtl/bk_dtof_core.f`` with ``-f``, and ``syn/config.mk`` expands one level of
-such nesting. Under that define ``bk_ram_1p``
-and ``bk_ram_2p`` tile their arrays with the SRAM macros of the kit, whose
-Liberty views Yosys treats as black boxes. The flow refuses any inferred
-memory above 4,096 bits, so a RAM that escapes the wrappers stops the run.
-Synthesis is hierarchical and keeps every module, which gives the cell
-count of each unit directly. Yosys runs with ``-noabc``, which leaves its
-generic ABC pass out of synthesis, because with that pass adders have been
-seen to become slow ripple chains in this flow. The flow's own ABC step
-then maps the netlist to cells.
+such nesting. Under that define ``bk_ram_1p`` and ``bk_ram_2p`` tile their
+arrays with the SRAM macros of the kit, whose Liberty views Yosys treats as
+black boxes. The flow refuses any inferred memory above 4,096 bits, so a RAM
+that escapes the wrappers stops the run. Synthesis is hierarchical and keeps
+every module, which gives the cell count of each unit directly. Yosys runs
+with ``-noabc``, which leaves its generic ABC pass out, because with that
+pass adders have been seen to become slow ripple chains in this flow. The
+flow's own ABC step then maps the netlist to cells.
 
-Static timing is run by OpenSTA inside ``openroad`` on the synthesized
-netlist, at both corners, before any placement. Wires carry no parasitics
-at this point, so the figures are optimistic by the wire delay that layout
-adds.
+Static timing after synthesis is run by OpenSTA inside ``openroad`` at both
+corners, before any placement. Wires carry no parasitics at this point, so
+the figures are optimistic by the wire delay that layout adds.
 
 The make targets are listed below. Every build product is written under
-``build/syn``, in one folder per channel count.
+``build/``.
 
-================================  =======  ==========================================
-Target                            NUM_CH   Steps
-================================  =======  ==========================================
-``make synth``                    32       synthesis, timing at both corners, summary
-``make -C syn synth NUM_CH=8``    8        the same at 8 channels
-``make -C syn sta``               32       timing of the existing netlist
-``make -C syn report``            32       summary of the existing reports
-``make pnr``                      8        synthesis to routed layout, layout timing,
-                                           summary
-================================  =======  ==========================================
+=================================  =======  ==========================================
+Target                             NUM_CH   Steps
+=================================  =======  ==========================================
+``make synth``                     32       synthesis, timing at both corners, summary
+``make -C syn synth NUM_CH=8``     8        the same at 8 channels
+``make -C syn sta``                32       timing of the existing netlist
+``make -C syn report``             32       summary of the existing reports
+``make pnr``                       8        every block of ``syn/blocks.txt`` in turn,
+                                            then the layout summary
+``make -C syn pnr BLOCK=<name>``   8        one block from synthesis to routed layout,
+                                            layout timing and its summary line
+``make gls``                       8        gate-level runs of the 8-channel netlist
+=================================  =======  ==========================================
 
-The summary is printed by ``syn/report.py`` and kept in
-``build/syn/reports/ihp-sg13g2/bk_dtof_sensor/ch<NUM_CH>/summary.txt``. It
-lists cells, flops and macros per unit, the macro area and, for each corner,
-the worst setup and hold slack, the worst path into each unit and the ten
-worst paths overall, each with the module of its start and end point. A
-missing report or report section makes the script fail. The synthesis
-summary also fails when setup is not met at either corner or when the
-netlist contains a latch.
+``syn/report.py`` prints both summaries and fails on a missing report, a
+missing report section or a line it cannot parse. The synthesis summary
+lists cells, flops and macros per unit and, for each corner, the worst setup
+and hold slack and the worst setup path into each unit. It fails when setup
+is not met at either corner or when the netlist contains a latch. The layout
+summary prints one line per block and fails on any negative setup or hold
+slack, any router DRC violation or any unrouted net.
 
 2 Corners
 =========
@@ -78,7 +78,8 @@ corner. Both setup and hold are reported at both corners.
 3 Constraints
 =============
 
-The clock and port budgets of ``syn/constraint.sdc`` are listed below.
+The clock and port budgets of ``syn/constraint.sdc`` are listed below. A
+layout block applies the same budgets to its own ports.
 
 ============================  ===================  ==========================
 Constraint                    Value                Applies to
@@ -121,82 +122,87 @@ Exception                               Where                          Reason
                                                                        layout run times it in full.
 ======================================  =============================  ==========================================
 
-4 Results
-=========
+4 Synthesis results
+===================
 
-The figures below were measured by ``make synth`` (``NUM_CH`` = 32) on the
-units listed in ``rtl/bk_dtof_core.f``, with the zoom pass and the range
-estimator, at the revision before the interpolated window placement of the
-planner and the lost-column count of the sequencer (both small, in
-``bk_peak_echo``, ``bk_peak_plan``, ``bk_shot_seq`` and ``bk_host_regs``).
-Cells are standard cells, the macros are counted apart, and areas are cell
-areas from the typical Liberty files. The netlist contains no latch, and no
-inferred memory exceeded the limit of 4,096 bits. The 8-channel synthesis
-has not been repeated for this release. Its last figures (485,533 cells,
-45,887 flops, 19 macros) predate the MAC fanout fix and the zoom path.
+The 8-channel figures were measured by ``make -C syn synth NUM_CH=8`` at
+revision ``4b2a8df``. Later revisions change the RTL only by the check of a
+shadow commit in ``bk_host_regs`` and by assertions, which synthesis leaves
+out. The 32-channel figures were measured by ``make synth`` at the revision
+before the interpolated window placement of the planner and the lost-column
+count of the sequencer (both small, in ``bk_peak_echo``, ``bk_peak_plan``,
+``bk_shot_seq`` and ``bk_host_regs``). Cells are standard cells, macros are
+counted apart, and areas are cell areas from the typical Liberty files.
+Neither netlist contains a latch, and no inferred memory exceeded the limit
+of 4,096 bits.
 
 4.1 Cells and macros
 --------------------
 
-The totals at 32 channels are listed below.
+The totals are listed below.
 
-============================  ===========
-Quantity                      32 channels
-============================  ===========
-Standard cells                901,545
-Flops                         90,506
-SRAM macros                   65
-Standard cell area (mm2)      12.87
-Macro area (mm2)              16.71
-Timing endpoints              93,644
-============================  ===========
+============================  ===========  ==========
+Quantity                      32 channels  8 channels
+============================  ===========  ==========
+Standard cells                901,545      572,740
+Flops                         90,506       55,212
+SRAM macros                   65           21
+Standard cell area (mm2)      12.87        7.89
+Macro area (mm2)              16.71        4.98
+Timing endpoints              93,644       56,318
+============================  ===========  ==========
 
-The cells and flops of each unit are listed below. The ``mac`` row combines
-``bk_mfilt`` and ``bk_mac_arb`` with the ``bk_mac_array`` inside it, and the
-``core glue`` row holds only the logic outside the units.
+The cells, flops and macros of each unit are listed below. The ``mac`` row
+combines ``bk_mfilt`` and ``bk_mac_arb`` with the ``bk_mac_array`` inside
+it, and the ``core glue`` row holds only the logic of ``bk_dtof_core``
+outside the units.
 
-================  =====  =======  ======  ======
-Unit              Inst   Cells    Flops   Macros
-================  =====  =======  ======  ======
-``mac``           2      208,829  9,141   0
-``bk_xtalk``      1      158,108  15,906  1
-``bk_ingress``    1      147,256  11,252  0
-``bk_host``       1      102,741  12,751  2
-``bk_admit``      2      91,873   16,454  0
-``bk_peak``       1      82,394   9,151   0
-``bk_pileup``     1      52,803   8,334   0
-``bk_range``      1      19,662   2,276   2
-``bk_ref_hist``   1      14,531   2,350   0
-``bk_shot_seq``   1      10,736   1,362   0
-``bk_hist``       2      6,578    664     60
-``bk_dsp_sched``  1      5,648    848     0
-core glue         1      260      17      0
-``bk_apb_slave``  1      126      0       0
-Total                    901,545  90,506  65
-================  =====  =======  ======  ======
+================  =====  =======  ======  ======  =======  ======  ======
+Unit              Inst   Cells    Flops   Macros  Cells    Flops   Macros
+                         (32)     (32)    (32)    (8)      (8)     (8)
+================  =====  =======  ======  ======  =======  ======  ======
+``mac``           2      208,829  9,141   0       208,661  9,141   0
+``bk_xtalk``      1      158,108  15,906  1       88,727   9,546   1
+``bk_ingress``    1      147,256  11,252  0       38,497   2,972   0
+``bk_host``       1      102,741  12,751  2       36,563   7,135   2
+``bk_admit``      2      91,873   16,454  0       24,593   4,478   0
+``bk_peak``       1      82,394   9,151   0       75,601   7,410   0
+``bk_pileup``     1      52,803   8,334   0       46,958   7,278   0
+``bk_range``      1      19,662   2,276   2       17,884   2,080   2
+``bk_ref_hist``   1      14,531   2,350   0       14,531   2,350   0
+``bk_shot_seq``   1      10,736   1,362   0       10,761   1,365   0
+``bk_hist``       2      6,578    664     60      3,924    592     16
+``bk_dsp_sched``  1      5,648    848     0       5,652    848     0
+core glue         1      260      17      0       262      17      0
+``bk_apb_slave``  1      126      0       0       126      0       0
+Total                    901,545  90,506  65      572,740  55,212  21
+================  =====  =======  ======  ======  =======  ======  ======
 
-The zoom path added about 207,000 cells to the previous release's 694,297.
-Most of it is in the ingress lanes, which hold three window regions each,
-in the context copies of ``bk_host`` (walk table, zoom radius and channel
-offsets in every context), in the planner and zoom detection of ``bk_peak``,
-in the ambient store of ``bk_pileup`` and in ``bk_range``.
+The MAC array does not depend on the channel count, and at 8 channels
+``bk_mac_array`` alone holds 189,377 cells with only 5,837 flops, about
+5,900 cells per lane for a 16 by 16 product and its share of the sum tree.
+The canceller, the peak detector and the pile-up unit are also nearly the
+same size at both channel counts, because their pipelines work on one bin
+pair at a time. The ingress lanes and the context copies of ``bk_host``
+scale with ``NUM_CH``.
 
 The weight store of the canceller (``bk_xtalk_wstore``) is built from flops
-on purpose and holds 16 weights of 16 bits per channel (8,192 bits at 32
-channels). The macros are listed below.
+on purpose and holds 16 weights of 16 bits per channel. The macros are
+listed below.
 
-=========================  =====  ==========
-Macro                      Count  Area (um2)
-=========================  =====  ==========
-``RM_IHPSG13_2P_1024x32``  61     16,104,000
-``RM_IHPSG13_2P_512x32``   2      301,000
-``RM_IHPSG13_1P_512x64``   2      300,000
-Total                      65     16,705,000
-=========================  =====  ==========
+=========================  ===========  ==========  ==========
+Macro                      Count (32)   Count (8)   Area (um2)
+=========================  ===========  ==========  ==========
+``RM_IHPSG13_2P_1024x32``  61           16          264,168
+``RM_IHPSG13_2P_512x32``   2            3           150,650
+``RM_IHPSG13_1P_512x64``   2            2           150,102
+=========================  ===========  ==========  ==========
 
-Besides the 60 histogram macros and the two of the record buffer, the
-regressor store of the canceller takes one ``RM_IHPSG13_2P_1024x32``, and the
-echo lists of the range estimator take two ``RM_IHPSG13_1P_512x64``.
+The histogram engines take the ``RM_IHPSG13_2P_1024x32`` macros, the record
+buffer two ``RM_IHPSG13_2P_512x32``, the regressor store of the canceller
+one ``RM_IHPSG13_2P_1024x32`` at 32 channels and one
+``RM_IHPSG13_2P_512x32`` at 8, and the echo lists of the range estimator the
+two ``RM_IHPSG13_1P_512x64``.
 
 4.2 Timing
 ----------
@@ -208,6 +214,8 @@ Channels  Corner  Worst setup (ns)  Setup failing  Worst hold (ns)  Hold failing
 ========  ======  ================  =============  ===============  ===============
 32        slow    +2.169            0 of 93,644    -0.623           1,680 of 93,644
 32        fast    +4.369            0 of 93,644    -0.250           2,212 of 93,644
+8         slow    +3.526            0 of 56,318    -0.614           908 of 56,318
+8         fast    +5.007            0 of 56,318    -0.250           1,086 of 56,318
 ========  ======  ================  =============  ===============  ===============
 
 A negative hold slack before the clock tree is expected, and the layout run
@@ -216,86 +224,209 @@ straight from flops (histogram engines, record buffer, regressor store and
 echo lists) and, at the fast corner, the TDC time inputs that go straight
 into the first flop of each ingress lane.
 
-The worst setup path into each unit at the slow corner is listed below,
-with the module of its start and end point.
+The worst setup path into each unit at the slow corner and 8 channels is
+listed below, with the module of its start and end point.
 
 ================  ==========  ==================================  ======================================
 Unit              Slack (ns)  Start (module)                      End (module)
 ================  ==========  ==================================  ======================================
-ports             2.169       ``i_paddr[2]``                      ``o_prdata[8]``
-``bk_xtalk``      2.454       ``macro A_DOUT[0]`` (bk_ram_2p)     ``step_err_r[7]`` (bk_xtalk_batch)
-``bk_admit``      4.323       ``o_queued[1]`` (bk_admit_fifo)     ``item_valid_r[3]`` (bk_admit_lane)
-``mac``           4.414       ``s1_b_r[485]`` (bk_mac_array)      ``s2_prod_r[990]`` (bk_mac_array)
-``bk_range``      5.344       ``macro A_DOUT[57]`` (bk_ram_1p)    ``cand_r[518]`` (bk_range_emit)
-``bk_hist``       5.491       ``macro A_DOUT[12]`` (bk_ram_2p)    ``s3_word_r[5]`` (bk_hist_rmw)
-``bk_peak``       6.749       ``count_r[2]`` (bk_peak_echo)       ``group_f_r[13]`` (bk_peak_plan)
-``bk_host``       6.760       ``i_paddr[2]``                      ``gate_r[997]`` (bk_host_regs)
-``bk_ingress``    7.249       ``marker_shot_r[1]`` (bk_ingress)   ``region_base_r[31]`` (bk_ingress_lane)
+``bk_xtalk``      3.526       macro ``A_DOUT[0]`` (bk_ram_2p)     ``step_err_r[10]`` (bk_xtalk_batch)
+ports             3.613       ``i_paddr[2]``                      ``o_prdata[31]``
+``bk_admit``      4.316       ``o_queued[1]`` (bk_admit_fifo)     ``item_valid_r[2]`` (bk_admit_lane)
+``mac``           4.669       ``s1_b_r[148]`` (bk_mac_array)      ``s2_prod_r[319]`` (bk_mac_array)
+``bk_range``      5.228       macro ``A_DOUT[57]`` (bk_ram_1p)    ``cand_r[518]`` (bk_range_emit)
+``bk_hist``       5.820       macro ``A_DOUT[13]`` (bk_ram_2p)    ``s3_word_r[7]`` (bk_hist_rmw)
+``bk_peak``       6.928       ``count_r[2]`` (bk_peak_echo)       ``group_f_r[35]`` (bk_peak_plan)
+``bk_host``       7.383       ``i_axis_tready``                   ``col_drops_r[10]`` (bk_host_regs)
+``bk_ingress``    8.597       ``marker_shot_r[1]`` (bk_ingress)   ``region_base_r[50]`` (bk_ingress_lane)
 ``bk_dsp_sched``  8.910       ``beat_in[52]`` (bk_dsp_reader)     ``moment_r[22]`` (bk_dsp_ref)
-``bk_pileup``     9.344       ``rd_ptr_r[0]`` (bk_dsp_fifo)       ``entry_total_r[1][16]`` (bk_pileup_live)
-``bk_shot_seq``   9.419       ``o_ctx_cur[0]`` (bk_host_regs)     ``token_r[76]`` (bk_seq_rate)
+``bk_pileup``     9.380       ``rd_ptr_r[0]`` (bk_dsp_fifo)       ``count_bin_r[90]`` (bk_pileup_live)
+``bk_shot_seq``   9.469       ``o_ctx_cur[0]`` (bk_host_regs)     ``token_r[76]`` (bk_seq_rate)
 ``bk_ref_hist``   11.537      ``upd_bin_r[0]`` (bk_ref_hist)      ``count_r[136]`` (bk_ref_hist)
-core glue         13.843      ``o_per_done`` (bk_range_emit)      ``flight_info_r[54]`` (bk_dtof_core)
+core glue         13.791      ``o_per_done`` (bk_range_emit)      ``flight_info_r[54]`` (bk_dtof_core)
 ================  ==========  ==================================  ======================================
 
-The worst internal path runs from the regressor store through the error
-step of the adaptation batch, and APB read data follows with the part of the
-period left between the port budgets. The one-flop fanout fault of the MAC
-array found in the previous release's first netlist (section 6) no longer
-appears.
+At 32 channels the worst path is the same path of the canceller (+2.454 ns)
+behind APB read data (+2.169 ns), with the remaining unit paths between
++4.3 ns and +13.8 ns.
 
-5 Layout set-up
-===============
+5 Layout
+========
 
-``make pnr`` runs the same configuration and SDC with ``NUM_CH`` = 8 through
-the flow's ``finish`` target. The flow itself stops on any unrouted net.
-The routed layout is then timed with its extracted parasitics and
-propagated clocks at both corners, with no exception, and the layout fails
-on any negative setup or hold slack or any router DRC violation.
+5.1 Blocks
+----------
+
+At 8 channels the netlist holds 572,740 cells, far above the 40,000 cells
+past which the specification lays a design out at reduced sizes or unit by
+unit. ``make pnr`` therefore lays out the blocks of ``syn/blocks.txt`` one
+at a time. Each block is one unit, one submodule of a unit above 40,000
+cells, or a unit with fewer MAC lanes. Each row gives the block name, its
+top module, the parameters set on it and either its core utilisation or the
+side of its square core. Every block uses the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as the synthesis.
+
+The blocks are listed below with the cell count of their module in the
+8-channel synthesis.
+
+================  ===================  ====================  ===========  =======  ======
+Block             Top module           Parameters            Core         Cells    Macros
+================  ===================  ====================  ===========  =======  ======
+``apb``           ``bk_apb_slave``     none                  5 %          126      0
+``xtalk_norm``    ``bk_xtalk_norm``    none                  400 um       4,349    0
+``dsp``           ``bk_dsp_sched``     NUM_CH 8              600 um       5,652    0
+``peak_nms``      ``bk_peak_nms``      none                  600 um       6,464    0
+``xtalk_batch``   ``bk_xtalk_batch``   NUM_CH 8, LANES 32    600 um       10,103   0
+``seq``           ``bk_shot_seq``      none                  600 um       10,761   0
+``xtalk_wstore``  ``bk_xtalk_wstore``  NUM_CH 8              45 %         11,183   0
+``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         12,348   0
+``ref_hist``      ``bk_ref_hist``      none                  45 %         14,531   0
+``hist``          ``bk_hist``          ENG_CH 4              40 %         1,962    8
+``mac``           ``bk_mac_arb``       LANES 4               45 %         14,529   0
+``cordic``        ``bk_cordic_ln``     TAG_W 63              45 %         14,625   0
+``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,071   0
+``range``         ``bk_range``         NUM_CH 8              40 %         17,884   2
+``mfilt``         ``bk_mfilt``         LANES 32              45 %         18,068   0
+``xtalk_issue``   ``bk_xtalk_issue``   LANES 32              45 %         19,365   0
+``peak_echo``     ``bk_peak_echo``     NUM_CH 8              45 %         31,173   0
+``peak_keep``     ``bk_peak_keep``     none                  45 %         35,848   0
+``host``          ``bk_host``          NUM_CH 8              40 %         36,563   2
+``xtalk_stream``  ``bk_xtalk_stream``  NUM_CH 8              45 %         36,710   0
+``ingress``       ``bk_ingress``       NUM_CH 8              45 %         38,497   0
+================  ===================  ====================  ===========  =======  ======
+
+The cell count of ``mac`` was taken from its own block synthesis, because
+the 8-channel build has 32 lanes. Both engines of ``bk_admit`` and
+``bk_hist`` are the same module at different channel bases, so one of each
+is laid out. ``cordic`` is the even lane of the pile-up unit, whose tag is
+the wider of the two.
+
+The blocks leave the following logic out.
+
+* The MAC array runs at 4 lanes rather than 32 (``bk_mac_arb``, 14,529
+  cells against 190,593). Its lanes are identical, so the layout covers one
+  lane's logic and a smaller sum tree.
+* The own logic of three units whose submodules are laid out separately is
+  in no block: ``bk_xtalk`` (7,017 cells of hold-over, weight fetch and
+  column control), ``bk_peak`` (2,116 cells) and ``bk_pileup`` (3,231 cells
+  around its two log lanes, with its output skid buffer).
+* The odd log lane of the pile-up unit, the second admission engine and the
+  second histogram engine are copies of laid-out blocks.
+* ``bk_dtof_core`` glue (262 cells, 17 flops) and ``bk_dtof_sensor``, which
+  only joins the APB slave to the core.
+
+5.2 Paths left untimed by the split
+-----------------------------------
+
+A block's ports are timed by the port budgets of section 3, as if every
+neighbour were a flop on the same clock that takes 70 % of the period. The
+split leaves the following untimed.
+
+* Paths between blocks. A combinational path that leaves one block and
+  enters another is checked as two halves, each against its own budget, so a
+  path that uses more than the budget on one side and less on the other is
+  neither passed nor failed. The sum of the two halves can reach 140 % of the
+  period.
+* Wire delay and clock skew between blocks. Each block builds its own clock
+  tree, so the skew between the launch flop of one block and the capture
+  flop of another is not known.
+* Hold between blocks. Each block is checked against a 0 ns minimum delay
+  at its ports, which covers a neighbour that changes right after the edge,
+  but not a neighbour whose clock arrives later.
+* The logic listed in section 5.1 as left out.
+
+5.3 Layout settings
+-------------------
 
 The settings that only the layout uses are listed below.
 
 ======================  ===================================================
 Setting                 Value
 ======================  ===================================================
-Core                    40 % utilisation, square, 20 um inside the die
-SRAM macros             16 ``RM_IHPSG13_2P_1024x32`` and 3
-                        ``RM_IHPSG13_2P_512x32`` (about 4.7 mm2), placed by
-                        the flow
+Core                    utilisation or side from ``syn/blocks.txt``,
+                        20 um inside the die
+SRAM macros             placed by the flow, with the Liberty views of all
+                        three corners and the GDS of the kit
 Macro power             Metal5 stripes over each macro pick up its Metal4
                         ``VDD!``, ``VDDARRAY!`` and ``VSS!`` bars and meet
                         the TopMetal1 core stripes (``syn/pdn.tcl``)
+Pin spacing             one routing track, because most blocks take every
+                        context as about 4,000 port bits
 Hold repair margin      0.2 ns
 Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
                         because the decap cells break rule M1.b of the
                         kit's DRC deck
 ======================  ===================================================
 
-The utilisation is low because the macros and their halos take most of the
-core. The macro grid is defined for the orientations R0, R180, MX and MY,
-in which the supply bars stay vertical under the Metal5 stripes. A macro
-turned by 90 degrees would get no grid.
+The flow itself stops on any unrouted net. The routed block is then timed by
+``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
+corners, with no exception, and ``syn/report.py`` fails the block on any
+negative setup or hold slack, any router DRC violation or any unrouted net.
+The macro grid is defined for the orientations R0, R180, MX and MY, in which
+the supply bars stay vertical under the Metal5 stripes. A macro turned by
+90 degrees would get no grid.
 
-6 Status
+5.4 Layout results
+------------------
+
+The blocks that have been laid out are listed below, as printed by
+``make -C syn pnr-report BLOCK=<name>``. Cells exclude fill cells.
+
+========  =====  ========  ==========  =========  ==========  =========  ===  ========
+Block     Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted
+========  =====  ========  ==========  =========  ==========  =========  ===  ========
+``apb``   249    2,805     +2.752      +0.545     +4.678      +0.188     0    0
+========  =====  ========  ==========  =========  ==========  =========  ===  ========
+
+The ``apb`` block was laid out before the one-track pin spacing was added,
+with the flow's default spacing. The other blocks have not been laid out,
+so there are no layout figures for them.
+
+6 Gate-level runs
+=================
+
+``make gls`` simulates the 8-channel netlist written by synthesis
+(``1_2_yosys.v``) and synthesizes it first when it is missing. The SRAM
+macros are simulated by the port models in ``dv/gls``, which read one cycle
+after the address and write under the bit mask. They are written from the
+macro ports and do not copy the kit's models.
+
+The runs are listed below.
+
+=====================  =========  ==============================================
+Testbench              Tool       Check
+=====================  =========  ==============================================
+``tb_gls_reset.sv``    Icarus     Reset from unknown state, with the kit's cell
+                                  models and ``-gno-specify``. From the third
+                                  reset cycle on, ``o_laser_trig``,
+                                  ``o_column``, ``o_pready``, ``o_pslverr``,
+                                  ``o_axis_tvalid``, ``o_axis_tlast`` and
+                                  ``o_irq`` must be known in every cycle, and
+                                  ``o_pready`` must be low. After 400 idle
+                                  cycles two APB reads must return the reset
+                                  values of ``ID`` and ``DITHER``.
+``test_gls.py``        Verilator  One top-level test, with the cells replaced
+                                  by their Liberty functions and the units kept
+                                  as modules. The testbench and environment of
+                                  ``dv/top`` run ``test_quiet_scene`` at 8
+                                  channels and compare every record with the
+                                  reference model.
+=====================  =========  ==============================================
+
+The netlist names the instances of a generate block with escaped
+identifiers, so ``test_gls.py`` rewrites the testbench's monitor paths into
+the admission engines before it builds.
+
+7 Status
 ========
 
 The following checks have not been run or do not yet pass.
 
-* The first synthesis of the previous release failed setup before
-  placement on the enable net of ``s4_valid_r`` in ``bk_mac_array`` alone.
-  The array now loads a valid and a first flop per lane from stage 3, each
-  marked keep so that synthesis does not merge the copies, and the tables
-  of section 4 meet setup at both corners.
-* The 8-channel synthesis has not been repeated for this release.
-* ``make pnr`` has not been run, so there are no layout figures, and the
-  layout summary of ``syn/report.py`` has not been exercised. Only the
-  flow's floorplan step has been run with this configuration at 8
-  channels, before the canceller and the MAC array were added, when it
-  placed 18 macros.
-* At 8 channels the last netlist had 485,533 standard cells and 19 macros,
-  about twelve times the 40,000 cells at which the specification calls for
-  a reduced size or a layout unit by unit. Most of it is in units that do
-  not scale with ``NUM_CH``, and the MAC array alone held 187,551.
+* Only the ``apb`` block has been laid out. The other 20 blocks of section
+  5.1 have not been routed, so there are no layout figures for them.
+* The 32-channel figures of section 4 predate the interpolated window
+  placement and the lost-column count, and were not measured again.
+* The MAC array holds about 5,900 cells per lane, which is the main reason
+  the 8-channel netlist is far above 40,000 cells and why its block runs at
+  4 lanes.
 * The host-attached variant is not part of ``rtl/bk_dtof_sensor.f``, so
   its DMA, AXI4-Lite slave and export are missing from the figures above.
-* The timing above is before placement and without wire parasitics.
