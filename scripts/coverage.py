@@ -49,9 +49,44 @@ def assertion_lines(text):
     return lines
 
 
+def state_defaults(text):
+    """Lines of the default arm that sets the state in a case on state_r."""
+    lines, source = set(), text.splitlines()
+    for start, line in enumerate(source):
+        if not re.search(r"\bcase\s*\(state_r\)", line):
+            continue
+        depth, blocks, arm = 0, 0, []
+        for number in range(start + 1, len(source)):
+            body = source[number].split("//")[0]
+            depth += len(re.findall(r"\bcase\b", body)) - len(re.findall(r"\bendcase\b", body))
+            if depth < 0:
+                break
+            if depth == 0 and (arm or re.match(r"\s*default\s*:", body)):
+                arm.append(number)
+                blocks += len(re.findall(r"\bbegin\b", body)) - len(re.findall(r"\bend\b", body))
+                if blocks <= 0:
+                    break
+        if any(re.search(r"\bstate_(r|nxt)\s*<?=", source[n]) for n in arm):
+            lines |= {n + 1 for n in arm}
+    return lines
+
+
+def function_lines(text, name):
+    """Lines of the named function, through its endfunction."""
+    lines, inside = set(), False
+    for number, line in enumerate(text.splitlines(), 1):
+        if re.search(rf"\bfunction\b.*\b{name}\s*\(", line):
+            inside = True
+        if inside:
+            lines.add(number)
+            if re.search(r"\bendfunction\b", line):
+                break
+    return lines
+
+
 def read_exclusions(files):
-    """Excluded line numbers per file, from 'glob  lines|assertions  reason'."""
-    excluded = defaultdict(set)
+    """Excluded lines per file, from 'glob  lines|construct  reason'."""
+    excluded, unreachable = defaultdict(set), defaultdict(set)
     count = 0
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
@@ -67,6 +102,16 @@ def read_exclusions(files):
             text = (REPO / name).read_text()
             if what == "assertions":
                 lines = assertion_lines(text)
+            elif what == "state-default":
+                lines = state_defaults(text)
+                if not lines:
+                    fail(f"exclusions.txt:{number}: {name} has no default arm on state_r")
+                unreachable[name] |= lines
+            elif what.startswith("function:"):
+                lines = function_lines(text, what.partition(":")[2])
+                if not lines:
+                    fail(f"exclusions.txt:{number}: {name} has no function {what[9:]}")
+                unreachable[name] |= lines
             elif re.fullmatch(r"\d+(-\d+)?", what):
                 first, _, last = what.partition("-")
                 lines = set(range(int(first), int(last or first) + 1))
@@ -76,7 +121,7 @@ def read_exclusions(files):
                 fail(f"exclusions.txt:{number}: unknown construct {what}")
             excluded[name] |= lines
         count += 1
-    return excluded, count
+    return excluded, unreachable, count
 
 
 # -----------------------------------------------------------------------------
@@ -135,7 +180,9 @@ def planned_cover_points():
 # -----------------------------------------------------------------------------
 
 def percent(hit, found):
-    return 100.0 * hit / found if found else 100.0
+    if not found:
+        fail("nothing measured")
+    return 100.0 * hit / found
 
 
 def main():
@@ -155,7 +202,11 @@ def main():
     rtl = sorted(name for name in lines if name.startswith("rtl/"))
     if not rtl:
         fail("the merged data holds no RTL file")
-    excluded, count = read_exclusions(rtl)
+    excluded, unreachable, count = read_exclusions(rtl)
+    for name, numbers in unreachable.items():
+        reached = sorted(n for n in numbers if lines[name].get(n))
+        if reached:
+            fail(f"{name}: line {reached[0]} is excluded as unreachable but was hit")
 
     # per unit figures and the filtered tracefile
     units = defaultdict(lambda: [0, 0, 0, 0])
@@ -178,7 +229,11 @@ def main():
     print(f"{'unit':10} {'lines':>16} {'branches':>16}")
     total = [0, 0, 0, 0]
     for unit, (lh, lf, bh, bf) in sorted(units.items()):
-        print(f"{unit:10} {lh:6}/{lf:<6} {percent(lh, lf):5.1f}% {bh:6}/{bf:<6} {percent(bh, bf):5.1f}%")
+        if lf == 0:
+            print(f"{unit:10} nothing measured after the exclusions")
+            continue
+        branch = f"{percent(bh, bf):5.1f}%" if bf else "    -"
+        print(f"{unit:10} {lh:6}/{lf:<6} {percent(lh, lf):5.1f}% {bh:6}/{bf:<6} {branch}")
         total = [a + b for a, b in zip(total, (lh, lf, bh, bf))]
     line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
     print(f"{'total':10} {total[0]:6}/{total[1]:<6} {line_pct:5.1f}% "
