@@ -18,7 +18,7 @@ from bk_host_env import (CTRL_EXP_RESTART, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_D
                          HostEnv)
 from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS,
                              REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_SHOTS,
-                             REG_TIMING)
+                             REG_TIMING, commit_accepted)
 from bk_top_env import ShotStim
 from bk_top_fields import JOB_COARSE, JOB_FIELDS, unpack
 from bk_top_scoreboard import Scoreboard
@@ -29,7 +29,7 @@ from tests.cases import top_scenes as scenes
 # Common settings
 # =============================================================================
 
-SHOTS          = 24
+SHOTS          = 32               # at or above PASS_MIN at 8 channels
 CYCLES_COLUMN  = 12000            # one column at 8 channels with margin
 DRAIN_CYCLES   = 40000
 LFSR_SEED      = 0xACE1
@@ -89,6 +89,8 @@ async def start(dut, seed, regs=None, backpressure=0.3, limit_cycles=200000):
     ident = await env.read(0x000)
     env.check(ident == ID_VALUE, f"ID reads {ident:#010x}")
     await env.configure(regs or base_regs())
+    assert commit_accepted(env.shadow, env.num_ch), \
+        "initial commit refused for a pass below PASS_MIN, the test would run at the reset context"
     await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)
     return env
 

@@ -18,7 +18,7 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_COL_DROPS, REG_COLUMNS, REG_CTRL, REG_DITHER,
                              REG_ID, REG_IRQ_RAW, REG_LASER_IDLE, REG_SHOTS,
                              REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
-                             CTRL_COMMIT)
+                             CTRL_COMMIT, commit_accepted, pass_min)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import ShotStim, TopEnv
 from stim import photon_mc as mc
@@ -29,7 +29,7 @@ from tests.cases import top_scenes as scenes
 # Common settings
 # =============================================================================
 
-SHOTS_DEFAULT   = 64
+SHOTS_DEFAULT   = pass_min(32)   # PASS_MIN at 32 channels, legal at 8 too
 COLUMNS_DEFAULT = 4
 CYCLES_COLUMN   = 30000          # one column period with margin at 32 channels
 STALL_COLUMNS   = 8
@@ -84,6 +84,8 @@ async def start(dut, seed, regs, backpressure=0.3, dither=True, limit_cycles=200
     await env.clocks(2)
     assert await env.read(REG_ID) == ID_VALUE
     await env.configure(regs)
+    assert commit_accepted(env.shadow, env.num_ch), \
+        "initial commit refused for a pass below PASS_MIN, the test would run at the reset context"
     if dither:
         await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)
     return env
@@ -167,7 +169,7 @@ async def test_quiet_scene(dut):
 # =============================================================================
 
 async def flood_run(dut, name, seed, flooded):
-    env = await start(dut, seed, base_regs(shots=64), limit_cycles=120000)
+    env = await start(dut, seed, base_regs(), limit_cycles=160000)
     flooded = [ch for ch in flooded if ch < env.num_ch]
     scene = scenes.flood_scene(env.num_ch, set(flooded))
     await env.enable(mc_source(env, scene, seed))
@@ -209,7 +211,7 @@ async def test_flood_one(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_retro_saturation(dut):
     shots = 4095
-    env = await start(dut, mc.SEED_RETRO, base_regs(shots=shots, zoom=64), dither=False,
+    env = await start(dut, mc.SEED_RETRO, base_regs(shots=shots, zoom=SHOTS_DEFAULT), dither=False,
                       limit_cycles=shots * 240 + 150000)
     scene = scenes.retro_scene(env.num_ch, retro_ch=2, range_m=30.0, quiet_channels=(9, 20))
 
@@ -301,7 +303,7 @@ def bank_swap_source(env, channels):
 
 @cocotb.test(timeout_time=30, timeout_unit="ms")
 async def test_bank_swap_same_bin(dut):
-    env = await start(dut, mc.SEED_BANK_SWAP, base_regs(shots=64), dither=False,
+    env = await start(dut, mc.SEED_BANK_SWAP, base_regs(), dither=False,
                       limit_cycles=200000)
     channels = list(range(env.num_ch))
     await env.enable(bank_swap_source(env, channels))
@@ -651,8 +653,8 @@ async def test_flood_echo_live_floor(dut):
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def test_clear_many_columns(dut):
     """Truncation and entry memories cleared for both engines over many columns."""
-    env = await start(dut, mc.SEED_CLEAR_MANY, base_regs(shots=32, hist_start=1000),
-                      limit_cycles=250000)
+    env = await start(dut, mc.SEED_CLEAR_MANY, base_regs(hist_start=1000),
+                      limit_cycles=350000)
     flooded = set(range(0, env.num_ch, 3))
     scene = scenes.flood_scene(env.num_ch, flooded, rate_mcps=scenes.SUNLIGHT_MCPS,
                                hist_start=1000)
@@ -808,8 +810,9 @@ async def false_echo_run(dut, name, seed, rate_mcps, columns):
 
 
 # The false-echo and canceller runs count echoes of the coarse pass (the
-# first R bins are never zoomed), so their zoom passes stay short.
-ZOOM_SHORT = 16
+# first R bins are never zoomed), so their zoom passes are the shortest
+# that a commit takes.
+ZOOM_SHORT = pass_min(int(os.environ.get("BK_NUM_CH", "32")))
 
 # columns that fit in about three minutes of simulation
 FALSE_ECHO_COLUMNS_QUIET  = 10
@@ -908,9 +911,8 @@ async def test_laser_never_idles(dut):
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def test_column_count_change(dut):
     """A commit changes the column count in mid-run; addresses and zoom passes follow."""
-    regs = base_regs(shots=48, columns=4)
-    regs[REG_SHOTS] = shots_reg(48, 48)
-    env = await start(dut, mc.SEED_COLUMN_CHANGE, regs, limit_cycles=500000)
+    regs = base_regs(columns=4)
+    env = await start(dut, mc.SEED_COLUMN_CHANGE, regs, limit_cycles=600000)
     await env.enable(mc_source(env, dim_scene(env.num_ch), mc.SEED_COLUMN_CHANGE))
     await env.wait_columns_started(5, 8 * CYCLES_COLUMN)
     await env.write(REG_COLUMNS, 3)
@@ -926,8 +928,8 @@ async def test_column_count_change(dut):
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def test_few_columns(dut):
     """Column counts 1, 2 and 3: the rate limit may hold the trigger but is never exceeded."""
-    env = await start(dut, mc.SEED_FEW_COLUMNS, base_regs(shots=40, columns=1),
-                      limit_cycles=900000)
+    env = await start(dut, mc.SEED_FEW_COLUMNS, base_regs(columns=1),
+                      limit_cycles=1100000)
     source = mc_source(env, dim_scene(env.num_ch), mc.SEED_FEW_COLUMNS)
     started = 0
     for count in (1, 2, 3):
@@ -969,8 +971,8 @@ def near_echoes(env, seqs, limit=XT_RANGE):
     return found
 
 
-async def glass_run(dut, seed, scene_of, columns, cal_columns, shots=64, extra=None,
-                    limit_cycles=None, before_run=None):
+async def glass_run(dut, seed, scene_of, columns, cal_columns, shots=SHOTS_DEFAULT,
+                    extra=None, limit_cycles=None, before_run=None):
     regs = base_regs(shots=shots, columns=4, extra=extra)
     regs[REG_SHOTS] = shots_reg(shots, ZOOM_SHORT)
     env = await start(dut, seed, regs,
@@ -1215,7 +1217,7 @@ async def clear_in_tail(env):
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def test_counter_clear(dut):
     """CNT_CLEAR in mid-run and in the last shot before a bank swap; counters against the model."""
-    regs = base_regs(shots=64, columns=4)
+    regs = base_regs(columns=4)
     env = await start(dut, mc.SEED_COUNTER_CLEAR, regs, limit_cycles=400000)
     await env.enable(early_source(env, mc.SEED_COUNTER_CLEAR))
     await env.wait_columns_started(3, 4 * CYCLES_COLUMN)
@@ -1223,7 +1225,7 @@ async def test_counter_clear(dut):
     await clear_in_tail(env)
 
     # the last shot of a period, so the next trigger swaps the banks
-    while len(env.periods[-1].shots) < 127:
+    while len(env.periods[-1].shots) < 2 * SHOTS_DEFAULT - 1:
         await env.clocks(8)
     await clear_in_tail(env)
     await env.run_columns(6, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
@@ -1763,7 +1765,7 @@ async def test_commit_in_flight(dut):
     await env.enable(mc_source(env, scene, mc.SEED_COMMIT_FLIGHT))
     await env.wait_columns_started(3, 4 * PERIOD_CYCLES)
     await env.clocks(3000)
-    await env.write(REG_SHOTS, shots_reg(96, 64))
+    await env.write(REG_SHOTS, shots_reg(96, SHOTS_DEFAULT))
     await env.write(REG_COLUMNS, 3)
     await env.write(REG_CTRL, 1 << CTRL_COMMIT)
     await env.run_columns(7, 8 * PERIOD_CYCLES, DRAIN_CYCLES)
@@ -1777,7 +1779,8 @@ async def test_commit_in_flight(dut):
     figures = {"coarse_shots": coarse, "zoom_shots": zoom, "addresses": addresses}
     report_figure(dut, "commit_in_flight", figures)
     env.check(128 in coarse and 96 in coarse, f"coarse shot counts {coarse}")
-    env.check(128 in zoom.values() and 64 in zoom.values(), f"zoom shot counts {zoom}")
+    env.check(128 in zoom.values() and SHOTS_DEFAULT in zoom.values(),
+              f"zoom shot counts {zoom}")
     env.check(len(env.frames) == len(env.columns),
               f"{len(env.frames)} columns delivered of {len(env.columns)}")
     await conclude(env)
@@ -1786,7 +1789,7 @@ async def test_commit_in_flight(dut):
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def test_stop_mid_run(dut):
     """A stop in mid-period: two zoom-only periods deliver every started column."""
-    env = await start(dut, mc.SEED_STOP_MID_RUN, base_regs(shots=64, columns=4),
+    env = await start(dut, mc.SEED_STOP_MID_RUN, base_regs(columns=4),
                       limit_cycles=12 * PERIOD_CYCLES)
     scene = scenes.quiet_scene(env.num_ch)
     await env.enable(mc_source(env, scene, mc.SEED_STOP_MID_RUN))
