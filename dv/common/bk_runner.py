@@ -10,6 +10,7 @@ import sys
 import uuid
 from pathlib import Path
 
+import pytest
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
 
@@ -34,6 +35,7 @@ BUILD_ARGS = [
     "--x-assign", "unique",
     "--x-initial", "unique",
     "-j", "4",
+    "--no-public-flat-rw",
 ]
 
 
@@ -130,13 +132,31 @@ def _cover_binds(sources):
 
 def _build(runner, toplevel, sources, parameters, defines, extra_args,
            build_dir):
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        defines=defines or {},
-        build_args=BUILD_ARGS + list(extra_args or []),
-        build_dir=build_dir,
-        timescale=("1ns", "1ps"),
-        always=False,
-    )
+    # A mutant run skips a build without the patched file, whose result is
+    # that of the unpatched design.
+    patched = os.environ.get("BK_MUTANT_FILE")
+    if patched and Path(patched).resolve() not in {Path(s).resolve() for s in sources}:
+        pytest.skip(f"{Path(patched).name} is not part of this build")
+
+    # cocotb makes every signal public, which stops most of Verilator's
+    # optimisation, so only the top level's own signals are made public
+    public = build_dir / "public.vlt"
+    text = f'`verilator_config\npublic_flat_rw -module "{toplevel}" -var "*"\n'
+    if not public.exists() or public.read_text() != text:
+        public.write_text(text)
+
+    try:
+        runner.build(
+            sources=[str(s) for s in sources],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            defines=defines or {},
+            build_args=BUILD_ARGS + [str(public)] + list(extra_args or []),
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+            always=False,
+        )
+    except RuntimeError:
+        # the mutant runner tells a build error from a failed test by this file
+        (build_dir / ".build_failed").write_text("build failed\n")
+        raise
