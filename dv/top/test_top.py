@@ -135,23 +135,12 @@ def test_top(testcase):
     _run(testcase)
 
 
-# the layout configuration, two engines of four channels
+# The layout configuration, two engines of four channels. It runs the two
+# tests of many columns, where 8 channels keep each column short, and no
+# test that would repeat a 32-channel check.
 TESTS_8CH = [
     "test_xt_long_glass",
     "test_xt_wide_object",
-    "test_quiet_scene",
-    "test_flood_one",
-    "test_stop_abort_reenable",
-    "test_host_stall_drop",
-    "test_counter_clear",
-    "test_xt_glass_calibrate",
-    "test_close_echoes",
-    "test_four_groups",
-    "test_flood_second_echo",
-    "test_flood_second_echo_strong",
-    "test_retro_saturation",
-    "test_stop_mid_run",
-    "test_xt_region_target",
 ]
 
 
