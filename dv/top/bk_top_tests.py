@@ -18,7 +18,9 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_COL_DROPS, REG_COLUMNS, REG_CTRL, REG_DITHER,
                              REG_ID, REG_IRQ_RAW, REG_LASER_IDLE, REG_SHOTS,
                              REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
-                             CTRL_COMMIT, commit_accepted, pass_min)
+                             CTRL_COMMIT, IRQ_COMMIT, IRQ_COMMIT_ERR, IRQ_OVERRUN,
+                             REG_IRQ_EN, REG_OVERRUNS, REG_PASS_MIN, dsp_work,
+                             commit_accepted, pass_min)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import ShotStim, TopEnv
 from stim import photon_mc as mc
@@ -337,33 +339,46 @@ async def predicted_strobe(env):
     return env.periods[-1].shots[-1].trig_cycle + 112 - 2
 
 
-@cocotb.test(timeout_time=80, timeout_unit="ms")
+@cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_commit_on_boundary(dut):
-    env = await start(dut, mc.SEED_COMMIT_EDGE, base_regs(shots=128), dither=False,
-                      limit_cycles=420000)
+    """Commits on the strobe cycle change both shot counts and the column count."""
+    least = pass_min(int(os.environ.get("BK_NUM_CH", "32")))
+    length = period_cycles(least + 24)
+    env = await start(dut, mc.SEED_COMMIT_EDGE, base_regs(shots=least), dither=False,
+                      limit_cycles=16 * length + DRAIN_CYCLES)
     scene = scenes.quiet_scene(env.num_ch)
     await env.enable(mc_source(env, scene, mc.SEED_COMMIT_EDGE))
-    variants = ["write_in_strobe", "commit_in_strobe", "commit_before_strobe"]
-    hits, tries = {}, []
-    sizes = [136, 144, 128, 136, 144, 128]
+
+    # Each variant commits (coarse, zoom, columns). The SHOTS value written in
+    # the strobe of the first variant is carried by the commit of the second.
+    sets = {"write_in_strobe": (least + 16, least + 8, 3),
+            "commit_in_strobe": (least + 8, least + 24, 5),
+            "commit_before_strobe": (least, least + 16, 4)}
+    carried = sets["commit_in_strobe"][:2]
+    variants = list(sets)
+    hits, tries, applied = {}, [], {}
     boundary = 0
     while len(hits) < len(variants) and boundary < 10:
-        await env.wait_columns_started(boundary + 1, 2 * CYCLES_COLUMN)
+        while env.commit_pending:
+            await env.clocks(16)
+        await env.wait_columns_started(len(env.columns) + 1, 2 * length)
         await env.clocks(200)
         variant = next(v for v in variants if v not in hits)
-        size = sizes[boundary % len(sizes)]
+        coarse, zoom, columns = sets[variant]
         if variant == "write_in_strobe":
             # a commit pending at the strobe must not take the write of that cycle
-            await env.write(REG_ADMIT, (1 << 8) | (3 if boundary % 2 == 0 else 4))
+            await env.write(REG_SHOTS, shots_reg(coarse, zoom))
+            await env.write(REG_COLUMNS, columns)
             await env.write(REG_CTRL, 1 << CTRL_COMMIT)
             strobe = await predicted_strobe(env)
-            await env.write_at(strobe, REG_SHOTS, shots_reg(size))
+            await env.write_at(strobe, REG_SHOTS, shots_reg(*carried))
         elif variant == "commit_in_strobe":
-            await env.write(REG_SHOTS, shots_reg(size))
+            await env.write(REG_COLUMNS, columns)
             strobe = await predicted_strobe(env)
             await env.write_at(strobe, REG_CTRL, 1 << CTRL_COMMIT)
         else:
-            await env.write(REG_SHOTS, shots_reg(size))
+            await env.write(REG_SHOTS, shots_reg(coarse, zoom))
+            await env.write(REG_COLUMNS, columns)
             strobe = await predicted_strobe(env)
             await env.write_at(strobe - 1, REG_CTRL, 1 << CTRL_COMMIT)
         await env.clocks(20)
@@ -373,17 +388,35 @@ async def test_commit_on_boundary(dut):
             hits[variant] = strobe
         boundary += 1
 
-    await env.run_columns(boundary + 2, 2 * CYCLES_COLUMN, DRAIN_CYCLES)
-    wrong = []
-    for column in env.columns[:-1]:
-        want = Context.from_registers(column.regs, env.num_ch).shots_coarse
-        if len(column.shots) != want:
-            wrong.append((column.serial, len(column.shots), want))
+    # a commit in the strobe cycle applies at the boundary after it
+    while env.commit_pending:
+        await env.clocks(16)
+    for variant, strobe in hits.items():
+        later = [cycle for cycle, _ in env.strobes if cycle > strobe]
+        if variant == "commit_in_strobe":
+            applied[variant] = later[0] if later else None
+        else:
+            applied[variant] = strobe
+    await env.run_columns(len(env.columns) + 2, 2 * length, DRAIN_CYCLES)
+
+    zoom = zoom_counts(env)
+    wrong, seen = [], {}
+    for column in env.columns:
+        ctx = Context.from_registers(column.regs, env.num_ch)
+        want = (ctx.shots_coarse, ctx.shots_zoom, ctx.columns)
+        observed = (len(column.shots), zoom.get(column.serial), ctx.columns)
+        if observed[:2] != want[:2]:
+            wrong.append((column.serial, observed, want))
+        seen[column.strobe_cycle] = observed
+    missed = {variant: (cycle, seen.get(cycle)) for variant, cycle in applied.items()
+              if seen.get(cycle) != sets[variant]}
     record_figures("commit_on_boundary", {
-        "shots_per_column": [len(c.shots) for c in env.columns], "tries": tries,
-        "strobes": [cycle for cycle, _ in env.strobes]})
+        "pass_min": least, "coarse_shots": [len(c.shots) for c in env.columns],
+        "zoom_shots": zoom, "addresses": [c.shots[0].column for c in env.columns if c.shots],
+        "tries": tries, "applied": applied, "strobes": [cycle for cycle, _ in env.strobes]})
     env.check(len(hits) == len(variants), f"variants not aligned with a strobe: {tries}")
-    env.check(not wrong, f"columns whose shot count is not their context's: {wrong}")
+    env.check(not wrong, f"columns whose shot counts are not their context's: {wrong}")
+    env.check(not missed, f"columns after the commits without the committed set: {missed}")
     await conclude(env)
 
 
@@ -393,7 +426,8 @@ async def test_commit_on_boundary(dut):
 
 @cocotb.test(timeout_time=80, timeout_unit="ms")
 async def test_host_stall_drop(dut):
-    env = await start(dut, mc.SEED_HOST_STALL, base_regs(), limit_cycles=320000)
+    least = pass_min(int(os.environ.get("BK_NUM_CH", "32")))
+    env = await start(dut, mc.SEED_HOST_STALL, base_regs(shots=least), limit_cycles=320000)
     scene = scenes.quiet_scene(env.num_ch)
     env.sb.missing_allowed = True
     drops_before = await env.read(REG_COL_DROPS)
@@ -411,17 +445,15 @@ async def test_host_stall_drop(dut):
     drops = await env.read(REG_COL_DROPS) - drops_before
     missing = env.sb.missing_columns()
     raw = await env.read(REG_IRQ_RAW)
-    # At 64 + 64 shots and 32 channels the DSP work of a period outlasts its
-    # shots, so the first trigger of a period can wait for it with or without
-    # a stall. A late trigger inside a period would mean accumulation paused.
-    late, _ = interleaved_gaps(env)
-    firsts = {period.shots[0].trig_cycle for period in env.periods if period.shots}
-    late_in_stall = [(cycle, extra) for cycle, extra in late
-                     if cycle < released and cycle not in firsts]
-    record_figures("host_stall_drop", {"dropped": drops, "missing": missing,
-                                       "released_cycle": released,
+    # At PASS_MIN no boundary waits for the DSP path, so a late trigger
+    # anywhere in the interleaved periods means accumulation paused.
+    late, measured = interleaved_gaps(env)
+    late_in_stall = [(cycle, extra) for cycle, extra in late if cycle < released]
+    record_figures("host_stall_drop", {"pass_min": least, "dropped": drops,
+                                       "missing": missing, "released_cycle": released,
+                                       "triggers_measured": measured,
                                        "late_in_stall": late_in_stall[:6],
-                                       "boundary_waits": [(c, e) for c, e in late if c in firsts]})
+                                       "late": late[:6]})
 
     env.check(drops >= 2, f"{drops} columns dropped under the stall, at least 2 expected")
     env.check(drops == len(missing), f"COL_DROPS {drops}, columns missing {missing}")
@@ -433,8 +465,8 @@ async def test_host_stall_drop(dut):
     last = max(env.sb.expected)
     env.check(last in env.sb.received, "the columns after the stall are not delivered")
     env.check(not late_in_stall,
-              f"{len(late_in_stall)} triggers late inside a period during the stall: "
-              f"{late_in_stall[:6]}")
+              f"{len(late_in_stall)} triggers late during the stall: {late_in_stall[:6]}")
+    env.check(not late, f"{len(late)} triggers late while both passes run: {late[:6]}")
     await conclude(env)
 
 
@@ -1807,4 +1839,249 @@ async def test_stop_mid_run(dut):
     env.check(delivered == started, f"started {started}, delivered {delivered}")
     env.check(len(zoom_only) == 2, f"zoom-only periods {zoom_only}")
     env.check(raw >> IRQ_STOPPED & 1, "STOPPED interrupt not raised")
+    await conclude(env)
+
+
+# =============================================================================
+# 17 Minimum pass length
+# =============================================================================
+
+SEED_MIN_PERIOD   = 148
+SEED_COMMIT_BELOW = 149
+COMMIT_BIT        = 1 << CTRL_COMMIT
+IRQ_ALL           = (1 << (IRQ_COMMIT_ERR + 1)) - 1
+
+
+def period_cycles(shots):
+    """Length of a period of two equal passes with dither on, with margin."""
+    return 2 * shots * (112 + 7) + 2000
+
+
+def dsp_spans(env):
+    """DSP cycles of every period, from its coarse column's reference job to its last output."""
+    spans = {}
+    for period in env.periods:
+        info = period.info
+        if info is None or not info["coarse"]["valid"]:
+            continue
+        coarse = info["coarse"]["seq"]
+        start_cycle = env.sb.ref_cycles.get(coarse)
+        ends = [env.sb.coarse_end_cycles.get(coarse)]
+        if info["zoom"]["valid"]:
+            ends.append(env.record_marks.get(info["zoom"]["seq"], (None, None))[1])
+        if start_cycle is not None and all(end is not None for end in ends):
+            spans[period.serial] = max(ends) - start_cycle
+    return spans
+
+
+def zoom_counts(env):
+    """Zoom shots fired for each column, by column serial."""
+    counts = {}
+    for period in env.periods:
+        column = env.zoom_column(period)
+        if column is not None:
+            counts[column.serial] = sum(1 for shot in period.shots if shot.zoom)
+    return counts
+
+
+async def read_pass_min(env, least):
+    """PASS_MIN reads the model's value and ignores a write."""
+    value = await env.read(REG_PASS_MIN)
+    env.check(value == least, f"PASS_MIN reads {value:#x}, model {least}")
+    await env.write(REG_PASS_MIN, 0)
+    value = await env.read(REG_PASS_MIN)
+    env.check(value == least, f"PASS_MIN reads {value:#x} after a write, model {least}")
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def test_min_period(dut):
+    """Both passes at PASS_MIN, four echoes on every channel: the laser never waits."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    columns = 7
+    length = period_cycles(least)
+    env = await start(dut, SEED_MIN_PERIOD, base_regs(shots=least, columns=4),
+                      limit_cycles=(columns + 8) * length + DRAIN_CYCLES)
+    await read_pass_min(env, least)
+    env.check(env.commits and env.commits[-1][1], f"commit at PASS_MIN refused: {env.commits}")
+    scene = scenes.four_echo_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, SEED_MIN_PERIOD))
+
+    # LASER_IDLE over the periods that carry both passes
+    await env.wait_columns_started(3, 4 * length)
+    idle_start = await env.read(REG_LASER_IDLE)
+    await env.wait_columns_started(columns, (columns + 2) * length)
+    idle_end = await env.read(REG_LASER_IDLE)
+    await env.run_columns(columns, length, DRAIN_CYCLES)
+
+    late, measured = interleaved_gaps(env)
+    full = {period.serial for period in env.periods
+            if period.column is not None and env.zoom_column(period) is not None}
+    spans = dsp_spans(env)
+    overruns = await env.read(REG_OVERRUNS)
+    raw = await env.read(REG_IRQ_RAW)
+    flagged = [decode_header(frame[0]).sequence for frame in env.frames
+               if decode_header(frame[0]).overrun]
+    short = [(seq, sum(len(echoes) for echoes in per_channel.values()))
+             for seq, per_channel in echoes_of(env).items()
+             if sum(len(echoes) for echoes in per_channel.values()) != 4 * env.num_ch]
+    figures = {"pass_min": least, "dsp_work": dsp_work(num_ch), "columns": len(env.columns),
+               "periods_with_both_passes": len(full), "triggers_measured": measured,
+               "late_triggers": len(late), "worst_hold": max((e for _, e in late), default=0),
+               "laser_idle_steady": idle_end - idle_start, "overruns": overruns,
+               "dsp_cycles": spans, "worst_dsp": max(spans.values(), default=None),
+               "shortest_period": 224 * least, "columns_not_full": short}
+    record_figures("min_period", figures)
+
+    env.check(len(full) >= 4, f"only {len(full)} periods carry both passes")
+    env.check(measured >= 4 * 2 * least, f"only {measured} interleaved triggers")
+    env.check(not late, f"{len(late)} triggers late while both passes run: {late[:6]}")
+    env.check(idle_end == idle_start, f"LASER_IDLE rose by {idle_end - idle_start} while "
+                                      "both passes ran")
+    env.check(overruns == 0, f"OVERRUNS {overruns}, no boundary may be held at PASS_MIN")
+    env.check(not raw >> IRQ_OVERRUN & 1, f"OVERRUN interrupt raised (IRQ_RAW {raw:#x})")
+    env.check(not flagged, f"columns with the overrun flag: {flagged}")
+    env.check(spans, "no period timed")
+    env.check(all(span <= dsp_work(num_ch) for span in spans.values()),
+              f"DSP time over W = {dsp_work(num_ch)}: {spans}")
+    env.check(not short, f"columns without four echoes on every channel: {short}")
+    await conclude(env)
+
+
+async def expect_commit(env, where, applied, pending=False):
+    """CTRL.COMMIT and the COMMIT and COMMIT_ERR bits after a commit was taken."""
+    ctrl = await env.read(REG_CTRL)
+    raw = await env.read(REG_IRQ_RAW)
+    env.check(bool(ctrl & COMMIT_BIT) == pending,
+              f"{where}: CTRL.COMMIT reads {ctrl >> CTRL_COMMIT & 1}, expected {int(pending)}")
+    env.check(bool(raw >> IRQ_COMMIT & 1) == applied,
+              f"{where}: IRQ_RAW.COMMIT {raw >> IRQ_COMMIT & 1}, applied {applied}")
+    env.check(bool(raw >> IRQ_COMMIT_ERR & 1) != applied,
+              f"{where}: IRQ_RAW.COMMIT_ERR {raw >> IRQ_COMMIT_ERR & 1}, applied {applied}")
+    env.check(env.commits and env.commits[-1][1] == applied,
+              f"{where}: the model's commits {env.commits[-3:]}, applied {applied} expected")
+    await env.write(REG_IRQ_RAW, IRQ_ALL)
+
+
+async def commit_taken(env, limit_cycles):
+    """Wait for the next boundary strobe after a pending commit, then a few cycles."""
+    count = len(env.strobes)
+    start_cycle = env.cycle
+    while len(env.strobes) == count:
+        if env.cycle - start_cycle > limit_cycles:
+            raise AssertionError(f"no boundary strobe within {limit_cycles} cycles")
+        await env.clocks(16)
+    await env.clocks(4)
+    return env.strobes[-1][0]
+
+
+@cocotb.test(timeout_time=1500, timeout_unit="ms")
+async def test_commit_below_min(dut):
+    """Commits with a pass one shot below PASS_MIN are refused, idle and running."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    first, last = (least, least), (least + 8, least + 8)
+    length = period_cycles(least + 8)
+    env = await start(dut, SEED_COMMIT_BELOW, base_regs(shots=least, columns=4),
+                      dither=False, limit_cycles=16 * length + DRAIN_CYCLES)
+    # the commit of start() stays pending through the initial clear
+    await env.wait_idle(20000)
+    await read_pass_min(env, least)
+    await expect_commit(env, "commit at PASS_MIN", True)
+
+    # refused at once while idle, SHOTS reads as written
+    for coarse, zoom in ((least - 1, least + 8), (least + 8, least - 1)):
+        await env.write(REG_SHOTS, shots_reg(coarse, zoom))
+        await env.write(REG_CTRL, COMMIT_BIT)
+        await env.clocks(2)
+        value = await env.read(REG_SHOTS)
+        env.check(value == shots_reg(coarse, zoom), f"SHOTS reads {value:#x}")
+        await expect_commit(env, f"idle commit of {coarse} and {zoom} shots", False)
+
+    # COMMIT_ERR sits in byte 1 of IRQ_RAW and IRQ_EN
+    await env.write(REG_SHOTS, shots_reg(least - 1, least))
+    await env.write(REG_CTRL, COMMIT_BIT)
+    await env.write(REG_IRQ_EN, 1 << IRQ_COMMIT_ERR)
+    await env.clocks(2)
+    env.check(int(dut.irq.value) == 1, "o_irq low with COMMIT_ERR raised and enabled")
+    await env.write(REG_IRQ_RAW, 1 << IRQ_COMMIT_ERR, strobe=0x1)
+    raw = await env.read(REG_IRQ_RAW)
+    env.check(raw >> IRQ_COMMIT_ERR & 1, "COMMIT_ERR cleared by a write without byte strobe 1")
+    await env.write(REG_IRQ_RAW, 1 << IRQ_COMMIT_ERR, strobe=0x2)
+    raw = await env.read(REG_IRQ_RAW)
+    env.check(not raw >> IRQ_COMMIT_ERR & 1, "COMMIT_ERR not cleared by its W1C")
+    env.check(int(dut.irq.value) == 0, "o_irq high after COMMIT_ERR was cleared")
+    await env.write(REG_IRQ_EN, 0)
+
+    scene = dim_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, SEED_COMMIT_BELOW))
+
+    # refused at a boundary, coarse pass short
+    await env.wait_columns_started(2, 3 * length)
+    await env.clocks(200)
+    await env.write(REG_SHOTS, shots_reg(least - 1, least + 8))
+    strobes = len(env.strobes)
+    await env.write(REG_CTRL, COMMIT_BIT)
+    ctrl = await env.read(REG_CTRL)
+    if len(env.strobes) == strobes:
+        env.check(ctrl & COMMIT_BIT, "CTRL.COMMIT reads 0 while the commit is pending")
+    await commit_taken(env, length)
+    await expect_commit(env, "running commit of a short coarse pass", False)
+
+    # refused at a boundary, zoom pass short, with a legal SHOTS write in
+    # the strobe cycle that the check must not see
+    tries = []
+    while len(tries) < 4:
+        await env.wait_columns_started(len(env.columns) + 1, 2 * length)
+        await env.clocks(200)
+        await env.write(REG_SHOTS, shots_reg(least + 8, least - 1))
+        await env.write(REG_CTRL, COMMIT_BIT)
+        strobe = await predicted_strobe(env)
+        await env.write_at(strobe, REG_SHOTS, shots_reg(*last))
+        await env.clocks(20)
+        hit = any(cycle == strobe for cycle, _ in env.strobes)
+        tries.append((strobe, hit))
+        if hit:
+            break
+        await env.write(REG_IRQ_RAW, IRQ_ALL)
+    env.check(tries[-1][1], f"SHOTS write not aligned with a strobe: {tries}")
+    await expect_commit(env, "running commit of a short zoom pass, SHOTS written in the "
+                             "strobe", False)
+
+    # the legal set that the strobe write left, with a new column count
+    await env.write(REG_COLUMNS, 3)
+    await env.write(REG_CTRL, COMMIT_BIT)
+    await commit_taken(env, length)
+    await expect_commit(env, "running commit of the legal set", True)
+    applied_at = next(cycle for cycle, applied in env.commits
+                      if applied and cycle > env.runs[0].enable_cycle)
+    await env.run_columns(len(env.columns) + 3, 4 * length, DRAIN_CYCLES)
+
+    # refused and then applied at once, idle again
+    await env.write(REG_SHOTS, shots_reg(least, least - 1))
+    await env.write(REG_CTRL, COMMIT_BIT)
+    await env.clocks(2)
+    await expect_commit(env, "idle commit after the run", False)
+    await env.write(REG_SHOTS, shots_reg(*first))
+    await env.write(REG_CTRL, COMMIT_BIT)
+    await env.clocks(2)
+    await expect_commit(env, "idle legal commit after the run", True)
+
+    # columns before the legal commit keep the first set, later ones take the last
+    coarse = [len(column.shots) for column in env.columns]
+    zoom = zoom_counts(env)
+    wrong = []
+    for column in env.columns:
+        want = last if column.strobe_cycle is not None and column.strobe_cycle >= applied_at \
+            else first
+        seen = (len(column.shots), zoom.get(column.serial))
+        if seen != want:
+            wrong.append((column.serial, seen, want))
+    record_figures("commit_below_min", {
+        "pass_min": least, "coarse_shots": coarse, "zoom_shots": zoom, "tries": tries,
+        "applied_at": applied_at, "commits": env.commits})
+    env.check(not wrong, f"columns whose shot counts are not the applied set: {wrong}")
+    env.check(least + 8 in coarse and least in coarse, f"coarse shot counts {coarse}")
+    env.check(least - 1 not in coarse and least - 1 not in zoom.values(),
+              f"a refused count was used: coarse {coarse}, zoom {zoom}")
     await conclude(env)

@@ -27,6 +27,8 @@ TESTS = [
     "test_target_isolation",
     "test_target_flood",
     "test_commit_in_flight",
+    "test_min_period",
+    "test_commit_below_min",
     "test_close_echoes",
     "test_four_groups",
     "test_flood_second_echo",
