@@ -466,6 +466,7 @@ class HostEnv(TopEnv):
             "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
             "apb_pstrb", "stim_events", "stim_count", "force_valid", "force_time",
             "reset_request", "cycle_count_r")}
+        self._log_setup()
 
         from bk_model.config import SHADOW_RESET
         from bk_top_scoreboard import Scoreboard
@@ -520,6 +521,7 @@ class HostEnv(TopEnv):
             self.log.info("cycle %d: wrote %#05x = %#x", self.now(), address, data)
         if resp == RESP_OKAY and address < REG_DMA_CTRL:
             self._on_apb_write(address, data, 0xF if strobe == -1 else strobe)
+        self.drain()
         return resp
 
     async def read(self, address, error=False):
@@ -530,6 +532,7 @@ class HostEnv(TopEnv):
 
     async def read_resp(self, address):
         result = await self.axil.read(address, 4)
+        self.drain()
         return int.from_bytes(result.data, "little"), int(result.resp)
 
     async def write_direct(self, address, data, strobe=0xF, data_delay=0):

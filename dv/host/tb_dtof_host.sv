@@ -596,12 +596,78 @@ module tb_dtof_host
   assign mon_rec_kind  = `BK_HOST_CORE.u_range.o_rec_kind;
   assign mon_rec_data  = `BK_HOST_CORE.u_range.o_rec_data;
 
-  // any activity, so the Python monitor reads the rest only when needed
+  // ==========================================================================
+  // Monitor log
+  // ==========================================================================
+
+  // The busy taps are written here once per cycle and read by Python in
+  // batches, in the layout of the sensor-die testbench. Python owns the read
+  // pointer and is woken when the ring is nearly full.
+  localparam int LOG_DEPTH = 64;
+  localparam int LOG_ADDR_W = 6;
+  localparam int LOG_PTR_W = 16;
+  localparam int LOG_DRAIN = LOG_DEPTH - 8;
+  localparam int LOG_W = NUM_CH * $bits(offer_t) + NUM_CH + 4 * $bits(hupd_t) + 4
+                       + $bits(rd_beat_t) + 1 + 32;
+
+  logic [    LOG_W-1:0] mon_log       [LOG_DEPTH];
+  logic [    LOG_W-1:0] log_entry;
+  logic                 log_push;
+  logic [LOG_PTR_W-1:0] log_level;
+  logic [LOG_PTR_W-1:0] mon_log_wr_r;
+  logic [LOG_PTR_W-1:0] mon_log_rd;  // deposited by cocotb after each read
+  logic                 mon_log_lost_r;
+
+  assign log_entry = {
+    mon_offer,
+    mon_offer_valid,
+    mon_tr,
+    mon_tr_valid,
+    mon_upd,
+    mon_upd_valid,
+    mon_rd_beat,
+    mon_rd_fire,
+    cycle_count_r
+  };
+  assign log_push = rst_n && ((|mon_offer_valid) || (|mon_upd_valid) || (|mon_tr_valid)
+                             || mon_rd_fire);
+  assign log_level = mon_log_wr_r - mon_log_rd;
+
+  initial begin
+    mon_log_wr_r   = '0;
+    mon_log_rd     = '0;
+    mon_log_lost_r = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (log_push) begin
+      if (log_level == LOG_PTR_W'(LOG_DEPTH)) begin
+        mon_log_lost_r <= 1'b1;
+      end else begin
+        mon_log[mon_log_wr_r[LOG_ADDR_W-1:0]] <= log_entry;
+        mon_log_wr_r                          <= mon_log_wr_r + LOG_PTR_W'(1);
+      end
+    end
+  end
+
+  // rare taps in one word, bit 0 first; no APB writes or stream port here
+  logic [7:0] mon_events;
+
+  assign mon_events = {
+    1'b0,
+    mon_rec_valid,
+    mon_col_done,
+    mon_seq_shot_start,
+    laser_trig,
+    1'b0,
+    mon_col_boundary,
+    !rst_n
+  };
+
+  // wakes the Python monitor for a rare tap or a nearly full log
   logic mon_active;
 
-  assign mon_active = !rst_n || mon_seq_shot_start || mon_col_done || mon_col_boundary
-                   || mon_ing_shot_start || (|mon_offer_valid) || (|mon_upd_valid)
-                   || (|mon_tr_valid) || mon_rd_fire || mon_rec_valid || laser_trig;
+  assign mon_active = (|mon_events) || (log_level >= LOG_PTR_W'(LOG_DRAIN)) || mon_log_lost_r;
 
   // ==========================================================================
   // Bus rule checks

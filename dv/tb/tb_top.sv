@@ -64,7 +64,6 @@ module tb_top
   logic                  apb_pslverr;
 
   logic                  axis_tvalid;
-  logic                  axis_tready;
   logic [          63:0] axis_tdata;
   logic                  axis_tlast;
   logic                  dut_tvalid;
@@ -82,7 +81,6 @@ module tb_top
     apb_pwdata  = '0;
     apb_pstrb   = '0;
     apb_pprot   = '0;
-    axis_tready = 1'b1;
   end
 
   // ==========================================================================
@@ -258,8 +256,16 @@ module tb_top
   end
 
   assign bp_gate     = !bp_hold_r && ((bp_lfsr_r[7:0] ^ bp_lfsr_r[15:8]) >= bp_level_r);
-  assign dut_tready  = axis_tready && bp_gate;
+  assign dut_tready  = bp_gate;
   assign axis_tvalid = dut_tvalid && bp_gate;
+
+  // The sink has no tready of its own and sees tvalid only in cycles that
+  // transfer a beat, and its clock runs only in those cycles. A sink that
+  // sleeps on tvalid would wake one edge late when no other Python waits on
+  // the clock, and lose the first beat of a column.
+  logic axis_clk;
+
+  assign axis_clk = clk && axis_tvalid;
 
   // ==========================================================================
   // Monitor taps
@@ -325,13 +331,99 @@ module tb_top
 
   assign mon_axis_last = axis_tvalid && dut_tready && axis_tlast;
 
-  // any activity, so the Python monitor reads the rest only when needed
+  // ==========================================================================
+  // Monitor log
+  // ==========================================================================
+
+  // The busy taps are written here once per cycle and read by Python in
+  // batches. Python owns the read pointer and is woken when the ring is
+  // nearly full, so a cycle's entry is never overwritten before it is read.
+  localparam int LOG_DEPTH = 64;
+  localparam int LOG_ADDR_W = 6;
+  localparam int LOG_PTR_W = 16;
+  localparam int LOG_DRAIN = LOG_DEPTH - 8;
+  localparam int LOG_W = NUM_CH * $bits(offer_t) + NUM_CH + 4 * $bits(hupd_t) + 4
+                       + $bits(rd_beat_t) + 1 + 32;
+
+  logic [    LOG_W-1:0] mon_log       [LOG_DEPTH];
+  logic [    LOG_W-1:0] log_entry;
+  logic                 log_push;
+  logic [LOG_PTR_W-1:0] log_level;
+  logic [LOG_PTR_W-1:0] mon_log_wr_r;
+  logic [LOG_PTR_W-1:0] mon_log_rd;  // deposited by cocotb after each read
+  logic                 mon_log_lost_r;
+
+  assign log_entry = {
+    mon_offer,
+    mon_offer_valid,
+    mon_tr,
+    mon_tr_valid,
+    mon_upd,
+    mon_upd_valid,
+    mon_rd_beat,
+    mon_rd_fire,
+    cycle_count_r
+  };
+  assign log_push = rst_n && ((|mon_offer_valid) || (|mon_upd_valid) || (|mon_tr_valid)
+                             || mon_rd_fire);
+  assign log_level = mon_log_wr_r - mon_log_rd;
+
+  initial begin
+    mon_log_wr_r   = '0;
+    mon_log_rd     = '0;
+    mon_log_lost_r = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (log_push) begin
+      if (log_level == LOG_PTR_W'(LOG_DEPTH)) begin
+        mon_log_lost_r <= 1'b1;
+      end else begin
+        mon_log[mon_log_wr_r[LOG_ADDR_W-1:0]] <= log_entry;
+        mon_log_wr_r                          <= mon_log_wr_r + LOG_PTR_W'(1);
+      end
+    end
+  end
+
+  // rare taps in one word, bit 0 first
+  logic [7:0] mon_events;
+
+  assign mon_events = {
+    mon_axis_last,
+    mon_rec_valid,
+    mon_col_done,
+    mon_seq_shot_start,
+    laser_trig,
+    apb_psel && apb_penable && apb_pwrite,
+    mon_col_boundary,
+    !rst_n
+  };
+
+  // wakes the Python monitor for a rare tap or a nearly full log
   logic mon_active;
 
-  assign mon_active = !rst_n || mon_seq_shot_start || mon_col_done || mon_col_boundary
-                   || mon_ing_shot_start || (|mon_offer_valid) || (|mon_upd_valid)
-                   || (|mon_tr_valid) || mon_rd_fire || laser_trig
-                   || mon_rec_valid || mon_axis_last || (apb_psel && apb_penable);
+  assign mon_active = (|mon_events) || (log_level >= LOG_PTR_W'(LOG_DRAIN)) || mon_log_lost_r;
+
+  // ==========================================================================
+  // APB host clock
+  // ==========================================================================
+
+  // The APB host waits on every edge of its clock while idle, so its clock
+  // runs only while a transfer is requested or under way. The enable is
+  // latched in the low phase to keep the gated clock free of glitches.
+  logic apb_clk;
+  logic apb_clk_request;  // deposited by cocotb around each transfer
+  logic apb_clk_on;
+
+  initial apb_clk_request = 1'b0;
+
+  always_latch begin
+    if (!clk) begin
+      apb_clk_on = apb_clk_request || apb_psel;
+    end
+  end
+
+  assign apb_clk = clk && apb_clk_on;
 
   // ==========================================================================
   // Assertions
@@ -359,6 +451,10 @@ module tb_top
   // column address moves only with a trigger
   a_column_with_trigger :
   assert property (@(posedge clk) disable iff (!rst_n) !laser_trig |-> $stable(column));
+
+  // the monitor log is read before it fills
+  a_log_room :
+  assert property (@(posedge clk) !(log_push && log_level == LOG_PTR_W'(LOG_DEPTH)));
 
   // outputs quiet during reset
   a_reset_quiet :

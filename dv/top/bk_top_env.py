@@ -9,7 +9,8 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import cocotb
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.simtime import get_sim_time
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbHost
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
@@ -21,9 +22,9 @@ from bk_model.config import (CTRL_ABORT, CTRL_CAL, CTRL_COMMIT, CTRL_ENABLE,
                              REG_CNT_TRUNC, REG_COL_DONE, REG_COL_DROPS,
                              REG_CTRL, REG_DITHER, REG_IRQ_RAW, REG_LASER_IDLE,
                              REG_REC_ERRS, REG_STATUS, REG_XT_CAL, REG_XT_WDATA,
-                             REG_XT_WSEL, SHADOW_RESET, commit_accepted)
+                             REG_XT_WSEL, SHADOW_RESET)
 from bk_top_fields import (HUPD_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS,
-                           SHOT_FIELDS, col_info, unpack, unpack_array)
+                           SHOT_FIELDS, col_info, unpack, width)
 from bk_top_scoreboard import Scoreboard
 from stim.photon_mc import arrival_offset
 
@@ -37,6 +38,15 @@ TAPS        = 16
 LIVE_RESET = {REG_DITHER: 0x00010000, REG_XT_CAL: 16, REG_CNT_SEL: 0}
 
 REC_START, REC_ECHO, REC_END, REC_END_DROP = range(4)
+
+# monitor log of the harness and its rare-tap word
+LOG_DEPTH   = 64
+LOG_PTR_MASK = 0xFFFF
+EV_RESET, EV_STROBE, EV_APB_WRITE, EV_TRIGGER, EV_SEQ_SHOT, EV_COL_DONE, EV_RECORD, \
+    EV_AXIS_LAST = (1 << bit for bit in range(8))
+OFFER_W     = width(OFFER_FIELDS)
+HUPD_W      = width(HUPD_FIELDS)
+BEAT_W      = width(RD_BEAT_FIELDS)
 
 # shot timing and the per-column rate limit (synthesis defaults)
 SHOT_CYCLES       = 112
@@ -130,9 +140,9 @@ class TopEnv:
         self.rng = random.Random(seed)
         self.log = dut._log
 
-        self.apb = ApbHost(Apb4Bus.from_prefix(dut, "apb"), dut.clk)
+        self.apb = ApbHost(Apb4Bus.from_prefix(dut, "apb"), dut.apb_clk)
         self.apb.log.setLevel("WARNING")
-        self.axis = AxiStreamSink(AxiStreamBus.from_prefix(dut, "axis"), dut.clk,
+        self.axis = AxiStreamSink(AxiStreamBus.from_prefix(dut, "axis"), dut.axis_clk,
                                   dut.rst_n, reset_active_level=False)
         self.axis.log.setLevel("WARNING")
         self.set_backpressure(backpressure)
@@ -146,7 +156,8 @@ class TopEnv:
             "mon_rec_valid", "mon_rec_kind", "mon_rec_data",
             "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
             "apb_pstrb", "stim_events", "stim_count", "force_valid", "force_time",
-            "reset_request", "cycle_count_r")}
+            "reset_request", "cycle_count_r", "apb_clk_request")}
+        self._log_setup()
 
         self.cycle = 0
         self.source = None
@@ -180,7 +191,6 @@ class TopEnv:
         self.counter_clears = []       # cycles of CNT_CLEAR writes
         self.record_marks = {}         # column sequence -> (first record cycle, end cycle)
         self.record_open = None
-        self.commits = []              # (cycle, applied) of every commit taken
         self.next_stim = None
         self.write_pending = False
         self.shot_position = 0
@@ -202,11 +212,26 @@ class TopEnv:
         self.dut.bp_hold.value = int(bool(on))
 
     async def write(self, address, data, strobe=-1, error=False):
-        await self.apb.write(address, data, strb=strobe, error_expected=error)
+        self._apb_clock(1)
+        try:
+            await self.apb.write(address, data, strb=strobe, error_expected=error)
+        finally:
+            self._apb_clock(-1)
+        self.drain()
 
     async def read(self, address, error=False):
-        value = await self.apb.read(address, error_expected=error)
+        self._apb_clock(1)
+        try:
+            value = await self.apb.read(address, error_expected=error)
+        finally:
+            self._apb_clock(-1)
+        self.drain()
         return value if isinstance(value, int) else int.from_bytes(value, "little")
+
+    def _apb_clock(self, change):
+        """Run the APB host's clock while any transfer is outstanding."""
+        self.apb_users += change
+        self.h["apb_clk_request"].value = int(self.apb_users > 0)
 
     async def write_at(self, cycle, address, data):
         """Write with its access phase in the given monitor cycle."""
@@ -233,8 +258,24 @@ class TopEnv:
         h["apb_pwrite"].value = 0
 
     async def clocks(self, count):
-        await ClockCycles(self.dut.clk, count, rising=False)
+        """Wait for count falling clock edges."""
+        clk = self.dut.clk
+        if count < 1:
+            return
+        await FallingEdge(clk)
+        if count > 1 and self.period_ps is None:
+            start = get_sim_time("ps")
+            await FallingEdge(clk)
+            self.period_ps = round(get_sim_time("ps") - start)
+            count -= 1
+        if count > 2:
+            # one timer to the middle of the cycle before the last edge
+            await Timer((count - 2) * self.period_ps + self.period_ps // 2, "ps")
+            count = 2
+        for _ in range(count - 1):
+            await FallingEdge(clk)
         self.cycle = self.now()
+        self.drain()
         if self.watchdog_limit is not None and self.cycle > self.watchdog_limit:
             raise AssertionError(f"cycle watchdog expired at cycle {self.cycle}")
 
@@ -459,8 +500,21 @@ class TopEnv:
         """Cycle number of the current clock period."""
         return self.h["cycle_count_r"].value.to_unsigned()
 
+    def _log_setup(self):
+        """Handles of the monitor log, the log's read pointer and the agents' clocks."""
+        h = self.h
+        for name in ("mon_events", "mon_log_wr_r", "mon_log_rd", "mon_log_lost_r"):
+            h[name] = getattr(self.dut, name)
+        self.log_entries = [self.dut.mon_log[index] for index in range(LOG_DEPTH)]
+        self.log_read = 0
+        self.log_lost = False
+        self.period_ps = None
+        self.apb_users = 0
+        self.offer_mask = (1 << OFFER_W * self.num_ch) - 1
+
     async def _monitor(self):
-        # Sleep through quiet cycles: Python per cycle costs more than the model.
+        # Python wakes only for a rare tap or a nearly full log, since Python
+        # per cycle costs more than the model.
         h = self.h
         clk = self.dut.clk
         was_reset = True
@@ -470,13 +524,15 @@ class TopEnv:
                 await RisingEdge(h["mon_active"])
             await FallingEdge(clk)
             self.cycle = self.now()
-            busy = bool(h["mon_active"].value)
+            self.drain()
+            events = h["mon_events"].value.to_unsigned()
+            busy = bool(events)
             if self.watchdog_limit is not None and self.cycle > self.watchdog_limit:
                 self.watchdog_limit = None
                 self.sb.error(f"cycle watchdog expired at cycle {self.cycle}")
                 raise AssertionError(f"cycle watchdog expired at cycle {self.cycle}")
 
-            if not h["rst_n"].value:
+            if events & EV_RESET:
                 if not was_reset:
                     self._on_reset()
                 was_reset = True
@@ -489,50 +545,84 @@ class TopEnv:
                 self._load_next(len(self.shots), position)
                 self._write_stim()
 
-            if not h["mon_active"].value:
+            if not events:
                 continue
 
             # boundary strobe comes before a write in the same cycle
-            if h["mon_col_boundary"].value:
+            if events & EV_STROBE:
                 self._on_strobe()
-            if h["apb_psel"].value and h["apb_penable"].value and h["apb_pwrite"].value:
+            if events & EV_APB_WRITE:
                 self._on_apb_write(h["apb_paddr"].value.to_unsigned(),
                                    h["apb_pwdata"].value.to_unsigned(),
                                    h["apb_pstrb"].value.to_unsigned())
-            if h["laser_trig"].value:
+            if events & EV_TRIGGER:
                 self._on_trigger()
-            if h["mon_seq_shot_start"].value:
+            if events & EV_SEQ_SHOT:
                 self._on_seq_shot(unpack(h["mon_seq_shot"].value.to_unsigned(), SHOT_FIELDS))
-            if h["mon_col_done"].value:
+            if events & EV_COL_DONE:
                 self._on_col_done(col_info(h["mon_col_info"].value.to_unsigned()))
-            offer_valid = h["mon_offer_valid"].value.to_unsigned()
-            if offer_valid:
-                offers = unpack_array(h["mon_offer"].value.to_unsigned(), OFFER_FIELDS,
-                                      self.num_ch)
-                for ch in range(self.num_ch):
-                    if offer_valid >> ch & 1:
-                        self.sb.on_offer(ch, offers[ch])
-            upd_valid = h["mon_upd_valid"].value.to_unsigned()
-            if upd_valid:
-                upds = unpack_array(h["mon_upd"].value.to_unsigned(), HUPD_FIELDS, 2)
-                for engine in range(2):
-                    if upd_valid >> engine & 1:
-                        self.sb.on_upd(engine, upds[engine])
-            tr_valid = h["mon_tr_valid"].value.to_unsigned()
-            if tr_valid:
-                trs = unpack_array(h["mon_tr"].value.to_unsigned(), HUPD_FIELDS, 2)
-                for engine in range(2):
-                    if tr_valid >> engine & 1:
-                        self.sb.on_tr(engine, trs[engine])
-            if h["mon_rd_fire"].value:
-                self.sb.on_beat(unpack(h["mon_rd_beat"].value.to_unsigned(),
-                                       RD_BEAT_FIELDS), self.cycle)
-            if h["mon_rec_valid"].value:
+            if events & EV_RECORD:
                 self._on_record(h["mon_rec_kind"].value.to_unsigned(),
                                 h["mon_rec_data"].value.to_unsigned())
-            last = h.get("mon_axis_last")
-            if last is not None and last.value:
+            if events & EV_AXIS_LAST:
                 self.frame_end_cycles.append(self.cycle)
+
+    def drain(self):
+        """Hand every logged cycle to the scoreboard, oldest first.
+
+        The log holds the cycles before the current one, and the rare taps of
+        each of them were handled in their own cycle, so the scoreboard sees
+        every tap in the order of a per-cycle monitor.
+        """
+        h = self.h
+        written = h["mon_log_wr_r"].value.to_unsigned()
+        count = (written - self.log_read) & LOG_PTR_MASK
+        if not count:
+            return
+        if not self.log_lost and h["mon_log_lost_r"].value:
+            self.log_lost = True
+            self.sb.error(f"monitor log overflowed before cycle {self.cycle}")
+        now = self.cycle
+        for pointer in range(self.log_read, self.log_read + count):
+            self._on_log(self.log_entries[pointer % LOG_DEPTH].value.to_unsigned())
+        self.cycle = now
+        self.log_read = written
+        h["mon_log_rd"].value = written
+
+    def _on_log(self, value):
+        """One logged cycle: offers, updates, truncations and the bank read beat."""
+        sb = self.sb
+        self.cycle = value & 0xFFFFFFFF
+        value >>= 32
+        fire = value & 1
+        value >>= 1
+        beat = value & ((1 << BEAT_W) - 1)
+        value >>= BEAT_W
+        upd_valid = value & 3
+        value >>= 2
+        upds = value & ((1 << 2 * HUPD_W) - 1)
+        value >>= 2 * HUPD_W
+        tr_valid = value & 3
+        value >>= 2
+        trs = value & ((1 << 2 * HUPD_W) - 1)
+        value >>= 2 * HUPD_W
+        offer_valid = value & ((1 << self.num_ch) - 1)
+        offers = (value >> self.num_ch) & self.offer_mask
+
+        ch = 0
+        while offer_valid:
+            if offer_valid & 1:
+                sb.on_offer(ch, _offer(offers >> (OFFER_W * ch)))
+            offer_valid >>= 1
+            ch += 1
+        for engine in range(2):
+            if upd_valid >> engine & 1:
+                sb.on_upd(engine, _hupd(upds >> (HUPD_W * engine)))
+        for engine in range(2):
+            if tr_valid >> engine & 1:
+                sb.on_tr(engine, _hupd(trs >> (HUPD_W * engine)))
+        if fire:
+            sb.on_beat(_rd_beat(beat), self.cycle)
 
     def _predict_position(self):
         """Position in its period of the shot after the last trigger."""
@@ -565,20 +655,9 @@ class TopEnv:
 
     def _on_strobe(self):
         if self.commit_pending:
-            self._take_commit()
+            self.current_regs = dict(self.shadow)
             self.commit_pending = False
         self.strobes.append((self.cycle, dict(self.current_regs)))
-
-    def _take_commit(self):
-        """Apply the shadow set, or refuse it for a pass below PASS_MIN."""
-        applied = commit_accepted(self.shadow, self.num_ch)
-        if applied:
-            self.current_regs = dict(self.shadow)
-        else:
-            ctx = Context.from_registers(self.shadow, self.num_ch)
-            self.log.info("commit at cycle %d refused: %d coarse and %d zoom shots",
-                          self.cycle, ctx.shots_coarse, ctx.shots_zoom)
-        self.commits.append((self.cycle, applied))
 
     def _on_apb_write(self, address, data, strobe):
         mask = 0
@@ -590,7 +669,7 @@ class TopEnv:
                 if self.running:
                     self.commit_pending = True
                 else:
-                    self._take_commit()
+                    self.current_regs = dict(self.shadow)
             if data >> CTRL_ENABLE & 1 and not self.running:
                 dither = self.live[REG_DITHER]
                 self.runs.append(Run(serial=len(self.runs), enable_cycle=self.cycle,
@@ -849,10 +928,32 @@ class TopEnv:
 
     def finish(self):
         """Run the remaining column checks and fail on any error."""
+        self.drain()
         self.sb.finish()
         if self.sb.errors:
             shown = "\n".join(self.sb.errors[:20])
             raise AssertionError(f"{len(self.sb.errors)} check(s) failed:\n{shown}")
+
+
+# =============================================================================
+# Logged fields
+# =============================================================================
+
+def _offer(value):
+    """offer_t of the low bits of value."""
+    return {"bin": value >> 2 & 0x3FF, "parity": value >> 1 & 1, "bank": value & 1}
+
+
+def _hupd(value):
+    """hupd_t of the low bits of value."""
+    return {"bank": value >> 14 & 1, "ch": value >> 10 & 0xF, "bin": value & 0x3FF}
+
+
+def _rd_beat(value):
+    """rd_beat_t of value."""
+    return {"job": value >> 60, "seg": value >> 58 & 3, "pair": value >> 49 & 0x1FF,
+            "hist1": value >> 37 & 0xFFF, "hist0": value >> 25 & 0xFFF,
+            "trunc1": value >> 13 & 0xFFF, "trunc0": value >> 1 & 0xFFF, "last": value & 1}
 
 
 # =============================================================================

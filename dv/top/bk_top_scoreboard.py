@@ -91,6 +91,7 @@ class Scoreboard:
         self.compared = set()
         self.missing_allowed = False
         self.extra_checks = []
+        self.job_fields = {}
         self.reset_stream_state()
         self._reset_model_state()
 
@@ -150,7 +151,10 @@ class Scoreboard:
         self.col_infos.append(info)
 
     def on_beat(self, beat, cycle=None):
-        job = unpack(beat["job"], JOB_FIELDS)
+        # every beat of a job carries the same job word, so it is unpacked once
+        job = self.job_fields.get(beat["job"])
+        if job is None:
+            job = self.job_fields[beat["job"]] = unpack(beat["job"], JOB_FIELDS)
         key = (job["col_seq"], job["kind"], job["ch"])
         if job["kind"] == JOB_REF and job["col_seq"] not in self.ref_cycles:
             self.ref_cycles[job["col_seq"]] = cycle
