@@ -54,5 +54,11 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
+# gate-level runs of the 8-channel netlist, outside CI
+.PHONY: gls
+gls:
+	test -f build/syn/results/ihp-sg13g2/bk_dtof_sensor/ch8/1_2_yosys.v || $(MAKE) -C syn synth NUM_CH=8
+	PYTHON=$(PYTHON) bash dv/gls/gls.sh
+
 clean:
 	rm -rf build

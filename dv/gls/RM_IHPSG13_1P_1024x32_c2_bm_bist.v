@@ -1,0 +1,50 @@
+// ============================================================================
+// RM_IHPSG13_1P_1024x32_c2_bm_bist.v : port model of the kit macro for gate-level runs
+// ============================================================================
+
+module RM_IHPSG13_1P_1024x32_c2_bm_bist (
+    input         A_CLK,
+    input         A_MEN,
+    input         A_WEN,
+    input         A_REN,
+    input  [ 9:0] A_ADDR,
+    input  [31:0] A_DIN,
+    input         A_DLY,
+    output [31:0] A_DOUT,
+    input  [31:0] A_BM,
+    input         A_BIST_CLK,
+    input         A_BIST_EN,
+    input         A_BIST_MEN,
+    input         A_BIST_WEN,
+    input         A_BIST_REN,
+    input  [ 9:0] A_BIST_ADDR,
+    input  [31:0] A_BIST_DIN,
+    input  [31:0] A_BIST_BM
+);
+
+  // BIST and delay pins are tied off by the RAM wrappers and ignored here.
+  // Port B of the model is left idle.
+  bk_gls_sram #(
+      .DEPTH (1024),
+      .WIDTH (32),
+      .ADDR_W(10)
+  ) u_sram (
+      .A_CLK (A_CLK),
+      .A_MEN (A_MEN),
+      .A_WEN (A_WEN),
+      .A_REN (A_REN),
+      .A_ADDR(A_ADDR),
+      .A_DIN (A_DIN),
+      .A_BM  (A_BM),
+      .A_DOUT(A_DOUT),
+      .B_CLK (A_CLK),
+      .B_MEN (1'b0),
+      .B_WEN (1'b0),
+      .B_REN (1'b0),
+      .B_ADDR({10{1'b0}}),
+      .B_DIN ({32{1'b0}}),
+      .B_BM  ({32{1'b0}}),
+      .B_DOUT()
+  );
+
+endmodule

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# =============================================================================
+# gls.sh : gate-level runs of the 8-channel netlist
+# =============================================================================
+
+set -euo pipefail
+
+ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+GLS_DIR=$ROOT/dv/gls
+export BK_BUILD_ROOT=${BK_BUILD_ROOT:-$ROOT/build}
+BUILD=$BK_BUILD_ROOT/gls
+NETLIST=${GLS_NETLIST:-$ROOT/build/syn/results/ihp-sg13g2/bk_dtof_sensor/ch8/1_2_yosys.v}
+CELL_DIR=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell
+CELL_LIB=$CELL_DIR/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+TESTS=${GLS_TESTS:-test_quiet_scene}
+
+# Yosys's ABC can hang when TMPDIR is a long path
+export TMPDIR=/tmp
+
+CELL_MODELS=("$CELL_DIR/verilog/sg13g2_stdcell.v" "$CELL_DIR/verilog/sg13g2_udp.v")
+
+for file in "$NETLIST" "${CELL_MODELS[@]}" "$CELL_LIB"; do
+  if [ ! -f "$file" ]; then
+    echo "gls: $file is missing" >&2
+    exit 1
+  fi
+done
+mkdir -p "$BUILD"
+SRAM_MODELS=("$GLS_DIR"/bk_gls_sram.v "$GLS_DIR"/RM_IHPSG13_*.v)
+
+# -----------------------------------------------------------------------------
+# Reset from unknown state in Icarus
+# -----------------------------------------------------------------------------
+
+iverilog -g2012 -gno-specify -s tb_gls_reset -o "$BUILD/reset.vvp" \
+  "$GLS_DIR/tb_gls_reset.sv" "$NETLIST" "${CELL_MODELS[@]}" \
+  "${SRAM_MODELS[@]}"
+vvp -n "$BUILD/reset.vvp" | tee "$BUILD/reset.log"
+grep -q "^GLS RESET PASS" "$BUILD/reset.log" || { echo "gls: reset check failed" >&2; exit 1; }
+
+# Known issue: o_axis_tlast leaves reset unknown while o_axis_tvalid is low
+if grep -q "^GLS TLAST FAIL" "$BUILD/reset.log"; then
+  echo "gls: expected failure, o_axis_tlast is unknown after reset (record buffer storage)"
+elif ! grep -q "^GLS TLAST PASS" "$BUILD/reset.log"; then
+  echo "gls: no o_axis_tlast verdict in $BUILD/reset.log" >&2
+  exit 1
+fi
+
+# -----------------------------------------------------------------------------
+# Top-level test in Verilator
+# -----------------------------------------------------------------------------
+
+# The kit's cell models do not build in Verilator, so the cells are replaced
+# by their Liberty functions. Only the cells are flattened, which keeps the
+# unit instances that the testbench monitors.
+yosys -q -l "$BUILD/netlist.log" -p "
+  read_liberty -ignore_miss_func $CELL_LIB
+  read_verilog -lib ${SRAM_MODELS[*]}
+  read_verilog $NETLIST
+  hierarchy -top bk_dtof_sensor
+  setattr -mod -set keep_hierarchy 1 *
+  setattr -mod -unset keep_hierarchy sg13g2_*
+  flatten
+  hierarchy -top bk_dtof_sensor
+  write_verilog -noattr $BUILD/netlist_cells.v
+"
+"${PYTHON:-python3}" -m pytest "$GLS_DIR/test_gls.py" -q -p no:cacheprovider -k "$TESTS"

@@ -1,0 +1,51 @@
+# =============================================================================
+# test_gls.py : top-level test on the 8-channel gate-level netlist
+# =============================================================================
+
+import os
+import re
+import sys
+from pathlib import Path
+
+import pytest
+
+DV = Path(__file__).resolve().parents[1]
+
+for _path in (DV, DV / "common", DV / "top", DV / "model"):
+    if str(_path) not in sys.path:
+        sys.path.insert(0, str(_path))
+
+from bk_runner import BUILD, RTL, run  # noqa: E402
+
+NUM_CH = 8
+GLS = Path(__file__).resolve().parent
+NETLIST = BUILD / "gls" / "netlist_cells.v"
+TESTS = ["test_quiet_scene"]
+
+# The netlist names the instances of a generate block with escaped
+# identifiers, so the testbench's monitor paths into them are rewritten.
+GENERATE_PATH = re.compile(r"\.(g_\w+\[\d+\]\.u_\w+)\.")
+
+
+def _testbench():
+    text = (DV / "tb" / "tb_top.sv").read_text()
+    path = BUILD / "gls" / "tb_top_gls.sv"
+    path.write_text(GENERATE_PATH.sub(lambda m: f".\\{m.group(1)} .", text))
+    return path
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_gls(testcase):
+    if not NETLIST.is_file():
+        pytest.fail(f"{NETLIST} is missing, run make gls")
+    sources = [RTL / "pkg" / "bk_pkg.sv", NETLIST, GLS / "bk_gls_sram.v",
+               *sorted(GLS.glob("RM_IHPSG13_*.v")), _testbench()]
+    test_dir = BUILD / "gls" / "runs" / testcase
+    test_dir.mkdir(parents=True, exist_ok=True)
+    paths = [DV, DV / "common", DV / "top", DV / "model"]
+    run("tb_top", sources, "bk_top_tests", "gls/top", parameters={"NUM_CH": NUM_CH},
+        testcase=testcase, test_dir=test_dir,
+        extra_args=["-Wno-PINNOTFOUND", "-Wno-lint", "-Wno-style"],
+        extra_env={"PYTHONPATH": os.pathsep.join(str(p) for p in paths),
+                   "BK_NUM_CH": str(NUM_CH),
+                   "BK_FIGURES_DIR": str(BUILD / "gls" / "figures")})
