@@ -17,8 +17,9 @@ ci: lint test elab formal mutants
 lint:
 	bash scripts/lint.sh
 
+# PYTEST_ARGS adds options such as --durations=0 to a run
 test:
-	$(PYTHON) -m pytest dv -n $(JOBS) -q -p no:cacheprovider
+	$(PYTHON) -m pytest dv -n $(JOBS) -q -p no:cacheprovider $(PYTEST_ARGS)
 
 elab:
 	bash scripts/elab.sh
