@@ -64,4 +64,5 @@ yosys -q -l "$BUILD/netlist.log" -p "
   hierarchy -top bk_dtof_sensor
   write_verilog -noattr $BUILD/netlist_cells.v
 "
-"${PYTHON:-python3}" -m pytest "$GLS_DIR/test_gls.py" -q -p no:cacheprovider -k "$TESTS"
+# The file name keeps the test out of the CI suite, which has no netlist.
+"${PYTHON:-python3}" -m pytest "$GLS_DIR/gls_top.py" -q -p no:cacheprovider -k "$TESTS"

@@ -1,5 +1,5 @@
 # =============================================================================
-# test_gls.py : top-level test on the 8-channel gate-level netlist
+# gls_top.py : top-level test on the 8-channel gate-level netlist
 # =============================================================================
 
 import os
