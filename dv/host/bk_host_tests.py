@@ -17,8 +17,8 @@ from bk_host_env import (CTRL_EXP_RESTART, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_D
                          STATUS_ERR_BITS, STATUS_ERR_RESP, STATUS_ERR_SRC, STATUS_HALTED,
                          HostEnv)
 from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS,
-                             REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_SHOTS,
-                             REG_TIMING, commit_accepted)
+                             REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_PASS_MIN,
+                             REG_SHOTS, REG_TIMING, commit_accepted, pass_min)
 from bk_top_env import ShotStim
 from bk_top_fields import JOB_COARSE, JOB_FIELDS, unpack
 from bk_top_scoreboard import Scoreboard
@@ -758,7 +758,7 @@ RESET_VALUES.update({0x300 + 4 * n: 0 for n in range(18)})
 
 LIVE_RO = (0x008, 0x020, 0x058)
 
-UNMAPPED = (0x01C, 0x060, 0x0FC, 0x12C, 0x13C, 0x1A0, 0x1FC, 0x348, 0x3FC,
+UNMAPPED = (0x01C, 0x064, 0x0FC, 0x12C, 0x13C, 0x1A0, 0x1FC, 0x348, 0x3FC,
             0x2FC + 0x104, 0x301, 0x302, 0x303, 0x005)
 
 
@@ -773,7 +773,8 @@ async def test_axil_register_map(dut):
     # every register answers OKAY, reset values as listed
     channels = {0x200 + 8 * ch: 0 for ch in range(num_ch)}
     channels.update({0x204 + 8 * ch: 703 << 16 for ch in range(num_ch)})
-    for address, want in sorted({**RESET_VALUES, **channels}.items()):
+    expected = {**RESET_VALUES, **channels, REG_PASS_MIN: pass_min(num_ch)}
+    for address, want in sorted(expected.items()):
         value = await env.read(address)
         env.check(value == want, f"reset value of {address:#05x}: {value:#010x}, "
                   f"expected {want:#010x}")
@@ -799,7 +800,7 @@ async def test_axil_register_map(dut):
     cases = [(REG_EXP_MASK, 0xFFFFFFFF, mask_bits), (REG_REC_BASE, 0x12345678, 0x12345670),
              (REG_REC_SIZE, 0xFFFF0010, 0x10), (REG_EXP_BASE, 0x0ABCDEF8, 0x0ABCDEF0),
              (REG_EXP_SIZE, 0x20, 0x20), (REG_DMA_IRQ_EN, 0x77, 0x77),
-             (REG_IRQ_EN, 0xFF, 0xFF), (REG_DITHER, 0x55AA0001, 0x55AA0001),
+             (REG_IRQ_EN, 0x1FF, 0x1FF), (REG_DITHER, 0x55AA0001, 0x55AA0001),
              (REG_SHOTS, 0x00200010, 0x00200010), (0x204, 0x01000010, 0x01000010)]
     for address, data, want in cases:
         await env.write(address, data)
@@ -812,7 +813,7 @@ async def test_axil_register_map(dut):
     await env.write(REG_REC_TAIL, 5)
     value = await env.read(REG_REC_TAIL)
     env.check(value == 5, f"REC_TAIL reads {value} after writing 5")
-    for address in (REG_REC_HEAD, REG_DMA_STATUS, REG_REC_DROPS, 0x000):
+    for address in (REG_REC_HEAD, REG_DMA_STATUS, REG_REC_DROPS, 0x000, REG_PASS_MIN):
         before = await env.read(address)
         await env.write(address, 0x1234)
         after = await env.read(address)
