@@ -196,8 +196,14 @@ trigger, and that the outputs are quiet in reset.
 The context of each column is tracked from the APB writes and the boundary
 strobe. A commit pending before the strobe cycle applies at the strobe, a
 shadow write or a commit in the strobe cycle waits for the next one, and a
-commit while idle applies at once. Every test has a cycle watchdog and a
-simulated-time limit.
+commit while idle applies at once. A commit whose coarse or zoom shot count
+is below ``PASS_MIN`` (84 at 32 channels, 29 at 8) is refused as the
+interface specification states. The tracked context then stays unchanged,
+as the design's does, and the design raises ``COMMIT_ERR`` in place of
+``COMMIT``, which ``test_commit_below_min`` checks. Every test asserts when
+it starts that its initial commit is taken, so that a test whose passes are
+too short fails at once instead of running at the reset context. Every test
+has a cycle watchdog and a simulated-time limit.
 
 2.2 Shot sequence
 -----------------
@@ -253,15 +259,17 @@ a test fails when any check of this section or its own fails.
 3 Tests
 =======
 
-The tests are listed below. Unless stated, a test runs 32 channels, 64 coarse
-and 64 zoom shots per column, four emitter columns, ``G`` = 4,
-``HIST_START`` = 512, dither on and random backpressure with ``tready`` low
-30% of the time, and stops after two or three columns, whose records the
-zoom-only periods of the stop deliver. The canceller keeps its reset
-settings (``R`` = 32, adaptation on, hold-over of four columns) and is
+The tests are listed below. Unless stated, a test runs 32 channels, 84 coarse
+and 84 zoom shots per column (``PASS_MIN``), four emitter columns,
+``G`` = 4, ``HIST_START`` = 512, dither on and random backpressure with
+``tready`` low 30% of the time, and stops after two or three columns, whose
+records the zoom-only periods of the stop deliver. The canceller keeps its
+reset settings (``R`` = 32, adaptation on, hold-over of four columns) and is
 calibrated only where stated. The false-echo and canceller tests count
 echoes of the coarse pass, and the first ``R`` range bins are never zoomed,
-so they run 16 zoom shots (written 128 + 16 below). The shot counts of the
+so their zoom pass is ``PASS_MIN`` long (written 128 + 84 below). Every
+committed pass is at least ``PASS_MIN`` long, apart from the commits that
+``test_commit_below_min`` expects to be refused. The shot counts of the
 older tests are below the 128 + 128 of the requirements' targets to keep the
 suite short. The range offset register keeps its reset value of zero unless
 stated, and the checks of those tests convert the range field to a range bin
@@ -283,7 +291,7 @@ Test                                Stimulus and what it checks
 ``test_flood_eight``                100 Mcps on channels 0 to 7 (one engine),
                                     nominal 10.
 ``test_flood_one``                  100 Mcps on channel 5, nominal 16.
-``test_retro_saturation``           4,095 coarse shots and 64 zoom shots, 40
+``test_retro_saturation``           4,095 coarse shots and 84 zoom shots, 40
                                     photons per shot in one bin on channel 2, two
                                     quiet channels, one column, dither off. The
                                     coarse bin holds 4,095 and the target is
@@ -298,14 +306,17 @@ Test                                Stimulus and what it checks
                                     new shot, so hits on one word meet across
                                     each bank swap, three columns, dither off.
                                     Counts exact per column.
-``test_commit_on_boundary``         128 + 128 shots, dither off. Shadow write of
-                                    ``SHOTS`` in the strobe cycle with a commit
-                                    pending, ``CTRL.COMMIT`` in the strobe cycle,
-                                    and one cycle before it, each tried again at
-                                    the next boundary when the strobe moves. The
-                                    shot count and ``G`` of the next columns
-                                    follow section 8 of the interface
-                                    specification.
+``test_commit_on_boundary``         Both passes at ``PASS_MIN`` at the start,
+                                    dither off. Shadow write of ``SHOTS`` in the
+                                    strobe cycle with a commit pending,
+                                    ``CTRL.COMMIT`` in the strobe cycle, and one
+                                    cycle before it, each committing new coarse
+                                    and zoom shot counts of at least
+                                    ``PASS_MIN`` and a new column count, and
+                                    each tried again at the next boundary when
+                                    the strobe moves. The shot counts of the
+                                    next columns follow section 8 of the
+                                    interface specification.
 ``test_host_stall_drop``            ``tready`` low from the start until eight
                                     columns have started, then random, eleven
                                     columns. Columns 0 and 1 fill the record
@@ -337,13 +348,13 @@ Test                                Stimulus and what it checks
                                     sits on a bin under the live floor. Further
                                     echoes are counted for design and model.
 ``test_clear_many_columns``         100 Mcps on every third channel with
-                                    ``HIST_START`` = 1,000, 32 + 32 shots, eight
-                                    columns. Truncation and entry counts exact in
-                                    every column of both engines, no deadlock.
+                                    ``HIST_START`` = 1,000, eight columns.
+                                    Truncation and entry counts exact in every
+                                    column of both engines, no deadlock.
 ``test_context_in_flight``          Every fifth channel at 100 Mcps. Commit of
                                     ``SHOTS`` = 96, ``G`` = 2 and new gates in
                                     mid-column. The column in flight keeps its
-                                    shot count and context (64, 96, 96 shots).
+                                    shot count and context (84, 96, 96 shots).
 ``test_stop_disable_channel``       Two channels at 100 Mcps disabled by a commit
                                     with events queued, stop after three columns,
                                     re-enable for two more. Every column
@@ -357,7 +368,7 @@ Test                                Stimulus and what it checks
                                     pre-pulse ambient present, gate entry records
                                     written.
 ``test_false_echo_quiet``           2 Mcps on every channel and no target,
-                                    128 + 16 shots, ten columns. False echoes at
+                                    128 + 84 shots, ten columns. False echoes at
                                     most the 99.9% Poisson limit for 2.9e-7 per
                                     range bin (section 6.6 of the datapath
                                     specification) and 704 bins per
@@ -373,15 +384,14 @@ Test                                Stimulus and what it checks
                                     wrap). No trigger later than ``112 + d`` in
                                     the periods that carry both passes, over at
                                     least 2,048 triggers.
-``test_column_count_change``        48 + 48 shots, column count committed from 4
-                                    to 3 after five columns and to 6 after ten,
-                                    17 columns. Addresses and zoom passes follow
-                                    each column's own context (section 2.2).
-``test_few_columns``                40 + 40 shots at one, two and three columns,
-                                    six columns each with a stop between. The
-                                    rate limit may hold the trigger but is never
-                                    exceeded, and ``LASER_IDLE`` counts the held
-                                    cycles.
+``test_column_count_change``        Column count committed from 4 to 3 after
+                                    five columns and to 6 after ten, 17 columns.
+                                    Addresses and zoom passes follow each
+                                    column's own context (section 2.2).
+``test_few_columns``                One, two and three columns, six columns each
+                                    with a stop between. The rate limit may hold
+                                    the trigger but is never exceeded, and
+                                    ``LASER_IDLE`` counts the held cycles.
 ``test_dsp_worst_column``           Targets at 20, 55, 100 and 160 m, 0.6 photons
                                     per shot each, on every channel, 128 + 128
                                     shots, four columns. Four echoes on every
@@ -394,7 +404,7 @@ Test                                Stimulus and what it checks
                                     mid-run and of the last shot of a period,
                                     six columns. Counters against the model.
 ``test_xt_glass_calibrate``         Cover glass of 0.25 photons per shot at
-                                    2 Mcps on every channel, 64 + 16 shots,
+                                    2 Mcps on every channel, 84 + 84 shots,
                                     ``XT_CAL`` = 4 and ``CTRL.CAL`` before the
                                     enable, ten columns. The glass gives echoes
                                     in the first 32 range bins during calibration
@@ -410,13 +420,13 @@ Test                                Stimulus and what it checks
                                     those channels carries ``double_talk``, and
                                     their weights do not move. Expected failure.
 ``test_xt_wide_object``             8 channels only. Glass of 0.25, three
-                                    calibration columns, 128 + 16 shots, then a
+                                    calibration columns, 128 + 29 shots, then a
                                     2.4 m object of 0.2 photons per shot on every
                                     channel for 40 columns. The object is found
                                     on every channel in the last column. Expected
                                     failure.
 ``test_xt_long_glass``              8 channels only. Glass of 0.25, four
-                                    calibration columns, 32 + 16 shots, 100
+                                    calibration columns, 32 + 29 shots, 100
                                     columns after calibration. Echoes in the
                                     first 32 range bins at most the 99.9% Poisson
                                     limit for 2.9e-7 per bin.
@@ -475,7 +485,7 @@ Test                                Stimulus and what it checks
                                     are reported as zoom echoes, and the ratio
                                     of their mean intensities is within 10% of
                                     the true ratio of 1.75.
-``test_commit_in_flight``           Commit of 96 coarse and 64 zoom shots and
+``test_commit_in_flight``           Commit of 96 coarse and 84 zoom shots and
                                     three columns with two columns in flight,
                                     seven columns. Each column fires both passes
                                     with its own counts, and every record
@@ -483,16 +493,30 @@ Test                                Stimulus and what it checks
 ``test_stop_mid_run``               Stop 5,000 cycles into the fourth column. Two
                                     zoom-only periods follow, and every started
                                     column is delivered.
+``test_min_period``                 Both passes at ``PASS_MIN``, four echoes on
+                                    every channel as in
+                                    ``test_dsp_worst_column``, seven columns.
+                                    ``PASS_MIN`` reads the model's value and
+                                    ignores a write. No trigger is late while
+                                    both passes run, ``LASER_IDLE`` does not
+                                    move, ``OVERRUNS`` stays zero, and the DSP
+                                    work of every period ends within ``W``
+                                    cycles.
+``test_commit_below_min``           Both passes at ``PASS_MIN`` at the start,
+                                    dither off. Commits with the coarse or the
+                                    zoom pass one shot below ``PASS_MIN``, while
+                                    idle and at a boundary (one with a legal
+                                    ``SHOTS`` write in the strobe cycle), are
+                                    refused. ``CTRL.COMMIT`` clears,
+                                    ``COMMIT_ERR`` is raised in place of
+                                    ``COMMIT`` and no column takes a refused
+                                    count. A legal commit is then applied.
 ==================================  ==============================================
 
 ``test_top`` runs every test above except the two marked for 8 channels.
 ``test_top_8ch`` runs the configuration of two engines of four channels with
-``test_quiet_scene``, ``test_flood_one``, ``test_stop_abort_reenable``,
-``test_host_stall_drop``, ``test_counter_clear``,
-``test_xt_glass_calibrate``, ``test_xt_wide_object``,
-``test_xt_long_glass``, ``test_close_echoes``, ``test_four_groups``, the
-two second-echo tests, ``test_retro_saturation``, ``test_stop_mid_run``
-and ``test_xt_region_target``. The runs of many columns
+``test_xt_wide_object`` and ``test_xt_long_glass``, whose many columns are
+short at 8 channels. The runs of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
 marked ``long`` and can be left out with ``-m "not long"``.

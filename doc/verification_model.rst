@@ -28,7 +28,9 @@ The modules are listed below.
 Module             Content
 =================  ===========================================================
 ``config``         register map, ``Context`` built from shadow values with the
-                   commit clamps, reset context
+                   commit clamps, ``PASS_MIN`` (``pass_min``) and the refusal
+                   of a commit whose coarse or zoom pass is below it
+                   (``commit_accepted``), reset context
 ``ingress``        channel and reference lanes of one shot, entry records,
                    shot attribution by arrival cycle
 ``admission``      prediction of the all-kept case, rule checks of an observed
@@ -604,8 +606,9 @@ channel, and the column whose reference job takes each command.
 =============
 
 ``python3 -m pytest dv/model -q`` runs the self-tests in about 25 seconds
-without a simulator. They cover the bin formula and gate, entry offsets at
-their boundaries, order and port-contract errors, the admission rule checks,
+without a simulator. They cover ``PASS_MIN`` at 8 and 32 channels and the
+refusal of a commit with a pass one shot below it or of zero shots, the bin
+formula and gate, entry offsets at their boundaries, order and port-contract errors, the admission rule checks,
 saturation at 4095, the live-shot terms, the saturated and no-data rules, the
 ambient gate with its guard clamp, the logarithm against float64, the
 residual stream, the matched filter against a direct sum, the threshold and
