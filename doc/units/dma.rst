@@ -212,52 +212,53 @@ and a job has at least one beat.
 
 ``bk_dma_port_fv`` holds both ring engines and ``bk_dma_axi`` at their only
 size, with free ring control inputs and descriptor contents.
-``bk_dma_owner_fv`` holds ``bk_dma_regs``, the record ring engine and
-``bk_dma_axi``, with the export ring idle. Software there is a free sequence
-of register writes with every strobe set and a ring of at most four
-descriptors. The harness keeps its own record of which descriptors the ring
-owns (handed over when ``TAIL`` moves over them, returned when the
-write-back response advances ``HEAD``) and of the done flag of each
-descriptor in memory (set when the status word lands, cleared when software
-rewrites word 1). The buffer address and length are free at every read.
+``bk_dma_owner_fv`` holds ``bk_dma_regs``, one ring engine and
+``bk_dma_axi``, with the other ring idle, and runs once for each ring.
+Software there is a free sequence of register writes with every strobe set
+and a ring of at most four descriptors. The harness keeps its own record of
+which descriptors the ring owns (handed over when ``TAIL`` moves over them,
+returned when the write-back response advances ``HEAD``) and of the done flag
+of each descriptor in memory (set when the status word lands, cleared when
+software rewrites word 1). The buffer address and length are free at every
+read.
 
 The tasks are listed below. Every task is an unbounded proof except the
 ``reach`` tasks, which show that the harness reaches the checked cases. The
 times are wall times of each file run as ``make formal`` runs it (``sby -f``,
 with the tasks of a file side by side) on an 8-core machine shared with other
-jobs. The whole of ``dma_port`` took 79 s and ``dma_owner`` 78 s.
+jobs. The whole of ``dma_port`` took 19 s and ``dma_owner`` 33 s. Under a
+heavy load from other jobs the same files took 96 s and 150 s.
 
 =====================  =========================================  ============  ====
 Task                   Property                                   Proof         Time
 =====================  =========================================  ============  ====
-``dma_port aw``        ``awvalid`` not taken stays high with ID,  abc pdr       41 s
+``dma_port aw``        ``awvalid`` not taken stays high with ID,  abc pdr       12 s
                        address, length and every attribute
                        unchanged
-``dma_port ar``        the same for ``arvalid``                   abc pdr       40 s
-``dma_port w``         ``wvalid`` not taken stays high with       k-induction,  37 s
+``dma_port ar``        the same for ``arvalid``                   abc pdr       11 s
+``dma_port w``         ``wvalid`` not taken stays high with       k-induction,   9 s
                        data, strobes and ``wlast`` unchanged      depth 4
-``dma_port reach``     all three channels waiting at once, and    cover, 24     75 s
+``dma_port reach``     all three channels waiting at once, and    cover, 24     18 s
                        record and export bursts queued together   steps
-``dma_owner read``     a descriptor is read only inside the       k-induction,  34 s
-                       ring bounds and only while the ring owns   depth 4
-                       it
-``dma_owner write``    every write goes to a descriptor that the  k-induction,  37 s
-                       ring still owns and that was read with     depth 4
-                       ``OKAY`` and its done flag clear, either
+``dma_owner``          a descriptor is read only inside the       k-induction,  22 s
+``rec_read``,          ring bounds and only while the ring owns   depth 4       22 s
+``exp_read``           it
+``dma_owner``          every write goes to a descriptor that the  k-induction,  25 s
+``rec_write``,         ring still owns and that was read with     depth 4       22 s
+``exp_write``          ``OKAY`` and its done flag clear, either
                        into the buffer given by that read or to
                        its status word
-``dma_owner reach``    a write-back in a ring of two, a job of    cover, 16     76 s
+``dma_owner reach``    a write-back in a ring of two, a job of    cover, 16     33 s
                        several bursts, a descriptor still marked  steps
-                       done
+                       done (record ring)
 =====================  =========================================  ============  ====
 
 Because ownership returns only with ``HEAD`` and comes back only with a
-later ``TAIL`` write, and the status word sets the done flag, the ``write``
-task also shows that no descriptor is written again before software has
-rewritten word 1 and moved ``TAIL`` over it. The ``w``, ``read`` and
-``write`` proofs close with lemmas in the harnesses that tie the
-outstanding-burst counters, the write order queue and the ring state to the
-harness's own records.
+later ``TAIL`` write, and the status word sets the done flag, the write tasks
+also show that no descriptor is written again before software has rewritten
+word 1 and moved ``TAIL`` over it. The ``w``, read and write proofs close
+with lemmas in the harnesses that tie the outstanding-burst counters, the
+write order queue and the ring state to the harness's own records.
 
 The same properties run in every simulation as concurrent assertions:
 ``a_awvalid_held``, ``a_arvalid_held`` and ``a_wvalid_held`` in
@@ -280,11 +281,12 @@ follows.
 * A buffer does not reach the last beat of the 32-bit address space. The
   interface does not say what happens there, and the ring's address counter
   wraps to 0.
-* Record data landing on the descriptors of the ring (a buffer that overlaps
-  the ring) are not modelled.
+* Data landing on the descriptors of the ring (a buffer that overlaps the
+  ring) are not modelled.
 
 Three faults were planted in copies of ``bk_dma_ring`` to check that the
 properties can fail: the done flag ignored, a job taken while the ring owns
 no descriptor, and the data phase left before every response has arrived.
-Each was caught by a bounded run of the ``write``, ``read`` and ``w``
-property respectively, at step 10, 4 and 9.
+Each was caught by a bounded run of the ``rec_write``, ``rec_read`` and
+``w`` property respectively, at step 10, 4 and 9, and the first also by
+``exp_write`` at step 10.

@@ -1,12 +1,13 @@
 // ============================================================================
-// bk_dma_owner_fv.sv : record ring writes only owned descriptors
+// bk_dma_owner_fv.sv : a ring writes only descriptors it owns
 // ============================================================================
 
 module bk_dma_owner_fv
   import bk_pkg::*;
   import bk_dma_pkg::*;
 #(
-    parameter int RING_MAX = 4
+    parameter int RING_MAX = 4,
+    parameter int RING = RING_REC
 ) (
     input logic i_clk,
 
@@ -18,7 +19,7 @@ module bk_dma_owner_fv
     input logic [  RING_MAX-1:0] i_armed_init,
     input logic                  i_landed,
 
-    // record source, whose data cannot steer a write
+    // job source, whose data cannot steer a write
     input logic                   i_src_valid,
     input logic [JOB_BEATS_W-1:0] i_job_beats,
 
@@ -38,6 +39,12 @@ module bk_dma_owner_fv
   localparam int DIST_W = SLOT_W + 1;
   localparam int PEND_W = 4;
   localparam int BEAT_W = AXI_ADDR_W - BEAT_SHIFT;
+  localparam int OTHER = NUM_RINGS - 1 - RING;
+  localparam logic [AXI_ID_W-1:0] RING_ID = AXI_ID_W'(RING);
+  localparam logic [REG_ADDR_W-1:0] REG_BASE = (RING == RING_REC) ? REG_REC_BASE : REG_EXP_BASE;
+  localparam logic [REG_ADDR_W-1:0] REG_SIZE = (RING == RING_REC) ? REG_REC_SIZE : REG_EXP_SIZE;
+  localparam logic [REG_ADDR_W-1:0] REG_TAIL = (RING == RING_REC) ? REG_REC_TAIL : REG_EXP_TAIL;
+  localparam int RUN_BIT = (RING == RING_REC) ? CTRL_REC_RUN : CTRL_EXP_RUN;
 
   // ==========================================================================
   // Reset
@@ -59,7 +66,7 @@ module bk_dma_owner_fv
   end
 
   // ==========================================================================
-  // Design, the export ring idle
+  // Design, the other ring idle
   // ==========================================================================
 
   logic     [ NUM_RINGS-1:0]                  run;
@@ -125,11 +132,37 @@ module bk_dma_owner_fv
 
   logic                                       unused_outputs;
   assign unused_outputs = ^{
-    owned[RING_EXP], desc_addr, exp_mask, reg_rdata, reg_err, irq, job_done, done, drop,
-    err_resp, r_valid[RING_EXP], b_valid[RING_EXP], ar_ready[RING_EXP], aw_ready[RING_EXP],
-    w_ready[RING_EXP], run[RING_EXP], halted[RING_EXP], awsize, awburst, awlock, awcache,
+    owned[OTHER], desc_addr, exp_mask, reg_rdata, reg_err, irq, job_done, done, drop,
+    err_resp, r_valid[OTHER], b_valid[OTHER], ar_ready[OTHER], aw_ready[OTHER],
+    w_ready[OTHER], run[OTHER], halted[OTHER], awsize, awburst, awlock, awcache,
     awprot, wdata, wstrb, arlen, arsize, arburst, arlock, arcache, arprot
   };
+
+  // events of the checked ring, none from the other
+  logic     [NUM_RINGS-1:0]      busy_all;
+  logic     [NUM_RINGS-1:0]      head_adv_all;
+  logic     [NUM_RINGS-1:0]      done_all;
+  logic     [NUM_RINGS-1:0]      drop_all;
+  logic     [NUM_RINGS-1:0]      err_all;
+  err_src_e [NUM_RINGS-1:0]      err_src_all;
+  logic     [NUM_RINGS-1:0][1:0] err_resp_all;
+
+  always_comb begin
+    busy_all           = '0;
+    head_adv_all       = '0;
+    done_all           = '0;
+    drop_all           = '0;
+    err_all            = '0;
+    err_src_all        = '{default: ERR_NONE};
+    err_resp_all       = '0;
+    busy_all[RING]     = busy;
+    head_adv_all[RING] = head_adv;
+    done_all[RING]     = done;
+    drop_all[RING]     = drop;
+    err_all[RING]      = err;
+    err_src_all[RING]  = err_src;
+    err_resp_all[RING] = err_resp;
+  end
 
   bk_dma_regs #(
       .NUM_CH(1)
@@ -149,18 +182,18 @@ module bk_dma_owner_fv
       .o_owned      (owned),
       .o_desc_addr  (desc_addr),
       .o_exp_mask   (exp_mask),
-      .i_busy       ({1'b0, busy}),
-      .i_head_adv   ({1'b0, head_adv}),
-      .i_done       ({1'b0, done}),
-      .i_drop       ({1'b0, drop}),
-      .i_err        ({1'b0, err}),
-      .i_err_src    ({ERR_NONE, err_src}),
-      .i_err_resp   ({2'b00, err_resp}),
+      .i_busy       (busy_all),
+      .i_head_adv   (head_adv_all),
+      .i_done       (done_all),
+      .i_drop       (drop_all),
+      .i_err        (err_all),
+      .i_err_src    (err_src_all),
+      .i_err_resp   (err_resp_all),
       .i_exp_refused(1'b0)
   );
 
   bk_dma_ring #(
-      .KIND(1'b0)
+      .KIND(1'(RING))
   ) u_ring (
       .i_clk      (i_clk),
       .i_rst_n    (rst_n),
@@ -170,10 +203,10 @@ module bk_dma_owner_fv
       .i_job_beats(i_job_beats),
       .i_job_info ('0),
       .o_job_done (job_done),
-      .i_run      (run[RING_REC]),
-      .i_halted   (halted[RING_REC]),
-      .i_owned_any(owned[RING_REC] != '0),
-      .i_desc_addr(desc_addr[RING_REC]),
+      .i_run      (run[RING]),
+      .i_halted   (halted[RING]),
+      .i_owned_any(owned[RING] != '0),
+      .i_desc_addr(desc_addr[RING]),
       .o_busy     (busy),
       .o_head_adv (head_adv),
       .o_done     (done),
@@ -181,31 +214,31 @@ module bk_dma_owner_fv
       .o_err      (err),
       .o_err_src  (err_src),
       .o_err_resp (err_resp),
-      .o_ar_valid (ar_valid[RING_REC]),
-      .o_ar_addr  (ar_addr[RING_REC]),
-      .i_ar_ready (ar_ready[RING_REC]),
-      .i_r_valid  (r_valid[RING_REC]),
+      .o_ar_valid (ar_valid[RING]),
+      .o_ar_addr  (ar_addr[RING]),
+      .i_ar_ready (ar_ready[RING]),
+      .i_r_valid  (r_valid[RING]),
       .i_r_data   (r_data),
       .i_r_resp   (r_resp),
       .i_r_last   (r_last),
-      .o_aw_valid (aw_valid[RING_REC]),
-      .o_aw_addr  (aw_addr[RING_REC]),
-      .o_aw_len   (aw_len[RING_REC]),
-      .i_aw_ready (aw_ready[RING_REC]),
-      .o_w_valid  (w_valid[RING_REC]),
-      .o_w_data   (w_data[RING_REC]),
-      .i_w_ready  (w_ready[RING_REC]),
-      .i_b_valid  (b_valid[RING_REC]),
+      .o_aw_valid (aw_valid[RING]),
+      .o_aw_addr  (aw_addr[RING]),
+      .o_aw_len   (aw_len[RING]),
+      .i_aw_ready (aw_ready[RING]),
+      .o_w_valid  (w_valid[RING]),
+      .o_w_data   (w_data[RING]),
+      .i_w_ready  (w_ready[RING]),
+      .i_b_valid  (b_valid[RING]),
       .i_b_resp   (b_resp)
   );
 
-  assign ar_valid[RING_EXP] = 1'b0;
-  assign ar_addr[RING_EXP]  = '0;
-  assign aw_valid[RING_EXP] = 1'b0;
-  assign aw_addr[RING_EXP]  = '0;
-  assign aw_len[RING_EXP]   = '0;
-  assign w_valid[RING_EXP]  = 1'b0;
-  assign w_data[RING_EXP]   = '0;
+  assign ar_valid[OTHER] = 1'b0;
+  assign ar_addr[OTHER]  = '0;
+  assign aw_valid[OTHER] = 1'b0;
+  assign aw_addr[OTHER]  = '0;
+  assign aw_len[OTHER]   = '0;
+  assign w_valid[OTHER]  = 1'b0;
+  assign w_data[OTHER]   = '0;
 
   bk_dma_axi u_axi (
       .i_clk     (i_clk),
@@ -241,7 +274,7 @@ module bk_dma_owner_fv
       .o_wlast   (wlast),
       .o_wvalid  (wvalid),
       .i_wready  (i_wready),
-      .i_bid     ('0),
+      .i_bid     (RING_ID),
       .i_bresp   (i_bresp),
       .i_bvalid  (i_bvalid),
       .o_bready  (bready),
@@ -255,7 +288,7 @@ module bk_dma_owner_fv
       .o_arprot  (arprot),
       .o_arvalid (arvalid),
       .i_arready (i_arready),
-      .i_rid     ('0),
+      .i_rid     (RING_ID),
       .i_rdata   (i_rdata),
       .i_rresp   (i_rresp),
       .i_rlast   (i_rlast),
@@ -332,9 +365,9 @@ module bk_dma_owner_fv
 
   assign ctrl_wr   = i_reg_req && (i_reg_addr == REG_DMA_CTRL);
   assign ring_idle = !sw_run_r && !busy;
-  assign base_wr   = i_reg_req && (i_reg_addr == REG_REC_BASE) && ring_idle;
-  assign size_wr   = i_reg_req && (i_reg_addr == REG_REC_SIZE) && ring_idle;
-  assign tail_wr   = i_reg_req && (i_reg_addr == REG_REC_TAIL) && (i_reg_wdata < 32'(sw_size_r));
+  assign base_wr   = i_reg_req && (i_reg_addr == REG_BASE) && ring_idle;
+  assign size_wr   = i_reg_req && (i_reg_addr == REG_SIZE) && ring_idle;
+  assign tail_wr   = i_reg_req && (i_reg_addr == REG_TAIL) && (i_reg_wdata < 32'(sw_size_r));
   assign tail_new  = i_reg_wdata[SLOT_W-1:0];
 
   // forward distance from the old TAIL, modulo SIZE
@@ -383,7 +416,7 @@ module bk_dma_owner_fv
       rd_ok_r   <= 1'b0;
     end else begin
       if (ctrl_wr) begin
-        sw_run_r <= i_reg_wdata[CTRL_REC_RUN];
+        sw_run_r <= i_reg_wdata[RUN_BIT];
       end
 
       // a new ring starts empty, over descriptors of any content
@@ -466,7 +499,7 @@ module bk_dma_owner_fv
     // word 1 is rewritten only in a descriptor software holds, or in the
     // one at HEAD of a halted ring before its restart
     for (int n = 0; n < RING_MAX; n++) begin
-      assume (!i_rearm[n] || !owns_r[n] || (halted[RING_REC] && !busy));
+      assume (!i_rearm[n] || !owns_r[n] || (halted[RING] && !busy));
     end
 
     // AXI4 responses for requests taken, reads of two beats
@@ -568,8 +601,8 @@ module bk_dma_owner_fv
   logic [      BEAT_W:0] read_end;
 
   assign ring_state = 3'(u_ring.state_r);
-  assign head = u_regs.head_r[RING_REC];
-  assign tail = u_regs.tail_r[RING_REC];
+  assign head = u_regs.head_r[RING];
+  assign tail = u_regs.tail_r[RING];
   assign head_slot = head[SLOT_W-1:0];
   assign taken      = (ring_state == RING_DESC_AR) || (ring_state == RING_DESC_R) ||
                       (ring_state == RING_DATA) || (ring_state == RING_WB_AW) ||
@@ -599,9 +632,9 @@ module bk_dma_owner_fv
   always_comb begin
     if (rst_n) begin
       // registers against software's view
-      assert (u_regs.run_r[RING_REC] == sw_run_r);
-      assert (u_regs.base_r[RING_REC] == sw_base_r);
-      assert (u_regs.size_r[RING_REC] == sw_size_r);
+      assert (u_regs.run_r[RING] == sw_run_r);
+      assert (u_regs.base_r[RING] == sw_base_r);
+      assert (u_regs.size_r[RING] == sw_size_r);
       assert (tail == RING_IDX_W'(sw_tail_r));
       assert (sw_size_r <= RING_IDX_W'(RING_MAX));
       if (sw_size_r == '0) begin
@@ -622,8 +655,8 @@ module bk_dma_owner_fv
       assert (b_owed_r <= PEND_W'(OUTSTANDING));
       assert (u_ring.out_cnt_r <= OUT_CNT_W'(OUTSTANDING));
       assert (!u_ring.aw_wait_r || (u_ring.out_cnt_r < OUT_CNT_W'(OUTSTANDING)));
-      assert (!u_axi.aw_valid_r || (u_axi.aw_id_r == '0));
-      assert (!u_axi.ar_valid_r || (u_axi.ar_id_r == '0));
+      assert (!u_axi.aw_valid_r || (u_axi.aw_id_r == RING_ID));
+      assert (!u_axi.ar_valid_r || (u_axi.ar_id_r == RING_ID));
       assert (r_owed_r <= PEND_W'(1));
       assert (!r_second_r || (r_owed_r != '0));
 

@@ -1,10 +1,12 @@
 # =============================================================================
-# dma_owner.sby : record ring writes only owned descriptors, four at most
+# dma_owner.sby : each ring writes only descriptors it owns
 # =============================================================================
 
 [tasks]
-read
-write
+rec_read read
+rec_write write
+exp_read read
+exp_write write
 reach
 
 [options]
@@ -19,9 +21,11 @@ reach: depth 16
 smtbmc bitwuzla
 
 [script]
-read: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_WRITE bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
-write: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
-reach: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -DDMA_NO_WRITE -DDMA_NO_LEMMAS bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+rec_read: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_WRITE -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+rec_write: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+exp_read: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_WRITE -G RING=1 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+exp_write: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -G RING=1 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+reach: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -DDMA_NO_WRITE -DDMA_NO_LEMMAS -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
 prep -top bk_dma_owner_fv
 
 [files]
