@@ -22,7 +22,7 @@ from bk_model.config import (CTRL_ABORT, CTRL_CAL, CTRL_COMMIT, CTRL_ENABLE,
                              REG_CNT_TRUNC, REG_COL_DONE, REG_COL_DROPS,
                              REG_CTRL, REG_DITHER, REG_IRQ_RAW, REG_LASER_IDLE,
                              REG_REC_ERRS, REG_STATUS, REG_XT_CAL, REG_XT_WDATA,
-                             REG_XT_WSEL, SHADOW_RESET)
+                             REG_XT_WSEL, SHADOW_RESET, commit_accepted)
 from bk_top_fields import (HUPD_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS,
                            SHOT_FIELDS, col_info, unpack, width)
 from bk_top_scoreboard import Scoreboard
@@ -191,6 +191,7 @@ class TopEnv:
         self.counter_clears = []       # cycles of CNT_CLEAR writes
         self.record_marks = {}         # column sequence -> (first record cycle, end cycle)
         self.record_open = None
+        self.commits = []              # (cycle, applied) of every commit taken
         self.next_stim = None
         self.write_pending = False
         self.shot_position = 0
@@ -655,9 +656,20 @@ class TopEnv:
 
     def _on_strobe(self):
         if self.commit_pending:
-            self.current_regs = dict(self.shadow)
+            self._take_commit()
             self.commit_pending = False
         self.strobes.append((self.cycle, dict(self.current_regs)))
+
+    def _take_commit(self):
+        """Apply the shadow set, or refuse it for a pass below PASS_MIN."""
+        applied = commit_accepted(self.shadow, self.num_ch)
+        if applied:
+            self.current_regs = dict(self.shadow)
+        else:
+            ctx = Context.from_registers(self.shadow, self.num_ch)
+            self.log.info("commit at cycle %d refused: %d coarse and %d zoom shots",
+                          self.cycle, ctx.shots_coarse, ctx.shots_zoom)
+        self.commits.append((self.cycle, applied))
 
     def _on_apb_write(self, address, data, strobe):
         mask = 0
@@ -669,7 +681,7 @@ class TopEnv:
                 if self.running:
                     self.commit_pending = True
                 else:
-                    self.current_regs = dict(self.shadow)
+                    self._take_commit()
             if data >> CTRL_ENABLE & 1 and not self.running:
                 dither = self.live[REG_DITHER]
                 self.runs.append(Run(serial=len(self.runs), enable_cycle=self.cycle,
