@@ -179,6 +179,20 @@ def planned_cover_points():
 # Report
 # -----------------------------------------------------------------------------
 
+def shipped_sources(name):
+    """RTL files of a shipped build that hold procedural code."""
+    files = set()
+    for line in (REPO / "rtl" / name).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line.startswith("-f "):
+            files |= shipped_sources(line[3:].strip())
+        elif line and line[0] not in "+-":
+            text = (REPO / "rtl" / line).read_text()
+            if re.search(r"\b(always_ff|always_comb|always|function)\b", text):
+                files.add(f"rtl/{line}")
+    return files
+
+
 def percent(hit, found):
     if not found:
         fail("nothing measured")
@@ -200,8 +214,10 @@ def main():
     run(["verilator_coverage", "--write-info", str(info), str(merged)])
     lines, branches = read_info(info)
     rtl = sorted(name for name in lines if name.startswith("rtl/"))
-    if not rtl:
-        fail("the merged data holds no RTL file")
+    shipped = shipped_sources("bk_dtof_sensor.f") | shipped_sources("bk_dtof_host.f")
+    missing = sorted(shipped - set(rtl))
+    if missing:
+        fail(f"no coverage data for {', '.join(missing)}")
     excluded, unreachable, count = read_exclusions(rtl)
     for name, numbers in unreachable.items():
         reached = sorted(n for n in numbers if lines[name].get(n))
