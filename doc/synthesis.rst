@@ -399,12 +399,13 @@ Testbench              Tool       Check
                                   models and ``-gno-specify``. From the third
                                   reset cycle on, ``o_laser_trig``,
                                   ``o_column``, ``o_pready``, ``o_pslverr``,
-                                  ``o_axis_tvalid``, ``o_axis_tlast`` and
-                                  ``o_irq`` must be known in every cycle, and
-                                  ``o_pready`` must be low. After 400 idle
-                                  cycles two APB reads must return the reset
-                                  values of ``ID`` and ``DITHER``.
-``test_gls.py``        Verilator  One top-level test, with the cells replaced
+                                  ``o_axis_tvalid`` and ``o_irq`` must be known
+                                  in every cycle, and ``o_pready`` must be low.
+                                  After 400 idle cycles two APB reads must
+                                  return the reset values of ``ID`` and
+                                  ``DITHER``. ``o_axis_tlast`` is checked
+                                  apart (section 6.1).
+``gls_top.py``         Verilator  One top-level test, with the cells replaced
                                   by their Liberty functions and the units kept
                                   as modules. The testbench and environment of
                                   ``dv/top`` run ``test_quiet_scene`` at 8
@@ -413,14 +414,42 @@ Testbench              Tool       Check
 =====================  =========  ==============================================
 
 The netlist names the instances of a generate block with escaped
-identifiers, so ``test_gls.py`` rewrites the testbench's monitor paths into
-the admission engines before it builds.
+identifiers, so ``gls_top.py`` rewrites the testbench's monitor paths into
+the admission engines before it builds. Its file name keeps it out of the
+CI suite, which has no netlist.
+
+6.1 Results
+-----------
+
+The results on the 8-channel netlist of section 4 are listed below.
+
+=====================  =======================================================
+Check                  Result
+=====================  =======================================================
+Control outputs        pass, 450 checks. Every control output is known from
+                       the third reset cycle on, ``o_pready`` is low in reset,
+                       and both APB reads return their reset values.
+``o_axis_tlast``       unknown in all 430 checked cycles (expected failure).
+                       It is read from the record buffer's output FIFO, whose
+                       storage is not reset, while ``o_axis_tvalid`` is low.
+                       AXI4-Stream qualifies it by ``o_axis_tvalid``, so the
+                       stream protocol is kept, and ``gls.sh`` reports it
+                       without failing.
+Top-level test         not run. Verilator was stopped by the kernel for lack
+                       of memory while building the netlist (572,740 cells,
+                       every signal public for cocotb) on a machine of 24 GB
+                       shared with other jobs.
+=====================  =======================================================
 
 7 Status
 ========
 
 The following checks have not been run or do not yet pass.
 
+* The gate-level top-level test has not run, because its Verilator build
+  ran out of memory (section 6.1).
+* ``o_axis_tlast`` leaves reset unknown while ``o_axis_tvalid`` is low
+  (section 6.1).
 * Only the ``apb`` block has been laid out. The other 20 blocks of section
   5.1 have not been routed, so there are no layout figures for them.
 * The 32-channel figures of section 4 predate the interpolated window
