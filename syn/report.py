@@ -162,32 +162,47 @@ def synth(reports):
 # =============================================================================
 
 def layout(build, blocks):
-    rows, failing = [], False
+    rows, failing, missing = [], False, []
     for block in blocks:
-        variant = f"block_{block}"
-        reports = build / "reports" / PLATFORM / DESIGN / variant
-        metrics = build / "logs" / PLATFORM / DESIGN / variant / "5_2_route.json"
-        if not metrics.is_file():
-            raise ReportError(f"{metrics} is missing, block {block} was not routed")
-        drc = json.loads(metrics.read_text()).get("detailedroute__route__drc_errors")
-        if drc is None:
-            raise ReportError(f"{metrics} has no router DRC count")
-        row = [block]
-        for corner in CORNERS:
-            summary, _ = parse_sta(reports / f"sta_layout_{corner}.rpt")
-            for key in ("cells", "cell_area", "macros", "unrouted_nets"):
-                if key not in summary:
-                    raise ReportError(f"{reports}/sta_layout_{corner}.rpt lacks {key}")
-            if corner == CORNERS[0]:
-                row += [summary["cells"], summary["macros"], summary["cell_area"]]
-            row += [summary["worst_max"], summary["worst_min"]]
-            failing |= float(summary["worst_max"]) < 0 or float(summary["worst_min"]) < 0
-        row += [drc, summary["unrouted_nets"]]
-        failing |= int(drc) > 0 or int(summary["unrouted_nets"]) > 0
+        try:
+            row, block_failing = layout_row(build, block)
+        except ReportError as error:
+            missing.append(str(error))
+            continue
         rows.append(row)
-    print_table(["Block", "Cells", "Macros", "Cell um2", "Slow setup", "Slow hold",
-                 "Fast setup", "Fast hold", "DRC", "Unrouted"], rows)
+        failing |= block_failing
+    if rows:
+        print_table(["Block", "Cells", "Macros", "Cell um2", "Slow setup", "Slow hold",
+                     "Fast setup", "Fast hold", "DRC", "Unrouted"], rows)
+    if missing:
+        raise ReportError("\n".join(missing))
     return failing
+
+
+def layout_row(build, block):
+    """Figures of one routed block and whether it fails."""
+    failing = False
+    variant = f"block_{block}"
+    reports = build / "reports" / PLATFORM / DESIGN / variant
+    metrics = build / "logs" / PLATFORM / DESIGN / variant / "5_2_route.json"
+    if not metrics.is_file():
+        raise ReportError(f"{metrics} is missing, block {block} was not routed")
+    drc = json.loads(metrics.read_text()).get("detailedroute__route__drc_errors")
+    if drc is None:
+        raise ReportError(f"{metrics} has no router DRC count")
+    row = [block]
+    for corner in CORNERS:
+        summary, _ = parse_sta(reports / f"sta_layout_{corner}.rpt")
+        for key in ("cells", "cell_area", "macros", "unrouted_nets"):
+            if key not in summary:
+                raise ReportError(f"{reports}/sta_layout_{corner}.rpt lacks {key}")
+        if corner == CORNERS[0]:
+            row += [summary["cells"], summary["macros"], summary["cell_area"]]
+        row += [summary["worst_max"], summary["worst_min"]]
+        failing |= float(summary["worst_max"]) < 0 or float(summary["worst_min"]) < 0
+    row += [drc, summary["unrouted_nets"]]
+    failing |= int(drc) > 0 or int(summary["unrouted_nets"]) > 0
+    return row, failing
 
 
 def main():
