@@ -18,31 +18,48 @@ import shutil
 import subprocess
 import sys
 from pathlib import Path
+from xml.etree import ElementTree
 
 REPO = Path(__file__).resolve().parents[1]
 TABLE = REPO / "dv" / "mutants" / "mutants.tsv"
+WORK = Path(os.environ.get("BK_BUILD_ROOT", REPO / "build")) / "mutants"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 SEED_TEXT = "brisket-mutants"
+
+# written by the test runner into a build folder whose build failed
+BUILD_FAILED = ".build_failed"
 
 # ----------------------------------------------------------------------------
 # Units, their share of the 30 and the test that must catch each fault
 # ----------------------------------------------------------------------------
 
+# cost orders the run and is a rough share of the test time of the unit
+# (seconds of its tests on one run, the unmeasured ones estimated)
 UNITS = {
-    "admit":   {"dir": "admit",   "share": 4, "test": "dv/unit/admit/test_admit.py"},
-    "hist":    {"dir": "hist",    "share": 3, "test": "dv/unit/hist/test_hist.py"},
-    "pileup":  {"dir": "pileup",  "share": 3, "test": "dv/unit/pileup/test_pileup.py"},
-    "ingress": {"dir": "ingress", "share": 3, "test": "dv/unit/ingress/test_ingress.py"},
-    "seq":     {"dir": "seq",     "share": 2, "test": "dv/unit/seq/test_shot_seq.py"},
-    "dsp":     {"dir": "dsp",     "share": 2, "test": "dv/unit/dsp/test_dsp_sched.py"},
-    "peak":    {"dir": "peak",    "share": 2, "test": "dv/unit/peak/test_peak.py"},
-    "range":   {"dir": "range",   "share": 2, "test": "dv/unit/range/test_range.py"},
+    "admit":   {"dir": "admit",   "share": 4, "test": "dv/unit/admit/test_admit.py",
+                "cost": 250},
+    "hist":    {"dir": "hist",    "share": 3, "test": "dv/unit/hist/test_hist.py",
+                "cost": 180},
+    "pileup":  {"dir": "pileup",  "share": 3, "test": "dv/unit/pileup/test_pileup.py",
+                "cost": 120},
+    "ingress": {"dir": "ingress", "share": 3, "test": "dv/unit/ingress/test_ingress.py",
+                "cost": 20},
+    "seq":     {"dir": "seq",     "share": 2, "test": "dv/unit/seq/test_shot_seq.py",
+                "cost": 900},
+    "dsp":     {"dir": "dsp",     "share": 2, "test": "dv/unit/dsp/test_dsp_sched.py",
+                "cost": 250},
+    "peak":    {"dir": "peak",    "share": 2, "test": "dv/unit/peak/test_peak.py",
+                "cost": 100},
+    "range":   {"dir": "range",   "share": 2, "test": "dv/unit/range/test_range.py",
+                "cost": 150},
     # the DMA files belong to the host-attached top, which the host unit
     # testbench does not build
     "host":    {"dir": "host",    "share": 3, "test": "dv/unit/host/test_host.py",
-                "skip": ("bk_dma", "bk_axil", "bk_export")},
-    "mac":     {"dir": "mac",     "share": 3, "test": "dv/unit/mac/test_mac.py"},
-    "xtalk":   {"dir": "xtalk",   "share": 3, "test": "dv/unit/xtalk/test_xtalk.py"},
+                "skip": ("bk_dma", "bk_axil", "bk_export"), "cost": 100},
+    "mac":     {"dir": "mac",     "share": 3, "test": "dv/unit/mac/test_mac.py",
+                "cost": 110},
+    "xtalk":   {"dir": "xtalk",   "share": 3, "test": "dv/unit/xtalk/test_xtalk.py",
+                "cost": 200},
 }
 
 # Units whose rows run in CI; a unit joins once its own tests pass
@@ -185,7 +202,7 @@ def draw(_args):
 
 
 def run_one(row):
-    work = REPO / "build" / "mutants" / f"m{row['id']}"
+    work = WORK / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(REPO / "rtl", work / "rtl")
 
@@ -218,14 +235,32 @@ def run_one(row):
         (work / "test.log").write_text(proof.stdout + proof.stderr)
         return row, "equivalent" if proof.returncode == 0 else "survived"
 
+    # Builds without the patched file are skipped by the runner, since they
+    # give the result of the unpatched design, and the run stops at the first
+    # failing test.
     env = dict(os.environ, BK_RTL_ROOT=str(work / "rtl"),
-               BK_BUILD_ROOT=str(work / "build"))
+               BK_BUILD_ROOT=str(work / "build"), BK_MUTANT_FILE=str(target))
     test = subprocess.run(
-        [sys.executable, "-m", "pytest", row["test"], "-x", "-q",
-         "-p", "no:cacheprovider"],
+        [sys.executable, "-m", "pytest", row["test"], "-x", "-q", "-rs",
+         "-p", "no:cacheprovider", f"--junitxml={work / 'test.xml'}"],
         cwd=REPO, env=env, capture_output=True, text=True)
     (work / "test.log").write_text(test.stdout + test.stderr)
-    return row, "killed" if test.returncode != 0 else "survived"
+    if list((work / "build").rglob(BUILD_FAILED)):
+        return row, "no build"
+    if test.returncode == 0:
+        return row, "survived"
+    if not failed_tests(work / "test.xml"):
+        return row, "no test result"
+    return row, "killed"
+
+
+def failed_tests(report):
+    """Names of the tests that failed in a pytest JUnit report."""
+    if not report.exists():
+        return []
+    root = ElementTree.parse(report).getroot()
+    return [case.get("name") for case in root.iter("testcase")
+            if case.find("failure") is not None or case.find("error") is not None]
 
 
 def run(args):
@@ -235,23 +270,28 @@ def run(args):
         print("mutants: no active rows")
         return 1
 
-    results = []
+    # the costliest unit tests start first, so the workers finish together
+    order = sorted(rows, key=lambda row: -UNITS[row["unit"]]["cost"])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(run_one, rows):
-            results.append((row, verdict))
-            note = " (waived)" if verdict == "survived" and row["waiver"] else ""
-            print(f"mutant {row['id']:>3} {row['unit']:<8} {row['kind']:<7} "
-                  f"{row['file']}:{row['line']:<5} {verdict}{note}")
+        verdicts = {row["id"]: verdict for row, verdict in pool.map(run_one, order)}
+    results = []
+    for row in rows:
+        verdict = verdicts[row["id"]]
+        results.append((row, verdict))
+        note = " (waived)" if verdict == "survived" and row["waiver"] else ""
+        print(f"mutant {row['id']:>3} {row['unit']:<8} {row['kind']:<7} "
+              f"{row['file']}:{row['line']:<5} {verdict}{note}")
 
     survivors = [row for row, verdict in results
                  if verdict == "survived" and not row["waiver"]]
-    broken = [row for row, verdict in results if verdict in ("no build", "line gone")]
+    broken = [row for row, verdict in results
+              if verdict in ("no build", "line gone", "no test result")]
     waived = [row for row, verdict in results if verdict == "survived" and row["waiver"]]
     equivalent = [row for row, verdict in results if verdict == "equivalent"]
     killed = len(results) - len(survivors) - len(broken) - len(waived) - len(equivalent)
     print(f"mutants: {killed} killed, {len(equivalent)} proved equivalent, "
           f"{len(survivors)} survived, {len(waived)} waived, "
-          f"{len(broken)} not run (no build or line gone)")
+          f"{len(broken)} not run (no build, line gone or no test result)")
     return 1 if survivors or broken or len(waived) > 2 else 0
 
 
