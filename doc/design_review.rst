@@ -384,3 +384,142 @@ interpolation (``|u| <= G``, dividend below 2^31) and of ``sat19``, the
 steady-state DSP budget (about 18,000 to 20,000 of 28,672 cycles) and the
 record latency (about 3,700 to 4,500 cycles of 9,600, or about 8,700 with a
 one-bit-per-cycle divider).
+
+6 Review of the verified block
+==============================
+
+The block with every unit at the top level was reviewed against the
+requirements' rules for verification and sign-off. The faults found are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - At 32 channels a period with both columns and four echoes on every
+       channel needs about 16,500 DSP cycles (16,495 measured). At 64
+       coarse and 64 zoom shots a period lasts 14,336 cycles, so every
+       boundary held the laser about 1,800 cycles, and no register setting
+       prevented it.
+     - High
+     - The worst DSP work of a period is derived as
+       ``W = 512 NUM_CH + 32 max(NUM_CH, 26) + 1365`` cycles, and every pass
+       must be at least ``PASS_MIN = ceil(W / 224)`` shots (84 at 32
+       channels, 29 at 8). The host refuses a shorter commit, keeps the
+       current context and raises ``COMMIT_ERR``. ``PASS_MIN`` reads at
+       0x060 (interface section 7.1, DSP scheduler section 7.1).
+     - ``test_min_period``, ``test_commit_below_min``,
+       ``test_host_stall_drop`` (no trigger excluded),
+       ``test_axil_register_map``, ``test_host`` (unit), model self-tests
+   * - 2
+     - ``test_commit_on_boundary`` ended with 128 shots in every column,
+       because a later shadow write replaced the pending commit before it
+       applied, so a shot-count change at a boundary commit was never
+       checked. It also hid a testbench fault: a timed write was seen one
+       cycle late, so a commit written in the cycle before the strobe was
+       predicted one boundary late.
+     - Medium
+     - Each case (shadow write in the strobe, commit in the strobe, commit
+       in the cycle before) commits its own coarse, zoom and column counts,
+       and every column's counts and address are checked against the
+       model. Timed writes are driven after the rising edge.
+     - ``test_commit_on_boundary``
+   * - 3
+     - The rule that the DMA holds a presented AXI4 request with its
+       attributes until it is accepted rested on a proof run outside the
+       repository.
+     - Medium
+     - The proof is part of ``make formal`` for the write address, read
+       address and write data channels under any subordinate behaviour. A
+       second proof shows that each ring writes only descriptors it owns,
+       read with the done flag clear, and only their buffers.
+     - ``dma_port`` and ``dma_owner`` (``make formal``), ``a_awvalid_held``,
+       ``a_arvalid_held``, ``a_wvalid_held``, ``a_data_in_buffer``
+   * - 4
+     - Admission progress had no proof, and the 64 cycles stated for it was
+       the time to clear an ending shot's guaranteed entries. An entry can
+       wait up to 128 cycles at 16 channels per engine.
+     - Medium
+     - The bounds are derived in the admission unit specification (head 16
+       cycles, queue write to grant 128, offer to ``o_upd`` 130 at 16
+       channels per engine). They are proved unbounded at four channels (4
+       and 34 cycles) and asserted in every simulation.
+     - ``admit.sby`` task ``progress``, ``a_g_head_served``,
+       ``a_g_entry_served``
+
+7 Review of the minimum pass length
+===================================
+
+The minimum pass length of section 6, finding 1, changes the architecture,
+so its specification was reviewed by a reader who had only the requirements
+and the documents. The faults found are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The test plan's default of 64 + 64 shots and twelve named tests
+       committed passes below ``PASS_MIN``, and the harness did not model a
+       refused commit, so those tests would have run at the reset context.
+     - High
+     - Every committed pass of the top-level and host-variant tests is at
+       least ``PASS_MIN``, the harness models the refusal, and a test stops
+       when its first commit is refused.
+     - the top-level tests of ``make test``
+   * - 2
+     - A period with one pass lasts ``224 (PASS_MIN - 1) + 112`` cycles
+       (18,704 at 32 channels), not ``224 PASS_MIN``, because its first shot
+       can follow the previous period's last shot of another column after
+       112 cycles.
+     - Low
+     - The text states the shorter figure. It covers the coarse-only work
+       after a start-up period, and in the zoom-only periods of a stop it is
+       69 cycles short of ``W``, inside the margin of 1,024.
+     - ``test_stop_mid_run``
+   * - 3
+     - ``W`` counted only ``RELEASE_WAIT`` for the bank release, but the
+       ending shot's queued entries and the truncation and entry items can
+       delay the release by about 190 cycles.
+     - Low
+     - The delay is stated and taken from the margin.
+     - ``test_min_period``
+   * - 4
+     - The batch row of ``W`` named the previous column's batch, which has
+       ended by then. The period's own batch holds the matched filter's last
+       pairs, because it has priority on the MAC array.
+     - Low
+     - The row is the period's own adaptation batch, and the text says why
+       the previous one has ended.
+     - ``test_min_period``
+   * - 5
+     - ``test_min_period`` was not in the test plan.
+     - Low
+     - It is listed in the test plan with its settings.
+     - ``test_min_period``
+   * - 6
+     - The reset column of ``PASS_MIN`` read "7.1", and ``SHOTS`` still said
+       that 0 clamps to 1.
+     - Low
+     - Corrected: 84 (29 at 8 channels), and a commit below ``PASS_MIN`` is
+       refused.
+     - ``test_axil_register_map``
+
+The reviewer also recomputed and found closing: ``W`` and ``PASS_MIN`` at 32
+and 8 channels, the read table of the scheduler, the canceller batch at 32
+and 8 channels, periods whose passes come from contexts committed at
+different times, dither at 0 and 7, one or two columns under the rate limit,
+the start-up periods, an abort, a commit refused while idle or after waiting
+for a free slot, ``COMMIT_ERR`` and its write-one-to-clear in one cycle, and
+the host-attached variant, whose export reads no extra bank data.
