@@ -963,6 +963,11 @@ async def test_few_columns(dut):
     env = await start(dut, mc.SEED_FEW_COLUMNS, base_regs(columns=1),
                       limit_cycles=1100000)
     source = mc_source(env, dim_scene(env.num_ch), mc.SEED_FEW_COLUMNS)
+
+    # At one or two columns both passes of a period fire one address, so the
+    # rate limit of one trigger per 256 cycles sets the length of the running
+    # period and of the two zoom-only periods that a stop leaves.
+    drain = DRAIN_CYCLES + 4 * SHOTS_DEFAULT * 256
     started = 0
     for count in (1, 2, 3):
         if count > 1:
@@ -972,7 +977,7 @@ async def test_few_columns(dut):
         else:
             await env.enable(source)
         started += 6
-        await env.run_columns(started, 12 * CYCLES_COLUMN, DRAIN_CYCLES)
+        await env.run_columns(started, 12 * CYCLES_COLUMN, drain)
         started = len(env.columns)
     from bk_top_env import trigger_timing
     timing = trigger_timing(env.runs)
