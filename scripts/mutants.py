@@ -218,13 +218,6 @@ def run_one(row):
     lines[index] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
 
-    lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-f", "bk_dtof_sensor.f",
-         "--top-module", "bk_dtof_sensor"],
-        cwd=work / "rtl", capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row, "no build"
-
     # a row whose test is an equivalence proof passes when eqy proves it
     if row["test"].endswith(".eqy"):
         config = (REPO / row["test"]).read_text()
@@ -237,7 +230,8 @@ def run_one(row):
 
     # Builds without the patched file are skipped by the runner, since they
     # give the result of the unpatched design, and the run stops at the first
-    # failing test.
+    # failing test. A build of the patched file that fails leaves a mark, so
+    # it counts as no build rather than a kill.
     env = dict(os.environ, BK_RTL_ROOT=str(work / "rtl"),
                BK_BUILD_ROOT=str(work / "build"), BK_MUTANT_FILE=str(target))
     test = subprocess.run(
@@ -248,19 +242,23 @@ def run_one(row):
     if list((work / "build").rglob(BUILD_FAILED)):
         return row, "no build"
     if test.returncode == 0:
-        return row, "survived"
-    if not failed_tests(work / "test.xml"):
+        return row, "survived" if test_outcomes(work / "test.xml")["run"] else "not reached"
+    if not test_outcomes(work / "test.xml")["failed"]:
         return row, "no test result"
     return row, "killed"
 
 
-def failed_tests(report):
-    """Names of the tests that failed in a pytest JUnit report."""
+def test_outcomes(report):
+    """Counts of the tests that ran and that failed in a pytest JUnit report."""
+    counts = {"run": 0, "failed": 0}
     if not report.exists():
-        return []
-    root = ElementTree.parse(report).getroot()
-    return [case.get("name") for case in root.iter("testcase")
-            if case.find("failure") is not None or case.find("error") is not None]
+        return counts
+    for case in ElementTree.parse(report).getroot().iter("testcase"):
+        if case.find("skipped") is None:
+            counts["run"] += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            counts["failed"] += 1
+    return counts
 
 
 def run(args):
@@ -285,13 +283,13 @@ def run(args):
     survivors = [row for row, verdict in results
                  if verdict == "survived" and not row["waiver"]]
     broken = [row for row, verdict in results
-              if verdict in ("no build", "line gone", "no test result")]
+              if verdict in ("no build", "line gone", "no test result", "not reached")]
     waived = [row for row, verdict in results if verdict == "survived" and row["waiver"]]
     equivalent = [row for row, verdict in results if verdict == "equivalent"]
     killed = len(results) - len(survivors) - len(broken) - len(waived) - len(equivalent)
     print(f"mutants: {killed} killed, {len(equivalent)} proved equivalent, "
           f"{len(survivors)} survived, {len(waived)} waived, "
-          f"{len(broken)} not run (no build, line gone or no test result)")
+          f"{len(broken)} not run (no build, line gone, no test result or not reached)")
     return 1 if survivors or broken or len(waived) > 2 else 0
 
 
