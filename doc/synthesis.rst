@@ -378,8 +378,12 @@ Block     Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Un
 ========  =====  ========  ==========  =========  ==========  =========  ===  ========
 
 The ``apb`` block was laid out before the one-track pin spacing was added,
-with the flow's default spacing. The other blocks have not been laid out,
-so there are no layout figures for them.
+with the flow's default spacing. The ``dsp`` block had reached detailed
+routing, with 4,262 violations left after the router's first pass, when
+these figures were recorded. Its pins (4,173 port bits on a 640 um die) sit
+on adjacent tracks along the whole edge, which is the likely cause. The
+other blocks have not been laid out, so there are no layout figures for
+them.
 
 6 Gate-level runs
 =================
@@ -450,8 +454,9 @@ The following checks have not been run or do not yet pass.
   ran out of memory (section 6.1).
 * ``o_axis_tlast`` leaves reset unknown while ``o_axis_tvalid`` is low
   (section 6.1).
-* Only the ``apb`` block has been laid out. The other 20 blocks of section
-  5.1 have not been routed, so there are no layout figures for them.
+* Only the ``apb`` block has been laid out. The ``dsp`` block was still in
+  detailed routing, and the other 19 blocks of section 5.1 have not been
+  started, so there are no layout figures for them.
 * The 32-channel figures of section 4 predate the interpolated window
   placement and the lost-column count, and were not measured again.
 * The MAC array holds about 5,900 cells per lane, which is the main reason
