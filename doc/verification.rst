@@ -521,16 +521,224 @@ short at 8 channels. The runs of many columns
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
 marked ``long`` and can be left out with ``-m "not long"``.
 
-4 Cover points
-==============
+4 Coverage
+==========
 
-The cover points below are reached by the tests named. They are not counted
-by a coverage tool. The figures that the tests record are written to
-``build/top/figures``, one JSON file per test (``figures_ch8`` at 8
-channels).
+``make coverage`` runs the whole suite once more with every testbench built
+by Verilator with ``--coverage-line --coverage-user``. The instrumented
+models are built in folders of their own (the build name with ``_cov``
+added), so they never mix with the plain models of ``make test``. Each run
+of a simulator writes its own data file, named after its build, its test
+and a random suffix, into ``build/coverage/data``.
+``scripts/coverage.py`` merges the files with ``verilator_coverage
+--write`` and ``--write-info``, removes the excluded lines, prints the
+figures per unit (the folders of ``rtl/``) and for the whole RTL, and
+writes the HTML report with ``genhtml`` to ``build/coverage/html``. CI runs
+``make coverage`` in place of ``make test``, so the suite runs once per
+landing. A failed test still gets its report, and the target then fails.
+
+The target fails when any of the following holds:
+
+* line coverage of the RTL is below 90%,
+* branch coverage of the RTL is below 90%,
+* a cover point of ``dv/cover`` or of the RTL is not hit, is missing from
+  the data or is not named in section 4.3,
+* there is no data file, a file of ``bk_dtof_sensor.f`` or
+  ``bk_dtof_host.f`` that holds procedural code has no data, a line of the
+  merged data or of the exclusion file cannot be parsed, or an exclusion
+  names no measured file or line,
+* a line excluded as unreachable was hit,
+* ``verilator_coverage``, ``lcov`` or ``genhtml`` fails, or ``lcov`` counts
+  other figures than the script.
+
+4.1 Lines and branches
+----------------------
+
+Verilator places a coverage point on every statement block, on each arm of
+an ``if`` (with an implicit ``else`` where none is written) and of a
+``case``, and on both results of a conditional operator. A line counts as
+hit when any point whose block spans it is hit. The branches are the
+``BRDA`` records that ``verilator_coverage`` writes into its tracefile, one
+for every point on every line that the point shares with another point.
+Verilator keeps the points of each specialization of a module in each build
+apart, so a module's branches count once for every build and parameter set
+that elaborates it. An arm that a tie-off fixes in one instance therefore
+stays unhit there, for example the port A write and the port B read of
+``bk_ram_2p`` in the histogram memories. The script counts the lines and
+branches of the filtered tracefile itself and stops when ``lcov --summary``
+gives other counts.
+
+Only files under ``rtl/`` are counted. The bind modules of ``dv/cover``,
+the testbenches and the formal harnesses are left out. Packages count
+through their functions.
+
+4.2 Exclusions
+--------------
+
+The excluded lines are listed in ``dv/coverage/exclusions.txt``, one
+pattern a line with its lines and its reason. The lines are given as a
+range or as a construct that the script finds in the file: every
+``ifndef SYNTHESIS`` block (``assertions``), the default arm that sets the
+state in a ``case`` on ``state_r`` (``state-default``), or a whole function
+(``function:`` and its name). A line of the last two kinds that is hit
+fails the report, because the exclusion is then wrong. Nothing is excluded because no test reaches it, and the RTL
+carries no coverage pragmas. The exclusions are listed below.
+
+=================================  =========================  ============================================
+File                               Lines                      Reason
+=================================  =========================  ============================================
+``rtl/*/*.sv``                     assertions                 Assertion, cover and checker code, not built
+                                                              into the netlist
+``rtl/peak/bk_peak_echo.sv``       state-default              The state register holds only its enumerated
+                                                              states from reset on, so the default arm
+                                                              never runs
+``rtl/peak/bk_peak_plan.sv``       state-default              The state register holds only its enumerated
+                                                              states from reset on, so the default arm
+                                                              never runs
+``rtl/range/bk_range_emit.sv``     state-default              The state register holds only its enumerated
+                                                              states from reset on, so the default arm
+                                                              never runs
+``rtl/host/bk_dma_ring.sv``        state-default              The state register holds only its enumerated
+                                                              states from reset on, so the default arm
+                                                              never runs
+``rtl/xtalk/bk_xtalk_norm.sv``     state-default              The state register holds only its enumerated
+                                                              states from reset on, so the default arm
+                                                              never runs
+``rtl/seq/bk_shot_seq.sv``         state-default              The state register holds only its enumerated
+                                                              states from reset on, so the default arm
+                                                              never runs
+``rtl/pkg/bk_pkg.sv``              function:dsp_work_cyc      Evaluated only at elaboration, for the
+                                                              PASS_MIN parameter
+``rtl/pkg/bk_pkg.sv``              function:pass_min          Evaluated only at elaboration, for the
+                                                              PASS_MIN parameter
+``rtl/pileup/bk_pileup_pkg.sv``    function:cordic_shift      Evaluated only at elaboration, for the
+                                                              CORDIC stage parameters
+``rtl/pileup/bk_pileup_pkg.sv``    function:cordic_angle      Evaluated only at elaboration, for the
+                                                              CORDIC stage parameters
+=================================  =========================  ============================================
+
+4.3 Cover points
+----------------
+
+The cover points are SVA ``cover property`` statements. The ones of the
+test plan are placed in bind modules under ``dv/cover``, one file for each
+bound module, which ``bk_runner.py`` adds to a coverage build when the
+bound module is among the sources, so the RTL bodies hold none of them. The
+record buffer keeps three cover points of its own in its assertion block.
+Verilator counts every hit of a ``cover property`` in the user coverage of
+the data file, and ``scripts/coverage.py`` adds the counts of all
+instances of a label. The cover points are listed below, with the tests
+that hit them in the run of section 4.5.
+
+================================  ======================================  ====================================
+Cover point                       Event (bound module)                    Reached by
+================================  ======================================  ====================================
+``c_trigger_cycle_event``         TDC event in the trigger cycle, which   ``test_bank_swap_same_bin`` (top
+                                  belongs to the ending shot              level), ``test_trigger_cycle_event``
+                                  (``bk_ingress``)                        (top level) and 3 more
+``c_trigger_cycle_reference``     Reference stamp in the trigger cycle    ``random_shots`` (ingress unit)
+                                  (``bk_ingress``)
+``c_queue_full``                  Offer refused by a full admission       ``test_target_flood`` (top level),
+                                  queue (``bk_admit_lane``)               ``test_flood_all`` (top level) and 4
+                                                                          more
+``c_guarantee_spent``             Offer beyond the ``G`` guaranteed       ``test_target_flood`` (top level),
+                                  events of its shot (``bk_admit_lane``)  ``test_flood_echo_live_floor`` (top
+                                                                          level) and 33 more
+``c_pool_spent``                  Queue head dropped because the shot's   ``test_target_flood`` (top level),
+                                  pool is used up (``bk_admit_lane``)     ``test_flood_echo_live_floor`` (top
+                                                                          level) and 5 more
+``c_cap_reached``                 Queue head dropped at the cap with      ``test_target_isolation`` (top
+                                  pool left (``bk_admit_lane``)           level), ``test_admit`` (admission
+                                                                          unit) and 2 more
+``c_forward_one``                 Update forwarded from the write one     ``test_hist`` (histogram unit),
+                                  cycle ahead (``bk_hist_rmw``)           ``test_hist_fv_sim`` (histogram
+                                                                          unit)
+``c_forward_two``                 Update forwarded from the write two     ``test_hist`` (histogram unit),
+                                  cycles ahead (``bk_hist_rmw``)          ``test_hist_fv_sim`` (histogram
+                                                                          unit)
+``c_forward_both``                Three updates of one word in a row      ``test_hist`` (histogram unit),
+                                  (``bk_hist_rmw``)                       ``test_hist_fv_sim`` (histogram
+                                                                          unit)
+``c_bank_swap_same_word``         Same word hit in both banks within the  ``test_hist_fv_sim`` (histogram
+                                  pipeline, across a bank swap, so        unit), ``test_hist`` (histogram
+                                  nothing is forwarded (``bk_hist_rmw``)  unit)
+``c_count_saturated``             Increment of a count at 4,095           ``test_hist_fv_sim`` (histogram
+                                  (``bk_hist_rmw``)                       unit), ``test_hist`` (histogram
+                                                                          unit)
+``c_xt_region_echo``              Coarse echo inside the first ``R``      ``plan_sets`` (peak unit),
+                                  range bins, which gets no window        ``threshold_boundary`` (peak unit)
+                                  (``bk_peak_plan``)                      and 11 more
+``c_zoom_pair_one_bin``           Two reported zoom peaks of one column   ``rank_by_f`` (range unit),
+                                  within 1.5 coarse bins, from one        ``test_close_echoes`` (top level)
+                                  window (``bk_range_emit``)              and 5 more
+``c_commit_on_boundary``          Shadow set copied in the                ``commit_at_boundary`` (host unit),
+                                  column-boundary cycle                   ``test_commit_on_boundary`` (top
+                                  (``bk_host_regs``)                      level) and 40 more
+``c_commit_written_on_boundary``  ``CTRL.COMMIT`` written in the          ``commit_at_boundary`` (host unit),
+                                  boundary cycle, which waits for the     ``commit_refused`` (host unit) and 1
+                                  next one (``bk_host_regs``)             more
+``c_commit_while_idle``           Commit taken at once while the          ``zoom_fields`` (host unit),
+                                  sequencer is idle (``bk_host_regs``)    ``xt_context`` (host unit) and 4
+                                                                          more
+``c_commit_refused``              Commit refused for a pass below         ``commit_refused`` (host unit),
+                                  ``PASS_MIN`` (``IRQ_RAW.COMMIT_ERR``)   ``test_commit_below_min`` (top
+                                  (``bk_host_regs``)                      level) and 1 more
+``c_column_drop``                 Whole column dropped because no slot    ``random_columns`` (host unit),
+                                  is free (``bk_rec_buf``)                ``random_faults`` (host unit) and 7
+                                                                          more
+``c_protocol_error``              Record-stream protocol error            ``random_faults`` (host unit),
+                                  (``REC_ERRS``) (``bk_rec_buf``)         ``protocol_fault`` (host unit)
+``c_start_in_column``             Column start inside an open column      ``random_faults`` (host unit),
+                                  (``bk_rec_buf``)                        ``protocol_fault`` (host unit)
+``c_record_outside_column``       Echo or end record outside a column     ``random_faults`` (host unit),
+                                  (``bk_rec_buf``)                        ``protocol_fault`` (host unit)
+``c_echo_overflow``               Echo record past the column's limit     ``random_faults`` (host unit),
+                                  (``bk_rec_buf``)                        ``protocol_fault`` (host unit)
+``c_record_halt_descriptor``      Record ring halted, ``ERR_SRC`` 1       ``test_error_descriptor_read`` (host
+                                  (descriptor read) (``bk_dma_regs``)     variant)
+``c_record_halt_data``            Record ring halted, ``ERR_SRC`` 2       ``test_error_data_write`` (host
+                                  (data write) (``bk_dma_regs``)          variant)
+``c_record_halt_writeback``       Record ring halted, ``ERR_SRC`` 3       ``test_error_status_writeback``
+                                  (status write-back) (``bk_dma_regs``)   (host variant),
+                                                                          ``test_error_used_descriptor`` (host
+                                                                          variant)
+``c_record_halt_used``            Record ring halted, ``ERR_SRC`` 4       ``test_error_used_descriptor`` (host
+                                  (descriptor already used)               variant)
+                                  (``bk_dma_regs``)
+``c_export_halt_descriptor``      Export ring halted, ``ERR_SRC`` 1       ``test_error_export_descriptor``
+                                  (descriptor read) (``bk_dma_regs``)     (host variant)
+``c_export_halt_data``            Export ring halted, ``ERR_SRC`` 2       ``test_error_export_data`` (host
+                                  (data write) (``bk_dma_regs``)          variant)
+``c_export_halt_writeback``       Export ring halted, ``ERR_SRC`` 3       ``test_error_export_writeback``
+                                  (status write-back) (``bk_dma_regs``)   (host variant),
+                                                                          ``test_error_export_used`` (host
+                                                                          variant)
+``c_export_halt_used``            Export ring halted, ``ERR_SRC`` 4       ``test_error_export_used`` (host
+                                  (descriptor already used)               variant)
+                                  (``bk_dma_regs``)
+``c_record_drop``                 Record column dropped on a full ring    ``test_error_data_write`` (host
+                                  (``bk_dma_regs``)                       variant),
+                                                                          ``test_error_descriptor_read`` (host
+                                                                          variant) and 4 more
+``c_export_drop``                 Export job dropped on a full ring       ``test_error_export_data`` (host
+                                  (``bk_dma_regs``)                       variant),
+                                                                          ``test_error_export_descriptor``
+                                                                          (host variant) and 2 more
+``c_export_refused``              Export job refused for want of buffer   ``test_export_drops`` (host
+                                  space or a descriptor                   variant), ``test_error_export_data``
+                                  (``bk_dma_regs``)                       (host variant) and 3 more
+================================  ======================================  ====================================
+
+4.4 Directed scenarios
+----------------------
+
+The scenarios below are reached by the tests named and are checked by
+those tests' own checks. They are not counted by the coverage tool. The
+figures that the tests record are written to ``build/top/figures``, one
+JSON file per test (``figures_ch8`` at 8 channels).
 
 ============================================  ==================================
-Cover point                                   Test
+Scenario                                      Test
 ============================================  ==================================
 Event in the trigger cycle, mid-column        ``test_trigger_cycle_event``
 Event in the trigger cycle at a boundary      ``test_trigger_cycle_event``
@@ -561,6 +769,77 @@ Second echo 10 ns behind under 20 Mcps        ``test_flood_second_echo*``
 Commit of shot and column counts in flight    ``test_commit_in_flight``
 Zoom-only periods after a stop                ``test_stop_mid_run``
 ============================================  ==================================
+
+4.5 Measured coverage
+---------------------
+
+The figures below come from one instrumented run on the build that holds
+the refused commit below ``PASS_MIN``. ``pytest dv/unit dv/top dv/host
+dv/model -n 4`` was run with ``BK_COVERAGE_DIR`` set on four workers of a
+shared, heavily loaded machine, and ``pytest dv/host -n 2`` beside it,
+because the host-variant tests came last in the first run. The report is
+that of ``scripts/coverage.py`` on the data of both, which are the two
+steps of ``make coverage``. The first run was stopped after 1 h 48 min of
+wall time and 138 min of CPU time, the second took 14 min of wall time and
+14 min of CPU time. The data holds every unit test (196 runs), every
+host-variant test (27 runs, two of them failed, see below) and 23 of the 60
+top-level tests.
+
+The top-level tests with data are ``test_bank_swap_same_bin``,
+``test_close_echoes``, ``test_commit_below_min``,
+``test_commit_in_flight``, ``test_commit_on_boundary``,
+``test_flood_all``, ``test_flood_echo_live_floor``, ``test_flood_eight``,
+``test_flood_one``, ``test_host_stall_drop``, ``test_min_period``, the two
+pre-gate ambient tests, ``test_reset_mid_traffic``,
+``test_stop_abort_reenable``, ``test_target_flood``,
+``test_target_isolation``, ``test_target_latency``,
+``test_trigger_cycle_event`` and ``test_target_range`` at 32 channels, and
+``test_retro_saturation``, ``test_stop_mid_run`` and
+``test_xt_region_target`` at 8 channels. ``test_target_range`` failed at
+its start, because the harness changed while the run was going, and adds
+only the reset phase. The other 37 top-level tests were not run with
+coverage. The working tree changed during the run, so a few data files were
+written by models built from an earlier version of a file. The merged
+figures map every point to the present line numbers.
+
+In the host-variant run, ``test_reset_mid_burst`` failed on a read that
+the AXI4-Lite master flushed during the reset (``result`` was ``None`` in
+``bk_host_env.py``), and ``test_export_mask_change`` reported that the job
+of column 1, channel 3 started during the mask write. Neither was looked
+into further here, and both still wrote their coverage data.
+
+The figures per unit are listed below. Every one of the 33 cover points was
+hit, and 11 exclusions were applied.
+
+=========  ========================  ==========================
+Unit       Lines                     Branches
+=========  ========================  ==========================
+admit      373 of 374 (99.7%)        2,011 of 2,100 (95.8%)
+common     55 of 55 (100%)           595 of 671 (88.7%)
+dsp        265 of 267 (99.3%)        1,373 of 1,418 (96.8%)
+hist       132 of 132 (100%)         1,072 of 1,083 (99.0%)
+host       798 of 805 (99.1%)        2,340 of 2,585 (90.5%)
+ingress    251 of 251 (100%)         950 of 979 (97.0%)
+mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
+peak       592 of 593 (99.8%)        2,872 of 2,941 (97.7%)
+pileup     290 of 290 (100%)         1,966 of 1,982 (99.2%)
+range      308 of 309 (99.7%)        1,616 of 1,670 (96.8%)
+seq        293 of 296 (99.0%)        1,710 of 1,845 (92.7%)
+top        40 of 40 (100%)           121 of 133 (91.0%)
+xtalk      620 of 621 (99.8%)        3,642 of 3,963 (91.9%)
+Total      4,315 of 4,331 (99.6%)    22,387 of 23,518 (95.2%)
+=========  ========================  ==========================
+
+Every measured line of ``rtl/pkg`` is excluded, so the unit has no
+row. ``make coverage`` itself, with the whole suite in one pytest call, has
+not been run to its end.
+
+Instrumentation costs little in simulation. Run alone after its build, the
+admission unit test at 4 channels took 10.3 s of CPU time plain and 11.1 s
+instrumented, and the canceller's glass scene at 8 channels 100.5 s and
+99.4 s. Each instrumented model is built once more in its own folder, and
+its build took about 20% more CPU time than the plain one for the
+canceller.
 
 5 Results
 =========
