@@ -218,7 +218,7 @@ class TopEnv:
             await self.apb.write(address, data, strb=strobe, error_expected=error)
         finally:
             self._apb_clock(-1)
-        self.drain()
+        self.sample()
 
     async def read(self, address, error=False):
         self._apb_clock(1)
@@ -226,7 +226,7 @@ class TopEnv:
             value = await self.apb.read(address, error_expected=error)
         finally:
             self._apb_clock(-1)
-        self.drain()
+        self.sample()
         return value if isinstance(value, int) else int.from_bytes(value, "little")
 
     def _apb_clock(self, change):
@@ -498,7 +498,9 @@ class TopEnv:
     # =========================================================================
 
     def now(self):
-        """Cycle number of the current clock period."""
+        """Cycle number of the current clock period, or of the logged cycle being handled."""
+        if self.log_cycle is not None:
+            return self.log_cycle
         return self.h["cycle_count_r"].value.to_unsigned()
 
     def _log_setup(self):
@@ -509,8 +511,12 @@ class TopEnv:
         self.log_entries = [self.dut.mon_log[index] for index in range(LOG_DEPTH)]
         self.log_read = 0
         self.log_lost = False
+        self.log_cycle = None
         self.period_ps = None
         self.apb_users = 0
+        self.sampled_cycle = None
+        self.monitor_busy = True
+        self.was_reset = True
         self.offer_mask = (1 << OFFER_W * self.num_ch) - 1
 
     async def _monitor(self):
@@ -518,55 +524,67 @@ class TopEnv:
         # per cycle costs more than the model.
         h = self.h
         clk = self.dut.clk
-        was_reset = True
-        busy = True
         while True:
-            if not busy and not self.write_pending and not h["mon_active"].value:
+            if not self.monitor_busy and not self.write_pending and not h["mon_active"].value:
                 await RisingEdge(h["mon_active"])
             await FallingEdge(clk)
-            self.cycle = self.now()
-            self.drain()
-            events = h["mon_events"].value.to_unsigned()
-            busy = bool(events)
-            if self.watchdog_limit is not None and self.cycle > self.watchdog_limit:
-                self.watchdog_limit = None
-                self.sb.error(f"cycle watchdog expired at cycle {self.cycle}")
-                raise AssertionError(f"cycle watchdog expired at cycle {self.cycle}")
+            self.sample()
 
-            if events & EV_RESET:
-                if not was_reset:
-                    self._on_reset()
-                was_reset = True
-                continue
-            was_reset = False
+    def sample(self):
+        """Handle the taps of the current cycle, once, at its falling edge.
 
-            if self.write_pending:
-                self.write_pending = False
-                position = self._predict_position()
-                self._load_next(len(self.shots), position)
-                self._write_stim()
+        The APB host runs on its own clock and can resume before the monitor
+        at the edge that ends a transfer, so read and write call this too,
+        and a test sees the transfer's cycle handled when they return.
+        """
+        h = self.h
+        cycle = self.now()
+        if cycle == self.sampled_cycle:
+            return
+        self.sampled_cycle = cycle
+        self.cycle = cycle
+        self.drain()
+        events = h["mon_events"].value.to_unsigned()
+        self.monitor_busy = bool(events)
+        if self.watchdog_limit is not None and self.cycle > self.watchdog_limit:
+            self.watchdog_limit = None
+            self.sb.error(f"cycle watchdog expired at cycle {self.cycle}")
+            raise AssertionError(f"cycle watchdog expired at cycle {self.cycle}")
 
-            if not events:
-                continue
+        if events & EV_RESET:
+            if not self.was_reset:
+                self._on_reset()
+            self.was_reset = True
+            return
+        self.was_reset = False
 
-            # boundary strobe comes before a write in the same cycle
-            if events & EV_STROBE:
-                self._on_strobe()
-            if events & EV_APB_WRITE:
-                self._on_apb_write(h["apb_paddr"].value.to_unsigned(),
-                                   h["apb_pwdata"].value.to_unsigned(),
-                                   h["apb_pstrb"].value.to_unsigned())
-            if events & EV_TRIGGER:
-                self._on_trigger()
-            if events & EV_SEQ_SHOT:
-                self._on_seq_shot(unpack(h["mon_seq_shot"].value.to_unsigned(), SHOT_FIELDS))
-            if events & EV_COL_DONE:
-                self._on_col_done(col_info(h["mon_col_info"].value.to_unsigned()))
-            if events & EV_RECORD:
-                self._on_record(h["mon_rec_kind"].value.to_unsigned(),
-                                h["mon_rec_data"].value.to_unsigned())
-            if events & EV_AXIS_LAST:
-                self.frame_end_cycles.append(self.cycle)
+        if self.write_pending:
+            self.write_pending = False
+            position = self._predict_position()
+            self._load_next(len(self.shots), position)
+            self._write_stim()
+
+        if not events:
+            return
+
+        # boundary strobe comes before a write in the same cycle
+        if events & EV_STROBE:
+            self._on_strobe()
+        if events & EV_APB_WRITE:
+            self._on_apb_write(h["apb_paddr"].value.to_unsigned(),
+                               h["apb_pwdata"].value.to_unsigned(),
+                               h["apb_pstrb"].value.to_unsigned())
+        if events & EV_TRIGGER:
+            self._on_trigger()
+        if events & EV_SEQ_SHOT:
+            self._on_seq_shot(unpack(h["mon_seq_shot"].value.to_unsigned(), SHOT_FIELDS))
+        if events & EV_COL_DONE:
+            self._on_col_done(col_info(h["mon_col_info"].value.to_unsigned()))
+        if events & EV_RECORD:
+            self._on_record(h["mon_rec_kind"].value.to_unsigned(),
+                            h["mon_rec_data"].value.to_unsigned())
+        if events & EV_AXIS_LAST:
+            self.frame_end_cycles.append(self.cycle)
 
     def drain(self):
         """Hand every logged cycle to the scoreboard, oldest first.
@@ -584,16 +602,19 @@ class TopEnv:
             self.log_lost = True
             self.sb.error(f"monitor log overflowed before cycle {self.cycle}")
         now = self.cycle
-        for pointer in range(self.log_read, self.log_read + count):
-            self._on_log(self.log_entries[pointer % LOG_DEPTH].value.to_unsigned())
-        self.cycle = now
+        try:
+            for pointer in range(self.log_read, self.log_read + count):
+                self._on_log(self.log_entries[pointer % LOG_DEPTH].value.to_unsigned())
+        finally:
+            self.cycle = now
+            self.log_cycle = None
         self.log_read = written
         h["mon_log_rd"].value = written
 
     def _on_log(self, value):
         """One logged cycle: offers, updates, truncations and the bank read beat."""
         sb = self.sb
-        self.cycle = value & 0xFFFFFFFF
+        self.cycle = self.log_cycle = value & 0xFFFFFFFF
         value >>= 32
         fire = value & 1
         value >>= 1
