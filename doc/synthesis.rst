@@ -128,10 +128,8 @@ Exception                               Where                          Reason
 The 8-channel figures were measured by ``make -C syn synth NUM_CH=8`` at
 revision ``4b2a8df``. Later revisions change the RTL only by the check of a
 shadow commit in ``bk_host_regs`` and by assertions, which synthesis leaves
-out. The 32-channel figures were measured by ``make synth`` at the revision
-before the interpolated window placement of the planner and the lost-column
-count of the sequencer (both small, in ``bk_peak_echo``, ``bk_peak_plan``,
-``bk_shot_seq`` and ``bk_host_regs``). Cells are standard cells, macros are
+out. The 32-channel figures were measured by ``make synth`` at the same
+revision. Cells are standard cells, macros are
 counted apart, and areas are cell areas from the typical Liberty files.
 Neither netlist contains a latch, and no inferred memory exceeded the limit
 of 4,096 bits.
@@ -144,12 +142,12 @@ The totals are listed below.
 ============================  ===========  ==========
 Quantity                      32 channels  8 channels
 ============================  ===========  ==========
-Standard cells                901,545      572,740
-Flops                         90,506       55,212
+Standard cells                901,460      572,740
+Flops                         90,784       55,212
 SRAM macros                   65           21
-Standard cell area (mm2)      12.87        7.89
+Standard cell area (mm2)      12.93        7.89
 Macro area (mm2)              16.71        4.98
-Timing endpoints              93,644       56,318
+Timing endpoints              93,922       56,318
 ============================  ===========  ==========
 
 The cells, flops and macros of each unit are listed below. The ``mac`` row
@@ -161,21 +159,21 @@ outside the units.
 Unit              Inst   Cells    Flops   Macros  Cells    Flops   Macros
                          (32)     (32)    (32)    (8)      (8)     (8)
 ================  =====  =======  ======  ======  =======  ======  ======
-``mac``           2      208,829  9,141   0       208,661  9,141   0
-``bk_xtalk``      1      158,108  15,906  1       88,727   9,546   1
-``bk_ingress``    1      147,256  11,252  0       38,497   2,972   0
-``bk_host``       1      102,741  12,751  2       36,563   7,135   2
-``bk_admit``      2      91,873   16,454  0       24,593   4,478   0
-``bk_peak``       1      82,394   9,151   0       75,601   7,410   0
-``bk_pileup``     1      52,803   8,334   0       46,958   7,278   0
-``bk_range``      1      19,662   2,276   2       17,884   2,080   2
+``mac``           2      208,753  9,141   0       208,661  9,141   0
+``bk_xtalk``      1      159,346  15,906  1       88,727   9,546   1
+``bk_ingress``    1      141,859  11,252  0       38,497   2,972   0
+``bk_host``       1      104,120  12,751  2       36,563   7,135   2
+``bk_admit``      2      92,224   16,454  0       24,593   4,478   0
+``bk_peak``       1      85,478   9,426   0       75,601   7,410   0
+``bk_pileup``     1      52,010   8,334   0       46,958   7,278   0
+``bk_range``      1      19,750   2,276   2       17,884   2,080   2
 ``bk_ref_hist``   1      14,531   2,350   0       14,531   2,350   0
-``bk_shot_seq``   1      10,736   1,362   0       10,761   1,365   0
+``bk_shot_seq``   1      10,761   1,365   0       10,761   1,365   0
 ``bk_hist``       2      6,578    664     60      3,924    592     16
-``bk_dsp_sched``  1      5,648    848     0       5,652    848     0
-core glue         1      260      17      0       262      17      0
+``bk_dsp_sched``  1      5,662    848     0       5,652    848     0
+core glue         1      262      17      0       262      17      0
 ``bk_apb_slave``  1      126      0       0       126      0       0
-Total                    901,545  90,506  65      572,740  55,212  21
+Total                    901,460  90,784  65      572,740  55,212  21
 ================  =====  =======  ======  ======  =======  ======  ======
 
 The MAC array does not depend on the channel count, and at 8 channels
@@ -212,8 +210,8 @@ The slack at each corner is listed below.
 ========  ======  ================  =============  ===============  ===============
 Channels  Corner  Worst setup (ns)  Setup failing  Worst hold (ns)  Hold failing
 ========  ======  ================  =============  ===============  ===============
-32        slow    +2.169            0 of 93,644    -0.623           1,680 of 93,644
-32        fast    +4.369            0 of 93,644    -0.250           2,212 of 93,644
+32        slow    +2.123            0 of 93,922    -0.614           1,684 of 93,922
+32        fast    +4.577            0 of 93,922    -0.250           2,214 of 93,922
 8         slow    +3.526            0 of 56,318    -0.614           908 of 56,318
 8         fast    +5.007            0 of 56,318    -0.250           1,086 of 56,318
 ========  ======  ================  =============  ===============  ===============
@@ -246,9 +244,9 @@ ports             3.613       ``i_paddr[2]``                      ``o_prdata[31]
 core glue         13.791      ``o_per_done`` (bk_range_emit)      ``flight_info_r[54]`` (bk_dtof_core)
 ================  ==========  ==================================  ======================================
 
-At 32 channels the worst path is the same path of the canceller (+2.454 ns)
-behind APB read data (+2.169 ns), with the remaining unit paths between
-+4.3 ns and +13.8 ns.
+At 32 channels the worst path is the same path of the canceller, from the
+``RM_IHPSG13_2P_1024x32`` of its regressor store (+2.123 ns), ahead of APB
+read data (+2.603 ns).
 
 5 Layout
 ========
