@@ -11,8 +11,8 @@ export TMPDIR ?= /tmp
 
 all: lint test elab
 
-# per-landing checks
-ci: lint test elab formal mutants
+# per-landing checks, with the suite run once under coverage
+ci: lint coverage elab formal mutants
 
 lint:
 	bash scripts/lint.sh
