@@ -432,7 +432,13 @@ class RingSoftware:
         return landed
 
     async def head_register(self):
-        return await self.env.read(self.regs[2])
+        value, resp = await self.env.read_resp(self.regs[2])
+
+        # a poll read flushed by a reset sees no progress
+        if resp is None:
+            return self.head
+        self.env.check(resp == RESP_OKAY, f"HEAD read of ring {self.ring}: response {resp}")
+        return value
 
 
 # =============================================================================
@@ -533,6 +539,10 @@ class HostEnv(TopEnv):
     async def read_resp(self, address):
         result = await self.axil.read(address, 4)
         self.drain()
+
+        # the AXI4-Lite master drops a read in flight at a reset
+        if result is None:
+            return None, None
         return int.from_bytes(result.data, "little"), int(result.resp)
 
     async def write_direct(self, address, data, strobe=0xF, data_delay=0):

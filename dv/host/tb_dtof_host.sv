@@ -216,8 +216,10 @@ module tb_dtof_host
   end
 
   // probe progress
+  // A poll read answered between the arm and the reset must not count as the
+  // probe's own, so the probe starts clean once reset is asserted.
   always @(posedge clk) begin
-    if (!probe_arm) begin
+    if (!probe_arm || !rst_n) begin
       probe_ar_pend_r  <= 1'b0;
       probe_aw_pend_r  <= 1'b0;
       probe_w_pend_r   <= 1'b0;
