@@ -71,8 +71,13 @@ The light scenes are in ``dv/tests/cases/top_scenes.py``.
 ----------------
 
 The harness exposes the unit boundaries below as ``mon_*`` signals by
-hierarchical reference. A Python monitor samples them on the falling clock
-edge and sleeps through cycles in which none is active (``mon_active``).
+hierarchical reference. The busy taps (offers, kept events, truncations and
+bank-read beats) are written once per cycle into a 64-entry log in the
+harness, which the Python monitor reads in batches. The rare taps wake the
+monitor at the falling edge of their own cycle through ``mon_active``, which
+also rises when the log is nearly full. Every logged cycle reaches the
+scoreboard before the rare taps of a later cycle, and a log overflow is an
+error.
 
 ==================================================  ==========================
 Tap                                                 Use
@@ -88,7 +93,6 @@ Tap                                                 Use
                                                     address, sequence,
                                                     context, drop and
                                                     overrun
-``u_ingress.o_shot_start``, ``o_shot``              wakes the monitor
 ``u_ingress.o_offer_valid``, ``o_offer``            offered events per channel
 ``g_engine[e].u_admit.o_upd_valid``, ``o_upd``      kept events
 ``g_engine[e].u_admit.o_tr_valid``, ``o_tr``        truncation and entry
@@ -276,7 +280,9 @@ stated, and the checks of those tests convert the range field to a range bin
 with the reference pulse 512 LSB after ``REF_START``. The backpressure is drawn by
 an LFSR in the harness, which lowers ``tready`` to the block and masks
 ``tvalid`` toward the cocotbext-axi sink in the same cycles, so both agree on
-every transfer.
+every transfer. The sink has no ``tready`` of its own, and its clock runs only
+in cycles that transfer a beat. The APB host's clock runs only while a
+transfer is requested or under way.
 
 ==================================  ==============================================
 Test                                Stimulus and what it checks
@@ -1085,7 +1091,6 @@ The items below are not checked by these tests.
   equal passes are checked for alternation here, and the unit testbench of
   the sequencer checks the rest.
 * The 8-channel configuration beyond the tests of ``test_top_8ch``.
-* Line, branch and cover-point coverage, which is not measured.
 
 The kept events of a shot are found by splitting each channel's update
 stream, because an update carries no shot tag. When a later shot's first
