@@ -499,8 +499,8 @@ Test                                Stimulus and what it checks
 ``test_stop_mid_run``               Stop 5,000 cycles into the fourth column. Two
                                     zoom-only periods follow, and every started
                                     column is delivered.
-``test_min_period``                 Both passes at ``PASS_MIN``, four echoes on
-                                    every channel as in
+``test_min_period``                 Both passes at ``PASS_MIN``, dither off, four
+                                    echoes on every channel as in
                                     ``test_dsp_worst_column``, seven columns.
                                     ``PASS_MIN`` reads the model's value and
                                     ignores a write. No trigger is late while

@@ -1905,7 +1905,8 @@ async def test_min_period(dut):
     least = pass_min(num_ch)
     columns = 7
     length = period_cycles(least)
-    env = await start(dut, SEED_MIN_PERIOD, base_regs(shots=least, columns=4),
+    # dither off, so every shot interval is the shortest one
+    env = await start(dut, SEED_MIN_PERIOD, base_regs(shots=least, columns=4), dither=False,
                       limit_cycles=(columns + 8) * length + DRAIN_CYCLES)
     await read_pass_min(env, least)
     env.check(env.commits and env.commits[-1][1], f"commit at PASS_MIN refused: {env.commits}")
