@@ -311,7 +311,8 @@ beat of a period to the later of its last coarse beat and the last record
 of its zoom column. The same span in the table, without the batch and the
 margin, is 16,699 cycles. At ``PASS_MIN``, ``test_min_period`` (``make
 test``) ran seven columns at 84 + 84 shots, 32 channels and dither off, so
-every shot interval was the shortest, with four echoes on every channel. No trigger of the 840 interleaved ones was late,
+every shot interval was the shortest, with four echoes on every channel.
+No trigger of the 840 interleaved ones was late,
 ``LASER_IDLE`` and ``OVERRUNS`` stayed unchanged, and the longest span was
 again 16,495 cycles.
 
