@@ -80,7 +80,9 @@ an AXI4 DMA descriptor ring (host-attached variant, AXI4-Lite registers).
   intensity, confidence and the coarse-only, saturated, no-reference and
   double-talk flags.
 - Host side: registers with a shadow set committed at column boundaries into
-  one of four contexts, interrupts, counters, and a two-column record buffer
+  one of four contexts, a commit refused when a pass is shorter than the DSP
+  work of a period allows (`PASS_MIN`, 84 shots at 32 channels and 29 at 8),
+  interrupts, counters, and a two-column record buffer
   that drops a column whole when no slot is free and recovers on its own from
   a record-stream protocol error.
 - Host-attached variant `bk_dtof_host`: AXI4-Lite slave on the same register
@@ -111,12 +113,16 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both variants at 32 and 8 channels |
 | `make test` | unit tests, top-level tests of both variants (cocotb on Verilator, assertions on) and the model self-tests |
+| `make coverage` | the same suite with Verilator line and user coverage, merged with `verilator_coverage` and reported per unit with lcov and genhtml (`scripts/coverage.py`); fails on a failed test, below 90% of lines or branches, or on a cover point not hit |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs of admission and histogram forwarding |
-| `make mutants` | the active rows of the mutant table against their tests |
-| `make ci` | all of the above |
+| `make formal` | SymbiYosys proofs of admission (prefix, guarantee, progress), histogram forwarding, the record buffer and the DMA rings |
+| `make mutants` | the 30 rows of the mutant table against their tests |
+| `make ci` | lint, coverage (which runs the test suite once), elab, formal and mutants; `.ci/run` prints its wall and CPU time at the end |
 | `make synth` | synthesis and static timing at the slow and fast corners, outside CI (needs OpenROAD-flow-scripts in `$FLOW_HOME` and the IHP SG13G2 PDK in `$PDK_ROOT`) |
-| `make pnr` | layout at 8 channels from the same configuration and SDC, prepared but not yet run |
+| `make pnr` | layout at 8 channels, block by block (`syn/blocks.txt`, one block with `make -C syn pnr BLOCK=name`), from the same configuration and SDC, outside CI |
+| `make gls` | gate-level runs of the synthesized 8-channel netlist, outside CI: reset from unknown state in Icarus, and one top-level test |
+
+`.ci/run` installs lcov from Debian when `genhtml` is missing.
 
 ## Measured results
 
@@ -135,10 +141,10 @@ column with dither on.
 | Records against the bit-exact model | exact in every top-level test of both variants | `make test` (`dv/top`, `dv/host`) |
 | Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
 | Kept events per channel and shot, all 32 channels flooded (nominal 7) | 7.00 | `make test` (`test_flood_all`) |
-| Kept events, 8 channels of one engine flooded (nominal 10) | 9.83 | `make test` (`test_flood_eight`) |
+| Kept events, 8 channels of one engine flooded (nominal 10) | 9.84 | `make test` (`test_flood_eight`) |
 | Kept events, one channel flooded (nominal 16) | 16.00 | `make test` (`test_flood_one`) |
 | CORDIC logarithm against float64, all 8,386,560 operand pairs | 0.667 LSB worst, 0.30 LSB RMS (Q4.11) | `make test` (`test_cordic_sweep`) |
-| Pre-pulse ambient at 20 Mcps, 96 channel-columns | +0.18% (spread 12.5%), -19.1% without entry records | `make test` (`test_pre_gate_ambient_wide`) |
+| Pre-pulse ambient at 20 Mcps, 96 channel-columns, 84 shots | +0.05% | `make test` (`test_pre_gate_ambient_wide`) |
 | False echoes with no target, 2 Mcps and 20 Mcps, 128 shots | 0 in 320 and 0 in 192 channel-columns | `make test` (`test_false_echo_quiet`, `test_false_echo_bright`) |
 | False-echo rate per data bin, model only, k = 5 and k = 3 | k = 5: 0 crossings in 14.1 million data bins at 2 Mcps and 9.4 million at 20 Mcps (Gaussian tail 2.9e-7); k = 3: 1.3e-4 and 3.9e-4 (tail 1.35e-3), 20,000 columns each | `make stats` |
 | 100 m target at 20 Mcps on every channel | strongest echo of its channel in 128 of 128 channel-columns | `make test` (`test_strongest_100m`) |
@@ -146,13 +152,19 @@ column with dither on.
 | Cover-glass return after calibration (0.25 photons per shot) | no echo in the first R bins over 800 channel-columns (104 columns, 8 channels) | `make test` (`test_xt_long_glass`) |
 | NLMS residual after convergence, RTL against the float64 model (cover-glass scene) | RMS difference 0.026 of the shot-noise floor (bound 0.10), RMS ratio 1.002 (bound 1.01), float64 residual 1.018 of the floor (bound 1.25) | `make test` (`test_xtalk`, `glass_scene`) |
 | Admission prefix and guarantee, 4 channels | proved, unbounded (k-induction) | `make formal` |
+| Admission progress, 4 channels: a guaranteed head granted within 4 cycles, a guaranteed offer on the update port within 34 (16 and 130 at 16 channels per engine, asserted in simulation) | proved, unbounded (k-induction, depth 4) | `make formal` (`admit.sby`, task `progress`) |
+| Record buffer releases a column whole or not at all, 3 echoes per column, any record stream and backpressure | proved, unbounded (k-induction, depth 4) | `make formal` (`recbuf.sby`) |
+| DMA requests held until taken (AW, AR, W), both rings, any subordinate | proved, unbounded (abc pdr for AW and AR, k-induction depth 4 for W) | `make formal` (`dma_port.sby`) |
+| Each DMA ring writes only descriptors it owns, read with the done flag clear, and only their buffers, ring of up to 4 | proved, unbounded (k-induction, depth 4) | `make formal` (`dma_owner.sby`) |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels with the zoom path, IHP SG13G2 | 901,545 cells, 90,506 flops, 65 SRAM macros (16.71 mm2) plus 12.87 mm2 of standard cells, no latch | `make synth` |
-| Worst setup slack at 64 MHz before placement, slow and fast corner | +2.169 ns and +4.369 ns, no failing endpoint (worst internal path from the canceller's regressor store into its adaptation step) | `make synth` |
-| Worst hold slack before the clock tree, slow and fast corner | -0.623 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
-| Synthesis at 8 channels (previous release, before the MAC fanout fix and the zoom path) | 485,533 cells, 45,887 flops, 19 macros | `make -C syn synth NUM_CH=8` |
+| Synthesis at 32 channels, IHP SG13G2 (revision before the minimum pass length, which adds one compare) | 901,460 cells, 90,784 flops, 65 SRAM macros (16.71 mm2) plus 12.93 mm2 of standard cells, no latch | `make synth` |
+| Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +2.123 ns and +4.577 ns, no failing endpoint (worst path from the canceller's regressor store into its adaptation step) | `make synth` |
+| Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.614 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
+| Synthesis at 8 channels, same revision | 572,740 cells, 55,212 flops, 21 macros, setup +3.526 ns and +5.007 ns | `make -C syn synth NUM_CH=8` |
+| Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`) | block `apb` routed: 249 cells, 0 DRC, 0 unrouted, setup +2.752 / +4.678 ns, hold +0.545 / +0.188 ns (slow / fast); block `dsp` did not finish, its run ended in detailed routing with 46,211 violations after the first pass (about 4,200 ports on a 640 um die); the other 19 blocks not run | `make -C syn pnr BLOCK=apb`, `BLOCK=dsp` |
+| Gate-level reset of the 8-channel netlist from unknown state, Icarus with the kit's cell models | 450 checks passed: trigger, column, ready, response, tvalid and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 
 ## Known issues
 
@@ -163,66 +175,69 @@ review or reasoning.
    a stop, every shot fires one column, so the per-column rate limit idles
    the laser for about 27,600 cycles per run. Passes of unequal coarse and
    zoom counts hold about `|Nc - Nz|` shots per period. With 1 or 2 columns
-   the limit holds every shot to 224 cycles. The DSP work of the first
-   period fits into the second only because the limit stretches it.
-2. The DSP work of a period at 32 channels (about 16,400 bank reads plus
-   pipeline) is sized for 128 coarse and 128 zoom shots. At 64 and 64 shots
-   a period lasts 14,336 cycles, so each boundary is held about 1,800 cycles
-   (seen in `test_host_stall_drop`, which excludes those triggers).
-3. `test_pre_gate_ambient` fails its 5% check at +6.0%. Its 16 samples give
+   the limit holds every shot to 224 cycles, and to 256 once the token
+   bucket is empty.
+2. A pass must be at least `PASS_MIN` shots long (84 at 32 channels, 29 at
+   8), because the DSP work of a period (`W` = 18,773 cycles at 32 channels
+   with a margin of 1,024) must fit into the next period. The host refuses a
+   shorter commit and raises `COMMIT_ERR`, so settings such as 64 and 64
+   shots are not available at 32 channels. `W` assumes the 32 MAC lanes of
+   every build. In the zoom-only periods of a stop a period can be 69 cycles
+   shorter than `W`, which only the margin covers.
+3. `test_pre_gate_ambient` fails its 5% check by chance: its 16 samples give
    a standard error near 2.2%, so the check cannot decide. It stays in the
    suite as an expected failure, and `test_pre_gate_ambient_wide` (96
-   samples) measures +0.18%.
+   samples) measures +0.05%.
 4. `test_xt_wide_object` (expected failure): a 0.2 photons-per-shot object
-   at 2.4 m behind a 0.25 glass return is found on 2 to 6 of 8 channels per
-   column, so the required "still detected in the last column" is not met.
-   The model agrees, so the cause is the detection rule's sensitivity in the
-   crosstalk region, not learning.
+   at 2.4 m behind a 0.25 glass return is found on 4 to 7 of 8 channels per
+   column at 128 + 29 shots, so the required "still detected in the last
+   column" is not met. The model agrees, so the cause is the detection
+   rule's sensitivity in the crosstalk region, not learning.
 5. `test_xt_near_target` (expected failure): a 3 m target that appears in
    mid-column is partly learned before the freeze rules fire, and one
    channel-column misses it (the model agrees).
 6. `test_xt_ranges` (expected failure): at 20 Mcps a 170 m target of one
    photon per shot lies where few shots are still live, and 6 of its 16
-   channel-columns miss it with the zoom pass (3 before it, the model
-   agrees).
-7. `test_close_echoes` (expected failure at 32 channels, passes at 8): two
-   1.5-photon echoes one coarse bin apart are both reported in 31 of 33
+   channel-columns miss it with the zoom pass (the model agrees).
+7. `test_close_echoes` (expected failure at 32 channels): two 1.5-photon
+   echoes one coarse bin apart are both reported in 31 of 33
    channel-columns, and 2 report only the near echo (the model agrees).
-   Two placements were tried: windows centred on the coarse bins, which also
-   lost the far echo of pairs two bins apart in about half the cases, and
-   the present centring on the interpolated coarse positions, which fixed
-   those (94 of 96 on the model) but not the two one-bin cases.
+   Two window placements were tried (centred on the coarse bins, and on the
+   interpolated coarse positions, the present one).
 8. `test_flood_second_echo` (expected failure): under 20 Mcps about 17 shots
    are live at the bin of a one-photon echo 10 ns behind another, so it is
-   missed in 11 of 96 trials and the intensity ratio over the trials that
-   find both is 1.134 against 1. The model predicts the same (16% missing,
-   1.10 from scoring only trials that find both, 0.994 for the ratio of
-   mean filter outputs). `test_flood_second_echo_strong` (1.75 photons)
-   passes with the ratio of mean intensities 8.7% under the truth against a
-   10% limit, and the model gives it a miss rate near 0.26% per trial.
+   missed in 11 of 96 trials, and the intensity ratio over the trials that
+   find both is 1.134 against 1. The model predicts the same.
+   `test_flood_second_echo_strong` (1.75 photons) passes with the ratio of
+   mean intensities 8.7% under the truth against a 10% limit.
 9. After calibration, a step change of the crosstalk above the detection
    threshold freezes the channel, with the double-talk flag set in every
    column, until the host calibrates again.
 10. With the full export mask at 32 channels the DMA keeps up only while the
     read latency plus twice the write-response latency stays within 9 cycles.
     Otherwise the same channels are dropped in every column (counted).
-11. Layout (`make pnr`) has not been run. The 32-channel netlist has 901,545
-    cells and the last 8-channel netlist 485,533, far above the 40,000 cells
-    at which the layout must go unit by unit or at reduced size. Timing so
-    far is before placement, without wires, and hold is met only after the
-    layout's repair. The 32-channel synthesis was run before the last two
-    small changes (window placement on interpolated positions and the
-    lost-column count), and the 8-channel synthesis has not been repeated
-    for this release.
-12. Line and branch coverage is not measured, and the 8-channel
-    configuration runs 15 of the top-level tests.
-13. Admission serves every guaranteed event within 64 cycles by argument and
-    simulation assertion, not by proof. The DMA ring's held-address rule was
-    checked by a bounded proof outside the repository, and `make formal` has
-    no DMA proof.
-14. `test_commit_on_boundary` checks every column's shot count against the
-    model, but in its present stimulus every column ends up with 128 shots,
-    so a shot-count change at a boundary commit is not exercised by it.
+11. Layout is not complete. Of the 21 blocks of `syn/blocks.txt` only `apb`
+    is routed; `dsp` did not finish (about 4,200 ports on a 640 um die gave
+    46,211 router violations) and 19 blocks have not been run. The split
+    leaves the paths, clock skew and hold between blocks untimed (each side
+    is held to its own port budget), and the own logic of `bk_xtalk` (7,017
+    cells), `bk_peak` (2,116), `bk_pileup` (3,231) and the core glue (262)
+    is in no block. `bk_mac_array` holds 189,377 cells at 32 lanes, so its
+    block is `bk_mac_arb` at 4 lanes.
+12. The gate-level top-level test has not run: Verilator ran out of memory
+    (24 GB) building the 8-channel netlist with every signal public. After
+    reset from unknown state, `o_axis_tlast` stays unknown while `tvalid` is
+    low, because the record buffer's output storage is not reset. AXI4-Stream
+    allows it, and `make gls` counts it apart as an expected failure.
+13. The 8-channel configuration runs only `test_xt_long_glass` and
+    `test_xt_wide_object` at the top level; the other top-level tests run at
+    32 channels.
+14. The DMA ownership proof assumes that software never moves `TAIL` onto
+    `HEAD` and that no buffer reaches the top of the 32-bit address space.
+    In the first case only the done flag guards a reused descriptor, and the
+    interface does not say what happens in the second. The proof runs one
+    ring at a time, and both rings writing together are covered only by the
+    held-request proof.
 15. The top-level checker still infers which events of a shot were kept by
     splitting each channel's update stream, backed by the prefix assertion
     in the admission lane.
@@ -232,3 +247,8 @@ review or reasoning.
 17. The plans of the zoom planner are checked at the top level only through
     the zoom-shot offers and entry records they cause, because the testbench
     has no tap on them (the peak unit's tests check them directly).
+18. A commit written during the initial clear after reset stays pending and
+    is applied when the sequencer reaches idle, which the interface
+    specification does not state. The top-level environment does not model
+    a commit that waits for a free context slot, and the host-variant
+    environment takes a commit's cycle from its AXI4-Lite response.
