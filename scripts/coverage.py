@@ -95,6 +95,9 @@ def read_exclusions(files):
         if len(fields) < 3:
             fail(f"exclusions.txt:{number}: no reason given")
         pattern, what, _ = fields
+        if what == "no-points":
+            count += 1
+            continue
         matches = [f for f in files if fnmatch.fnmatch(f, pattern)]
         if not matches:
             fail(f"exclusions.txt:{number}: {pattern} names no measured file")
@@ -193,6 +196,20 @@ def shipped_sources(name):
     return files
 
 
+def without_points(shipped):
+    """Shipped files that the exclusions list as carrying no coverage points."""
+    names = set()
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        fields = line.split(None, 2)
+        if line.startswith("#") or len(fields) < 3 or fields[1] != "no-points":
+            continue
+        matches = {f for f in shipped if fnmatch.fnmatch(f, fields[0])}
+        if not matches:
+            fail(f"exclusions.txt:{number}: {fields[0]} names no shipped file")
+        names |= matches
+    return names
+
+
 def percent(hit, found):
     if not found:
         fail("nothing measured")
@@ -215,9 +232,13 @@ def main():
     lines, branches = read_info(info)
     rtl = sorted(name for name in lines if name.startswith("rtl/"))
     shipped = shipped_sources("bk_dtof_sensor.f") | shipped_sources("bk_dtof_host.f")
-    missing = sorted(shipped - set(rtl))
+    pointless = without_points(shipped)
+    missing = sorted(shipped - set(rtl) - pointless)
     if missing:
         fail(f"no coverage data for {', '.join(missing)}")
+    measured = sorted(pointless & set(rtl))
+    if measured:
+        fail(f"{', '.join(measured)} listed as without coverage points but measured")
     excluded, unreachable, count = read_exclusions(rtl)
     for name, numbers in unreachable.items():
         reached = sorted(n for n in numbers if lines[name].get(n))
