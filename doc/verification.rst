@@ -850,6 +850,15 @@ canceller.
 5 Results
 =========
 
+At the present revision the whole suite was run once by ``make coverage`` on
+eight workers of an otherwise idle machine, with the models built from an
+empty folder: 459 passed and 6 expected failures (the tests of
+``KNOWN_FAILING``) in 19 min 46 s. The minimum pass length raised the
+default passes from 64 to 84 shots, so the figures of the rows below that
+name 64 or fewer shots, and their times, are from the earlier builds
+described next and were not measured again, except for the figures quoted
+in the README.
+
 The results below are from the build that holds the zoom path. The suite
 was run with pytest on three workers of a shared machine, at simulator seed
 12345 and the named stimulus seeds. A later build adds the window placement
