@@ -132,7 +132,10 @@ column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 and 8 channels, host-attached variant at 8, model | 462 passed, 7 expected failures and 1 expected failure that passed (`test_close_echoes` at 8 channels), known issues 3 to 8, 29 min 44 s on 8 cores | `make test` |
+| Test suite: unit, top-level at 32 channels (and two long tests at 8), host-attached variant at 8, model, run once instrumented | 459 passed and 6 expected failures (known issues 3 to 8), 18 min 8 s on 8 cores with every model built from an empty folder | `make coverage` |
+| RTL coverage over the whole suite, 10 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.6% (4,292 of 4,308), branches 95.9% (22,553 of 23,512), lowest unit `common` at 89.3% of branches (tied-off ports of the RAM wrappers), 33 of 33 cover points hit | `make coverage` |
+| Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
+| Commit below `PASS_MIN` (idle, at a boundary, with a legal write in the strobe cycle) | refused each time, `COMMIT_ERR` set, no column took a refused count | `make test` (`test_commit_below_min`) |
 | Range bias and spread, 2 Mcps, 1 ns pulse, one signal photon per shot (target: bias within 2 cm, spread at most 3 cm) | 20 m: -0.2 mm, 11.0 mm (110 trials); 100 m: +1.6 mm, 10.7 mm (110); 180 m: +0.6 mm, 10.2 mm (100); no echo missed | `make test` (`test_target_range`) |
 | Corrected ambient and range at 20 Mcps, 100 m (target: ambient within 5% as a mean of 100 trials, bias within 5 cm) | ambient +2.15% over 128 trials (per-trial spread 9.33%), range bias +1.0 mm, spread 16 mm | `make test` (`test_target_flood`) |
 | Isolation: 24 channels that never offer more than G events, 8 others blinded against disabled | records of the 24 bit-identical (72 echo beats) | `make test` (`test_target_isolation`) |
@@ -158,6 +161,7 @@ column with dither on.
 | Each DMA ring writes only descriptors it owns, read with the done flag clear, and only their buffers, ring of up to 4 | proved, unbounded (k-induction, depth 4) | `make formal` (`dma_owner.sby`) |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
+| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 35.1 min wall and 184.6 CPU-min: lint, then the instrumented suite 18 min 8 s, elab, formal about 3 min, mutants about 16 min | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
 | Synthesis at 32 channels, IHP SG13G2 (revision before the minimum pass length, which adds one compare) | 901,460 cells, 90,784 flops, 65 SRAM macros (16.71 mm2) plus 12.93 mm2 of standard cells, no latch | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +2.123 ns and +4.577 ns, no failing endpoint (worst path from the canceller's regressor store into its adaptation step) | `make synth` |
@@ -247,7 +251,12 @@ review or reasoning.
 17. The plans of the zoom planner are checked at the top level only through
     the zoom-shot offers and entry records they cause, because the testbench
     has no tap on them (the peak unit's tests check them directly).
-18. A commit written during the initial clear after reset stays pending and
+18. CI misses its budget: `.ci/run` on a clean clone took 35.1 minutes and
+    184.6 CPU-minutes on 8 cores against 30 minutes and 180 CPU-minutes
+    (from about 50 minutes before). The instrumented suite takes 18 minutes,
+    and the mutant rows of the sequencer and the host unit run their whole
+    unit test file until a test fails.
+19. A commit written during the initial clear after reset stays pending and
     is applied when the sequencer reaches idle, which the interface
     specification does not state. The top-level environment does not model
     a commit that waits for a free context slot, and the host-variant
