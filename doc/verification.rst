@@ -853,7 +853,7 @@ canceller.
 At the present revision the whole suite was run once by ``make coverage`` on
 eight workers of an otherwise idle machine, with the models built from an
 empty folder: 459 passed and 6 expected failures (the tests of
-``KNOWN_FAILING``) in 19 min 46 s. The minimum pass length raised the
+``KNOWN_FAILING``) in 18 min 8 s. The minimum pass length raised the
 default passes from 64 to 84 shots, so the figures of the rows below that
 name 64 or fewer shots, and their times, are from the earlier builds
 described next and were not measured again, except for the figures quoted

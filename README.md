@@ -254,8 +254,8 @@ review or reasoning.
 18. CI misses its budget: `.ci/run` on a clean clone took 35.1 minutes and
     184.6 CPU-minutes on 8 cores against 30 minutes and 180 CPU-minutes
     (from about 50 minutes before). The instrumented suite takes 18 minutes,
-    and the mutant rows of the sequencer and the host unit run their whole
-    unit test file until a test fails.
+    and one mutant row of the sequencer (row 14) runs its unit tests for
+    about 15 minutes before the first one fails.
 19. A commit written during the initial clear after reset stays pending and
     is applied when the sequencer reaches idle, which the interface
     specification does not state. The top-level environment does not model
