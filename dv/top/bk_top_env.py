@@ -30,7 +30,9 @@ from stim.photon_mc import arrival_offset
 
 PLAY_DEPTH  = 32
 ENTRY_W     = 32
+SEQ_INIT    = 0
 SEQ_IDLE    = 1
+SEQ_RUN     = 2                 # running, stopping or aborting
 REF_LANE    = 32
 TAPS        = 16
 
@@ -54,6 +56,10 @@ RATE_MIN_INTERVAL = 224
 RATE_BUCKET_DEPTH = 64
 RATE_REFILL_CYC   = 256
 DSP_MARGIN        = 20000       # DSP work of the last period at 32 channels
+
+# contexts and the initial clear
+NUM_CTX        = 4
+CLEAR_CYCLES   = 512            # per channel of an engine
 STATUS_CALIBRATED = 17
 STATUS_CAL_BUSY   = 18
 
@@ -97,6 +103,8 @@ class Period:
     info:         dict | None = None       # column-done fields at the period's end
     done_cycle:   int | None = None
     settled:      bool = False             # run through the models by the scoreboard
+    slot:         int | None = None        # current context slot after its strobe
+    slots_seen:   set = field(default_factory=set)
 
 
 @dataclass
@@ -109,6 +117,7 @@ class Column:
     info:         dict | None = None
     done_cycle:   int | None = None
     period:       Period | None = None
+    slot:         int | None = None        # context slot predicted at the bind
 
 
 @dataclass
@@ -192,6 +201,14 @@ class TopEnv:
         self.record_marks = {}         # column sequence -> (first record cycle, end cycle)
         self.record_open = None
         self.commits = []              # (cycle, applied) of every commit taken
+        self.commit_from = None        # first cycle the pending commit can be taken
+        self.commit_waits = []         # strobes at which the pending commit found no slot
+        self.seq_state = SEQ_INIT
+        self.clear_end = None          # first idle cycle after the initial clear
+        self.enable_kept = False
+        self.stop_written = False
+        self.slot_current = 0
+        self.strobe_slots = {}         # strobe index -> current slot after its commit
         self.next_stim = None
         self.write_pending = False
         self.shot_position = 0
@@ -369,7 +386,7 @@ class TopEnv:
         while self.cycle - start < limit_cycles:
             status = await self.read(REG_STATUS)
             if status & 0x7 == SEQ_IDLE:
-                self.running = False
+                self.on_idle(status)
                 return status
             await self.clocks(64)
         raise AssertionError(f"sequencer not idle within {limit_cycles} cycles "
@@ -556,7 +573,10 @@ class TopEnv:
                 self._on_reset()
             self.was_reset = True
             return
+        if self.was_reset:
+            self.clear_end = cycle + CLEAR_CYCLES * self.eng_ch + 1
         self.was_reset = False
+        self.advance_clear()
 
         if self.write_pending:
             self.write_pending = False
@@ -675,22 +695,90 @@ class TopEnv:
         self.commit_pending = False
         self.running = False
 
-    def _on_strobe(self):
+    # =========================================================================
+    # Commits and context slots
+    # =========================================================================
+
+    def advance_clear(self):
+        """End of the initial clear: the sequencer idles, or starts a kept enable.
+
+        A commit pending through the clear is taken in the first idle cycle
+        with the shadow set of that cycle. Every event of this cycle is
+        handled after this call, so a shadow write in it misses the copy.
+        """
+        if self.seq_state != SEQ_INIT or self.clear_end is None or self.cycle < self.clear_end:
+            return
+        if self.enable_kept:
+            # taken at the first strobe of the run, before its first bind
+            self.seq_state = SEQ_RUN
+            return
+        self.seq_state = SEQ_IDLE
         if self.commit_pending:
-            self._take_commit()
-            self.commit_pending = False
+            self._take_commit(self.clear_end)
+
+    def on_idle(self, status=None):
+        """STATUS read idle: a commit left pending by a stop or an abort is taken.
+
+        The sequencer reaches idle at some cycle before the read, so the
+        commit cycle recorded here is the read's.
+        """
+        if self.seq_state == SEQ_INIT:
+            self.sb.error(f"STATUS idle at cycle {self.cycle}, before the initial clear "
+                          f"predicted to end at cycle {self.clear_end}")
+        self.running = False
+        self.seq_state = SEQ_IDLE
+        self.stop_written = False
+        if self.commit_pending:
+            self._take_commit(self.cycle)
+        if status is not None and status >> 12 & 3 != self.slot_current:
+            self.sb.error(f"STATUS current context {status >> 12 & 3} at cycle {self.cycle}, "
+                          f"model slot {self.slot_current}")
+
+    def live_slots(self):
+        """Slots held at a strobe: the running coarse and zoom columns and the queued one.
+
+        The strobe needs the bank of the new period cleared, which frees the
+        columns of the period before the running one.
+        """
+        run = len(self.runs) - 1
+        if not self.periods or self.periods[-1].run != run:
+            return set()
+        last = self.periods[-1].index
+        return {period.column.slot for period in self.periods[-3:]
+                if period.run == run and period.index >= last - 2
+                and period.column is not None and period.column.slot is not None}
+
+    def _on_strobe(self):
+        if self.commit_pending and self.cycle >= self.commit_from:
+            live = self.live_slots()
+            if not self._take_commit(self.cycle, live):
+                self.commit_waits.append(self.cycle)
+                self.log.info("commit pending at the strobe of cycle %d finds no free slot "
+                              "(current %d, live %s)", self.cycle, self.slot_current,
+                              sorted(live))
+        self.strobe_slots[len(self.strobes)] = self.slot_current
         self.strobes.append((self.cycle, dict(self.current_regs)))
 
-    def _take_commit(self):
-        """Apply the shadow set, or refuse it for a pass below PASS_MIN."""
+    def _take_commit(self, cycle, live=()):
+        """Shadow set into the lowest free slot, or refused for a pass below PASS_MIN.
+
+        Returns False, with the commit left pending, when no slot is free.
+        """
+        free = [slot for slot in range(NUM_CTX)
+                if slot != self.slot_current and slot not in live]
+        if not free:
+            return False
+        self.commit_pending = False
         applied = commit_accepted(self.shadow, self.num_ch)
         if applied:
             self.current_regs = dict(self.shadow)
+            self.slot_current = free[0]
         else:
             ctx = Context.from_registers(self.shadow, self.num_ch)
             self.log.info("commit at cycle %d refused: %d coarse and %d zoom shots",
-                          self.cycle, ctx.shots_coarse, ctx.shots_zoom)
-        self.commits.append((self.cycle, applied))
+                          cycle, ctx.shots_coarse, ctx.shots_zoom)
+        self.commits.append((cycle, applied))
+        return True
 
     def _on_apb_write(self, address, data, strobe):
         mask = 0
@@ -698,16 +786,30 @@ class TopEnv:
             if strobe >> byte & 1:
                 mask |= 0xFF << (8 * byte)
         if address == REG_CTRL:
-            if data >> CTRL_COMMIT & 1:
-                if self.running:
-                    self.commit_pending = True
-                else:
-                    self._take_commit()
+            # W1 bits act in the cycle after the write
+            if data >> CTRL_COMMIT & 1 and not self.commit_pending:
+                self.commit_pending = True
+                self.commit_from = self.cycle + 1
+                if self.seq_state == SEQ_IDLE:
+                    self._take_commit(self.cycle + 1)
+            halt = data & ((1 << CTRL_STOP) | (1 << CTRL_ABORT))
+            if halt and self.enable_kept and self.seq_state == SEQ_INIT:
+                # a stop or abort cancels an enable kept through the clear
+                self.runs.pop()
+                self.enable_kept = False
+                self.running = False
+            elif halt and self.running:
+                self.stop_written = True
             if data >> CTRL_ENABLE & 1 and not self.running:
                 dither = self.live[REG_DITHER]
                 self.runs.append(Run(serial=len(self.runs), enable_cycle=self.cycle,
                                      dither=bool(dither & 1), seed=dither >> 16))
                 self.running = True
+                self.stop_written = False
+                if self.seq_state == SEQ_INIT:
+                    self.enable_kept = True
+                else:
+                    self.seq_state = SEQ_RUN
             if data >> CTRL_CAL & 1:
                 self.cal_writes.append((self.cycle, self.live[REG_XT_CAL] & 0xFF))
             return
@@ -723,6 +825,10 @@ class TopEnv:
             self.live[address] = (old & ~mask) | (data & mask)
             return
         if address >= 0x100:
+            if self.commit_pending and self.stop_written:
+                self.sb.error(f"shadow write {address:#05x} at cycle {self.cycle} while a "
+                              "commit may wait for idle after a stop, the copy cannot be "
+                              "predicted")
             old = self.shadow.get(address, 0)
             self.shadow[address] = (old & ~mask) | (data & mask)
 
@@ -743,7 +849,8 @@ class TopEnv:
             previous = self.periods[-1] if self.periods else None
             index = previous.index + 1 if previous and previous.run == run else 0
             self.periods.append(Period(serial=len(self.periods), run=run, index=index,
-                                       strobe_cycle=strobe_cycle, regs=regs))
+                                       strobe_cycle=strobe_cycle, regs=regs,
+                                       slot=self.strobe_slots.get(len(self.strobes) - 1)))
             gap = shot.trig_cycle - previous.shots[-1].trig_cycle if previous else None
             self.log.info("period %d (run %d, index %d) starts at cycle %d (strobe %s, "
                           "bank %d, ctx %d, previous period %s shots, %s cycles after its "
@@ -754,13 +861,25 @@ class TopEnv:
         period.shots.append(shot)
         shot.period = period
         if fields["zoom"]:
+            self._check_slot(period, shot, self.zoom_column(period))
             return
         if period.column is None:
             column = Column(serial=len(self.columns), strobe_cycle=period.strobe_cycle,
-                            regs=period.regs, period=period)
+                            regs=period.regs, period=period, slot=period.slot)
             period.column = column
             self.columns.append(column)
+        self._check_slot(period, shot, period.column)
         period.column.shots.append(shot)
+
+    def _check_slot(self, period, shot, column):
+        """The first shot of each pass fires the slot its column was bound to."""
+        kind = "zoom" if shot.zoom else "coarse"
+        if kind in period.slots_seen or column is None or column.slot is None:
+            return
+        period.slots_seen.add(kind)
+        if shot.seq["ctx"] != column.slot:
+            self.sb.error(f"{kind} shot at cycle {shot.trig_cycle} of column {column.serial} "
+                          f"fires context {shot.seq['ctx']}, model slot {column.slot}")
 
     def zoom_column(self, period):
         """Column whose zoom pass a period carries.
