@@ -19,8 +19,8 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_ID, REG_IRQ_RAW, REG_LASER_IDLE, REG_SHOTS,
                              REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
                              CTRL_COMMIT, IRQ_COMMIT, IRQ_COMMIT_ERR, IRQ_OVERRUN,
-                             REG_IRQ_EN, REG_OVERRUNS, REG_PASS_MIN, dsp_work,
-                             commit_accepted, pass_min)
+                             REG_IRQ_EN, REG_OVERRUNS, REG_PASS_MIN, REG_STATUS,
+                             dsp_work, commit_accepted, pass_min)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import ShotStim, TopEnv
 from stim import photon_mc as mc
@@ -2090,4 +2090,212 @@ async def test_commit_below_min(dut):
     env.check(least + 8 in coarse and least in coarse, f"coarse shot counts {coarse}")
     env.check(least - 1 not in coarse and least - 1 not in zoom.values(),
               f"a refused count was used: coarse {coarse}, zoom {zoom}")
+    await conclude(env)
+
+
+# =============================================================================
+# 18 Commits in the initial clear and at every boundary
+# =============================================================================
+
+SEED_COMMIT_CLEAR = 150
+SEED_COMMIT_CHAIN = 151
+STATUS_STATE      = 0x7
+STATUS_CLEAR_DONE = 1 << 16
+
+
+async def reset_with_write(env, address, data):
+    """Reset, then a write whose access phase is the first cycle after it.
+
+    Returns that cycle and the ready and error outputs seen in it.
+    """
+    h = env.h
+    dut = env.dut
+    h["reset_request"].value = 1
+    await env.clocks(6)
+    h["reset_request"].value = 0
+
+    # rst_n rises at the next edge, so this cycle is the last one in reset
+    h["apb_psel"].value = 1
+    h["apb_penable"].value = 0
+    h["apb_pwrite"].value = 1
+    h["apb_paddr"].value = address
+    h["apb_pwdata"].value = data
+    h["apb_pstrb"].value = 0xF
+    await RisingEdge(dut.clk)
+    h["apb_penable"].value = 1
+    await FallingEdge(dut.clk)
+    first = env.now()
+    released = int(h["rst_n"].value)
+    ready = int(dut.apb_pready.value)
+    error = int(dut.apb_pslverr.value)
+    await RisingEdge(dut.clk)
+    h["apb_psel"].value = 0
+    h["apb_penable"].value = 0
+    h["apb_pwrite"].value = 0
+    env.check(released, f"reset still asserted in cycle {first}")
+    return first, ready, error
+
+
+async def read_at(env, cycle, address):
+    """Read with its access phase in the given monitor cycle."""
+    h = env.h
+    dut = env.dut
+    if env.now() < cycle - 8:
+        await env.clocks(cycle - 8 - env.now())
+    await FallingEdge(dut.clk)
+    while env.now() < cycle - 2:
+        await FallingEdge(dut.clk)
+    if env.now() != cycle - 2:
+        raise RuntimeError(f"cycle {cycle} already passed (now {env.now()})")
+    await RisingEdge(dut.clk)
+    h["apb_psel"].value = 1
+    h["apb_penable"].value = 0
+    h["apb_pwrite"].value = 0
+    h["apb_paddr"].value = address
+    h["apb_pstrb"].value = 0
+    await RisingEdge(dut.clk)
+    h["apb_penable"].value = 1
+    await FallingEdge(dut.clk)
+    value = dut.apb_prdata.value.to_unsigned()
+    await RisingEdge(dut.clk)
+    h["apb_psel"].value = 0
+    h["apb_penable"].value = 0
+    return value
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_commit_in_clear(dut):
+    """A commit written in the initial clear waits for idle and takes the shadow set of then."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    coarse, zoom = least + 8, least + 4
+    length = period_cycles(coarse)
+    env = TopEnv(dut, seed=SEED_COMMIT_CLEAR)
+    env.watchdog(4 * 12000 + 6 * length + DRAIN_CYCLES)
+
+    # rst_n can read high before the power-on reset starts
+    await env.clocks(40)
+    await env.wait_reset_done()
+
+    # Four resets, each followed by a SHOTS write in its first cycle and a
+    # commit. The clear ends at a different probe each time, because APB
+    # reads are two cycles apart: STATUS before and in the first idle
+    # cycle, CTRL.COMMIT in that cycle and the next.
+    probes = ((-1, REG_STATUS), (0, REG_STATUS), (0, REG_CTRL), (1, REG_CTRL))
+    seen, first_cycles = [], []
+    for offset, address in probes:
+        first, ready, error = await reset_with_write(env, REG_SHOTS, shots_reg(coarse, zoom))
+        first_cycles.append(first)
+        env.check(ready == 1 and error == 0,
+                  f"SHOTS write in the first cycle after reset: pready {ready}, "
+                  f"pslverr {error}")
+        await env.write(REG_CTRL, COMMIT_BIT)
+
+        # shadow write after the commit, still inside the clear
+        await env.write(REG_COLUMNS, 2)
+        value = await env.read(REG_SHOTS)
+        env.check(value == shots_reg(coarse, zoom), f"SHOTS reads {value:#x} after reset")
+        ctrl = await env.read(REG_CTRL)
+        status = await env.read(REG_STATUS)
+        raw = await env.read(REG_IRQ_RAW)
+        env.check(ctrl & COMMIT_BIT, "CTRL.COMMIT reads 0 during the clear")
+        env.check(status & STATUS_STATE == 0 and not status & STATUS_CLEAR_DONE,
+                  f"STATUS {status:#x} during the clear")
+        env.check(not raw >> IRQ_COMMIT & 1, "COMMIT raised during the clear")
+        env.check(env.clear_end is not None and env.cycle < env.clear_end - 8,
+                  f"clear predicted to end at {env.clear_end}, now {env.cycle}")
+        idle = env.clear_end
+        value = await read_at(env, idle + offset, address)
+        seen.append((offset, address, value))
+        await env.clocks(4)
+        raw = await env.read(REG_IRQ_RAW)
+        env.check(raw >> IRQ_COMMIT & 1 and not raw >> IRQ_COMMIT_ERR & 1,
+                  f"IRQ_RAW {raw:#x} after the clear, COMMIT expected")
+        env.check(env.commits and env.commits[-1] == (idle, True),
+                  f"model commits {env.commits}, one at cycle {idle} expected")
+
+    # the probes, cycle by cycle around the first idle cycle
+    want = {(-1, REG_STATUS): 0, (0, REG_STATUS): 1, (0, REG_CTRL): 1, (1, REG_CTRL): 0}
+    for offset, address, value in seen:
+        field = value & STATUS_STATE if address == REG_STATUS else value >> CTRL_COMMIT & 1
+        name = "STATUS state" if address == REG_STATUS else "CTRL.COMMIT"
+        env.check(field == want[(offset, address)],
+                  f"{name} reads {field} in cycle {offset:+d} of the first idle cycle, "
+                  f"{want[(offset, address)]} expected")
+
+    scene = scenes.quiet_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, SEED_COMMIT_CLEAR))
+    await env.run_columns(2, 3 * length, DRAIN_CYCLES)
+
+    zoom_seen = zoom_counts(env)
+    counts = [(len(c.shots), zoom_seen.get(c.serial)) for c in env.columns]
+    addresses = [c.shots[0].column for c in env.columns if c.shots]
+    record_figures("commit_in_clear", {
+        "pass_min": least, "first_cycles": first_cycles, "clear_end": env.clear_end,
+        "probes": [(o, a, v) for o, a, v in seen], "shots": counts,
+        "addresses": addresses, "commits": env.commits})
+    env.check(counts == [(coarse, zoom)] * len(env.columns) and len(counts) == 2,
+              f"columns fired (coarse, zoom) {counts}, {(coarse, zoom)} expected")
+    env.check(addresses == [0, 1], f"column addresses {addresses}, COLUMNS 2 expected")
+    await conclude(env)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_commit_every_boundary(dut):
+    """Back-to-back commits at five boundaries rotate through the four context slots."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    columns = 5
+    length = period_cycles(least + 4 * columns)
+    env = await start(dut, SEED_COMMIT_CHAIN, base_regs(shots=least, columns=4),
+                      limit_cycles=(columns + 4) * length + DRAIN_CYCLES)
+    scene = scenes.quiet_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, SEED_COMMIT_CHAIN))
+
+    # a new set is written and committed right after each strobe, so a
+    # commit is pending at every boundary from the second on
+    sets = {}
+    for index in range(1, columns):
+        count = len(env.strobes)
+        while len(env.strobes) == count:
+            await env.clocks(16)
+        coarse, zoom = least + 4 * index, least + 2 * index
+        await env.write(REG_SHOTS, shots_reg(coarse, zoom))
+        await env.write(REG_CTRL, COMMIT_BIT)
+        sets[index] = (coarse, zoom)
+    await env.wait_columns_started(columns, 2 * length)
+    await env.clocks(2000)
+    strobes = len(env.strobes)
+    await env.stop()
+
+    # a commit after the last zoom-only strobe waits for idle
+    while len(env.strobes) < strobes + 2:
+        await env.clocks(64)
+    await env.clocks(200)
+    await env.write(REG_SHOTS, shots_reg(least + 1, least + 1))
+    await env.write(REG_CTRL, COMMIT_BIT)
+    ctrl = await env.read(REG_CTRL)
+    env.check(ctrl & COMMIT_BIT, "CTRL.COMMIT reads 0 while the sequencer stops")
+    await env.settle(DRAIN_CYCLES)
+    ctrl = await env.read(REG_CTRL)
+    env.check(not ctrl & COMMIT_BIT, "CTRL.COMMIT still pending in idle")
+
+    zoom_seen = zoom_counts(env)
+    wrong = []
+    for column in env.columns:
+        ctx = Context.from_registers(column.regs, env.num_ch)
+        want = sets.get(column.serial, (least, least))
+        seen = (len(column.shots), zoom_seen.get(column.serial))
+        if seen != want or (ctx.shots_coarse, ctx.shots_zoom) != want:
+            wrong.append((column.serial, seen, want))
+    slots = [column.slot for column in env.columns]
+    record_figures("commit_every_boundary", {
+        "pass_min": least, "slots": slots, "waits": env.commit_waits,
+        "commits": env.commits, "shots": {c.serial: (len(c.shots), zoom_seen.get(c.serial))
+                                          for c in env.columns}})
+    env.check(len(env.columns) == columns, f"{len(env.columns)} columns started")
+    env.check(not wrong, f"columns (serial, fired, committed): {wrong}")
+    env.check(slots == [1, 0, 2, 3, 1], f"context slots {slots}")
+    env.check(not env.commit_waits, f"commits waited for a slot at {env.commit_waits}")
+    env.check(env.slot_current == 0, f"slot {env.slot_current} current after the idle commit")
     await conclude(env)

@@ -29,6 +29,8 @@ TESTS = [
     "test_commit_in_flight",
     "test_min_period",
     "test_commit_below_min",
+    "test_commit_every_boundary",
+    "test_commit_in_clear",
     "test_close_echoes",
     "test_four_groups",
     "test_flood_second_echo",
