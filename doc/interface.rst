@@ -60,8 +60,18 @@ While ``i_rst_n`` is low every control register returns to its reset value,
 events are ignored. In the first cycle after ``i_rst_n`` rises, an APB access
 completes normally and a TDC event is accepted (and ignored, because no shot
 is running). After reset the engines clear every histogram word, which takes
-8,192 cycles at 32 channels. ``CTRL.ENABLE`` is accepted during this time and
-the first trigger waits for the clear to finish.
+8,192 cycles at 32 channels and 2,048 at 8. Counting the first cycle with
+``i_rst_n`` high as cycle 0, ``STATUS`` reads the init-clear state up to cycle
+``256 NUM_CH`` and the idle state from cycle ``256 NUM_CH + 1`` (8,193 at 32
+channels), unless a kept enable has started a run.
+
+Registers can be written during the clear. ``CTRL.ENABLE`` is kept and the
+run starts when the clear ends. ``CTRL.COMMIT`` stays pending and reads 1
+until the first idle cycle, in which the commit is taken with the shadow set
+as it stands at the start of that cycle (section 7). Shadow writes made after
+the commit write but before the end of the clear are therefore part of the
+committed set. When an enable was kept, the commit is applied before the
+first column of the run is bound.
 
 2 TDC ports
 ===========
@@ -326,13 +336,30 @@ byte 1, so its clear and its enable act only with byte strobe 1 set.
 7 Commits and contexts
 ======================
 
-Writing 1 to ``CTRL.COMMIT`` marks the shadow set pending. At the next column
-boundary strobe the host copies the shadow set into a free context slot and
-makes it current, and ``CTRL.COMMIT`` reads 0 again. A slot is free when it is
-not current and no live column uses it. A column lives from its bind until
-its zoom period has left the DSP path (datapath section 8.1). Up to four contexts are alive.
-When none is free the commit stays pending until a later boundary. While the
-sequencer is idle a pending commit is applied at once.
+Writing 1 to ``CTRL.COMMIT`` marks the shadow set pending from the next
+cycle, and ``CTRL.COMMIT`` reads 1 while the commit is pending. A pending
+commit is taken at the first column boundary strobe at which a context slot
+is free, or in the first cycle in which the sequencer is idle. The host then
+copies the shadow set into the lowest free slot and makes it current, and
+``CTRL.COMMIT`` reads 0 again from the next cycle. While the sequencer is
+idle a commit is therefore taken in the cycle after its write. A slot is free
+when it is not current and no live column uses it. A column lives from its
+bind until its zoom period has left the DSP path (datapath section 8.1). Up
+to four contexts are alive.
+
+A commit that finds no free slot at a strobe stays pending, without an
+interrupt, until a later strobe finds a free slot or the sequencer reaches
+idle. In operation a strobe always finds one. A boundary is strobed only once
+the bank of the new period is cleared, which frees the columns of that bank,
+so the running coarse column, the running zoom column, the queued column and
+the current slot hold at most three slots at a strobe. With a commit at every
+boundary, each strobe from the fifth of a run on finds exactly one free slot,
+the slot of the column whose zoom pass used the bank of the new period.
+
+A commit that is pending when no further strobe follows is taken in the first
+idle cycle. This is the case during the initial clear after reset (section
+1.2), after the last strobe of a stop and during an abort. The copy uses the
+shadow set as it stands at the start of that cycle.
 
 A commit is taken when it would be applied, at a boundary strobe with a free
 slot or at once while idle. If the shadow ``SHOTS.coarse`` or
@@ -400,7 +427,7 @@ resource is listed below.
 
    * - Case
      - Outcome
-   * - Shadow write in the boundary-strobe cycle
+   * - Shadow write in the cycle a commit is taken (a boundary strobe or the first idle cycle)
      - The copy holds the value before the write, so the write goes to the next commit.
    * - ``CTRL.COMMIT`` written in the strobe cycle
      - Pending from the next cycle, so it applies at the next boundary.
@@ -414,6 +441,14 @@ resource is listed below.
      - The check, like the copy, uses the value before the write.
    * - Commit pending with no free slot and a shot count below ``PASS_MIN``
      - Stays pending without an interrupt until a slot is free, then refused.
+   * - Commit pending at a boundary strobe with no free context slot
+     - Stays pending without an interrupt and is taken at the first later strobe with a free slot, or in the first idle cycle. A strobe in operation always finds a free slot (section 7).
+   * - ``CTRL.COMMIT`` written during the initial clear after reset
+     - Pending and reads 1 until the first idle cycle, then taken with the shadow set of that cycle, including shadow writes made after the commit write.
+   * - ``CTRL.COMMIT`` and ``CTRL.ENABLE`` both written during the initial clear
+     - The run starts when the clear ends, and its first column uses the committed set.
+   * - ``CTRL.COMMIT`` written after the last strobe of a stop, or during an abort
+     - Pending until the first idle cycle, then taken.
    * - TDC event in the trigger cycle
      - Belongs to the ending shot.
    * - Update to a histogram word in flight
