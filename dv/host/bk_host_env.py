@@ -11,6 +11,7 @@ from cocotb.triggers import FallingEdge, Lock, RisingEdge
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.constants import AxiResp
 
+from bk_model.config import REG_CTRL
 from bk_top_env import LIVE_RESET, TopEnv
 
 # =============================================================================
@@ -516,6 +517,10 @@ class HostEnv(TopEnv):
     # =========================================================================
 
     async def write(self, address, data, strobe=-1, error=False):
+        mask = 0xF if strobe == -1 else strobe
+        watch = None
+        if address == REG_CTRL:
+            watch = cocotb.start_soon(self._watch_ctrl(data, mask))
         if strobe not in (-1, 0xF):
             resp = await self.write_direct(address, data, strobe)
         else:
@@ -525,10 +530,59 @@ class HostEnv(TopEnv):
         self.check(resp == want, f"write {address:#05x}: response {resp}, expected {want}")
         if address >= REG_DMA_CTRL:
             self.log.info("cycle %d: wrote %#05x = %#x", self.now(), address, data)
-        if resp == RESP_OKAY and address < REG_DMA_CTRL:
-            self._on_apb_write(address, data, 0xF if strobe == -1 else strobe)
+        if watch is not None:
+            if await watch is None:
+                self.sb.error(f"CTRL write of {data:#x} answered without being performed")
+        elif resp == RESP_OKAY and address < REG_DMA_CTRL:
+            self._on_apb_write(address, data, mask)
         self.drain()
         return resp
+
+    async def _watch_ctrl(self, data, mask, limit=200):
+        """Hand a CTRL write to the model in the cycle the register file performs it.
+
+        The write is performed once its address and data are held, no write
+        response waits and no read is performed in that cycle, because a read
+        goes first. The commit it sets is pending from the next cycle, as on
+        the APB bus. Returns the cycle, -1 after a reset and None when the
+        write is not performed within the limit.
+        """
+        dut = self.dut
+        aw_held = w_held = read_held = None
+        ours = False
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            if str(dut.rst_n.value) != "1":
+                return -1
+            if aw_held is None:
+                aw_held = not dut.dut_awready.value
+                w_held = not dut.dut_wready.value
+                read_held = not dut.dut_arready.value
+
+            read_now = read_held and not dut.dut_rvalid.value
+            if aw_held and w_held and not dut.dut_bvalid.value and not read_now:
+                aw_held = w_held = False
+                if ours:
+                    cycle = self.now()
+                    self.sample()
+                    self.cycle = cycle
+                    self._on_apb_write(REG_CTRL, data, mask)
+                    await FallingEdge(dut.clk)
+                    self.check(bool(dut.dut_bvalid.value),
+                               f"CTRL write performed in cycle {cycle} without a response "
+                               "in the next cycle")
+                    return cycle
+
+            if read_now:
+                read_held = False
+            if dut.dut_arvalid.value and dut.dut_arready.value:
+                read_held = True
+            if dut.dut_awvalid.value and dut.dut_awready.value:
+                aw_held = True
+                ours = ours or dut.dut_awaddr.value.to_unsigned() == REG_CTRL
+            if dut.dut_wvalid.value and dut.dut_wready.value:
+                w_held = True
+        return None
 
     async def read(self, address, error=False):
         value, resp = await self.read_resp(address)
