@@ -56,12 +56,12 @@ RATE_MIN_INTERVAL = 224
 RATE_BUCKET_DEPTH = 64
 RATE_REFILL_CYC   = 256
 DSP_MARGIN        = 20000       # DSP work of the last period at 32 channels
-
-# contexts and the initial clear
-NUM_CTX        = 4
-CLEAR_CYCLES   = 512            # per channel of an engine
 STATUS_CALIBRATED = 17
 STATUS_CAL_BUSY   = 18
+
+# context slots and the initial clear
+NUM_CTX      = 4
+CLEAR_CYCLES = 512              # per channel of an engine
 
 # counter registers in the order of the model's Counters fields
 COUNTER_REGS = (("offered", REG_CNT_OFFERED), ("accepted", REG_CNT_ACCEPT),
