@@ -544,8 +544,8 @@ class HostEnv(TopEnv):
         The write is performed once its address and data are held, no write
         response waits and no read is performed in that cycle, because a read
         goes first. The commit it sets is pending from the next cycle, as on
-        the APB bus. Returns the cycle, -1 after a reset and None when the
-        write is not performed within the limit.
+        the APB bus. Returns the cycle, -1 when a reset abandons the write
+        and None when it is not performed within the limit.
         """
         dut = self.dut
         aw_held = w_held = read_held = None
@@ -553,7 +553,10 @@ class HostEnv(TopEnv):
         for _ in range(limit):
             await FallingEdge(dut.clk)
             if str(dut.rst_n.value) != "1":
-                return -1
+                if ours:
+                    return -1
+                aw_held = None
+                continue
             if aw_held is None:
                 aw_held = not dut.dut_awready.value
                 w_held = not dut.dut_wready.value
