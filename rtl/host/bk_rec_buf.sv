@@ -305,9 +305,11 @@ module bk_rec_buf
       fifo_wr_ptr_r <= '0;
       fifo_rd_ptr_r <= '0;
       fifo_count_r  <= '0;
+      fifo_last_r   <= '0;
     end else begin
       if (inflight_r) begin
-        fifo_wr_ptr_r <= ptr_inc(fifo_wr_ptr_r);
+        fifo_wr_ptr_r              <= ptr_inc(fifo_wr_ptr_r);
+        fifo_last_r[fifo_wr_ptr_r] <= inflight_last_r;
       end
       if (out_pop) begin
         fifo_rd_ptr_r <= ptr_inc(fifo_rd_ptr_r);
@@ -316,11 +318,11 @@ module bk_rec_buf
     end
   end
 
-  // FIFO storage needs no reset, because the count qualifies it
+  // Data and slot storage need no reset, because the count qualifies them.
+  // The last flags are reset with the pointers, so o_tlast is known in reset.
   always_ff @(posedge i_clk) begin
     if (inflight_r) begin
       fifo_data_r[fifo_wr_ptr_r] <= ram_b_rdata;
-      fifo_last_r[fifo_wr_ptr_r] <= inflight_last_r;
       fifo_slot_r[fifo_wr_ptr_r] <= inflight_slot_r;
     end
   end
