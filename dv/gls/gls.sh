@@ -38,14 +38,6 @@ iverilog -g2012 -gno-specify -s tb_gls_reset -o "$BUILD/reset.vvp" \
 vvp -n "$BUILD/reset.vvp" | tee "$BUILD/reset.log"
 grep -q "^GLS RESET PASS" "$BUILD/reset.log" || { echo "gls: reset check failed" >&2; exit 1; }
 
-# Known issue: o_axis_tlast leaves reset unknown while o_axis_tvalid is low
-if grep -q "^GLS TLAST FAIL" "$BUILD/reset.log"; then
-  echo "gls: expected failure, o_axis_tlast is unknown after reset (record buffer storage)"
-elif ! grep -q "^GLS TLAST PASS" "$BUILD/reset.log"; then
-  echo "gls: no o_axis_tlast verdict in $BUILD/reset.log" >&2
-  exit 1
-fi
-
 # -----------------------------------------------------------------------------
 # Top-level test in Verilator
 # -----------------------------------------------------------------------------

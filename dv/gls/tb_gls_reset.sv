@@ -45,8 +45,6 @@ module tb_gls_reset;
 
   int                     errors;
   int                     checks;
-  int                     tlast_checks;
-  int                     tlast_unknown;
 
   bk_dtof_sensor u_dut (
       .i_clk        (clk),
@@ -84,22 +82,17 @@ module tb_gls_reset;
   // Checks
   // ==========================================================================
 
-  // o_axis_tlast is counted apart, because AXI4-Stream qualifies it by
-  // o_axis_tvalid like the data, and it comes from unreset buffer storage.
   task automatic expect_known(input string phase, input int cycle);
-    logic [5:0] control;
-    control = {laser_trig, pready, pslverr, tvalid, irq, ^column};
+    logic [6:0] control;
+    control = {laser_trig, pready, pslverr, tvalid, tlast, irq, ^column};
     checks++;
     if ($isunknown(control)) begin
       errors++;
       if (errors <= 20) begin
-        $display("FAIL %s cycle %0d: trig %b ready %b slverr %b tvalid %b irq %b column %b",
-                 phase, cycle, laser_trig, pready, pslverr, tvalid, irq, column);
+        $display(
+            "FAIL %s cycle %0d: trig %b ready %b slverr %b tvalid %b tlast %b irq %b column %b",
+            phase, cycle, laser_trig, pready, pslverr, tvalid, tlast, irq, column);
       end
-    end
-    tlast_checks++;
-    if ($isunknown(tlast)) begin
-      tlast_unknown++;
     end
   endtask
 
@@ -114,9 +107,9 @@ module tb_gls_reset;
   task automatic apb_read(input logic [REG_ADDR_W-1:0] address, input logic [31:0] want,
                           input string name);
     @(negedge clk);
-    psel    = 1'b1;
-    pwrite  = 1'b0;
-    paddr   = address;
+    psel   = 1'b1;
+    pwrite = 1'b0;
+    paddr  = address;
     @(negedge clk);
     penable = 1'b1;
     #1;
@@ -133,10 +126,8 @@ module tb_gls_reset;
   // ==========================================================================
 
   initial begin
-    errors        = 0;
-    checks        = 0;
-    tlast_checks  = 0;
-    tlast_unknown = 0;
+    errors    = 0;
+    checks    = 0;
     rst_n     = 1'b0;
     tdc_valid = '0;
     tdc_time  = '0;
@@ -175,12 +166,6 @@ module tb_gls_reset;
       expect_known("after reads", cycle);
     end
 
-    if (tlast_unknown == 0) begin
-      $display("GLS TLAST PASS, known in every checked cycle");
-    end else begin
-      $display("GLS TLAST FAIL, unknown in %0d of %0d checked cycles", tlast_unknown,
-               tlast_checks);
-    end
     if (errors == 0) begin
       $display("GLS RESET PASS, %0d checks", checks);
     end else begin
