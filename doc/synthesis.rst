@@ -126,10 +126,12 @@ Exception                               Where                          Reason
 ===================
 
 The 8-channel figures were measured by ``make -C syn synth NUM_CH=8`` at
-revision ``4b2a8df``. Later revisions change the RTL only by the check of a
-shadow commit in ``bk_host_regs`` and by assertions, which synthesis leaves
-out. The 32-channel figures were measured by ``make synth`` at the same
-revision. Cells are standard cells, macros are
+revision ``eb6ef8e``, which resets the last flags of the record buffer's
+output FIFO. That run took 28 min 3 s of wall time on a shared machine of 8
+cores, with a peak of 2.07 GB in Yosys. The 32-channel figures were measured
+by ``make synth`` at the earlier revision ``4b2a8df``, before the check of a
+shadow commit in ``bk_host_regs`` and the reset of the last flags, and were
+not measured again. Cells are standard cells, macros are
 counted apart, and areas are cell areas from the typical Liberty files.
 Neither netlist contains a latch, and no inferred memory exceeded the limit
 of 4,096 bits.
@@ -142,12 +144,12 @@ The totals are listed below.
 ============================  ===========  ==========
 Quantity                      32 channels  8 channels
 ============================  ===========  ==========
-Standard cells                901,460      572,740
-Flops                         90,784       55,212
+Standard cells                901,460      570,947
+Flops                         90,784       55,214
 SRAM macros                   65           21
 Standard cell area (mm2)      12.93        7.89
 Macro area (mm2)              16.71        4.98
-Timing endpoints              93,922       56,318
+Timing endpoints              93,922       56,320
 ============================  ===========  ==========
 
 The cells, flops and macros of each unit are listed below. The ``mac`` row
@@ -160,12 +162,12 @@ Unit              Inst   Cells    Flops   Macros  Cells    Flops   Macros
                          (32)     (32)    (32)    (8)      (8)     (8)
 ================  =====  =======  ======  ======  =======  ======  ======
 ``mac``           2      208,753  9,141   0       208,661  9,141   0
-``bk_xtalk``      1      159,346  15,906  1       88,727   9,546   1
+``bk_xtalk``      1      159,346  15,906  1       88,759   9,546   1
 ``bk_ingress``    1      141,859  11,252  0       38,497   2,972   0
-``bk_host``       1      104,120  12,751  2       36,563   7,135   2
+``bk_host``       1      104,120  12,751  2       35,027   7,137   2
 ``bk_admit``      2      92,224   16,454  0       24,593   4,478   0
 ``bk_peak``       1      85,478   9,426   0       75,601   7,410   0
-``bk_pileup``     1      52,010   8,334   0       46,958   7,278   0
+``bk_pileup``     1      52,010   8,334   0       46,669   7,278   0
 ``bk_range``      1      19,750   2,276   2       17,884   2,080   2
 ``bk_ref_hist``   1      14,531   2,350   0       14,531   2,350   0
 ``bk_shot_seq``   1      10,761   1,365   0       10,761   1,365   0
@@ -173,7 +175,7 @@ Unit              Inst   Cells    Flops   Macros  Cells    Flops   Macros
 ``bk_dsp_sched``  1      5,662    848     0       5,652    848     0
 core glue         1      262      17      0       262      17      0
 ``bk_apb_slave``  1      126      0       0       126      0       0
-Total                    901,460  90,784  65      572,740  55,212  21
+Total                    901,460  90,784  65      570,947  55,214  21
 ================  =====  =======  ======  ======  =======  ======  ======
 
 The MAC array does not depend on the channel count, and at 8 channels
@@ -212,8 +214,8 @@ Channels  Corner  Worst setup (ns)  Setup failing  Worst hold (ns)  Hold failing
 ========  ======  ================  =============  ===============  ===============
 32        slow    +2.123            0 of 93,922    -0.614           1,684 of 93,922
 32        fast    +4.577            0 of 93,922    -0.250           2,214 of 93,922
-8         slow    +3.526            0 of 56,318    -0.614           908 of 56,318
-8         fast    +5.007            0 of 56,318    -0.250           1,086 of 56,318
+8         slow    +3.526            0 of 56,320    -0.622           908 of 56,320
+8         fast    +5.068            0 of 56,320    -0.250           1,092 of 56,320
 ========  ======  ================  =============  ===============  ===============
 
 A negative hold slack before the clock tree is expected, and the layout run
@@ -229,17 +231,17 @@ listed below, with the module of its start and end point.
 Unit              Slack (ns)  Start (module)                      End (module)
 ================  ==========  ==================================  ======================================
 ``bk_xtalk``      3.526       macro ``A_DOUT[0]`` (bk_ram_2p)     ``step_err_r[10]`` (bk_xtalk_batch)
-ports             3.613       ``i_paddr[2]``                      ``o_prdata[31]``
+ports             3.762       ``i_paddr[4]``                      ``o_prdata[1]``
 ``bk_admit``      4.316       ``o_queued[1]`` (bk_admit_fifo)     ``item_valid_r[2]`` (bk_admit_lane)
 ``mac``           4.669       ``s1_b_r[148]`` (bk_mac_array)      ``s2_prod_r[319]`` (bk_mac_array)
 ``bk_range``      5.228       macro ``A_DOUT[57]`` (bk_ram_1p)    ``cand_r[518]`` (bk_range_emit)
 ``bk_hist``       5.820       macro ``A_DOUT[13]`` (bk_ram_2p)    ``s3_word_r[7]`` (bk_hist_rmw)
 ``bk_peak``       6.928       ``count_r[2]`` (bk_peak_echo)       ``group_f_r[35]`` (bk_peak_plan)
-``bk_host``       7.383       ``i_axis_tready``                   ``col_drops_r[10]`` (bk_host_regs)
+``bk_host``       8.180       ``i_axis_tready``                   ``col_drops_r[10]`` (bk_host_regs)
 ``bk_ingress``    8.597       ``marker_shot_r[1]`` (bk_ingress)   ``region_base_r[50]`` (bk_ingress_lane)
 ``bk_dsp_sched``  8.910       ``beat_in[52]`` (bk_dsp_reader)     ``moment_r[22]`` (bk_dsp_ref)
-``bk_pileup``     9.380       ``rd_ptr_r[0]`` (bk_dsp_fifo)       ``count_bin_r[90]`` (bk_pileup_live)
 ``bk_shot_seq``   9.469       ``o_ctx_cur[0]`` (bk_host_regs)     ``token_r[76]`` (bk_seq_rate)
+``bk_pileup``     9.586       ``rd_ptr_r[0]`` (bk_dsp_fifo)       ``count_bin_r[9]`` (bk_pileup_live)
 ``bk_ref_hist``   11.537      ``upd_bin_r[0]`` (bk_ref_hist)      ``count_r[136]`` (bk_ref_hist)
 core glue         13.791      ``o_per_done`` (bk_range_emit)      ``flight_info_r[54]`` (bk_dtof_core)
 ================  ==========  ==================================  ======================================
@@ -401,12 +403,11 @@ Testbench              Tool       Check
                                   models and ``-gno-specify``. From the third
                                   reset cycle on, ``o_laser_trig``,
                                   ``o_column``, ``o_pready``, ``o_pslverr``,
-                                  ``o_axis_tvalid`` and ``o_irq`` must be known
-                                  in every cycle, and ``o_pready`` must be low.
-                                  After 400 idle cycles two APB reads must
-                                  return the reset values of ``ID`` and
-                                  ``DITHER``. ``o_axis_tlast`` is checked
-                                  apart (section 6.1).
+                                  ``o_axis_tvalid``, ``o_axis_tlast`` and
+                                  ``o_irq`` must be known in every cycle, and
+                                  ``o_pready`` must be low. After 400 idle
+                                  cycles two APB reads must return the reset
+                                  values of ``ID`` and ``DITHER``.
 ``gls_top.py``         Verilator  One top-level test, with the cells replaced
                                   by their Liberty functions and the units kept
                                   as modules. The testbench and environment of
