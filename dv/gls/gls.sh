@@ -13,6 +13,7 @@ NETLIST=${GLS_NETLIST:-$ROOT/build/syn/results/ihp-sg13g2/bk_dtof_sensor/ch8/1_2
 CELL_DIR=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell
 CELL_LIB=$CELL_DIR/lib/sg13g2_stdcell_typ_1p20V_25C.lib
 TESTS=${GLS_TESTS:-test_quiet_scene}
+GLS_MEM_GB=${GLS_MEM_GB:-10}
 
 # Yosys's ABC can hang when TMPDIR is a long path
 export TMPDIR=/tmp
@@ -32,10 +33,12 @@ SRAM_MODELS=("$GLS_DIR"/bk_gls_sram.v "$GLS_DIR"/RM_IHPSG13_*.v)
 # Reset from unknown state in Icarus
 # -----------------------------------------------------------------------------
 
+SECONDS=0
 iverilog -g2012 -gno-specify -s tb_gls_reset -o "$BUILD/reset.vvp" \
   "$GLS_DIR/tb_gls_reset.sv" "$NETLIST" "${CELL_MODELS[@]}" \
   "${SRAM_MODELS[@]}"
 vvp -n "$BUILD/reset.vvp" | tee "$BUILD/reset.log"
+echo "gls: reset run took $SECONDS s"
 grep -q "^GLS RESET PASS" "$BUILD/reset.log" || { echo "gls: reset check failed" >&2; exit 1; }
 
 # -----------------------------------------------------------------------------
@@ -44,8 +47,11 @@ grep -q "^GLS RESET PASS" "$BUILD/reset.log" || { echo "gls: reset check failed"
 
 # The kit's cell models do not build in Verilator, so the cells are replaced
 # by their Liberty functions. Only the cells are flattened, which keeps the
-# unit instances that the testbench monitors.
-yosys -q -l "$BUILD/netlist.log" -p "
+# unit instances that the testbench monitors. A converted netlist newer than
+# the synthesized one is kept.
+SECONDS=0
+if [ ! "$BUILD/netlist_cells.v" -nt "$NETLIST" ]; then
+  yosys -q -l "$BUILD/netlist.log" -p "
   read_liberty -ignore_miss_func $CELL_LIB
   read_verilog -lib ${SRAM_MODELS[*]}
   read_verilog $NETLIST
@@ -54,7 +60,18 @@ yosys -q -l "$BUILD/netlist.log" -p "
   setattr -mod -unset keep_hierarchy sg13g2_*
   flatten
   hierarchy -top bk_dtof_sensor
+  opt_clean -purge
   write_verilog -noattr $BUILD/netlist_cells.v
 "
+  echo "gls: netlist conversion took $SECONDS s"
+fi
+
+# Each process of the build is held to GLS_MEM_GB of address space, so a
+# build that outgrows a shared machine stops with an error.
 # The file name keeps the test out of the CI suite, which has no netlist.
-"${PYTHON:-python3}" -m pytest "$GLS_DIR/gls_top.py" -q -p no:cacheprovider -k "$TESTS"
+SECONDS=0
+rm -f "$BUILD"/figures/gls_*.json
+prlimit --as=$((GLS_MEM_GB << 30)) \
+  "${PYTHON:-python3}" -m pytest "$GLS_DIR/gls_top.py" -q -p no:cacheprovider -k "$TESTS"
+echo "gls: top-level build and test took $SECONDS s"
+cat "$BUILD"/figures/gls_*.json
