@@ -412,46 +412,73 @@ Testbench              Tool       Check
                                   by their Liberty functions and the units kept
                                   as modules. The testbench and environment of
                                   ``dv/top`` run ``test_quiet_scene`` at 8
-                                  channels and compare every record with the
-                                  reference model.
+                                  channels, compare every beat of every column
+                                  with the reference model and, at the end, the
+                                  counters of every channel and the canceller
+                                  weights.
 =====================  =========  ==============================================
 
 The netlist names the instances of a generate block with escaped
 identifiers, so ``gls_top.py`` rewrites the testbench's monitor paths into
 the admission engines before it builds. Its file name keeps it out of the
-CI suite, which has no netlist.
+CI suite, which has no netlist. ``bk_gls_tests.py`` runs the test of
+``dv/top`` unchanged and records how many columns and beats it compared.
+
+Yosys converts the netlist for Verilator with the typical Liberty file and
+keeps the unit modules. Only the testbench top is public, as in the RTL
+builds. Verilation runs on one thread, the C++ model is compiled by two jobs
+at ``-O1``, and every process of the build is limited to 10 GB of address
+space (``GLS_MEM_GB``), because other jobs share the machine. A converted
+netlist newer than the synthesized one, and a Verilator model whose sources
+have not changed, are reused by the next run.
+
+Both runs are zero-delay. Verilator simulates two states, so unknown values
+are checked only by the Icarus run.
 
 6.1 Results
 -----------
 
-The results on the 8-channel netlist of section 4 are listed below.
+The results on the 8-channel netlist of section 4 (revision ``eb6ef8e``) are
+listed below, from ``make gls``.
 
 =====================  =======================================================
 Check                  Result
 =====================  =======================================================
-Control outputs        pass, 450 checks. Every control output is known from
-                       the third reset cycle on, ``o_pready`` is low in reset,
-                       and both APB reads return their reset values.
-``o_axis_tlast``       unknown in all 430 checked cycles (expected failure).
-                       It is read from the record buffer's output FIFO, whose
-                       storage is not reset, while ``o_axis_tvalid`` is low.
-                       AXI4-Stream qualifies it by ``o_axis_tvalid``, so the
-                       stream protocol is kept, and ``gls.sh`` reports it
-                       without failing.
-Top-level test         not run. Verilator was stopped by the kernel for lack
-                       of memory while building the netlist (572,740 cells,
-                       every signal public for cocotb) on a machine of 24 GB
-                       shared with other jobs.
+Control outputs        pass, 450 checks. Every control output, ``o_axis_tlast``
+                       included, is known from the third reset cycle on,
+                       ``o_pready`` is low in reset, and both APB reads return
+                       their reset values.
+Top-level test         pass. ``test_quiet_scene`` ran 3 columns, and all 24
+                       beats (3 headers and 21 echo records) were equal to the
+                       model, as were the counters and weights read at the
+                       end. No target was missed and no echo was reported on
+                       a channel without a target.
 =====================  =======================================================
+
+The run times and memory of the first run, which built everything, are
+listed below. The machine has 8 cores and was shared with other jobs.
+
+==================================  ============  ==============
+Step                                Wall time     Peak memory
+==================================  ============  ==============
+Icarus compile                      54 s          5.4 GB
+Icarus reset run (438 cycles)       57 s          1.9 GB
+Netlist conversion (Yosys)          2 min 55 s    5.6 GB
+Verilation                          7 min 24 s    6.2 GB
+C++ compile and link (2 jobs)       5 min 32 s    1.1 GB per job
+Top-level test (1.54 ms simulated)  49 s          83 MB
+Whole ``make gls``                  18 min 50 s   6.2 GB
+==================================  ============  ==============
+
+A second run that reused the converted netlist and the Verilator model took
+2 min 15 s.
 
 7 Status
 ========
 
 The following checks have not been run or do not yet pass.
 
-* The gate-level top-level test has not run, because its Verilator build
-  ran out of memory (section 6.1).
-* ``o_axis_tlast`` leaves reset unknown while ``o_axis_tvalid`` is low
+* The gate-level top-level test covers ``test_quiet_scene`` only
   (section 6.1).
 * Only the ``apb`` block has been laid out. The ``dsp`` block was still in
   detailed routing, and the other 19 blocks of section 5.1 have not been
