@@ -48,9 +48,11 @@ grep -q "^GLS RESET PASS" "$BUILD/reset.log" || { echo "gls: reset check failed"
 # The kit's cell models do not build in Verilator, so the cells are replaced
 # by their Liberty functions. Only the cells are flattened, which keeps the
 # unit instances that the testbench monitors. A converted netlist newer than
-# the synthesized one is kept.
+# the synthesized one, and made from the same file, is kept.
 SECONDS=0
-if [ ! "$BUILD/netlist_cells.v" -nt "$NETLIST" ]; then
+SOURCE_STAMP=$BUILD/netlist_cells.source
+if [ ! "$BUILD/netlist_cells.v" -nt "$NETLIST" ] ||
+  [ "$(cat "$SOURCE_STAMP" 2>/dev/null)" != "$NETLIST" ]; then
   yosys -q -l "$BUILD/netlist.log" -p "
   read_liberty -ignore_miss_func $CELL_LIB
   read_verilog -lib ${SRAM_MODELS[*]}
@@ -63,6 +65,7 @@ if [ ! "$BUILD/netlist_cells.v" -nt "$NETLIST" ]; then
   opt_clean -purge
   write_verilog -noattr $BUILD/netlist_cells.v
 "
+  echo "$NETLIST" > "$SOURCE_STAMP"
   echo "gls: netlist conversion took $SECONDS s"
 fi
 
