@@ -444,10 +444,10 @@ listed below, from ``make gls``.
 =====================  =======================================================
 Check                  Result
 =====================  =======================================================
-Control outputs        pass, 450 checks. Every control output, ``o_axis_tlast``
-                       included, is known from the third reset cycle on,
-                       ``o_pready`` is low in reset, and both APB reads return
-                       their reset values.
+Control outputs        pass, 450 checks. Every control output, with
+                       ``o_axis_tlast``, is known from the third reset cycle
+                       on, ``o_pready`` is low in reset, and both APB reads
+                       return their reset values.
 Top-level test         pass. ``test_quiet_scene`` ran 3 columns, and all 24
                        beats (3 headers and 21 echo records) were equal to the
                        model, as were the counters and weights read at the
