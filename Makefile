@@ -35,7 +35,7 @@ coverage: COVERAGE_DIR = build/coverage
 coverage:
 	rm -rf $(COVERAGE_DIR)/data
 	BK_COVERAGE_DIR=$(abspath $(COVERAGE_DIR))/data $(PYTHON) -m pytest dv -n $(JOBS) -q \
-	  -p no:cacheprovider; status=$$?; \
+	  -p no:cacheprovider $(PYTEST_ARGS); status=$$?; \
 	$(PYTHON) scripts/coverage.py $(COVERAGE_DIR)/data $(COVERAGE_DIR) && exit $$status
 
 mutants:

@@ -1,6 +1,11 @@
 # =============================================================================
-# conftest.py : order of the whole suite on parallel workers
+# conftest.py : order and time log of the whole suite
 # =============================================================================
+
+import os
+import time
+
+import pytest
 
 # The long top-level runs start first and the many short unit tests last,
 # so the workers of a parallel run finish together. Within a group the
@@ -8,6 +13,9 @@
 FIRST = (("test_top.py", "test_top_8ch"),
          ("test_top.py", "test_top"),
          ("test_host_variant.py", None))
+
+# wall and CPU seconds of every test, simulator included, one line each
+TIME_LOG = os.environ.get("BK_TIME_LOG")
 
 
 def _rank(item):
@@ -19,3 +27,20 @@ def _rank(item):
 
 def pytest_collection_modifyitems(config, items):
     items.sort(key=_rank)
+
+
+def _cpu_seconds():
+    usage = os.times()
+    return usage.user + usage.system + usage.children_user + usage.children_system
+
+
+@pytest.hookimpl(hookwrapper=True)
+def pytest_runtest_protocol(item, nextitem):
+    if not TIME_LOG:
+        yield
+        return
+    wall, cpu = time.monotonic(), _cpu_seconds()
+    yield
+    line = f"{item.nodeid}\t{time.monotonic() - wall:.1f}\t{_cpu_seconds() - cpu:.1f}\n"
+    with open(TIME_LOG, "a") as handle:
+        handle.write(line)
