@@ -6,6 +6,7 @@ import fcntl
 import inspect
 import os
 import re
+import shutil
 import sys
 import uuid
 from pathlib import Path
@@ -24,6 +25,13 @@ BUILD = Path(os.environ.get("BK_BUILD_ROOT", REPO / "build"))
 COVERAGE_DIR = os.environ.get("BK_COVERAGE_DIR")
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER = REPO / "dv" / "cover"
+
+# Compiler cache for the C++ of every model. Builds of one testbench in
+# other folders, such as the mutant copies, then compile only the files
+# that changed, and every model shares the objects of the Verilator runtime.
+if shutil.which("ccache"):
+    os.environ.setdefault("OBJCACHE", "ccache")
+    os.environ.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
 
 # Verilator options shared by every testbench
 BUILD_ARGS = [
@@ -55,6 +63,7 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         defines=None, testcase=None, seed=12345, extra_env=None,
         extra_args=None, test_dir=None):
     """Build once per build_name and run test_module; fail on any failed test."""
+    testcase = _chosen(testcase)
     build_dir = BUILD / build_name
     if COVERAGE_DIR:
         build_dir = BUILD / f"{build_name}_cov"
@@ -108,6 +117,24 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     )
     _, failed = get_results(results)
     assert failed == 0, f"{failed} cocotb test(s) failed in {test_module}"
+
+
+def _chosen(testcase):
+    """The cocotb tests of a run that BK_TESTCASES keeps, all when it is unset.
+
+    A mutant row can name single cocotb tests of a pytest test this way. A
+    run that keeps none of its tests is skipped, never passed.
+    """
+    names = [name for name in os.environ.get("BK_TESTCASES", "").split(",") if name]
+    if not names:
+        return testcase
+    if testcase is None:
+        return names
+    requested = [testcase] if isinstance(testcase, str) else list(testcase)
+    kept = [name for name in requested if name in names]
+    if not kept:
+        pytest.skip("none of the tests named in BK_TESTCASES")
+    return kept[0] if isinstance(testcase, str) else kept
 
 
 def _run_name(testcase, test_module):
