@@ -4,6 +4,9 @@
 # =============================================================================
 """Deliberate test bugs. Each row of dv/mutants/mutants.tsv is one fault that
 is applied to a copy of rtl/ and run against the test named in the row.
+The test is one or more pytest node ids, optionally followed by @ and the
+cocotb tests to keep (test_shot_seq.py::test_shot_seq[default]@random_run),
+or an eqy configuration.
 
   draw  adds rows up to each unit's share (lines drawn with shuf)
   run   applies every active row to a copy and reports killed or survived
@@ -15,8 +18,10 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 from pathlib import Path
 from xml.etree import ElementTree
 
@@ -61,6 +66,14 @@ UNITS = {
     "xtalk":   {"dir": "xtalk",   "share": 3, "test": "dv/unit/xtalk/test_xtalk.py",
                 "cost": 200},
 }
+
+# rough seconds of an equivalence proof and of a row that names single tests
+EQY_COST = 400
+NODE_COST = 30
+
+# Partitions of one proof run side by side. A proof takes a few minutes on
+# one core and starts first, so the short rows fill the other workers.
+EQY_JOBS = 2
 
 # Units whose rows run in CI; a unit joins once its own tests pass
 ACTIVE = ["admit", "hist", "pileup", "ingress", "seq", "dsp", "peak", "host", "mac",
@@ -201,7 +214,13 @@ def draw(_args):
     print(f"mutants: {len(rows)} rows in {TABLE.relative_to(REPO)}")
 
 
-def run_one(row):
+def run_one(row, timeout):
+    start = time.monotonic()
+    row, verdict = apply_and_test(row, timeout)
+    return row, verdict, time.monotonic() - start
+
+
+def apply_and_test(row, timeout):
     work = WORK / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(REPO / "rtl", work / "rtl")
@@ -223,10 +242,12 @@ def run_one(row):
         config = (REPO / row["test"]).read_text()
         config = config.replace("@GOLD@", str(REPO / "rtl")).replace("@GATE@", str(work / "rtl"))
         (work / "equiv.eqy").write_text(config)
-        proof = subprocess.run(["eqy", "-f", "equiv.eqy"], cwd=work,
-                               capture_output=True, text=True)
-        (work / "test.log").write_text(proof.stdout + proof.stderr)
-        return row, "equivalent" if proof.returncode == 0 else "survived"
+        status, output = run_limited(["eqy", "-f", "-j", str(EQY_JOBS), "equiv.eqy"],
+                                     work, os.environ, timeout)
+        (work / "test.log").write_text(output)
+        if status is None:
+            return row, "timed out"
+        return row, "equivalent" if status == 0 else "survived"
 
     # Builds without the patched file are skipped by the runner, since they
     # give the result of the unpatched design, and the run stops at the first
@@ -234,18 +255,50 @@ def run_one(row):
     # it counts as no build rather than a kill.
     env = dict(os.environ, BK_RTL_ROOT=str(work / "rtl"),
                BK_BUILD_ROOT=str(work / "build"), BK_MUTANT_FILE=str(target))
-    test = subprocess.run(
-        [sys.executable, "-m", "pytest", row["test"], "-x", "-q", "-rs",
-         "-p", "no:cacheprovider", f"--junitxml={work / 'test.xml'}"],
-        cwd=REPO, env=env, capture_output=True, text=True)
-    (work / "test.log").write_text(test.stdout + test.stderr)
+    env.pop("BK_COVERAGE_DIR", None)
+    env.pop("BK_TIME_LOG", None)
+    nodes, _, testcases = row["test"].partition("@")
+    env["BK_TESTCASES"] = testcases
+    command = [sys.executable, "-m", "pytest", *nodes.split(), "-x", "-q", "-rs",
+               "-p", "no:cacheprovider", f"--junitxml={work / 'test.xml'}"]
+    status, output = run_limited(command, REPO, env, timeout)
+    (work / "test.log").write_text(output)
+    if status is None:
+        return row, "timed out"
     if list((work / "build").rglob(BUILD_FAILED)):
         return row, "no build"
-    if test.returncode == 0:
+    if status == 0:
         return row, "survived" if test_outcomes(work / "test.xml")["run"] else "not reached"
     if not test_outcomes(work / "test.xml")["failed"]:
         return row, "no test result"
     return row, "killed"
+
+
+def row_cost(row):
+    """Rough seconds of a row, for the order of the run."""
+    if row["test"].endswith(".eqy"):
+        return EQY_COST
+    if "::" in row["test"]:
+        return NODE_COST
+    return UNITS[row["unit"]]["cost"]
+
+
+def run_limited(command, cwd, env, timeout):
+    """Exit status and output of a command, no status past the time limit.
+
+    A run past the limit counts as not run, never as a kill. Its session is
+    killed whole, simulators and solvers included.
+    """
+    with subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True,
+                          start_new_session=True) as process:
+        try:
+            output, _ = process.communicate(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            return None, output
+    return process.returncode, output
 
 
 def test_outcomes(report):
@@ -268,28 +321,35 @@ def run(args):
         print("mutants: no active rows")
         return 1
 
-    # the costliest unit tests start first, so the workers finish together
-    order = sorted(rows, key=lambda row: -UNITS[row["unit"]]["cost"])
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
+
+    # the costliest rows start first, so the workers finish together
+    order = sorted(rows, key=row_cost, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = {row["id"]: verdict for row, verdict in pool.map(run_one, order)}
+        outcomes = {row["id"]: (verdict, seconds) for row, verdict, seconds
+                    in pool.map(lambda row: run_one(row, args.timeout), order)}
     results = []
     for row in rows:
-        verdict = verdicts[row["id"]]
+        verdict, seconds = outcomes[row["id"]]
         results.append((row, verdict))
         note = " (waived)" if verdict == "survived" and row["waiver"] else ""
         print(f"mutant {row['id']:>3} {row['unit']:<8} {row['kind']:<7} "
-              f"{row['file']}:{row['line']:<5} {verdict}{note}")
+              f"{row['file']}:{row['line']:<5} {seconds:6.0f} s  {verdict}{note}  "
+              f"{row['test']}")
 
     survivors = [row for row, verdict in results
                  if verdict == "survived" and not row["waiver"]]
     broken = [row for row, verdict in results
-              if verdict in ("no build", "line gone", "no test result", "not reached")]
+              if verdict in ("no build", "line gone", "no test result", "not reached",
+                             "timed out")]
     waived = [row for row, verdict in results if verdict == "survived" and row["waiver"]]
     equivalent = [row for row, verdict in results if verdict == "equivalent"]
     killed = len(results) - len(survivors) - len(broken) - len(waived) - len(equivalent)
     print(f"mutants: {killed} killed, {len(equivalent)} proved equivalent, "
           f"{len(survivors)} survived, {len(waived)} waived, "
-          f"{len(broken)} not run (no build, line gone, no test result or not reached)")
+          f"{len(broken)} not run (no build, line gone, no test result, not reached "
+          f"or timed out)")
     return 1 if survivors or broken or len(waived) > 2 else 0
 
 
@@ -300,6 +360,10 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--ids", default="", help="comma-separated rows, all when empty")
+    run_parser.add_argument("--test", default="",
+                            help="pytest node ids to run in place of each row's own")
+    run_parser.add_argument("--timeout", type=float, default=1800,
+                            help="seconds of one row before it counts as not run")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
