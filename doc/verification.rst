@@ -541,7 +541,8 @@ and a random suffix, into ``build/coverage/data``.
 figures per unit (the folders of ``rtl/``) and for the whole RTL, and
 writes the HTML report with ``genhtml`` to ``build/coverage/html``. CI runs
 ``make coverage`` in place of ``make test``, so the suite runs once per
-landing. A failed test still gets its report, and the target then fails.
+landing (section 4.7). A failed test still gets its report, and the target
+then fails.
 
 The target fails when any of the following holds:
 
@@ -846,6 +847,79 @@ instrumented, and the canceller's glass scene at 8 channels 100.5 s and
 99.4 s. Each instrumented model is built once more in its own folder, and
 its build took about 20% more CPU time than the plain one for the
 canceller.
+
+4.6 Mutants
+-----------
+
+``make mutants`` runs ``scripts/mutants.py run``. Each row of
+``dv/mutants/mutants.tsv`` is applied to its own copy of ``rtl/`` under
+``build/mutants``, and the row's test is run on that copy with pytest,
+which stops at the first failed test. Builds that do not contain the patched
+file are skipped, because they would give the result of the original
+design. The ``test`` column holds one of the following:
+
+* one or more pytest node ids (``dv/unit/hist/test_hist.py::test_hist[16]``),
+* a node id followed by ``@`` and the cocotb tests to keep, which the
+  runner passes on in ``BK_TESTCASES``
+  (``dv/unit/seq/test_shot_seq.py::test_shot_seq[free]@spacing_no_dither``),
+* a whole test file, for the two waived rows, because a survivor must pass
+  every test of its unit,
+* an eqy configuration under ``formal/mutants``, for a row proved
+  equivalent.
+
+Every killed row names the narrowest test that was seen to fail on its
+fault, so most rows take well under a minute on one core. A fault that
+stops the design from making progress is caught by the cycle watchdog of
+the testbench, which counts as a failed test. The runner gives each row one
+of the verdicts below, with its wall time.
+
+================  ==========================================================
+Verdict           Meaning
+================  ==========================================================
+killed            at least one test failed
+equivalent        eqy proved the patched design equal to the original
+survived          every test ran and passed
+no build          the build of the patched file failed
+not reached       every test was skipped
+no test result    pytest failed without a failed test, for example on a
+                  node id that does not exist
+timed out         the row ran past ``--timeout`` (1,800 s by default), and
+                  its process group was killed
+line gone         the row's text is no longer in its file
+================  ==========================================================
+
+The target fails on a survivor without a waiver, on more than two waivers
+and on every verdict from ``no build`` down. A build error or a time-out is
+never counted as a kill. The rows run on ``JOBS`` workers, the equivalence
+proof first (with two eqy jobs), then the waived rows, then the rest.
+
+Every model is compiled through ccache when it is installed, with the
+cache in ``build/ccache``. A clean clone starts with an empty cache. The
+models of one unit then share the objects of every file that a fault does
+not change, and every model shares the Verilator runtime.
+
+4.7 CI flow
+-----------
+
+``.ci/run`` installs ``lcov`` and ``ccache`` from Debian when they are
+missing and the Python packages into ``build/venv``, and then runs the
+stages of ``make ci`` one after the other: ``lint``, ``coverage``,
+``elab``, ``formal`` and ``mutants``. It prints the wall and CPU time of
+each stage and of the whole run, also when a stage fails. CI must finish
+within 30 min of wall time on eight cores and 180 min of CPU time, so that
+a machine of two cores still completes the run within two hours.
+
+With ``BK_TIME_LOG`` set to a file, every test of a pytest run appends a
+line with its node id, its wall time and its CPU time in seconds,
+simulator and build included. ``make coverage`` takes ``PYTEST_ARGS``
+like ``make test``, so the suite can be profiled as it runs in CI:
+
+.. code-block:: sh
+
+   BK_TIME_LOG=$PWD/build/times.tsv make coverage PYTEST_ARGS=--durations=0
+
+A test that waits for a model that another worker is building is charged
+the wall time of the wait but not its CPU time.
 
 5 Results
 =========
