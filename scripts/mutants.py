@@ -5,7 +5,7 @@
 """Deliberate test bugs. Each row of dv/mutants/mutants.tsv is one fault that
 is applied to a copy of rtl/ and run against the test named in the row.
 The test is one or more pytest node ids, optionally followed by @ and the
-cocotb tests to keep (test_shot_seq.py::test_shot_seq[default]@random_run),
+cocotb tests to keep (test_shot_seq.py::test_shot_seq[free]@spacing_no_dither),
 or an eqy configuration.
 
   draw  adds rows up to each unit's share (lines drawn with shuf)
