@@ -71,8 +71,8 @@ UNITS = {
 EQY_COST = 400
 NODE_COST = 30
 
-# Partitions of one proof run side by side. A proof takes a few minutes on
-# one core and starts first, so the short rows fill the other workers.
+# The proof of the canceller's range clamp has about 250 partitions and
+# takes longer than any test row, so it starts first and runs two at a time.
 EQY_JOBS = 2
 
 # Units whose rows run in CI; a unit joins once its own tests pass
