@@ -921,6 +921,27 @@ like ``make test``, so the suite can be profiled as it runs in CI:
 A test that waits for a model that another worker is building is charged
 the wall time of the wait but not its CPU time.
 
+The stage times below come from one run of ``.ci/run`` on a clean clone,
+on eight cores that other jobs kept loaded to between 22 and 38 runnable
+processes, so the wall times are several times those of an idle machine.
+The side stages were set back to normal priority after 25 min of the run,
+because the other jobs left them no idle core. The run printed a CPU time
+for ``coverage`` that included the side stages, which ended while it ran,
+so the figure given for it is the printed one less theirs, and it agrees
+with the 68.4 min that the time log gives for the tests.
+
+=========  ==========  ===========  =============================================
+Stage      Wall (min)  CPU (min)    Result
+=========  ==========  ===========  =============================================
+lint       0.4         0.4          passed
+coverage   44.8        68.7         459 passed, 6 expected failures, lines
+                                    99.6%, branches 95.9%
+elab       27.0        1.1          passed
+formal     9.4         4.5          passed
+mutants    5.5         19.4         27 killed, 1 proved equivalent, 2 waived
+Total      45.5        94.3         passed
+=========  ==========  ===========  =============================================
+
 5 Results
 =========
 
