@@ -63,6 +63,6 @@ bind bk_dma_regs bk_dma_cover u_cover (
     .i_rst_n      (i_rst_n),
     .i_halt       (i_err & ~halted_r),
     .i_err_src    (i_err_src),
-    .i_drop       (i_drop),
+    .i_drop       ({|i_drops[RING_EXP], |i_drops[RING_REC]}),
     .i_exp_refused(i_exp_refused)
 );

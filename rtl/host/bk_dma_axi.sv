@@ -22,6 +22,7 @@ module bk_dma_axi
     output logic [ NUM_RINGS-1:0]                  o_aw_ready,
     input  logic [ NUM_RINGS-1:0]                  i_w_valid,
     input  logic [ NUM_RINGS-1:0][ AXI_DATA_W-1:0] i_w_data,
+    input  logic [ NUM_RINGS-1:0]                  i_w_last,
     output logic [ NUM_RINGS-1:0]                  o_w_ready,
     output logic [ NUM_RINGS-1:0]                  o_b_valid,
     output logic [           1:0]                  o_b_resp,
@@ -64,14 +65,7 @@ module bk_dma_axi
     output logic                  o_rready
 );
 
-  localparam int WQ_DEPTH = 4;
-  localparam int WQ_PTR_W = 2;
-  localparam int WQ_CNT_W = 3;
-
-  typedef struct packed {
-    logic [AXI_ID_W-1:0]    id;
-    logic [BURST_LEN_W-1:0] len;
-  } wq_entry_t;
+  typedef struct packed {logic [AXI_ID_W-1:0] id;} wq_entry_t;
 
   // ==========================================================================
   // Declarations
@@ -98,7 +92,6 @@ module bk_dma_axi
   logic      [   WQ_PTR_W-1:0] wq_wr_r;
   logic      [   WQ_PTR_W-1:0] wq_rd_r;
   logic      [   WQ_CNT_W-1:0] wq_cnt_r;
-  logic      [BURST_LEN_W-1:0] w_beat_r;
   wq_entry_t                   wq_head;
   logic                        wq_push;
   logic                        wq_pop;
@@ -211,7 +204,7 @@ module bk_dma_axi
   assign o_wvalid  = (wq_cnt_r != '0) && i_w_valid[wq_head.id] && i_rst_n;
   assign o_wdata   = i_w_data[wq_head.id];
   assign o_wstrb   = '1;
-  assign o_wlast   = (w_beat_r == wq_head.len);
+  assign o_wlast   = i_w_last[wq_head.id];
 
   assign w_hs      = o_wvalid && i_wready;
   assign wq_pop    = w_hs && o_wlast;
@@ -225,7 +218,6 @@ module bk_dma_axi
       wq_wr_r  <= '0;
       wq_rd_r  <= '0;
       wq_cnt_r <= '0;
-      w_beat_r <= '0;
     end else begin
       if (wq_push) begin
         wq_wr_r <= wq_wr_r + 1'b1;
@@ -236,18 +228,12 @@ module bk_dma_axi
       if (wq_push != wq_pop) begin
         wq_cnt_r <= wq_push ? wq_cnt_r + 1'b1 : wq_cnt_r - 1'b1;
       end
-
-      if (wq_pop) begin
-        w_beat_r <= '0;
-      end else if (w_hs) begin
-        w_beat_r <= w_beat_r + 1'b1;
-      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (wq_push) begin
-      wq_r[wq_wr_r] <= '{id: aw_id_r, len: aw_len_r};
+      wq_r[wq_wr_r] <= '{id: aw_id_r};
     end
   end
 

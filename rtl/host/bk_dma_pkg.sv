@@ -41,8 +41,15 @@ package bk_dma_pkg;
   localparam int RING_EXP    = 1;
   localparam int RING_IDX_W  = 16;
   localparam int JOB_BEATS_W = 16;
-  localparam int OUTSTANDING = 8;
-  localparam int OUT_CNT_W   = 4;
+  localparam int JOB_DEPTH   = 4;    // jobs from descriptor use to write-back
+  localparam int JOB_PTR_W   = 2;
+  localparam int JOB_CNT_W   = 3;
+  localparam int OUTSTANDING = 16;   // writes awaiting their response
+  localparam int OUT_PTR_W   = 4;
+  localparam int OUT_CNT_W   = 5;
+  localparam int WQ_DEPTH    = 4;    // bursts addressed, data not yet sent
+  localparam int WQ_PTR_W    = 2;
+  localparam int WQ_CNT_W    = 3;
   localparam int DESC_SHIFT  = 4;    // 16-byte descriptors
 
   localparam logic [AXI_ADDR_W-1:0] STATUS_OFS = 32'd8;  // status word in a descriptor
@@ -53,7 +60,8 @@ package bk_dma_pkg;
     ERR_DESC  = 3'd1,
     ERR_DATA  = 3'd2,
     ERR_WBACK = 3'd3,
-    ERR_USED  = 3'd4
+    ERR_USED  = 3'd4,
+    ERR_TOP   = 3'd5
   } err_src_e;
 
   // column and channel of a job, for the status word
@@ -83,9 +91,9 @@ package bk_dma_pkg;
   localparam int EXP_BEATS     = 416;   // 16 span, 16 gate, 384 bin pairs
   localparam int EXP_BUF_DEPTH = 1024;
   localparam int EXP_BUF_AW    = 10;
-  // Two jobs fit in the buffer, and the ring can still be finishing a third
-  // whose words have all left it, so up to three jobs are open.
-  localparam int EXP_JOBS_MAX  = 3;
+  // A job that the ring has not started still reserves all its words, and a
+  // job is taken only below 609 reserved words, so at most two wait.
+  localparam int EXP_JOBS_MAX  = 2;
 
   // export beat
   typedef struct packed {

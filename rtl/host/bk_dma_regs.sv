@@ -26,6 +26,7 @@ module bk_dma_regs
     output logic [NUM_RINGS-1:0]                 o_run,
     output logic [NUM_RINGS-1:0]                 o_halted,
     output logic [NUM_RINGS-1:0][RING_IDX_W-1:0] o_owned,
+    input  logic [NUM_RINGS-1:0][ JOB_CNT_W-1:0] i_ahead,
     output logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] o_desc_addr,
     output logic [   NUM_CH-1:0]                 o_exp_mask,
 
@@ -33,7 +34,7 @@ module bk_dma_regs
     input logic     [NUM_RINGS-1:0]      i_busy,
     input logic     [NUM_RINGS-1:0]      i_head_adv,
     input logic     [NUM_RINGS-1:0]      i_done,
-    input logic     [NUM_RINGS-1:0]      i_drop,
+    input logic     [NUM_RINGS-1:0][1:0] i_drops,
     input logic     [NUM_RINGS-1:0]      i_err,
     input err_src_e [NUM_RINGS-1:0]      i_err_src,
     input logic     [NUM_RINGS-1:0][1:0] i_err_resp,
@@ -221,6 +222,9 @@ module bk_dma_regs
     logic [RING_IDX_W-1:0] size_new;
     logic [          31:0] tail_new;
     logic [RING_IDX_W-1:0] head_next;
+    logic [  RING_IDX_W:0] ahead_sum;
+    logic [  RING_IDX_W:0] ahead_wrap;
+    logic [RING_IDX_W-1:0] ahead_idx;
 
     assign sel = is_ring && wr_ok && (ring_sel == 1'(r));
     assign base_wr = sel && (ring_ofs == RING_BASE_OFS) && ring_idle[r];
@@ -264,9 +268,18 @@ module bk_dma_regs
     end
 
     // descriptors owned by the ring, HEAD up to TAIL
-    assign o_owned[r]     = (tail_r[r] >= head_r[r]) ? tail_r[r] - head_r[r]
-                                                     : tail_r[r] + size_r[r] - head_r[r];
-    assign o_desc_addr[r] = {base_r[r], 4'h0} + (AXI_ADDR_W'(head_r[r]) << DESC_SHIFT);
+    assign o_owned[r] = (tail_r[r] >= head_r[r]) ? tail_r[r] - head_r[r]
+                                                 : tail_r[r] + size_r[r] - head_r[r];
+
+    // descriptor after the jobs in flight, read only while it is owned
+    assign ahead_sum = {1'b0, head_r[r]} + (RING_IDX_W + 1)'(i_ahead[r]);
+    assign ahead_wrap = ahead_sum - {1'b0, size_r[r]};
+    assign ahead_idx      = (ahead_sum >= {1'b0, size_r[r]}) ? ahead_wrap[RING_IDX_W-1:0]
+                                                             : ahead_sum[RING_IDX_W-1:0];
+    assign o_desc_addr[r] = {base_r[r], 4'h0} + (AXI_ADDR_W'(ahead_idx) << DESC_SHIFT);
+
+    logic unused_wrap;
+    assign unused_wrap = ahead_wrap[RING_IDX_W];
   end
 
   // ==========================================================================
@@ -285,8 +298,8 @@ module bk_dma_regs
       drops_r <= '0;
       descs_r <= '0;
     end else begin
-      drops_r[RING_REC] <= sat_add(drops_r[RING_REC], {1'b0, i_drop[RING_REC]});
-      drops_r[RING_EXP] <= sat_add(drops_r[RING_EXP], 2'(i_drop[RING_EXP]) + 2'(i_exp_refused));
+      drops_r[RING_REC] <= sat_add(drops_r[RING_REC], i_drops[RING_REC]);
+      drops_r[RING_EXP] <= sat_add(drops_r[RING_EXP], i_drops[RING_EXP] + 2'(i_exp_refused));
       for (int r = 0; r < NUM_RINGS; r++) begin
         descs_r[r] <= sat_add(descs_r[r], {1'b0, i_done[r]});
       end
@@ -300,10 +313,10 @@ module bk_dma_regs
   always_comb begin
     irq_set                   = '0;
     irq_set[DMA_IRQ_REC_DONE] = i_done[RING_REC];
-    irq_set[DMA_IRQ_REC_DROP] = i_drop[RING_REC];
+    irq_set[DMA_IRQ_REC_DROP] = |i_drops[RING_REC];
     irq_set[DMA_IRQ_REC_ERR]  = i_err[RING_REC] & ~halted_r[RING_REC];
     irq_set[DMA_IRQ_EXP_DONE] = i_done[RING_EXP];
-    irq_set[DMA_IRQ_EXP_DROP] = i_drop[RING_EXP] | i_exp_refused;
+    irq_set[DMA_IRQ_EXP_DROP] = |i_drops[RING_EXP] | i_exp_refused;
     irq_set[DMA_IRQ_EXP_ERR]  = i_err[RING_EXP] & ~halted_r[RING_EXP];
   end
 

@@ -27,7 +27,9 @@ module bk_export
     output logic      [AXI_DATA_W-1:0] o_src_data,
     input  logic                       i_src_ready,
     output job_info_t                  o_job_info,
-    input  logic                       i_job_done
+    output logic                       o_job_waiting,
+    input  logic                       i_job_start,
+    input  logic      [ JOB_CNT_W-1:0] i_claimed
 );
 
   localparam int LEVEL_W = EXP_BUF_AW + 1;
@@ -35,7 +37,6 @@ module bk_export
   localparam int RA_PTR_W = 2;
   localparam int RA_CNT_W = 3;
   localparam int RA_LIMIT = 3;
-  localparam int JOB_CNT_W = 3;
   localparam int INFO_DEPTH = 4;
   localparam int INFO_PTR_W = 2;
 
@@ -69,6 +70,7 @@ module bk_export
   logic      [INFO_PTR_W-1:0]                 info_wr_r;
   logic      [INFO_PTR_W-1:0]                 info_rd_r;
   logic      [ JOB_CNT_W-1:0]                 jobs_r;
+  logic      [RING_IDX_W-1:0]                 claims;
 
   // read-ahead FIFO
   logic      [  RA_DEPTH-1:0][AXI_DATA_W-1:0] ra_data_r;
@@ -132,12 +134,13 @@ module bk_export
   end
 
   // A job is taken whole at its first beat, with its buffer space reserved
-  // and a descriptor that no waiting job has claimed.
+  // and a descriptor that neither a waiting job nor the ring has claimed.
   assign first     = tap_valid_r && (tap_kind_r == JOB_COARSE) && !tap_drop_r &&
                      (tap_seg_r == SEG_SPAN_ENTRY) && (tap_pair_r == '0);
   assign selected = mask_word[tap_ch_r];
   assign room = (reserved_r <= ROOM_LIMIT);
-  assign desc_ok = (i_owned > RING_IDX_W'(jobs_r));
+  assign claims = RING_IDX_W'(jobs_r) + RING_IDX_W'(i_claimed);
+  assign desc_ok = (i_owned > claims);
   assign take = first && selected && i_run && !i_halted && room && desc_ok;
   assign o_refused = first && selected && !take;
 
@@ -188,14 +191,14 @@ module bk_export
         rd_ptr_r <= rd_ptr_r + 1'b1;
       end
 
-      // jobs waiting for or using a descriptor
+      // jobs not yet started by the ring
       if (take) begin
         info_wr_r <= info_wr_r + 1'b1;
       end
-      if (i_job_done) begin
+      if (i_job_start) begin
         info_rd_r <= info_rd_r + 1'b1;
       end
-      if (take != i_job_done) begin
+      if (take != i_job_start) begin
         jobs_r <= take ? jobs_r + 1'b1 : jobs_r - 1'b1;
       end
     end
@@ -207,7 +210,8 @@ module bk_export
     end
   end
 
-  assign o_job_info = info_r[info_rd_r];
+  assign o_job_info    = info_r[info_rd_r];
+  assign o_job_waiting = (jobs_r != '0);
 
   // ==========================================================================
   // Export buffer
@@ -288,8 +292,8 @@ module bk_export
   a_jobs_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) jobs_r <= JOB_CNT_W'(EXP_JOBS_MAX));
 
-  a_no_done_without_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_done |-> jobs_r != '0);
+  a_no_start_without_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_start |-> jobs_r != '0);
 
   // a taken job's beats are contiguous coarse beats
   a_active_coarse :

@@ -116,12 +116,14 @@ module bk_dtof_host
   logic      [ NUM_RINGS-1:0]                  run;
   logic      [ NUM_RINGS-1:0]                  halted;
   logic      [ NUM_RINGS-1:0][ RING_IDX_W-1:0] owned;
+  logic      [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] ahead;
+  logic      [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] claimed;
   logic      [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] desc_addr;
   logic      [    NUM_CH-1:0]                  exp_mask;
   logic      [ NUM_RINGS-1:0]                  busy;
   logic      [ NUM_RINGS-1:0]                  head_adv;
   logic      [ NUM_RINGS-1:0]                  done;
-  logic      [ NUM_RINGS-1:0]                  drop;
+  logic      [ NUM_RINGS-1:0][            1:0] drops;
   logic      [ NUM_RINGS-1:0]                  err;
   err_src_e  [ NUM_RINGS-1:0]                  err_src;
   logic      [ NUM_RINGS-1:0][            1:0] err_resp;
@@ -133,7 +135,8 @@ module bk_dtof_host
   logic      [ NUM_RINGS-1:0]                  src_ready;
   logic      [ NUM_RINGS-1:0][JOB_BEATS_W-1:0] job_beats;
   job_info_t [ NUM_RINGS-1:0]                  job_info;
-  logic      [ NUM_RINGS-1:0]                  job_done;
+  logic      [ NUM_RINGS-1:0]                  job_start;
+  logic      [ NUM_RINGS-1:0]                  job_waiting;
 
   // ring port requests
   logic      [ NUM_RINGS-1:0]                  ar_valid;
@@ -149,6 +152,7 @@ module bk_dtof_host
   logic      [ NUM_RINGS-1:0]                  aw_ready;
   logic      [ NUM_RINGS-1:0]                  w_valid;
   logic      [ NUM_RINGS-1:0][ AXI_DATA_W-1:0] w_data;
+  logic      [ NUM_RINGS-1:0]                  w_last;
   logic      [ NUM_RINGS-1:0]                  w_ready;
   logic      [ NUM_RINGS-1:0]                  b_valid;
   logic      [           1:0]                  b_resp;
@@ -244,29 +248,34 @@ module bk_dtof_host
       .o_run        (run),
       .o_halted     (halted),
       .o_owned      (owned),
+      .i_ahead      (ahead),
       .o_desc_addr  (desc_addr),
       .o_exp_mask   (exp_mask),
       .i_busy       (busy),
       .i_head_adv   (head_adv),
       .i_done       (done),
-      .i_drop       (drop),
+      .i_drops      (drops),
       .i_err        (err),
       .i_err_src    (err_src),
       .i_err_resp   (err_resp),
       .i_exp_refused(exp_refused)
   );
 
-  assign o_irq               = core_irq | dma_irq;
+  assign o_irq                 = core_irq | dma_irq;
 
   // ==========================================================================
   // Ring sources
   // ==========================================================================
 
   // record ring, straight from the core's record buffer
-  assign src_valid[RING_REC] = rec_tvalid;
-  assign src_data[RING_REC]  = rec_tdata;
-  assign rec_tready          = src_ready[RING_REC];
-  assign job_beats[RING_REC] = JOB_BEATS_W'(rec_tdata[COUNT_LSB+:8]) + 1'b1;
+  assign src_valid[RING_REC]   = rec_tvalid;
+  assign src_data[RING_REC]    = rec_tdata;
+  assign rec_tready            = src_ready[RING_REC];
+  assign job_beats[RING_REC]   = JOB_BEATS_W'(rec_tdata[COUNT_LSB+:8]) + 1'b1;
+
+  // The core releases a column only when it is whole, so no second column is
+  // known before the first has left the stream.
+  assign job_waiting[RING_REC] = 1'b0;
 
   always_comb begin
     job_info[RING_REC]     = '0;
@@ -278,20 +287,22 @@ module bk_dtof_host
   bk_export #(
       .NUM_CH(NUM_CH)
   ) u_export (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_tap_valid(tap_valid),
-      .i_tap_beat (tap_beat),
-      .i_mask     (exp_mask),
-      .i_run      (run[RING_EXP]),
-      .i_halted   (halted[RING_EXP]),
-      .i_owned    (owned[RING_EXP]),
-      .o_refused  (exp_refused),
-      .o_src_valid(src_valid[RING_EXP]),
-      .o_src_data (src_data[RING_EXP]),
-      .i_src_ready(src_ready[RING_EXP]),
-      .o_job_info (job_info[RING_EXP]),
-      .i_job_done (job_done[RING_EXP])
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_tap_valid  (tap_valid),
+      .i_tap_beat   (tap_beat),
+      .i_mask       (exp_mask),
+      .i_run        (run[RING_EXP]),
+      .i_halted     (halted[RING_EXP]),
+      .i_owned      (owned[RING_EXP]),
+      .o_refused    (exp_refused),
+      .o_src_valid  (src_valid[RING_EXP]),
+      .o_src_data   (src_data[RING_EXP]),
+      .i_src_ready  (src_ready[RING_EXP]),
+      .o_job_info   (job_info[RING_EXP]),
+      .o_job_waiting(job_waiting[RING_EXP]),
+      .i_job_start  (job_start[RING_EXP]),
+      .i_claimed    (claimed[RING_EXP])
   );
 
   assign job_beats[RING_EXP] = JOB_BEATS_W'(EXP_BEATS);
@@ -304,41 +315,45 @@ module bk_dtof_host
     bk_dma_ring #(
         .KIND(1'(r))
     ) u_ring (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_src_valid(src_valid[r]),
-        .i_src_data (src_data[r]),
-        .o_src_ready(src_ready[r]),
-        .i_job_beats(job_beats[r]),
-        .i_job_info (job_info[r]),
-        .o_job_done (job_done[r]),
-        .i_run      (run[r]),
-        .i_halted   (halted[r]),
-        .i_owned_any(owned[r] != '0),
-        .i_desc_addr(desc_addr[r]),
-        .o_busy     (busy[r]),
-        .o_head_adv (head_adv[r]),
-        .o_done     (done[r]),
-        .o_drop     (drop[r]),
-        .o_err      (err[r]),
-        .o_err_src  (err_src[r]),
-        .o_err_resp (err_resp[r]),
-        .o_ar_valid (ar_valid[r]),
-        .o_ar_addr  (ar_addr[r]),
-        .i_ar_ready (ar_ready[r]),
-        .i_r_valid  (r_valid[r]),
-        .i_r_data   (r_data),
-        .i_r_resp   (r_resp),
-        .i_r_last   (r_last),
-        .o_aw_valid (aw_valid[r]),
-        .o_aw_addr  (aw_addr[r]),
-        .o_aw_len   (aw_len[r]),
-        .i_aw_ready (aw_ready[r]),
-        .o_w_valid  (w_valid[r]),
-        .o_w_data   (w_data[r]),
-        .i_w_ready  (w_ready[r]),
-        .i_b_valid  (b_valid[r]),
-        .i_b_resp   (b_resp)
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_src_valid  (src_valid[r]),
+        .i_src_data   (src_data[r]),
+        .o_src_ready  (src_ready[r]),
+        .i_job_beats  (job_beats[r]),
+        .i_job_info   (job_info[r]),
+        .i_job_waiting(job_waiting[r]),
+        .o_job_start  (job_start[r]),
+        .i_run        (run[r]),
+        .i_halted     (halted[r]),
+        .i_owned      (owned[r]),
+        .i_desc_addr  (desc_addr[r]),
+        .o_ahead      (ahead[r]),
+        .o_claimed    (claimed[r]),
+        .o_busy       (busy[r]),
+        .o_head_adv   (head_adv[r]),
+        .o_done       (done[r]),
+        .o_drops      (drops[r]),
+        .o_err        (err[r]),
+        .o_err_src    (err_src[r]),
+        .o_err_resp   (err_resp[r]),
+        .o_ar_valid   (ar_valid[r]),
+        .o_ar_addr    (ar_addr[r]),
+        .i_ar_ready   (ar_ready[r]),
+        .i_r_valid    (r_valid[r]),
+        .i_r_data     (r_data),
+        .i_r_resp     (r_resp),
+        .i_r_last     (r_last),
+        .o_aw_valid   (aw_valid[r]),
+        .o_aw_addr    (aw_addr[r]),
+        .o_aw_len     (aw_len[r]),
+        .i_aw_ready   (aw_ready[r]),
+        .o_w_valid    (w_valid[r]),
+        .o_w_data     (w_data[r]),
+        .o_w_last     (w_last[r]),
+        .i_w_ready    (w_ready[r]),
+        .i_b_valid    (b_valid[r]),
+        .i_b_resp     (b_resp)
     );
   end
 
@@ -362,6 +377,7 @@ module bk_dtof_host
       .o_aw_ready(aw_ready),
       .i_w_valid (w_valid),
       .i_w_data  (w_data),
+      .i_w_last  (w_last),
       .o_w_ready (w_ready),
       .o_b_valid (b_valid),
       .o_b_resp  (b_resp),
