@@ -628,12 +628,13 @@ Offset   Name             Type  Reset       Description
 =======  ===============  ====  ==========  ============================================
 
 A ring's busy bit is set while it works on a column or an export, from the
-first beat until the column is written back or drained. ``ERR_SRC`` names the
-cause that halted the ring (0 none, 1 descriptor read, 2 data write, 3
-status write-back, 4 descriptor still marked done), and ``ERR_RESP`` holds
-the response of that transfer (2 ``SLVERR``, 3 ``DECERR``, 1 ``EXOKAY``, 0
-for cause 4). Both describe the first error and are kept until the ring is
-restarted.
+first beat until the last column or export it has started is written back or
+drained, and while one of its descriptor reads is on the bus. ``ERR_SRC``
+names the cause that halted the ring (0 none, 1 descriptor read, 2 data
+write, 3 status write-back, 4 descriptor still marked done, 5 buffer past
+the top of the address space), and ``ERR_RESP`` holds the response of that
+transfer (2 ``SLVERR``, 3 ``DECERR``, 1 ``EXOKAY``, 0 for causes 4 and 5).
+Both describe the first error and are kept until the ring is restarted.
 
 A write to a ring's ``BASE`` or ``SIZE`` is performed only while that ring's
 ``RUN`` bit is 0 and its busy bit is clear, and it sets the ring's ``HEAD``
@@ -658,11 +659,12 @@ must read ``HEAD`` instead.
 
 If ``TAIL`` is moved onto ``HEAD`` nevertheless, the ring owns no descriptor,
 and columns and exports that start while it owns none are dropped and
-counted (section 9.6). A descriptor that the ring is already writing is
-finished and written back all the same. ``HEAD`` then advances past it, and
-the ring owns the ``SIZE - 1`` descriptors from the new ``HEAD`` up to
-``TAIL``. If ``TAIL`` is moved past ``HEAD``, the ring owns only the
-descriptors from ``HEAD`` up to the new ``TAIL``.
+counted (section 9.6). Descriptors that the ring is already writing are
+finished and written back all the same. ``HEAD`` then advances past them, and
+the ring owns the descriptors from the new ``HEAD`` up to ``TAIL``, up to
+``SIZE - 1`` of them. If ``TAIL`` is moved past ``HEAD``, the ring owns only
+the descriptors from ``HEAD`` up to the new ``TAIL``, and a descriptor read
+ahead that is no longer owned is read again before use.
 
 The descriptor as prepared by software is laid out as follows, in
 little-endian 64-bit words.
@@ -676,14 +678,28 @@ Word     Bits     Field        Description
 1        63:32    status       zero
 =======  =======  ===========  ===============================================
 
-The DMA reads both words with one two-beat burst when it takes the descriptor
-into use, writes the buffer from its start, and then replaces word 1 with the
-status word below in one beat. Software must therefore write word 1 again
-(length, status zero) before it hands a used descriptor back. A descriptor
-whose word 1 has bit 63 set when it is read still holds a status word, so
-its length is not trusted. The ring then writes nothing, halts with
-``ERR_SRC`` 4 and treats the column or export as after any other error
-(section 9.8).
+The buffer is the byte range from ``address & ~7`` up to but not including
+``(address & ~7) + (length & ~7)``. Its end may be exactly 2\ :sup:`32`
+but not above.
+
+The DMA reads both words with one two-beat burst, writes the buffer from its
+start, and then replaces word 1 with the status word below in one beat.
+Software must therefore write word 1 again (length, status zero) before it
+hands a used descriptor back. The read may take place while the ring is
+still writing earlier columns or exports (section 9.6). The descriptor is
+checked when a column or export takes it into use, in this order.
+
+1. A descriptor whose word 1 has bit 63 set still holds a status word, so its
+   length is not trusted. The ring writes nothing and halts with
+   ``ERR_SRC`` 4.
+2. A buffer whose end is above 2\ :sup:`32` is not written either. The ring
+   writes nothing, neither data nor a status word, and halts with
+   ``ERR_SRC`` 5.
+3. A buffer shorter than the column or export is written back with
+   ``short`` set, as described below.
+
+In the first two cases the column or export counts as dropped, as after any
+other error (section 9.8).
 
 =======  ===========  =======================================================
 Bits     Field        Description
@@ -710,15 +726,27 @@ the ring are raised.
 
 Every column leaves the core as in section 5 and is offered to the record
 ring. When the ring sees a column's header beat it decides at once. If
-``REC_RUN`` is 1, the ring is not halted and it owns a descriptor, it reads
-the descriptor at ``HEAD``, writes the header and echo beats in stream order
-to the buffer, waits for the responses of every data burst, writes back the
-status word, advances ``HEAD`` and raises ``REC_DONE``. Otherwise the column
-is drained from the stream, dropped whole, counted in ``REC_DROPS``, and
-``REC_DROP`` is raised. Accumulation never waits for the DMA. The stream is
-held only while the ring reads a descriptor, writes data or finishes the
-previous column, and a column that starts while the core's record buffer is
-full is dropped by the core (``COL_DROPS``, section 5).
+``REC_RUN`` is 1, the ring is not halted and it owns more descriptors than
+the columns it has started and not yet written back, it takes the next
+descriptor, writes the header and echo beats in stream order to the buffer,
+waits for the responses of every data burst, writes back the status word,
+advances ``HEAD`` and raises ``REC_DONE``. Otherwise the column is drained
+from the stream, dropped whole, counted in ``REC_DROPS``, and ``REC_DROP`` is
+raised. Accumulation never waits for the DMA.
+
+A ring works on several columns or exports at once. It takes the descriptor
+after those it is writing, which is ``HEAD`` when it is writing none. The
+next descriptor is read as soon as the next column or export is known to
+wait, while the data, responses and write-back of earlier ones are still in
+progress. The data of a column or export start once those of the previous
+one have been sent, without waiting for any response, and up to four are
+in progress from their descriptor check to their write-back response. The
+status words are written, and ``HEAD`` advances, in the order of the
+columns or exports, each only after every data burst of its own column or
+export has an ``OKAY`` response. The record stream is held only while the
+ring waits for a descriptor, sends data, or has four columns in progress,
+and a column that starts while the core's record buffer is full is dropped
+by the core (``COL_DROPS``, section 5).
 
 The export ring takes the bank-read stream of coarse jobs (datapath
 specification, section 6.1). For every channel a coarse job delivers 416
@@ -727,10 +755,10 @@ pairs of coarse bins, in that order. At the first beat of a coarse job whose
 channel is set in ``EXP_MASK``, the channel's histogram is taken into the
 export buffer when ``EXP_RUN`` is 1, the ring is not halted, the buffer has
 room for 416 beats and the ring owns more descriptors than there are exports
-taken and not yet finished. Otherwise it is dropped whole for that channel and
-column, counted in ``EXP_DROPS``, and ``EXP_DROP`` is raised. The buffer
-holds 1,024 beats. Jobs of aborted columns and
-channels not in the mask are not exported and not counted. The bank-read
+taken and not yet written back or dropped. Otherwise it is dropped whole for
+that channel and column, counted in ``EXP_DROPS``, and ``EXP_DROP`` is
+raised. The buffer holds 1,024 beats. Jobs of aborted columns and channels
+not in the mask are not exported and not counted. The bank-read
 stream is never stalled. Each taken export is written to the next export
 descriptor like a column, and ``EXP_DONE`` is raised. Whether every selected
 channel is taken depends on the mask and on the latency of the subordinate,
@@ -772,18 +800,29 @@ Bit   Name         Set when
 -----------------------------------
 
 A response other than ``OKAY`` halts the ring that issued the transfer and
-raises its ``ERR`` event. A descriptor read with ``OKAY`` whose done bit
-(word 1, bit 63) is set halts the ring in the same way, with ``ERR_SRC`` 4,
-and nothing is written. The column or export in progress counts as dropped
-(``DROPS`` and the ``DROP`` event). Bursts already addressed still send all
-their data and their responses are awaited, no further burst is started, and
-the rest of the column or export is drained. While a ring is halted every
-later column or export is dropped whole and counted. Writing its
-``RESTART`` bit once the ring is no longer busy clears ``HALTED``,
-``ERR_SRC`` and ``ERR_RESP``, and the next
-column or export starts again with the descriptor at ``HEAD``. What the ring
-holds after each kind of error, and what software must do before
-``RESTART``, is listed below.
+raises its ``ERR`` event. A descriptor whose done bit (word 1, bit 63) is set
+(``ERR_SRC`` 4) or whose buffer ends above 2\ :sup:`32` (``ERR_SRC`` 5)
+halts the ring in the same way, with ``ERR_RESP`` 0. The checks of a
+descriptor, and a failed read of it (``ERR_SRC`` 1), take effect when a
+column or export takes the descriptor into use, so a read ahead that fails
+halts the ring only when the next column or export comes to it.
+
+Every error belongs to one column or export. Those before it are finished and
+written back as usual, because all their responses came first. It and every
+later one already started count as dropped (``DROPS`` and the ``DROP`` event,
+one count each), and nothing is written for a descriptor that failed its
+checks. Bursts already addressed still send all their data and their
+responses are awaited, no further data burst is started, and the rest of the
+column or export being sent is drained. ``HEAD`` stays at the descriptor of
+the failing column or export. A later one that was already being sent may
+have written part of its buffer, and its descriptor, which is not written
+back, can be used again as it is.
+
+While a ring is halted every later column or export is dropped whole and
+counted. Writing its ``RESTART`` bit once the ring is no longer busy clears
+``HALTED``, ``ERR_SRC`` and ``ERR_RESP``, and the next column or export starts
+again with the descriptor at ``HEAD``. What the ring holds after each kind of
+error, and what software must do before ``RESTART``, is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -799,6 +838,8 @@ holds after each kind of error, and what software must do before
      - The buffer holds the whole column or export. The status word may or may not be in memory, and ``HEAD`` points to the descriptor. Software must write word 1 of the descriptor at ``HEAD`` again (length, status zero) before ``RESTART``.
    * - 4, descriptor still marked done
      - Nothing written. ``HEAD`` points to the descriptor, whose word 1 must be written again (length, status zero) before ``RESTART``.
+   * - 5, buffer past the top of the address space
+     - Nothing written, neither data nor a status word. ``HEAD`` points to the descriptor, which software must rewrite with a buffer that ends at or below 2\ :sup:`32` before ``RESTART``.
 
 Because the status word is written only after every data burst of the
 descriptor has an ``OKAY`` response, software that sees ``done`` set can read
@@ -825,8 +866,8 @@ the core.
      - The event wins, the bit stays set.
    * - ``TAIL`` written in the cycle the ring checks for a descriptor
      - The check uses the old ``TAIL``.
-   * - ``RUN`` cleared while a column or export is in progress
-     - It is finished and written back. Later ones are dropped and counted.
+   * - ``RUN`` cleared while columns or exports are in progress
+     - They are finished and written back, including one that waits for its descriptor. A descriptor read ahead for a later one is dropped. Later ones are dropped and counted.
    * - ``RESTART`` while the ring is not halted, or halted and still busy
      - Ignored.
    * - ``BASE`` or ``SIZE`` written while ``RUN`` is 1 or the ring is busy
@@ -836,6 +877,10 @@ the core.
    * - Record and export bursts ready in one cycle
      - Write addresses alternate between the rings burst by burst, and write data follow the order of the addresses.
    * - A column's header arrives while the previous column is being written back
-     - The header waits in the stream until the write-back response.
+     - The column is taken at once and its data follow. The status words are written, and ``HEAD`` advances, in column order.
+   * - A column or export takes a descriptor while an earlier one is still being written
+     - The descriptor after those in progress is used. A failed read of it, or a failed check, halts the ring only for this column or export, and the earlier ones are written back as usual.
+   * - Data response error of one column or export while an earlier one waits for its write-back
+     - The earlier one is written back and ``HEAD`` advances past it. The failing one and every later one are dropped, and ``HEAD`` stays at the failing one.
    * - Reset during a burst
      - The burst is abandoned (section 9.2).

@@ -383,6 +383,7 @@
 #define BK_DMA_ERR_DATA_WRITE        2u
 #define BK_DMA_ERR_WRITE_BACK        3u
 #define BK_DMA_ERR_USED_DESC         4u
+#define BK_DMA_ERR_PAST_TOP          5u  /* buffer ends above 2^32 */
 
 /* DMA interrupt bits */
 #define BK_DMA_IRQ_REC_DONE          (1u << 0)
@@ -392,7 +393,12 @@
 #define BK_DMA_IRQ_EXP_DROP          (1u << 5)
 #define BK_DMA_IRQ_EXP_ERR           (1u << 6)
 
-/* descriptor: 16 bytes, word 0 buffer address, word 1 length then status */
+/*
+ * descriptor: 16 bytes, word 0 buffer address, word 1 length then status.
+ * The buffer is [address & ~7, (address & ~7) + (length & ~7)). An end
+ * above 2^32 halts the ring with BK_DMA_ERR_PAST_TOP, an end of exactly
+ * 2^32 is legal.
+ */
 #define BK_DESC_BYTES                16u
 #define BK_DESC_DONE                 (1ull << 63)
 #define BK_DESC_SHORT                (1ull << 62)

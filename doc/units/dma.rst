@@ -27,8 +27,9 @@ Module              Contents
                     held per channel, read before write
 ``bk_dma_regs``     DMA registers at 0x300 to 0x3FF, ring indices, ownership
                     counts, interrupts and counters
-``bk_dma_ring``     one ring engine (descriptor read, burst split, status
-                    write-back, drain), instantiated for each ring
+``bk_dma_ring``     one pipelined ring engine (descriptor read ahead,
+                    burst split, job queue, status write-back, drain),
+                    instantiated for each ring
 ``bk_dma_axi``      AXI4 manager port: read and write address arbitration,
                     write data order queue, response routing by ID
 ``bk_export``       export admission, export buffer on ``bk_ram_2p``
@@ -61,46 +62,98 @@ response are selected by the same address bit pattern in the request cycle.
 3 Ring engine
 =============
 
-Each ring engine works on one job at a time, from its descriptor read to its
-write-back response: a column of records or one channel's export. It sees the
-job's first beat on its source stream together with the job's beat count
-(``count + 1`` for a column, 416 for an export) and decides at once whether
-to write or to drain it. The next job waits on the source stream until the
-engine is idle again.
+Each ring engine is a pipeline of three parts that work on different jobs at
+once: the descriptor read ahead, the job intake that sends a job's data, and
+a job queue that waits for the responses and writes the status words back.
+A job is a column of records or one channel's export. The engine sees a job's
+first beat on its source stream together with its beat count (``count + 1``
+for a column, 416 for an export) and decides at once whether to write or to
+drain it.
 
-A written job goes through the steps below.
+3.1 Descriptor read ahead
+-------------------------
 
-1. Descriptor read: one two-beat read at ``BASE + 16 HEAD``.
-2. Descriptor check: a descriptor whose word 1 has its done bit (bit 63) set
-   is an error (``ERR_SRC`` 4) and goes to step 6 with nothing written. A
-   buffer shorter than the job goes to step 5 with ``short`` set and no data
-   written.
-3. Data: write addresses are issued while fewer than eight bursts of the ring
-   are outstanding. Each burst has ``min(16, beats left, beats to the next
-   4 KB boundary)`` beats. The write data come straight from the source
-   stream in address order.
-4. Wait until every data burst has its response.
-5. Status write-back: one beat at ``BASE + 16 HEAD + 8``, then ``HEAD``
-   advances when its response is ``OKAY``.
-6. Drain: beats of the job not yet taken are taken and discarded. For a
-   written job nothing remains.
+The engine holds at most one descriptor that no job has taken yet. It reads
+the descriptor at ``HEAD + n``, where ``n`` is the number of jobs in the job
+queue, with one two-beat read, while the ring owns that descriptor, ``RUN`` is
+1, the ring is not halted and a job waits for it. A job waits when it has
+started and found no descriptor, or, in the export ring, when
+``bk_export`` holds a taken export that the engine has not started
+(``o_job_waiting``). The record ring learns of a column only at its header
+beat, because the core releases a column only when it is whole.
 
-A bus error in steps 1, 3 or 5, or a used descriptor in step 2, sets the
-ring's halt flag. The done bit is checked because a failed write-back may
-still have landed, and word 1 then holds a status word whose low half would
-be read as a huge length. In step 3 the engine stops issuing addresses but
-sends the data of every burst already addressed, and after the last
-outstanding response it drains the rest of the job. A data address that the
-engine has presented to the port arbiter counts as addressed. It is held
-until the arbiter takes it, even when an error response arrives meanwhile,
-because the handshake between engine and arbiter keeps the AXI4 rule that a
-request is never withdrawn.
+The copy read ahead is dropped when the ring stops, halts or no longer owns
+the descriptor (``TAIL`` moved back over it). A read that is still on the
+bus then completes and its data are discarded. A dropped descriptor is read
+again for the next job.
+
+3.2 Job intake
+--------------
+
+A job starts while the job queue has a free entry. It is taken when ``RUN``
+is 1, the ring is not halted and it owns more descriptors than there are
+jobs in the queue, and it is then held until the descriptor is read. The
+descriptor is checked as listed below, in this order.
+
+==========================================  ==================================
+Check                                       Outcome
+==========================================  ==================================
+either read beat not ``OKAY``               halt, ``ERR_SRC`` 1, job drained
+done bit (word 1, bit 63) set               halt, ``ERR_SRC`` 4, job drained
+buffer end above 2\ :sup:`32`               halt, ``ERR_SRC`` 5, job drained
+buffer shorter than the job                 job queued with ``short`` set,
+                                            beats drained
+none of the above                           job queued, data sent
+==========================================  ==================================
+
+The done bit is checked because a failed write-back may still have landed,
+and word 1 then holds a status word whose low half would be read as a huge
+length. The buffer ends at ``(address & ~7) + (length & ~7)``, and the
+check is made on 30 bits of beat address, so an end of exactly 2\
+:sup:`32` passes.
+
+Data addresses are issued while fewer than 16 writes of the ring await their
+response and the ring's own write order queue has room. Each burst has
+``min(16, beats left, beats to the next 4 KB boundary)`` beats, and the data
+come straight from the source stream in address order. The intake is free
+for the next job once the last beat of the job has been taken, without
+waiting for any response.
+
+3.3 Job queue and write-back
+----------------------------
+
+The job queue holds four jobs, from the descriptor check to the write-back
+response, with the descriptor address and the fields of the status word.
+Each entry counts its data bursts that await a response. Responses return in
+order on the ring's ID, so a response queue of 16 entries names the job and
+the kind (data or status) of every write the ring has issued.
+
+The oldest job writes its status word once all its data have been sent and
+every data burst has an ``OKAY`` response. The status address is presented
+ahead of further data bursts of a younger job, but an address once presented
+is held until it is taken. Only the oldest job can write back, so at most one
+status write of a ring is in flight, and ``HEAD`` advances in job order when
+its response is ``OKAY``.
+
+3.4 Errors
+----------
+
+An error response to a data burst marks its job as failed, and any error
+stops the ring from issuing further data addresses. Because responses come
+in order, every older job has all its responses and is written back as
+usual. When the failed job reaches the head of the queue it is retired as a
+drop once its outstanding writes have their responses, and every younger job
+is then dropped the same way. An error response to a status write retires
+its job as a drop and drops every younger job too. Beats of the job in the
+intake that lie behind the bursts already addressed are drained. Bursts
+already addressed still send all their data.
 
 The record ring's source is the core's record stream. There is no second
 column buffer, because the core's record buffer already holds two whole
 columns and releases a column only when it is complete, so the stream never
 waits on the DSP once a header has appeared. The stream is held while the
-descriptor is read and whenever the bus holds write data.
+descriptor is read, while the job queue is full and whenever the bus holds
+write data.
 
 4 Export buffer
 ===============
@@ -110,13 +163,13 @@ the first beat of a coarse job (segment 0, pair 0, drop flag clear) it
 decides whether the channel is taken, and then writes every beat of a taken
 job into the buffer at one word per cycle. The decision reserves 416 words,
 so a taken job always fits. The reservation is returned word by word as the
-ring engine reads the buffer, and a job is taken only when at most 608 words
-are reserved and the export ring owns more descriptors than there are open
-exports. An export is open from its admission until the ring engine has
-finished it. Up to three are open at once: the one in the ring engine, whose
-words may all have been read while its last responses and write-back are
-outstanding, and up to two waiting in the buffer. Their column, sequence and
-channel wait in a four-entry queue for the status word.
+ring engine reads the buffer. A job is taken only when at most 608 words are
+reserved and the export ring owns more descriptors than the taken jobs that
+the engine has not started plus the jobs that the engine holds
+(``o_claimed``, its job queue and a job waiting for its descriptor). Because
+a job that has not started still reserves all its 416 words, at most two
+wait. Their column, sequence and channel wait in a four-entry queue, and the
+engine takes them at the job's first beat.
 
 The buffer is one ``bk_ram_2p`` of 1,024 x 64 bits (two 1,024 x 32 macros),
 written on port A and read on port B. A read is issued while the read-ahead
@@ -127,65 +180,110 @@ cycle.
 5 Export rate
 =============
 
-Because the engine finishes one export before it reads the next descriptor,
-each export occupies it for ``427 + Lr + 2 Lb`` cycles, against the bank
-reader's 416. ``Lr`` is the number of cycles from the descriptor's read
-address handshake to its first read beat, and ``Lb`` from a burst's last write
-beat to its response. The excess of ``11 + Lr + 2 Lb`` cycles accumulates
-over adjacent selected channels of a column and is absorbed by the 608 free
-words of the buffer. A channel that is not selected gives the engine 416
-cycles to catch up, and the gap between the coarse passes of two columns
-(at least 15,000 cycles) empties the buffer.
+The bank reader delivers the 416 beats of a channel in 416 cycles, and
+``bk_export`` takes them whole or not at all. The ring engine keeps up when
+the latencies below are hidden by the pipeline. ``Lr`` is the number of
+cycles from a descriptor read's address handshake to its first read beat,
+and ``Lb`` from a burst's last write beat to its response.
 
-The masks that keep up at 32 channels are listed below. The figures were
-measured with a subordinate that takes every address and data beat at once
-and with the record ring idle. Record bursts and wait states add their cycles.
+* The descriptor of an export is read as soon as ``bk_export`` has taken it,
+  while the engine still sends the channel before it. Once the engine runs
+  ``Lr`` or more cycles behind the bank reader, every later read is hidden.
+* A job needs no response before the next job starts its data. The job
+  queue of four entries waits about ``2 Lb + 70`` cycles for the data
+  responses, the status write and its response of each job, which three
+  later jobs cover while ``Lb`` is below about 590 cycles.
+* Sixteen writes await their response at most. At one beat per cycle, about
+  ``Lb / 16`` completed bursts, the burst being sent, one burst addressed
+  ahead and one status write must fit, so the address stream never stalls
+  while ``Lb`` is at most about 208 cycles.
 
-=================================  ========================================
-Mask                               Keeps up while
-=================================  ========================================
-all 32 channels                    ``Lr + 2 Lb`` is at most 9 cycles
-no two adjacent channels (16 at    ``Lr + 2 Lb`` is at most 400 cycles
-most)
-=================================  ========================================
+With the latencies hidden, an export occupies the write data channel for its
+416 data beats and its own status beat, and the intake leaves 5 cycles
+between the last beat of one job and the first of the next (intake end,
+job start, descriptor check, address to the arbiter, address on the bus).
+The first export of a column also waits for its descriptor, about ``Lr + 12``
+cycles. The engine therefore falls behind the bank reader by 6 cycles per
+export and by ``Lr + 12`` once per column, and the 608 free words of the
+buffer absorb the lag while it stays below 608 words at the start of the last
+selected channel. The gap between the coarse passes of two columns (at least
+15,000 cycles) empties the buffer.
 
-With other masks or longer latencies the engine falls behind once a run of
-adjacent selected channels has built up about 600 cycles of excess. From
-then on, channels are refused at their first beat, dropped whole and counted
-in ``EXP_DROPS`` with an ``EXP_DROP`` event. With a fixed mask and latency
-the same channels are dropped in every column.
+The derived cycles per export are listed below, for a subordinate that takes
+every address and data beat at once, with the record ring idle. Record
+bursts alternate with export bursts and add their cycles. Beyond the
+outstanding limit, the export rate falls to 256 beats per ``Lb + 48``
+cycles.
+
+====================  ====================  ==================================
+``Lr`` (cycles)       ``Lb`` (cycles)       Cycles per export
+====================  ====================  ==================================
+up to 400             up to 208             422, the first of a column
+                                            ``Lr + 12`` more
+64                    256                   about 494
+====================  ====================  ==================================
+
+The full mask at 32 channels therefore keeps up while
+``Lr + 12 + 31 x 6`` is at most about 608 cycles and ``Lb`` is at most about
+208 cycles, which is ``Lr`` up to about 410 cycles. With longer latencies, or
+when record bursts share the bus for long, channels are refused at their
+first beat, dropped whole and counted in ``EXP_DROPS`` with an ``EXP_DROP``
+event, and with a fixed mask and latency the same channels are dropped in
+every column.
+
+The unit testbench in ``dv/unit/dma`` runs the full mask at 32 channels with
+channel jobs back to back against a memory with fixed latencies, and checks
+every export beat and status word. Its results are listed below
+(``make test``, ``test_dma``). The lag is the time from the last beat of the
+bank-read stream to the last status write-back response of the column.
+
+========  ========  ===========================  ============  ===============
+``Lr``    ``Lb``    Columns                      Dropped       Lag (cycles)
+========  ========  ===========================  ============  ===============
+2         2         1 (``full_mask_latency_2``)  0 of 32       207
+64        64        2 (``full_mask_latency_64``) 0 of 64       393, 393
+2         208       1 (``latency_limits``)       0 of 32       621
+400       64        1 (``latency_limits``)       0 of 32       729
+2         240       1 (``latency_limits``)       1 of 32       1,200
+420       64        1 (``latency_limits``)       1 of 32       654
+========  ========  ===========================  ============  ===============
 
 6 Port arbiter
 ===============
 
 ``bk_dma_axi`` registers the read and write address channels. When both
 rings request an address in one cycle the ring that was not served last is
-served. Every write address pushes its ring and beat count into a four-entry
-queue, and the write data channel sends the beats of the head entry from that
-ring's source and marks the last one, so write data always follow the
-address order across rings. Read and write responses go to the ring named by
+served. Every write address pushes its ring into a four-entry queue, and the
+write data channel sends the beats of the head entry's ring. Each ring keeps
+its own queue of the bursts it has addressed and marks the last beat of a
+burst (``o_w_last``), so write data always follow the address order across
+rings. Read and write responses go to the ring named by
 their ID. ``bready`` and ``rready`` are high out of reset. The registered
 ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready`` are gated by
 ``i_rst_n``, because a synchronous reset would otherwise leave them high in
 its first cycle.
 
-The write data channel takes its valid and data from the ring's source
-registers through a multiplexer, and ``i_axi_wready`` reaches only the
-source's pop logic, so there is no combinational path from an input port to
-an output port.
+The write data channel takes its valid, data and last flag from the ring
+through a multiplexer, and ``i_axi_wready`` reaches only the pop logic of the
+ring's queue and source, so there is no combinational path from an input
+port to an output port.
 
 7 Assertions
 ============
 
 The modules carry concurrent assertions on the AXI4 and AXI4-Lite handshakes
 (valid held and every attribute and payload field stable until ready), on
-burst length and 4 KB boundaries, on the write order queue (never pushed when
-full, never popped when empty), on the export reservation (never above 1,024
-words) and on the outstanding-burst counters. ``bk_dma_ring`` keeps its own
-copy of the descriptor as read, and ``a_data_in_buffer`` and
-``a_status_after_read`` check that data bursts go only into its buffer and
-that the status word is written only after a read with ``OKAY`` and the done
-flag clear.
+burst length and 4 KB boundaries, on the write order queues (never pushed
+when full, never popped when empty), on the export reservation (never above
+1,024 words) and on the job, burst and response queues of the ring engine.
+``bk_dma_ring`` keeps its own copy of each descriptor as read, one per job
+queue entry. ``a_data_in_buffer`` checks that data bursts go only into the
+buffer of the job that sends them, and ``a_status_after_read`` that a status
+word is written only into a descriptor read with ``OKAY``, its done flag
+clear and its buffer not past the top of memory. ``a_status_after_data``
+checks that the status word of a job is written only once all its data have
+been sent and answered, and ``a_status_in_order`` that write-back responses
+retire the oldest job.
 
 8 Verification status
 =====================
@@ -193,12 +291,20 @@ flag clear.
 The variant's testbench in ``dv/host`` drives the whole block through an
 AXI4-Lite manager and an AXI4 memory model with random backpressure and
 injected error responses, and checks the landed columns and exports against
-the reference model. Lint and elaboration cover the modules. The rates of
-section 5 were measured in a simulation of ``bk_export``, ``bk_dma_ring``,
-``bk_dma_regs`` and ``bk_dma_axi`` with a simple subordinate model, which is
-not part of the repository. The variant's testbench covers the halt with
-``ERR_SRC`` 4 on both rings (``test_error_used_descriptor``,
-``test_error_export_used``).
+the reference model. Its 17 tests run at 8 channels with a memory model
+that answers within a few cycles, so they exercise the pipeline with few
+jobs in flight. The unit testbench in ``dv/unit/dma`` holds ``bk_dma_regs``,
+``bk_export``, both ring engines and ``bk_dma_axi`` at 32 channels, with a
+generator of back-to-back coarse jobs on the tap and a memory whose read
+and response latencies are set per test. Its expected export beats and
+status words come from a description of the interface specification in the
+test, not from the RTL. Besides the rates of section 5 it covers a buffer
+ending exactly at 2\ :sup:`32`, the halt with ``ERR_SRC`` 5 (also for a
+buffer that is short as well), the done bit checked ahead of the top of
+memory, and the restart (``buffer_past_top``). Lint and elaboration cover
+the modules. The variant's testbench covers the halt with ``ERR_SRC`` 4 on
+both rings (``test_error_used_descriptor``, ``test_error_export_used``).
+Bus errors with several jobs in flight are not covered by a test.
 
 8.1 Formal proofs
 -----------------
@@ -208,63 +314,74 @@ from one reset cycle. The subordinate is free in every ready and in the timing
 and code of every response, within the AXI4 rules: a write response only for
 a burst whose data are complete, read data only for an address taken, two
 beats per read. A source beat stays offered, unchanged, until it is taken,
-and a job has at least one beat.
+and a job has at least one beat. Whether a further job waits behind the
+current one is free.
 
-``bk_dma_port_fv`` holds both ring engines and ``bk_dma_axi`` at their only
-size, with free ring control inputs and descriptor contents.
-``bk_dma_owner_fv`` holds ``bk_dma_regs``, one ring engine and
-``bk_dma_axi``, with the other ring idle, and runs once for each ring.
-Software there is a free sequence of register writes with every strobe set
-and a ring of at most four descriptors. The harness keeps its own record of
-which descriptors the ring owns (handed over when ``TAIL`` moves over them,
-returned when the write-back response advances ``HEAD``) and of the done flag
-of each descriptor in memory (set when the status word lands, cleared when
-software rewrites word 1). The buffer address and length are free at every
-read.
+The ring engines in both harnesses have a response queue of 4 entries
+(``OUT_DEPTH``) in place of 16, which keeps the induction small. Every other
+size is that of the product, including the job queue of four entries.
+``bk_dma_port_fv`` holds both ring engines and ``bk_dma_axi``, with free ring
+control inputs and descriptor contents. ``bk_dma_owner_fv`` holds
+``bk_dma_regs``, one ring engine and ``bk_dma_axi``, with the other ring idle,
+and runs once for each ring. Software there is a free sequence of register
+writes with every strobe set and a ring of at most four descriptors. The
+harness keeps its own record of which descriptors the ring owns (handed over
+when ``TAIL`` moves over them, returned when a write-back response advances
+``HEAD``), of the done flag of each descriptor in memory (set when the status
+word lands, cleared when software rewrites word 1), and of each descriptor as
+last read. The buffer address and length are free at every read, including
+buffers that end above 2\ :sup:`32`.
 
 The tasks are listed below. Every task is an unbounded proof except the
 ``reach`` tasks, which show that the harness reaches the checked cases. The
 times are wall times of each file run as ``make formal`` runs it (``sby -f``,
 with the tasks of a file side by side) on an 8-core machine shared with other
-jobs. The whole of ``dma_port`` took 19 s and ``dma_owner`` 33 s. Under a
-heavy load from other jobs the same files took 96 s and 150 s.
+jobs, under a load average near 28.
 
-=====================  =========================================  ============  ====
+=====================  =========================================  ============  =====
 Task                   Property                                   Proof         Time
-=====================  =========================================  ============  ====
-``dma_port aw``        ``awvalid`` not taken stays high with ID,  abc pdr       12 s
+=====================  =========================================  ============  =====
+``dma_port aw``        ``awvalid`` not taken stays high with ID,  abc pdr        8 s
                        address, length and every attribute
                        unchanged
-``dma_port ar``        the same for ``arvalid``                   abc pdr       11 s
-``dma_port w``         ``wvalid`` not taken stays high with       k-induction,   9 s
-                       data, strobes and ``wlast`` unchanged      depth 4
-``dma_port reach``     all three channels waiting at once, and    cover, 24     18 s
+``dma_port ar``        the same for ``arvalid``                   abc pdr        7 s
+``dma_port w``         ``wvalid`` not taken stays high with       k-induction,  27 s
+                       data, strobes and ``wlast`` unchanged      depth 1
+``dma_port reach``     all three channels waiting at once, and    cover, 24     19 s
                        record and export bursts queued together   steps
-``dma_owner``          a descriptor is read only inside the       k-induction,  22 s
-``rec_read``,          ring bounds and only while the ring owns   depth 4       22 s
+``dma_owner``          a descriptor is read only inside the       k-induction,  104 s
+``rec_read``,          ring bounds and only while the ring owns   depth 1       100 s
 ``exp_read``           it
-``dma_owner``          every write goes to a descriptor that the  k-induction,  25 s
-``rec_write``,         ring still owns and that was read with     depth 4       22 s
-``exp_write``          ``OKAY`` and its done flag clear, either
-                       into the buffer given by that read or to
-                       its status word
-``dma_owner reach``    a write-back in a ring of two, a job of    cover, 16     33 s
+``dma_owner``          every write goes to a descriptor that the  k-induction,  110 s
+``rec_write``,         ring still owns and that was last read     depth 1       112 s
+``exp_write``          with ``OKAY``, its done flag clear and its
+                       buffer ending at or below 2\ :sup:`32`,
+                       either into that buffer or to its status
+                       word
+``dma_owner reach``    a write-back in a ring of two, a job of    cover, 20     112 s
                        several bursts, a descriptor still marked  steps
-                       done (record ring)
-=====================  =========================================  ============  ====
+                       done, a buffer past the top of memory, a
+                       write-back during the next job's data
+                       (record ring)
+=====================  =========================================  ============  =====
 
 Because ownership returns only with ``HEAD`` and comes back only with a
 later ``TAIL`` write, and the status word sets the done flag, the write tasks
 also show that no descriptor is written again before software has rewritten
-word 1 and moved ``TAIL`` over it. The ``w``, read and write proofs close
-with lemmas in the harnesses that tie the outstanding-burst counters, the
-write order queue and the ring state to the harness's own records.
+word 1 and moved ``TAIL`` over it, and that no buffer past the top of memory
+is written at all. The proofs close with lemmas in the harnesses. They tie
+the ring's burst queue, response queue and job queue to the arbiter and to
+the subordinate's bookkeeping, the beats that the source still owes to the
+queued data bursts, the descriptor read ahead to ``HEAD`` plus the jobs in
+flight, and every queued job to the descriptor it was read from.
 
 The same properties run in every simulation as concurrent assertions:
 ``a_awvalid_held``, ``a_arvalid_held`` and ``a_wvalid_held`` in
 ``bk_dma_axi``, ``a_data_in_buffer`` and ``a_status_after_read`` in
 ``bk_dma_ring``, and ``a_head_owned`` and ``a_indices_in_ring`` in
-``bk_dma_regs`` for the descriptor at ``HEAD``.
+``bk_dma_regs`` for the descriptor at ``HEAD``. The order of write-backs and
+their place after the data responses (``a_status_after_data``,
+``a_status_in_order``) are checked in simulation only.
 
 The harness treats the cases that the interface leaves to software as
 follows.
@@ -278,15 +395,12 @@ follows.
   any descriptor while the ring is halted and not busy, which covers the
   rewrite at ``HEAD`` before ``RESTART``.
 * A status write-back with an error response may or may not land.
-* A buffer does not reach the last beat of the 32-bit address space. The
-  interface does not say what happens there, and the ring's address counter
-  wraps to 0.
 * Data landing on the descriptors of the ring (a buffer that overlaps the
   ring) are not modelled.
 
 Three faults were planted in copies of ``bk_dma_ring`` to check that the
-properties can fail: the done flag ignored, a job taken while the ring owns
-no descriptor, and the data phase left before every response has arrived.
-Each was caught by a bounded run of the ``rec_write``, ``rec_read`` and
-``w`` property respectively, at step 10, 4 and 9, and the first also by
-``exp_write`` at step 10.
+properties can fail: the done flag ignored, the top-of-memory check left out,
+and a descriptor read ahead without checking that the ring owns it. A bounded
+run of the record ring's harness without lemmas caught each, the first two
+with the write property at step 11 and the third with the read property at
+step 4.

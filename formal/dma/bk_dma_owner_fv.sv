@@ -22,6 +22,7 @@ module bk_dma_owner_fv
     // job source, whose data cannot steer a write
     input logic                   i_src_valid,
     input logic [JOB_BEATS_W-1:0] i_job_beats,
+    input logic                   i_job_waiting,
 
     // subordinate
     input logic                  i_awready,
@@ -37,7 +38,12 @@ module bk_dma_owner_fv
 
   localparam int SLOT_W = $clog2(RING_MAX);
   localparam int DIST_W = SLOT_W + 1;
-  localparam int PEND_W = 4;
+  localparam int PEND_W = 5;
+
+  // response queue of the ring engines, smaller than in the product
+  localparam int OQ_DEPTH = 4;
+  localparam int OQ_PTR_W = 2;
+  localparam int OQ_CNT_W = 3;
   localparam int BEAT_W = AXI_ADDR_W - BEAT_SHIFT;
   localparam int OTHER = NUM_RINGS - 1 - RING;
   localparam logic [AXI_ID_W-1:0] RING_ID = AXI_ID_W'(RING);
@@ -79,11 +85,13 @@ module bk_dma_owner_fv
   logic                                       irq;
 
   logic                                       src_ready;
-  logic                                       job_done;
+  logic                                       job_start;
+  logic     [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] jobs_ahead;
+  logic     [ JOB_CNT_W-1:0]                  claimed;
   logic                                       busy;
   logic                                       head_adv;
   logic                                       done;
-  logic                                       drop;
+  logic     [           1:0]                  drops;
   logic                                       err;
   err_src_e                                   err_src;
   logic     [           1:0]                  err_resp;
@@ -101,6 +109,7 @@ module bk_dma_owner_fv
   logic     [ NUM_RINGS-1:0]                  aw_ready;
   logic     [ NUM_RINGS-1:0]                  w_valid;
   logic     [ NUM_RINGS-1:0][ AXI_DATA_W-1:0] w_data;
+  logic     [ NUM_RINGS-1:0]                  w_last;
   logic     [ NUM_RINGS-1:0]                  w_ready;
   logic     [ NUM_RINGS-1:0]                  b_valid;
   logic     [           1:0]                  b_resp;
@@ -132,7 +141,8 @@ module bk_dma_owner_fv
 
   logic                                       unused_outputs;
   assign unused_outputs = ^{
-    owned[OTHER], desc_addr, exp_mask, reg_rdata, reg_err, irq, job_done, done, drop,
+    owned[OTHER], desc_addr[OTHER], exp_mask, reg_rdata, reg_err, irq, job_start, claimed, done,
+    drops,
     err_resp, r_valid[OTHER], b_valid[OTHER], ar_ready[OTHER], aw_ready[OTHER],
     w_ready[OTHER], run[OTHER], halted[OTHER], awsize, awburst, awlock, awcache,
     awprot, wdata, wstrb, arlen, arsize, arburst, arlock, arcache, arprot
@@ -142,7 +152,7 @@ module bk_dma_owner_fv
   logic     [NUM_RINGS-1:0]      busy_all;
   logic     [NUM_RINGS-1:0]      head_adv_all;
   logic     [NUM_RINGS-1:0]      done_all;
-  logic     [NUM_RINGS-1:0]      drop_all;
+  logic     [NUM_RINGS-1:0][1:0] drops_all;
   logic     [NUM_RINGS-1:0]      err_all;
   err_src_e [NUM_RINGS-1:0]      err_src_all;
   logic     [NUM_RINGS-1:0][1:0] err_resp_all;
@@ -151,14 +161,14 @@ module bk_dma_owner_fv
     busy_all           = '0;
     head_adv_all       = '0;
     done_all           = '0;
-    drop_all           = '0;
+    drops_all          = '0;
     err_all            = '0;
     err_src_all        = '{default: ERR_NONE};
     err_resp_all       = '0;
     busy_all[RING]     = busy;
     head_adv_all[RING] = head_adv;
     done_all[RING]     = done;
-    drop_all[RING]     = drop;
+    drops_all[RING]    = drops;
     err_all[RING]      = err;
     err_src_all[RING]  = err_src;
     err_resp_all[RING] = err_resp;
@@ -180,12 +190,13 @@ module bk_dma_owner_fv
       .o_run        (run),
       .o_halted     (halted),
       .o_owned      (owned),
+      .i_ahead      (jobs_ahead),
       .o_desc_addr  (desc_addr),
       .o_exp_mask   (exp_mask),
       .i_busy       (busy_all),
       .i_head_adv   (head_adv_all),
       .i_done       (done_all),
-      .i_drop       (drop_all),
+      .i_drops      (drops_all),
       .i_err        (err_all),
       .i_err_src    (err_src_all),
       .i_err_resp   (err_resp_all),
@@ -193,52 +204,59 @@ module bk_dma_owner_fv
   );
 
   bk_dma_ring #(
-      .KIND(1'(RING))
+      .KIND     (1'(RING)),
+      .OUT_DEPTH(OQ_DEPTH)
   ) u_ring (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n),
-      .i_src_valid(i_src_valid),
-      .i_src_data ('0),
-      .o_src_ready(src_ready),
-      .i_job_beats(i_job_beats),
-      .i_job_info ('0),
-      .o_job_done (job_done),
-      .i_run      (run[RING]),
-      .i_halted   (halted[RING]),
-      .i_owned_any(owned[RING] != '0),
-      .i_desc_addr(desc_addr[RING]),
-      .o_busy     (busy),
-      .o_head_adv (head_adv),
-      .o_done     (done),
-      .o_drop     (drop),
-      .o_err      (err),
-      .o_err_src  (err_src),
-      .o_err_resp (err_resp),
-      .o_ar_valid (ar_valid[RING]),
-      .o_ar_addr  (ar_addr[RING]),
-      .i_ar_ready (ar_ready[RING]),
-      .i_r_valid  (r_valid[RING]),
-      .i_r_data   (r_data),
-      .i_r_resp   (r_resp),
-      .i_r_last   (r_last),
-      .o_aw_valid (aw_valid[RING]),
-      .o_aw_addr  (aw_addr[RING]),
-      .o_aw_len   (aw_len[RING]),
-      .i_aw_ready (aw_ready[RING]),
-      .o_w_valid  (w_valid[RING]),
-      .o_w_data   (w_data[RING]),
-      .i_w_ready  (w_ready[RING]),
-      .i_b_valid  (b_valid[RING]),
-      .i_b_resp   (b_resp)
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n),
+      .i_src_valid  (i_src_valid),
+      .i_src_data   ('0),
+      .o_src_ready  (src_ready),
+      .i_job_beats  (i_job_beats),
+      .i_job_info   ('0),
+      .i_job_waiting(i_job_waiting),
+      .o_job_start  (job_start),
+      .i_run        (run[RING]),
+      .i_halted     (halted[RING]),
+      .i_owned      (owned[RING]),
+      .i_desc_addr  (desc_addr[RING]),
+      .o_ahead      (jobs_ahead[RING]),
+      .o_claimed    (claimed),
+      .o_busy       (busy),
+      .o_head_adv   (head_adv),
+      .o_done       (done),
+      .o_drops      (drops),
+      .o_err        (err),
+      .o_err_src    (err_src),
+      .o_err_resp   (err_resp),
+      .o_ar_valid   (ar_valid[RING]),
+      .o_ar_addr    (ar_addr[RING]),
+      .i_ar_ready   (ar_ready[RING]),
+      .i_r_valid    (r_valid[RING]),
+      .i_r_data     (r_data),
+      .i_r_resp     (r_resp),
+      .i_r_last     (r_last),
+      .o_aw_valid   (aw_valid[RING]),
+      .o_aw_addr    (aw_addr[RING]),
+      .o_aw_len     (aw_len[RING]),
+      .i_aw_ready   (aw_ready[RING]),
+      .o_w_valid    (w_valid[RING]),
+      .o_w_data     (w_data[RING]),
+      .o_w_last     (w_last[RING]),
+      .i_w_ready    (w_ready[RING]),
+      .i_b_valid    (b_valid[RING]),
+      .i_b_resp     (b_resp)
   );
 
+  assign jobs_ahead[OTHER] = '0;
   assign ar_valid[OTHER] = 1'b0;
-  assign ar_addr[OTHER]  = '0;
+  assign ar_addr[OTHER] = '0;
   assign aw_valid[OTHER] = 1'b0;
-  assign aw_addr[OTHER]  = '0;
-  assign aw_len[OTHER]   = '0;
-  assign w_valid[OTHER]  = 1'b0;
-  assign w_data[OTHER]   = '0;
+  assign aw_addr[OTHER] = '0;
+  assign aw_len[OTHER] = '0;
+  assign w_valid[OTHER] = 1'b0;
+  assign w_data[OTHER] = '0;
+  assign w_last[OTHER] = 1'b0;
 
   bk_dma_axi u_axi (
       .i_clk     (i_clk),
@@ -256,6 +274,7 @@ module bk_dma_owner_fv
       .o_aw_ready(aw_ready),
       .i_w_valid (w_valid),
       .i_w_data  (w_data),
+      .i_w_last  (w_last),
       .o_w_ready (w_ready),
       .o_b_valid (b_valid),
       .o_b_resp  (b_resp),
@@ -388,21 +407,24 @@ module bk_dma_owner_fv
     end
   end
 
-  // descriptor in use, from its read
-  logic [AXI_ADDR_W-1:0] rd_addr_r;
-  logic [    SLOT_W-1:0] rd_slot_r;
-  logic                  rd_ok_r;
-  logic [    BEAT_W-1:0] rd_buf_r;
-  logic                  cur_ok_r;
-  logic [    SLOT_W-1:0] cur_slot_r;
-  logic [AXI_ADDR_W-1:0] cur_desc_r;
-  logic [    BEAT_W-1:0] cur_buf_r;
-  logic [    BEAT_W-1:0] cur_len_r;
-  logic [AXI_ADDR_W-1:0] ar_offset;
-  logic                  landed;
+  // Each descriptor as last read, word 0 holding the buffer and word 1 its
+  // length. It may be written only if both beats were OKAY, its done flag
+  // was clear and its buffer ends at or below the top of memory.
+  logic [    SLOT_W-1:0]             rd_slot_r;
+  logic                              rd_ok_r;
+  logic [    BEAT_W-1:0]             rd_buf_r;
+  logic [  RING_MAX-1:0]             desc_ok_r;
+  logic [  RING_MAX-1:0][BEAT_W-1:0] desc_buf_r;
+  logic [  RING_MAX-1:0][BEAT_W-1:0] desc_len_r;
+  logic [AXI_ADDR_W-1:0]             ar_offset;
+  logic [      BEAT_W:0]             rd_end;
+  logic [    SLOT_W-1:0]             head_slot;
+  logic                              landed;
 
   assign ar_offset = araddr - {sw_base_r, 4'h0};
-  assign landed = head_adv || (err && (err_src == ERR_WBACK) && i_landed);
+  assign rd_end    = {1'b0, rd_buf_r} + {1'b0, i_rdata[AXI_ADDR_W-1:BEAT_SHIFT]};
+  assign head_slot = u_regs.head_r[RING][SLOT_W-1:0];
+  assign landed    = head_adv || (err && (err_src == ERR_WBACK) && i_landed);
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -412,7 +434,7 @@ module bk_dma_owner_fv
       sw_tail_r <= '0;
       owns_r    <= '0;
       armed_r   <= i_armed_init;
-      cur_ok_r  <= 1'b0;
+      desc_ok_r <= '0;
       rd_ok_r   <= 1'b0;
     end else begin
       if (ctrl_wr) begin
@@ -437,36 +459,35 @@ module bk_dma_owner_fv
         for (int n = 0; n < RING_MAX; n++) begin
           if (moved[n]) begin
             owns_r[n] <= 1'b1;
-          end else if (head_adv && (cur_slot_r == SLOT_W'(n))) begin
+          end else if (head_adv && (head_slot == SLOT_W'(n))) begin
             owns_r[n] <= 1'b0;
           end
           if (i_rearm[n]) begin
             armed_r[n] <= 1'b1;
-          end else if (landed && (cur_slot_r == SLOT_W'(n))) begin
+          end else if (landed && (head_slot == SLOT_W'(n))) begin
             armed_r[n] <= 1'b0;
           end
         end
       end
 
-      // descriptor reads, word 0 holds the buffer and word 1 its length
       if (r_take && !i_rlast) begin
         rd_ok_r <= (i_rresp == RESP_OKAY);
       end
       if (r_take && i_rlast) begin
-        cur_ok_r   <= rd_ok_r && (i_rresp == RESP_OKAY) && armed_r[rd_slot_r];
-        cur_slot_r <= rd_slot_r;
-        cur_desc_r <= rd_addr_r;
-        cur_buf_r  <= rd_buf_r;
-        cur_len_r  <= i_rdata[AXI_ADDR_W-1:BEAT_SHIFT];
+        desc_ok_r[rd_slot_r] <= rd_ok_r && (i_rresp == RESP_OKAY) && armed_r[rd_slot_r] &&
+                                (rd_end <= (BEAT_W + 1)'(1 << BEAT_W));
       end
     end
 
     if (ar_take) begin
-      rd_addr_r <= araddr;
       rd_slot_r <= ar_offset[DESC_SHIFT+:SLOT_W];
     end
     if (r_take && !i_rlast) begin
       rd_buf_r <= i_rdata[AXI_ADDR_W-1:BEAT_SHIFT];
+    end
+    if (r_take && i_rlast) begin
+      desc_buf_r[rd_slot_r] <= rd_buf_r;
+      desc_len_r[rd_slot_r] <= i_rdata[AXI_ADDR_W-1:BEAT_SHIFT];
     end
   end
 
@@ -507,10 +528,9 @@ module bk_dma_owner_fv
     assume (!i_rvalid || (r_owed_r != '0));
     assume (!i_rvalid || (i_rlast == r_second_r));
 
-    // the done flag as it is in memory, and a buffer that ends below 4 GB
+    // the done flag as it is in memory
     if (i_rvalid && i_rlast) begin
       assume (i_rdata[DONE_BIT] == !armed_r[rd_slot_r]);
-      assume ((33'(rd_buf_r) + 33'(i_rdata[AXI_ADDR_W-1:BEAT_SHIFT])) < 33'(1 << BEAT_W));
     end
 
     // a source beat stays offered, unchanged, until it is taken
@@ -525,21 +545,28 @@ module bk_dma_owner_fv
   // Writes only to an owned descriptor and its buffer
   // ==========================================================================
 
-  logic [BEAT_W:0] aw_first;
-  logic [BEAT_W:0] aw_end;
-  logic [BEAT_W:0] buf_end;
-  logic            aw_in_buffer;
-  logic            aw_is_status;
-  logic            ar_in_ring;
+  logic [    BEAT_W:0] aw_first;
+  logic [    BEAT_W:0] aw_end;
+  logic [RING_MAX-1:0] aw_in_buffer;
+  logic [RING_MAX-1:0] aw_is_status;
+  logic [RING_MAX-1:0] aw_allowed;
+  logic                ar_in_ring;
 
   assign aw_first = {1'b0, awaddr[AXI_ADDR_W-1:BEAT_SHIFT]};
   assign aw_end = aw_first + (BEAT_W + 1)'(awlen) + 1'b1;
-  assign buf_end = {1'b0, cur_buf_r} + {1'b0, cur_len_r};
-  assign aw_in_buffer = (awaddr[BEAT_SHIFT-1:0] == '0) && (aw_first >= {1'b0, cur_buf_r}) &&
-                        (aw_end <= buf_end);
-  assign aw_is_status = (awaddr == cur_desc_r + STATUS_OFS) && (awlen == '0);
-  assign ar_in_ring   = (ar_offset[DESC_SHIFT-1:0] == '0) &&
-                        (ar_offset < (AXI_ADDR_W'(sw_size_r) << DESC_SHIFT));
+  assign ar_in_ring = (ar_offset[DESC_SHIFT-1:0] == '0) &&
+                      (ar_offset < (AXI_ADDR_W'(sw_size_r) << DESC_SHIFT));
+
+  always_comb begin
+    for (int n = 0; n < RING_MAX; n++) begin
+      aw_in_buffer[n] = (awaddr[BEAT_SHIFT-1:0] == '0) && (aw_first >= {1'b0, desc_buf_r[n]}) &&
+                        (aw_end <= {1'b0, desc_buf_r[n]} + {1'b0, desc_len_r[n]});
+      aw_is_status[n] = (awaddr == {sw_base_r, 4'h0} + (AXI_ADDR_W'(n) << DESC_SHIFT) +
+                        STATUS_OFS) && (awlen == '0);
+      aw_allowed[n]   = in_ring[n] && owns_r[n] && desc_ok_r[n] &&
+                        (aw_in_buffer[n] || aw_is_status[n]);
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -550,23 +577,25 @@ module bk_dma_owner_fv
       end
 `endif
 `ifndef DMA_NO_WRITE
-      // every write goes to a descriptor read with its done flag clear and
-      // still owned, either to its buffer or to its status word
+      // every write goes to a descriptor still owned and read with its done
+      // flag clear, either into its buffer or to its status word
       if (aw_take) begin
-        assert (cur_ok_r && (r_owed_r == '0) && owns_r[cur_slot_r]);
-        assert (aw_in_buffer || aw_is_status);
+        assert (aw_allowed != '0);
       end
 `endif
     end
   end
 
-  // a job written back in a ring of two, a job of several bursts, and a
-  // descriptor found still marked done
+  // a job written back in a ring of two, a job of several bursts, a
+  // descriptor found still marked done, one whose buffer passes the top of
+  // memory, and a write-back overlapping the data of the next job
   always_comb begin
     if (rst_n) begin
       cover (head_adv && (sw_size_r == RING_IDX_W'(2)));
       cover (aw_take && (awlen != '0) && (u_ring.aw_left_r != '0));
       cover (err && (err_src == ERR_USED));
+      cover (err && (err_src == ERR_TOP));
+      cover (head_adv && (2'(u_ring.state_r) == 2'd2));
     end
   end
 
@@ -575,59 +604,151 @@ module bk_dma_owner_fv
   // Lemmas for the induction
   // ==========================================================================
 
-  // ring engine states, as encoded in bk_dma_ring
-  localparam logic [2:0] RING_IDLE = 3'd0;
-  localparam logic [2:0] RING_DESC_AR = 3'd1;
-  localparam logic [2:0] RING_DESC_R = 3'd2;
-  localparam logic [2:0] RING_DATA = 3'd3;
-  localparam logic [2:0] RING_WB_AW = 3'd4;
-  localparam logic [2:0] RING_WB_B = 3'd5;
-  localparam logic [2:0] RING_DRAIN = 3'd6;
-  localparam int TOTAL_W = 5;
+  // The ring's burst and response queues against the port and the
+  // subordinate, the descriptor read ahead at HEAD plus the jobs in flight,
+  // and each job against the descriptor it was read from.
+  localparam int TOTAL_W = 6;
+  localparam int BEATS_W = JOB_BEATS_W + 2;
+  localparam logic [1:0] RING_DESC = 2'd1;
+  localparam logic [1:0] RING_DATA = 2'd2;
+  localparam logic [1:0] NEXT_EMPTY = 2'd0;
+  localparam logic [1:0] NEXT_AR = 2'd1;
+  localparam logic [1:0] NEXT_R = 2'd2;
+  localparam logic [1:0] NEXT_FULL = 2'd3;
 
-  logic [           2:0] ring_state;
-  logic [RING_IDX_W-1:0] head;
-  logic [RING_IDX_W-1:0] tail;
-  logic [    SLOT_W-1:0] head_slot;
-  logic                  taken;
-  logic [   TOTAL_W-1:0] total;
-  logic                  status_long;
-  logic [    DIST_W-1:0] dist_owned;
-  logic [  RING_MAX-1:0] in_owned;
-  logic [      BEAT_W:0] slice_first;
-  logic [      BEAT_W:0] slice_end;
-  logic [      BEAT_W:0] issued_end;
-  logic [      BEAT_W:0] job_end;
-  logic [      BEAT_W:0] read_end;
+  logic [RING_IDX_W-1:0]              head;
+  logic [    SLOT_W-1:0]              tail_slot;
+  logic [    DIST_W-1:0]              dist_owned;
+  logic [  RING_MAX-1:0]              in_owned;
+  logic [           1:0]              state;
+  logic [           1:0]              next;
+  logic [ JOB_CNT_W-1:0]              jobs;
+  logic [ JOB_PTR_W-1:0]              first_job;
+  logic [ JOB_PTR_W-1:0]              data_job;
+  logic [AXI_ADDR_W-1:0]              next_offset;
+  logic [    SLOT_W-1:0]              next_slot;
+  logic [    DIST_W-1:0]              next_dist;
+  logic [    DIST_W-1:0]              first_dist;
+  logic [ JOB_DEPTH-1:0][ SLOT_W-1:0] job_slot;
+  logic [    SLOT_W-1:0]              data_slot;
+  logic [      BEAT_W:0]              data_first;
+  logic [      BEAT_W:0]              data_limit;
+  logic [      BEAT_W:0]              slice_first;
+  logic [      BEAT_W:0]              slice_end;
+  logic [   BEATS_W-1:0]              data_beats;
+  logic [   TOTAL_W-1:0]              status_out;
+  logic                               status_queued;
+  logic                               status_answered;
+  logic [ JOB_DEPTH-1:0][TOTAL_W-1:0] data_out;
+  logic [           1:0]              wq_span;
+  logic [  OQ_PTR_W-1:0]              oq_span;
+  logic [           1:0]              job_span;
+  logic [           1:0]              port_span;
+  logic [  OQ_PTR_W-1:0]              oq_newest;
 
-  assign ring_state = 3'(u_ring.state_r);
-  assign head = u_regs.head_r[RING];
-  assign tail = u_regs.tail_r[RING];
-  assign head_slot = head[SLOT_W-1:0];
-  assign taken      = (ring_state == RING_DESC_AR) || (ring_state == RING_DESC_R) ||
-                      (ring_state == RING_DATA) || (ring_state == RING_WB_AW) ||
-                      (ring_state == RING_WB_B);
-  assign total = TOTAL_W'(u_axi.aw_valid_r) + TOTAL_W'(u_axi.wq_cnt_r) + TOTAL_W'(b_owed_r);
+  assign head        = u_regs.head_r[RING];
+  assign tail_slot   = sw_tail_r;
+  assign state       = 2'(u_ring.state_r);
+  assign next        = 2'(u_ring.next_r);
+  assign jobs        = u_ring.job_cnt_r;
+  assign first_job   = u_ring.job_rd_r;
+  assign data_job    = u_ring.data_slot_r;
+  assign next_offset = u_ring.next_desc_r - {sw_base_r, 4'h0};
+  assign next_slot   = next_offset[DESC_SHIFT+:SLOT_W];
+  assign wq_span     = u_ring.wq_wr_r - u_ring.wq_rd_r;
+  assign oq_span     = u_ring.oq_wr_r - u_ring.oq_rd_r;
+  assign job_span    = u_ring.job_wr_r - u_ring.job_rd_r;
+  assign port_span   = u_axi.wq_wr_r - u_axi.wq_rd_r;
+  assign oq_newest   = u_ring.oq_wr_r - 1'b1;
+
+  // a descriptor k places after another, modulo SIZE
+  function automatic logic [SLOT_W-1:0] after(input logic [SLOT_W-1:0] from, input int k);
+    logic [DIST_W:0] sum;
+    sum = (DIST_W + 1)'(from) + (DIST_W + 1)'(unsigned'(k));
+    if (sum >= (DIST_W + 1)'(sw_size_r)) begin
+      sum = sum - (DIST_W + 1)'(sw_size_r);
+    end
+    return sum[SLOT_W-1:0];
+  endfunction
 
   always_comb begin
-    status_long = u_axi.aw_valid_r && (u_axi.aw_len_r != '0);
-    for (int k = 0; k < 4; k++) begin
-      if ((3'(unsigned'(k)) < u_axi.wq_cnt_r) && (u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].len != '0))
-      begin
-        status_long = 1'b1;
-      end
-    end
-    dist_owned = ahead(head_slot, sw_tail_r);
+    dist_owned = ahead(head[SLOT_W-1:0], tail_slot);
+    next_dist  = ahead(head[SLOT_W-1:0], next_slot);
     for (int n = 0; n < RING_MAX; n++) begin
-      in_owned[n] = in_ring[n] && (ahead(head_slot, SLOT_W'(n)) < dist_owned);
+      in_owned[n] = in_ring[n] && (ahead(head[SLOT_W-1:0], SLOT_W'(n)) < dist_owned);
+    end
+    first_dist = (jobs == '0) ? '0 : ahead(head[SLOT_W-1:0], job_slot[first_job]);
+  end
+
+  // The ring's beat address wraps to 0 after a burst that ends exactly at
+  // the top of memory, so the lemmas add the carry back.
+  logic            carry_r;
+  logic [BEAT_W:0] issued_end;
+  logic [BEAT_W:0] carry_sum;
+
+  assign carry_sum  = {1'b0, u_ring.buf_addr_r} + (BEAT_W + 1)'(u_ring.burst_beats);
+  assign issued_end = {carry_r, u_ring.buf_addr_r};
+
+  always_ff @(posedge i_clk) begin
+    if (u_ring.use_ok) begin
+      carry_r <= 1'b0;
+    end else if (u_ring.aw_hs && u_ring.data_aw && carry_sum[BEAT_W]) begin
+      carry_r <= 1'b1;
     end
   end
 
+  // Descriptor of each job, recorded when the job takes it. An error that
+  // retires jobs without moving HEAD leaves the later jobs further ahead.
+  always_ff @(posedge i_clk) begin
+    if (u_ring.use_ok) begin
+      job_slot[u_ring.job_wr_r] <= next_slot;
+    end
+  end
+
+  assign data_slot   = job_slot[data_job];
+  assign data_first  = {1'b0, desc_buf_r[data_slot]};
+  assign data_limit  = {1'b0, desc_buf_r[data_slot]} + {1'b0, desc_len_r[data_slot]};
+
   assign slice_first = {1'b0, u_axi.aw_addr_r[AXI_ADDR_W-1:BEAT_SHIFT]};
   assign slice_end   = slice_first + (BEAT_W + 1)'(u_axi.aw_len_r) + 1'b1;
-  assign issued_end  = {1'b0, u_ring.buf_addr_r};
-  assign job_end     = {1'b0, cur_buf_r} + (BEAT_W + 1)'(u_ring.job_beats_r);
-  assign read_end    = {1'b0, cur_buf_r} + {1'b0, cur_len_r};
+
+  always_comb begin
+    data_beats    = '0;
+    status_queued = 1'b0;
+    for (int k = 0; k < WQ_DEPTH; k++) begin
+      if (3'(unsigned'(k)) < u_ring.wq_cnt_r) begin
+        if (u_ring.wq_r[u_ring.wq_rd_r+2'(unsigned'(k))].status) begin
+          status_queued = 1'b1;
+        end else begin
+          data_beats = data_beats + BEATS_W'(u_ring.wq_r[u_ring.wq_rd_r+2'(unsigned'(k))].len) +
+                       1'b1;
+        end
+      end
+    end
+    if ((u_ring.wq_cnt_r != '0) && !u_ring.wq_head.status) begin
+      data_beats = data_beats - BEATS_W'(u_ring.w_beat_r);
+    end
+
+    status_answered = 1'b0;
+    status_out      = '0;
+    data_out        = '0;
+    for (int k = 0; k < OQ_DEPTH; k++) begin
+      if (OQ_CNT_W'(unsigned'(k)) < u_ring.oq_cnt_r) begin
+        if (u_ring.oq_r[u_ring.oq_rd_r+OQ_PTR_W'(unsigned'(k))].status) begin
+          status_out = status_out + 1'b1;
+          if (OQ_CNT_W'(unsigned'(k)) < b_owed_r) begin
+            status_answered = 1'b1;
+          end
+        end else begin
+          for (int j = 0; j < JOB_DEPTH; j++) begin
+            if (u_ring.oq_r[u_ring.oq_rd_r+OQ_PTR_W'(unsigned'(k))].slot == JOB_PTR_W'(unsigned'(j))) begin
+              data_out[j] = data_out[j] + 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
@@ -635,101 +756,180 @@ module bk_dma_owner_fv
       assert (u_regs.run_r[RING] == sw_run_r);
       assert (u_regs.base_r[RING] == sw_base_r);
       assert (u_regs.size_r[RING] == sw_size_r);
-      assert (tail == RING_IDX_W'(sw_tail_r));
+      assert (u_regs.tail_r[RING] == RING_IDX_W'(sw_tail_r));
       assert (sw_size_r <= RING_IDX_W'(RING_MAX));
       if (sw_size_r == '0) begin
         assert (head == '0 && sw_tail_r == '0);
       end else begin
-        assert (head < sw_size_r && tail < sw_size_r);
+        assert (head < sw_size_r && RING_IDX_W'(sw_tail_r) < sw_size_r);
       end
       assert (owns_r == in_owned);
-      assert (ring_state <= RING_DRAIN);
+      for (int n = 0; n < RING_MAX; n++) begin
+        if (desc_ok_r[n]) begin
+          assert ({1'b0, desc_buf_r[n]} + {1'b0, desc_len_r[n]} <= (BEAT_W + 1)'(1 << BEAT_W));
+        end
+      end
 
-      // port bookkeeping
+      // port
+      assert (u_axi.wq_cnt_r <= 3'(WQ_DEPTH));
+      assert (port_span == u_axi.wq_cnt_r[1:0]);
       assert (w_open_r == PEND_W'(u_axi.wq_cnt_r));
-      assert (u_axi.wq_cnt_r <= 3'd4);
-      assert ((u_axi.wq_wr_r - u_axi.wq_rd_r) == u_axi.wq_cnt_r[1:0]);
-      assert ((4'(u_axi.wq_cnt_r) + 4'(u_axi.aw_valid_r)) <= 4'd4);
-      assert ((u_axi.wq_cnt_r != '0) || (u_axi.w_beat_r == '0));
-      assert ((u_axi.wq_cnt_r == '0) || (u_axi.w_beat_r <= u_axi.wq_head.len));
-      assert (b_owed_r <= PEND_W'(OUTSTANDING));
-      assert (u_ring.out_cnt_r <= OUT_CNT_W'(OUTSTANDING));
-      assert (!u_ring.aw_wait_r || (u_ring.out_cnt_r < OUT_CNT_W'(OUTSTANDING)));
+      assert ((4'(u_axi.wq_cnt_r) + 4'(u_axi.aw_valid_r)) <= 4'(WQ_DEPTH));
       assert (!u_axi.aw_valid_r || (u_axi.aw_id_r == RING_ID));
       assert (!u_axi.ar_valid_r || (u_axi.ar_id_r == RING_ID));
-      assert (r_owed_r <= PEND_W'(1));
-      assert (!r_second_r || (r_owed_r != '0));
-
-      // a taken job works on the owned descriptor at HEAD
-      if (taken) begin
-        assert (owns_r[head_slot]);
-        assert (u_ring.desc_addr_r == ({sw_base_r, 4'h0} + (AXI_ADDR_W'(head) << DESC_SHIFT)));
+      for (int k = 0; k < WQ_DEPTH; k++) begin
+        if (3'(unsigned'(k)) < u_axi.wq_cnt_r) begin
+          assert (u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].id == RING_ID);
+        end
       end
 
-      // descriptor read
-      if (ring_state == RING_DESC_AR) begin
-        assert (!u_axi.ar_valid_r && (r_owed_r == '0));
-        assert (!u_ring.r_second_r && !u_ring.r_err_r);
-      end else if (ring_state == RING_DESC_R) begin
-        assert (u_axi.ar_valid_r != (r_owed_r != '0));
-        if (u_axi.ar_valid_r) begin
-          assert (u_axi.ar_addr_r == u_ring.desc_addr_r);
-          assert (!u_ring.r_second_r);
-        end else begin
-          assert (rd_addr_r == u_ring.desc_addr_r);
-          assert (rd_slot_r == head_slot);
-          assert (u_ring.r_second_r == r_second_r);
-        end
-        if (!u_ring.r_second_r) begin
-          assert (!u_ring.r_err_r);
-        end
-        if (r_second_r) begin
-          assert (rd_buf_r == u_ring.buf_addr_r);
-          assert (rd_ok_r == !u_ring.r_err_r);
-        end
+      // ring queues
+      assert (u_ring.wq_cnt_r <= 3'(WQ_DEPTH));
+      assert (wq_span == u_ring.wq_cnt_r[1:0]);
+      assert (u_ring.wq_cnt_r == u_axi.wq_cnt_r + 3'(u_axi.aw_valid_r));
+      assert (u_ring.oq_cnt_r <= OQ_CNT_W'(OQ_DEPTH));
+      assert (oq_span == u_ring.oq_cnt_r[OQ_PTR_W-1:0]);
+      assert (TOTAL_W'(u_ring.oq_cnt_r) == TOTAL_W'(u_ring.wq_cnt_r) + TOTAL_W'(b_owed_r));
+      if (u_ring.wq_cnt_r == '0) begin
+        assert (u_ring.w_beat_r == '0);
       end else begin
-        assert (!u_axi.ar_valid_r && (r_owed_r == '0));
+        assert (u_ring.w_beat_r <= u_ring.wq_head.len);
+      end
+      for (int k = 0; k < WQ_DEPTH; k++) begin
+        if (3'(unsigned'(k)) < u_ring.wq_cnt_r) begin
+          assert (u_ring.wq_r[u_ring.wq_rd_r+2'(unsigned'(k))] ==
+                  u_ring.oq_r[OQ_PTR_W'(u_ring.oq_rd_r + OQ_PTR_W'(b_owed_r) + OQ_PTR_W'(unsigned'(k)))]);
+        end
+      end
+      for (int k = 0; k < OQ_DEPTH; k++) begin
+        if ((OQ_CNT_W'(unsigned'(k)) < u_ring.oq_cnt_r) && u_ring.oq_r[u_ring.oq_rd_r+OQ_PTR_W'(unsigned'(k))].status)
+        begin
+          assert (u_ring.oq_r[u_ring.oq_rd_r+OQ_PTR_W'(unsigned'(k))].len == '0);
+        end
+      end
+      if (u_ring.aw_wait_r) begin
+        if (u_ring.aw_status_r) begin
+          assert (u_ring.status_ok);
+        end else begin
+          assert (state == RING_DATA && u_ring.aw_left_r != '0 && u_ring.room);
+        end
       end
 
-      // writes of the job
-      if ((ring_state == RING_DATA) || (ring_state == RING_WB_AW) || (ring_state == RING_WB_B))
-      begin
-        assert (cur_ok_r);
-        assert (cur_slot_r == head_slot);
-        assert (cur_desc_r == u_ring.desc_addr_r);
-        assert (read_end < (BEAT_W + 1)'(1 << BEAT_W));
+      // the source owes the beats of the queued data bursts
+      if (state == RING_DATA) begin
+        assert (BEATS_W'(u_ring.src_left_r) == BEATS_W'(u_ring.aw_left_r) + data_beats);
+      end else begin
+        assert (data_beats == '0);
       end
-      case (ring_state)
-        RING_DATA: begin
-          assert (total == TOTAL_W'(u_ring.out_cnt_r));
-          assert (!u_ring.wb_sent_r);
-          assert (u_ring.aw_left_r <= u_ring.job_beats_r);
-          assert (job_end <= read_end);
-          assert (issued_end + (BEAT_W + 1)'(u_ring.aw_left_r) == job_end);
-          if (u_axi.aw_valid_r) begin
-            assert (u_axi.aw_addr_r[BEAT_SHIFT-1:0] == '0);
-            assert (slice_first >= {1'b0, cur_buf_r});
-            assert (slice_end <= issued_end);
+      if (state == RING_DESC) begin
+        assert (u_ring.src_left_r == u_ring.beats_r);
+        assert (jobs != 3'(JOB_DEPTH));
+      end
+
+      // jobs in flight, one status write at most, answered only once sent
+      assert (jobs <= 3'(JOB_DEPTH));
+      assert (job_span == jobs[1:0]);
+      assert (first_dist + DIST_W'(jobs) <= dist_owned);
+      if ((jobs != '0) && !u_ring.drop_rest_r) begin
+        assert (job_slot[first_job] == head[SLOT_W-1:0]);
+      end
+      if (!u_ring.stop_r) begin
+        assert (first_dist == '0);
+        assert (!u_ring.drop_rest_r);
+      end
+      assert (status_out == TOTAL_W'((jobs != '0) && u_ring.job_wb_r[first_job]));
+      assert (!(status_queued && status_answered));
+      if ((jobs != '0) && u_ring.job_wb_r[first_job]) begin
+        assert (u_ring.job_pend_r[first_job] == '0);
+        assert (u_ring.job_sent_r[first_job]);
+      end
+      if (state == RING_DATA) begin
+        assert (jobs != '0);
+        assert (data_job == JOB_PTR_W'(u_ring.job_wr_r - 1'b1));
+        assert (!u_ring.job_sent_r[data_job]);
+        assert (!u_ring.job_wb_r[data_job]);
+        assert (issued_end >= data_first);
+        assert (issued_end + (BEAT_W + 1)'(u_ring.aw_left_r) <= data_limit);
+        assert (!carry_r || (u_ring.buf_addr_r == '0 && u_ring.aw_left_r == '0));
+      end
+      for (int j = 0; j < JOB_DEPTH; j++) begin
+        assert (TOTAL_W'(u_ring.job_pend_r[j]) == data_out[j]);
+        if (3'(JOB_PTR_W'(JOB_PTR_W'(unsigned'(j)) - first_job)) >= jobs) begin
+          assert (u_ring.job_pend_r[j] == '0);
+        end else begin
+          assert (job_slot[j] == after(
+              job_slot[first_job], int'(JOB_PTR_W'(JOB_PTR_W'(unsigned'(j)) - first_job))
+          ));
+          assert (in_ring[job_slot[j]]);
+          assert (u_ring.job_desc_r[j] == {sw_base_r, 4'h0} +
+                  (AXI_ADDR_W'(job_slot[j]) << DESC_SHIFT));
+          assert (desc_ok_r[job_slot[j]]);
+          assert (owns_r[job_slot[j]]);
+          assert (!u_ring.job_failed_r[j] || u_ring.stop_r);
+          if (JOB_PTR_W'(unsigned'(j)) != first_job) begin
+            assert (!u_ring.job_wb_r[j]);
           end
         end
-        RING_WB_AW: begin
-          assert (total == '0);
-          assert (!u_ring.wb_sent_r);
-          assert (u_ring.out_cnt_r == '0);
+      end
+
+      // the descriptor read ahead lies after the jobs in flight and is owned
+      // while its read is on the bus
+      assert (r_owed_r <= PEND_W'(1));
+      assert (!r_second_r || (r_owed_r != '0));
+      if (next == NEXT_EMPTY || next == NEXT_FULL) begin
+        assert (!u_axi.ar_valid_r && r_owed_r == '0);
+      end
+      if (next != NEXT_EMPTY) begin
+        assert (next_offset[DESC_SHIFT-1:0] == '0);
+        assert (next_offset < (AXI_ADDR_W'(sw_size_r) << DESC_SHIFT));
+        assert (next_dist >= first_dist + DIST_W'(jobs));
+        if (!u_ring.next_stale_r && !u_ring.stop_r) begin
+          assert (next_dist == DIST_W'(jobs));
         end
-        RING_WB_B: begin
-          assert (total == TOTAL_W'(1));
-          assert (!status_long);
-          assert (u_ring.wb_sent_r == (b_owed_r != '0));
-          assert (u_ring.out_cnt_r == '0);
-          assert (!u_axi.aw_valid_r || (u_axi.aw_addr_r == cur_desc_r + STATUS_OFS));
+      end
+      if (next == NEXT_AR || next == NEXT_R) begin
+        assert (owns_r[next_slot]);
+      end
+      if (next == NEXT_AR) begin
+        assert (!u_axi.ar_valid_r && r_owed_r == '0 && !u_ring.next_second_r);
+      end
+      if (next == NEXT_R) begin
+        assert (u_axi.ar_valid_r != (r_owed_r != '0));
+        assert (r_owed_r <= PEND_W'(1));
+        if (u_axi.ar_valid_r) begin
+          assert (u_axi.ar_addr_r == u_ring.next_desc_r && !u_ring.next_second_r);
+        end else begin
+          assert (rd_slot_r == next_slot);
+          assert (u_ring.next_second_r == r_second_r);
         end
-        default: begin
-          assert (total == '0);
-          assert (u_ring.out_cnt_r == '0);
-          assert (!u_ring.wb_sent_r || (ring_state != RING_DESC_AR && ring_state != RING_DESC_R));
+        if (u_ring.next_second_r) begin
+          assert (rd_buf_r == u_ring.next_buf_r);
+          assert (rd_ok_r == !u_ring.next_rerr_r);
         end
-      endcase
+      end
+      if (next == NEXT_FULL && !u_ring.next_stale_r && !u_ring.stop_r) begin
+        assert (owns_r[next_slot]);
+        assert (next_dist == DIST_W'(jobs));
+        assert (desc_buf_r[next_slot] == u_ring.next_buf_r);
+        assert (desc_len_r[next_slot] == u_ring.next_len_r);
+        assert (desc_ok_r[next_slot] ==
+                !(u_ring.next_rerr_r || u_ring.next_used_r || u_ring.next_top_r));
+      end
+
+      // the burst in the address slice
+      if (u_axi.aw_valid_r) begin
+        assert (u_ring.oq_cnt_r != '0);
+        assert (u_axi.aw_len_r == u_ring.oq_r[oq_newest].len);
+        if (u_ring.oq_r[oq_newest].status) begin
+          assert (jobs != '0 && u_ring.job_wb_r[first_job]);
+          assert (u_axi.aw_addr_r == u_ring.job_desc_r[first_job] + STATUS_OFS);
+        end else begin
+          assert (state == RING_DATA && u_ring.oq_r[oq_newest].slot == data_job);
+          assert (u_axi.aw_addr_r[BEAT_SHIFT-1:0] == '0);
+          assert (slice_first >= data_first);
+          assert (slice_end <= issued_end);
+        end
+      end
     end
   end
 `endif

@@ -12,9 +12,10 @@ module bk_dma_port_fv
     input logic      [NUM_RINGS-1:0][ AXI_DATA_W-1:0] i_src_data,
     input logic      [NUM_RINGS-1:0][JOB_BEATS_W-1:0] i_job_beats,
     input job_info_t [NUM_RINGS-1:0]                  i_job_info,
+    input logic      [NUM_RINGS-1:0]                  i_job_waiting,
     input logic      [NUM_RINGS-1:0]                  i_run,
     input logic      [NUM_RINGS-1:0]                  i_halted,
-    input logic      [NUM_RINGS-1:0]                  i_owned_any,
+    input logic      [NUM_RINGS-1:0][ RING_IDX_W-1:0] i_owned,
     input logic      [NUM_RINGS-1:0][ AXI_ADDR_W-1:0] i_desc_addr,
 
     // subordinate
@@ -34,7 +35,12 @@ module bk_dma_port_fv
   localparam int ORDER_DEPTH = 8;
   localparam int ORDER_PTR_W = 3;
   localparam int ORDER_CNT_W = 4;
-  localparam int PEND_W = 4;
+  localparam int PEND_W = 5;
+
+  // response queue of the ring engines, smaller than in the product
+  localparam int OQ_DEPTH = 4;
+  localparam int OQ_PTR_W = 2;
+  localparam int OQ_CNT_W = 3;
 
   // ==========================================================================
   // Reset
@@ -60,11 +66,13 @@ module bk_dma_port_fv
   // ==========================================================================
 
   logic     [ NUM_RINGS-1:0]                  src_ready;
-  logic     [ NUM_RINGS-1:0]                  job_done;
+  logic     [ NUM_RINGS-1:0]                  job_start;
+  logic     [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] ahead;
+  logic     [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] claimed;
   logic     [ NUM_RINGS-1:0]                  busy;
   logic     [ NUM_RINGS-1:0]                  head_adv;
   logic     [ NUM_RINGS-1:0]                  done;
-  logic     [ NUM_RINGS-1:0]                  drop;
+  logic     [ NUM_RINGS-1:0][            1:0] drops;
   logic     [ NUM_RINGS-1:0]                  err;
   err_src_e [ NUM_RINGS-1:0]                  err_src;
   logic     [ NUM_RINGS-1:0][            1:0] err_resp;
@@ -82,6 +90,7 @@ module bk_dma_port_fv
   logic     [ NUM_RINGS-1:0]                  aw_ready;
   logic     [ NUM_RINGS-1:0]                  w_valid;
   logic     [ NUM_RINGS-1:0][ AXI_DATA_W-1:0] w_data;
+  logic     [ NUM_RINGS-1:0]                  w_last;
   logic     [ NUM_RINGS-1:0]                  w_ready;
   logic     [ NUM_RINGS-1:0]                  b_valid;
   logic     [           1:0]                  b_resp;
@@ -112,47 +121,54 @@ module bk_dma_port_fv
   logic                                       rready;
 
   logic                                       unused_outputs;
-  assign unused_outputs = ^{job_done, busy, head_adv, done, drop, err, err_src, err_resp};
+  assign unused_outputs = ^{
+    job_start, ahead, claimed, busy, head_adv, done, drops, err, err_src, err_resp
+  };
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     bk_dma_ring #(
-        .KIND(1'(r))
+        .KIND     (1'(r)),
+        .OUT_DEPTH(OQ_DEPTH)
     ) u_ring (
-        .i_clk      (i_clk),
-        .i_rst_n    (rst_n),
-        .i_src_valid(i_src_valid[r]),
-        .i_src_data (i_src_data[r]),
-        .o_src_ready(src_ready[r]),
-        .i_job_beats(i_job_beats[r]),
-        .i_job_info (i_job_info[r]),
-        .o_job_done (job_done[r]),
-        .i_run      (i_run[r]),
-        .i_halted   (i_halted[r]),
-        .i_owned_any(i_owned_any[r]),
-        .i_desc_addr(i_desc_addr[r]),
-        .o_busy     (busy[r]),
-        .o_head_adv (head_adv[r]),
-        .o_done     (done[r]),
-        .o_drop     (drop[r]),
-        .o_err      (err[r]),
-        .o_err_src  (err_src[r]),
-        .o_err_resp (err_resp[r]),
-        .o_ar_valid (ar_valid[r]),
-        .o_ar_addr  (ar_addr[r]),
-        .i_ar_ready (ar_ready[r]),
-        .i_r_valid  (r_valid[r]),
-        .i_r_data   (r_data),
-        .i_r_resp   (r_resp),
-        .i_r_last   (r_last),
-        .o_aw_valid (aw_valid[r]),
-        .o_aw_addr  (aw_addr[r]),
-        .o_aw_len   (aw_len[r]),
-        .i_aw_ready (aw_ready[r]),
-        .o_w_valid  (w_valid[r]),
-        .o_w_data   (w_data[r]),
-        .i_w_ready  (w_ready[r]),
-        .i_b_valid  (b_valid[r]),
-        .i_b_resp   (b_resp)
+        .i_clk        (i_clk),
+        .i_rst_n      (rst_n),
+        .i_src_valid  (i_src_valid[r]),
+        .i_src_data   (i_src_data[r]),
+        .o_src_ready  (src_ready[r]),
+        .i_job_beats  (i_job_beats[r]),
+        .i_job_info   (i_job_info[r]),
+        .i_job_waiting(i_job_waiting[r]),
+        .o_job_start  (job_start[r]),
+        .i_run        (i_run[r]),
+        .i_halted     (i_halted[r]),
+        .i_owned      (i_owned[r]),
+        .i_desc_addr  (i_desc_addr[r]),
+        .o_ahead      (ahead[r]),
+        .o_claimed    (claimed[r]),
+        .o_busy       (busy[r]),
+        .o_head_adv   (head_adv[r]),
+        .o_done       (done[r]),
+        .o_drops      (drops[r]),
+        .o_err        (err[r]),
+        .o_err_src    (err_src[r]),
+        .o_err_resp   (err_resp[r]),
+        .o_ar_valid   (ar_valid[r]),
+        .o_ar_addr    (ar_addr[r]),
+        .i_ar_ready   (ar_ready[r]),
+        .i_r_valid    (r_valid[r]),
+        .i_r_data     (r_data),
+        .i_r_resp     (r_resp),
+        .i_r_last     (r_last),
+        .o_aw_valid   (aw_valid[r]),
+        .o_aw_addr    (aw_addr[r]),
+        .o_aw_len     (aw_len[r]),
+        .i_aw_ready   (aw_ready[r]),
+        .o_w_valid    (w_valid[r]),
+        .o_w_data     (w_data[r]),
+        .o_w_last     (w_last[r]),
+        .i_w_ready    (w_ready[r]),
+        .i_b_valid    (b_valid[r]),
+        .i_b_resp     (b_resp)
     );
   end
 
@@ -172,6 +188,7 @@ module bk_dma_port_fv
       .o_aw_ready(aw_ready),
       .i_w_valid (w_valid),
       .i_w_data  (w_data),
+      .i_w_last  (w_last),
       .o_w_ready (w_ready),
       .o_b_valid (b_valid),
       .o_b_resp  (b_resp),
@@ -401,22 +418,23 @@ module bk_dma_port_fv
   // Lemmas for the induction
   // ==========================================================================
 
-  // The order queue holds the bursts of the harness's order list, and each
-  // ring's outstanding count is its burst in the address slice, its queued
-  // bursts and its bursts waiting for a response.
-  localparam int WQ_DEPTH = 4;
-  localparam int TOTAL_W = 5;
+  // The arbiter's order queue holds the bursts of the harness's order list.
+  // Each ring's own burst queue holds its burst in the address slice and
+  // its bursts in the order queue, its response queue adds the bursts that
+  // wait for a response, and the source owes exactly the data beats of its
+  // queued bursts. At most one status write of a ring is in flight.
+  localparam int TOTAL_W = 6;
 
-  // ring engine states, as encoded in bk_dma_ring
-  localparam logic [2:0] RING_DESC_AR = 3'd1;
-  localparam logic [2:0] RING_DESC_R = 3'd2;
-  localparam logic [2:0] RING_DATA = 3'd3;
-  localparam logic [2:0] RING_WB_AW = 3'd4;
-  localparam logic [2:0] RING_WB_B = 3'd5;
+  // intake states, as encoded in bk_dma_ring
+  localparam logic [1:0] RING_DESC = 2'd1;
+  localparam logic [1:0] RING_DATA = 2'd2;
+  localparam int BEATS_W = JOB_BEATS_W + 2;
 
   logic [NUM_RINGS-1:0][TOTAL_W-1:0] queued;
-  logic [NUM_RINGS-1:0][TOTAL_W-1:0] total;
-  logic [          1:0]              wq_span;
+  logic [NUM_RINGS-1:0]              in_slice;
+  logic [          1:0]              port_span;
+
+  assign port_span = u_axi.wq_wr_r - u_axi.wq_rd_r;
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -427,37 +445,16 @@ module bk_dma_port_fv
           queued[r] = queued[r] + 1'b1;
         end
       end
-      total[r] = queued[r] + TOTAL_W'(b_owed_r[r]) +
-                 TOTAL_W'(u_axi.aw_valid_r && (u_axi.aw_id_r == AXI_ID_W'(r)));
-    end
-    wq_span = u_axi.wq_wr_r - u_axi.wq_rd_r;
-  end
-
-  // a burst of a ring in its write-back is the one-beat status write
-  logic [NUM_RINGS-1:0] status_long;
-
-  always_comb begin
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      status_long[r] = u_axi.aw_valid_r && (u_axi.aw_id_r == AXI_ID_W'(r)) &&
-                       (u_axi.aw_len_r != '0);
-      for (int k = 0; k < WQ_DEPTH; k++) begin
-        if ((3'(unsigned'(k)) < u_axi.wq_cnt_r) &&
-            (u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].id == AXI_ID_W'(r)) &&
-            (u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].len != '0)) begin
-          status_long[r] = 1'b1;
-        end
-      end
+      in_slice[r] = u_axi.aw_valid_r && (u_axi.aw_id_r == AXI_ID_W'(r));
     end
   end
 
   always_comb begin
     if (rst_n) begin
       assert (u_axi.wq_cnt_r <= 3'(WQ_DEPTH));
-      assert (wq_span == u_axi.wq_cnt_r[1:0]);
+      assert (port_span == u_axi.wq_cnt_r[1:0]);
       assert (order_cnt_r == 4'(u_axi.wq_cnt_r));
       assert ((order_wr_r - order_rd_r) == order_cnt_r[ORDER_PTR_W-1:0]);
-      assert ((u_axi.wq_cnt_r != '0) || (u_axi.w_beat_r == '0));
-      assert ((u_axi.wq_cnt_r == '0) || (u_axi.w_beat_r <= u_axi.wq_head.len));
       assert ((4'(u_axi.wq_cnt_r) + 4'(u_axi.aw_valid_r)) <= 4'(WQ_DEPTH));
       for (int k = 0; k < WQ_DEPTH; k++) begin
         if (3'(unsigned'(k)) < u_axi.wq_cnt_r) begin
@@ -469,38 +466,133 @@ module bk_dma_port_fv
   end
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_lemma
+    logic [  BEATS_W-1:0]              data_beats;
+    logic                              status_queued;
+    logic                              status_answered;
+    logic [  TOTAL_W-1:0]              status_out;
+    logic [JOB_DEPTH-1:0][TOTAL_W-1:0] data_out;
+    logic [          1:0]              wq_span;
+    logic [ OQ_PTR_W-1:0]              oq_span;
+    logic [          1:0]              job_span;
+
+    assign wq_span  = g_ring[r].u_ring.wq_wr_r - g_ring[r].u_ring.wq_rd_r;
+    assign oq_span  = g_ring[r].u_ring.oq_wr_r - g_ring[r].u_ring.oq_rd_r;
+    assign job_span = g_ring[r].u_ring.job_wr_r - g_ring[r].u_ring.job_rd_r;
+
+    always_comb begin
+      data_beats = '0;
+      status_queued = 1'b0;
+      for (int k = 0; k < WQ_DEPTH; k++) begin
+        if (3'(unsigned'(k)) < g_ring[r].u_ring.wq_cnt_r) begin
+          if (g_ring[r].u_ring.wq_r[g_ring[r].u_ring.wq_rd_r+2'(unsigned'(k))].status) begin
+            status_queued = 1'b1;
+          end else begin
+            data_beats = data_beats + BEATS_W'(
+                g_ring[r].u_ring.wq_r[g_ring[r].u_ring.wq_rd_r+2'(unsigned'(k))].len) + 1'b1;
+          end
+        end
+      end
+      if ((g_ring[r].u_ring.wq_cnt_r != '0) && !g_ring[r].u_ring.wq_head.status) begin
+        data_beats = data_beats - BEATS_W'(g_ring[r].u_ring.w_beat_r);
+      end
+
+      status_answered = 1'b0;
+      status_out = '0;
+      data_out = '0;
+      for (int k = 0; k < OQ_DEPTH; k++) begin
+        if (OQ_CNT_W'(unsigned'(k)) < g_ring[r].u_ring.oq_cnt_r) begin
+          if (g_ring[r].u_ring.oq_r[g_ring[r].u_ring.oq_rd_r+OQ_PTR_W'(unsigned'(k))].status) begin
+            status_out = status_out + 1'b1;
+            if (OQ_CNT_W'(unsigned'(k)) < b_owed_r[r]) begin
+              status_answered = 1'b1;
+            end
+          end else begin
+            for (int j = 0; j < JOB_DEPTH; j++) begin
+              if (g_ring[r].u_ring.oq_r[g_ring[r].u_ring.oq_rd_r+OQ_PTR_W'(unsigned'(k))].slot == JOB_PTR_W'(unsigned'(j))) begin
+                data_out[j] = data_out[j] + 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+
     always_comb begin
       if (rst_n) begin
-        assert (b_owed_r[r] <= PEND_W'(OUTSTANDING));
-        assert (g_ring[r].u_ring.out_cnt_r <= OUT_CNT_W'(OUTSTANDING));
-        assert (!g_ring[r].u_ring.aw_wait_r ||
-                (g_ring[r].u_ring.out_cnt_r < OUT_CNT_W'(OUTSTANDING)));
-        case (3'(g_ring[r].u_ring.state_r))
-          RING_DATA: begin
-            assert (total[r] == TOTAL_W'(g_ring[r].u_ring.out_cnt_r));
-            assert (!g_ring[r].u_ring.wb_sent_r);
+        // queues against the arbiter and the subordinate
+        assert (g_ring[r].u_ring.wq_cnt_r <= 3'(WQ_DEPTH));
+        assert (wq_span == g_ring[r].u_ring.wq_cnt_r[1:0]);
+        assert (TOTAL_W'(g_ring[r].u_ring.wq_cnt_r) == queued[r] + TOTAL_W'(in_slice[r]));
+        assert (g_ring[r].u_ring.oq_cnt_r <= OQ_CNT_W'(OQ_DEPTH));
+        assert (oq_span == g_ring[r].u_ring.oq_cnt_r[OQ_PTR_W-1:0]);
+        assert (TOTAL_W'(g_ring[r].u_ring.oq_cnt_r) ==
+                TOTAL_W'(g_ring[r].u_ring.wq_cnt_r) + TOTAL_W'(b_owed_r[r]));
+        if (g_ring[r].u_ring.wq_cnt_r == '0) begin
+          assert (g_ring[r].u_ring.w_beat_r == '0);
+        end else begin
+          assert (g_ring[r].u_ring.w_beat_r <= g_ring[r].u_ring.wq_head.len);
+        end
+        if (g_ring[r].u_ring.aw_wait_r) begin
+          if (g_ring[r].u_ring.aw_status_r) begin
+            assert (g_ring[r].u_ring.status_ok);
+          end else begin
+            assert (2'(g_ring[r].u_ring.state_r) == RING_DATA);
+            assert (g_ring[r].u_ring.aw_left_r != '0 && g_ring[r].u_ring.room);
           end
-          RING_WB_AW: begin
-            assert (total[r] == '0);
-            assert (!g_ring[r].u_ring.wb_sent_r);
-            assert (g_ring[r].u_ring.out_cnt_r == '0);
+        end
+
+        // the source owes the beats of the queued data bursts
+        if (2'(g_ring[r].u_ring.state_r) == RING_DATA) begin
+          assert (BEATS_W'(g_ring[r].u_ring.src_left_r) ==
+                  BEATS_W'(g_ring[r].u_ring.aw_left_r) + data_beats);
+        end else begin
+          assert (data_beats == '0);
+        end
+        if (2'(g_ring[r].u_ring.state_r) == RING_DESC) begin
+          assert (g_ring[r].u_ring.src_left_r == g_ring[r].u_ring.beats_r);
+          assert (g_ring[r].u_ring.job_cnt_r != 3'(JOB_DEPTH));
+        end
+
+        // jobs in flight, one status write at most, answered only once sent
+        assert (g_ring[r].u_ring.job_cnt_r <= 3'(JOB_DEPTH));
+        assert (job_span == g_ring[r].u_ring.job_cnt_r[1:0]);
+        assert (status_out == TOTAL_W'((g_ring[r].u_ring.job_cnt_r != '0) &&
+                                       g_ring[r].u_ring.job_wb_r[g_ring[r].u_ring.job_rd_r]));
+        assert (!(status_queued && status_answered));
+        for (int k = 0; k < WQ_DEPTH; k++) begin
+          if (3'(unsigned'(k)) < g_ring[r].u_ring.wq_cnt_r) begin
+            assert (g_ring[r].u_ring.wq_r[g_ring[r].u_ring.wq_rd_r+2'(unsigned'(k))] ==
+                    g_ring[r].u_ring.oq_r[OQ_PTR_W'(g_ring[r].u_ring.oq_rd_r + OQ_PTR_W'(b_owed_r[r]) +
+                                             OQ_PTR_W'(unsigned'(k)))]);
           end
-          RING_WB_B: begin
-            assert (total[r] == TOTAL_W'(1));
-            assert (!status_long[r]);
-            assert (g_ring[r].u_ring.wb_sent_r == (b_owed_r[r] != '0));
-            assert (g_ring[r].u_ring.out_cnt_r == '0);
+        end
+        for (int k = 0; k < OQ_DEPTH; k++) begin
+          if ((OQ_CNT_W'(unsigned'(k)) < g_ring[r].u_ring.oq_cnt_r) &&
+              g_ring[r].u_ring.oq_r[g_ring[r].u_ring.oq_rd_r+OQ_PTR_W'(unsigned'(k))].status) begin
+            assert (g_ring[r].u_ring.oq_r[g_ring[r].u_ring.oq_rd_r+OQ_PTR_W'(unsigned'(k))].len == '0);
           end
-          RING_DESC_AR, RING_DESC_R: begin
-            assert (total[r] == '0);
-            assert (!g_ring[r].u_ring.wb_sent_r);
-            assert (g_ring[r].u_ring.out_cnt_r == '0);
+        end
+        if ((g_ring[r].u_ring.job_cnt_r != '0) &&
+            g_ring[r].u_ring.job_wb_r[g_ring[r].u_ring.job_rd_r]) begin
+          assert (g_ring[r].u_ring.job_pend_r[g_ring[r].u_ring.job_rd_r] == '0);
+          assert (g_ring[r].u_ring.job_sent_r[g_ring[r].u_ring.job_rd_r]);
+        end
+        if (2'(g_ring[r].u_ring.state_r) == RING_DATA) begin
+          assert (g_ring[r].u_ring.job_cnt_r != '0);
+          assert (g_ring[r].u_ring.data_slot_r == 2'(g_ring[r].u_ring.job_wr_r - 1'b1));
+          assert (!g_ring[r].u_ring.job_sent_r[g_ring[r].u_ring.data_slot_r]);
+          assert (!g_ring[r].u_ring.job_wb_r[g_ring[r].u_ring.data_slot_r]);
+        end
+        for (int j = 0; j < JOB_DEPTH; j++) begin
+          assert (TOTAL_W'(g_ring[r].u_ring.job_pend_r[j]) == data_out[j]);
+          if (3'(2'(2'(unsigned'(j)) - g_ring[r].u_ring.job_rd_r)) >= g_ring[r].u_ring.job_cnt_r) begin
+            assert (g_ring[r].u_ring.job_pend_r[j] == '0);
           end
-          default: begin
-            assert (total[r] == '0);
-            assert (g_ring[r].u_ring.out_cnt_r == '0);
+          if ((2'(unsigned'(j)) != g_ring[r].u_ring.job_rd_r) &&
+              (3'(2'(2'(unsigned'(j)) - g_ring[r].u_ring.job_rd_r)) < g_ring[r].u_ring.job_cnt_r)) begin
+            assert (!g_ring[r].u_ring.job_wb_r[j]);
           end
-        endcase
+        end
       end
     end
   end

@@ -11,11 +11,11 @@ reach
 
 [options]
 read: mode prove
-read: depth 4
+read: depth 1
 write: mode prove
-write: depth 4
+write: depth 1
 reach: mode cover
-reach: depth 16
+reach: depth 20
 
 [engines]
 smtbmc bitwuzla

@@ -12,7 +12,7 @@ reach
 aw: mode prove
 ar: mode prove
 w: mode prove
-w: depth 4
+w: depth 1
 reach: mode cover
 reach: depth 24
 

@@ -45,8 +45,6 @@ package bk_dma_pkg;
   localparam int JOB_PTR_W   = 2;
   localparam int JOB_CNT_W   = 3;
   localparam int OUTSTANDING = 16;   // writes awaiting their response
-  localparam int OUT_PTR_W   = 4;
-  localparam int OUT_CNT_W   = 5;
   localparam int WQ_DEPTH    = 4;    // bursts addressed, data not yet sent
   localparam int WQ_PTR_W    = 2;
   localparam int WQ_CNT_W    = 3;

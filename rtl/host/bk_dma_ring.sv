@@ -5,7 +5,8 @@
 module bk_dma_ring
   import bk_dma_pkg::*;
 #(
-    parameter logic KIND = 1'b0
+    parameter logic KIND      = 1'b0,
+    parameter int   OUT_DEPTH = OUTSTANDING
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -71,7 +72,9 @@ module bk_dma_ring
   } next_e;
 
   localparam int BUF_BEATS_W = AXI_ADDR_W - BEAT_SHIFT;
-  localparam int PEND_W = OUT_CNT_W;
+  localparam int OQ_PTR_W = $clog2(OUT_DEPTH);
+  localparam int OQ_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int PEND_W = OQ_CNT_W;
 
   typedef struct packed {
     logic                   status;
@@ -126,10 +129,10 @@ module bk_dma_ring
   logic         [   WQ_PTR_W-1:0]                  wq_rd_r;
   logic         [   WQ_CNT_W-1:0]                  wq_cnt_r;
   logic         [BURST_LEN_W-1:0]                  w_beat_r;
-  burst_t       [OUTSTANDING-1:0]                  oq_r;
-  logic         [  OUT_PTR_W-1:0]                  oq_wr_r;
-  logic         [  OUT_PTR_W-1:0]                  oq_rd_r;
-  logic         [  OUT_CNT_W-1:0]                  oq_cnt_r;
+  burst_t       [  OUT_DEPTH-1:0]                  oq_r;
+  logic         [   OQ_PTR_W-1:0]                  oq_wr_r;
+  logic         [   OQ_PTR_W-1:0]                  oq_rd_r;
+  logic         [   OQ_CNT_W-1:0]                  oq_cnt_r;
   logic                                            aw_wait_r;
   logic                                            aw_status_r;
 
@@ -304,7 +307,7 @@ module bk_dma_ring
   assign ret_wb = ret_ready && !job_failed_r[ret] && !drop_rest_r;
   assign ret_drop = ret_ready && (job_failed_r[ret] || drop_rest_r);
 
-  assign room = (oq_cnt_r != OUT_CNT_W'(OUTSTANDING)) && (wq_cnt_r != WQ_CNT_W'(WQ_DEPTH));
+  assign room = (oq_cnt_r != OQ_CNT_W'(OUT_DEPTH)) && (wq_cnt_r != WQ_CNT_W'(WQ_DEPTH));
   assign status_ok = ret_wb && room;
   assign data_ok = (state_r == ST_DATA) && (aw_left_r != '0) && !stop_r && room;
 
@@ -644,7 +647,7 @@ module bk_dma_ring
 
   a_queues :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    oq_cnt_r <= OUT_CNT_W'(OUTSTANDING) && wq_cnt_r <= WQ_CNT_W'(WQ_DEPTH) &&
+    oq_cnt_r <= OQ_CNT_W'(OUT_DEPTH) && wq_cnt_r <= WQ_CNT_W'(WQ_DEPTH) &&
     job_cnt_r <= JOB_CNT_W'(JOB_DEPTH));
 
   a_data_job_bound :
