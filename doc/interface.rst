@@ -790,14 +790,16 @@ Bit   Name         Set when
 ====  ===========  ===================================================
 0     REC_DONE     a record descriptor is written back
 1     REC_DROP     a column is not written whole to the record ring
-2     REC_ERR      a bus error or a used descriptor halts the record ring
+2     REC_ERR      a bus error or a failed descriptor check halts the record
+                   ring
 4     EXP_DONE     an export descriptor is written back
 5     EXP_DROP     a channel histogram is not exported whole
-6     EXP_ERR      a bus error or a used descriptor halts the export ring
+6     EXP_ERR      a bus error or a failed descriptor check halts the export
+                   ring
 ====  ===========  ===================================================
 
-9.8 Bus errors and used descriptors
------------------------------------
+9.8 Bus errors and descriptor errors
+------------------------------------
 
 A response other than ``OKAY`` halts the ring that issued the transfer and
 raises its ``ERR`` event. A descriptor whose done bit (word 1, bit 63) is set

@@ -237,16 +237,16 @@ every export beat and status word. Its results are listed below
 (``make test``, ``test_dma``). The lag is the time from the last beat of the
 bank-read stream to the last status write-back response of the column.
 
-========  ========  ===========================  ============  ===============
-``Lr``    ``Lb``    Columns                      Dropped       Lag (cycles)
-========  ========  ===========================  ============  ===============
-2         2         1 (``full_mask_latency_2``)  0 of 32       207
-64        64        2 (``full_mask_latency_64``) 0 of 64       393, 393
-2         208       1 (``latency_limits``)       0 of 32       621
-400       64        1 (``latency_limits``)       0 of 32       729
-2         240       1 (``latency_limits``)       1 of 32       1,200
-420       64        1 (``latency_limits``)       1 of 32       654
-========  ========  ===========================  ============  ===============
+========  ========  ==============================  ============  ===============
+``Lr``    ``Lb``    Columns                         Dropped       Lag (cycles)
+========  ========  ==============================  ============  ===============
+2         2         1 (``full_mask_latency_2``)     0 of 32       207
+64        64        2 (``full_mask_latency_64``)    0 of 64       393, 393
+2         208       1 (``latency_limits``)          0 of 32       621
+400       64        1 (``latency_limits``)          0 of 32       729
+2         240       1 (``latency_limits``)          1 of 32       1,200
+420       64        1 (``latency_limits``)          1 of 32       654
+========  ========  ==============================  ============  ===============
 
 6 Port arbiter
 ===============
@@ -354,10 +354,10 @@ Task                   Property                                   Proof         
 ``exp_read``           it
 ``dma_owner``          every write goes to a descriptor that the  k-induction,  110 s
 ``rec_write``,         ring still owns and that was last read     depth 1       112 s
-``exp_write``          with ``OKAY``, its done flag clear and its
-                       buffer ending at or below 2\ :sup:`32`,
-                       either into that buffer or to its status
-                       word
+``exp_write``          with ``OKAY``, its done flag clear and
+                       its buffer ending at or below the top of
+                       memory, either into that buffer or to
+                       its status word
 ``dma_owner reach``    a write-back in a ring of two, a job of    cover, 20     112 s
                        several bursts, a descriptor still marked  steps
                        done, a buffer past the top of memory, a
