@@ -377,9 +377,13 @@ flight, and every queued job to the descriptor it was read from.
 
 The same properties run in every simulation as concurrent assertions:
 ``a_awvalid_held``, ``a_arvalid_held`` and ``a_wvalid_held`` in
-``bk_dma_axi``, ``a_data_in_buffer`` and ``a_status_after_read`` in
-``bk_dma_ring``, and ``a_head_owned`` and ``a_indices_in_ring`` in
-``bk_dma_regs`` for the descriptor at ``HEAD``. The order of write-backs and
+``bk_dma_axi``, ``a_read_owned``, ``a_data_in_buffer`` and
+``a_status_after_read`` in ``bk_dma_ring``, and ``a_head_owned`` and
+``a_indices_in_ring`` in ``bk_dma_regs`` for the descriptor at ``HEAD``.
+``a_read_owned`` leaves out the read for a job that has already started,
+whose ownership was checked when the read was issued, because software may
+move ``TAIL`` back meanwhile (section 9.5 of the interface specification).
+The order of write-backs and
 their place after the data responses (``a_status_after_data``,
 ``a_status_in_order``) are checked in simulation only.
 

@@ -654,6 +654,13 @@ module bk_dma_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_DATA |-> job_cnt_r != '0 && data_slot_r == job_wr_r - 1'b1);
 
+  // A descriptor is read only while the ring owns it. A read for a started
+  // job was checked when it was issued. Also proved in formal/dma.
+  a_read_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_ar_valid && i_ar_ready && !next_stale_r && state_r != ST_DESC |->
+      i_owned > RING_IDX_W'(job_cnt_r));
+
   // requests held until taken
   a_ar_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
