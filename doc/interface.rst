@@ -663,8 +663,9 @@ counted (section 9.6). Descriptors that the ring is already writing are
 finished and written back all the same. ``HEAD`` then advances past them, and
 the ring owns the descriptors from the new ``HEAD`` up to ``TAIL``, up to
 ``SIZE - 1`` of them. If ``TAIL`` is moved past ``HEAD``, the ring owns only
-the descriptors from ``HEAD`` up to the new ``TAIL``, and a descriptor read
-ahead that is no longer owned is read again before use.
+the descriptors from ``HEAD`` up to the new ``TAIL``. A descriptor read ahead
+that is no longer owned is dropped, unless a column or export has already
+started and waits for it, in which case it is used.
 
 The descriptor as prepared by software is laid out as follows, in
 little-endian 64-bit words.
