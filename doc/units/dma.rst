@@ -82,10 +82,11 @@ started and found no descriptor, or, in the export ring, when
 (``o_job_waiting``). The record ring learns of a column only at its header
 beat, because the core releases a column only when it is whole.
 
-The copy read ahead is dropped when the ring stops, halts or no longer owns
-the descriptor (``TAIL`` moved back over it). A read that is still on the
-bus then completes and its data are discarded. A dropped descriptor is read
-again for the next job.
+The copy read ahead is dropped when the ring halts, and also when ``RUN`` is
+cleared or the ring no longer owns the descriptor (``TAIL`` moved back over
+it), unless a started job waits for it. A read that is still on the bus then
+completes and its data are discarded. A dropped descriptor is read again for
+the next job.
 
 3.2 Job intake
 --------------
