@@ -337,7 +337,8 @@ The tasks are listed below. Every task is an unbounded proof except the
 ``reach`` tasks, which show that the harness reaches the checked cases. The
 times are wall times of each file run as ``make formal`` runs it (``sby -f``,
 with the tasks of a file side by side) on an 8-core machine shared with other
-jobs, under a load average near 28.
+jobs, under a load average near 28. A later run of both files under a lighter
+load took 21 s for ``dma_port`` and 39 s for ``dma_owner``.
 
 =====================  =========================================  ============  =====
 Task                   Property                                   Proof         Time
