@@ -302,7 +302,8 @@ status words come from a description of the interface specification in the
 test, not from the RTL. Besides the rates of section 5 it covers a buffer
 ending exactly at 2\ :sup:`32`, the halt with ``ERR_SRC`` 5 (also for a
 buffer that is short as well), the done bit checked ahead of the top of
-memory, and the restart (``buffer_past_top``). Lint and elaboration cover
+memory, and the restart (``buffer_past_top``), which also hits the cover
+point ``c_export_halt_top``. Lint and elaboration cover
 the modules. The variant's testbench covers the halt with ``ERR_SRC`` 4 on
 both rings (``test_error_used_descriptor``, ``test_error_export_used``).
 Bus errors with several jobs in flight are not covered by a test.

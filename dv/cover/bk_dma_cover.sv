@@ -46,6 +46,10 @@ module bk_dma_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_halt[RING_EXP] && i_err_src[RING_EXP] == ERR_USED);
 
+  c_export_halt_top :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_halt[RING_EXP] && i_err_src[RING_EXP] == ERR_TOP);
+
   // drops on a full ring and refused export jobs
   c_record_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_drop[RING_REC]);
