@@ -46,6 +46,10 @@ module bk_dma_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_halt[RING_EXP] && i_err_src[RING_EXP] == ERR_USED);
 
+  c_export_halt_top :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_halt[RING_EXP] && i_err_src[RING_EXP] == ERR_TOP);
+
   // drops on a full ring and refused export jobs
   c_record_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_drop[RING_REC]);
@@ -63,6 +67,6 @@ bind bk_dma_regs bk_dma_cover u_cover (
     .i_rst_n      (i_rst_n),
     .i_halt       (i_err & ~halted_r),
     .i_err_src    (i_err_src),
-    .i_drop       (i_drop),
+    .i_drop       ({|i_drops[RING_EXP], |i_drops[RING_REC]}),
     .i_exp_refused(i_exp_refused)
 );
