@@ -87,6 +87,7 @@ RULE_NAMES = {
     11: "read address fields and length",
     12: "bready and rready low in the first cycle after reset",
     13: "one-cycle laser trigger",
+    14: "delay line queue never full",
 }
 
 
@@ -156,7 +157,10 @@ class Injection:
 class HostMemory:
     """AxiRam with transaction taps, random backpressure and error injection."""
 
-    def __init__(self, env, size=1 << 22):
+    # The memory is sparse, so it spans the whole 32-bit address space and
+    # one page above it, where the marker after a buffer that ends at the top
+    # is kept.
+    def __init__(self, env, size=(1 << 32) + PAGE_BYTES):
         dut = env.dut
         self.env = env
         self.ram = AxiRam(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.rst_n,
@@ -297,7 +301,15 @@ class HostMemory:
             texts.append("write responses still waiting for bready")
         if not self.ram.read_if.r_channel.idle():
             texts.append("read data still waiting for rready")
+        pending = int(self.env.dut.lat_pending.value)
+        if pending:
+            texts.append(f"{pending} read beats or write responses still in the delay line")
         return texts
+
+    def latency(self, read, write):
+        """Cycles from a read address to its data and from a last write beat to its response."""
+        self.env.dut.read_latency.value = read
+        self.env.dut.write_latency.value = write
 
     # -------------------------------------------------------------------------
     def read_word(self, address):
@@ -652,6 +664,8 @@ class HostEnv(TopEnv):
         self.sb.on_frame(landed.beats)
 
     def _export_landed(self, software, landed):
+        if landed.status.short:
+            return
         key = (landed.status.sequence, landed.status.channel)
         if key in self.exports:
             self.sb.error(f"export of column {key[0]} channel {key[1]} landed twice")

@@ -2,6 +2,8 @@
 # bk_host_tests.py : host-attached variant cocotb tests
 # =============================================================================
 
+import os
+
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
@@ -39,6 +41,8 @@ SEED_EXPORT    = 202
 SEED_STALL     = 203
 SEED_ERRORS    = 204
 SEED_RESET     = 205
+SEED_LATENCY   = 206
+SEED_TOP       = 207
 
 RESP_EXOKAY    = 1
 
@@ -1087,3 +1091,248 @@ async def test_reset_mid_burst(dut):
     env.check(len(env.frames) >= 2, f"{len(env.frames)} columns landed after reset")
     env.check_exports()
     await env.finish_host()
+
+
+# =============================================================================
+# 7 Memory latency
+# =============================================================================
+
+LATENCY_CYCLES = 64
+
+
+async def watch_delay_line(env, seen):
+    """Largest number of beats the delay line held, sampled every 16 cycles."""
+    while True:
+        await env.clocks(16)
+        seen[0] = max(seen[0], int(env.dut.lat_pending.value))
+
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_latency_full_mask(dut):
+    shots = pass_min(int(os.environ.get("BK_NUM_CH", "8")))
+    env = await start(dut, SEED_LATENCY, regs=base_regs(shots=shots), backpressure=0.0)
+    env.memory.latency(LATENCY_CYCLES, LATENCY_CYCLES)
+    held = [0]
+    cocotb.start_soon(watch_delay_line(env, held))
+    scene = scenes.quiet_scene(env.num_ch)
+    mask = (1 << env.num_ch) - 1
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, 16, exp_buffers(16))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, SEED_LATENCY))
+    await env.run_columns(5, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100 + 2 * LATENCY_CYCLES)
+    for software in env.rings.values():
+        await software.poll()
+
+    # every export and every column, nothing dropped
+    compared = env.check_exports()
+    columns = len(env.sb.results)
+    exp_drops = await env.read(REG_EXP_DROPS)
+    rec_drops = await env.read(REG_REC_DROPS)
+    core_drops = await env.read(REG_COL_DROPS)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.log.info("latency %d: %d columns, %d exports compared, EXP_DROPS %d, REC_DROPS %d, "
+                 "at most %d beats held in the delay line", LATENCY_CYCLES, columns, compared,
+                 exp_drops, rec_drops, held[0])
+    env.check(held[0] > 0, "the delay line never held a beat")
+    env.check(columns >= 4, f"only {columns} columns checked")
+    env.check(exp_drops == 0, f"EXP_DROPS {exp_drops} with the full mask at a latency of "
+              f"{LATENCY_CYCLES} cycles")
+    env.check(not raw >> IRQ_EXP_DROP & 1, f"EXP_DROP raised (DMA_IRQ_RAW {raw:#x})")
+    env.check(rec_drops == 0, f"REC_DROPS {rec_drops}")
+    env.check(not raw >> IRQ_REC_DROP & 1, f"REC_DROP raised (DMA_IRQ_RAW {raw:#x})")
+    env.check(core_drops == 0, f"COL_DROPS {core_drops}")
+    env.check(len(env.exports) == env.num_ch * columns,
+              f"{len(env.exports)} exports landed, {env.num_ch} channels x {columns} columns")
+    missing = env.sb.missing_columns()
+    env.check(not missing, f"columns not landed in the record ring: {missing}")
+    descs = await env.read(REG_EXP_DESCS)
+    env.check(descs == len(exp.landed), f"EXP_DESCS {descs}, {len(exp.landed)} landed")
+    await env.finish_host()
+
+
+# =============================================================================
+# 8 Buffers at the top of the address space
+# =============================================================================
+
+TOP         = 1 << 32
+ERR_TOP     = 5
+GUARD_BYTES = 0x1000               # low memory that a wrapped address would reach
+DONE_BIT    = 1 << 63
+
+
+def guard_fill(env):
+    env.memory.fill(0, GUARD_BYTES)
+
+
+def guard_intact(env):
+    return env.memory.ram.read(0, GUARD_BYTES) == bytes([FILL_BYTE]) * GUARD_BYTES
+
+
+def put_buffer(software, index, address, length, done=False):
+    """Descriptor index rewritten with the given buffer, word 1 optionally still done."""
+    software.buffers[index] = (address, length)
+    software.arm(index)
+    if done:
+        software.memory.write_word(software.descriptor(index) + 8, DONE_BIT | length)
+
+
+async def top_refused(env, software, source, where, give=False):
+    """The descriptor at HEAD is read once and halts the ring with nothing written."""
+    ring = software.ring
+    fields = RING_FIELDS[ring]
+    shift = fields["shift"]
+    done_event = IRQ_REC_DONE if ring == RING_REC else IRQ_EXP_DONE
+    index = software.head
+    descriptor = software.descriptor(index)
+    address, _ = software.buffers[index]
+    word1 = env.memory.read_word(descriptor + 8)
+    first = env.memory.ram.read(address & ~7, 8)
+    drops_before = await env.read(fields["drops"])
+    landed_before = len(software.landed)
+    reads = len(env.memory.ar_log)
+    writes = len([a for a in env.memory.aw_log if a[1] == ring])
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+    if give:
+        await software.give(1)
+    else:
+        await restart(env, software, f"{where}, restart")
+    await wait_for(env, lambda: any(a[1] == ring for a in env.memory.ar_log[reads:]),
+                   4 * CYCLES_COLUMN, f"{where}: descriptor read")
+
+    # The job that read the descriptor must halt the ring; later steps
+    # assume it, so a ring that goes on ends the test here.
+    start_cycle = env.cycle
+    while True:
+        status = await env.read(REG_DMA_STATUS)
+        if status >> (shift + STATUS_HALTED) & 1 and not status >> shift & 1:
+            break
+        if env.cycle - start_cycle > CYCLES_COLUMN:
+            env.sb.error(f"{where}: ring not halted {CYCLES_COLUMN} cycles after the "
+                         f"descriptor read (DMA_STATUS {status:#x}, {len(software.landed)}"
+                         f" descriptors returned, {landed_before} before)")
+            env.finish()
+        await env.clocks(32)
+    check_error_fields(env, status, shift, source, 0, where)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1, f"{where}: ERR event not raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: DROP event not raised ({raw:#x})")
+    env.check(not raw >> done_event & 1, f"{where}: DONE event raised ({raw:#x})")
+    drops = await env.read(fields["drops"])
+    env.check(drops > drops_before, f"{where}: DROPS {drops_before} to {drops}")
+    head = await software.head_register()
+    env.check(head == index, f"{where}: HEAD {head}, descriptor {index}")
+    env.check(len(software.landed) == landed_before, f"{where}: descriptor returned")
+    descriptor_reads = [a[2] for a in env.memory.ar_log[reads:] if a[1] == ring]
+    env.check(descriptor_reads == [descriptor],
+              f"{where}: reads {[hex(a) for a in descriptor_reads]}, expected one of "
+              f"{descriptor:#x}")
+    wrote = [a for a in env.memory.aw_log if a[1] == ring][writes:]
+    env.check(not wrote, f"{where}: ring wrote {[(hex(a[2]), a[3]) for a in wrote[:4]]}")
+    env.check(env.memory.read_word(descriptor + 8) == word1,
+              f"{where}: word 1 changed to {env.memory.read_word(descriptor + 8):#x}")
+    env.check(env.memory.ram.read(address & ~7, 8) == first, f"{where}: buffer written")
+    env.check(guard_intact(env), f"{where}: low memory written")
+
+
+async def top_landed(env, software, where, give=False):
+    """The descriptor at HEAD is used and returned; its landing is returned."""
+    index = software.head
+    before = len(software.landed)
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+    if give:
+        await software.give(1)
+    else:
+        await restart(env, software, f"{where}, restart")
+    await wait_for(env, lambda: len(software.landed) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: landing")
+    landed = software.landed[before]
+    env.check(landed.index == index, f"{where}: landed in descriptor {landed.index}, "
+              f"HEAD was {index}")
+    status = await env.read(REG_DMA_STATUS)
+    shift = RING_FIELDS[software.ring]["shift"]
+    env.check(not status >> (shift + STATUS_HALTED) & 1,
+              f"{where}: ring halted (DMA_STATUS {status:#x})")
+    return landed
+
+
+async def top_run(dut, ring):
+    env = await start(dut, SEED_TOP + ring, backpressure=0.2, limit_cycles=400000)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    guard_fill(env)
+    mask = 0x11 if ring == RING_EXP else 0
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    if ring == RING_EXP:
+        env.add_ring(RING_EXP, EXP_RING_BASE, 8, exp_buffers(8))
+    software = env.rings[ring]
+    software.handback = False
+    name = RING_FIELDS[ring]["name"]
+    size = REC_BUF_BYTES if ring == RING_REC else EXP_BUF_BYTES
+
+    # Descriptor 0 ends exactly at the top once bits 2:0 of its address and
+    # length are cleared; taken with those bits, its end would be above it.
+    software.buffers[0] = ((TOP - size) | 5, size | 3)
+    await env.start_dma(mask=mask, **{"rec_give" if ring == RING_REC else "exp_give": 1})
+    await env.enable(mc_source(env, scene, SEED_TOP + ring))
+    await wait_for(env, lambda: software.landed, 5 * CYCLES_COLUMN, f"{name}: first landing")
+    landed = software.landed[0]
+    where = f"{name} ring, buffer ending at the top"
+    env.check(landed.index == 0 and not landed.status.short,
+              f"{where}: descriptor {landed.index} returned, short {landed.status.short}")
+    if ring == RING_EXP:
+        bursts = [(a[2], a[3]) for a in env.memory.aw_log if a[1] == ring and a[4] == ERR_DATA]
+        env.check(bursts and bursts[-1][0] + 8 * (bursts[-1][1] + 1) == TOP,
+                  f"{where}: last data burst {[(hex(a), n) for a, n in bursts[-1:]]} does "
+                  f"not end at the top")
+
+    # one beat above the top: refused, then with the done bit, then short
+    put_buffer(software, 1, TOP - size + 8, size)
+    await top_refused(env, software, ERR_TOP, f"{name} ring, buffer one beat above the top",
+                      give=True)
+    put_buffer(software, 1, TOP - size + 8, size, done=True)
+    await top_refused(env, software, ERR_USED, f"{name} ring, buffer above the top with "
+                      f"the done bit set")
+    put_buffer(software, 1, TOP - 8, 16)
+    await top_refused(env, software, ERR_TOP, f"{name} ring, two-beat buffer above the top")
+
+    # a short buffer that ends at the top is written back short
+    if ring == RING_EXP:
+        put_buffer(software, 1, TOP - 16, 16)
+        landed = await top_landed(env, software, f"{name} ring, short buffer at the top")
+        env.check(landed.status.short == 1 and landed.status.beats == EXP_BEATS,
+                  f"{name} ring, short buffer at the top: status short "
+                  f"{landed.status.short}, beats {landed.status.beats}")
+        put_buffer(software, 2, *exp_buffers(8)[2])
+        await top_landed(env, software, f"{name} ring, buffer after the short one", give=True)
+    else:
+        put_buffer(software, 1, *rec_buffers(8)[1])
+        await top_landed(env, software, f"{name} ring, rewritten descriptor")
+
+    # back to ordinary work
+    software.handback = True
+    await software.give(software.size)
+    await env.run_columns(len(env.columns) + 1, 3 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for each in env.rings.values():
+        await each.poll()
+    env.check(guard_intact(env), f"{name} ring: low memory written")
+    drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    if ring == RING_EXP:
+        await check_export_accounting(env, mask)
+    await env.finish_host()
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_top_of_space_record(dut):
+    await top_run(dut, RING_REC)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_top_of_space_export(dut):
+    await top_run(dut, RING_EXP)

@@ -320,6 +320,62 @@ module tb_dtof_host
   logic        mst_arvalid;
   logic        mst_rready;
 
+  // read data and write responses after the delay line
+  logic        lat_rvalid;
+  logic        lat_rid;
+  logic [63:0] lat_rdata;
+  logic [ 1:0] lat_rresp;
+  logic        lat_rlast;
+  logic        lat_bvalid;
+  logic        lat_bid;
+  logic [ 1:0] lat_bresp;
+
+  // deposited by cocotb before traffic starts, 0 leaves the memory undelayed
+  logic [15:0] read_latency;
+  logic [15:0] write_latency;
+  logic [15:0] lat_pending;
+  logic        lat_overflow;
+
+  initial begin
+    read_latency  = '0;
+    write_latency = '0;
+  end
+
+  bk_axi_delay #(
+      .DATA_W(64),
+      .ID_W  (1)
+  ) u_delay (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cycle        (cycle_count_r),
+      .i_read_latency (read_latency),
+      .i_write_latency(write_latency),
+      .i_ar_fire      (mst_arvalid && axi_arready),
+      .i_wlast_fire   (mst_wvalid && mst_wlast && axi_wready),
+      .i_sub_rvalid   (axi_rvalid),
+      .i_sub_rtake    (axi_rvalid && mst_rready),
+      .i_sub_rid      (axi_rid),
+      .i_sub_rdata    (axi_rdata),
+      .i_sub_rresp    (axi_rresp),
+      .i_sub_rlast    (axi_rlast),
+      .i_sub_bvalid   (axi_bvalid),
+      .i_sub_btake    (axi_bvalid && mst_bready),
+      .i_sub_bid      (axi_bid),
+      .i_sub_bresp    (axi_bresp),
+      .o_rvalid       (lat_rvalid),
+      .i_rready       (mst_rready),
+      .o_rid          (lat_rid),
+      .o_rdata        (lat_rdata),
+      .o_rresp        (lat_rresp),
+      .o_rlast        (lat_rlast),
+      .o_bvalid       (lat_bvalid),
+      .i_bready       (mst_bready),
+      .o_bid          (lat_bid),
+      .o_bresp        (lat_bresp),
+      .o_overflow     (lat_overflow),
+      .o_pending      (lat_pending)
+  );
+
   // memory agent view of the manager outputs, as for the register agent
   always @(posedge clk) begin
     axi_awid <= mst_awid;
@@ -500,9 +556,9 @@ module tb_dtof_host
       .o_axi_wlast   (mst_wlast),
       .o_axi_wvalid  (mst_wvalid),
       .i_axi_wready  (axi_wready),
-      .i_axi_bid     (axi_bid),
-      .i_axi_bresp   (axi_bresp),
-      .i_axi_bvalid  (axi_bvalid),
+      .i_axi_bid     (lat_bid),
+      .i_axi_bresp   (lat_bresp),
+      .i_axi_bvalid  (lat_bvalid),
       .o_axi_bready  (mst_bready),
       .o_axi_arid    (mst_arid),
       .o_axi_araddr  (mst_araddr),
@@ -514,11 +570,11 @@ module tb_dtof_host
       .o_axi_arprot  (mst_arprot),
       .o_axi_arvalid (mst_arvalid),
       .i_axi_arready (axi_arready),
-      .i_axi_rid     (axi_rid),
-      .i_axi_rdata   (axi_rdata),
-      .i_axi_rresp   (axi_rresp),
-      .i_axi_rlast   (axi_rlast),
-      .i_axi_rvalid  (axi_rvalid),
+      .i_axi_rid     (lat_rid),
+      .i_axi_rdata   (lat_rdata),
+      .i_axi_rresp   (lat_rresp),
+      .i_axi_rlast   (lat_rlast),
+      .i_axi_rvalid  (lat_rvalid),
       .o_axi_rready  (mst_rready),
       .o_irq         (irq)
   );
@@ -693,6 +749,7 @@ module tb_dtof_host
   localparam int R_AR_FIELDS = 11;  // two-beat reads, fixed attributes
   localparam int R_RESP_LATE = 12;  // bready and rready low in the first cycle
   localparam int R_TRIG_PULSE = 13;  // one-cycle trigger
+  localparam int R_DELAY_FULL = 14;  // delay line queue full
 
   logic [RULES-1:0]       rule_fail_r;
   logic [RULES-1:0][31:0] rule_cycle_r;
@@ -755,6 +812,7 @@ module tb_dtof_host
       rule_now[R_LITE_R_STABLE] = p_lrvalid && !p_lrready
                                && !(dut_rvalid && {dut_rresp, dut_rdata} == p_lr);
       rule_now[R_TRIG_PULSE] = laser_trig && p_trig;
+      rule_now[R_DELAY_FULL] = lat_overflow;
     end
     if (rst_n) begin
       rule_now[R_WSTRB] = mst_wvalid && mst_wstrb != 8'hFF;

@@ -18,10 +18,13 @@ for _path in (DV, DV / "common", DV / "top", DV / "host", DV / "model"):
 from bk_runner import BUILD, read_filelist, run  # noqa: E402
 
 NUM_CH = int(os.environ.get("BK_HOST_NUM_CH", "8"))
-TB     = DV / "host" / "tb_dtof_host.sv"
+TB     = [DV / "host" / "bk_axi_delay.sv", DV / "host" / "tb_dtof_host.sv"]
 
 # longest first, so parallel workers finish together
 TESTS = [
+    "test_top_of_space_export",
+    "test_top_of_space_record",
+    "test_latency_full_mask",
     "test_error_data_write",
     "test_error_export_data",
     "test_error_export_descriptor",
@@ -42,6 +45,27 @@ TESTS = [
 ]
 
 
+# Failing tests stay in the suite, each listed in the README's known issues.
+KNOWN_FAILING = {
+    "test_latency_full_mask": "the ring engine reads the next descriptor only after the "
+                              "previous export is written back, so with the full mask and "
+                              "64 cycles of read and write-response latency it falls behind "
+                              "and drops exports",
+    "test_top_of_space_export": "a buffer that runs past the top of the address space is "
+                                "not refused as a descriptor error (ERR_SRC 5)",
+    "test_top_of_space_record": "a buffer that runs past the top of the address space is "
+                                "not refused as a descriptor error (ERR_SRC 5)",
+}
+
+
+def _params():
+    for name in TESTS:
+        marks = []
+        if name in KNOWN_FAILING:
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
+        yield pytest.param(name, marks=marks, id=name)
+
+
 def _environment(num_ch):
     paths = [DV, DV / "common", DV / "top", DV / "host", DV / "model"]
     existing = os.environ.get("PYTHONPATH", "")
@@ -51,11 +75,11 @@ def _environment(num_ch):
     }
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", list(_params()))
 def test_host_variant(testcase):
     build_name = f"dtof_host/ch{NUM_CH}"
     test_dir = BUILD / build_name / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
-    run("tb_dtof_host", read_filelist("bk_dtof_host.f") + [TB], "bk_host_tests", build_name,
+    run("tb_dtof_host", read_filelist("bk_dtof_host.f") + TB, "bk_host_tests", build_name,
         parameters={"NUM_CH": NUM_CH}, testcase=testcase,
         extra_env=_environment(NUM_CH), test_dir=test_dir)

@@ -1,0 +1,287 @@
+# =============================================================================
+# export_tb.py : export path tests under memory latency
+# =============================================================================
+
+import json
+import os
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiBus, AxiRam
+
+# =============================================================================
+# Settings
+# =============================================================================
+
+NUM_CH      = int(os.environ.get("BK_NUM_CH", "32"))
+LATENCY     = int(os.environ.get("BK_LATENCY", "64"))
+
+EXP_BEATS   = 416
+ENTRY_PAIRS = 16
+BIN_PAIRS   = 384
+SEG_BINS    = 2
+KIND_COARSE = 1
+
+RING_BASE   = 0x0001_0000
+BUF_BASE    = 0x0010_0000
+BUF_STRIDE  = 0x2000
+RING_SIZE   = 128
+FILL_BYTE   = 0xA5
+
+COLUMNS     = 2
+PERIOD      = 18816               # shortest period at 32 channels
+SEQ_BASE    = 0x1230
+SEED        = 0x5EED_1234
+
+MASK32      = 0xFFFF_FFFF
+
+
+# =============================================================================
+# Expected beats
+# =============================================================================
+
+def mix(value):
+    """32-bit integer hash of the player."""
+    x = value & MASK32
+    x ^= x >> 16
+    x = (x * 0x7FEB352D) & MASK32
+    x ^= x >> 15
+    x = (x * 0x846CA68B) & MASK32
+    x ^= x >> 16
+    return x
+
+
+def coarse_position(index):
+    if index < ENTRY_PAIRS:
+        return 0, index
+    if index < 2 * ENTRY_PAIRS:
+        return 1, index - ENTRY_PAIRS
+    return SEG_BINS, index - 2 * ENTRY_PAIRS
+
+
+def expected_export(seed, column, ch):
+    """Export beats of one coarse job as the player sends it."""
+    beats = []
+    for index in range(EXP_BEATS):
+        segment, pair = coarse_position(index)
+        key = seed ^ ((column & 0xFF) << 24 | ch << 19 | segment << 17 | pair << 8
+                      | KIND_COARSE)
+        first = mix(key)
+        second = mix(first)
+        trunc_even, trunc_odd = first & 0xFFF, first >> 12 & 0xFFF
+        hist_even = second & 0xFFF if segment == SEG_BINS else 0
+        hist_odd = second >> 12 & 0xFFF if segment == SEG_BINS else 0
+        beats.append(ch << 59 | segment << 57 | pair << 48 | trunc_odd << 36
+                     | trunc_even << 24 | hist_odd << 12 | hist_even)
+    return beats
+
+
+def column_address(column):
+    return (column * 5 + 3) & 0x3F
+
+
+def buffer_address(index):
+    # offsets move the 4 KB boundary through the bursts
+    return BUF_BASE + BUF_STRIDE * index + (0x40 + 0x48 * index) % 0x1000
+
+
+# =============================================================================
+# Environment
+# =============================================================================
+
+class ExportEnv:
+    def __init__(self, dut, latency):
+        self.dut = dut
+        self.latency = latency
+        self.errors = []
+        self.period_ps = None
+        self.measured = {"read": None, "write": None}
+        self.ram = AxiRam(AxiBus.from_prefix(dut, "axi"), dut.clk, dut.rst_n,
+                          reset_active_level=False, size=1 << 32)
+        self.ram.write_if.log.setLevel("WARNING")
+        self.ram.read_if.log.setLevel("WARNING")
+
+    def check(self, condition, text):
+        if not condition:
+            self.errors.append(text)
+            self.dut._log.error(text)
+
+    def word(self, address):
+        return int.from_bytes(self.ram.read(address, 8), "little")
+
+    async def clocks(self, count):
+        """About count cycles, ending on a falling edge.
+
+        The timer ends in the middle of a cycle, because a timer that ends on
+        a clock edge can make the memory model's processes miss that edge.
+        """
+        clk = self.dut.clk
+        await FallingEdge(clk)
+        if self.period_ps is None:
+            start = get_sim_time("ps")
+            await FallingEdge(clk)
+            self.period_ps = round(get_sim_time("ps") - start)
+        if count > 2:
+            await Timer((count - 2) * self.period_ps + self.period_ps // 2, "ps")
+        await FallingEdge(clk)
+
+    async def _edges(self):
+        """Cycles from the first read address to its data and from the first last beat to its response.
+
+        The process also keeps the clock trigger primed. Without it the
+        memory model, which sleeps until a valid rises, missed one-cycle
+        address beats.
+        """
+        dut = self.dut
+        cycle = 0
+        read_start = write_start = None
+        while True:
+            await RisingEdge(dut.clk)
+            cycle += 1
+            if None in self.measured.values():
+                if read_start is None and dut.mst_arvalid.value and dut.axi_arready.value:
+                    read_start = cycle
+                if self.measured["read"] is None and read_start is not None \
+                        and dut.lat_rvalid.value and dut.mst_rready.value:
+                    self.measured["read"] = cycle - read_start
+                if write_start is None and dut.mst_wvalid.value and dut.mst_wlast.value \
+                        and dut.axi_wready.value:
+                    write_start = cycle
+                if self.measured["write"] is None and write_start is not None \
+                        and dut.lat_bvalid.value and dut.mst_bready.value:
+                    self.measured["write"] = cycle - write_start
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(self._edges())
+        dut.read_latency.value = self.latency
+        dut.write_latency.value = self.latency
+        while str(dut.rst_n.value) != "1":
+            await RisingEdge(dut.clk)
+        for index in range(RING_SIZE):
+            address = buffer_address(index)
+            self.ram.write(RING_BASE + 16 * index, address.to_bytes(8, "little"))
+            self.ram.write(RING_BASE + 16 * index + 8, (EXP_BEATS * 8).to_bytes(8, "little"))
+            self.ram.write(address, bytes([FILL_BYTE]) * (EXP_BEATS * 8 + 8))
+        dut.ring_base.value = RING_BASE
+        dut.ring_size.value = RING_SIZE
+        dut.ring_given.value = RING_SIZE - 1
+        dut.ring_mask.value = (1 << NUM_CH) - 1
+        dut.ring_run.value = 1
+        dut.play_seed.value = SEED
+        dut.play_columns.value = COLUMNS
+        dut.play_period.value = PERIOD
+        dut.play_seq_base.value = SEQ_BASE
+        await self.clocks(4)
+        dut.play_start.value = 1
+
+    async def wait_drained(self):
+        """Until the player is done and the ring idle with its last responses in."""
+        dut = self.dut
+        limit = COLUMNS * PERIOD + 20 * PERIOD
+        waited = 0
+        quiet = 0
+        while quiet < 4:
+            await self.clocks(256)
+            waited += 256
+            idle = (int(dut.play_done_r.value) and not int(dut.ring_busy.value)
+                    and not int(dut.src_valid.value) and not int(dut.lat_pending.value))
+            quiet = quiet + 1 if idle else 0
+            if waited > limit:
+                self.check(False, f"export path busy {waited} cycles after the start")
+                return
+
+    def counters(self):
+        dut = self.dut
+        return {name: int(getattr(dut, name).value) for name in (
+            "refused_count_r", "drop_count_r", "done_count_r", "err_count_r",
+            "coarse_jobs_r", "advanced_r", "halted_r", "bus_fault_r")}
+
+    def check_landed(self):
+        """Every returned descriptor against the player's beats; the keys returned."""
+        landed = []
+        count = int(self.dut.advanced_r.value)
+        for index in range(count):
+            descriptor = RING_BASE + 16 * index
+            address = buffer_address(index)
+            status = self.word(descriptor + 8)
+            where = f"descriptor {index}"
+            channel, column_field = status >> 40 & 0x1F, status >> 32 & 0x3F
+            column = (status >> 16 & 0xFFFF) - SEQ_BASE
+            self.check(status >> 61 == 0b101 and status & 0xFFFF == EXP_BEATS
+                       and (status >> 45 & 0xFFFF) == 0 and (status >> 38 & 3) == 0,
+                       f"{where}: status {status:#018x}")
+            self.check(0 <= column < COLUMNS and column_field == column_address(column),
+                       f"{where}: column {column}, address {column_field}")
+            self.check(self.word(descriptor) == address, f"{where}: word 0 changed")
+            if not 0 <= column < COLUMNS:
+                continue
+            seen = [self.word(address + 8 * n) for n in range(EXP_BEATS)]
+            want = expected_export(SEED, column, channel)
+            if seen != want:
+                first = next(n for n in range(EXP_BEATS) if seen[n] != want[n])
+                self.check(False, f"{where}: column {column} channel {channel}, beat {first} "
+                           f"is {seen[first]:#018x}, expected {want[first]:#018x}")
+            after = self.ram.read(address + 8 * EXP_BEATS, 8)
+            self.check(after == bytes([FILL_BYTE]) * 8, f"{where}: written past its beats")
+            landed.append((column, channel))
+        for index in range(count, RING_SIZE):
+            status = self.word(RING_BASE + 16 * index + 8)
+            self.check(status == EXP_BEATS * 8, f"descriptor {index} not returned but word 1 "
+                       f"is {status:#x}")
+        return landed
+
+    def fail_on_errors(self):
+        if self.errors:
+            shown = "\n".join(self.errors[:20])
+            raise AssertionError(f"{len(self.errors)} check(s) failed:\n{shown}")
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def export_no_drop(dut):
+    """Every channel of every column exported at the given latency."""
+    env = ExportEnv(dut, LATENCY)
+    await env.start()
+    await env.wait_drained()
+    counts = env.counters()
+    landed = env.check_landed()
+    jobs = COLUMNS * NUM_CH
+    dut._log.info("latency %d: %s, measured %s", LATENCY, counts, env.measured)
+    env.check(counts["coarse_jobs_r"] == jobs, f"{counts['coarse_jobs_r']} coarse jobs "
+              f"played, {jobs} expected")
+    env.check(counts["refused_count_r"] == 0 and counts["drop_count_r"] == 0,
+              f"{counts['refused_count_r']} exports refused and {counts['drop_count_r']} "
+              f"dropped by the ring at a latency of {LATENCY} cycles")
+    env.check(counts["err_count_r"] == 0 and counts["halted_r"] == 0, "ring halted")
+    env.check(counts["bus_fault_r"] == 0, f"bus rule broken at cycle "
+              f"{int(dut.bus_fault_cycle_r.value)}")
+    env.check(counts["done_count_r"] == jobs and counts["advanced_r"] == jobs,
+              f"{counts['done_count_r']} exports written back, HEAD moved "
+              f"{counts['advanced_r']}, {jobs} expected")
+    env.check(landed == sorted(landed), f"exports out of order: {landed[:8]}")
+    env.check(env.measured == {"read": LATENCY, "write": LATENCY},
+              f"latencies measured {env.measured}, set to {LATENCY}")
+    env.fail_on_errors()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def export_latency_point(dut):
+    """One latency of the sweep: drops counted, whatever landed checked."""
+    env = ExportEnv(dut, LATENCY)
+    await env.start()
+    await env.wait_drained()
+    counts = env.counters()
+    landed = env.check_landed()
+    dropped = counts["refused_count_r"] + counts["drop_count_r"]
+    env.check(len(landed) + dropped == COLUMNS * NUM_CH,
+              f"{len(landed)} exports landed and {dropped} dropped of {COLUMNS * NUM_CH}")
+    env.check(counts["err_count_r"] == 0 and counts["bus_fault_r"] == 0,
+              "ring halted or bus rule broken")
+    with open("sweep_point.json", "w") as handle:
+        json.dump({"latency": LATENCY, "landed": len(landed), "dropped": dropped}, handle)
+    env.fail_on_errors()

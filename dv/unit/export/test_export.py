@@ -1,0 +1,65 @@
+# =============================================================================
+# test_export.py : pytest entry for the export path testbench
+# =============================================================================
+
+import json
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+
+from bk_runner import BUILD, REPO, read_filelist, run  # noqa: E402
+
+SOURCES = read_filelist("bk_dtof_host.f") + [
+    REPO / "dv" / "host" / "bk_axi_delay.sv",
+    REPO / "dv" / "unit" / "export" / "tb_export.sv",
+]
+
+# latencies of the sweep, cycles on both the read data and the write responses
+SWEEP = (16, 32, 64, 96, 128, 192, 256)
+
+# Failing tests stay in the suite, each listed in the README's known issues.
+KNOWN_FAILING = {
+    "export_no_drop": "the ring engine reads the next descriptor only after the "
+                      "previous export is written back, so at 64 cycles of read and "
+                      "write latency it falls behind the bank reader with every "
+                      "channel selected",
+}
+
+
+NUM_CH = 32
+COLUMNS = 2
+
+
+def _run(testcase, latency, test_dir=None):
+    run(toplevel="tb_export", sources=SOURCES, test_module="export_tb",
+        build_name="export", testcase=testcase, test_dir=test_dir,
+        extra_env={"BK_LATENCY": str(latency), "BK_NUM_CH": str(NUM_CH)})
+
+
+@pytest.mark.xfail(reason=KNOWN_FAILING["export_no_drop"], strict=False)
+def test_export_no_drop():
+    _run("export_no_drop", 64)
+
+
+# A measurement: each point checks what landed and counts the drops, and the
+# table goes to build/export/sweep.txt (about 25 CPU-seconds in all).
+def test_export_latency_sweep():
+    results = []
+    for latency in SWEEP:
+        test_dir = BUILD / "export" / f"sweep_{latency}"
+        _run("export_latency_point", latency, test_dir=test_dir)
+        results.append(json.loads((test_dir / "sweep_point.json").read_text()))
+    lines = [f"{'latency':>8} {'landed':>7} {'dropped':>8}"]
+    for point in results:
+        lines.append(f"{point['latency']:>8} {point['landed']:>7} {point['dropped']:>8}")
+    clean = [point["latency"] for point in results if point["dropped"] == 0]
+    lines.append(f"largest latency with no drop: "
+                 f"{f'{max(clean)} cycles' if clean else 'none of the latencies'} "
+                 f"({', '.join(str(latency) for latency in SWEEP)}), "
+                 f"{COLUMNS * NUM_CH} channel jobs each")
+    text = "\n".join(lines)
+    (BUILD / "export" / "sweep.txt").write_text(text + "\n")
+    print("\n" + text)
