@@ -1237,8 +1237,12 @@ async def top_refused(env, software, source, where, give=False):
     env.check(guard_intact(env), f"{where}: low memory written")
 
 
-async def top_landed(env, software, where, give=False):
-    """The descriptor at HEAD is used and returned; its landing is returned."""
+async def top_landed(env, software, where, give=False, drops_from=None):
+    """The descriptor at HEAD is used and returned.
+
+    Returns the landing and, with drops_from, that counter as read after the
+    restart and before the job.
+    """
     index = software.head
     before = len(software.landed)
     await env.write(REG_DMA_IRQ_RAW, 0x77)
@@ -1246,6 +1250,7 @@ async def top_landed(env, software, where, give=False):
         await software.give(1)
     else:
         await restart(env, software, f"{where}, restart")
+    drops_before = await env.read(drops_from) if drops_from is not None else None
     await wait_for(env, lambda: len(software.landed) > before, 4 * CYCLES_COLUMN,
                    f"{where}: landing")
     landed = software.landed[before]
@@ -1255,7 +1260,7 @@ async def top_landed(env, software, where, give=False):
     shift = RING_FIELDS[software.ring]["shift"]
     env.check(not status >> (shift + STATUS_HALTED) & 1,
               f"{where}: ring halted (DMA_STATUS {status:#x})")
-    return landed
+    return landed, drops_before
 
 
 async def top_run(dut, ring):
@@ -1300,11 +1305,22 @@ async def top_run(dut, ring):
 
     # a short buffer that ends at the top is written back short
     if ring == RING_EXP:
+        # The short export is drained after its write-back, so the events
+        # and the count are read once the ring is idle, before channel 4.
+        where = f"{name} ring, short buffer at the top"
         put_buffer(software, 1, TOP - 16, 16)
-        landed = await top_landed(env, software, f"{name} ring, short buffer at the top")
+        landed, drops_before = await top_landed(env, software, where,
+                                                drops_from=REG_EXP_DROPS)
         env.check(landed.status.short == 1 and landed.status.beats == EXP_BEATS,
-                  f"{name} ring, short buffer at the top: status short "
-                  f"{landed.status.short}, beats {landed.status.beats}")
+                  f"{where}: status short {landed.status.short}, beats "
+                  f"{landed.status.beats}")
+        while (await env.read(REG_DMA_STATUS)) >> 8 & 1:
+            await env.clocks(16)
+        raw = await env.read(REG_DMA_IRQ_RAW)
+        env.check(raw >> IRQ_EXP_DONE & 1 and raw >> IRQ_EXP_DROP & 1,
+                  f"{where}: DONE and DROP not both raised ({raw:#x})")
+        drops = await env.read(REG_EXP_DROPS)
+        env.check(drops == drops_before + 1, f"{where}: EXP_DROPS {drops_before} to {drops}")
         put_buffer(software, 2, *exp_buffers(8)[2])
         await top_landed(env, software, f"{name} ring, buffer after the short one", give=True)
     else:
