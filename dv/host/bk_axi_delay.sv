@@ -2,11 +2,8 @@
 // bk_axi_delay.sv : AXI4 read data and write response delay line
 // ============================================================================
 
-// A latency of 0 passes the subordinate straight through. Otherwise the
-// first beat of a read burst reaches the manager LATENCY cycles after its
-// read address was taken, and a write response LATENCY cycles after the last
-// beat of its burst, or later when the subordinate answers later. Bursts are
-// matched in order, as the cocotbext-axi memory answers them.
+// A latency of 0 passes the memory straight through. Bursts are matched to
+// their addresses in order, because the cocotbext-axi memory answers in order.
 module bk_axi_delay #(
     parameter int DATA_W = 64,
     parameter int ID_W   = 1,
@@ -63,16 +60,24 @@ module bk_axi_delay #(
   logic [R_W-1:0] r_beat[DEPTH];
   logic [B_W-1:0] b_beat[DEPTH];
 
-  logic [PTR_W-1:0] ar_wr_r, ar_rd_r, w_wr_r, w_rd_r;
-  logic [PTR_W-1:0] r_wr_r, r_rd_r, b_wr_r, b_rd_r;
+  logic [PTR_W-1:0] ar_wr_r;
+  logic [PTR_W-1:0] ar_rd_r;
+  logic [PTR_W-1:0] w_wr_r;
+  logic [PTR_W-1:0] w_rd_r;
+  logic [PTR_W-1:0] r_wr_r;
+  logic [PTR_W-1:0] r_rd_r;
+  logic [PTR_W-1:0] b_wr_r;
+  logic [PTR_W-1:0] b_rd_r;
 
-  logic read_delayed, write_delayed;
+  logic read_delayed;
+  logic write_delayed;
   assign read_delayed  = i_read_latency != '0;
   assign write_delayed = i_write_latency != '0;
 
   logic [R_W-1:0] r_head;
   logic [B_W-1:0] b_head;
-  logic [31:0] ar_head_time, w_head_time;
+  logic [31:0] ar_head_time;
+  logic [31:0] w_head_time;
   assign r_head       = r_beat[r_rd_r[PTR_W-2:0]];
   assign b_head       = b_beat[b_rd_r[PTR_W-2:0]];
   assign ar_head_time = ar_time[ar_rd_r[PTR_W-2:0]];
@@ -84,10 +89,14 @@ module bk_axi_delay #(
 
   // A beat loaded at cycle t is sampled by the manager at the edge that ends
   // cycle t + 1, hence the one cycle taken off the latency.
-  logic r_out_r, b_out_r;
+  logic r_out_r;
+  logic b_out_r;
   logic [R_W-1:0] r_out_data_r;
   logic [B_W-1:0] b_out_data_r;
-  logic r_free, b_free, r_load, b_load;
+  logic r_free;
+  logic b_free;
+  logic r_load;
+  logic b_load;
 
   assign r_free = !r_out_r || i_rready;
   assign b_free = !b_out_r || i_bready;
@@ -177,7 +186,10 @@ module bk_axi_delay #(
   end
 
   // level of every queue and the held beats, for the end-of-test check
-  logic [PTR_W-1:0] ar_level, w_level, r_level, b_level;
+  logic [PTR_W-1:0] ar_level;
+  logic [PTR_W-1:0] w_level;
+  logic [PTR_W-1:0] r_level;
+  logic [PTR_W-1:0] b_level;
   assign ar_level  = ar_wr_r - ar_rd_r;
   assign w_level   = w_wr_r - w_rd_r;
   assign r_level   = r_wr_r - r_rd_r;
