@@ -30,6 +30,18 @@ RING_SIZE   = 128
 FILL_BYTE   = 0xA5
 
 COLUMNS     = 2
+
+REG_DMA_CTRL   = 0x300
+REG_DMA_STATUS = 0x304
+REG_EXP_DROPS  = 0x318
+REG_EXP_MASK   = 0x31C
+REG_EXP_BASE   = 0x330
+REG_EXP_SIZE   = 0x334
+REG_EXP_TAIL   = 0x33C
+REG_EXP_DESCS  = 0x344
+CTRL_EXP_RUN   = 1 << 1
+STATUS_EXP_BUSY   = 1 << 8
+STATUS_EXP_HALTED = 1 << 9
 PERIOD      = 18816               # shortest period at 32 channels
 SEQ_BASE    = 0x1230
 SEED        = 0x5EED_1234
@@ -152,23 +164,55 @@ class ExportEnv:
                         and dut.lat_bvalid.value and dut.mst_bready.value:
                     self.measured["write"] = cycle - write_start
 
+    async def write_reg(self, address, value):
+        """One write on the register bus, held for one rising edge."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.reg_addr.value = address
+        dut.reg_wdata.value = value
+        dut.reg_write.value = 1
+        dut.reg_req.value = 1
+        await FallingEdge(dut.clk)
+        dut.reg_req.value = 0
+        dut.reg_write.value = 0
+
+    async def read_reg(self, address):
+        """One read on the register bus; the data are valid in the request cycle."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.reg_addr.value = address
+        dut.reg_write.value = 0
+        dut.reg_req.value = 1
+        await Timer(self.period_ps // 4, "ps")
+        value = int(dut.reg_rdata.value)
+        error = int(dut.reg_err.value)
+        await FallingEdge(dut.clk)
+        dut.reg_req.value = 0
+        self.check(not error, f"register {address:#05x}: error response")
+        return value
+
     async def start(self):
         dut = self.dut
         cocotb.start_soon(self._edges())
         dut.read_latency.value = self.latency
         dut.write_latency.value = self.latency
+        # rst_n is unknown before the first edge
+        await RisingEdge(dut.clk)
         while str(dut.rst_n.value) != "1":
             await RisingEdge(dut.clk)
+        await self.clocks(2)
         for index in range(RING_SIZE):
             address = buffer_address(index)
             self.ram.write(RING_BASE + 16 * index, address.to_bytes(8, "little"))
             self.ram.write(RING_BASE + 16 * index + 8, (EXP_BEATS * 8).to_bytes(8, "little"))
             self.ram.write(address, bytes([FILL_BYTE]) * (EXP_BEATS * 8 + 8))
-        dut.ring_base.value = RING_BASE
-        dut.ring_size.value = RING_SIZE
-        dut.ring_given.value = RING_SIZE - 1
-        dut.ring_mask.value = (1 << NUM_CH) - 1
-        dut.ring_run.value = 1
+        await self.write_reg(REG_EXP_BASE, RING_BASE)
+        await self.write_reg(REG_EXP_SIZE, RING_SIZE)
+        await self.write_reg(REG_EXP_TAIL, RING_SIZE - 1)
+        await self.write_reg(REG_EXP_MASK, (1 << NUM_CH) - 1)
+        mask = await self.read_reg(REG_EXP_MASK)
+        self.check(mask == (1 << NUM_CH) - 1, f"EXP_MASK reads {mask:#x}")
+        await self.write_reg(REG_DMA_CTRL, CTRL_EXP_RUN)
         dut.play_seed.value = SEED
         dut.play_columns.value = COLUMNS
         dut.play_period.value = PERIOD
@@ -192,11 +236,15 @@ class ExportEnv:
                 self.check(False, f"export path busy {waited} cycles after the start")
                 return
 
-    def counters(self):
+    async def counters(self):
         dut = self.dut
-        return {name: int(getattr(dut, name).value) for name in (
-            "refused_count_r", "drop_count_r", "done_count_r", "err_count_r",
-            "coarse_jobs_r", "advanced_r", "halted_r", "bus_fault_r")}
+        counts = {name: int(getattr(dut, name).value) for name in (
+            "refused_count_r", "done_count_r", "err_count_r", "coarse_jobs_r", "advanced_r",
+            "bus_fault_r")}
+        counts["EXP_DROPS"] = await self.read_reg(REG_EXP_DROPS)
+        counts["EXP_DESCS"] = await self.read_reg(REG_EXP_DESCS)
+        counts["DMA_STATUS"] = await self.read_reg(REG_DMA_STATUS)
+        return counts
 
     def check_landed(self):
         """Every returned descriptor against the player's beats; the keys returned."""
@@ -248,21 +296,23 @@ async def export_no_drop(dut):
     env = ExportEnv(dut, LATENCY)
     await env.start()
     await env.wait_drained()
-    counts = env.counters()
+    counts = await env.counters()
     landed = env.check_landed()
     jobs = COLUMNS * NUM_CH
     dut._log.info("latency %d: %s, measured %s", LATENCY, counts, env.measured)
     env.check(counts["coarse_jobs_r"] == jobs, f"{counts['coarse_jobs_r']} coarse jobs "
               f"played, {jobs} expected")
-    env.check(counts["refused_count_r"] == 0 and counts["drop_count_r"] == 0,
-              f"{counts['refused_count_r']} exports refused and {counts['drop_count_r']} "
-              f"dropped by the ring at a latency of {LATENCY} cycles")
-    env.check(counts["err_count_r"] == 0 and counts["halted_r"] == 0, "ring halted")
+    env.check(counts["EXP_DROPS"] == 0 and counts["refused_count_r"] == 0,
+              f"EXP_DROPS {counts['EXP_DROPS']}, {counts['refused_count_r']} refused at the "
+              f"first beat, at a latency of {LATENCY} cycles")
+    env.check(counts["err_count_r"] == 0 and not counts["DMA_STATUS"] & STATUS_EXP_HALTED,
+              f"ring halted (DMA_STATUS {counts['DMA_STATUS']:#x})")
     env.check(counts["bus_fault_r"] == 0, f"bus rule broken at cycle "
               f"{int(dut.bus_fault_cycle_r.value)}")
-    env.check(counts["done_count_r"] == jobs and counts["advanced_r"] == jobs,
+    env.check(counts["done_count_r"] == jobs and counts["advanced_r"] == jobs
+              and counts["EXP_DESCS"] == jobs,
               f"{counts['done_count_r']} exports written back, HEAD moved "
-              f"{counts['advanced_r']}, {jobs} expected")
+              f"{counts['advanced_r']}, EXP_DESCS {counts['EXP_DESCS']}, {jobs} expected")
     env.check(landed == sorted(landed), f"exports out of order: {landed[:8]}")
     env.check(env.measured == {"read": LATENCY, "write": LATENCY},
               f"latencies measured {env.measured}, set to {LATENCY}")
@@ -275,9 +325,9 @@ async def export_latency_point(dut):
     env = ExportEnv(dut, LATENCY)
     await env.start()
     await env.wait_drained()
-    counts = env.counters()
+    counts = await env.counters()
     landed = env.check_landed()
-    dropped = counts["refused_count_r"] + counts["drop_count_r"]
+    dropped = counts["EXP_DROPS"]
     env.check(len(landed) + dropped == COLUMNS * NUM_CH,
               f"{len(landed)} exports landed and {dropped} dropped of {COLUMNS * NUM_CH}")
     env.check(counts["err_count_r"] == 0 and counts["bus_fault_r"] == 0,

@@ -18,7 +18,6 @@ module tb_export
   localparam int JOB_W = 38;
   localparam int EXP_BEATS = 416;
   localparam int ENTRY_PAIRS = 16;
-  localparam int BIN_PAIRS = 384;
   localparam int REF_PAIRS = 32;
   localparam int ZOOM_PAIRS = 48;
   localparam logic [1:0] KIND_REF = 2'd0;
@@ -70,11 +69,14 @@ module tb_export
   logic [          31:0] play_period;
   logic [          15:0] play_seq_base;
   logic                  play_start;
-  logic                  ring_run;
-  logic [AXI_ADDR_W-1:0] ring_base;
-  logic [          15:0] ring_size;
-  logic [          15:0] ring_given;
-  logic [    NUM_CH-1:0] ring_mask;
+
+  // DMA register bus, one request per cycle
+  logic                  reg_req;
+  logic                  reg_write;
+  logic [REG_ADDR_W-1:0] reg_addr;
+  logic [          31:0] reg_wdata;
+  logic [          31:0] reg_rdata;
+  logic                  reg_err;
 
   initial begin
     read_latency  = '0;
@@ -84,11 +86,10 @@ module tb_export
     play_period   = '0;
     play_seq_base = '0;
     play_start    = 1'b0;
-    ring_run      = 1'b0;
-    ring_base     = '0;
-    ring_size     = 16'd1;
-    ring_given    = '0;
-    ring_mask     = '0;
+    reg_req       = 1'b0;
+    reg_write     = 1'b0;
+    reg_addr      = '0;
+    reg_wdata     = '0;
   end
 
   // ==========================================================================
@@ -277,112 +278,150 @@ module tb_export
   end
 
   // ==========================================================================
-  // Ring control in place of the DMA registers
+  // Ring control
   // ==========================================================================
 
-  logic [          15:0] head_r;
-  logic [          15:0] advanced_r;
-  logic                  halted_r;
-  logic [RING_IDX_W-1:0] owned;
-  logic [AXI_ADDR_W-1:0] desc_addr;
-
-  assign owned     = RING_IDX_W'(ring_given - advanced_r);
-  assign desc_addr = ring_base + AXI_ADDR_W'({head_r, 4'd0});
+  logic                                        dma_irq;
+  logic      [  NUM_RINGS-1:0]                 ring_run;
+  logic      [  NUM_RINGS-1:0]                 ring_halted;
+  logic      [  NUM_RINGS-1:0][RING_IDX_W-1:0] ring_owned;
+  logic      [  NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_desc_addr;
+  logic      [     NUM_CH-1:0]                 ring_mask;
+  logic      [  JOB_CNT_W-1:0]                 ring_ahead;
+  logic      [  JOB_CNT_W-1:0]                 ring_claimed;
+  logic      [            1:0]                 ring_drops;
 
   // ==========================================================================
   // Units
   // ==========================================================================
 
-  logic                        refused;
-  logic                        src_valid;
-  logic      [ AXI_DATA_W-1:0] src_data;
-  logic                        src_ready;
-  job_info_t                   job_info;
-  logic                        job_done;
+  logic                                        refused;
+  logic                                        src_valid;
+  logic      [ AXI_DATA_W-1:0]                 src_data;
+  logic                                        src_ready;
+  job_info_t                                   job_info;
+  logic                                        job_waiting;
+  logic                                        job_start;
 
-  logic                        ring_busy;
-  logic                        ring_head_adv;
-  logic                        ring_done;
-  logic                        ring_drop;
-  logic                        ring_err;
-  err_src_e                    ring_err_src;
-  logic      [            1:0] ring_err_resp;
+  logic                                        ring_busy;
+  logic                                        ring_head_adv;
+  logic                                        ring_done;
+  logic                                        ring_err;
+  err_src_e                                    ring_err_src;
+  logic      [            1:0]                 ring_err_resp;
 
-  logic                        ring_ar_valid;
-  logic      [ AXI_ADDR_W-1:0] ring_ar_addr;
-  logic                        ring_aw_valid;
-  logic      [ AXI_ADDR_W-1:0] ring_aw_addr;
-  logic      [BURST_LEN_W-1:0] ring_aw_len;
-  logic                        ring_w_valid;
-  logic      [ AXI_DATA_W-1:0] ring_w_data;
+  logic                                        ring_ar_valid;
+  logic      [ AXI_ADDR_W-1:0]                 ring_ar_addr;
+  logic                                        ring_aw_valid;
+  logic      [ AXI_ADDR_W-1:0]                 ring_aw_addr;
+  logic      [BURST_LEN_W-1:0]                 ring_aw_len;
+  logic                                        ring_w_valid;
+  logic      [ AXI_DATA_W-1:0]                 ring_w_data;
+  logic                                        ring_w_last;
 
-  logic      [  NUM_RINGS-1:0] port_ar_ready;
-  logic      [  NUM_RINGS-1:0] port_r_valid;
-  logic      [ AXI_DATA_W-1:0] port_r_data;
-  logic      [            1:0] port_r_resp;
-  logic                        port_r_last;
-  logic      [  NUM_RINGS-1:0] port_aw_ready;
-  logic      [  NUM_RINGS-1:0] port_w_ready;
-  logic      [  NUM_RINGS-1:0] port_b_valid;
-  logic      [            1:0] port_b_resp;
+  logic      [  NUM_RINGS-1:0]                 port_ar_ready;
+  logic      [  NUM_RINGS-1:0]                 port_r_valid;
+  logic      [ AXI_DATA_W-1:0]                 port_r_data;
+  logic      [            1:0]                 port_r_resp;
+  logic                                        port_r_last;
+  logic      [  NUM_RINGS-1:0]                 port_aw_ready;
+  logic      [  NUM_RINGS-1:0]                 port_w_ready;
+  logic      [  NUM_RINGS-1:0]                 port_b_valid;
+  logic      [            1:0]                 port_b_resp;
 
   bk_export #(
       .NUM_CH(NUM_CH)
   ) u_export (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_tap_valid(tap_valid),
-      .i_tap_beat (tap_beat),
-      .i_mask     (ring_mask),
-      .i_run      (ring_run),
-      .i_halted   (halted_r),
-      .i_owned    (owned),
-      .o_refused  (refused),
-      .o_src_valid(src_valid),
-      .o_src_data (src_data),
-      .i_src_ready(src_ready),
-      .o_job_info (job_info),
-      .i_job_done (job_done)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_tap_valid  (tap_valid),
+      .i_tap_beat   (tap_beat),
+      .i_mask       (ring_mask),
+      .i_run        (ring_run[1]),
+      .i_halted     (ring_halted[1]),
+      .i_owned      (ring_owned[1]),
+      .o_refused    (refused),
+      .o_src_valid  (src_valid),
+      .o_src_data   (src_data),
+      .i_src_ready  (src_ready),
+      .o_job_info   (job_info),
+      .o_job_waiting(job_waiting),
+      .i_job_start  (job_start),
+      .i_claimed    (ring_claimed)
   );
 
   bk_dma_ring #(
       .KIND(1'b1)
   ) u_ring (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_src_valid(src_valid),
-      .i_src_data (src_data),
-      .o_src_ready(src_ready),
-      .i_job_beats(JOB_BEATS_W'(EXP_BEATS)),
-      .i_job_info (job_info),
-      .o_job_done (job_done),
-      .i_run      (ring_run),
-      .i_halted   (halted_r),
-      .i_owned_any(owned != '0),
-      .i_desc_addr(desc_addr),
-      .o_busy     (ring_busy),
-      .o_head_adv (ring_head_adv),
-      .o_done     (ring_done),
-      .o_drop     (ring_drop),
-      .o_err      (ring_err),
-      .o_err_src  (ring_err_src),
-      .o_err_resp (ring_err_resp),
-      .o_ar_valid (ring_ar_valid),
-      .o_ar_addr  (ring_ar_addr),
-      .i_ar_ready (port_ar_ready[1]),
-      .i_r_valid  (port_r_valid[1]),
-      .i_r_data   (port_r_data),
-      .i_r_resp   (port_r_resp),
-      .i_r_last   (port_r_last),
-      .o_aw_valid (ring_aw_valid),
-      .o_aw_addr  (ring_aw_addr),
-      .o_aw_len   (ring_aw_len),
-      .i_aw_ready (port_aw_ready[1]),
-      .o_w_valid  (ring_w_valid),
-      .o_w_data   (ring_w_data),
-      .i_w_ready  (port_w_ready[1]),
-      .i_b_valid  (port_b_valid[1]),
-      .i_b_resp   (port_b_resp)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_src_valid  (src_valid),
+      .i_src_data   (src_data),
+      .o_src_ready  (src_ready),
+      .i_job_beats  (JOB_BEATS_W'(EXP_BEATS)),
+      .i_job_info   (job_info),
+      .i_job_waiting(job_waiting),
+      .o_job_start  (job_start),
+      .i_run        (ring_run[1]),
+      .i_halted     (ring_halted[1]),
+      .i_owned      (ring_owned[1]),
+      .i_desc_addr  (ring_desc_addr[1]),
+      .o_ahead      (ring_ahead),
+      .o_claimed    (ring_claimed),
+      .o_busy       (ring_busy),
+      .o_head_adv   (ring_head_adv),
+      .o_done       (ring_done),
+      .o_drops      (ring_drops),
+      .o_err        (ring_err),
+      .o_err_src    (ring_err_src),
+      .o_err_resp   (ring_err_resp),
+      .o_ar_valid   (ring_ar_valid),
+      .o_ar_addr    (ring_ar_addr),
+      .i_ar_ready   (port_ar_ready[1]),
+      .i_r_valid    (port_r_valid[1]),
+      .i_r_data     (port_r_data),
+      .i_r_resp     (port_r_resp),
+      .i_r_last     (port_r_last),
+      .o_aw_valid   (ring_aw_valid),
+      .o_aw_addr    (ring_aw_addr),
+      .o_aw_len     (ring_aw_len),
+      .i_aw_ready   (port_aw_ready[1]),
+      .o_w_valid    (ring_w_valid),
+      .o_w_data     (ring_w_data),
+      .o_w_last     (ring_w_last),
+      .i_w_ready    (port_w_ready[1]),
+      .i_b_valid    (port_b_valid[1]),
+      .i_b_resp     (port_b_resp)
+  );
+
+  // DMA registers, record ring idle
+  bk_dma_regs #(
+      .NUM_CH(NUM_CH)
+  ) u_regs (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_reg_req    (reg_req),
+      .i_reg_write  (reg_write),
+      .i_reg_addr   (reg_addr),
+      .i_reg_wdata  (reg_wdata),
+      .i_reg_strb   (4'hF),
+      .o_reg_rdata  (reg_rdata),
+      .o_reg_err    (reg_err),
+      .o_irq        (dma_irq),
+      .o_run        (ring_run),
+      .o_halted     (ring_halted),
+      .o_owned      (ring_owned),
+      .o_desc_addr  (ring_desc_addr),
+      .o_exp_mask   (ring_mask),
+      .i_ahead      ({ring_ahead, JOB_CNT_W'(0)}),
+      .i_busy       ({ring_busy, 1'b0}),
+      .i_head_adv   ({ring_head_adv, 1'b0}),
+      .i_done       ({ring_done, 1'b0}),
+      .i_drops      ({ring_drops, 2'b00}),
+      .i_err        ({ring_err, 1'b0}),
+      .i_err_src    ({ring_err_src, err_src_e'(0)}),
+      .i_err_resp   ({ring_err_resp, 2'b00}),
+      .i_exp_refused(refused)
   );
 
   // ==========================================================================
@@ -479,6 +518,7 @@ module tb_export
       .o_aw_ready(port_aw_ready),
       .i_w_valid ({ring_w_valid, 1'b0}),
       .i_w_data  ({ring_w_data, AXI_DATA_W'(0)}),
+      .i_w_last  ({ring_w_last, 1'b0}),
       .o_w_ready (port_w_ready),
       .o_b_valid (port_b_valid),
       .o_b_resp  (port_b_resp),
@@ -588,7 +628,7 @@ module tb_export
   // ==========================================================================
 
   logic [15:0] refused_count_r;
-  logic [15:0] drop_count_r;
+  logic [15:0] advanced_r;
   logic [15:0] done_count_r;
   logic [15:0] err_count_r;
   logic [15:0] coarse_jobs_r;
@@ -604,27 +644,17 @@ module tb_export
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head_r            <= '0;
       advanced_r        <= '0;
-      halted_r          <= 1'b0;
       refused_count_r   <= '0;
-      drop_count_r      <= '0;
       done_count_r      <= '0;
       err_count_r       <= '0;
       coarse_jobs_r     <= '0;
       bus_fault_r       <= 1'b0;
       bus_fault_cycle_r <= '0;
     end else begin
-      if (ring_head_adv) begin
-        head_r     <= (head_r + 16'd1 == ring_size) ? '0 : head_r + 16'd1;
-        advanced_r <= advanced_r + 16'd1;
-      end
-      if (ring_err) begin
-        halted_r    <= 1'b1;
-        err_count_r <= err_count_r + 16'd1;
-      end
+      if (ring_head_adv) advanced_r <= advanced_r + 16'd1;
+      if (ring_err) err_count_r <= err_count_r + 16'd1;
       if (refused) refused_count_r <= refused_count_r + 16'd1;
-      if (ring_drop) drop_count_r <= drop_count_r + 16'd1;
       if (ring_done) done_count_r <= done_count_r + 16'd1;
       if (tap_valid && beat_kind == KIND_COARSE && play_index_r == '0) begin
         coarse_jobs_r <= coarse_jobs_r + 16'd1;

@@ -18,7 +18,7 @@ SOURCES = read_filelist("bk_dtof_host.f") + [
 ]
 
 # latencies of the sweep, cycles on both the read data and the write responses
-SWEEP = (16, 32, 64, 96, 128, 192, 256)
+SWEEP = (16, 32, 64, 96, 128, 192, 224, 256)
 
 # Failing tests stay in the suite, each listed in the README's known issues.
 KNOWN_FAILING = {
