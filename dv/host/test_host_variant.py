@@ -45,27 +45,6 @@ TESTS = [
 ]
 
 
-# Failing tests stay in the suite, each listed in the README's known issues.
-KNOWN_FAILING = {
-    "test_latency_full_mask": "the ring engine reads the next descriptor only after the "
-                              "previous export is written back, so with the full mask and "
-                              "64 cycles of read and write-response latency it falls behind "
-                              "and drops exports",
-    "test_top_of_space_export": "a buffer that runs past the top of the address space is "
-                                "not refused as a descriptor error (ERR_SRC 5)",
-    "test_top_of_space_record": "a buffer that runs past the top of the address space is "
-                                "not refused as a descriptor error (ERR_SRC 5)",
-}
-
-
-def _params():
-    for name in TESTS:
-        marks = []
-        if name in KNOWN_FAILING:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
-        yield pytest.param(name, marks=marks, id=name)
-
-
 def _environment(num_ch):
     paths = [DV, DV / "common", DV / "top", DV / "host", DV / "model"]
     existing = os.environ.get("PYTHONPATH", "")
@@ -75,7 +54,7 @@ def _environment(num_ch):
     }
 
 
-@pytest.mark.parametrize("testcase", list(_params()))
+@pytest.mark.parametrize("testcase", TESTS)
 def test_host_variant(testcase):
     build_name = f"dtof_host/ch{NUM_CH}"
     test_dir = BUILD / build_name / "runs" / testcase

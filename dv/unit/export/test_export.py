@@ -6,8 +6,6 @@ import json
 import sys
 from pathlib import Path
 
-import pytest
-
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
 
 from bk_runner import BUILD, REPO, read_filelist, run  # noqa: E402
@@ -20,15 +18,6 @@ SOURCES = read_filelist("bk_dtof_host.f") + [
 # latencies of the sweep, cycles on both the read data and the write responses
 SWEEP = (16, 32, 64, 96, 128, 192, 224, 256)
 
-# Failing tests stay in the suite, each listed in the README's known issues.
-KNOWN_FAILING = {
-    "export_no_drop": "the ring engine reads the next descriptor only after the "
-                      "previous export is written back, so at 64 cycles of read and "
-                      "write latency it falls behind the bank reader with every "
-                      "channel selected",
-}
-
-
 NUM_CH = 32
 COLUMNS = 2
 
@@ -39,7 +28,6 @@ def _run(testcase, latency, test_dir=None):
         extra_env={"BK_LATENCY": str(latency), "BK_NUM_CH": str(NUM_CH)})
 
 
-@pytest.mark.xfail(reason=KNOWN_FAILING["export_no_drop"], strict=False)
 def test_export_no_drop():
     _run("export_no_drop", 64)
 

@@ -261,17 +261,3 @@ review or reasoning.
     specification does not state. The top-level environment does not model
     a commit that waits for a free context slot, and the host-variant
     environment takes a commit's cycle from its AXI4-Lite response.
-20. `test_latency_full_mask` (host-attached top, 8 channels) and
-    `test_export_no_drop` (export path testbench, 32 channels) are expected
-    failures: with the full export mask and 64 cycles from a read address to
-    its data and from a burst's last beat to its response, the export ring
-    falls behind the bank reader (issue 10). The host top drops 5 of 40
-    exports over five columns of 29 shots, and the export path 18 of 64
-    channel jobs over two columns. `test_export_latency_sweep` finds no
-    latency from 16 to 256 cycles without drops (6 drops at 16, 44 at 256).
-21. `test_top_of_space_record` and `test_top_of_space_export` are expected
-    failures: a descriptor whose buffer ends above 2^32 is not refused with
-    `ERR_SRC` 5. The record ring uses it as an ordinary buffer, and on the
-    export ring the `a_data_in_buffer` assertion of `bk_dma_ring` fails and
-    stops the simulation. Buffers that end exactly at 2^32, and a short
-    export buffer there, land correctly.
