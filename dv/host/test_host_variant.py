@@ -22,9 +22,6 @@ TB     = [DV / "host" / "bk_axi_delay.sv", DV / "host" / "tb_dtof_host.sv"]
 
 # longest first, so parallel workers finish together
 TESTS = [
-    "test_top_of_space_export",
-    "test_top_of_space_record",
-    "test_latency_full_mask",
     "test_error_data_write",
     "test_error_export_data",
     "test_error_export_descriptor",
@@ -40,6 +37,9 @@ TESTS = [
     "test_export_mask_change",
     "test_export_histograms",
     "test_records_in_order",
+    "test_top_of_space_record",
+    "test_latency_full_mask",
+    "test_top_of_space_export",
     "test_axil_register_map",
     "test_axil_handshakes",
 ]

@@ -7,29 +7,32 @@ import os
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
-from cocotb.utils import get_sim_time
+from cocotb.simtime import get_sim_time
 from cocotbext.axi import AxiBus, AxiRam
 
 # =============================================================================
 # Settings
 # =============================================================================
 
-NUM_CH      = int(os.environ.get("BK_NUM_CH", "32"))
-LATENCY     = int(os.environ.get("BK_LATENCY", "64"))
+NUM_CH       = int(os.environ.get("BK_NUM_CH", "32"))
+LATENCY      = int(os.environ.get("BK_LATENCY", "64"))
 
-EXP_BEATS   = 416
-ENTRY_PAIRS = 16
-BIN_PAIRS   = 384
-SEG_BINS    = 2
-KIND_COARSE = 1
+EXP_BEATS    = 416
+ENTRY_PAIRS  = 16
+SEG_BINS     = 2
+KIND_COARSE  = 1
 
-RING_BASE   = 0x0001_0000
-BUF_BASE    = 0x0010_0000
-BUF_STRIDE  = 0x2000
-RING_SIZE   = 128
-FILL_BYTE   = 0xA5
+RING_BASE    = 0x0001_0000
+BUF_BASE     = 0x0010_0000
+BUF_STRIDE   = 0x2000
+RING_SIZE    = 128
+FILL_BYTE    = 0xA5
 
-COLUMNS     = 2
+COLUMNS      = 2
+PERIOD       = 18816              # shortest period at 32 channels
+SEQ_BASE     = 0x1230
+SEED         = 0x5EED_1234
+MASK32       = 0xFFFF_FFFF
 
 REG_DMA_CTRL   = 0x300
 REG_DMA_STATUS = 0x304
@@ -40,13 +43,7 @@ REG_EXP_SIZE   = 0x334
 REG_EXP_TAIL   = 0x33C
 REG_EXP_DESCS  = 0x344
 CTRL_EXP_RUN   = 1 << 1
-STATUS_EXP_BUSY   = 1 << 8
-STATUS_EXP_HALTED = 1 << 9
-PERIOD      = 18816               # shortest period at 32 channels
-SEQ_BASE    = 0x1230
-SEED        = 0x5EED_1234
-
-MASK32      = 0xFFFF_FFFF
+STATUS_HALTED  = 1 << 9           # EXP_HALTED
 
 
 # =============================================================================
@@ -123,11 +120,7 @@ class ExportEnv:
         return int.from_bytes(self.ram.read(address, 8), "little")
 
     async def clocks(self, count):
-        """About count cycles, ending on a falling edge.
-
-        The timer ends in the middle of a cycle, because a timer that ends on
-        a clock edge can make the memory model's processes miss that edge.
-        """
+        """About count cycles, ending on a falling edge."""
         clk = self.dut.clk
         await FallingEdge(clk)
         if self.period_ps is None:
@@ -305,7 +298,7 @@ async def export_no_drop(dut):
     env.check(counts["EXP_DROPS"] == 0 and counts["refused_count_r"] == 0,
               f"EXP_DROPS {counts['EXP_DROPS']}, {counts['refused_count_r']} refused at the "
               f"first beat, at a latency of {LATENCY} cycles")
-    env.check(counts["err_count_r"] == 0 and not counts["DMA_STATUS"] & STATUS_EXP_HALTED,
+    env.check(counts["err_count_r"] == 0 and not counts["DMA_STATUS"] & STATUS_HALTED,
               f"ring halted (DMA_STATUS {counts['DMA_STATUS']:#x})")
     env.check(counts["bus_fault_r"] == 0, f"bus rule broken at cycle "
               f"{int(dut.bus_fault_cycle_r.value)}")
