@@ -18,7 +18,7 @@ for _path in (DV, DV / "common", DV / "top", DV / "host", DV / "model"):
 from bk_runner import BUILD, read_filelist, run  # noqa: E402
 
 NUM_CH = int(os.environ.get("BK_HOST_NUM_CH", "8"))
-TB     = DV / "host" / "tb_dtof_host.sv"
+TB     = [DV / "host" / "bk_axi_delay.sv", DV / "host" / "tb_dtof_host.sv"]
 
 # longest first, so parallel workers finish together
 TESTS = [
@@ -37,6 +37,9 @@ TESTS = [
     "test_export_mask_change",
     "test_export_histograms",
     "test_records_in_order",
+    "test_top_of_space_record",
+    "test_latency_full_mask",
+    "test_top_of_space_export",
     "test_axil_register_map",
     "test_axil_handshakes",
 ]
@@ -56,6 +59,6 @@ def test_host_variant(testcase):
     build_name = f"dtof_host/ch{NUM_CH}"
     test_dir = BUILD / build_name / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
-    run("tb_dtof_host", read_filelist("bk_dtof_host.f") + [TB], "bk_host_tests", build_name,
+    run("tb_dtof_host", read_filelist("bk_dtof_host.f") + TB, "bk_host_tests", build_name,
         parameters={"NUM_CH": NUM_CH}, testcase=testcase,
         extra_env=_environment(NUM_CH), test_dir=test_dir)
