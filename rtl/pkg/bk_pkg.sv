@@ -200,6 +200,199 @@ package bk_pkg;
   } ctx_t;
 
   // ==========================================================================
+  // Context views
+  // ==========================================================================
+
+  // Each unit takes only the context fields it reads, in ctx_t order, so a
+  // layout block carries no pins for the rest.
+  typedef struct packed {
+    logic [9:0]           hist_start;
+    logic [DEAD_W-1:0]    dead_time;
+    logic [13:0]          ref_start;
+    logic                 ref_enable;
+  } ingress_ctx_t;
+
+  typedef struct packed {
+    logic [9:0]           skew;
+    logic [9:0]           gate_start;
+    logic [9:0]           gate_end;
+    logic                 enable;
+  } ingress_chan_t;
+
+  typedef struct packed {
+    logic [G_W-1:0]       g;
+    logic [QUANTUM_W-1:0] quantum;
+  } admit_ctx_t;
+
+  typedef struct packed {
+    logic [SHOTS_W-1:0]   shots_coarse;
+    logic [SHOTS_W-1:0]   shots_zoom;
+    logic [6:0]           columns;
+  } seq_ctx_t;
+
+  typedef struct packed {
+    logic [COUNT_W-1:0]   ref_min;
+    logic                 ref_enable;
+  } dsp_ctx_t;
+
+  typedef struct packed {
+    logic [SHOTS_W-1:0]   shots_coarse;
+    logic [SHOTS_W-1:0]   shots_zoom;
+    logic [DEAD_W-1:0]    dead_time;
+    logic [2:0]           pre_len_log2;
+    logic [5:0]           guard;
+    logic [LIVE_W-1:0]    live_floor;
+  } pileup_ctx_t;
+
+  typedef struct packed {
+    logic [9:0]           gate_start;
+    logic [9:0]           gate_end;
+  } pileup_chan_t;
+
+  typedef struct packed {
+    logic [2:0]           pre_len_log2;
+    logic [K_W-1:0]       k;
+    logic [XT_R_W-1:0]    xt_range;
+    logic                 xt_adapt;
+    logic [HOLD_W-1:0]    xt_hold;
+    logic [DT_W-1:0]      xt_dt_gain;
+    logic [MU_W-1:0]      xt_mu;
+    logic [EPS_W-1:0]     xt_eps;
+    logic [ALIGN_W-1:0]   xt_align;
+  } xtalk_ctx_t;
+
+  typedef struct packed {
+    tap_t [TAPS-1:0]      tmpl_coarse;
+    tap_t [TAPS-1:0]      tmpl_zoom;
+  } mfilt_ctx_t;
+
+  typedef struct packed {
+    logic [SHOTS_W-1:0]   shots_coarse;
+    logic [SHOTS_W-1:0]   shots_zoom;
+    logic [K_W-1:0]       k;
+    logic [RADIUS_W-1:0]  radius;
+    logic [RADIUS_W-1:0]  zradius;
+    logic [XT_R_W-1:0]    xt_range;
+  } peak_ctx_t;
+
+  typedef struct packed {
+    logic [9:0]           hist_start;
+    logic [13:0]          ref_start;
+    walk_t [WALK_ENTRIES-1:0] walk;
+  } range_ctx_t;
+
+  typedef struct packed {
+    logic signed [15:0]   offset;
+  } range_chan_t;
+
+  // each view function takes the whole context and keeps a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ingress_ctx_t ingress_ctx_of(input ctx_t ctx);
+    ingress_ctx_t view;
+    view.hist_start = ctx.hist_start;
+    view.dead_time  = ctx.dead_time;
+    view.ref_start  = ctx.ref_start;
+    view.ref_enable = ctx.ref_enable;
+    return view;
+  endfunction
+
+  function automatic ingress_chan_t ingress_chan_of(input chan_cfg_t cfg);
+    ingress_chan_t view;
+    view.skew       = cfg.skew;
+    view.gate_start = cfg.gate_start;
+    view.gate_end   = cfg.gate_end;
+    view.enable     = cfg.enable;
+    return view;
+  endfunction
+
+  function automatic admit_ctx_t admit_ctx_of(input ctx_t ctx);
+    admit_ctx_t view;
+    view.g       = ctx.g;
+    view.quantum = ctx.quantum;
+    return view;
+  endfunction
+
+  function automatic seq_ctx_t seq_ctx_of(input ctx_t ctx);
+    seq_ctx_t view;
+    view.shots_coarse = ctx.shots_coarse;
+    view.shots_zoom   = ctx.shots_zoom;
+    view.columns      = ctx.columns;
+    return view;
+  endfunction
+
+  function automatic dsp_ctx_t dsp_ctx_of(input ctx_t ctx);
+    dsp_ctx_t view;
+    view.ref_min    = ctx.ref_min;
+    view.ref_enable = ctx.ref_enable;
+    return view;
+  endfunction
+
+  function automatic pileup_ctx_t pileup_ctx_of(input ctx_t ctx);
+    pileup_ctx_t view;
+    view.shots_coarse = ctx.shots_coarse;
+    view.shots_zoom   = ctx.shots_zoom;
+    view.dead_time    = ctx.dead_time;
+    view.pre_len_log2 = ctx.pre_len_log2;
+    view.guard        = ctx.guard;
+    view.live_floor   = ctx.live_floor;
+    return view;
+  endfunction
+
+  function automatic pileup_chan_t pileup_chan_of(input chan_cfg_t cfg);
+    pileup_chan_t view;
+    view.gate_start = cfg.gate_start;
+    view.gate_end   = cfg.gate_end;
+    return view;
+  endfunction
+
+  function automatic xtalk_ctx_t xtalk_ctx_of(input ctx_t ctx);
+    xtalk_ctx_t view;
+    view.pre_len_log2 = ctx.pre_len_log2;
+    view.k            = ctx.k;
+    view.xt_range     = ctx.xt_range;
+    view.xt_adapt     = ctx.xt_adapt;
+    view.xt_hold      = ctx.xt_hold;
+    view.xt_dt_gain   = ctx.xt_dt_gain;
+    view.xt_mu        = ctx.xt_mu;
+    view.xt_eps       = ctx.xt_eps;
+    view.xt_align     = ctx.xt_align;
+    return view;
+  endfunction
+
+  function automatic mfilt_ctx_t mfilt_ctx_of(input ctx_t ctx);
+    mfilt_ctx_t view;
+    view.tmpl_coarse = ctx.tmpl_coarse;
+    view.tmpl_zoom   = ctx.tmpl_zoom;
+    return view;
+  endfunction
+
+  function automatic peak_ctx_t peak_ctx_of(input ctx_t ctx);
+    peak_ctx_t view;
+    view.shots_coarse = ctx.shots_coarse;
+    view.shots_zoom   = ctx.shots_zoom;
+    view.k            = ctx.k;
+    view.radius       = ctx.radius;
+    view.zradius      = ctx.zradius;
+    view.xt_range     = ctx.xt_range;
+    return view;
+  endfunction
+
+  function automatic range_ctx_t range_ctx_of(input ctx_t ctx);
+    range_ctx_t view;
+    view.hist_start = ctx.hist_start;
+    view.ref_start  = ctx.ref_start;
+    view.walk       = ctx.walk;
+    return view;
+  endfunction
+
+  function automatic range_chan_t range_chan_of(input chan_cfg_t cfg);
+    range_chan_t view;
+    view.offset = cfg.offset;
+    return view;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
   // Sequencer to datapath
   // ==========================================================================
 
