@@ -35,6 +35,33 @@ CTX_DEFAULT = {
 
 CHAN_DEFAULT = {"offset": 0, "skew": 0, "gate_start": 0, "gate_end": 703, "enable": 1}
 
+# Context views, the fields each unit reads (the *_ctx_t and *_chan_t
+# structs of bk_pkg), kept in ctx_t and chan_cfg_t order
+CTX_VIEWS = {
+    "ingress": ("hist_start", "dead_time", "ref_start", "ref_enable"),
+    "admit": ("g", "quantum"),
+    "seq": ("shots_coarse", "shots_zoom", "columns"),
+    "dsp": ("ref_min", "ref_enable"),
+    "pileup": ("shots_coarse", "shots_zoom", "dead_time", "pre_len_log2", "guard",
+               "live_floor"),
+    "xtalk": ("pre_len_log2", "k", "xt_range", "xt_adapt", "xt_hold", "xt_dt_gain", "xt_mu",
+              "xt_eps", "xt_align"),
+    "mfilt": ("tmpl_coarse", "tmpl_zoom"),
+    "peak": ("shots_coarse", "shots_zoom", "k", "radius", "zradius", "xt_range"),
+    "range": ("hist_start", "ref_start", "walk"),
+}
+
+CHAN_VIEWS = {
+    "ingress": ("skew", "gate_start", "gate_end", "enable"),
+    "pileup": ("gate_start", "gate_end"),
+    "range": ("offset",),
+}
+
+
+def view_fields(fields, names):
+    """The fields of a view, in the order of the full layout."""
+    return [(name, width) for name, width in fields if name in names]
+
 JOB = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
        ("overrun", 1), ("col_first", 1), ("col_last", 1), ("per_last", 1),
        ("bank", 1), ("col_addr", 6), ("col_seq", 16)]
@@ -99,24 +126,30 @@ def ctx_word(**changes):
     return pack(CTX, values)
 
 
-def ctx_array(words):
-    """ctx_t [NUM_CTX-1:0] from a list of ctx_t words, slot 0 first."""
+def ctx_array(words, view=None):
+    """ctx_t [NUM_CTX-1:0] from a list of ctx_t words, slot 0 first, or the
+    array of a unit's view of them."""
     words = list(words) + [words[-1]] * (NUM_CTX - len(words))
+    fields = CTX if view is None else view_fields(CTX, CTX_VIEWS[view])
+    width = sum(w for _, w in fields)
     value = 0
     for word in reversed(words):
-        value = (value << CTX_W) | word
+        value = (value << width) | pack(fields, unpack(CTX, word))
     return value
 
 
-def chan_array(per_ctx, num_ch):
-    """chan_cfg_t [NUM_CTX-1:0][num_ch-1:0] from per-context lists of dicts."""
+def chan_array(per_ctx, num_ch, view=None):
+    """chan_cfg_t [NUM_CTX-1:0][num_ch-1:0] from per-context lists of dicts,
+    or the array of a unit's view of them."""
     per_ctx = list(per_ctx) + [per_ctx[-1]] * (NUM_CTX - len(per_ctx))
+    fields = CHAN_CFG if view is None else view_fields(CHAN_CFG, CHAN_VIEWS[view])
+    width = sum(w for _, w in fields)
     value = 0
     for chans in reversed(per_ctx):
         for ch in reversed(range(num_ch)):
             cfg = dict(CHAN_DEFAULT)
             cfg.update(chans[ch] if ch < len(chans) else {})
-            value = (value << CHAN_CFG_W) | pack(CHAN_CFG, cfg)
+            value = (value << width) | pack(fields, cfg)
     return value
 
 

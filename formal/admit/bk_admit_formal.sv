@@ -38,30 +38,30 @@ module bk_admit_formal
 
   /* verilator lint_off PROCASSINIT */
 
-  logic                            init_r = 1'b1;
+  logic                                init_r = 1'b1;
 
   /* verilator lint_on PROCASSINIT */
-  logic                            rst_n;
-  logic                            live_r;
-  logic                            parity_r;
-  logic                            bank_r;
-  logic   [  SID_W-1:0]            sid_r;
-  logic   [     CH-1:0][IDX_W-1:0] idx_r;
-  logic   [     CH-1:0][      2:0] port_gap_r;
-  logic   [  GAP_W-1:0]            shot_gap_r;
+  logic                                rst_n;
+  logic                                live_r;
+  logic                                parity_r;
+  logic                                bank_r;
+  logic       [  SID_W-1:0]            sid_r;
+  logic       [     CH-1:0][IDX_W-1:0] idx_r;
+  logic       [     CH-1:0][      2:0] port_gap_r;
+  logic       [  GAP_W-1:0]            shot_gap_r;
 
-  ctx_t   [NUM_CTX-1:0]            ctx;
-  shot_t                           shot;
-  offer_t [     CH-1:0]            offer;
-  logic                            upd_valid;
-  hupd_t                           upd;
-  logic                            tr_valid;
-  hupd_t                           tr;
-  logic   [        1:0]            pending;
-  logic   [CNT32_W-1:0]            cnt_offered;
-  logic   [CNT32_W-1:0]            cnt_accepted;
-  logic   [CNT32_W-1:0]            cnt_trunc;
-  logic   [CNT32_W-1:0]            cnt_notkept;
+  admit_ctx_t [NUM_CTX-1:0]            ctx;
+  shot_t                               shot;
+  offer_t     [     CH-1:0]            offer;
+  logic                                upd_valid;
+  hupd_t                               upd;
+  logic                                tr_valid;
+  hupd_t                               tr;
+  logic       [        1:0]            pending;
+  logic       [CNT32_W-1:0]            cnt_offered;
+  logic       [CNT32_W-1:0]            cnt_accepted;
+  logic       [CNT32_W-1:0]            cnt_trunc;
+  logic       [CNT32_W-1:0]            cnt_notkept;
 
   assign rst_n = !init_r;
 

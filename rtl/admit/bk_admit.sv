@@ -9,9 +9,9 @@ module bk_admit
     parameter int ENG_CH  = 16,
     parameter int CH_BASE = 0
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input admit_ctx_t [NUM_CTX-1:0] i_ctx,
 
     // from ingress
     input logic                i_shot_start,

@@ -7,10 +7,10 @@ module bk_dsp_reader
 #(
     parameter int NUM_CH = 32
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
-    input logic               i_abort,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input dsp_ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                   i_abort,
 
     // period to read
     input  logic      i_start,

@@ -5,9 +5,9 @@
 module bk_dsp_ref
   import bk_pkg::*;
 (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input dsp_ctx_t [NUM_CTX-1:0] i_ctx,
 
     // reference reads as they return
     input logic                    i_valid,

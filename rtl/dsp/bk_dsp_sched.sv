@@ -7,9 +7,9 @@ module bk_dsp_sched
 #(
     parameter int NUM_CH = 32
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input dsp_ctx_t [NUM_CTX-1:0] i_ctx,
 
     // abort drops the columns being processed
     input logic i_abort,

@@ -17,10 +17,10 @@ module bk_ingress
     input tstamp_t              i_ref_time,
 
     // shot timing from the sequencer
-    input logic                                i_shot_start,
-    input shot_t                               i_shot,
-    input ctx_t      [NUM_CTX-1:0]             i_ctx,
-    input chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
+    input logic                                    i_shot_start,
+    input shot_t                                   i_shot,
+    input ingress_ctx_t  [NUM_CTX-1:0]             i_ctx,
+    input ingress_chan_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
 
     // zoom windows and reference window start, per bank
     input zplan_t [1:0][  NUM_CH-1:0] i_plan,

@@ -19,12 +19,12 @@ module bk_ingress_lane
     input logic i_bank,
 
     // settings of the shot that the marker starts
-    input logic                   i_marker,
-    input logic                   i_marker_zoom,
-    input chan_cfg_t              i_cfg,
-    input zplan_t                 i_plan,
-    input logic      [       9:0] i_hist_start,
-    input logic      [DEAD_W-1:0] i_dead,
+    input logic                       i_marker,
+    input logic                       i_marker_zoom,
+    input ingress_chan_t              i_cfg,
+    input zplan_t                     i_plan,
+    input logic          [       9:0] i_hist_start,
+    input logic          [DEAD_W-1:0] i_dead,
 
     // to admission
     output logic   o_offer_valid,
@@ -143,10 +143,6 @@ module bk_ingress_lane
       gate_bin_r    <= GATE_BIN0 + hbin_t'(i_cfg.gate_start);
     end
   end
-
-  // the range offset is applied by the range estimator
-  logic unused_offset;
-  assign unused_offset = ^i_cfg.offset;
 
   // ==========================================================================
   // Event checks

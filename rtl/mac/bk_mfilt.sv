@@ -8,9 +8,9 @@ module bk_mfilt
 #(
     parameter int LANES = 32
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input mfilt_ctx_t [NUM_CTX-1:0] i_ctx,
 
     // residual stream from the canceller
     input  logic     i_valid,
@@ -292,21 +292,18 @@ module bk_mfilt
   // Template, energy and largest tap
   // ==========================================================================
 
-  // only the template fields of the context are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                         head_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  mfilt_ctx_t                         head_ctx;
 
-  tap_t [       1:0][ TAPS-1:0] tmpl_r;
-  logic                         energy_pend_r;
-  logic                         energy_par_r;
-  logic [BEAT_W-1:0]            energy_beat_r;
-  logic                         tmax_load_r;
-  logic                         tmax_par_r;
-  logic [       1:0][TAP_W-1:0] tmax_r;
-  logic [       1:0][ S2_W-1:0] energy_r;
-  logic [  TAPS-1:0][TAP_W-1:0] tap_mag;
-  logic [ TAP_W-1:0]            tap_max;
+  tap_t       [       1:0][ TAPS-1:0] tmpl_r;
+  logic                               energy_pend_r;
+  logic                               energy_par_r;
+  logic       [BEAT_W-1:0]            energy_beat_r;
+  logic                               tmax_load_r;
+  logic                               tmax_par_r;
+  logic       [       1:0][TAP_W-1:0] tmax_r;
+  logic       [       1:0][ S2_W-1:0] energy_r;
+  logic       [  TAPS-1:0][TAP_W-1:0] tap_mag;
+  logic       [ TAP_W-1:0]            tap_max;
 
   assign head_ctx = i_ctx[head.job.ctx];
 

@@ -8,9 +8,9 @@ module bk_peak
 #(
     parameter int NUM_CH = 32
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input peak_ctx_t [NUM_CTX-1:0] i_ctx,
 
     input  logic     i_valid,
     output logic     o_ready,

@@ -8,10 +8,10 @@ module bk_pileup
 #(
     parameter int NUM_CH = 32
 ) (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input ctx_t      [NUM_CTX-1:0]             i_ctx,
-    input chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input pileup_ctx_t  [NUM_CTX-1:0]             i_ctx,
+    input pileup_chan_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
 
     input  logic     i_valid,
     output logic     o_ready,

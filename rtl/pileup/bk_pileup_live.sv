@@ -8,11 +8,11 @@ module bk_pileup_live
 #(
     parameter int NUM_CH = 32
 ) (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input ctx_t      [NUM_CTX-1:0]             i_ctx,
-    input chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
-    input logic                                i_enable,
+    input logic                                   i_clk,
+    input logic                                   i_rst_n,
+    input pileup_ctx_t  [NUM_CTX-1:0]             i_ctx,
+    input pileup_chan_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
+    input logic                                   i_enable,
 
     input logic     i_valid,
     input rd_beat_t i_beat,
@@ -31,25 +31,22 @@ module bk_pileup_live
 
   localparam int CH_SEL_W = $clog2(NUM_CH);
 
-  // only the pile-up fields of the context are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                   ctx;
-  chan_cfg_t              chan;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                   is_ref;
-  logic                   is_zoom;
-  count_t    [       1:0] beat_trunc;
-  logic                   take_entry;
-  logic                   take_bins;
-  logic                   take_end;
-  logic                   window_end;
-  logic      [       8:0] dead_span;
-  logic      [DBIN_W-1:0] dead_bins;
-  logic                   gate_region;
-  logic      [       6:0] pre_len;
-  logic      [       6:0] guard;
-  logic      [       6:0] ambient_end;
-  logic      [       6:0] ambient_start;
+  pileup_ctx_t               ctx;
+  pileup_chan_t              chan;
+  logic                      is_ref;
+  logic                      is_zoom;
+  count_t       [       1:0] beat_trunc;
+  logic                      take_entry;
+  logic                      take_bins;
+  logic                      take_end;
+  logic                      window_end;
+  logic         [       8:0] dead_span;
+  logic         [DBIN_W-1:0] dead_bins;
+  logic                      gate_region;
+  logic         [       6:0] pre_len;
+  logic         [       6:0] guard;
+  logic         [       6:0] ambient_end;
+  logic         [       6:0] ambient_start;
 
   assign ctx        = i_ctx[i_beat.job.ctx];
   assign chan       = i_chan_ctx[i_beat.job.ctx][i_beat.job.ch[CH_SEL_W-1:0]];

@@ -8,10 +8,10 @@ module bk_range
 #(
     parameter int NUM_CH = 32
 ) (
-    input logic                                i_clk,
-    input logic                                i_rst_n,
-    input ctx_t      [NUM_CTX-1:0]             i_ctx,
-    input chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input range_ctx_t  [NUM_CTX-1:0]             i_ctx,
+    input range_chan_t [NUM_CTX-1:0][NUM_CH-1:0] i_chan_ctx,
 
     // items from the peak detector
     input  logic     i_item_valid,

@@ -9,9 +9,9 @@ module bk_range_emit
     parameter int LIST_ADDR_W = 8,
     parameter int CHAN_W      = 5
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input range_ctx_t [NUM_CTX-1:0] i_ctx,
 
     // zoom job from the collector
     input  logic                     i_load,

@@ -20,10 +20,10 @@ module bk_shot_seq
     input logic [15:0] i_dither_seed,
 
     // contexts
-    input  ctx_t [NUM_CTX-1:0] i_ctx,
-    input  logic [  CTX_W-1:0] i_ctx_cur,
-    output logic [NUM_CTX-1:0] o_ctx_busy,
-    output logic               o_col_boundary,
+    input  seq_ctx_t [NUM_CTX-1:0] i_ctx,
+    input  logic     [  CTX_W-1:0] i_ctx_cur,
+    output logic     [NUM_CTX-1:0] o_ctx_busy,
+    output logic                   o_col_boundary,
 
     // bank state
     input logic       i_init_done,

@@ -157,6 +157,43 @@ module bk_dtof_core
   );
 
   // ==========================================================================
+  // Context views
+  // ==========================================================================
+
+  ingress_ctx_t  [NUM_CTX-1:0]             ingress_ctx;
+  ingress_chan_t [NUM_CTX-1:0][NUM_CH-1:0] ingress_chan;
+  admit_ctx_t    [NUM_CTX-1:0]             admit_ctx;
+  seq_ctx_t      [NUM_CTX-1:0]             seq_ctx;
+  dsp_ctx_t      [NUM_CTX-1:0]             dsp_ctx;
+  pileup_ctx_t   [NUM_CTX-1:0]             pileup_ctx;
+  pileup_chan_t  [NUM_CTX-1:0][NUM_CH-1:0] pileup_chan;
+  xtalk_ctx_t    [NUM_CTX-1:0]             xtalk_ctx;
+  mfilt_ctx_t    [NUM_CTX-1:0]             mfilt_ctx;
+  peak_ctx_t     [NUM_CTX-1:0]             peak_ctx;
+  range_ctx_t    [NUM_CTX-1:0]             range_ctx;
+  range_chan_t   [NUM_CTX-1:0][NUM_CH-1:0] range_chan;
+
+  always_comb begin
+    for (int s = 0; s < NUM_CTX; s++) begin
+      ingress_ctx[s] = ingress_ctx_of(ctx[s]);
+      admit_ctx[s]   = admit_ctx_of(ctx[s]);
+      seq_ctx[s]     = seq_ctx_of(ctx[s]);
+      dsp_ctx[s]     = dsp_ctx_of(ctx[s]);
+      pileup_ctx[s]  = pileup_ctx_of(ctx[s]);
+      xtalk_ctx[s]   = xtalk_ctx_of(ctx[s]);
+      mfilt_ctx[s]   = mfilt_ctx_of(ctx[s]);
+      peak_ctx[s]    = peak_ctx_of(ctx[s]);
+      range_ctx[s]   = range_ctx_of(ctx[s]);
+
+      for (int c = 0; c < NUM_CH; c++) begin
+        ingress_chan[s][c] = ingress_chan_of(chan_ctx[s][c]);
+        pileup_chan[s][c]  = pileup_chan_of(chan_ctx[s][c]);
+        range_chan[s][c]   = range_chan_of(chan_ctx[s][c]);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Shot sequencer
   // ==========================================================================
 
@@ -176,7 +213,7 @@ module bk_dtof_core
       .i_abort       (seq_abort),
       .i_dither_en   (dither_en),
       .i_dither_seed (dither_seed),
-      .i_ctx         (ctx),
+      .i_ctx         (seq_ctx),
       .i_ctx_cur     (ctx_cur),
       .o_ctx_busy    (seq_ctx_busy),
       .o_col_boundary(col_boundary),
@@ -228,8 +265,8 @@ module bk_dtof_core
       .i_ref_time   (i_ref_time),
       .i_shot_start (seq_shot_start),
       .i_shot       (seq_shot),
-      .i_ctx        (ctx),
-      .i_chan_ctx   (chan_ctx),
+      .i_ctx        (ingress_ctx),
+      .i_chan_ctx   (ingress_chan),
       .i_plan       (zoom_plan),
       .i_ref_zs     (ref_zs),
       .o_shot_start (ing_shot_start),
@@ -282,7 +319,7 @@ module bk_dtof_core
     ) u_admit (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
-        .i_ctx         (ctx),
+        .i_ctx         (admit_ctx),
         .i_shot_start  (ing_shot_start),
         .i_shot        (ing_shot),
         .i_offer_valid (offer_valid[e*ENG_CH+:ENG_CH]),
@@ -387,7 +424,7 @@ module bk_dtof_core
   ) u_dsp (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_ctx         (ctx),
+      .i_ctx         (dsp_ctx),
       .i_abort       (seq_abort),
       .i_col_done    (dsp_col_done),
       .i_col_info    (col_info),
@@ -423,8 +460,8 @@ module bk_dtof_core
   ) u_pileup (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_ctx     (ctx),
-      .i_chan_ctx(chan_ctx),
+      .i_ctx     (pileup_ctx),
+      .i_chan_ctx(pileup_chan),
       .i_valid   (rd_beat_valid),
       .o_ready   (rd_beat_ready),
       .i_beat    (rd_beat),
@@ -462,7 +499,7 @@ module bk_dtof_core
   ) u_xtalk (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_ctx          (ctx),
+      .i_ctx          (xtalk_ctx),
       .i_valid        (lam_valid),
       .o_ready        (lam_ready),
       .i_beat         (lam_beat),
@@ -497,7 +534,7 @@ module bk_dtof_core
   ) u_mfilt (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_ctx      (ctx),
+      .i_ctx      (mfilt_ctx),
       .i_valid    (xt_valid),
       .o_ready    (xt_ready),
       .i_beat     (xt_beat),
@@ -618,7 +655,7 @@ module bk_dtof_core
   ) u_peak (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_ctx       (ctx),
+      .i_ctx       (peak_ctx),
       .i_valid     (mf_valid),
       .o_ready     (mf_ready),
       .i_beat      (peak_beat),
@@ -633,8 +670,8 @@ module bk_dtof_core
   ) u_range (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_ctx       (ctx),
-      .i_chan_ctx  (chan_ctx),
+      .i_ctx       (range_ctx),
+      .i_chan_ctx  (range_chan),
       .i_item_valid(item_valid),
       .o_item_ready(item_ready),
       .i_item      (item),

@@ -10,9 +10,9 @@ module bk_xtalk
     parameter int LANES   = 32,
     parameter int MAC_LAT = 8
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input xtalk_ctx_t [NUM_CTX-1:0] i_ctx,
 
     input  logic      i_valid,
     output logic      o_ready,
@@ -59,9 +59,9 @@ module bk_xtalk
   // The slot of the reference job holds for the whole column and its batch,
   // so the fields below are registered from it every cycle.
   logic        [ CTX_W-1:0] col_ctx_r;
-  // only the canceller fields of the context are read
+  // xt_align is read from the reference job's slot only
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                     col_ctx;
+  xtalk_ctx_t               col_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [ KQ2_W-1:0] kq2;
   logic        [XT_R_W-1:0] range_r;
@@ -166,7 +166,7 @@ module bk_xtalk
   localparam int IDX_W = 8;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t                     ref_ctx;
+  xtalk_ctx_t               ref_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                     ref_capture;
   logic                     ref_first;

@@ -28,7 +28,7 @@ WRITE_TO_UPD = 2     # last o_upd cycle, after an offer, of a grant made before 
 # Packed layouts of bk_pkg
 # -----------------------------------------------------------------------------
 
-CTX_FIELDS = bk_layout.CTX
+CTX_FIELDS = bk_layout.view_fields(bk_layout.CTX, bk_layout.CTX_VIEWS["admit"])
 CTX_W = sum(w for _, w in CTX_FIELDS)
 
 

@@ -204,7 +204,7 @@ class Bench:
     async def reset(self):
         dut = self.dut
         dut.i_rst_n.value = 0
-        dut.i_ctx.value = ctx_array([ctx_word(**c) for c in self.ctxs])
+        dut.i_ctx.value = ctx_array([ctx_word(**c) for c in self.ctxs], view="dsp")
         dut.i_abort.value = 0
         dut.i_col_done.value = 0
         dut.i_col_info.value = 0

@@ -31,7 +31,7 @@ NO_PLAN = ((0, 0),) * WINDOWS
 
 
 def ctx_fields(ctx):
-    """ctx_t word of a model context; fields the ingress does not read keep their defaults."""
+    """ctx_t word of a model context, of which the ingress view keeps its own fields."""
     return bk_layout.ctx_word(hist_start=ctx.hist_start, dead_time=ctx.dead_time,
                               ref_start=ctx.ref_start, ref_enable=int(ctx.ref_enable))
 
@@ -42,11 +42,11 @@ def chan_fields(ctx):
 
 
 def pack_ctx_array(ctxs):
-    return bk_layout.ctx_array([ctx_fields(ctx) for ctx in ctxs])
+    return bk_layout.ctx_array([ctx_fields(ctx) for ctx in ctxs], view="ingress")
 
 
 def pack_chan_array(ctxs):
-    return bk_layout.chan_array([chan_fields(ctx) for ctx in ctxs], NUM_CH)
+    return bk_layout.chan_array([chan_fields(ctx) for ctx in ctxs], NUM_CH, view="ingress")
 
 
 def pack_shot(live, zoom, parity, bank, ctx, first=0):

@@ -169,7 +169,7 @@ class Harness:
         dut.i_other_a.value = 0
         dut.i_other_b.value = 0
         words = [ctx_word(tmpl_coarse=coarse, tmpl_zoom=zoom) for coarse, zoom in self.templates]
-        dut.i_ctx.value = ctx_array(words)
+        dut.i_ctx.value = ctx_array(words, view="mfilt")
         for _ in range(4):
             await FallingEdge(dut.i_clk)
         dut.i_rst_n.value = 1

@@ -10,7 +10,7 @@ module tb_mfilt
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [NUM_CTX*$bits(ctx_t)-1:0] i_ctx,
+    input logic [NUM_CTX*$bits(mfilt_ctx_t)-1:0] i_ctx,
 
     // residual stream in
     input  logic                   i_valid,

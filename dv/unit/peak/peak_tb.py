@@ -282,7 +282,7 @@ class Harness:
         dut.i_ctx.value = ctx_array([ctx_word(
             shots_coarse=ctx.shots_coarse, shots_zoom=ctx.shots_zoom, k=ctx.k,
             radius=ctx.radius, zradius=ctx.zradius, xt_range=ctx.xt_range)
-            for ctx in self.ctxs])
+            for ctx in self.ctxs], view="peak")
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)

@@ -6,7 +6,7 @@ import math
 from dataclasses import dataclass, field
 
 import numpy as np
-from bk_layout import CTX_W, JOB, JOB_W, chan_array, ctx_word
+from bk_layout import CTX, CTX_VIEWS, JOB, JOB_W, chan_array, ctx_word, view_fields
 
 COARSE_BINS = 768
 PRE_BINS = 64
@@ -84,16 +84,17 @@ class Context:
 
 
 def pack_contexts(contexts):
-    """ctx_t [NUM_CTX-1:0] of the contexts, slot 0 first."""
+    """pileup_ctx_t [NUM_CTX-1:0] of the contexts, slot 0 first."""
+    fields = view_fields(CTX, CTX_VIEWS["pileup"])
     value = 0
     for ctx in reversed(contexts):
-        value = (value << CTX_W) | ctx.word()
+        value = (value << width(fields)) | pack(unpack(ctx.word(), CTX), fields)
     return value
 
 
 def pack_channels(contexts, num_ch):
-    """chan_cfg_t [NUM_CTX-1:0][num_ch-1:0] of the contexts."""
-    return chan_array([ctx.chans() for ctx in contexts], num_ch)
+    """pileup_chan_t [NUM_CTX-1:0][num_ch-1:0] of the contexts."""
+    return chan_array([ctx.chans() for ctx in contexts], num_ch, view="pileup")
 
 
 @dataclass

@@ -49,9 +49,10 @@ class Harness:
         for ctx in self.ctxs:
             words.append(ctx_word(hist_start=ctx["hist_start"], ref_start=ctx["ref_start"],
                                   walk=[w & 0xFFFF for w in ctx["walk"]]))
-        dut.i_ctx.value = ctx_array(words)
+        dut.i_ctx.value = ctx_array(words, view="range")
         dut.i_chan_ctx.value = chan_array(
-            [[{"offset": off} for off in offsets] for offsets in self.offsets], NUM_CH)
+            [[{"offset": off} for off in offsets] for offsets in self.offsets], NUM_CH,
+            view="range")
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)

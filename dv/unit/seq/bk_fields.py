@@ -50,8 +50,8 @@ def default_ctx(**changes):
 
 
 def pack_ctx_array(ctxs):
-    """ctx_t [NUM_CTX-1:0], element 0 in the low bits."""
-    return ctx_array([ctx_word(**ctx) for ctx in ctxs])
+    """seq_ctx_t [NUM_CTX-1:0], element 0 in the low bits."""
+    return ctx_array([ctx_word(**ctx) for ctx in ctxs], view="seq")
 
 
 def unpack_beat(word):

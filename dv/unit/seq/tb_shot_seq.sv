@@ -9,17 +9,17 @@ module tb_shot_seq
     parameter int BUCKET_DEPTH = RATE_BUCKET_DEPTH,
     parameter int REFILL_CYC   = RATE_REFILL_CYC
 ) (
-    input logic               i_clk,
-    input logic               i_rst_n,
-    input logic               i_enable,
-    input logic               i_stop,
-    input logic               i_abort,
-    input logic               i_dither_en,
-    input logic [       15:0] i_dither_seed,
-    input ctx_t [NUM_CTX-1:0] i_ctx,
-    input logic [  CTX_W-1:0] i_ctx_cur,
-    input logic               i_init_done,
-    input logic [        1:0] i_bank_clear,
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_enable,
+    input logic                   i_stop,
+    input logic                   i_abort,
+    input logic                   i_dither_en,
+    input logic     [       15:0] i_dither_seed,
+    input seq_ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic     [  CTX_W-1:0] i_ctx_cur,
+    input logic                   i_init_done,
+    input logic     [        1:0] i_bank_clear,
 
     // requests that must land in the cycle of an output event
     input logic i_stop_on_strobe,

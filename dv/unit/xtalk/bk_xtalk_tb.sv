@@ -10,7 +10,7 @@ module bk_xtalk_tb
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
-    input  ctx_t        [NUM_CTX-1:0] i_ctx,
+    input  xtalk_ctx_t  [NUM_CTX-1:0] i_ctx,
     input  logic                      i_valid,
     output logic                      o_ready,
     input  lam_beat_t                 i_beat,

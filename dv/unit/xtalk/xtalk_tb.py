@@ -209,7 +209,7 @@ class Harness:
                      "i_wsel_tap", "i_load"):
             getattr(dut, name).value = 0
         dut.i_ready.value = 1
-        dut.i_ctx.value = bk_layout.ctx_array(self.ctx_words)
+        dut.i_ctx.value = bk_layout.ctx_array(self.ctx_words, view="xtalk")
         await self.reset()
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.mac_monitor())
@@ -228,7 +228,7 @@ class Harness:
 
     def set_ctx(self, index, values):
         self.ctx_words[index] = bk_layout.ctx_word(**values)
-        self.dut.i_ctx.value = bk_layout.ctx_array(self.ctx_words)
+        self.dut.i_ctx.value = bk_layout.ctx_array(self.ctx_words, view="xtalk")
 
     async def monitor(self):
         dut = self.dut
