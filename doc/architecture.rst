@@ -125,6 +125,40 @@ it started. Every stage that touches the column's data uses that context,
 never the live registers. At most four contexts are alive, and a commit waits
 while none is free.
 
+The host holds the four contexts (``ctx_t`` and the per-channel
+``chan_cfg_t``), and the core hands each unit a view of them that holds only
+the fields the unit reads, one entry per context slot. The unit selects the
+slot by the context tag of its shot or job, because columns of different
+contexts are in flight at once. The views of ``bk_pkg`` are listed below.
+
+==================  ======================  ====================================
+View                Unit                    Fields
+==================  ======================  ====================================
+``ingress_ctx_t``   ``bk_ingress``          ``hist_start``, ``dead_time``,
+                                            ``ref_start``, ``ref_enable``
+``ingress_chan_t``  ``bk_ingress``          ``skew``, ``gate_start``,
+                                            ``gate_end``, ``enable``
+``admit_ctx_t``     ``bk_admit``            ``g``, ``quantum``
+``seq_ctx_t``       ``bk_shot_seq``         ``shots_coarse``, ``shots_zoom``,
+                                            ``columns``
+``dsp_ctx_t``       ``bk_dsp_sched``        ``ref_min``, ``ref_enable``
+``pileup_ctx_t``    ``bk_pileup``           ``shots_coarse``, ``shots_zoom``,
+                                            ``dead_time``, ``pre_len_log2``,
+                                            ``guard``, ``live_floor``
+``pileup_chan_t``   ``bk_pileup``           ``gate_start``, ``gate_end``
+``xtalk_ctx_t``     ``bk_xtalk``            ``pre_len_log2``, ``k``, ``xt_range``,
+                                            ``xt_adapt``, ``xt_hold``,
+                                            ``xt_dt_gain``, ``xt_mu``,
+                                            ``xt_eps``, ``xt_align``
+``mfilt_ctx_t``     ``bk_mfilt``            ``tmpl_coarse``, ``tmpl_zoom``
+``peak_ctx_t``      ``bk_peak``             ``shots_coarse``, ``shots_zoom``,
+                                            ``k``, ``radius``, ``zradius``,
+                                            ``xt_range``
+``range_ctx_t``     ``bk_range``            ``hist_start``, ``ref_start``,
+                                            ``walk``
+``range_chan_t``    ``bk_range``            ``offset``
+==================  ======================  ====================================
+
 The DSP work of a period is fixed except for the number of echoes. At 32
 channels it is the reference job (48 reads, 32 beats), 32 zoom jobs of 96
 beats (48 entry beats and 48 zoom bin pairs) that produce the records of

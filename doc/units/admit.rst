@@ -27,8 +27,8 @@ channel 0.
 ===================  =====  =====================  ===============================
 Port                 Dir    Type                   Description
 ===================  =====  =====================  ===============================
-``i_ctx``            in     ``ctx_t`` x 4          contexts, ``g`` and ``quantum``
-                                                   are read at a live marker
+``i_ctx``            in     ``admit_ctx_t`` x 4    ``g`` and ``quantum`` of the
+                                                   contexts, read at a live marker
 ``i_shot_start``     in     1                      shot marker
 ``i_shot``           in     ``shot_t``             ``live``, ``parity``, ``bank``,
                                                    ``ctx`` of the marker

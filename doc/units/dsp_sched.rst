@@ -35,7 +35,9 @@ Port                  Dir    Type                         Description
 ``i_clk``             in     logic                        clock
 ``i_rst_n``           in     logic                        synchronous reset,
                                                           active low
-``i_ctx``             in     ctx_t [NUM_CTX-1:0]          column contexts
+``i_ctx``             in     dsp_ctx_t [NUM_CTX-1:0]      ``ref_min`` and
+                                                          ``ref_enable`` of the
+                                                          contexts
 ``i_abort``           in     logic                        abort pulse
 ``i_col_done``        in     logic                        period finished
 ``i_col_info``        in     col_info_t                   bank and columns of the

@@ -39,9 +39,10 @@ Port               Dir    Type                    Description
 ``i_ref_time``     in     tstamp_t                reference timestamp
 ``i_shot_start``   in     logic                   trigger cycle marker
 ``i_shot``         in     shot_t                  shot that the marker starts
-``i_ctx``          in     ctx_t [NUM_CTX-1:0]     column contexts
-``i_chan_ctx``     in     chan_cfg_t              channel part of the column
-                          [NUM_CTX-1:0]           contexts
+``i_ctx``          in     ingress_ctx_t           histogram start, dead time and
+                          [NUM_CTX-1:0]           reference fields of the contexts
+``i_chan_ctx``     in     ingress_chan_t          skew, gate and enable of each
+                          [NUM_CTX-1:0]           channel of the contexts
                           [NUM_CH-1:0]
 ``i_plan``         in     zplan_t [1:0]           zoom plan per bank and channel,
                           [NUM_CH-1:0]            stable during the zoom pass

@@ -109,7 +109,8 @@ Port               Dir    Type                                Description
 ``i_clk``          in     logic                               clock
 ``i_rst_n``        in     logic                               synchronous reset,
                                                               active low
-``i_ctx``          in     ctx_t [NUM_CTX-1:0]                 column contexts
+``i_ctx``          in     mfilt_ctx_t [NUM_CTX-1:0]           templates of the
+                                                              contexts
 ``i_valid``        in     logic                               residual pair valid
 ``o_ready``        out    logic                               pair taken when
                                                               high

@@ -44,7 +44,9 @@ Port                Dir    Type                       Description
 ``i_clk``           in     logic                      clock
 ``i_rst_n``         in     logic                      synchronous reset, active
                                                       low
-``i_ctx``           in     ctx_t [NUM_CTX-1:0]        column contexts
+``i_ctx``           in     peak_ctx_t [NUM_CTX-1:0]   shot counts, ``k``, radii
+                                                      and ``xt_range`` of the
+                                                      contexts
 ``i_valid``         in     logic                      input beat valid
 ``o_ready``         out    logic                      input beat taken when high
 ``i_beat``          in     mf_beat_t                  filtered pair of a job

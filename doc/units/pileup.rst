@@ -32,9 +32,11 @@ Port              Dir    Type                                  Description
 ``i_clk``         in     logic                                 clock
 ``i_rst_n``       in     logic                                 synchronous reset, active
                                                                low
-``i_ctx``         in     ctx_t [NUM_CTX-1:0]                   column contexts
-``i_chan_ctx``    in     chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0]  per-channel part of the
+``i_ctx``         in     pileup_ctx_t [NUM_CTX-1:0]            shot counts, dead time and
+                                                               ambient fields of the
                                                                contexts
+``i_chan_ctx``    in     pileup_chan_t                         range gate of each channel
+                         [NUM_CTX-1:0][NUM_CH-1:0]             of the contexts
 ``i_valid``       in     logic                                 input beat valid
 ``o_ready``       out    logic                                 input beat accepted when
                                                                high

@@ -34,8 +34,10 @@ Port              Dir  Type                                  Description
 ================  ===  ====================================  ===================================
 ``i_clk``         in   logic                                 clock
 ``i_rst_n``       in   logic                                 synchronous reset, active low
-``i_ctx``         in   ctx_t [NUM_CTX-1:0]                   column contexts
-``i_chan_ctx``    in   chan_cfg_t [NUM_CTX-1:0][NUM_CH-1:0]  per-channel contexts
+``i_ctx``         in   range_ctx_t [NUM_CTX-1:0]             ``hist_start``, ``ref_start`` and
+                                                             walk table of the contexts
+``i_chan_ctx``    in   range_chan_t                          range offset of each channel of
+                       [NUM_CTX-1:0][NUM_CH-1:0]             the contexts
 ``i_item_valid``  in   logic                                 item valid
 ``o_item_ready``  out  logic                                 item taken when high
 ``i_item``        in   pk_item_t                             candidate or job end

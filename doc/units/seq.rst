@@ -41,7 +41,8 @@ Port                 Dir    Type                 Description
                                                  ``i_enable``
 ``i_dither_seed``    in     logic [15:0]         LFSR seed, sampled with
                                                  ``i_enable``
-``i_ctx``            in     ctx_t [NUM_CTX-1:0]  column contexts
+``i_ctx``            in     seq_ctx_t            shot counts and column count
+                            [NUM_CTX-1:0]        of the contexts
 ``i_ctx_cur``        in     logic [1:0]          current context slot
 ``o_ctx_busy``       out    logic [3:0]          slots still used by a column
 ``o_col_boundary``   out    logic                boundary strobe

@@ -69,7 +69,8 @@ Port                   Dir    Type                                 Description
 =====================  =====  ===================================  ===========================================
 ``i_clk``              in     logic                                clock
 ``i_rst_n``            in     logic                                synchronous reset, active low
-``i_ctx``              in     ctx_t [NUM_CTX-1:0]                  column contexts
+``i_ctx``              in     xtalk_ctx_t [NUM_CTX-1:0]            ``pre_len_log2``, ``k`` and the
+                                                                   canceller fields of the contexts
 ``i_valid``            in     logic                                input beat valid
 ``o_ready``            out    logic                                input beat taken when high
 ``i_beat``             in     lam_beat_t                           beat from the pile-up unit
