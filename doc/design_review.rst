@@ -523,3 +523,73 @@ different times, dither at 0 and 7, one or two columns under the rate limit,
 the start-up periods, an abort, a commit refused while idle or after waiting
 for a free slot, ``COMMIT_ERR`` and its write-one-to-clear in one cycle, and
 the host-attached variant, whose export reads no extra bank data.
+
+8 Review of the closure landing
+===============================
+
+A code review of the block after the verification closure found the faults
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The ring engine finished one job (descriptor read, data, every data
+       response, status write and its response) before it read the next
+       descriptor, so an export held it for ``427 + Lr + 2 Lb`` cycles
+       against the bank reader's 416. With the full export mask at 32
+       channels it kept up only while ``Lr + 2 Lb`` was at most 9 cycles,
+       and the same channels were dropped in every column at any ordinary
+       memory latency.
+     - High
+     - Each ring reads the next descriptor while the current job's data go
+       out, tracks up to four jobs to their write-back, and overlaps the
+       status write-back and its response with the next job's data. A
+       status word is still written only after every data response of its
+       own job, and ``HEAD`` advances in order (DMA unit description,
+       sections 3 and 5).
+     - ``test_latency_full_mask``, ``test_export_no_drop``,
+       ``test_export_latency_sweep``, ``dma_owner`` and ``dma_port``
+       (``make formal``)
+   * - 2
+     - Nine units took every context as one port of about 4,000 bits. The
+       flat netlist dropped the unread bits, but a layout block kept them as
+       pins, and the ``dsp`` block (4,173 port bits for 5,652 cells) did not
+       route. The ports also hid what each unit depends on.
+     - Medium
+     - Each unit takes a view of the context with only the fields it reads,
+       filled in ``bk_dtof_core`` (architecture section 3). The ``dsp``
+       block has 437 port bits.
+     - ``make lint``, ``make elab``, ``make formal``, every unit and
+       top-level test
+   * - 3
+     - After reset from an unknown state ``o_axis_tlast`` stayed unknown
+       while ``o_axis_tvalid`` was low, because the last flags of the record
+       buffer's output FIFO were not reset.
+     - Medium
+     - The last flags are reset with the FIFO pointers. Data storage stays
+       unreset, because the count qualifies it.
+     - ``make gls`` (``tb_gls_reset.sv``, tlast among the checked outputs)
+   * - 4
+     - The interface did not state the outcome of a descriptor whose buffer
+       runs past the top of the 32-bit address space, nor of a commit
+       written during the initial clear after reset, and the top-level
+       environment worked around a commit that waits for a free context
+       slot.
+     - Low
+     - A buffer whose end lies above 2^32 halts the ring with ``ERR_SRC`` 5
+       and nothing written, and an end exactly at 2^32 is legal (interface
+       sections 9.5 and 9.8). A commit written during the clear stays
+       pending and is taken in the first idle cycle, and a commit that finds
+       no free slot waits for one (interface sections 1.2, 7 and 8). The
+       top-level environment models both, and the host-attached environment
+       takes a commit from the cycle its ``CTRL`` write is performed.
+     - ``test_top_of_space_record``, ``test_top_of_space_export``,
+       ``test_commit_in_clear``, ``test_commit_every_boundary``, the
+       ``dv/host`` tests
