@@ -5,4 +5,5 @@ host/bk_dma_regs.sv
 host/bk_dma_ring.sv
 host/bk_dma_axi.sv
 host/bk_export.sv
+host/bk_dma.sv
 top/bk_dtof_host.sv

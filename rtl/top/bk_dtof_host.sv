@@ -82,80 +82,33 @@ module bk_dtof_host
     output logic o_irq
 );
 
-  localparam int COUNT_LSB = 48;  // header count field
-
   // ==========================================================================
   // Declarations
   // ==========================================================================
 
   // register bus
-  logic                                        reg_req;
-  logic                                        reg_write;
-  logic      [REG_ADDR_W-1:0]                  reg_addr;
-  logic      [          31:0]                  reg_wdata;
-  logic      [           3:0]                  reg_strb;
-  logic      [          31:0]                  reg_rdata;
-  logic                                        reg_err;
-  logic                                        dma_sel;
-  logic      [          31:0]                  core_rdata;
-  logic                                        core_err;
-  logic      [          31:0]                  dma_rdata;
-  logic                                        dma_err;
+  logic                      reg_req;
+  logic                      reg_write;
+  logic     [REG_ADDR_W-1:0] reg_addr;
+  logic     [          31:0] reg_wdata;
+  logic     [           3:0] reg_strb;
+  logic     [          31:0] reg_rdata;
+  logic                      reg_err;
+  logic                      dma_sel;
+  logic     [          31:0] core_rdata;
+  logic                      core_err;
+  logic     [          31:0] dma_rdata;
+  logic                      dma_err;
 
   // core outputs
-  logic                                        rec_tvalid;
-  logic                                        rec_tready;
-  logic      [          63:0]                  rec_tdata;
-  logic                                        rec_tlast;
-  logic                                        tap_valid;
-  rd_beat_t                                    tap_beat;
-  logic                                        core_irq;
-  logic                                        dma_irq;
-
-  // ring control and events
-  logic      [ NUM_RINGS-1:0]                  run;
-  logic      [ NUM_RINGS-1:0]                  halted;
-  logic      [ NUM_RINGS-1:0][ RING_IDX_W-1:0] owned;
-  logic      [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] ahead;
-  logic      [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] claimed;
-  logic      [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] desc_addr;
-  logic      [    NUM_CH-1:0]                  exp_mask;
-  logic      [ NUM_RINGS-1:0]                  busy;
-  logic      [ NUM_RINGS-1:0]                  head_adv;
-  logic      [ NUM_RINGS-1:0]                  done;
-  logic      [ NUM_RINGS-1:0][            1:0] drops;
-  logic      [ NUM_RINGS-1:0]                  err;
-  err_src_e  [ NUM_RINGS-1:0]                  err_src;
-  logic      [ NUM_RINGS-1:0][            1:0] err_resp;
-  logic                                        exp_refused;
-
-  // ring sources
-  logic      [ NUM_RINGS-1:0]                  src_valid;
-  logic      [ NUM_RINGS-1:0][ AXI_DATA_W-1:0] src_data;
-  logic      [ NUM_RINGS-1:0]                  src_ready;
-  logic      [ NUM_RINGS-1:0][JOB_BEATS_W-1:0] job_beats;
-  job_info_t [ NUM_RINGS-1:0]                  job_info;
-  logic      [ NUM_RINGS-1:0]                  job_start;
-  logic      [ NUM_RINGS-1:0]                  job_waiting;
-
-  // ring port requests
-  logic      [ NUM_RINGS-1:0]                  ar_valid;
-  logic      [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] ar_addr;
-  logic      [ NUM_RINGS-1:0]                  ar_ready;
-  logic      [ NUM_RINGS-1:0]                  r_valid;
-  logic      [AXI_DATA_W-1:0]                  r_data;
-  logic      [           1:0]                  r_resp;
-  logic                                        r_last;
-  logic      [ NUM_RINGS-1:0]                  aw_valid;
-  logic      [ NUM_RINGS-1:0][ AXI_ADDR_W-1:0] aw_addr;
-  logic      [ NUM_RINGS-1:0][BURST_LEN_W-1:0] aw_len;
-  logic      [ NUM_RINGS-1:0]                  aw_ready;
-  logic      [ NUM_RINGS-1:0]                  w_valid;
-  logic      [ NUM_RINGS-1:0][ AXI_DATA_W-1:0] w_data;
-  logic      [ NUM_RINGS-1:0]                  w_last;
-  logic      [ NUM_RINGS-1:0]                  w_ready;
-  logic      [ NUM_RINGS-1:0]                  b_valid;
-  logic      [           1:0]                  b_resp;
+  logic                      rec_tvalid;
+  logic                      rec_tready;
+  logic     [          63:0] rec_tdata;
+  logic                      rec_tlast;
+  logic                      tap_valid;
+  rd_beat_t                  tap_beat;
+  logic                      core_irq;
+  logic                      dma_irq;
 
   // ==========================================================================
   // Register access
@@ -229,12 +182,12 @@ module bk_dtof_host
   );
 
   // ==========================================================================
-  // DMA registers
+  // DMA
   // ==========================================================================
 
-  bk_dma_regs #(
+  bk_dma #(
       .NUM_CH(NUM_CH)
-  ) u_dma_regs (
+  ) u_dma (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_reg_req    (reg_req & dma_sel),
@@ -244,179 +197,51 @@ module bk_dtof_host
       .i_reg_strb   (reg_strb),
       .o_reg_rdata  (dma_rdata),
       .o_reg_err    (dma_err),
-      .o_irq        (dma_irq),
-      .o_run        (run),
-      .o_halted     (halted),
-      .o_owned      (owned),
-      .i_ahead      (ahead),
-      .o_desc_addr  (desc_addr),
-      .o_exp_mask   (exp_mask),
-      .i_busy       (busy),
-      .i_head_adv   (head_adv),
-      .i_done       (done),
-      .i_drops      (drops),
-      .i_err        (err),
-      .i_err_src    (err_src),
-      .i_err_resp   (err_resp),
-      .i_exp_refused(exp_refused)
-  );
-
-  assign o_irq                 = core_irq | dma_irq;
-
-  // ==========================================================================
-  // Ring sources
-  // ==========================================================================
-
-  // record ring, straight from the core's record buffer
-  assign src_valid[RING_REC]   = rec_tvalid;
-  assign src_data[RING_REC]    = rec_tdata;
-  assign rec_tready            = src_ready[RING_REC];
-  assign job_beats[RING_REC]   = JOB_BEATS_W'(rec_tdata[COUNT_LSB+:8]) + 1'b1;
-
-  // The core releases a column only when it is whole, so no second column is
-  // known before the first has left the stream.
-  assign job_waiting[RING_REC] = 1'b0;
-
-  always_comb begin
-    job_info[RING_REC]     = '0;
-    job_info[RING_REC].col = rec_tdata[61:56];
-    job_info[RING_REC].seq = rec_tdata[47:32];
-  end
-
-  // export ring
-  bk_export #(
-      .NUM_CH(NUM_CH)
-  ) u_export (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rec_tvalid (rec_tvalid),
+      .o_rec_tready (rec_tready),
+      .i_rec_tdata  (rec_tdata),
+      .i_rec_tlast  (rec_tlast),
       .i_tap_valid  (tap_valid),
       .i_tap_beat   (tap_beat),
-      .i_mask       (exp_mask),
-      .i_run        (run[RING_EXP]),
-      .i_halted     (halted[RING_EXP]),
-      .i_owned      (owned[RING_EXP]),
-      .o_refused    (exp_refused),
-      .o_src_valid  (src_valid[RING_EXP]),
-      .o_src_data   (src_data[RING_EXP]),
-      .i_src_ready  (src_ready[RING_EXP]),
-      .o_job_info   (job_info[RING_EXP]),
-      .o_job_waiting(job_waiting[RING_EXP]),
-      .i_job_start  (job_start[RING_EXP]),
-      .i_claimed    (claimed[RING_EXP])
+      .o_axi_awid   (o_axi_awid),
+      .o_axi_awaddr (o_axi_awaddr),
+      .o_axi_awlen  (o_axi_awlen),
+      .o_axi_awsize (o_axi_awsize),
+      .o_axi_awburst(o_axi_awburst),
+      .o_axi_awlock (o_axi_awlock),
+      .o_axi_awcache(o_axi_awcache),
+      .o_axi_awprot (o_axi_awprot),
+      .o_axi_awvalid(o_axi_awvalid),
+      .i_axi_awready(i_axi_awready),
+      .o_axi_wdata  (o_axi_wdata),
+      .o_axi_wstrb  (o_axi_wstrb),
+      .o_axi_wlast  (o_axi_wlast),
+      .o_axi_wvalid (o_axi_wvalid),
+      .i_axi_wready (i_axi_wready),
+      .i_axi_bid    (i_axi_bid),
+      .i_axi_bresp  (i_axi_bresp),
+      .i_axi_bvalid (i_axi_bvalid),
+      .o_axi_bready (o_axi_bready),
+      .o_axi_arid   (o_axi_arid),
+      .o_axi_araddr (o_axi_araddr),
+      .o_axi_arlen  (o_axi_arlen),
+      .o_axi_arsize (o_axi_arsize),
+      .o_axi_arburst(o_axi_arburst),
+      .o_axi_arlock (o_axi_arlock),
+      .o_axi_arcache(o_axi_arcache),
+      .o_axi_arprot (o_axi_arprot),
+      .o_axi_arvalid(o_axi_arvalid),
+      .i_axi_arready(i_axi_arready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (o_axi_rready),
+      .o_irq        (dma_irq)
   );
 
-  assign job_beats[RING_EXP] = JOB_BEATS_W'(EXP_BEATS);
-
-  // ==========================================================================
-  // Ring engines
-  // ==========================================================================
-
-  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
-    bk_dma_ring #(
-        .KIND(1'(r))
-    ) u_ring (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_src_valid  (src_valid[r]),
-        .i_src_data   (src_data[r]),
-        .o_src_ready  (src_ready[r]),
-        .i_job_beats  (job_beats[r]),
-        .i_job_info   (job_info[r]),
-        .i_job_waiting(job_waiting[r]),
-        .o_job_start  (job_start[r]),
-        .i_run        (run[r]),
-        .i_halted     (halted[r]),
-        .i_owned      (owned[r]),
-        .i_desc_addr  (desc_addr[r]),
-        .o_ahead      (ahead[r]),
-        .o_claimed    (claimed[r]),
-        .o_busy       (busy[r]),
-        .o_head_adv   (head_adv[r]),
-        .o_done       (done[r]),
-        .o_drops      (drops[r]),
-        .o_err        (err[r]),
-        .o_err_src    (err_src[r]),
-        .o_err_resp   (err_resp[r]),
-        .o_ar_valid   (ar_valid[r]),
-        .o_ar_addr    (ar_addr[r]),
-        .i_ar_ready   (ar_ready[r]),
-        .i_r_valid    (r_valid[r]),
-        .i_r_data     (r_data),
-        .i_r_resp     (r_resp),
-        .i_r_last     (r_last),
-        .o_aw_valid   (aw_valid[r]),
-        .o_aw_addr    (aw_addr[r]),
-        .o_aw_len     (aw_len[r]),
-        .i_aw_ready   (aw_ready[r]),
-        .o_w_valid    (w_valid[r]),
-        .o_w_data     (w_data[r]),
-        .o_w_last     (w_last[r]),
-        .i_w_ready    (w_ready[r]),
-        .i_b_valid    (b_valid[r]),
-        .i_b_resp     (b_resp)
-    );
-  end
-
-  // ==========================================================================
-  // AXI4 manager port
-  // ==========================================================================
-
-  bk_dma_axi u_axi (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_ar_valid(ar_valid),
-      .i_ar_addr (ar_addr),
-      .o_ar_ready(ar_ready),
-      .o_r_valid (r_valid),
-      .o_r_data  (r_data),
-      .o_r_resp  (r_resp),
-      .o_r_last  (r_last),
-      .i_aw_valid(aw_valid),
-      .i_aw_addr (aw_addr),
-      .i_aw_len  (aw_len),
-      .o_aw_ready(aw_ready),
-      .i_w_valid (w_valid),
-      .i_w_data  (w_data),
-      .i_w_last  (w_last),
-      .o_w_ready (w_ready),
-      .o_b_valid (b_valid),
-      .o_b_resp  (b_resp),
-      .o_awid    (o_axi_awid),
-      .o_awaddr  (o_axi_awaddr),
-      .o_awlen   (o_axi_awlen),
-      .o_awsize  (o_axi_awsize),
-      .o_awburst (o_axi_awburst),
-      .o_awlock  (o_axi_awlock),
-      .o_awcache (o_axi_awcache),
-      .o_awprot  (o_axi_awprot),
-      .o_awvalid (o_axi_awvalid),
-      .i_awready (i_axi_awready),
-      .o_wdata   (o_axi_wdata),
-      .o_wstrb   (o_axi_wstrb),
-      .o_wlast   (o_axi_wlast),
-      .o_wvalid  (o_axi_wvalid),
-      .i_wready  (i_axi_wready),
-      .i_bid     (i_axi_bid),
-      .i_bresp   (i_axi_bresp),
-      .i_bvalid  (i_axi_bvalid),
-      .o_bready  (o_axi_bready),
-      .o_arid    (o_axi_arid),
-      .o_araddr  (o_axi_araddr),
-      .o_arlen   (o_axi_arlen),
-      .o_arsize  (o_axi_arsize),
-      .o_arburst (o_axi_arburst),
-      .o_arlock  (o_axi_arlock),
-      .o_arcache (o_axi_arcache),
-      .o_arprot  (o_axi_arprot),
-      .o_arvalid (o_axi_arvalid),
-      .i_arready (i_axi_arready),
-      .i_rid     (i_axi_rid),
-      .i_rdata   (i_axi_rdata),
-      .i_rresp   (i_axi_rresp),
-      .i_rlast   (i_axi_rlast),
-      .i_rvalid  (i_axi_rvalid),
-      .o_rready  (o_axi_rready)
-  );
+  assign o_irq = core_irq | dma_irq;
 
   // ==========================================================================
   // Assertions
@@ -424,34 +249,8 @@ module bk_dtof_host
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  // the header count agrees with the last beat of the column
-  logic [7:0] rec_beat_r;
-  logic [7:0] rec_count_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_beat_r <= '0;
-    end else if (rec_tvalid && rec_tready) begin
-      rec_beat_r <= rec_tlast ? '0 : rec_beat_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rec_tvalid && rec_tready && rec_beat_r == '0) begin
-      rec_count_r <= rec_tdata[COUNT_LSB+:8];
-    end
-  end
-
-  a_rec_last_matches_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    rec_tvalid && rec_tready && rec_tlast |->
-      (rec_beat_r == '0 ? rec_tdata[COUNT_LSB+:8] : rec_count_r) == rec_beat_r);
-
   a_axil_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_axil_awready && !o_axil_wready && !o_axil_arready);
-
-  a_axi_quiet_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_axi_awvalid && !o_axi_wvalid && !o_axi_arvalid);
 `endif
 // verilog_format: on
 
