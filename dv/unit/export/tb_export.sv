@@ -278,154 +278,27 @@ module tb_export
   end
 
   // ==========================================================================
-  // Ring control
+  // Ring events, record stream idle
   // ==========================================================================
 
-  logic                                        dma_irq;
-  logic      [  NUM_RINGS-1:0]                 ring_run;
-  logic      [  NUM_RINGS-1:0]                 ring_halted;
-  logic      [  NUM_RINGS-1:0][RING_IDX_W-1:0] ring_owned;
-  logic      [  NUM_RINGS-1:0][AXI_ADDR_W-1:0] ring_desc_addr;
-  logic      [     NUM_CH-1:0]                 ring_mask;
-  logic      [  JOB_CNT_W-1:0]                 ring_ahead;
-  logic      [  JOB_CNT_W-1:0]                 ring_claimed;
-  logic      [            1:0]                 ring_drops;
+  logic dma_irq;
+  logic rec_tready;
+  logic refused;
+  logic src_valid;
+  logic ring_busy;
+  logic ring_head_adv;
+  logic ring_done;
+  logic ring_err;
+
+  assign refused       = u_dma.exp_refused;
+  assign src_valid     = u_dma.src_valid[RING_EXP];
+  assign ring_busy     = u_dma.busy[RING_EXP];
+  assign ring_head_adv = u_dma.head_adv[RING_EXP];
+  assign ring_done     = u_dma.done[RING_EXP];
+  assign ring_err      = u_dma.err[RING_EXP];
 
   // ==========================================================================
-  // Units
-  // ==========================================================================
-
-  logic                                        refused;
-  logic                                        src_valid;
-  logic      [ AXI_DATA_W-1:0]                 src_data;
-  logic                                        src_ready;
-  job_info_t                                   job_info;
-  logic                                        job_waiting;
-  logic                                        job_start;
-
-  logic                                        ring_busy;
-  logic                                        ring_head_adv;
-  logic                                        ring_done;
-  logic                                        ring_err;
-  err_src_e                                    ring_err_src;
-  logic      [            1:0]                 ring_err_resp;
-
-  logic                                        ring_ar_valid;
-  logic      [ AXI_ADDR_W-1:0]                 ring_ar_addr;
-  logic                                        ring_aw_valid;
-  logic      [ AXI_ADDR_W-1:0]                 ring_aw_addr;
-  logic      [BURST_LEN_W-1:0]                 ring_aw_len;
-  logic                                        ring_w_valid;
-  logic      [ AXI_DATA_W-1:0]                 ring_w_data;
-  logic                                        ring_w_last;
-
-  logic      [  NUM_RINGS-1:0]                 port_ar_ready;
-  logic      [  NUM_RINGS-1:0]                 port_r_valid;
-  logic      [ AXI_DATA_W-1:0]                 port_r_data;
-  logic      [            1:0]                 port_r_resp;
-  logic                                        port_r_last;
-  logic      [  NUM_RINGS-1:0]                 port_aw_ready;
-  logic      [  NUM_RINGS-1:0]                 port_w_ready;
-  logic      [  NUM_RINGS-1:0]                 port_b_valid;
-  logic      [            1:0]                 port_b_resp;
-
-  bk_export #(
-      .NUM_CH(NUM_CH)
-  ) u_export (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_tap_valid  (tap_valid),
-      .i_tap_beat   (tap_beat),
-      .i_mask       (ring_mask),
-      .i_run        (ring_run[1]),
-      .i_halted     (ring_halted[1]),
-      .i_owned      (ring_owned[1]),
-      .o_refused    (refused),
-      .o_src_valid  (src_valid),
-      .o_src_data   (src_data),
-      .i_src_ready  (src_ready),
-      .o_job_info   (job_info),
-      .o_job_waiting(job_waiting),
-      .i_job_start  (job_start),
-      .i_claimed    (ring_claimed)
-  );
-
-  bk_dma_ring #(
-      .KIND(1'b1)
-  ) u_ring (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_src_valid  (src_valid),
-      .i_src_data   (src_data),
-      .o_src_ready  (src_ready),
-      .i_job_beats  (JOB_BEATS_W'(EXP_BEATS)),
-      .i_job_info   (job_info),
-      .i_job_waiting(job_waiting),
-      .o_job_start  (job_start),
-      .i_run        (ring_run[1]),
-      .i_halted     (ring_halted[1]),
-      .i_owned      (ring_owned[1]),
-      .i_desc_addr  (ring_desc_addr[1]),
-      .o_ahead      (ring_ahead),
-      .o_claimed    (ring_claimed),
-      .o_busy       (ring_busy),
-      .o_head_adv   (ring_head_adv),
-      .o_done       (ring_done),
-      .o_drops      (ring_drops),
-      .o_err        (ring_err),
-      .o_err_src    (ring_err_src),
-      .o_err_resp   (ring_err_resp),
-      .o_ar_valid   (ring_ar_valid),
-      .o_ar_addr    (ring_ar_addr),
-      .i_ar_ready   (port_ar_ready[1]),
-      .i_r_valid    (port_r_valid[1]),
-      .i_r_data     (port_r_data),
-      .i_r_resp     (port_r_resp),
-      .i_r_last     (port_r_last),
-      .o_aw_valid   (ring_aw_valid),
-      .o_aw_addr    (ring_aw_addr),
-      .o_aw_len     (ring_aw_len),
-      .i_aw_ready   (port_aw_ready[1]),
-      .o_w_valid    (ring_w_valid),
-      .o_w_data     (ring_w_data),
-      .o_w_last     (ring_w_last),
-      .i_w_ready    (port_w_ready[1]),
-      .i_b_valid    (port_b_valid[1]),
-      .i_b_resp     (port_b_resp)
-  );
-
-  // DMA registers, record ring idle
-  bk_dma_regs #(
-      .NUM_CH(NUM_CH)
-  ) u_regs (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_reg_req    (reg_req),
-      .i_reg_write  (reg_write),
-      .i_reg_addr   (reg_addr),
-      .i_reg_wdata  (reg_wdata),
-      .i_reg_strb   (4'hF),
-      .o_reg_rdata  (reg_rdata),
-      .o_reg_err    (reg_err),
-      .o_irq        (dma_irq),
-      .o_run        (ring_run),
-      .o_halted     (ring_halted),
-      .o_owned      (ring_owned),
-      .o_desc_addr  (ring_desc_addr),
-      .o_exp_mask   (ring_mask),
-      .i_ahead      ({ring_ahead, JOB_CNT_W'(0)}),
-      .i_busy       ({ring_busy, 1'b0}),
-      .i_head_adv   ({ring_head_adv, 1'b0}),
-      .i_done       ({ring_done, 1'b0}),
-      .i_drops      ({ring_drops, 2'b00}),
-      .i_err        ({ring_err, 1'b0}),
-      .i_err_src    ({ring_err_src, err_src_e'(0)}),
-      .i_err_resp   ({ring_err_resp, 2'b00}),
-      .i_exp_refused(refused)
-  );
-
-  // ==========================================================================
-  // AXI4 manager port, host memory in cocotb
+  // DMA, host memory in cocotb
   // ==========================================================================
 
   logic [  AXI_ID_W-1:0] mst_awid;
@@ -502,61 +375,60 @@ module tb_export
   logic [          15:0] lat_pending;
   logic                  lat_overflow;
 
-  bk_dma_axi u_axi (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_ar_valid({ring_ar_valid, 1'b0}),
-      .i_ar_addr ({ring_ar_addr, AXI_ADDR_W'(0)}),
-      .o_ar_ready(port_ar_ready),
-      .o_r_valid (port_r_valid),
-      .o_r_data  (port_r_data),
-      .o_r_resp  (port_r_resp),
-      .o_r_last  (port_r_last),
-      .i_aw_valid({ring_aw_valid, 1'b0}),
-      .i_aw_addr ({ring_aw_addr, AXI_ADDR_W'(0)}),
-      .i_aw_len  ({ring_aw_len, BURST_LEN_W'(0)}),
-      .o_aw_ready(port_aw_ready),
-      .i_w_valid ({ring_w_valid, 1'b0}),
-      .i_w_data  ({ring_w_data, AXI_DATA_W'(0)}),
-      .i_w_last  ({ring_w_last, 1'b0}),
-      .o_w_ready (port_w_ready),
-      .o_b_valid (port_b_valid),
-      .o_b_resp  (port_b_resp),
-      .o_awid    (mst_awid),
-      .o_awaddr  (mst_awaddr),
-      .o_awlen   (mst_awlen),
-      .o_awsize  (mst_awsize),
-      .o_awburst (mst_awburst),
-      .o_awlock  (mst_awlock),
-      .o_awcache (mst_awcache),
-      .o_awprot  (mst_awprot),
-      .o_awvalid (mst_awvalid),
-      .i_awready (axi_awready),
-      .o_wdata   (mst_wdata),
-      .o_wstrb   (mst_wstrb),
-      .o_wlast   (mst_wlast),
-      .o_wvalid  (mst_wvalid),
-      .i_wready  (axi_wready),
-      .i_bid     (lat_bid),
-      .i_bresp   (lat_bresp),
-      .i_bvalid  (lat_bvalid),
-      .o_bready  (mst_bready),
-      .o_arid    (mst_arid),
-      .o_araddr  (mst_araddr),
-      .o_arlen   (mst_arlen),
-      .o_arsize  (mst_arsize),
-      .o_arburst (mst_arburst),
-      .o_arlock  (mst_arlock),
-      .o_arcache (mst_arcache),
-      .o_arprot  (mst_arprot),
-      .o_arvalid (mst_arvalid),
-      .i_arready (axi_arready),
-      .i_rid     (lat_rid),
-      .i_rdata   (lat_rdata),
-      .i_rresp   (lat_rresp),
-      .i_rlast   (lat_rlast),
-      .i_rvalid  (lat_rvalid),
-      .o_rready  (mst_rready)
+  bk_dma #(
+      .NUM_CH(NUM_CH)
+  ) u_dma (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_reg_req    (reg_req),
+      .i_reg_write  (reg_write),
+      .i_reg_addr   (reg_addr),
+      .i_reg_wdata  (reg_wdata),
+      .i_reg_strb   (4'hF),
+      .o_reg_rdata  (reg_rdata),
+      .o_reg_err    (reg_err),
+      .i_rec_tvalid (1'b0),
+      .o_rec_tready (rec_tready),
+      .i_rec_tdata  ('0),
+      .i_rec_tlast  (1'b0),
+      .i_tap_valid  (tap_valid),
+      .i_tap_beat   (tap_beat),
+      .o_axi_awid   (mst_awid),
+      .o_axi_awaddr (mst_awaddr),
+      .o_axi_awlen  (mst_awlen),
+      .o_axi_awsize (mst_awsize),
+      .o_axi_awburst(mst_awburst),
+      .o_axi_awlock (mst_awlock),
+      .o_axi_awcache(mst_awcache),
+      .o_axi_awprot (mst_awprot),
+      .o_axi_awvalid(mst_awvalid),
+      .i_axi_awready(axi_awready),
+      .o_axi_wdata  (mst_wdata),
+      .o_axi_wstrb  (mst_wstrb),
+      .o_axi_wlast  (mst_wlast),
+      .o_axi_wvalid (mst_wvalid),
+      .i_axi_wready (axi_wready),
+      .i_axi_bid    (lat_bid),
+      .i_axi_bresp  (lat_bresp),
+      .i_axi_bvalid (lat_bvalid),
+      .o_axi_bready (mst_bready),
+      .o_axi_arid   (mst_arid),
+      .o_axi_araddr (mst_araddr),
+      .o_axi_arlen  (mst_arlen),
+      .o_axi_arsize (mst_arsize),
+      .o_axi_arburst(mst_arburst),
+      .o_axi_arlock (mst_arlock),
+      .o_axi_arcache(mst_arcache),
+      .o_axi_arprot (mst_arprot),
+      .o_axi_arvalid(mst_arvalid),
+      .i_axi_arready(axi_arready),
+      .i_axi_rid    (lat_rid),
+      .i_axi_rdata  (lat_rdata),
+      .i_axi_rresp  (lat_rresp),
+      .i_axi_rlast  (lat_rlast),
+      .i_axi_rvalid (lat_rvalid),
+      .o_axi_rready (mst_rready),
+      .o_irq        (dma_irq)
   );
 
   bk_axi_delay #(
