@@ -16,6 +16,9 @@ from cocotbext.axi import AxiBus, AxiRam
 
 NUM_CH       = int(os.environ.get("BK_NUM_CH", "32"))
 LATENCY      = int(os.environ.get("BK_LATENCY", "64"))
+READ_LATENCY = int(os.environ.get("BK_READ_LATENCY", LATENCY))
+RESP_LATENCY = int(os.environ.get("BK_RESP_LATENCY", LATENCY))
+KEEPS_UP     = os.environ.get("BK_KEEPS_UP") == "1"
 
 EXP_BEATS    = 416
 ENTRY_PAIRS  = 16
@@ -28,7 +31,7 @@ BUF_STRIDE   = 0x2000
 RING_SIZE    = 128
 FILL_BYTE    = 0xA5
 
-COLUMNS      = 2
+COLUMNS      = int(os.environ.get("BK_COLUMNS", "2"))
 PERIOD       = 18816              # shortest period at 32 channels
 SEQ_BASE     = 0x1230
 SEED         = 0x5EED_1234
@@ -100,9 +103,10 @@ def buffer_address(index):
 # =============================================================================
 
 class ExportEnv:
-    def __init__(self, dut, latency):
+    def __init__(self, dut, latency, write_latency=None):
         self.dut = dut
         self.latency = latency
+        self.write_latency = latency if write_latency is None else write_latency
         self.errors = []
         self.period_ps = None
         self.measured = {"read": None, "write": None}
@@ -188,7 +192,7 @@ class ExportEnv:
         dut = self.dut
         cocotb.start_soon(self._edges())
         dut.read_latency.value = self.latency
-        dut.write_latency.value = self.latency
+        dut.write_latency.value = self.write_latency
         # rst_n is unknown before the first edge
         await RisingEdge(dut.clk)
         while str(dut.rst_n.value) != "1":
@@ -327,4 +331,30 @@ async def export_latency_point(dut):
               "ring halted or bus rule broken")
     with open("sweep_point.json", "w") as handle:
         json.dump({"latency": LATENCY, "landed": len(landed), "dropped": dropped}, handle)
+    env.fail_on_errors()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def export_latency_limit(dut):
+    """Unequal read and response latencies each side of the rate limits."""
+    env = ExportEnv(dut, READ_LATENCY, RESP_LATENCY)
+    await env.start()
+    await env.wait_drained()
+    counts = await env.counters()
+    landed = env.check_landed()
+    dropped = counts["EXP_DROPS"]
+    where = f"read latency {READ_LATENCY}, response latency {RESP_LATENCY}"
+    dut._log.info("%s: %d landed, %d dropped", where, len(landed), dropped)
+    env.check(len(landed) + dropped == COLUMNS * NUM_CH,
+              f"{where}: {len(landed)} exports landed and {dropped} dropped of "
+              f"{COLUMNS * NUM_CH}")
+    if KEEPS_UP:
+        env.check(dropped == 0, f"{where}: {dropped} exports dropped")
+    env.check(counts["err_count_r"] == 0 and counts["bus_fault_r"] == 0,
+              f"{where}: ring halted or bus rule broken")
+    env.check(env.measured == {"read": READ_LATENCY, "write": RESP_LATENCY},
+              f"latencies measured {env.measured}")
+    with open("limit_point.json", "w") as handle:
+        json.dump({"read": READ_LATENCY, "write": RESP_LATENCY, "landed": len(landed),
+                   "dropped": dropped}, handle)
     env.fail_on_errors()
