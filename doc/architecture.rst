@@ -102,14 +102,21 @@ The units and their top modules are listed below.
                                               contexts, interrupts, counters,
                                               record buffer, and in the
                                               host-attached variant the
-                                              AXI4-Lite slave, DMA rings and
-                                              histogram export
+                                              AXI4-Lite slave and ``bk_dma``
+                                              (DMA rings, histogram export,
+                                              AXI4 manager port)
 ===  =====================  ================  ==================================
 
 The DSP stream passes from the pile-up unit through the canceller and the
 matched filter to the peak detector. Coarse jobs end in the zoom planner,
 whose plans steer the ingress in the column's zoom pass two periods later.
 Zoom jobs end in the range estimator, which writes the column's records.
+
+The host-attached top ``bk_dtof_host`` joins three blocks: the AXI4-Lite
+slave, the core and the DMA subsystem ``bk_dma``. The register bus is split
+by address between the core and ``bk_dma``, which takes the core's record
+stream and bank-read tap and owns the AXI4 manager port. The two interrupt
+outputs are ORed.
 
 3 Column pipeline
 =================

@@ -1309,6 +1309,14 @@ Suite                  Unit                    Checks
                                                faults, canceller context,
                                                calibration handshake, weight
                                                read-back, reset
+``dv/unit/export``     ``bk_dma``, 32          Every export beat and status
+                       channels, record ring   word against the player's hash,
+                       idle                    back-to-back channel jobs
+                                               without drops at 4 and 64
+                                               cycles of latency, unequal read
+                                               and response latencies each
+                                               side of the rate limits, AXI4
+                                               burst rules, latency sweep
 ``dv/host``            ``bk_dtof_host``, 8     Records landing in order,
                        channels                histogram export with mask
                                                changes and drops, ring stalls,

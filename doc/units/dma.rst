@@ -21,8 +21,12 @@ The unit is built from the modules below.
 ==================  ==========================================================
 Module              Contents
 ==================  ==========================================================
-``bk_dtof_host``    top level, core, address split between core and DMA
-                    registers, interrupt OR
+``bk_dtof_host``    top level, AXI4-Lite slave, core and ``bk_dma``,
+                    address split between core and DMA registers,
+                    interrupt OR
+``bk_dma``          DMA subsystem: registers, export unit, both ring
+                    engines and the AXI4 manager port, with the record
+                    ring's job length taken from the column header
 ``bk_axil_slave``   AXI4-Lite to the single-cycle register bus, one request
                     held per channel, read before write
 ``bk_dma_regs``     DMA registers at 0x300 to 0x3FF, ring indices, ownership
@@ -36,6 +40,40 @@ Module              Contents
                     (1,024 x 64), read-ahead FIFO
 ``bk_dma_pkg``      widths, register offsets, descriptor and status fields
 ==================  ==========================================================
+
+1.1 DMA subsystem
+-----------------
+
+``bk_dma`` holds every DMA module and their wiring, so the top level and the
+export testbench instantiate the same block. Its ports are listed below.
+The AXI4 manager ports carry the names of the ``bk_dtof_host`` ports they
+drive.
+
+================  =========  ===================================================
+Port              Direction  Function
+================  =========  ===================================================
+``i_clk``         in         clock
+``i_rst_n``       in         synchronous reset, active low
+``i_reg_req``     in         register request, already decoded to 0x300 to 0x3FF
+``i_reg_write``   in         write request
+``i_reg_addr``    in         register address
+``i_reg_wdata``   in         write data
+``i_reg_strb``    in         byte strobes
+``o_reg_rdata``   out        read data, valid in the request cycle
+``o_reg_err``     out        error response, valid in the request cycle
+``i_rec_tvalid``  in         record stream from the core, one column per job
+``o_rec_tready``  out        record stream ready
+``i_rec_tdata``   in         record beat, the header first
+``i_rec_tlast``   in         last beat of a column
+``i_tap_valid``   in         bank-read tap beat valid, no backpressure
+``i_tap_beat``    in         bank-read tap beat (``rd_beat_t``)
+``o_axi_*``       out        AXI4 manager outputs
+``i_axi_*``       in         AXI4 manager inputs
+``o_irq``         out        DMA interrupt
+================  =========  ===================================================
+
+``i_rec_tlast`` is read only by the assertion that the header count matches
+the last beat of each column (``a_rec_last_matches_count``).
 
 2 Register bus
 ==============
@@ -232,22 +270,38 @@ first beat, dropped whole and counted in ``EXP_DROPS`` with an ``EXP_DROP``
 event, and with a fixed mask and latency the same channels are dropped in
 every column.
 
-The unit testbench in ``dv/unit/dma`` runs the full mask at 32 channels with
-channel jobs back to back against a memory with fixed latencies, and checks
-every export beat and status word. Its results are listed below
-(``make test``, ``test_dma``). The lag is the time from the last beat of the
-bank-read stream to the last status write-back response of the column.
+The export testbench in ``dv/unit/export`` holds ``bk_dma`` at 32 channels
+with the record stream idle. It plays every channel's coarse job back to
+back on the tap and sets the read latency ``Lr`` and the response latency
+``Lb`` of the memory. Its memory model answers no sooner than 4 cycles,
+which stands in for the shortest latency. The results are listed below
+(``make test``, ``dv/unit/export/test_export.py``). At the points marked as
+keeping up, a drop fails the test. Beyond the limits, every channel must
+either land or be counted in ``EXP_DROPS``.
 
-========  ========  ==============================  ============  ===============
-``Lr``    ``Lb``    Columns                         Dropped       Lag (cycles)
-========  ========  ==============================  ============  ===============
-2         2         1 (``full_mask_latency_2``)     0 of 32       207
-64        64        2 (``full_mask_latency_64``)    0 of 64       393, 393
-2         208       1 (``latency_limits``)          0 of 32       621
-400       64        1 (``latency_limits``)          0 of 32       729
-2         240       1 (``latency_limits``)          1 of 32       1,200
-420       64        1 (``latency_limits``)          1 of 32       654
-========  ========  ==============================  ============  ===============
+========  ========  =========================================  ============
+``Lr``    ``Lb``    Columns (test)                             Dropped
+========  ========  =========================================  ============
+4         4         2 (``test_export_no_drop[4]``)             0 of 64
+64        64        2 (``test_export_no_drop[64]``)            0 of 64
+4         208       1 (``test_export_latency_limit``)          0 of 32
+400       64        1 (``test_export_latency_limit``)          0 of 32
+4         240       1 (``test_export_latency_limit``)          1 of 32
+420       64        1 (``test_export_latency_limit``)          1 of 32
+========  ========  =========================================  ============
+
+With equal latencies on both channels, ``test_export_latency_sweep`` measures
+the drops over two columns and writes its table to
+``build/export/sweep.txt``. It is a measurement, and only a broken bus rule,
+a halt, a lost export or a wrong beat fails it. The results are listed below.
+
+===================  ============  ============
+``Lr`` = ``Lb``      Landed        Dropped
+===================  ============  ============
+16 to 192            64            0
+224                  62            2
+256                  57            7
+===================  ============  ============
 
 6 Port arbiter
 ===============
@@ -292,21 +346,27 @@ retire the oldest job.
 The variant's testbench in ``dv/host`` drives the whole block through an
 AXI4-Lite manager and an AXI4 memory model with random backpressure and
 injected error responses, and checks the landed columns and exports against
-the reference model. Its 17 tests run at 8 channels with a memory model
-that answers within a few cycles, so they exercise the pipeline with few
-jobs in flight. The unit testbench in ``dv/unit/dma`` holds ``bk_dma_regs``,
-``bk_export``, both ring engines and ``bk_dma_axi`` at 32 channels, with a
-generator of back-to-back coarse jobs on the tap and a memory whose read
-and response latencies are set per test. Its expected export beats and
-status words come from a description of the interface specification in the
-test, not from the RTL. Besides the rates of section 5 it covers a buffer
-ending exactly at 2\ :sup:`32`, the halt with ``ERR_SRC`` 5 (also for a
-buffer that is short as well), the done bit checked ahead of the top of
-memory, and the restart (``buffer_past_top``), which also hits the cover
-point ``c_export_halt_top``. Lint and elaboration cover
-the modules. The variant's testbench covers the halt with ``ERR_SRC`` 4 on
-both rings (``test_error_used_descriptor``, ``test_error_export_used``).
-Bus errors with several jobs in flight are not covered by a test.
+the reference model. Its 20 tests run at 8 channels with a memory model that
+answers within a few cycles, so they exercise the pipeline with few jobs in
+flight.
+
+The export testbench in ``dv/unit/export`` holds ``bk_dma`` at 32 channels,
+with a player of back-to-back coarse jobs on the tap and an AXI4 memory whose
+read and response latencies are set per test. The player draws its counts from
+a hash of seed, column, channel and pair, which the test computes again for
+every expected export beat, so no expected value comes from the RTL. Each
+landed export is checked beat by beat with its status word, and nothing may be
+written past its buffer. Besides the rates of section 5 it checks the AXI4
+burst rules and the measured latencies.
+
+The buffer ending exactly at 2\ :sup:`32`, the halts with ``ERR_SRC`` 4 and 5
+(also for a short buffer), the done bit checked ahead of the top of memory and
+the restart are covered on both rings by the variant's testbench
+(``test_top_of_space_record``, ``test_top_of_space_export``), which also hits
+the cover point ``c_export_halt_top``. Lint and elaboration cover the modules.
+The variant's testbench covers the halt with ``ERR_SRC`` 4 on both rings
+(``test_error_used_descriptor``, ``test_error_export_used``). Bus errors with
+several jobs in flight are not covered by a test.
 
 8.1 Formal proofs
 -----------------
