@@ -3,98 +3,41 @@
 # report.py : synthesis and layout summaries from flow reports
 # =============================================================================
 
-import argparse
 import json
 import re
 import sys
 from pathlib import Path
 
-PLATFORM = "ihp-sg13g2"
-DESIGN = "bk_dtof_sensor"
-TOP = "bk_dtof_sensor"
-CORE = "bk_dtof_core"
+FLOW = Path("ihp-sg13g2") / "bk_dtof_sensor"
+TOP, CORE = "bk_dtof_sensor", "bk_dtof_core"
 CORNERS = ("slow", "fast")
-MACRO_PREFIX = "RM_IHPSG13_"
-FLOP_PREFIXES = ("sg13g2_dfrbp", "sg13g2_sdfbbp", "sg13g2_sdfrbp")
-LATCH_PREFIXES = ("sg13g2_dlh", "sg13g2_dll")
-STAT_ROW = re.compile(r"^\s+(\d+)\s+(\S+) (.*)$")
+BLOCKS = Path(__file__).resolve().parent / "blocks.txt"
+MACRO = "RM_IHPSG13_"
+FLOPS = ("sg13g2_dfrbp", "sg13g2_sdfbbp", "sg13g2_sdfrbp")
+LATCHES = ("sg13g2_dlh", "sg13g2_dll")
+PORT = re.compile(r"^\s*(?:input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?\S+;$")
 
 
 class ReportError(Exception):
     pass
 
 
-def base_name(module):
-    return module.lstrip("\\").split("$")[0]
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"{path} is missing")
+    return path.read_text()
 
 
 def print_table(header, rows):
     widths = [max(len(str(row[i])) for row in [header] + rows) for i in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
-    print(rule)
-    print("  ".join(str(cell).ljust(width) for cell, width in zip(header, widths)))
-    print(rule)
-    for row in rows:
-        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)))
-    print(rule)
-
-
-# =============================================================================
-# Report files
-# =============================================================================
-
-def parse_stat(path):
-    """Cells of each module and its submodule counts from synth_stat.txt."""
-    if not path.is_file():
-        raise ReportError(f"{path} is missing")
-    modules = {}
-    current = group = None
-    for line in path.read_text().splitlines():
-        header = re.match(r"^=== (.+) ===$", line)
-        if header:
-            name = header.group(1).lstrip("\\")
-            current = None if name == "design hierarchy" else name
-            if current:
-                modules[current] = {"types": {}, "subs": {}}
-            continue
-        row = STAT_ROW.match(line) if current else None
-        if not row:
-            continue
-        count, label = int(row.group(1)), row.group(3)
-        if not label.startswith(" "):
-            group = label.strip()
-        elif group in ("cells", "submodules"):
-            modules[current]["types" if group == "cells" else "subs"][label.strip().lstrip("\\")] = count
-    if TOP not in modules:
-        raise ReportError(f"{path} has no section for {TOP}")
-    return modules
-
-
-def totals(modules, name):
-    """Cells, flops, latches and macros below one module."""
-    module = modules.get(name)
-    if module is None:
-        raise ReportError(f"module {name} is instantiated but has no statistics")
-    count = {"cells": 0, "flops": 0, "latches": 0, "macros": 0}
-    for cell, number in module["types"].items():
-        if cell.startswith(MACRO_PREFIX):
-            count["macros"] += number
-        elif cell not in modules:
-            count["cells"] += number
-            count["flops"] += number * cell.startswith(FLOP_PREFIXES)
-            count["latches"] += number * cell.startswith(LATCH_PREFIXES)
-    for sub, number in module["subs"].items():
-        if not sub.startswith(MACRO_PREFIX):
-            for key, value in totals(modules, sub).items():
-                count[key] += number * value
-    return count
+    for row in [rule, header, rule] + rows + [rule]:
+        print(rule if row is rule else "  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
 
 
 def parse_sta(path):
-    """Key and value lines of the summary section written by sta.tcl."""
-    if not path.is_file():
-        raise ReportError(f"{path} is missing")
-    text = path.read_text()
+    """Summary lines and per-unit rows written by sta.tcl."""
+    text = read(path)
     for section in ("== summary", "== detail", "== end"):
         if section not in text:
             raise ReportError(f"{path} has no '{section}' section")
@@ -107,40 +50,78 @@ def parse_sta(path):
             units.append(fields[1:])
         elif not (len(fields) == 5 and fields[0] == "path"):
             raise ReportError(f"{path}: unparsed line '{line}'")
-    for delay in ("max", "min"):
-        for key in (f"worst_{delay}", f"endpoints_{delay}", f"violators_{delay}"):
-            if key not in summary:
-                raise ReportError(f"{path} summary lacks {key}")
-        if summary[f"worst_{delay}"] == "none":
-            raise ReportError(f"{path} has no {delay} paths, the constraints did not apply")
+    for key in ("worst_max", "worst_min", "endpoints_max", "endpoints_min", "violators_max", "violators_min"):
+        if key not in summary:
+            raise ReportError(f"{path} summary lacks {key}")
+        if summary[key] == "none":
+            raise ReportError(f"{path} has no {key[-3:]} paths, the constraints did not apply")
     return summary, units
 
 
 # =============================================================================
-# Synthesis: cells per unit and slack before placement
+# Synthesis
 # =============================================================================
+
+def parse_stat(path):
+    """Cell types and submodules of every module in synth_stat.txt."""
+    modules, current, group = {}, None, None
+    for line in read(path).splitlines():
+        header = re.match(r"^=== \\?(.+) ===$", line)
+        row = re.match(r"^\s+(\d+)\s+(\S+) (.*)$", line)
+        if header:
+            current = None if header.group(1) == "design hierarchy" else header.group(1)
+            if current:
+                modules[current] = {"cells": {}, "submodules": {}}
+        elif current and row:
+            label = row.group(3)
+            if not label.startswith(" "):
+                group = label.strip()
+            elif group in modules[current]:
+                modules[current][group][label.strip().lstrip("\\")] = int(row.group(1))
+    if TOP not in modules:
+        raise ReportError(f"{path} has no section for {TOP}")
+    return modules
+
+
+def totals(modules, name, keep_subs=True):
+    """Cells, flops, latches and macros below one module."""
+    if name not in modules:
+        raise ReportError(f"module {name} is instantiated but has no statistics")
+    count = dict.fromkeys(("cells", "flops", "latches", "macros"), 0)
+    for cell, number in modules[name]["cells"].items():
+        if cell.startswith(MACRO):
+            count["macros"] += number
+        elif cell not in modules:
+            count["cells"] += number
+            count["flops"] += number * cell.startswith(FLOPS)
+            count["latches"] += number * cell.startswith(LATCHES)
+    for sub, number in modules[name]["submodules"].items() if keep_subs else ():
+        if not sub.startswith(MACRO):
+            for key, value in totals(modules, sub).items():
+                count[key] += number * value
+    return count
+
 
 def synth(reports):
     modules = parse_stat(reports / "synth_stat.txt")
-    core = [name for name in modules if base_name(name) == CORE]
+    base = lambda name: name.lstrip("\\").split("$")[0]
+    core = [name for name in modules if base(name) == CORE]
     if len(core) != 1:
         raise ReportError(f"expected one {CORE} in the statistics, found {len(core)}")
-    units = {}
+    units = {"core glue": dict(totals(modules, core[0], keep_subs=False), inst=1)}
     for parent in (TOP, core[0]):
-        for sub, number in modules[parent]["subs"].items():
-            if base_name(sub) != CORE and not sub.startswith(MACRO_PREFIX):
-                row = units.setdefault(base_name(sub), {"inst": 0, "cells": 0, "flops": 0, "macros": 0})
+        for sub, number in modules[parent]["submodules"].items():
+            if base(sub) != CORE and not sub.startswith(MACRO):
+                row = units.setdefault(base(sub), dict.fromkeys(("inst", "cells", "flops", "macros"), 0))
                 row["inst"] += number
                 for key, value in totals(modules, sub).items():
                     if key in row:
                         row[key] += number * value
-    glue = totals(dict(modules, **{core[0]: dict(modules[core[0]], subs={})}), core[0])
-    units["core glue"] = dict(glue, inst=1)
     whole = totals(modules, TOP)
     rows = [[name, row["inst"], row["cells"], row["flops"], row["macros"]]
             for name, row in sorted(units.items(), key=lambda item: -item[1]["cells"])]
-    rows.append(["total", "", whole["cells"], whole["flops"], whole["macros"]])
-    print_table(["Unit", "Inst", "Cells", "Flops", "Macros"], rows)
+    print_table(["Unit", "Inst", "Cells", "Flops", "Macros"],
+                rows + [["total", "", whole["cells"], whole["flops"], whole["macros"]]])
     print(f"latches {whole['latches']}")
 
     failing = whole["latches"] > 0
@@ -158,64 +139,70 @@ def synth(reports):
 
 
 # =============================================================================
-# Layout: one row per block
+# Layout
 # =============================================================================
+
+def port_bits(netlist, top):
+    """Port bits of the block's top module in its synthesized netlist."""
+    module = re.search(rf"^module {top}\(.*?^endmodule", read(netlist), re.M | re.S)
+    if not module:
+        raise ReportError(f"{netlist} has no module {top}")
+    return sum(abs(int(port.group(1) or 0) - int(port.group(2) or 0)) + 1
+               for port in map(PORT.match, module.group(0).splitlines()) if port)
+
+
+def layout_row(build, block):
+    """Figures of one routed block and whether it fails."""
+    variant = f"block_{block}"
+    metrics = build / "logs" / FLOW / variant / "5_2_route.json"
+    drc = json.loads(read(metrics)).get("detailedroute__route__drc_errors")
+    if drc is None:
+        raise ReportError(f"{metrics} has no router DRC count")
+    tops = dict(line.split()[:2] for line in read(BLOCKS).splitlines() if line.strip() and line[0] != "#")
+    if block not in tops:
+        raise ReportError(f"{BLOCKS} has no block {block}")
+    row = [block, None, None, None, port_bits(build / "results" / FLOW / variant / "1_2_yosys.v", tops[block])]
+    failing = int(drc) > 0
+    for corner in CORNERS:
+        path = build / "reports" / FLOW / variant / f"sta_layout_{corner}.rpt"
+        summary, _ = parse_sta(path)
+        for key in ("cells", "macros", "cell_area", "unrouted_nets"):
+            if key not in summary:
+                raise ReportError(f"{path} lacks {key}")
+        row[1:4] = summary["cells"], summary["macros"], summary["cell_area"]
+        row += [summary["worst_max"], summary["worst_min"]]
+        failing |= float(summary["worst_max"]) < 0 or float(summary["worst_min"]) < 0
+    failing |= int(summary["unrouted_nets"]) > 0
+    return row + [drc, summary["unrouted_nets"]], failing
+
 
 def layout(build, blocks):
     rows, failing, missing = [], False, []
     for block in blocks:
         try:
             row, block_failing = layout_row(build, block)
+            rows.append(row)
+            failing |= block_failing
         except ReportError as error:
             missing.append(str(error))
-            continue
-        rows.append(row)
-        failing |= block_failing
     if rows:
-        print_table(["Block", "Cells", "Macros", "Cell um2", "Slow setup", "Slow hold",
+        print_table(["Block", "Cells", "Macros", "Cell um2", "Ports", "Slow setup", "Slow hold",
                      "Fast setup", "Fast hold", "DRC", "Unrouted"], rows)
     if missing:
         raise ReportError("\n".join(missing))
     return failing
 
 
-def layout_row(build, block):
-    """Figures of one routed block and whether it fails."""
-    failing = False
-    variant = f"block_{block}"
-    reports = build / "reports" / PLATFORM / DESIGN / variant
-    metrics = build / "logs" / PLATFORM / DESIGN / variant / "5_2_route.json"
-    if not metrics.is_file():
-        raise ReportError(f"{metrics} is missing, block {block} was not routed")
-    drc = json.loads(metrics.read_text()).get("detailedroute__route__drc_errors")
-    if drc is None:
-        raise ReportError(f"{metrics} has no router DRC count")
-    row = [block]
-    for corner in CORNERS:
-        summary, _ = parse_sta(reports / f"sta_layout_{corner}.rpt")
-        for key in ("cells", "cell_area", "macros", "unrouted_nets"):
-            if key not in summary:
-                raise ReportError(f"{reports}/sta_layout_{corner}.rpt lacks {key}")
-        if corner == CORNERS[0]:
-            row += [summary["cells"], summary["macros"], summary["cell_area"]]
-        row += [summary["worst_max"], summary["worst_min"]]
-        failing |= float(summary["worst_max"]) < 0 or float(summary["worst_min"]) < 0
-    row += [drc, summary["unrouted_nets"]]
-    failing |= int(drc) > 0 or int(summary["unrouted_nets"]) > 0
-    return row, failing
-
-
-def main():
-    parser = argparse.ArgumentParser(description="Summarise synthesis or layout reports.")
-    commands = parser.add_subparsers(dest="command", required=True)
-    command = commands.add_parser("synth", help="per-unit cells and slack of one synthesis")
-    command.add_argument("reports", type=Path, help="flow reports folder of the run")
-    command = commands.add_parser("layout", help="figures of routed blocks")
-    command.add_argument("build", type=Path, help="flow work folder")
-    command.add_argument("blocks", nargs="+", help="block names of blocks.txt")
-    args = parser.parse_args()
+def main(args):
+    usage = "usage: report.py synth <reports folder> | layout <build folder> <block>..."
     try:
-        failing = synth(args.reports) if args.command == "synth" else layout(args.build, args.blocks)
+        if len(args) == 2 and args[0] == "synth":
+            failing = synth(Path(args[1]))
+        elif len(args) >= 3 and args[0] == "layout":
+            failing = layout(Path(args[1]), args[2:])
+        else:
+            print(usage, file=sys.stderr)
+            return 2
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 2
@@ -225,4 +212,4 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    sys.exit(main(sys.argv[1:]))
