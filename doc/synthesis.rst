@@ -54,8 +54,9 @@ missing report section or a line it cannot parse. The synthesis summary
 lists cells, flops and macros per unit and, for each corner, the worst setup
 and hold slack and the worst setup path into each unit. It fails when setup
 is not met at either corner or when the netlist contains a latch. The layout
-summary prints one line per block and fails on any negative setup or hold
-slack, any router DRC violation or any unrouted net.
+summary prints one line per block, with the port bits of the block counted
+from its synthesized netlist, and fails on any negative setup or hold slack,
+any router DRC violation or any unrouted net.
 
 2 Corners
 =========
@@ -264,33 +265,43 @@ side of its square core. Every block uses the same ``syn/config.mk`` and
 ``syn/constraint.sdc`` as the synthesis.
 
 The blocks are listed below with the cell count of their module in the
-8-channel synthesis.
+8-channel synthesis and the number of port bits of the block.
 
-================  ===================  ====================  ===========  =======  ======
-Block             Top module           Parameters            Core         Cells    Macros
-================  ===================  ====================  ===========  =======  ======
-``apb``           ``bk_apb_slave``     none                  5 %          126      0
-``xtalk_norm``    ``bk_xtalk_norm``    none                  400 um       4,349    0
-``dsp``           ``bk_dsp_sched``     NUM_CH 8              600 um       5,652    0
-``peak_nms``      ``bk_peak_nms``      none                  600 um       6,464    0
-``xtalk_batch``   ``bk_xtalk_batch``   NUM_CH 8, LANES 32    600 um       10,103   0
-``seq``           ``bk_shot_seq``      none                  600 um       10,761   0
-``xtalk_wstore``  ``bk_xtalk_wstore``  NUM_CH 8              45 %         11,183   0
-``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         12,348   0
-``ref_hist``      ``bk_ref_hist``      none                  45 %         14,531   0
-``hist``          ``bk_hist``          ENG_CH 4              40 %         1,962    8
-``mac``           ``bk_mac_arb``       LANES 4               45 %         14,529   0
-``cordic``        ``bk_cordic_ln``     TAG_W 63              45 %         14,625   0
-``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,071   0
-``range``         ``bk_range``         NUM_CH 8              40 %         17,884   2
-``mfilt``         ``bk_mfilt``         LANES 32              45 %         18,068   0
-``xtalk_issue``   ``bk_xtalk_issue``   LANES 32              45 %         19,365   0
-``peak_echo``     ``bk_peak_echo``     NUM_CH 8              45 %         31,173   0
-``peak_keep``     ``bk_peak_keep``     none                  45 %         35,848   0
-``host``          ``bk_host``          NUM_CH 8              40 %         36,563   2
-``xtalk_stream``  ``bk_xtalk_stream``  NUM_CH 8              45 %         36,710   0
-``ingress``       ``bk_ingress``       NUM_CH 8              45 %         38,497   0
-================  ===================  ====================  ===========  =======  ======
+================  ===================  ====================  ===========  =======  ======  =========
+Block             Top module           Parameters            Core         Cells    Macros  Port bits
+================  ===================  ====================  ===========  =======  ======  =========
+``apb``           ``bk_apb_slave``     none                  5 %          126      0      173
+``xtalk_norm``    ``bk_xtalk_norm``    none                  400 um       4,349    0      1,930
+``dsp``           ``bk_dsp_sched``     NUM_CH 8              600 um       5,652    0      4,173
+``peak_nms``      ``bk_peak_nms``      none                  600 um       6,464    0      245
+``xtalk_batch``   ``bk_xtalk_batch``   NUM_CH 8, LANES 32    600 um       10,103   0      2,567
+``seq``           ``bk_shot_seq``      none                  600 um       10,761   0      3,932
+``xtalk_wstore``  ``bk_xtalk_wstore``  NUM_CH 8              45 %         11,183   0      788
+``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         12,348   0      4,103
+``ref_hist``      ``bk_ref_hist``      none                  45 %         14,531   0      53
+``hist``          ``bk_hist``          ENG_CH 4              40 %         1,962    8      108
+``mac``           ``bk_mac_arb``       LANES 4               45 %         14,529   0      546
+``cordic``        ``bk_cordic_ln``     TAG_W 63              45 %         14,625   0      172
+``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,071   0      5,523
+``range``         ``bk_range``         NUM_CH 8              40 %         17,884   2      5,572
+``mfilt``         ``bk_mfilt``         LANES 32              45 %         18,068   0      5,273
+``xtalk_issue``   ``bk_xtalk_issue``   LANES 32              45 %         19,365   0      3,882
+``peak_echo``     ``bk_peak_echo``     NUM_CH 8              45 %         31,173   0      1,731
+``peak_keep``     ``bk_peak_keep``     none                  45 %         35,848   0      1,026
+``host``          ``bk_host``          NUM_CH 8              40 %         36,563   2      5,821
+``xtalk_stream``  ``bk_xtalk_stream``  NUM_CH 8              45 %         36,710   0      946
+``ingress``       ``bk_ingress``       NUM_CH 8              45 %         38,497   0      6,510
+================  ===================  ====================  ===========  =======  ======  =========
+
+The port bits of a block that has been laid out are counted from its
+synthesized netlist by ``make -C syn pnr-report BLOCK=<name>``. The blocks
+``dsp``, ``seq``, ``admit``, ``pileup_live``, ``range``, ``mfilt``,
+``ingress`` and ``host`` have not been laid out, because each of them takes
+every context as ports at this revision. Their port bits were counted by
+Yosys on the RTL at the parameters of their row (``read_slang`` of the file
+list with the row's top module and parameters, then the widths of the top
+module's ports). Note that ``pileup_live``, ``range``, ``mfilt``,
+``ingress`` and ``host`` carry more than 5,000 port bits.
 
 The cell count of ``mac`` was taken from its own block synthesis, because
 the 8-channel build has 32 lanes. Both engines of ``bk_admit`` and
@@ -366,22 +377,28 @@ the supply bars stay vertical under the Metal5 stripes. A macro turned by
 5.4 Layout results
 ------------------
 
-The blocks that have been laid out are listed below, as printed by
-``make -C syn pnr-report BLOCK=<name>``. Cells exclude fill cells.
+The blocks were laid out at revision ``804df9c`` by
+``make -C syn pnr BLOCK=<name> NUM_CORES=3``, three blocks at a time, and
+``apb`` alone with ``NUM_CORES=1``. The figures are those printed by
+``make -C syn pnr-report BLOCK=<name>``. Cells exclude fill cells, and the
+cell area is the sum of the cell footprints. Wall time and peak memory were
+measured by ``/usr/bin/time -v`` around the make command, and the peak
+memory is that of the largest single process of the run, which was the
+detailed router in every block.
 
-========  =====  ========  ==========  =========  ==========  =========  ===  ========
-Block     Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted
-========  =====  ========  ==========  =========  ==========  =========  ===  ========
-``apb``   249    2,805     +2.752      +0.545     +4.678      +0.188     0    0
-========  =====  ========  ==========  =========  ==========  =========  ===  ========
+The results are listed below. Slack is in ns and memory in MB.
 
-The ``apb`` block was laid out before the one-track pin spacing was added,
-with the flow's default spacing. The ``dsp`` block had reached detailed
-routing, with 4,262 violations left after the router's first pass, when
-these figures were recorded. Its pins (4,173 port bits on a 640 um die) sit
-on adjacent tracks along the whole edge, which is the likely cause. The
-other blocks have not been laid out, so there are no layout figures for
-them.
+========  =====  ========  ==========  =========  ==========  =========  ===  ========  =========  ======
+Block     Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall time  Memory
+========  =====  ========  ==========  =========  ==========  =========  ===  ========  =========  ======
+``apb``   245    2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02:02    591
+========  =====  ========  ==========  =========  ==========  =========  ===  ========  =========  ======
+
+The machine ran simulations and an 8-channel synthesis at the same time,
+with a load average of about 30 on its 8 cores, so the wall times are
+several times what the blocks would take alone. Pin access, which the flow
+runs once before global routing and again in the detailed router, took
+most of the time of the small blocks.
 
 6 Gate-level runs
 =================
