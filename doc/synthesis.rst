@@ -361,10 +361,18 @@ Macro power             Metal5 stripes over each macro pick up its Metal4
 Pin spacing             one routing track, because most blocks take every
                         context as about 4,000 port bits
 Hold repair margin      0.2 ns
+Port buffers            inserted on every port, except in ``xtalk_batch``
 Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
                         because the decap cells break rule M1.b of the
                         kit's DRC deck
 ======================  ===================================================
+
+A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
+fifth field. Only ``xtalk_batch`` has one (``DONT_BUFFER_PORTS=1``). Its
+weight update runs from ``i_mod_word`` through the adder and saturation of
+each tap to ``o_wr_word`` in about 30 cells, and the port budgets leave
+such a path 40 % of the period. The port buffers took 0.5 ns of it at the
+slow corner.
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
@@ -386,19 +394,22 @@ measured by ``/usr/bin/time -v`` around the make command, and the peak
 memory is that of the largest single process of the run, which was the
 detailed router in every block.
 
-The results are listed below. Slack is in ns and memory in MB.
+The results are listed below. Slack is in ns, times are in hours and
+minutes, and memory is in MB.
 
-========  =====  ========  ==========  =========  ==========  =========  ===  ========  =========  ======
-Block     Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall time  Memory
-========  =====  ========  ==========  =========  ==========  =========  ===  ========  =========  ======
-``apb``   245    2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02:02    591
-========  =====  ========  ==========  =========  ==========  =========  ===  ========  =========  ======
+=============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+Block          Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
+=============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+``apb``        245    2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
+``peak_nms``   8,952  151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
+=============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 The machine ran simulations and an 8-channel synthesis at the same time,
 with a load average of about 30 on its 8 cores, so the wall times are
-several times what the blocks would take alone. Pin access, which the flow
-runs once before global routing and again in the detailed router, took
-most of the time of the small blocks.
+several times what the blocks would take alone. In ``peak_nms`` pin
+access, which the flow runs once before global routing and again in the
+detailed router, took about 15 minutes each time, and each of the first
+three passes of the detailed router took about 16 minutes.
 
 6 Gate-level runs
 =================
