@@ -22,15 +22,16 @@ export PLATFORM        = ihp-sg13g2
 # A layout block is one unit taken from blocks.txt. Its row gives the top
 # module, its parameters (comma separated, - for none) and either the
 # utilisation in percent or, for a block limited by its pins, the side of
-# its square core in um.
+# its square core in um. An optional fifth field holds flow settings of the
+# block alone (comma separated), which config.mk applies last.
 ifeq ($(BLOCK),)
   export DESIGN_NAME        = bk_dtof_sensor
   export FLOW_VARIANT       = ch$(NUM_CH)
   export VERILOG_TOP_PARAMS = NUM_CH $(NUM_CH)
 else
   BLOCK_ROW := $(shell awk '$$1 == "$(BLOCK)"' $(SYN_DIR)/blocks.txt)
-  ifneq ($(words $(BLOCK_ROW)),4)
-    $(error block $(BLOCK) has no row of four fields in blocks.txt)
+  ifeq ($(filter 4 5,$(words $(BLOCK_ROW))),)
+    $(error block $(BLOCK) has no row of four or five fields in blocks.txt)
   endif
   export DESIGN_NAME        = $(word 2,$(BLOCK_ROW))
   export FLOW_VARIANT       = block_$(BLOCK)
@@ -128,3 +129,9 @@ export USE_FILL          = 1
 # Decap cells break rule M1.b of the kit's DRC deck, so rows are filled with
 # fill cells alone.
 export FILL_CELLS = sg13g2_fill_1 sg13g2_fill_2
+
+# =============================================================================
+# Block settings
+# =============================================================================
+
+$(foreach setting,$(subst $(COMMA), ,$(word 5,$(BLOCK_ROW))),$(eval export $(setting)))
