@@ -106,6 +106,7 @@ after the clock edge, so every port is also a hold check. The setup
 uncertainty covers clock jitter and the skew that is unknown before the
 clock tree is built. The hold margin of 0.2 ns is added by the flow's hold
 repair (``HOLD_SLACK_MARGIN``), so the constraint itself keeps only 0.05 ns.
+The layout block ``xtalk_wstore`` repairs hold to 0.1 ns (section 5.3).
 
 3.1 Timing exceptions
 ---------------------
@@ -360,19 +361,21 @@ Macro power             Metal5 stripes over each macro pick up its Metal4
                         the TopMetal1 core stripes (``syn/pdn.tcl``)
 Pin spacing             one routing track, because most blocks take every
                         context as about 4,000 port bits
-Hold repair margin      0.2 ns
-Port buffers            inserted on every port, except in ``xtalk_batch``
+Hold repair margin      0.2 ns, 0.1 ns in ``xtalk_wstore``
 Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
                         because the decap cells break rule M1.b of the
                         kit's DRC deck
 ======================  ===================================================
 
 A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
-fifth field. Only ``xtalk_batch`` has one (``DONT_BUFFER_PORTS=1``). Its
-weight update runs from ``i_mod_word`` through the adder and saturation of
-each tap to ``o_wr_word`` in about 30 cells, and the port budgets leave
-such a path 40 % of the period. The port buffers took 0.5 ns of it at the
-slow corner.
+fifth field, and ``syn/config.mk`` applies them after its own. Only
+``xtalk_wstore`` has one (``HOLD_SLACK_MARGIN=0.1``). Every bit of its
+write word reaches the weight flops of all eight channels through the write
+enable select alone, so each of them needs the whole clock insertion delay
+added as hold delay. At a margin of 0.2 ns the hold repair stopped at the
+resizer's buffer limit after 2,803 buffers, with 2,133 endpoints to repair.
+At 0.1 ns it repaired them with 546 buffers. The sign-off check is still a
+hold slack of 0 ns or more.
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
@@ -385,7 +388,8 @@ the supply bars stay vertical under the Metal5 stripes. A macro turned by
 5.4 Layout results
 ------------------
 
-The blocks were laid out at revision ``804df9c`` by
+The blocks were laid out with the RTL and flow settings of revision
+``804df9c`` by
 ``make -C syn pnr BLOCK=<name> NUM_CORES=3``, three blocks at a time, and
 ``apb`` alone with ``NUM_CORES=1``. The figures are those printed by
 ``make -C syn pnr-report BLOCK=<name>``. Cells exclude fill cells, and the
@@ -397,19 +401,67 @@ detailed router in every block.
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
 
-=============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
-Block          Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
-=============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
-``apb``        245    2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
-``peak_nms``   8,952  151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
-=============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+==============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+Block           Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
+==============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+``apb``         245    2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
+``xtalk_norm``  8,296  122,882   +4.968      +0.539     +8.376      +0.187     0    0         1:53  1:12  1,099
+``peak_nms``    8,952  151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
+==============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 The machine ran simulations and an 8-channel synthesis at the same time,
 with a load average of about 30 on its 8 cores, so the wall times are
 several times what the blocks would take alone. In ``peak_nms`` pin
 access, which the flow runs once before global routing and again in the
 detailed router, took about 15 minutes each time, and each of the first
-three passes of the detailed router took about 16 minutes.
+three passes of the detailed router took about 16 minutes. Every block
+grows well past its synthesis cell count, by one buffer on every port and
+by hold buffers on the inputs that reach a flop directly (959 in
+``xtalk_norm`` and 1,380 in ``peak_nms``), because each port has a minimum
+delay of 0 ns and hold repair keeps a margin of 0.2 ns.
+
+5.5 Failed runs and second attempts
+-----------------------------------
+
+``xtalk_batch`` does not meet setup. After global routing and timing
+repair its worst setup slack at the slow corner was -0.217 ns on 15
+endpoints, all of them bits of ``o_wr_word``. The worst path starts at
+``i_mod_word`` and runs through the tap select, the 19-bit sum of weight and
+update and the saturation to ``o_wr_word``, about 30 cells in all. A path
+from port to port has only 40 % of the period under the port budgets. The
+timing repair of the flow upsized 268 cells and added 330 buffers without
+closing it. Inside ``bk_xtalk`` the same path runs from the weight flops of
+``bk_xtalk_wstore`` through its channel select and back into them. It is
+therefore a flop-to-flop path of a full period there, and the 8-channel
+synthesis of section 4 times it with positive slack.
+
+The first run of ``xtalk_wstore`` stopped in clock tree synthesis, where
+the hold repair reached the buffer limit of the resizer (section 5.3).
+
+The attempts are listed below.
+
+================  =======  ===========  ======================  ==========================
+Block             Attempt  Revision     Change                  Result
+================  =======  ===========  ======================  ==========================
+``xtalk_batch``   1        ``804df9c``  none                    slow setup -0.217 ns
+                                                                after global routing,
+                                                                still in detailed routing
+``xtalk_batch``   2        ``1c059e6``  port buffers left out   slow setup -0.547 ns
+                                                                after global routing,
+                                                                stopped
+``xtalk_wstore``  1        ``804df9c``  none                    flow stopped in clock
+                                                                tree synthesis
+``xtalk_wstore``  2        ``f1316b1``  hold margin 0.1 ns      hold repaired, still in
+                                                                global routing
+================  =======  ===========  ======================  ==========================
+
+The second attempt at ``xtalk_batch`` left out the port buffers of that
+block alone. The slack became worse, so the setting was withdrawn. A
+smaller core is not expected to help, because the pin placer already put
+most ``i_mod_word`` and ``o_wr_word`` pins on the same edge, near each
+other. The path has to be shortened in the RTL, for example by registering
+the weight word that ``bk_xtalk_wstore`` returns before the sum. The second
+attempt at ``xtalk_wstore`` continued from the placement of the first.
 
 6 Gate-level runs
 =================
@@ -480,9 +532,11 @@ The following checks have not been run or do not yet pass.
   ran out of memory (section 6.1).
 * ``o_axis_tlast`` leaves reset unknown while ``o_axis_tvalid`` is low
   (section 6.1).
-* Only the ``apb`` block has been laid out. The ``dsp`` block was still in
-  detailed routing, and the other 19 blocks of section 5.1 have not been
-  started, so there are no layout figures for them.
+* Three blocks pass layout (``apb``, ``xtalk_norm`` and ``peak_nms``).
+  ``xtalk_batch`` fails setup on its port-to-port weight update, which
+  needs a change in the RTL (section 5.5). The other blocks have no layout
+  figures yet, and ``dsp``, ``seq``, ``admit``, ``pileup_live``, ``range``,
+  ``mfilt``, ``ingress`` and ``host`` have not been started.
 * The 32-channel figures of section 4 predate the interpolated window
   placement and the lost-column count, and were not measured again.
 * The MAC array holds about 5,900 cells per lane, which is the main reason
