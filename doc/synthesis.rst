@@ -294,15 +294,16 @@ Block             Top module           Parameters            Core         Cells 
 ``ingress``       ``bk_ingress``       NUM_CH 8              45 %         38,497   0      6,510
 ================  ===================  ====================  ===========  =======  ======  =========
 
-The port bits of a block that has been laid out are counted from its
-synthesized netlist by ``make -C syn pnr-report BLOCK=<name>``. The blocks
-``dsp``, ``seq``, ``admit``, ``pileup_live``, ``range``, ``mfilt``,
-``ingress`` and ``host`` have not been laid out, because each of them takes
-every context as ports at this revision. Their port bits were counted by
-Yosys on the RTL at the parameters of their row (``read_slang`` of the file
-list with the row's top module and parameters, then the widths of the top
-module's ports). Note that ``pileup_live``, ``range``, ``mfilt``,
-``ingress`` and ``host`` carry more than 5,000 port bits.
+The port bits were counted by Yosys on the RTL at the parameters of each
+row (``read_slang`` of the file list with the row's top module and
+parameters, then the widths of the top module's ports). For the seven
+blocks synthesized by their layout runs so far (``apb``, ``xtalk_norm``,
+``peak_nms``, ``xtalk_batch``, ``xtalk_wstore``, ``ref_hist`` and ``hist``)
+the counts equal those that ``make -C syn pnr-report BLOCK=<name>`` takes
+from the block's netlist. The blocks ``dsp``, ``seq``, ``admit``,
+``pileup_live``, ``range``, ``mfilt``, ``ingress`` and ``host`` have not
+been laid out, because each of them takes every context as ports at this
+revision. Five of them carry more than 5,000 port bits.
 
 The cell count of ``mac`` was taken from its own block synthesis, because
 the 8-channel build has 32 lanes. Both engines of ``bk_admit`` and
