@@ -452,8 +452,9 @@ Block             Attempt  Revision     Change                  Result
                                                                 stopped
 ``xtalk_wstore``  1        ``804df9c``  none                    flow stopped in clock
                                                                 tree synthesis
-``xtalk_wstore``  2        ``f1316b1``  hold margin 0.1 ns      hold repaired, still in
-                                                                global routing
+``xtalk_wstore``  2        ``f1316b1``  hold margin 0.1 ns      no setup or hold failure
+                                                                after global routing,
+                                                                still in detailed routing
 ================  =======  ===========  ======================  ==========================
 
 The second attempt at ``xtalk_batch`` left out the port buffers of that
