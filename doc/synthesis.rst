@@ -417,9 +417,12 @@ access, which the flow runs once before global routing and again in the
 detailed router, took about 15 minutes each time, and each of the first
 three passes of the detailed router took about 16 minutes. Every block
 grows well past its synthesis cell count, by one buffer on every port and
-by hold buffers on the inputs that reach a flop directly (959 in
+by hold buffers on the inputs that reach a flop through little logic (959 in
 ``xtalk_norm`` and 1,380 in ``peak_nms``), because each port has a minimum
-delay of 0 ns and hold repair keeps a margin of 0.2 ns.
+delay of 0 ns and hold repair keeps a margin of 0.2 ns. The synchronous
+reset ``i_rst_n`` is one of those inputs, so every flop with a reset is a
+hold endpoint. The clock tree step of ``ref_hist``, whose ports hold only
+53 bits, added 2,224 hold buffers for that reason.
 
 5.5 Failed runs and second attempts
 -----------------------------------
