@@ -412,17 +412,17 @@ Block           Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  D
 
 The machine ran simulations and an 8-channel synthesis at the same time,
 with a load average of about 30 on its 8 cores, so the wall times are
-several times what the blocks would take alone. In ``peak_nms`` pin
-access, which the flow runs once before global routing and again in the
-detailed router, took about 15 minutes each time, and each of the first
-three passes of the detailed router took about 16 minutes. Every block
-grows well past its synthesis cell count, by one buffer on every port and
-by hold buffers on the inputs that reach a flop through little logic (959 in
-``xtalk_norm`` and 1,380 in ``peak_nms``), because each port has a minimum
-delay of 0 ns and hold repair keeps a margin of 0.2 ns. The synchronous
-reset ``i_rst_n`` is one of those inputs, so every flop with a reset is a
-hold endpoint. The clock tree step of ``ref_hist``, whose ports hold only
-53 bits, added 2,224 hold buffers for that reason.
+several times what the blocks would take alone. In ``peak_nms`` pin access,
+which the flow runs once before global routing and again in the detailed
+router, took about 15 minutes each time, and each of the first three passes
+of the detailed router took about 16 minutes. Every block grows well past
+its synthesis cell count, by one buffer on every port and by hold buffers on
+the inputs that reach a flop through little logic (959 in ``xtalk_norm`` and
+1,380 in ``peak_nms``), because each port has a minimum delay of 0 ns and
+hold repair keeps a margin of 0.2 ns. The synchronous reset ``i_rst_n`` is
+one of those inputs, so every flop with a reset is a hold endpoint. The
+clock tree step of ``ref_hist``, whose ports hold only 53 bits, added 2,224
+hold buffers for that reason.
 
 5.5 Failed runs and second attempts
 -----------------------------------
