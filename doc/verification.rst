@@ -200,14 +200,23 @@ trigger, and that the outputs are quiet in reset.
 The context of each column is tracked from the APB writes and the boundary
 strobe. A commit pending before the strobe cycle applies at the strobe, a
 shadow write or a commit in the strobe cycle waits for the next one, and a
-commit while idle applies at once. A commit whose coarse or zoom shot count
-is below ``PASS_MIN`` (84 at 32 channels, 29 at 8) is refused as the
-interface specification states. The tracked context then stays unchanged,
-as the design's does, and the design raises ``COMMIT_ERR`` in place of
-``COMMIT``, which ``test_commit_below_min`` checks. Every test asserts when
-it starts that its initial commit is taken, so that a test whose passes are
-too short fails at once instead of running at the reset context. Every test
-has a cycle watchdog and a simulated-time limit.
+commit while idle applies at once. The environment models the four context
+slots. An applied commit copies the shadow set into the lowest slot that is
+neither current nor held by the running coarse column, the running zoom
+column or the queued column, and the first shot of each pass must fire the
+slot of its column. A commit written during the initial clear stays pending
+and is taken in the first idle cycle, 256 x ``NUM_CH`` + 1 cycles after
+reset, with the shadow set of that cycle. A commit that finds no free slot
+at a strobe stays pending. Legal settings cannot produce this at the top
+level, and the host unit test ``commit_waits_for_slot`` covers it. A commit
+whose coarse or zoom shot count is below ``PASS_MIN`` (84 at 32 channels, 29
+at 8) is refused as the interface specification states. The tracked
+context then stays unchanged, as the design's does, and the design raises
+``COMMIT_ERR`` in place of ``COMMIT``, which ``test_commit_below_min``
+checks. Every test asserts when it starts that its initial commit is taken,
+so that a test whose passes are too short fails at once instead of running
+at the reset context. Every test has a cycle watchdog and a simulated-time
+limit.
 
 2.2 Shot sequence
 -----------------
@@ -262,6 +271,9 @@ a test fails when any check of this section or its own fails.
 
 3 Tests
 =======
+
+3.1 Top-level tests
+-------------------
 
 The tests are listed below. Unless stated, a test runs 32 channels, 84 coarse
 and 84 zoom shots per column (``PASS_MIN``), four emitter columns,
@@ -517,6 +529,32 @@ Test                                Stimulus and what it checks
                                     ``COMMIT_ERR`` is raised in place of
                                     ``COMMIT`` and no column takes a refused
                                     count. A legal commit is then applied.
+``test_commit_in_clear``            Four resets, each followed by a ``SHOTS``
+                                    write in the first cycle after reset
+                                    (``PASS_MIN`` + 8 coarse and ``PASS_MIN`` +
+                                    4 zoom shots), ``CTRL.COMMIT`` and a
+                                    ``COLUMNS`` write of 2 during the initial
+                                    clear. The write completes without a wait
+                                    state or ``pslverr``, and during the clear
+                                    ``CTRL.COMMIT`` reads 1 and
+                                    ``IRQ_RAW.COMMIT`` stays low. Reads placed
+                                    on exact cycles find ``STATUS`` in the
+                                    clear one cycle before the first idle cycle
+                                    and idle in it, and ``CTRL.COMMIT`` at 1 in
+                                    it and 0 one cycle later. Two columns then
+                                    fire the committed counts on addresses 0
+                                    and 1.
+``test_commit_every_boundary``      Both passes at ``PASS_MIN``, five columns. A
+                                    new ``SHOTS`` value is written and committed
+                                    after each of the first four strobes, so
+                                    every boundary from the second on has a
+                                    commit pending. Each column fires the
+                                    counts of its own commit, the columns take
+                                    context slots 1, 0, 2, 3 and 1, and no
+                                    commit waits for a slot. A commit written
+                                    after the last zoom-only strobe of the stop
+                                    stays pending until idle and then takes
+                                    slot 0.
 ==================================  ==============================================
 
 ``test_top`` runs every test above except the two marked for 8 channels.
@@ -526,6 +564,109 @@ short at 8 channels. The runs of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
 marked ``long`` and can be left out with ``-m "not long"``.
+
+3.2 Host-attached tests
+-----------------------
+
+The host-attached testbench (``dv/host/tb_dtof_host.sv``) instantiates
+``bk_dtof_host`` with 8 channels. Its environment extends the top-level one
+and keeps its scoreboard, with the APB host and the stream sink replaced by
+an AXI4-Lite master and an AXI4 memory (cocotbext-axi) with random
+backpressure and error injection. Test code runs the record and export
+descriptor rings as host software would. The delay line
+``dv/host/bk_axi_delay.sv`` holds read data and write responses for a set
+number of cycles. A commit is taken from the cycle in which the register
+file performs its ``CTRL`` write, not from the AXI4-Lite response, and is
+pending from the next cycle as on APB.
+
+The tests that reach the limits of the ring engine and its races with
+register writes are listed below. Where the write meets a waiting or
+started job, the ring must go idle within 4,000 cycles. Every race test then
+runs one more column and checks that ``REC_DROPS`` equals the columns that
+did not land. The other
+host-attached tests cover records landing in order, histogram export with
+mask changes and drops, ring stalls, error responses on both rings, the
+AXI4-Lite register map and handshakes, and a reset in mid-burst.
+
+====================================  ==============================================
+Test                                  Stimulus and what it checks
+====================================  ==============================================
+``test_latency_full_mask``            Every channel exported beside the record
+                                      ring, read data and write responses 64
+                                      cycles late, 29 + 29 shots, five columns,
+                                      no backpressure. Nothing is dropped on
+                                      either ring or in the core, every channel
+                                      of every column lands, and the histograms
+                                      and records match the model.
+``test_top_of_space_record``          A record buffer ending exactly at 2^32
+                                      once bits 2:0 of its address and length
+                                      are cleared is used. A buffer one beat
+                                      above the top and a two-beat buffer at
+                                      2^32 - 8 each halt the ring with
+                                      ``ERR_SRC`` 5 after one descriptor read.
+                                      ``ERR`` and ``DROP`` are raised, the drop
+                                      is counted, ``HEAD`` does not move and
+                                      nothing is written, including the low
+                                      4 KB that a wrapped address would reach.
+                                      The same buffer with the done bit set
+                                      halts with ``ERR_SRC`` 4, because the done
+                                      bit is checked first. After a restart a
+                                      rewritten descriptor lands and the ring
+                                      runs on normally.
+``test_top_of_space_export``          The same on the export ring with channels
+                                      0 and 4 exported. The last data burst into
+                                      the buffer at the top must end at 2^32. A
+                                      16-byte buffer ending at the top is
+                                      written back short,
+                                      with ``DONE`` and ``DROP`` raised and the
+                                      export counted in ``EXP_DROPS``.
+``test_run_cleared_read_waiting``     An export descriptor read is held on the
+                                      read address channel, so the record
+                                      descriptor read of the next column waits,
+                                      and ``REC_RUN`` is cleared in the first
+                                      cycle of that column's header. The column
+                                      is still written back into its descriptor,
+                                      and ``REC_BASE`` and ``REC_SIZE`` written
+                                      with the ring stopped are performed.
+``test_tail_back_read_waiting``       As above, with ``REC_TAIL`` written back
+                                      to ``REC_HEAD`` one cycle after the first
+                                      header cycle. The column is written back,
+                                      and the ``TAIL`` write, which would land
+                                      on the descriptor of the started job, is
+                                      ignored.
+``test_tail_back_take_cycle``         The same ``REC_TAIL`` write performed in
+                                      the first header cycle, in which the
+                                      column is taken. ``HEAD`` and ``TAIL``
+                                      read equal, the column is dropped and
+                                      counted with ``REC_DROP`` raised, and its
+                                      descriptor and buffer are not written.
+``test_ring_moved_during_drain``      The record ring is stopped and idle, so
+                                      the next column is refused and drained.
+                                      ``REC_BASE`` written between its header
+                                      and its last beat is performed with an
+                                      OKAY response. After the rest of the move
+                                      two columns land in the new ring, and no
+                                      transfer goes below it and no old
+                                      descriptor or buffer is written.
+``test_export_run_cleared_waiting``   Read latency 300 cycles and response
+                                      latency 2. ``EXP_RUN`` is cleared while
+                                      one export is sent and the descriptor of
+                                      the next is already read. The export
+                                      being sent lands, the waiting one is
+                                      drained without writing its descriptor or
+                                      buffer, ``EXP_HEAD`` stays on its
+                                      descriptor, and ``EXP_DROPS`` counts it
+                                      and every export started while
+                                      ``EXP_RUN`` was 0.
+``test_tail_past_head``               Three record descriptors given and write
+                                      responses held, so two columns are in
+                                      progress. ``REC_TAIL`` written to 1 is
+                                      ignored. Once the responses flow, later
+                                      columns are dropped, ``HEAD`` and
+                                      ``TAIL`` both read 3, descriptors 0 to 2
+                                      are returned and the others are never
+                                      written.
+====================================  ==============================================
 
 4 Coverage
 ==========
@@ -744,9 +885,9 @@ those tests' own checks. They are not counted by the coverage tool. The
 figures that the tests record are written to ``build/top/figures``, one
 JSON file per test (``figures_ch8`` at 8 channels).
 
-============================================  ==================================
+============================================  ====================================
 Scenario                                      Test
-============================================  ==================================
+============================================  ====================================
 Event in the trigger cycle, mid-column        ``test_trigger_cycle_event``
 Event in the trigger cycle at a boundary      ``test_trigger_cycle_event``
 Same word hit across a bank swap              ``test_bank_swap_same_bin``
@@ -775,7 +916,19 @@ Echo inside the first ``R`` bins              ``test_xt_region_target``
 Second echo 10 ns behind under 20 Mcps        ``test_flood_second_echo*``
 Commit of shot and column counts in flight    ``test_commit_in_flight``
 Zoom-only periods after a stop                ``test_stop_mid_run``
-============================================  ==================================
+Commit pending through the initial clear      ``test_commit_in_clear``
+Write in the first cycle after reset          ``test_commit_in_clear``
+Commit pending at every boundary              ``test_commit_every_boundary``
+Commit after the last zoom-only strobe        ``test_commit_every_boundary``
+Full export mask at 64 cycles of latency      ``test_latency_full_mask``
+Buffer ending at or above 2^32                ``test_top_of_space_*``
+``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
+``REC_TAIL`` moved back while a read waits    ``test_tail_back_read_waiting``
+``REC_TAIL`` moved back as a column is taken  ``test_tail_back_take_cycle``
+``REC_BASE`` written while a column drains    ``test_ring_moved_during_drain``
+``EXP_RUN`` cleared with an export waiting    ``test_export_run_cleared_waiting``
+``REC_TAIL`` written past ``REC_HEAD``        ``test_tail_past_head``
+============================================  ====================================
 
 4.5 Measured coverage
 ---------------------
@@ -1311,17 +1464,28 @@ Suite                  Unit                    Checks
                                                read-back, reset
 ``dv/unit/export``     ``bk_dma``, 32          Every export beat and status
                        channels, record ring   word against the player's hash,
-                       idle                    back-to-back channel jobs
+                       idle                    64 back-to-back channel jobs
                                                without drops at 4 and 64
                                                cycles of latency, unequal read
                                                and response latencies each
                                                side of the rate limits, AXI4
-                                               burst rules, latency sweep
+                                               burst rules, latency sweep from
+                                               16 to 256 cycles
 ``dv/host``            ``bk_dtof_host``, 8     Records landing in order,
                        channels                histogram export with mask
                                                changes and drops, ring stalls,
                                                error responses and descriptors
                                                still marked done on both rings,
                                                AXI4-Lite register map and
-                                               handshakes, reset in mid-burst
+                                               handshakes, reset in mid-burst,
+                                               full export mask at 64 cycles
+                                               of latency, buffers at the top
+                                               of the address space, ring
+                                               races with register writes
 =====================  ======================  ================================
+
+In ``dv/unit/export`` the export ring must keep up at read and response
+latencies of 4 and 208 cycles and of 400 and 64 cycles. At 4 and 240 and at
+420 and 64 every channel job must land or be counted as dropped. The latency
+sweep writes the largest latency without a drop to
+``build/export/sweep.txt``.
