@@ -87,7 +87,7 @@ module bk_dma_owner_fv
   logic                                       src_ready;
   logic                                       job_start;
   logic     [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] jobs_ahead;
-  logic     [ JOB_CNT_W-1:0]                  claimed;
+  logic     [ NUM_RINGS-1:0][  JOB_CNT_W-1:0] claimed;
   logic                                       busy;
   logic                                       head_adv;
   logic                                       done;
@@ -141,7 +141,7 @@ module bk_dma_owner_fv
 
   logic                                       unused_outputs;
   assign unused_outputs = ^{
-    owned[OTHER], desc_addr[OTHER], exp_mask, reg_rdata, reg_err, irq, job_start, claimed, done,
+    owned[OTHER], desc_addr[OTHER], exp_mask, reg_rdata, reg_err, irq, job_start, done,
     drops,
     err_resp, r_valid[OTHER], b_valid[OTHER], ar_ready[OTHER], aw_ready[OTHER],
     w_ready[OTHER], run[OTHER], halted[OTHER], awsize, awburst, awlock, awcache,
@@ -191,6 +191,7 @@ module bk_dma_owner_fv
       .o_halted     (halted),
       .o_owned      (owned),
       .i_ahead      (jobs_ahead),
+      .i_claimed    (claimed),
       .o_desc_addr  (desc_addr),
       .o_exp_mask   (exp_mask),
       .i_busy       (busy_all),
@@ -221,7 +222,7 @@ module bk_dma_owner_fv
       .i_owned      (owned[RING]),
       .i_desc_addr  (desc_addr[RING]),
       .o_ahead      (jobs_ahead[RING]),
-      .o_claimed    (claimed),
+      .o_claimed    (claimed[RING]),
       .o_busy       (busy),
       .o_head_adv   (head_adv),
       .o_done       (done),
@@ -249,6 +250,7 @@ module bk_dma_owner_fv
   );
 
   assign jobs_ahead[OTHER] = '0;
+  assign claimed[OTHER]    = '0;
   assign ar_valid[OTHER] = 1'b0;
   assign ar_addr[OTHER] = '0;
   assign aw_valid[OTHER] = 1'b0;
@@ -824,6 +826,7 @@ module bk_dma_owner_fv
       if (state == RING_DESC) begin
         assert (u_ring.src_left_r == u_ring.beats_r);
         assert (jobs != 3'(JOB_DEPTH));
+        assert (first_dist + DIST_W'(jobs) < dist_owned);
       end
 
       // jobs in flight, one status write at most, answered only once sent

@@ -27,6 +27,7 @@ module bk_dma_regs
     output logic [NUM_RINGS-1:0]                 o_halted,
     output logic [NUM_RINGS-1:0][RING_IDX_W-1:0] o_owned,
     input  logic [NUM_RINGS-1:0][ JOB_CNT_W-1:0] i_ahead,
+    input  logic [NUM_RINGS-1:0][ JOB_CNT_W-1:0] i_claimed,
     output logic [NUM_RINGS-1:0][AXI_ADDR_W-1:0] o_desc_addr,
     output logic [   NUM_CH-1:0]                 o_exp_mask,
 
@@ -221,6 +222,8 @@ module bk_dma_regs
     logic [          31:4] base_new;
     logic [RING_IDX_W-1:0] size_new;
     logic [          31:0] tail_new;
+    logic [  RING_IDX_W:0] tail_dist;
+    logic                  tail_keeps;
     logic [RING_IDX_W-1:0] head_next;
     logic [  RING_IDX_W:0] ahead_sum;
     logic [  RING_IDX_W:0] ahead_wrap;
@@ -230,13 +233,23 @@ module bk_dma_regs
     assign base_wr = sel && (ring_ofs == RING_BASE_OFS) && ring_idle[r];
     assign size_wr = sel && (ring_ofs == RING_SIZE_OFS) && ring_idle[r];
     assign tail_new = (32'(tail_r[r]) & ~lanes) | (i_reg_wdata & lanes);
-    assign tail_wr = sel && (ring_ofs == RING_TAIL_OFS) && (tail_new < 32'(size_r[r]));
+    assign tail_wr = sel && (ring_ofs == RING_TAIL_OFS) && (tail_new < 32'(size_r[r])) &&
+                     tail_keeps;
     assign base_new = (base_r[r] & ~lanes[31:4]) | (i_reg_wdata[31:4] & lanes[31:4]);
     assign size_new = (size_r[r] & ~lanes[RING_IDX_W-1:0]) |
                       (i_reg_wdata[RING_IDX_W-1:0] & lanes[RING_IDX_W-1:0]);
     assign ring_wr[r] = base_wr | size_wr;
 
     assign head_next = (head_r[r] == size_r[r] - 1'b1) ? '0 : head_r[r] + 1'b1;
+
+    // A TAIL write may not take back a descriptor that a started job holds,
+    // because HEAD would then advance past TAIL. Old HEAD and claim counts
+    // are used, which is safe when a write-back lands in the same cycle.
+    assign tail_dist = (tail_new[RING_IDX_W-1:0] >= head_r[r]) ?
+                       (RING_IDX_W + 1)'(tail_new[RING_IDX_W-1:0]) - (RING_IDX_W + 1)'(head_r[r]) :
+                       (RING_IDX_W + 1)'(tail_new[RING_IDX_W-1:0]) + (RING_IDX_W + 1)'(size_r[r]) -
+                       (RING_IDX_W + 1)'(head_r[r]);
+    assign tail_keeps = (tail_dist >= (RING_IDX_W + 1)'(i_claimed[r]));
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -341,22 +354,12 @@ module bk_dma_regs
   // verilog_format: off
 `ifndef SYNTHESIS
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_check
-    logic tail_on_head_r;
+    // HEAD never passes TAIL, so every job in the queue holds an owned descriptor
+    a_jobs_owned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_owned[r] >= RING_IDX_W'(i_ahead[r]));
 
-    // Software may move TAIL onto the descriptor the engine is writing, and
-    // the count then reads zero until HEAD passes it, so the check allows it.
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n || ring_wr[r]) begin
-        tail_on_head_r <= 1'b0;
-      end else if (g_ring[r].tail_wr) begin
-        tail_on_head_r <= (g_ring[r].tail_new[RING_IDX_W-1:0] == head_r[r]);
-      end
-    end
-
-    // the engine advances HEAD only over a descriptor it owns
     a_head_owned :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_head_adv[r] |-> o_owned[r] != '0 || tail_on_head_r);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_head_adv[r] |-> o_owned[r] != '0);
 
     a_indices_in_ring :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

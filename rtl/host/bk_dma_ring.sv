@@ -89,6 +89,7 @@ module bk_dma_ring
   // intake
   state_e                                          state_r;
   logic                                            drop_r;
+  logic                                            refused_r;
   logic         [JOB_BEATS_W-1:0]                  beats_r;
   job_info_t                                       info_r;
   logic         [JOB_BEATS_W-1:0]                  src_left_r;
@@ -145,7 +146,7 @@ module bk_dma_ring
   logic                                            use_ok;
   logic                                            use_short;
   logic                                            desc_fail;
-  logic                                            desc_empty;
+  logic                                            desc_owned;
   logic                                            r_hs;
   logic                                            r_bad;
   logic         [  BUF_BEATS_W:0]                  r_end;
@@ -188,8 +189,8 @@ module bk_dma_ring
 
   // checks in order: read response, done flag, top of memory, length
   assign next_ready = (next_r == ND_FULL) && !next_stale_r;
-  assign desc_empty = (next_r == ND_EMPTY) && (i_owned <= RING_IDX_W'(job_cnt_r));
-  assign use_desc = (state_r == ST_DESC) && next_ready && !stop_r;
+  assign desc_owned = (i_owned > RING_IDX_W'(job_cnt_r));
+  assign use_desc = (state_r == ST_DESC) && next_ready && !stop_r && desc_owned;
   assign desc_fail = next_rerr_r || next_used_r || next_top_r;
   assign use_short = (BUF_BEATS_W'(beats_r) > next_len_r);
   assign use_ok = use_desc && !desc_fail;
@@ -200,15 +201,14 @@ module bk_dma_ring
   // ==========================================================================
 
   // The descriptor at HEAD plus the jobs in flight is read for a job that
-  // waits behind the current one, or for the job just started. A copy that
-  // may have gone stale is dropped, and a read of it that is still on the
-  // bus is discarded when it returns.
-  assign next_go = (next_r == ND_EMPTY) && !stop_r && !i_halted && !o_err &&
-                   (i_owned > RING_IDX_W'(job_cnt_r)) && (job_cnt_r != JOB_CNT_W'(JOB_DEPTH)) &&
+  // waits behind the current one, or for the job just started, whose read
+  // RUN does not gate. A copy that may have gone stale is dropped, and a
+  // read of it that is still on the bus is discarded when it returns.
+  assign next_go = (next_r == ND_EMPTY) && !stop_r && !i_halted && !o_err && desc_owned &&
+                   (job_cnt_r != JOB_CNT_W'(JOB_DEPTH)) &&
                    ((i_run && i_job_waiting) || (state_r == ST_DESC));
   assign flush   = (next_r != ND_EMPTY) &&
-                   (stop_r || i_halted ||
-                    ((state_r != ST_DESC) && (!i_run || (i_owned <= RING_IDX_W'(job_cnt_r)))));
+                   (stop_r || i_halted || !desc_owned || ((state_r != ST_DESC) && !i_run));
 
   assign r_hs = i_r_valid;
   assign r_bad = i_r_resp != RESP_OKAY;
@@ -385,6 +385,7 @@ module bk_dma_ring
     if (!i_rst_n) begin
       state_r    <= ST_IDLE;
       drop_r     <= 1'b0;
+      refused_r  <= 1'b0;
       src_left_r <= '0;
       aw_left_r  <= '0;
     end else begin
@@ -406,13 +407,15 @@ module bk_dma_ring
       case (state_r)
         ST_IDLE: begin
           if (start) begin
-            drop_r  <= !take;
-            state_r <= take ? ST_DESC : ST_DRAIN;
+            drop_r    <= !take;
+            refused_r <= !take;
+            state_r   <= take ? ST_DESC : ST_DRAIN;
           end
         end
 
+        // TAIL moved back over the descriptor in the cycle the job started
         ST_DESC: begin
-          if (stop_r || desc_empty) begin
+          if (stop_r || !desc_owned) begin
             drop_r  <= 1'b1;
             state_r <= ST_DRAIN;
           end else if (use_desc) begin
@@ -580,8 +583,11 @@ module bk_dma_ring
 
   assign o_ahead = job_cnt_r;
   assign o_claimed = job_cnt_r + JOB_CNT_W'(state_r == ST_DESC);
-  assign o_busy     = (state_r != ST_IDLE) || (job_cnt_r != '0) || (next_r == ND_AR) ||
-                      (next_r == ND_R);
+  // A job refused at its first beat holds no descriptor and makes no bus
+  // transfer, so its drain leaves the ring idle for BASE, SIZE and RESTART.
+  assign o_busy     = (state_r == ST_DESC) || (state_r == ST_DATA) ||
+                      ((state_r == ST_DRAIN) && !refused_r) || (job_cnt_r != '0) ||
+                      (next_r == ND_AR) || (next_r == ND_R) || i_job_waiting;
   assign o_head_adv = b_status && !b_bad;
   assign o_done = o_head_adv;
   assign o_drops    = 2'(intake_end && drop_r) +
@@ -660,6 +666,21 @@ module bk_dma_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_ar_valid && i_ar_ready && !next_stale_r && state_r != ST_DESC |->
       i_owned > RING_IDX_W'(job_cnt_r));
+
+  // A started job either has its descriptor read on the way or issues it at
+  // once, whatever RUN does, or it is drained.
+  a_desc_read_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_DESC && next_r == ND_EMPTY && !stop_r && !o_err && desc_owned |-> next_go);
+
+  a_desc_used_at_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_DESC && next_r == ND_FULL && !stop_r && desc_owned |-> use_desc);
+
+  // a ring refusing jobs never turns busy
+  a_busy_only_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_busy ##1 o_busy |-> $past(i_run && !i_halted));
 
   // requests held until taken
   a_ar_held :

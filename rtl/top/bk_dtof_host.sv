@@ -249,6 +249,7 @@ module bk_dtof_host
       .o_halted     (halted),
       .o_owned      (owned),
       .i_ahead      (ahead),
+      .i_claimed    (claimed),
       .o_desc_addr  (desc_addr),
       .o_exp_mask   (exp_mask),
       .i_busy       (busy),
