@@ -662,19 +662,31 @@ Offset   Name             Type  Reset       Description
                                             saturating
 =======  ===============  ====  ==========  ============================================
 
-A ring's busy bit is set while it works on a column or an export, from the
-first beat until the last column or export it has started is written back or
-drained, and while one of its descriptor reads is on the bus. ``ERR_SRC``
-names the cause that halted the ring (0 none, 1 descriptor read, 2 data
-write, 3 status write-back, 4 descriptor still marked done, 5 buffer past
-the top of the address space), and ``ERR_RESP`` holds the response of that
-transfer (2 ``SLVERR``, 3 ``DECERR``, 1 ``EXOKAY``, 0 for causes 4 and 5).
-Both describe the first error and are kept until the ring is restarted.
+A ring's busy bit is set while a column or export that the ring has taken
+is in progress, from its first beat until it is written back or drained, and
+while one of the ring's descriptor reads is on the bus. In the export ring it
+is also set while a taken export waits in the export buffer for the ring to
+start it (section 9.6). A column or export refused at its first beat does not
+set the busy bit while it is drained, because it holds no descriptor and
+makes no bus transfer. No column or export is taken while ``RUN`` is 0 or the
+ring is halted, so once the busy bit reads 0 in that state it stays 0 until
+``RUN`` is set or the ring is restarted.
+
+``ERR_SRC`` names the cause that halted the ring (0 none, 1 descriptor read,
+2 data write, 3 status write-back, 4 descriptor still marked done, 5 buffer
+past the top of the address space), and ``ERR_RESP`` holds the response of
+that transfer (2 ``SLVERR``, 3 ``DECERR``, 1 ``EXOKAY``, 0 for causes 4 and
+5). For a descriptor read it holds the response of the first beat that is
+not ``OKAY``. Both describe the first error and are kept until the ring is
+restarted, even when a later error concerns an older column or export
+(section 9.8).
 
 A write to a ring's ``BASE`` or ``SIZE`` is performed only while that ring's
 ``RUN`` bit is 0 and its busy bit is clear, and it sets the ring's ``HEAD``
-and ``TAIL`` to 0. At other times it is ignored. A write to ``TAIL`` with a
-value not below ``SIZE`` is ignored.
+and ``TAIL`` to 0. At other times it is ignored. A write to ``TAIL`` is
+ignored when its value is not below ``SIZE``, and also when it would take
+back a descriptor held by a column or export in progress (section 9.5).
+Every ignored write is answered with ``OKAY``.
 
 9.5 Descriptor rings
 --------------------
@@ -684,7 +696,11 @@ owns the descriptors from ``HEAD`` up to but not including ``TAIL``, counted
 modulo ``SIZE``, so it owns none when ``HEAD`` equals ``TAIL`` and at most
 ``SIZE - 1``. Software hands descriptors to the DMA by writing ``TAIL``, and
 the DMA returns each one by writing back its status word and then advancing
-``HEAD`` by one, modulo ``SIZE``. Descriptor ``n`` is at ``BASE + 16 n``.
+``HEAD`` by one, modulo ``SIZE``. Descriptor ``n`` is at ``BASE + 16 n``,
+formed modulo 2\ :sup:`32`. The ring must end at or below 2\ :sup:`32`
+(``BASE + 16 SIZE`` at most 2\ :sup:`32`). Otherwise the descriptors past
+the top are read and written back at the bottom of the address space, and no
+error is raised.
 
 Software hands a descriptor back by moving ``TAIL`` over it, and it must do
 so only after ``HEAD`` has passed that descriptor, so ``TAIL`` is never moved
@@ -692,15 +708,23 @@ onto ``HEAD``. A done bit seen in memory is not enough, because a status word
 can land a few cycles before its write response advances ``HEAD``. Software
 must read ``HEAD`` instead.
 
-If ``TAIL`` is moved onto ``HEAD`` nevertheless, the ring owns no descriptor,
-and columns and exports that start while it owns none are dropped and
-counted (section 9.6). Descriptors that the ring is already writing are
-finished and written back all the same. ``HEAD`` then advances past them, and
-the ring owns the descriptors from the new ``HEAD`` up to ``TAIL``, up to
-``SIZE - 1`` of them. If ``TAIL`` is moved past ``HEAD``, the ring owns only
-the descriptors from ``HEAD`` up to the new ``TAIL``. A descriptor read ahead
-that is no longer owned is dropped, unless a column or export has already
-started and waits for it, in which case it is used.
+Software can also take descriptors back by moving ``TAIL`` backwards, but
+not those held by columns and exports in progress. A column or export is in
+progress from its first beat, once it has been taken, until its write-back
+response, or until it is dropped at its descriptor check or retired as a
+drop. With ``n`` of them in progress, a ``TAIL`` write whose value lies
+among the ``n`` descriptors from ``HEAD`` on (``HEAD`` to ``HEAD + n - 1``,
+modulo ``SIZE``) is ignored, so ``HEAD`` never passes ``TAIL``. While
+nothing is in progress every ``TAIL`` below ``SIZE`` is accepted, and a
+``TAIL`` equal to ``HEAD`` leaves the ring owning none. Columns and exports that start while the ring owns no further
+descriptor are dropped and counted (section 9.6).
+
+A descriptor read ahead for a column or export that has not started is
+dropped when it is no longer owned. A ``TAIL`` write in the cycle in which a
+column or export is taken is checked against the columns and exports in
+progress before it. If that write takes back the descriptor the new one was
+to use, the new one is drained and dropped in the next cycle, and no
+descriptor is used for it.
 
 The descriptor as prepared by software is laid out as follows, in
 little-endian 64-bit words.
@@ -795,10 +819,15 @@ taken and not yet written back or dropped. Otherwise it is dropped whole for
 that channel and column, counted in ``EXP_DROPS``, and ``EXP_DROP`` is
 raised. The buffer holds 1,024 beats. Jobs of aborted columns and channels
 not in the mask are not exported and not counted. The bank-read
-stream is never stalled. Each taken export is written to the next export
-descriptor like a column, and ``EXP_DONE`` is raised. Whether every selected
-channel is taken depends on the mask and on the latency of the subordinate,
-as given in the description of the DMA and export unit, section 5.
+stream is never stalled. A taken export waits in the buffer until the ring
+has sent the export before it and starts it. At its start it is written to
+the next export descriptor like a column, and ``EXP_DONE`` is raised. If
+``EXP_RUN`` is 0 or the ring is halted when it starts, or the ring then owns
+no descriptor beyond those in progress, it is drained from the buffer
+instead, counted in ``EXP_DROPS``, and ``EXP_DROP`` is raised. Whether every
+selected channel is taken depends on the mask and on the latency of the
+subordinate, as given in the description of the DMA and export unit,
+section 5.
 
 An export beat is laid out as follows. In the two entry segments the
 histogram fields are zero.
@@ -845,21 +874,37 @@ descriptor, and a failed read of it (``ERR_SRC`` 1), take effect when a
 column or export takes the descriptor into use, so a read ahead that fails
 halts the ring only when the next column or export comes to it.
 
-Every error belongs to one column or export. Those before it are finished and
-written back as usual, because all their responses came first. It and every
-later one already started count as dropped (``DROPS`` and the ``DROP`` event,
-one count each), and nothing is written for a descriptor that failed its
-checks. Bursts already addressed still send all their data and their
-responses are awaited, no further data burst is started, and the rest of the
-column or export being sent is drained. ``HEAD`` stays at the descriptor of
-the failing column or export. A later one that was already being sent may
-have written part of its buffer, and its descriptor, which is not written
-back, can be used again as it is.
+Every error belongs to one column or export. Those before it are finished
+and written back as usual, unless one of their own transfers fails too (see
+below). It and every later
+one already started count as dropped (``DROPS`` and the ``DROP`` event, one
+count each), and nothing is written for a descriptor that failed its checks.
+Bursts already addressed still send all their data and their responses are
+awaited, no further data burst is started, and the rest of the column or
+export being sent is drained. ``HEAD`` stays at the descriptor of the failing
+column or export. A later one that was already being sent may have written
+part of its buffer, and its descriptor, which is not written back, can be
+used again as it is.
+
+An older column or export can still fail after the error. After a data
+error its data responses have all come first, because responses return in
+order, but its status write may still be outstanding. Causes 1, 4 and 5 take
+effect at a descriptor check, while older data and status writes may still
+be outstanding. If one of those fails, the older one is dropped and counted
+as well, ``HEAD`` stays at its descriptor, and after a failed status write
+its status word may have landed. ``ERR_SRC`` and ``ERR_RESP`` keep the first
+error and the ``ERR`` event is not raised again, so the descriptor that
+caused them can lie after ``HEAD``. Before ``RESTART`` software must
+therefore read word 1 of the descriptor at ``HEAD`` and write it again
+(length, status zero) when its done bit is set, whatever ``ERR_SRC`` reads.
+For causes 4 and 5 it repairs the first descriptor from ``HEAD`` on that
+still holds a done bit or a buffer past the top.
 
 While a ring is halted every later column or export is dropped whole and
-counted. Writing its ``RESTART`` bit once the ring is no longer busy clears
-``HALTED``, ``ERR_SRC`` and ``ERR_RESP``, and the next column or export starts
-again with the descriptor at ``HEAD``. What the ring holds after each kind of
+counted, and these drops do not set the busy bit. Writing its ``RESTART``
+bit once the ring is no longer busy clears ``HALTED``, ``ERR_SRC`` and
+``ERR_RESP``, and the next column or export starts again with the descriptor
+at ``HEAD``. What the ring holds after each kind of
 error, and what software must do before ``RESTART``, is listed below.
 
 .. list-table::
@@ -879,9 +924,15 @@ error, and what software must do before ``RESTART``, is listed below.
    * - 5, buffer past the top of the address space
      - Nothing written, neither data nor a status word. ``HEAD`` points to the descriptor, which software must rewrite with a buffer that ends at or below 2\ :sup:`32` before ``RESTART``.
 
+The table assumes that the descriptor named by the error is at ``HEAD``.
+
 Because the status word is written only after every data burst of the
 descriptor has an ``OKAY`` response, software that sees ``done`` set can read
-the buffer.
+the buffer. The one exception is the descriptor at ``HEAD`` of a ring halted
+by a status write-back error. Its column or export counts as dropped even if
+its status word landed, so software that consumes by done bit must discard
+that descriptor. Delivered columns and ``REC_DROPS`` then add up to the
+columns offered to the ring.
 
 9.9 Requests that meet
 ----------------------
@@ -903,13 +954,19 @@ the core.
    * - DMA event and W1C of the same ``DMA_IRQ_RAW`` bit in one cycle
      - The event wins, the bit stays set.
    * - ``TAIL`` written in the cycle the ring checks for a descriptor
-     - The check uses the old ``TAIL``.
+     - The check uses the old ``TAIL``. A column or export taken in that cycle whose descriptor the write takes back is drained and dropped (section 9.5).
+   * - ``TAIL`` moved back onto or over a descriptor held by a column or export in progress
+     - Ignored, answered with ``OKAY``.
    * - ``RUN`` cleared while columns or exports are in progress
-     - They are finished and written back, including one that waits for its descriptor. A descriptor read ahead for a later one is dropped. Later ones are dropped and counted.
+     - They are finished and written back, including one that has started and waits for its descriptor, whose read is issued whatever ``RUN`` does. In the export ring, a taken export that has not started is drained at its start and counted in ``EXP_DROPS``, and a descriptor read ahead for it is dropped. Later ones are dropped and counted.
+   * - Ring halted while a started column or export waits for its descriptor
+     - Its read is not issued, or its data are discarded. It is drained and counted as dropped.
    * - ``RESTART`` while the ring is not halted, or halted and still busy
      - Ignored.
    * - ``BASE`` or ``SIZE`` written while ``RUN`` is 1 or the ring is busy
      - Ignored.
+   * - ``BASE``, ``SIZE`` or ``RESTART`` written while a column or export refused at its first beat is drained
+     - Performed as if the ring were idle, because the drain does not set the busy bit.
    * - ``EXP_MASK`` written during a channel's export
      - The mask is sampled at the first beat of each channel's job.
    * - Record and export bursts ready in one cycle
@@ -917,8 +974,8 @@ the core.
    * - A column's header arrives while the previous column is being written back
      - The column is taken at once and its data follow. The status words are written, and ``HEAD`` advances, in column order.
    * - A column or export takes a descriptor while an earlier one is still being written
-     - The descriptor after those in progress is used. A failed read of it, or a failed check, halts the ring only for this column or export, and the earlier ones are written back as usual.
+     - The descriptor after those in progress is used. A failed read of it, or a failed check, halts the ring only for this column or export, and the earlier ones are written back as usual unless a transfer of their own fails (section 9.8).
    * - Data response error of one column or export while an earlier one waits for its write-back
-     - The earlier one is written back and ``HEAD`` advances past it. The failing one and every later one are dropped, and ``HEAD`` stays at the failing one.
+     - The earlier one is written back and ``HEAD`` advances past it. The failing one and every later one are dropped, and ``HEAD`` stays at the failing one. If the earlier one's status write fails as well, it is dropped too and ``HEAD`` stays at it, with ``ERR_SRC`` 2 kept (section 9.8).
    * - Reset during a burst
      - The burst is abandoned (section 9.2).

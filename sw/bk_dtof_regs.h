@@ -397,7 +397,8 @@
  * descriptor: 16 bytes, word 0 buffer address, word 1 length then status.
  * The buffer is [address & ~7, (address & ~7) + (length & ~7)). An end
  * above 2^32 halts the ring with BK_DMA_ERR_PAST_TOP, an end of exactly
- * 2^32 is legal.
+ * 2^32 is legal. The ring itself must end at or below 2^32, because
+ * descriptor addresses wrap without an error.
  */
 #define BK_DESC_BYTES                16u
 #define BK_DESC_DONE                 (1ull << 63)

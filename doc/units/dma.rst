@@ -75,26 +75,34 @@ drain it.
 
 The engine holds at most one descriptor that no job has taken yet. It reads
 the descriptor at ``HEAD + n``, where ``n`` is the number of jobs in the job
-queue, with one two-beat read, while the ring owns that descriptor, ``RUN`` is
-1, the ring is not halted and a job waits for it. A job waits when it has
-started and found no descriptor, or, in the export ring, when
-``bk_export`` holds a taken export that the engine has not started
-(``o_job_waiting``). The record ring learns of a column only at its header
-beat, because the core releases a column only when it is whole.
+queue, with one two-beat read, while the ring owns that descriptor and is not
+halted. The read is issued for a job that has started and found no
+descriptor, whatever ``RUN`` reads, and in the export ring also ahead of time
+while ``RUN`` is 1 and ``bk_export`` holds a taken export that the engine has
+not started (``o_job_waiting``). The record ring learns of a column only at
+its header beat, because the core releases a column only when it is whole.
 
-The copy read ahead is dropped when the ring halts, and also when ``RUN`` is
-cleared or the ring no longer owns the descriptor (``TAIL`` moved back over
-it), unless a started job waits for it. A read that is still on the bus then
-completes and its data are discarded. A dropped descriptor is read again for
-the next job.
+The copy read ahead is dropped when the ring halts or no longer owns the
+descriptor, and when ``RUN`` is cleared unless a started job waits for it. A
+read that is still on the bus then completes and its data are discarded. A
+dropped descriptor is read again for the next job. ``a_desc_read_issued``
+checks that a started job with no read on the way issues its read in the
+same cycle unless it is being drained, and ``a_desc_used_at_once`` that a
+copy that has arrived is used at once.
 
 3.2 Job intake
 --------------
 
 A job starts while the job queue has a free entry. It is taken when ``RUN``
 is 1, the ring is not halted and it owns more descriptors than there are
-jobs in the queue, and it is then held until the descriptor is read. The
-descriptor is checked as listed below, in this order.
+jobs in the queue, and it is then held until the descriptor is read. Two
+things end the wait early, and the job is then drained and dropped: an error
+response to an older job, which halts the ring, and a ``TAIL`` write in the
+job's first cycle that takes its descriptor back. ``bk_dma_regs`` ignores
+every later ``TAIL`` write that would take back a descriptor held by the
+queue or the waiting job (``o_claimed``), so ``HEAD`` never passes ``TAIL``
+(``a_jobs_owned``, ``a_head_owned``). The descriptor is checked as listed
+below, in this order.
 
 ==========================================  ==================================
 Check                                       Outcome
@@ -112,6 +120,11 @@ and word 1 then holds a status word whose low half would be read as a huge
 length. The buffer ends at ``(address & ~7) + (length & ~7)``, and the
 check is made on 30 bits of beat address, so an end of exactly 2\
 :sup:`32` passes.
+
+The busy output is set while a taken job waits for its descriptor, sends
+data or sits in the job queue, while a descriptor read is on the bus, and
+while ``o_job_waiting`` is high. A job refused at its first beat is drained
+without setting it (``a_busy_only_running``).
 
 Data addresses are issued while fewer than 16 writes of the ring await their
 response and the ring's own write order queue has room. Each burst has
@@ -148,6 +161,11 @@ is then dropped the same way. An error response to a status write retires
 its job as a drop and drops every younger job too. Beats of the job in the
 intake that lie behind the bursts already addressed are drained. Bursts
 already addressed still send all their data.
+
+An older job can still reach its status write after a younger job's error,
+and that write can fail. The error outputs then report the second error, but
+``bk_dma_regs`` keeps only the first, so ``ERR_SRC`` can describe a job after
+``HEAD`` (interface specification, section 9.8).
 
 The record ring's source is the core's record stream. There is no second
 column buffer, because the core's record buffer already holds two whole
@@ -189,11 +207,15 @@ and ``Lb`` from a burst's last write beat to its response.
 
 * The descriptor of an export is read as soon as ``bk_export`` has taken it,
   while the engine still sends the channel before it. Once the engine runs
-  ``Lr`` or more cycles behind the bank reader, every later read is hidden.
-* A job needs no response before the next job starts its data. The job
-  queue of four entries waits about ``2 Lb + 70`` cycles for the data
-  responses, the status write and its response of each job, which three
-  later jobs cover while ``Lb`` is below about 590 cycles.
+  ``Lr`` or more cycles behind the bank reader, every later read is hidden
+  until a channel is dropped. A drop takes 416 cycles out of the lag, which
+  leaves the engine less than ``Lr`` behind, so the read of the next taken
+  channel is exposed again.
+* A job needs no response before the next job starts its data. Only the
+  oldest job writes back, so the status writes of a ring follow each other
+  at ``Lb`` plus a few cycles at best. Against one export per 422 cycles the
+  job queue of four entries keeps up while ``Lb`` is below about 415 cycles
+  (derived). The outstanding limit below is lower and governs.
 * Sixteen writes await their response at most. At one beat per cycle, about
   ``Lb / 16`` completed bursts, the burst being sent, one burst addressed
   ahead and one status write must fit, so the address stream never stalls
@@ -207,30 +229,51 @@ The first export of a column also waits for its descriptor, about ``Lr + 12``
 cycles. The engine therefore falls behind the bank reader by 6 cycles per
 export and by ``Lr + 12`` once per column, and the 608 free words of the
 buffer absorb the lag while it stays below 608 words at the start of the last
-selected channel. The gap between the coarse passes of two columns (at least
-15,000 cycles) empties the buffer.
+selected channel.
 
-The derived cycles per export are listed below, for a subordinate that takes
-every address and data beat at once, with the record ring idle. Record
-bursts alternate with export bursts and add their cycles. Beyond the
-outstanding limit, the export rate falls to 256 beats per ``Lb + 48``
-cycles.
+At ``PASS_MIN`` a period lasts at least 18,704 cycles at 32 channels and
+6,384 at 8 (interface specification, section 7.1), of which the coarse jobs
+take 13,312 and 3,328 cycles. The bank release varies by about 190 cycles,
+so the gap between the coarse passes of two columns is about 5,200 cycles at
+32 channels and 2,900 at 8 (derived). The buffer, at most 1,024 words,
+empties in that gap while the lag of the last write-back behind the last tap
+beat stays below it, which holds for every measured row below.
+
+Beyond the outstanding limit each export needs 27 writes (26 bursts of 16
+beats and the status word), and the ring completes 16 writes per ``Lb``
+plus a turnaround of about 27 cycles. The turnaround is fitted to the
+measured rows at ``Lb`` 240 and 256. The derived cycles per export are
+listed below, for a subordinate that takes every address and data beat at
+once, with the record ring idle.
 
 ====================  ====================  ==================================
-``Lr`` (cycles)       ``Lb`` (cycles)       Cycles per export
+``Lr`` (cycles)       ``Lb`` (cycles)       Cycles per export (derived)
 ====================  ====================  ==================================
 up to 400             up to 208             422, the first of a column
                                             ``Lr + 12`` more
-64                    256                   about 494
+up to 400             240                   about 451
+up to 400             256                   about 478
 ====================  ====================  ==================================
 
-The full mask at 32 channels therefore keeps up while
-``Lr + 12 + 31 x 6`` is at most about 608 cycles and ``Lb`` is at most about
-208 cycles, which is ``Lr`` up to about 410 cycles. With longer latencies, or
-when record bursts share the bus for long, channels are refused at their
-first beat, dropped whole and counted in ``EXP_DROPS`` with an ``EXP_DROP``
-event, and with a fixed mask and latency the same channels are dropped in
-every column.
+The full mask at 32 channels keeps up while ``Lr + 12 + 31 x 6`` is at most
+about 608 cycles and ``Lb`` is at most about 208 cycles, which is ``Lr`` up
+to about 410 cycles (derived) in a period without a zoom column. In a period
+with both passes the zoom column's records are released after the last zoom
+job, so they reach the bus during the first coarse jobs of the same period.
+With four echoes on 32 channels the column has 129 beats and a status beat,
+which take 130 cycles of the write data channel from the export ring. The
+limit is then ``Lr + 12 + 31 x 6 + 130`` at most about 608 cycles, which is
+``Lr`` up to about 280 cycles at ``Lb`` up to about 208 cycles (derived, not
+measured, because the unit testbench has no record column on the bus).
+
+With longer latencies channels are refused at their first beat, dropped
+whole and counted in ``EXP_DROPS`` with an ``EXP_DROP`` event, and with a
+fixed mask and latency the same channels are dropped in every column. The
+first exports of a column run faster than the rate above while the response
+queue fills, so the first refusal comes a few channels later than the rate
+gives. At ``Lr`` 420 the read of each descriptor, ``Lr`` plus a few cycles,
+is no longer hidden behind the 422 cycles of the export before it, so the
+engine falls behind by more than 6 cycles per export.
 
 The unit testbench in ``dv/unit/dma`` runs the full mask at 32 channels with
 channel jobs back to back against a memory with fixed latencies, and checks
@@ -238,16 +281,21 @@ every export beat and status word. Its results are listed below
 (``make test``, ``test_dma``). The lag is the time from the last beat of the
 bank-read stream to the last status write-back response of the column.
 
-========  ========  ==============================  ============  ===============
-``Lr``    ``Lb``    Columns                         Dropped       Lag (cycles)
-========  ========  ==============================  ============  ===============
-2         2         1 (``full_mask_latency_2``)     0 of 32       207
-64        64        2 (``full_mask_latency_64``)    0 of 64       393, 393
-2         208       1 (``latency_limits``)          0 of 32       621
-400       64        1 (``latency_limits``)          0 of 32       729
-2         240       1 (``latency_limits``)          1 of 32       1,200
-420       64        1 (``latency_limits``)          1 of 32       654
-========  ========  ==============================  ============  ===============
+========  ========  ==============================  ====================  ===============
+``Lr``    ``Lb``    Columns                         Dropped               Lag (cycles)
+========  ========  ==============================  ====================  ===============
+2         2         1 (``full_mask_latency_2``)     0 of 32               207
+64        64        2 (``full_mask_latency_64``)    0 of 64               393, 393
+2         208       1 (``latency_limits``)          0 of 32               621
+400       64        1 (``latency_limits``)          0 of 32               729
+2         240       1 (``latency_limits``)          1 of 32 (channel 20)  1,200
+420       64        1 (``latency_limits``)          1 of 32 (channel 21)  654
+========  ========  ==============================  ====================  ===============
+
+The dropped channels are those missing from the status words written. A
+run of the same testbench at ``Lb`` 256 dropped channels 12, 19 and 27 at ``Lr``
+2 (lag 1,109 cycles) and channels 11, 19 and 26 at ``Lr`` 64 (lag 1,171
+cycles), which fits the derived 478 cycles per export.
 
 6 Port arbiter
 ===============
@@ -306,7 +354,11 @@ memory, and the restart (``buffer_past_top``), which also hits the cover
 point ``c_export_halt_top``. Lint and elaboration cover
 the modules. The variant's testbench covers the halt with ``ERR_SRC`` 4 on
 both rings (``test_error_used_descriptor``, ``test_error_export_used``).
-Bus errors with several jobs in flight are not covered by a test.
+Bus errors with several jobs in flight are not covered by a test. Neither
+are a ``TAIL`` write ignored because a job holds its descriptor, a
+``RESTART`` or ``BASE`` write during the drain of a refused job, nor
+``RUN`` cleared while a started job waits for its descriptor. These rules
+are checked only by the assertions of section 3 in every simulation.
 
 8.1 Formal proofs
 -----------------
@@ -384,8 +436,10 @@ The same properties run in every simulation as concurrent assertions:
 ``a_status_after_read`` in ``bk_dma_ring``, and ``a_head_owned`` and
 ``a_indices_in_ring`` in ``bk_dma_regs`` for the descriptor at ``HEAD``.
 ``a_read_owned`` leaves out the read for a job that has already started,
-whose ownership was checked when the read was issued, because software may
-move ``TAIL`` back meanwhile (section 9.5 of the interface specification).
+whose ownership was checked when the read was issued, because a ``TAIL``
+write in the job's first cycle can still take the descriptor back (section
+9.5 of the interface specification). The job is then drained and the read,
+if it is on the bus, is discarded.
 The order of write-backs and
 their place after the data responses (``a_status_after_data``,
 ``a_status_in_order``) are checked in simulation only.
@@ -393,11 +447,12 @@ their place after the data responses (``a_status_after_data``,
 The harness treats the cases that the interface leaves to software as
 follows.
 
-* ``TAIL`` moves only over descriptors that ``HEAD`` has passed and never onto
-  ``HEAD``, as section 9.5 of the interface specification requires. If it is
-  moved onto ``HEAD``, the ring owns ``SIZE - 1`` descriptors that software
-  did not hand back, and only the done flag keeps the ring from writing them.
-  This case is not proved.
+* ``TAIL`` moves only forward, over descriptors that ``HEAD`` has passed and
+  never onto ``HEAD``. A backward move is not proved. ``bk_dma_regs``
+  ignores one that would take back a descriptor held by a job
+  (``a_jobs_owned`` and ``a_head_owned`` in simulation), and a lemma shows
+  that a forward move is never ignored, because a waiting job holds a
+  descriptor that the ring owns.
 * Software rewrites word 1 only of a descriptor the ring does not own, or of
   any descriptor while the ring is halted and not busy, which covers the
   rewrite at ``HEAD`` before ``RESTART``.
