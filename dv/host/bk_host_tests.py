@@ -7,7 +7,7 @@ import os
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bk_host_env import (CTRL_EXP_RESTART, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_DATA,
+from bk_host_env import (CTRL_EXP_RESTART, CTRL_EXP_RUN, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_DATA,
                          ERR_DESC, ERR_USED, ERR_WBACK, EXP_BEATS, FILL_BYTE, IRQ_EXP_DONE, IRQ_EXP_ERR,
                          IRQ_EXP_DROP, IRQ_REC_DONE, IRQ_REC_DROP, IRQ_REC_ERR,
                          REG_DMA_CTRL, REG_DMA_IRQ_EN, REG_DMA_IRQ_RAW,
@@ -17,7 +17,7 @@ from bk_host_env import (CTRL_EXP_RESTART, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_D
                          REG_REC_DROPS, REG_REC_HEAD, REG_REC_SIZE, REG_REC_TAIL,
                          RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
                          STATUS_ERR_BITS, STATUS_ERR_RESP, STATUS_ERR_SRC, STATUS_HALTED,
-                         HostEnv)
+                         HostEnv, decode_status)
 from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS,
                              REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_PASS_MIN,
                              REG_SHOTS, REG_TIMING, commit_accepted, pass_min)
@@ -1352,3 +1352,467 @@ async def test_top_of_space_record(dut):
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def test_top_of_space_export(dut):
     await top_run(dut, RING_EXP)
+
+
+# =============================================================================
+# 9 Ring engine races
+# =============================================================================
+
+SEED_RACE      = 208
+HOLD_CYCLES    = 16000            # two periods at PASS_MIN
+HANG_CYCLES    = 4000             # a waiting job must be written back within this
+EXPORT_LR      = 300
+NEW_RING_BASE  = 0x0004_0000      # above every old descriptor and buffer
+NEW_BUF_BASE   = 0x0005_0000
+
+
+def race_regs():
+    return base_regs(shots=pass_min(int(os.environ.get("BK_NUM_CH", "8"))))
+
+
+def head_count(env):
+    return env.dut.mon_head_count_r.value.to_unsigned()
+
+
+def ring_reads(env, ring, mark=0):
+    return [entry for entry in env.memory.ar_log[mark:] if entry[1] == ring]
+
+
+async def write_resp(env, address, data):
+    """AXI4-Lite write that returns its response instead of checking it."""
+    result = await env.axil.write(address, int(data).to_bytes(4, "little"))
+    env.log.info("cycle %d: wrote %#05x = %#x, response %d", env.now(), address, data,
+                 int(result.resp))
+    return int(result.resp)
+
+
+async def ring_idle(env, shift, limit_cycles, where):
+    """Wait for the ring's busy bit to clear, counting cycles; False on a hang."""
+    start_cycle = env.now()
+    while True:
+        status = await env.read(REG_DMA_STATUS)
+        if not status >> shift & 1:
+            return True
+        if env.now() - start_cycle > limit_cycles:
+            env.sb.error(f"{where}: ring still busy {limit_cycles} cycles later "
+                         f"(DMA_STATUS {status:#x})")
+            return False
+        await env.clocks(16)
+
+
+def untouched(env, software, index):
+    """Word 1 and the first buffer word of a descriptor as software armed them."""
+    address, length = software.buffers[index]
+    word = env.memory.read_word(software.descriptor(index) + 8)
+    first = env.memory.ram.read(address & ~7, 8)
+    return word == length and first == bytes([FILL_BYTE]) * 8
+
+
+async def finish_race(env, mask=0, columns=2):
+    """Run a few more columns, then the usual ring accounting."""
+    await env.run_columns(len(env.columns) + columns, (columns + 2) * CYCLES_COLUMN,
+                          DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for software in env.rings.values():
+        await software.poll()
+    drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    if mask:
+        await check_export_accounting(env, mask)
+    await env.finish_host()
+
+
+# -----------------------------------------------------------------------------
+# A record descriptor read that waits behind an export read
+# -----------------------------------------------------------------------------
+
+async def hold_record_read(env, limit_cycles=3 * CYCLES_COLUMN):
+    """Keep an export descriptor read waiting on the read address channel until a
+    record header is taken; returns the header cycle with the channel still held."""
+    dut = env.dut
+    channel = env.memory.ram.read_if.ar_channel
+    start_cycle = env.now()
+    while env.now() - start_cycle < limit_cycles:
+        channel.pause = True
+        await FallingEdge(dut.clk)
+        if not dut.mst_arvalid.value:
+            continue
+
+        # a record read that came first is let through
+        if int(dut.mst_arid.value) != RING_EXP:
+            channel.pause = False
+            for _ in range(64):
+                await FallingEdge(dut.clk)
+                if not (dut.mst_arvalid.value and int(dut.mst_arid.value) == RING_REC):
+                    break
+            continue
+
+        heads = head_count(env)
+        held = env.now()
+        while env.now() - held < HOLD_CYCLES:
+            await FallingEdge(dut.clk)
+            if head_count(env) != heads:
+                return dut.mon_head_cycle_r.value.to_unsigned()
+        channel.pause = False
+        await env.clocks(64)
+    channel.pause = False
+    return None
+
+
+async def waiting_read_run(dut, seed, move_tail):
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0, limit_cycles=200000)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = (1 << env.num_ch) - 1
+    rec = env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    env.add_ring(RING_EXP, EXP_RING_BASE, 4, exp_buffers(4))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: rec.landed, 5 * CYCLES_COLUMN, "first column")
+    if move_tail:
+        rec.handback = False
+        await env.clocks(100)
+    tail_before = await env.read(REG_REC_TAIL)
+    index = await env.read(REG_REC_HEAD)
+
+    # header seen, its descriptor read held back
+    header_cycle = await hold_record_read(env)
+    if header_cycle is None:
+        env.sb.error("no record header while an export read held the read address channel")
+        env.finish()
+    if move_tail:
+        await env.write(REG_REC_TAIL, index)
+    else:
+        await env.write(REG_DMA_CTRL, 1 << CTRL_EXP_RUN)
+    written = env.now()
+    header = dut.mon_head_data_r.value.to_unsigned()
+    sequence = header >> 32 & 0xFFFF
+    where = f"column {sequence} on descriptor {index}, header in cycle {header_cycle}, "
+    where += f"TAIL moved back from {tail_before} to {index}" if move_tail else "REC_RUN cleared"
+    held = dut.mst_arvalid.value and int(dut.mst_arid.value) == RING_EXP
+    reads = [a for a in ring_reads(env, RING_REC) if a[0] >= header_cycle]
+    env.check(held and not reads, f"{where}: record read issued before the write "
+              f"(export read held {bool(held)}, record reads {reads})")
+    env.log.info("%s, write answered in cycle %d, read address channel released",
+                 where, written)
+    env.memory.ram.read_if.ar_channel.pause = False
+
+    # no hang: the column is written back and the ring goes idle
+    if not await ring_idle(env, 0, HANG_CYCLES, where):
+        env.finish()
+    head = await env.read(REG_REC_HEAD)
+    env.check(head == (index + 1) % rec.size, f"{where}: REC_HEAD {head}, expected "
+              f"{(index + 1) % rec.size}")
+    await rec.poll()
+    returned = [(d.index, d.status.sequence) for d in rec.landed]
+    env.check((index, sequence) in returned, f"{where}: column not returned in its "
+              f"descriptor, returned {returned[-3:]}")
+    reads = ring_reads(env, RING_REC)
+    env.check(reads and reads[-1][2] == rec.descriptor(index),
+              f"{where}: last record read at {reads[-1][2] if reads else None:#x}")
+
+    if move_tail:
+        # HEAD may not pass TAIL: the write onto the job's descriptor is ignored
+        tail = await env.read(REG_REC_TAIL)
+        env.check(tail == tail_before, f"{where}: REC_TAIL {tail}, expected the write "
+                  f"ignored ({tail_before})")
+        await rec.poll()
+        rec.handback = True
+        await rec.give(rec.size)
+    else:
+        # the ring is stopped and idle, so BASE and SIZE are performed
+        await rec.poll()
+        await env.write(REG_REC_BASE, NEW_RING_BASE)
+        await env.write(REG_REC_SIZE, 4)
+        values = [await env.read(address) for address in (REG_REC_BASE, REG_REC_SIZE,
+                                                          REG_REC_HEAD, REG_REC_TAIL)]
+        env.check(values == [NEW_RING_BASE, 4, 0, 0], f"{where}: REC BASE, SIZE, HEAD, "
+                  f"TAIL {[hex(v) for v in values]} after writing them with the ring idle")
+        await rec.program(rec.size - 1)
+        await env.write(REG_DMA_CTRL, (1 << CTRL_REC_RUN) | (1 << CTRL_EXP_RUN))
+    await finish_race(env, mask)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_run_cleared_read_waiting(dut):
+    await waiting_read_run(dut, SEED_RACE, move_tail=False)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_tail_back_read_waiting(dut):
+    await waiting_read_run(dut, SEED_RACE + 1, move_tail=True)
+
+
+# -----------------------------------------------------------------------------
+# Record ring moved while a refused column drains
+# -----------------------------------------------------------------------------
+
+def new_rec_buffers(size):
+    return [(NEW_BUF_BASE + 0x2000 * n + 0x40, REC_BUF_BYTES) for n in range(size)]
+
+
+async def performed_cycle(env, seen):
+    """Cycle of the next register write, the one before its response appears."""
+    dut = env.dut
+    while not dut.dut_bvalid.value:
+        await FallingEdge(dut.clk)
+    seen.append(env.now() - 1)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_ring_moved_during_drain(dut):
+    seed = SEED_RACE + 2
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0, limit_cycles=200000)
+    scene = scenes.four_echo_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    old = env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: old.landed, 5 * CYCLES_COLUMN, "first column")
+
+    # ring stopped and seen idle
+    old.handback = False
+    await env.write(REG_DMA_CTRL, 0)
+    status = await wait_dma_idle(env)
+    env.check(not status & 1, f"REC_BUSY set after the wait (DMA_STATUS {status:#x})")
+    await old.poll()
+    new = env.add_ring(RING_REC, NEW_RING_BASE, 8, new_rec_buffers(8), handback=False)
+    for index in range(new.size):
+        new.arm(index)
+
+    # BASE written while the next column is drained
+    reached = False
+    for attempt in range(3):
+        heads = head_count(env)
+        await wait_for(env, lambda: head_count(env) != heads, 2 * CYCLES_COLUMN,
+                       "record header", step=1)
+        mark = len(env.memory.ar_log), len(env.memory.aw_log)
+        seen = []
+        watcher = cocotb.start_soon(performed_cycle(env, seen))
+        resp = await write_resp(env, REG_REC_BASE, NEW_RING_BASE)
+        await watcher
+        head_cycle = dut.mon_head_cycle_r.value.to_unsigned()
+        await wait_for(env, lambda: dut.mon_last_cycle_r.value.to_unsigned() >= head_cycle,
+                       CYCLES_COLUMN, "last beat of the drained column", step=4)
+        last_cycle = dut.mon_last_cycle_r.value.to_unsigned()
+        base = await env.read(REG_REC_BASE)
+        env.log.info("attempt %d: header at %d, last beat at %d, BASE write at %d, "
+                     "response %d, REC_BASE %#x", attempt, head_cycle, last_cycle, seen[0],
+                     resp, base)
+        if head_cycle <= seen[0] < last_cycle:
+            reached = True
+            break
+        await env.write(REG_REC_BASE, REC_RING_BASE)
+    env.check(reached, "BASE write never performed during the drain of a refused column")
+    where = "REC_BASE written while a refused column drains"
+    if resp == RESP_OKAY:
+        env.check(base == NEW_RING_BASE, f"{where}: answered OKAY but REC_BASE reads "
+                  f"{base:#x}")
+    else:
+        env.check(resp == RESP_SLVERR and base == REC_RING_BASE,
+                  f"{where}: response {resp}, REC_BASE {base:#x}")
+        await env.write(REG_REC_BASE, NEW_RING_BASE)
+
+    # the rest of the move, then columns in the new ring only
+    await env.write(REG_REC_SIZE, new.size)
+    await new.give(new.size - 1)
+    await env.write(REG_DMA_CTRL, 1 << CTRL_REC_RUN)
+    new.handback = True
+    await wait_for(env, lambda: len(new.landed) >= 2, 4 * CYCLES_COLUMN,
+                   "two columns in the new ring")
+    stray = [(hex(a[2]), a[3]) for a in env.memory.ar_log[mark[0]:]
+             if a[1] == RING_REC and a[2] < NEW_RING_BASE]
+    stray += [(hex(a[2]), a[3]) for a in env.memory.aw_log[mark[1]:]
+              if a[1] == RING_REC and a[2] < NEW_RING_BASE]
+    env.check(not stray, f"{where}: transfers below the new ring after the move {stray[:6]}")
+    env.check(all(untouched(env, old, index) for index in range(old.size)),
+              f"{where}: an old descriptor or buffer was written after the move")
+    await finish_race(env)
+
+
+# -----------------------------------------------------------------------------
+# EXP_RUN cleared while an export waits with its descriptor read ahead
+# -----------------------------------------------------------------------------
+
+class ExportTracker:
+    """The export being sent and the export descriptor reads, from the bus logs."""
+
+    def __init__(self, env, software):
+        self.env = env
+        self.software = software
+        self.aw_at = len(env.memory.aw_log)
+        self.ar_at = len(env.memory.ar_log)
+        self.r_at = len(env.memory.r_bursts)
+        self.sending = None
+        self.addressed = 0
+        self.last_read = None
+        self.reads = 0
+        self.returned = 0
+
+    def index_of(self, address):
+        for index, (start, length) in enumerate(self.software.buffers):
+            if start & ~7 <= address < (start & ~7) + length:
+                return index
+        return None
+
+    def update(self):
+        memory = self.env.memory
+        for entry in memory.aw_log[self.aw_at:]:
+            if entry[1] == RING_EXP and entry[4] == ERR_DATA:
+                index = self.index_of(entry[2])
+                if index != self.sending:
+                    self.sending, self.addressed = index, 0
+                self.addressed += entry[3] + 1
+        self.aw_at = len(memory.aw_log)
+        for entry in memory.ar_log[self.ar_at:]:
+            if entry[1] == RING_EXP:
+                self.reads += 1
+                self.last_read = entry[2]
+        self.ar_at = len(memory.ar_log)
+        for entry in memory.r_bursts[self.r_at:]:
+            if entry[1] == RING_EXP:
+                self.returned += 1
+        self.r_at = len(memory.r_bursts)
+
+    def next_read_back(self):
+        """The export after the one being sent has its descriptor, and data remain."""
+        if self.sending is None:
+            return False
+        following = (self.sending + 1) % self.software.size
+        return (self.last_read == self.software.descriptor(following)
+                and self.returned >= self.reads and self.addressed < EXP_BEATS - 16)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_export_run_cleared_waiting(dut):
+    seed = SEED_RACE + 3
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0, limit_cycles=200000)
+    env.memory.latency(EXPORT_LR, 2)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = (1 << env.num_ch) - 1
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, 8, exp_buffers(8))
+
+    # first beat of every coarse job, as in the mask test
+    starts = []
+    on_beat = env.sb.on_beat
+
+    def tap(beat, cycle=None, *more):
+        job = unpack(beat["job"], JOB_FIELDS)
+        if job["kind"] == JOB_COARSE and beat["seg"] == 0 and beat["pair"] == 0 \
+                and not job["drop"]:
+            starts.append((env.now() if cycle is None else cycle, job["col_seq"], job["ch"]))
+        on_beat(beat, cycle, *more)
+    env.sb.on_beat = tap
+
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: exp.landed, 4 * CYCLES_COLUMN, "first export")
+    await exp.poll()
+    drops_before = await env.read(REG_EXP_DROPS)
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+
+    # wait for an export with its descriptor back behind the one being sent
+    tracker = ExportTracker(env, exp)
+    start_cycle = env.now()
+    while True:
+        await FallingEdge(dut.clk)
+        tracker.update()
+        if tracker.next_read_back() and starts and starts[-1][2] > 0:
+            break
+        if env.now() - start_cycle > 3 * CYCLES_COLUMN:
+            env.sb.error("no export found waiting with its descriptor read ahead")
+            env.finish()
+    sending = tracker.sending
+    waiting = (sending + 1) % exp.size
+    _, column, channel = starts[-1]
+    where = (f"EXP_RUN cleared with column {column} channel {channel} waiting on "
+             f"descriptor {waiting}, descriptor {sending} being sent")
+    await env.write(REG_DMA_CTRL, 1 << CTRL_REC_RUN)
+    cleared = env.now()
+    env.check(tracker.sending == sending, f"{where}: the waiting export started before "
+              f"the write")
+
+    # the export being sent lands, the waiting one is drained and counted
+    if not await ring_idle(env, 8, HANG_CYCLES, where):
+        env.finish()
+    await exp.poll()
+    head = await env.read(REG_EXP_HEAD)
+    env.check(head == waiting, f"{where}: EXP_HEAD {head}, expected {waiting}")
+    env.check(exp.landed and exp.landed[-1].index == sending,
+              f"{where}: last export returned in descriptor "
+              f"{exp.landed[-1].index if exp.landed else None}")
+    env.check(untouched(env, exp, waiting), f"{where}: descriptor {waiting} or its "
+              f"buffer written")
+    env.check((column, channel) not in env.exports, f"{where}: waiting export landed")
+    await env.clocks(CYCLES_COLUMN // 2)
+    later = [(seq, ch) for cycle, seq, ch in starts if cycle > cleared]
+    drops = await env.read(REG_EXP_DROPS)
+    env.check(drops - drops_before == 1 + len(later),
+              f"{where}: EXP_DROPS {drops_before} to {drops}, expected the waiting export "
+              f"and {len(later)} started while EXP_RUN was 0")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> IRQ_EXP_DROP & 1, f"{where}: EXP_DROP not raised ({raw:#x})")
+
+    await env.write(REG_DMA_CTRL, (1 << CTRL_REC_RUN) | (1 << CTRL_EXP_RUN))
+    await finish_race(env, mask)
+
+
+# -----------------------------------------------------------------------------
+# TAIL moved past HEAD while columns are in progress
+# -----------------------------------------------------------------------------
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_tail_past_head(dut):
+    seed = SEED_RACE + 5
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0, limit_cycles=200000)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    rec = env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8), handback=False)
+    given = 3
+
+    # write responses held, so two columns stay in progress
+    responses = env.memory.ram.write_if.b_channel
+    responses.pause = True
+    await env.start_dma(rec_give=given)
+    await env.enable(mc_source(env, scene, seed))
+    tracker = ExportTracker(env, rec)
+    written = set()
+
+    def two_in_progress():
+        for entry in env.memory.aw_log[tracker.aw_at:]:
+            if entry[1] == RING_REC and entry[4] == ERR_DATA:
+                written.add(tracker.index_of(entry[2]))
+        tracker.aw_at = len(env.memory.aw_log)
+        return {0, 1} <= written
+    await wait_for(env, two_in_progress, 4 * CYCLES_COLUMN, "data of two columns")
+
+    head = await env.read(REG_REC_HEAD)
+    where = f"TAIL written 1 with HEAD {head} and columns on descriptors 0 and 1"
+    await env.write(REG_REC_TAIL, 1)
+    tail = await env.read(REG_REC_TAIL)
+    env.check(tail == given, f"{where}: REC_TAIL {tail}, expected the write ignored "
+              f"({given})")
+    responses.pause = False
+    if not await ring_idle(env, 0, HANG_CYCLES, where):
+        env.finish()
+
+    # more columns than the ring was given
+    heads = head_count(env)
+    await wait_for(env, lambda: head_count(env) >= heads + 3, 4 * CYCLES_COLUMN,
+                   "three more columns")
+    await wait_dma_idle(env)
+    head = await env.read(REG_REC_HEAD)
+    tail = await env.read(REG_REC_TAIL)
+    env.check(head == given and tail == given,
+              f"{where}: REC_HEAD {head}, REC_TAIL {tail} after later columns, expected "
+              f"both {given}")
+    written = [index for index in range(given, rec.size) if not untouched(env, rec, index)]
+    env.check(not written, f"{where}: descriptors {written} written, never handed over")
+    await rec.poll()
+    env.check([d.index for d in rec.landed] == list(range(given)),
+              f"{where}: descriptors returned {[d.index for d in rec.landed]}")
+    await finish_race(env)

@@ -22,6 +22,11 @@ TB     = [DV / "host" / "bk_axi_delay.sv", DV / "host" / "tb_dtof_host.sv"]
 
 # longest first, so parallel workers finish together
 TESTS = [
+    "test_run_cleared_read_waiting",
+    "test_tail_back_read_waiting",
+    "test_ring_moved_during_drain",
+    "test_export_run_cleared_waiting",
+    "test_tail_past_head",
     "test_error_data_write",
     "test_error_export_data",
     "test_error_export_descriptor",
