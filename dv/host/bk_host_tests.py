@@ -1606,14 +1606,10 @@ async def test_ring_moved_during_drain(dut):
             break
         await env.write(REG_REC_BASE, REC_RING_BASE)
     env.check(reached, "BASE write never performed during the drain of a refused column")
+    # the drain does not set REC_BUSY, so the write is performed
     where = "REC_BASE written while a refused column drains"
-    if resp == RESP_OKAY:
-        env.check(base == NEW_RING_BASE, f"{where}: answered OKAY but REC_BASE reads "
-                  f"{base:#x}")
-    else:
-        env.check(resp == RESP_SLVERR and base == REC_RING_BASE,
-                  f"{where}: response {resp}, REC_BASE {base:#x}")
-        await env.write(REG_REC_BASE, NEW_RING_BASE)
+    env.check(resp == RESP_OKAY and base == NEW_RING_BASE,
+              f"{where}: response {resp}, REC_BASE reads {base:#x}")
 
     # the rest of the move, then columns in the new ring only
     await env.write(REG_REC_SIZE, new.size)
@@ -1629,7 +1625,7 @@ async def test_ring_moved_during_drain(dut):
     env.check(not stray, f"{where}: transfers below the new ring after the move {stray[:6]}")
     env.check(all(untouched(env, old, index) for index in range(old.size)),
               f"{where}: an old descriptor or buffer was written after the move")
-    await finish_race(env)
+    await finish_race(env, columns=1)
 
 
 # -----------------------------------------------------------------------------
