@@ -1632,6 +1632,13 @@ async def test_ring_moved_during_drain(dut):
 # EXP_RUN cleared while an export waits with its descriptor read ahead
 # -----------------------------------------------------------------------------
 
+def buffer_index(software, address):
+    for index, (start, length) in enumerate(software.buffers):
+        if start & ~7 <= address < (start & ~7) + length:
+            return index
+    return None
+
+
 class ExportTracker:
     """The export being sent and the export descriptor reads, from the bus logs."""
 
@@ -1647,17 +1654,11 @@ class ExportTracker:
         self.reads = 0
         self.returned = 0
 
-    def index_of(self, address):
-        for index, (start, length) in enumerate(self.software.buffers):
-            if start & ~7 <= address < (start & ~7) + length:
-                return index
-        return None
-
     def update(self):
         memory = self.env.memory
         for entry in memory.aw_log[self.aw_at:]:
             if entry[1] == RING_EXP and entry[4] == ERR_DATA:
-                index = self.index_of(entry[2])
+                index = buffer_index(self.software, entry[2])
                 if index != self.sending:
                     self.sending, self.addressed = index, 0
                 self.addressed += entry[3] + 1
@@ -1729,6 +1730,8 @@ async def test_export_run_cleared_waiting(dut):
              f"descriptor {waiting}, descriptor {sending} being sent")
     await env.write(REG_DMA_CTRL, 1 << CTRL_REC_RUN)
     cleared = env.now()
+    env.log.info("%s, %d beats of it addressed", where, tracker.addressed)
+    tracker.update()
     env.check(tracker.sending == sending, f"{where}: the waiting export started before "
               f"the write")
 
@@ -1775,14 +1778,10 @@ async def test_tail_past_head(dut):
     responses.pause = True
     await env.start_dma(rec_give=given)
     await env.enable(mc_source(env, scene, seed))
-    tracker = ExportTracker(env, rec)
-    written = set()
 
     def two_in_progress():
-        for entry in env.memory.aw_log[tracker.aw_at:]:
-            if entry[1] == RING_REC and entry[4] == ERR_DATA:
-                written.add(tracker.index_of(entry[2]))
-        tracker.aw_at = len(env.memory.aw_log)
+        written = {buffer_index(rec, entry[2]) for entry in env.memory.aw_log
+                   if entry[1] == RING_REC and entry[4] == ERR_DATA}
         return {0, 1} <= written
     await wait_for(env, two_in_progress, 4 * CYCLES_COLUMN, "data of two columns")
 
