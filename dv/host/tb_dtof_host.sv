@@ -662,7 +662,8 @@ module tb_dtof_host
   logic [63:0] mon_head_data_r;
   logic [31:0] mon_last_cycle_r;
 
-  assign mon_stream_head = `BK_HOST_CORE.o_rec_tvalid && `BK_HOST_CORE.o_rec_tdata[63:62] == 2'b10;
+  assign mon_stream_head = `BK_HOST_CORE.o_rec_tvalid
+                         && `BK_HOST_CORE.o_rec_tdata[63:62] == 2'b10;
 
   initial begin
     mon_head_waiting_r = 1'b0;
@@ -679,7 +680,8 @@ module tb_dtof_host
       mon_head_cycle_r <= cycle_count_r;
       mon_head_data_r  <= `BK_HOST_CORE.o_rec_tdata;
     end
-    if (`BK_HOST_CORE.o_rec_tvalid && `BK_HOST_CORE.i_rec_tready && `BK_HOST_CORE.o_rec_tlast) begin
+    if (`BK_HOST_CORE.o_rec_tvalid && `BK_HOST_CORE.i_rec_tready
+        && `BK_HOST_CORE.o_rec_tlast) begin
       mon_last_cycle_r <= cycle_count_r;
     end
   end
