@@ -22,11 +22,6 @@ TB     = [DV / "host" / "bk_axi_delay.sv", DV / "host" / "tb_dtof_host.sv"]
 
 # longest first, so parallel workers finish together
 TESTS = [
-    "test_run_cleared_read_waiting",
-    "test_tail_back_read_waiting",
-    "test_ring_moved_during_drain",
-    "test_export_run_cleared_waiting",
-    "test_tail_past_head",
     "test_error_data_write",
     "test_error_export_data",
     "test_error_export_descriptor",
@@ -35,6 +30,11 @@ TESTS = [
     "test_error_descriptor_read",
     "test_error_used_descriptor",
     "test_error_export_used",
+    "test_tail_past_head",
+    "test_run_cleared_read_waiting",
+    "test_ring_moved_during_drain",
+    "test_tail_back_read_waiting",
+    "test_export_run_cleared_waiting",
     "test_ring_stall_drops",
     "test_run_cleared",
     "test_reset_mid_burst",
