@@ -513,6 +513,7 @@ class HostEnv(TopEnv):
         self.exports = {}                 # (sequence, channel) -> beats
         self.export_order = []
         self.polling = False
+        self.polling_paused = False       # set while a test drives the register bus itself
 
         cocotb.start_soon(self._monitor())
         cocotb.start_soon(self._reset_watch())
@@ -700,6 +701,8 @@ class HostEnv(TopEnv):
     async def _poll_rings(self):
         while True:
             await self.clocks(32)
+            if self.polling_paused:
+                continue
             for software in list(self.rings.values()):
                 software.pending += len(await software.poll())
                 if software.pending and software.handback:

@@ -1428,9 +1428,59 @@ async def finish_race(env, mask=0, columns=2):
 # A record descriptor read that waits behind an export read
 # -----------------------------------------------------------------------------
 
-async def hold_record_read(env, limit_cycles=3 * CYCLES_COLUMN):
-    """Keep an export descriptor read waiting on the read address channel until a
-    record header is taken; returns the header cycle with the channel still held."""
+async def write_on_header(env, address, data, idle_data, limit_cycles):
+    """Present a register write whose data follow in the first cycle of a record
+    header; returns that cycle, or None after writing idle_data instead."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    dut.drv_select.value = 1
+    dut.drv_rready.value = 0
+    dut.drv_bready.value = 1
+    dut.drv_awaddr.value = address
+    dut.drv_wdata.value = data
+    dut.drv_wstrb.value = 0xF
+    dut.drv_awvalid.value = 1
+    dut.drv_wvalid.value = 0
+    aw_done = w_valid = w_done = False
+    header_cycle = None
+    for waited in range(limit_cycles + 200):
+        if not w_valid and dut.mon_stream_head.value and not dut.mon_head_waiting_r.value:
+            header_cycle = env.now()
+            w_valid = True
+        elif not w_valid and waited >= limit_cycles:
+            dut.drv_wdata.value = idle_data
+            w_valid = True
+        dut.drv_wvalid.value = int(w_valid and not w_done)
+        aw_fire = not aw_done and dut.dut_awready.value
+        w_fire = w_valid and not w_done and dut.dut_wready.value
+        b_fire = bool(dut.dut_bvalid.value)
+        await RisingEdge(dut.clk)
+        aw_done = aw_done or bool(aw_fire)
+        w_done = w_done or bool(w_fire)
+        dut.drv_awvalid.value = int(not aw_done)
+        dut.drv_wvalid.value = int(w_valid and not w_done)
+        if b_fire:
+            break
+        await FallingEdge(dut.clk)
+    else:
+        env.sb.error(f"direct write {address:#05x}: no response")
+    dut.drv_awvalid.value = 0
+    dut.drv_wvalid.value = 0
+    await FallingEdge(dut.clk)
+    dut.drv_select.value = 0
+    env.log.info("cycle %d: wrote %#05x = %#x with its data %s", env.now(), address,
+                 data if header_cycle is not None else idle_data,
+                 f"in header cycle {header_cycle}" if header_cycle is not None else
+                 "after no header")
+    return header_cycle
+
+
+async def hold_record_read(env, address, data, idle_data, limit_cycles=3 * CYCLES_COLUMN):
+    """Keep an export descriptor read waiting on the read address channel and write a
+    register in the first cycle of the next record header.
+
+    Returns the header cycle with the channel still held, or None.
+    """
     dut = env.dut
     channel = env.memory.ram.read_if.ar_channel
     start_cycle = env.now()
@@ -1449,12 +1499,9 @@ async def hold_record_read(env, limit_cycles=3 * CYCLES_COLUMN):
                     break
             continue
 
-        heads = head_count(env)
-        held = env.now()
-        while env.now() - held < HOLD_CYCLES:
-            await FallingEdge(dut.clk)
-            if head_count(env) != heads:
-                return dut.mon_head_cycle_r.value.to_unsigned()
+        header_cycle = await write_on_header(env, address, data, idle_data, HOLD_CYCLES)
+        if header_cycle is not None:
+            return header_cycle
         channel.pause = False
         await env.clocks(64)
     channel.pause = False
@@ -1471,21 +1518,23 @@ async def waiting_read_run(dut, seed, move_tail):
     await env.start_dma(mask=mask)
     await env.enable(mc_source(env, scene, seed))
     await wait_for(env, lambda: rec.landed, 5 * CYCLES_COLUMN, "first column")
-    if move_tail:
-        rec.handback = False
-        await env.clocks(100)
+    rec.handback = not move_tail
+    env.polling_paused = True
+    await env.clocks(100)
     tail_before = await env.read(REG_REC_TAIL)
     index = await env.read(REG_REC_HEAD)
 
-    # header seen, its descriptor read held back
-    header_cycle = await hold_record_read(env)
+    # written in the header cycle, with the descriptor read held back
+    if move_tail:
+        write = (REG_REC_TAIL, index, tail_before)
+    else:
+        run = (1 << CTRL_REC_RUN) | (1 << CTRL_EXP_RUN)
+        write = (REG_DMA_CTRL, 1 << CTRL_EXP_RUN, run)
+    header_cycle = await hold_record_read(env, *write)
+    env.polling_paused = False
     if header_cycle is None:
         env.sb.error("no record header while an export read held the read address channel")
         env.finish()
-    if move_tail:
-        await env.write(REG_REC_TAIL, index)
-    else:
-        await env.write(REG_DMA_CTRL, 1 << CTRL_EXP_RUN)
     written = env.now()
     header = dut.mon_head_data_r.value.to_unsigned()
     sequence = header >> 32 & 0xFFFF
@@ -1524,6 +1573,7 @@ async def waiting_read_run(dut, seed, move_tail):
     else:
         # the ring is stopped and idle, so BASE and SIZE are performed
         await rec.poll()
+        env.polling_paused = True
         await env.write(REG_REC_BASE, NEW_RING_BASE)
         await env.write(REG_REC_SIZE, 4)
         values = [await env.read(address) for address in (REG_REC_BASE, REG_REC_SIZE,
@@ -1531,6 +1581,7 @@ async def waiting_read_run(dut, seed, move_tail):
         env.check(values == [NEW_RING_BASE, 4, 0, 0], f"{where}: REC BASE, SIZE, HEAD, "
                   f"TAIL {[hex(v) for v in values]} after writing them with the ring idle")
         await rec.program(rec.size - 1)
+        env.polling_paused = False
         await env.write(REG_DMA_CTRL, (1 << CTRL_REC_RUN) | (1 << CTRL_EXP_RUN))
     await finish_race(env, mask)
 
