@@ -1364,6 +1364,8 @@ HANG_CYCLES    = 4000             # a waiting job must be written back within th
 EXPORT_LR      = 300
 NEW_RING_BASE  = 0x0004_0000      # above every old descriptor and buffer
 NEW_BUF_BASE   = 0x0005_0000
+REC_END        = 2                # END kind of the range estimator's records
+HEADER_DELAY   = 3                # cycles from a column END record to its header
 
 
 def race_regs():
@@ -1428,9 +1430,14 @@ async def finish_race(env, mask=0, columns=2):
 # A record descriptor read that waits behind an export read
 # -----------------------------------------------------------------------------
 
-async def write_on_header(env, address, data, idle_data, limit_cycles):
-    """Present a register write whose data follow in the first cycle of a record
-    header; returns that cycle, or None after writing idle_data instead."""
+async def write_in_header_cycle(env, address, data, idle_data, offset, limit_cycles):
+    """Present a register write whose data follow so that it is performed offset cycles
+    after the first cycle of the next record header; returns (header cycle, write
+    cycle), or None after writing idle_data instead.
+
+    The header follows the column's END record by HEADER_DELAY cycles while the
+    stream is idle, so the data are released from that record.
+    """
     dut = env.dut
     await FallingEdge(dut.clk)
     dut.drv_select.value = 1
@@ -1442,10 +1449,16 @@ async def write_on_header(env, address, data, idle_data, limit_cycles):
     dut.drv_awvalid.value = 1
     dut.drv_wvalid.value = 0
     aw_done = w_valid = w_done = False
-    header_cycle = None
+    release = header_cycle = write_cycle = None
     for waited in range(limit_cycles + 200):
-        if not w_valid and dut.mon_stream_head.value and not dut.mon_head_waiting_r.value:
-            header_cycle = env.now()
+        now = env.now()
+        if release is None and dut.mon_rec_valid.value and int(dut.mon_rec_kind.value) == REC_END:
+            release = now + HEADER_DELAY - 1 + offset
+        if header_cycle is None and dut.mon_stream_head.value and not dut.mon_head_waiting_r.value:
+            header_cycle = now
+        if write_cycle is None and dut.dut_bvalid.value:
+            write_cycle = now - 1
+        if not w_valid and release is not None and now >= release:
             w_valid = True
         elif not w_valid and waited >= limit_cycles:
             dut.drv_wdata.value = idle_data
@@ -1459,27 +1472,30 @@ async def write_on_header(env, address, data, idle_data, limit_cycles):
         w_done = w_done or bool(w_fire)
         dut.drv_awvalid.value = int(not aw_done)
         dut.drv_wvalid.value = int(w_valid and not w_done)
-        if b_fire:
+        if b_fire and header_cycle is not None:
             break
         await FallingEdge(dut.clk)
     else:
-        env.sb.error(f"direct write {address:#05x}: no response")
+        env.sb.error(f"direct write {address:#05x}: no response or no header")
     dut.drv_awvalid.value = 0
     dut.drv_wvalid.value = 0
     await FallingEdge(dut.clk)
     dut.drv_select.value = 0
-    env.log.info("cycle %d: wrote %#05x = %#x with its data %s", env.now(), address,
-                 data if header_cycle is not None else idle_data,
-                 f"in header cycle {header_cycle}" if header_cycle is not None else
-                 "after no header")
-    return header_cycle
+    if release is None:
+        env.log.info("cycle %d: wrote %#05x = %#x after no header", env.now(), address,
+                     idle_data)
+        return None
+    env.log.info("cycle %d: wrote %#05x = %#x in cycle %s, header in cycle %s",
+                 env.now(), address, data, write_cycle, header_cycle)
+    return header_cycle, write_cycle
 
 
-async def hold_record_read(env, address, data, idle_data, limit_cycles=3 * CYCLES_COLUMN):
+async def hold_record_read(env, address, data, idle_data, offset,
+                           limit_cycles=3 * CYCLES_COLUMN):
     """Keep an export descriptor read waiting on the read address channel and write a
-    register in the first cycle of the next record header.
+    register offset cycles after the first cycle of the next record header.
 
-    Returns the header cycle with the channel still held, or None.
+    Returns the header and write cycles with the channel still held, or None.
     """
     dut = env.dut
     channel = env.memory.ram.read_if.ar_channel
@@ -1499,16 +1515,17 @@ async def hold_record_read(env, address, data, idle_data, limit_cycles=3 * CYCLE
                     break
             continue
 
-        header_cycle = await write_on_header(env, address, data, idle_data, HOLD_CYCLES)
-        if header_cycle is not None:
-            return header_cycle
+        cycles = await write_in_header_cycle(env, address, data, idle_data, offset,
+                                             HOLD_CYCLES)
+        if cycles is not None:
+            return cycles
         channel.pause = False
         await env.clocks(64)
     channel.pause = False
     return None
 
 
-async def waiting_read_run(dut, seed, move_tail):
+async def waiting_read_run(dut, seed, move_tail, offset):
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0, limit_cycles=200000)
     scene = scenes.quiet_scene(env.num_ch)
     env.sb.missing_allowed = True
@@ -1523,19 +1540,22 @@ async def waiting_read_run(dut, seed, move_tail):
     await env.clocks(100)
     tail_before = await env.read(REG_REC_TAIL)
     index = await env.read(REG_REC_HEAD)
+    drops_before = await env.read(REG_REC_DROPS)
 
-    # written in the header cycle, with the descriptor read held back
+    # written in or after the header cycle, with the descriptor read held back
     if move_tail:
         write = (REG_REC_TAIL, index, tail_before)
     else:
         run = (1 << CTRL_REC_RUN) | (1 << CTRL_EXP_RUN)
         write = (REG_DMA_CTRL, 1 << CTRL_EXP_RUN, run)
-    header_cycle = await hold_record_read(env, *write)
+    cycles = await hold_record_read(env, *write, offset)
     env.polling_paused = False
-    if header_cycle is None:
+    if cycles is None:
         env.sb.error("no record header while an export read held the read address channel")
         env.finish()
-    written = env.now()
+    header_cycle, written = cycles
+    env.check(written == header_cycle + offset, f"write performed in cycle {written}, "
+              f"expected {offset} after the header cycle {header_cycle}")
     header = dut.mon_head_data_r.value.to_unsigned()
     sequence = header >> 32 & 0xFFFF
     where = f"column {sequence} on descriptor {index}, header in cycle {header_cycle}, "
@@ -1544,13 +1564,19 @@ async def waiting_read_run(dut, seed, move_tail):
     reads = [a for a in ring_reads(env, RING_REC) if a[0] >= header_cycle]
     env.check(held and not reads, f"{where}: record read issued before the write "
               f"(export read held {bool(held)}, record reads {reads})")
-    env.log.info("%s, write answered in cycle %d, read address channel released",
+    env.log.info("%s, write performed in cycle %d, read address channel released",
                  where, written)
     env.memory.ram.read_if.ar_channel.pause = False
 
-    # no hang: the column is written back and the ring goes idle
+    # no hang: the ring goes idle
     if not await ring_idle(env, 0, HANG_CYCLES, where):
         env.finish()
+    if move_tail and offset == 0:
+        await tail_in_take_cycle(env, rec, index, sequence, tail_before, drops_before, where)
+        await finish_race(env, mask)
+        return
+
+    # the column is written back
     head = await env.read(REG_REC_HEAD)
     env.check(head == (index + 1) % rec.size, f"{where}: REC_HEAD {head}, expected "
               f"{(index + 1) % rec.size}")
@@ -1586,14 +1612,42 @@ async def waiting_read_run(dut, seed, move_tail):
     await finish_race(env, mask)
 
 
+async def tail_in_take_cycle(env, rec, index, sequence, tail_before, drops_before, where):
+    """TAIL taken back in the cycle the column is taken: the column is drained and
+    dropped, and the write is performed."""
+    head = await env.read(REG_REC_HEAD)
+    tail = await env.read(REG_REC_TAIL)
+    env.check(head == index and tail == index, f"{where}: REC_HEAD {head}, REC_TAIL "
+              f"{tail}, expected both {index}")
+    drops = await env.read(REG_REC_DROPS)
+    env.check(drops == drops_before + 1, f"{where}: REC_DROPS {drops_before} to {drops}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> IRQ_REC_DROP & 1, f"{where}: REC_DROP not raised ({raw:#x})")
+    await rec.poll()
+    env.check(sequence not in {d.status.sequence for d in rec.landed},
+              f"{where}: column returned")
+    env.check(untouched(env, rec, index), f"{where}: descriptor {index} or its buffer "
+              f"written")
+
+    # descriptors handed over again
+    rec.tail = index
+    rec.handback = True
+    await rec.give(rec.size)
+
+
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def test_run_cleared_read_waiting(dut):
-    await waiting_read_run(dut, SEED_RACE, move_tail=False)
+    await waiting_read_run(dut, SEED_RACE, move_tail=False, offset=0)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def test_tail_back_read_waiting(dut):
-    await waiting_read_run(dut, SEED_RACE + 1, move_tail=True)
+    await waiting_read_run(dut, SEED_RACE + 1, move_tail=True, offset=1)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_tail_back_take_cycle(dut):
+    await waiting_read_run(dut, SEED_RACE + 1, move_tail=True, offset=0)
 
 
 # -----------------------------------------------------------------------------

@@ -34,6 +34,7 @@ TESTS = [
     "test_run_cleared_read_waiting",
     "test_ring_moved_during_drain",
     "test_tail_back_read_waiting",
+    "test_tail_back_take_cycle",
     "test_export_run_cleared_waiting",
     "test_ring_stall_drops",
     "test_run_cleared",
