@@ -5,7 +5,7 @@
 import os
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import Edge, FallingEdge, First, RisingEdge, Timer
 
 from bk_host_env import (CTRL_EXP_RESTART, CTRL_EXP_RUN, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_DATA,
                          ERR_DESC, ERR_USED, ERR_WBACK, EXP_BEATS, FILL_BYTE, IRQ_EXP_DONE, IRQ_EXP_ERR,
@@ -1448,40 +1448,45 @@ async def write_in_header_cycle(env, address, data, idle_data, offset, limit_cyc
     dut.drv_wstrb.value = 0xF
     dut.drv_awvalid.value = 1
     dut.drv_wvalid.value = 0
-    aw_done = w_valid = w_done = False
-    release = header_cycle = write_cycle = None
-    for waited in range(limit_cycles + 200):
+    while not dut.dut_awready.value:
+        await FallingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    dut.drv_awvalid.value = 0
+
+    # sleep until the END record
+    ended = await First(Edge(dut.mon_end_toggle_r),
+                        Timer(limit_cycles * env.period_ps, "ps"))
+    if isinstance(ended, Timer):
+        release = env.now()
+        dut.drv_wdata.value = idle_data
+    else:
+        release = dut.mon_end_cycle_r.value.to_unsigned() + HEADER_DELAY - 1 + offset
+    await FallingEdge(dut.clk)
+
+    w_valid = w_done = False
+    header_cycle = write_cycle = None
+    for _ in range(200):
         now = env.now()
-        if release is None and dut.mon_rec_valid.value and int(dut.mon_rec_kind.value) == REC_END:
-            release = now + HEADER_DELAY - 1 + offset
         if header_cycle is None and dut.mon_stream_head.value and not dut.mon_head_waiting_r.value:
             header_cycle = now
         if write_cycle is None and dut.dut_bvalid.value:
             write_cycle = now - 1
-        if not w_valid and release is not None and now >= release:
-            w_valid = True
-        elif not w_valid and waited >= limit_cycles:
-            dut.drv_wdata.value = idle_data
-            w_valid = True
+        w_valid = w_valid or now >= release
         dut.drv_wvalid.value = int(w_valid and not w_done)
-        aw_fire = not aw_done and dut.dut_awready.value
         w_fire = w_valid and not w_done and dut.dut_wready.value
         b_fire = bool(dut.dut_bvalid.value)
         await RisingEdge(dut.clk)
-        aw_done = aw_done or bool(aw_fire)
         w_done = w_done or bool(w_fire)
-        dut.drv_awvalid.value = int(not aw_done)
         dut.drv_wvalid.value = int(w_valid and not w_done)
-        if b_fire and header_cycle is not None:
+        if b_fire and (header_cycle is not None or isinstance(ended, Timer)):
             break
         await FallingEdge(dut.clk)
     else:
         env.sb.error(f"direct write {address:#05x}: no response or no header")
-    dut.drv_awvalid.value = 0
     dut.drv_wvalid.value = 0
     await FallingEdge(dut.clk)
     dut.drv_select.value = 0
-    if release is None:
+    if isinstance(ended, Timer):
         env.log.info("cycle %d: wrote %#05x = %#x after no header", env.now(), address,
                      idle_data)
         return None

@@ -654,13 +654,15 @@ module tb_dtof_host
   assign mon_rec_kind  = `BK_HOST_CORE.u_range.o_rec_kind;
   assign mon_rec_data  = `BK_HOST_CORE.u_range.o_rec_data;
 
-  // record stream into the DMA: header beats presented, last beats taken
+  // record stream into the DMA: header beats presented, last beats taken, END records
   logic        mon_stream_head;
   logic        mon_head_waiting_r;
   logic [15:0] mon_head_count_r;
   logic [31:0] mon_head_cycle_r;
   logic [63:0] mon_head_data_r;
   logic [31:0] mon_last_cycle_r;
+  logic        mon_end_toggle_r;
+  logic [31:0] mon_end_cycle_r;
 
   assign mon_stream_head = `BK_HOST_CORE.o_rec_tvalid
                          && `BK_HOST_CORE.o_rec_tdata[63:62] == 2'b10;
@@ -671,6 +673,8 @@ module tb_dtof_host
     mon_head_cycle_r   = '0;
     mon_head_data_r    = '0;
     mon_last_cycle_r   = '0;
+    mon_end_toggle_r   = 1'b0;
+    mon_end_cycle_r    = '0;
   end
 
   always @(posedge clk) begin
@@ -683,6 +687,10 @@ module tb_dtof_host
     if (`BK_HOST_CORE.o_rec_tvalid && `BK_HOST_CORE.i_rec_tready
         && `BK_HOST_CORE.o_rec_tlast) begin
       mon_last_cycle_r <= cycle_count_r;
+    end
+    if (mon_rec_valid && mon_rec_kind == 2'd2) begin
+      mon_end_toggle_r <= !mon_end_toggle_r;
+      mon_end_cycle_r  <= cycle_count_r;
     end
   end
 
