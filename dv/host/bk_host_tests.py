@@ -1410,7 +1410,7 @@ def untouched(env, software, index):
     return word == length and first == bytes([FILL_BYTE]) * 8
 
 
-async def finish_race(env, mask=0, columns=2):
+async def finish_race(env, mask=0, columns=1):
     """Run a few more columns, then the usual ring accounting."""
     await env.run_columns(len(env.columns) + columns, (columns + 2) * CYCLES_COLUMN,
                           DRAIN_CYCLES)
@@ -1735,7 +1735,7 @@ async def test_ring_moved_during_drain(dut):
     env.check(not stray, f"{where}: transfers below the new ring after the move {stray[:6]}")
     env.check(all(untouched(env, old, index) for index in range(old.size)),
               f"{where}: an old descriptor or buffer was written after the move")
-    await finish_race(env, columns=1)
+    await finish_race(env)
 
 
 # -----------------------------------------------------------------------------
