@@ -50,18 +50,6 @@ TESTS = [
     "test_axil_handshakes",
 ]
 
-# Failing tests stay in the suite, each with its reason.
-KNOWN_FAILING = {}
-
-
-def _params():
-    for name in TESTS:
-        marks = []
-        if name in KNOWN_FAILING:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
-        yield pytest.param(name, marks=marks, id=name)
-
-
 def _environment(num_ch):
     paths = [DV, DV / "common", DV / "top", DV / "host", DV / "model"]
     existing = os.environ.get("PYTHONPATH", "")
@@ -71,7 +59,7 @@ def _environment(num_ch):
     }
 
 
-@pytest.mark.parametrize("testcase", list(_params()))
+@pytest.mark.parametrize("testcase", TESTS)
 def test_host_variant(testcase):
     build_name = f"dtof_host/ch{NUM_CH}"
     test_dir = BUILD / build_name / "runs" / testcase
