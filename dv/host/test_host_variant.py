@@ -50,6 +50,7 @@ TESTS = [
     "test_axil_handshakes",
 ]
 
+
 def _environment(num_ch):
     paths = [DV, DV / "common", DV / "top", DV / "host", DV / "model"]
     existing = os.environ.get("PYTHONPATH", "")
