@@ -142,6 +142,10 @@ column with dither on.
 | Record latency and laser idle, all 32 channels with four echoes (target: last record within 9,600 cycles of the final zoom shot, laser never idles) | worst 3,698 cycles, no late trigger in 1,280 interleaved triggers, no idle cycle in steady state | `make test` (`test_target_latency`) |
 | Same targets on the model alone, 100 trials each | bias +0.13, +0.22, -0.52 cm and spread 1.18, 1.10, 1.10 cm at 20, 100, 180 m; at 20 Mcps bias -0.07 cm, ambient +1.67% | `make stats` |
 | Records against the bit-exact model | exact in every top-level test of both variants | `make test` (`dv/top`, `dv/host`) |
+| Histogram export, host-attached top at 8 channels, full mask with the record ring running, read data and write responses 64 cycles late, 5 columns | 40 of 40 exports and every column written, `EXP_DROPS` and `REC_DROPS` 0, histograms and records equal to the model | `make test` (`test_latency_full_mask`) |
+| Export path at 32 channels, full mask, channel jobs back to back, 64-cycle read and write-response latency | 64 of 64 jobs exported, every beat as expected | `make test` (`test_export_no_drop`) |
+| Largest equal read and write-response latency at which the full mask at 32 channels keeps up | 192 cycles (clean at 16 to 192; 2 of 64 dropped at 224, 7 at 256) | `make test` (`test_export_latency_sweep`) |
+| Descriptor buffer past the top of the 32-bit address space, both rings | ring halts with `ERR_SRC` 5, nothing written, column or export counted as dropped; a buffer ending exactly at 2^32 is used; restart after rewrite | `make test` (`test_top_of_space_record`, `test_top_of_space_export`) |
 | Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
 | Kept events per channel and shot, all 32 channels flooded (nominal 7) | 7.00 | `make test` (`test_flood_all`) |
 | Kept events, 8 channels of one engine flooded (nominal 10) | 9.84 | `make test` (`test_flood_eight`) |
@@ -157,8 +161,8 @@ column with dither on.
 | Admission prefix and guarantee, 4 channels | proved, unbounded (k-induction) | `make formal` |
 | Admission progress, 4 channels: a guaranteed head granted within 4 cycles, a guaranteed offer on the update port within 34 (16 and 130 at 16 channels per engine, asserted in simulation) | proved, unbounded (k-induction, depth 4) | `make formal` (`admit.sby`, task `progress`) |
 | Record buffer releases a column whole or not at all, 3 echoes per column, any record stream and backpressure | proved, unbounded (k-induction, depth 4) | `make formal` (`recbuf.sby`) |
-| DMA requests held until taken (AW, AR, W), both rings, any subordinate | proved, unbounded (abc pdr for AW and AR, k-induction depth 4 for W) | `make formal` (`dma_port.sby`) |
-| Each DMA ring writes only descriptors it owns, read with the done flag clear, and only their buffers, ring of up to 4 | proved, unbounded (k-induction, depth 4) | `make formal` (`dma_owner.sby`) |
+| DMA requests held until taken (AW, AR, W), both rings, any subordinate, pipelined ring engine | proved, unbounded (abc pdr for AW and AR, k-induction depth 1 with lemmas for W) | `make formal` (`dma_port.sby`) |
+| Each DMA ring reads and writes only descriptors it owns, read with the done flag clear, and only their buffers, never a buffer ending above 2^32, ring of up to 4, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas), each ring alone | `make formal` (`dma_owner.sby`) |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 35.1 min wall and 184.6 CPU-min: lint, then the instrumented suite 18 min 8 s, elab, formal about 3 min, mutants about 16 min | `.ci/run` |
@@ -166,9 +170,10 @@ column with dither on.
 | Synthesis at 32 channels, IHP SG13G2 (revision before the minimum pass length, which adds one compare) | 901,460 cells, 90,784 flops, 65 SRAM macros (16.71 mm2) plus 12.93 mm2 of standard cells, no latch | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +2.123 ns and +4.577 ns, no failing endpoint (worst path from the canceller's regressor store into its adaptation step) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.614 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
-| Synthesis at 8 channels, same revision | 572,740 cells, 55,212 flops, 21 macros, setup +3.526 ns and +5.007 ns | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`) | block `apb` routed: 249 cells, 0 DRC, 0 unrouted, setup +2.752 / +4.678 ns, hold +0.545 / +0.188 ns (slow / fast); block `dsp` did not finish, its run ended in detailed routing with 46,211 violations after the first pass (about 4,200 ports on a 640 um die); the other 19 blocks not run | `make -C syn pnr BLOCK=apb`, `BLOCK=dsp` |
-| Gate-level reset of the 8-channel netlist from unknown state, Icarus with the kit's cell models | 450 checks passed: trigger, column, ready, response, tvalid and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
+| Synthesis at 8 channels, revision `eb6ef8e` (tlast reset, before the DMA pipeline and the context views) | 570,947 cells, 55,214 flops, 21 macros, 7.89 mm2 of cells plus 4.98 mm2 of macros, no latch, setup +3.526 ns and +5.068 ns (slow / fast), 28 min and 2.1 GB peak | `make -C syn synth NUM_CH=8` |
+| Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; each with 0 DRC violations and 0 unrouted nets. `xtalk_batch` misses setup by 0.217 ns (slow) after two attempts (known issue 11); the other blocks are listed in `doc/synthesis.rst` section 5 | `make -C syn pnr BLOCK=name` |
+| Gate-level reset of the 8-channel netlist (revision `eb6ef8e`) from unknown state, Icarus with the kit's cell models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
+| Top-level test on the same netlist, Verilator with the cells' Liberty functions, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 18 min 50 s and 6.2 GB peak for the first run | `make gls` |
 
 ## Known issues
 
@@ -217,31 +222,46 @@ review or reasoning.
 9. After calibration, a step change of the crosstalk above the detection
    threshold freezes the channel, with the double-talk flag set in every
    column, until the host calibrates again.
-10. With the full export mask at 32 channels the DMA keeps up only while the
-    read latency plus twice the write-response latency stays within 9 cycles.
-    Otherwise the same channels are dropped in every column (counted).
-11. Layout is not complete. Of the 21 blocks of `syn/blocks.txt` only `apb`
-    is routed; `dsp` did not finish (about 4,200 ports on a 640 um die gave
-    46,211 router violations) and 19 blocks have not been run. The split
-    leaves the paths, clock skew and hold between blocks untimed (each side
-    is held to its own port budget), and the own logic of `bk_xtalk` (7,017
-    cells), `bk_peak` (2,116), `bk_pileup` (3,231) and the core glue (262)
-    is in no block. `bk_mac_array` holds 189,377 cells at 32 lanes, so its
-    block is `bk_mac_arb` at 4 lanes.
-12. The gate-level top-level test has not run: Verilator ran out of memory
-    (24 GB) building the 8-channel netlist with every signal public. After
-    reset from unknown state, `o_axis_tlast` stays unknown while `tvalid` is
-    low, because the record buffer's output storage is not reset. AXI4-Stream
-    allows it, and `make gls` counts it apart as an expected failure.
+10. The full export mask at 32 channels keeps up to 192 cycles of equal
+    read and write-response latency, and to 400 cycles of read latency at a
+    write-response latency of 64, or 208 cycles of write-response latency at
+    a read latency of 4 (`make test`, `test_export_latency_sweep` and
+    `test_export_latency_limit`). Beyond these a channel is dropped now and
+    then (counted). With a zoom column of the record ring on the bus in the
+    same period the read-latency limit is about 280 cycles, derived and not
+    measured.
+11. Layout is not complete (`make -C syn pnr BLOCK=name`, section 5 of
+    `doc/synthesis.rst`). Routed with no DRC violation and positive setup
+    and hold at both corners: `apb`, `xtalk_norm` and `peak_nms`.
+    `xtalk_batch` misses setup by 0.217 ns at the slow corner after two
+    attempts, on a port-to-port path from `i_mod_word` through the weight
+    update and its saturation to `o_wr_word`, which the port budgets give
+    40% of the period (inside `bk_xtalk` it is a full-period path from the
+    weight store's flops). Registering the returned word in the RTL would
+    close it. The other blocks did not finish or were not run in the time
+    of the layout runs. The split leaves the paths, clock skew and hold
+    between blocks untimed (each side is held to its own port budget), and
+    the own logic of `bk_xtalk` (7,017 cells), `bk_peak` (2,116),
+    `bk_pileup` (3,231) and the core glue (262) is in no block.
+    `bk_mac_array` holds 189,377 cells at 32 lanes, so its block is
+    `bk_mac_arb` at 4 lanes. The 0 ns minimum delay on `i_rst_n` makes hold
+    repair buffer the reset of every block (2,224 buffers in `ref_hist`).
+12. The gate-level top-level test runs only `test_quiet_scene` (3 columns,
+    24 beats) at zero delay, on the netlist of revision `eb6ef8e`. Later
+    revisions changed the context ports (no logic) and the DMA, which the
+    sensor-die netlist does not contain; the netlist was not built again.
 13. The 8-channel configuration runs only `test_xt_long_glass` and
     `test_xt_wide_object` at the top level; the other top-level tests run at
     32 channels.
-14. The DMA ownership proof assumes that software never moves `TAIL` onto
-    `HEAD` and that no buffer reaches the top of the 32-bit address space.
-    In the first case only the done flag guards a reused descriptor, and the
-    interface does not say what happens in the second. The proof runs one
-    ring at a time, and both rings writing together are covered only by the
-    held-request proof.
+14. The DMA proofs run one ring at a time with a response queue of 4
+    entries (16 in the design), and both rings writing together are covered
+    only by the held-request proof. That a status word follows every data
+    response of its own job, and that write-backs retire in order, are
+    asserted in every simulation (`a_status_after_data`,
+    `a_status_in_order`) but not proved. No test injects a bus error while
+    several jobs are in flight. A descriptor ring that itself extends past
+    2^32 wraps its descriptor addresses with no error (interface section
+    9.5).
 15. The top-level checker still infers which events of a shot were kept by
     splitting each channel's update stream, backed by the prefix assertion
     in the admission lane.
@@ -251,13 +271,28 @@ review or reasoning.
 17. The plans of the zoom planner are checked at the top level only through
     the zoom-shot offers and entry records they cause, because the testbench
     has no tap on them (the peak unit's tests check them directly).
-18. CI misses its budget: `.ci/run` on a clean clone took 35.1 minutes and
-    184.6 CPU-minutes on 8 cores against 30 minutes and 180 CPU-minutes
-    (from about 50 minutes before). The instrumented suite takes 18 minutes,
-    and one mutant row of the sequencer (row 14) runs its unit tests for
-    about 15 minutes before the first one fails.
-19. A commit written during the initial clear after reset stays pending and
-    is applied when the sequencer reaches idle, which the interface
-    specification does not state. The top-level environment does not model
-    a commit that waits for a free context slot, and the host-variant
-    environment takes a commit's cycle from its AXI4-Lite response.
+18. CI_BUDGET_LINE
+19. A commit that waits at a boundary strobe for a free context slot cannot
+    be produced at the top level with legal settings, because a strobe needs
+    its bank cleared, which frees that bank's columns. The top-level
+    environment models the wait, but only the host unit test
+    `commit_waits_for_slot` exercises it. The environment learns that the
+    sequencer reached idle after a stop or abort only from a `STATUS` read,
+    records such a commit at that read's cycle, and flags any shadow write
+    made while a commit may be waiting.
+20. With a commit at every boundary, from the fifth strobe on the only free
+    context slot is the one released by the bank clear that the strobe
+    waits for. Beats still in the pile-up unit or the peak detector after
+    that clear are not covered by the busy rule (sequencer specification,
+    section 3.2), so only the margin of `W` keeps a column's last records
+    ahead of the rewrite of its slot. The worst DSP span of the
+    minimum-period run (16,495 of 18,816 cycles) suggests the margin is
+    enough. No test forces the case.
+21. With all tasks of a proof file in one call, SymbiYosys was seen to wait
+    for ever on a task whose engine never started, on a loaded machine.
+    `make formal` therefore runs each task as its own call, and a task that
+    runs past 1,200 seconds fails.
+22. In the export testbench the AXI4 memory model of cocotbext-axi missed an
+    address valid for one cycle unless a Python coroutine awaited every
+    rising edge, so the testbench keeps one. The cause was not isolated, and
+    the host-attached environment has not shown it.
