@@ -593,3 +593,247 @@ below.
      - ``test_top_of_space_record``, ``test_top_of_space_export``,
        ``test_commit_in_clear``, ``test_commit_every_boundary``, the
        ``dv/host`` tests
+
+9 Review of the pipelined DMA ring engine
+=========================================
+
+The pipelined ring engine changes the architecture of the host-attached
+variant, so the interface specification, section 9, the description of the
+DMA and export unit and the datapath specification, section 6.1, were
+reviewed by a reader who had only the requirements and the documents. The
+faults found are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A column header is taken with ``REC_RUN`` at 1 in cycle 0, while the
+       export ring's descriptor read holds the read address channel, and
+       software clears ``REC_RUN`` in cycle 0. The unit description, section
+       3.1, issues a descriptor read only while ``RUN`` is 1 and the ring owns
+       the descriptor, and section 3.2 holds a taken job until its descriptor
+       is read. The read is never issued, the record stream is held for
+       ever, ``REC_BUSY`` stays set, so ``BASE``, ``SIZE`` and ``RESTART``
+       writes are ignored, and only a reset recovers. The interface
+       specification, section 9.9, says such a column is finished and
+       written back. The same hang follows when ``TAIL`` is moved back over
+       the descriptor before its read is issued, where section 9.5 says the
+       descriptor is used.
+     - High
+     - Verified against the RTL, which did not hang: a started job's read is
+       issued whatever ``RUN`` reads. A ``TAIL`` write that takes back the
+       descriptor of a started job whose read is still on the bus let ``HEAD``
+       pass ``TAIL``, so such a job is now drained and dropped. The unit
+       description, sections 3.1 and 3.2, and the interface, section 9.9, state
+       both outcomes. ``a_desc_read_issued`` and ``a_desc_used_at_once`` check
+       them.
+     - ``test_run_cleared_read_waiting``, ``test_tail_back_read_waiting``,
+       ``test_tail_back_take_cycle``
+   * - 2
+     - Software moves the record ring. It clears ``REC_RUN``, reads
+       ``REC_BUSY`` as 0, then writes ``REC_BASE``, ``REC_SIZE`` and
+       ``REC_TAIL`` and sets ``REC_RUN``. Columns keep arriving, because
+       accumulation never stops, and a column refused at its header is
+       drained from the stream by the ring. Section 9.4 sets the busy bit
+       "while it works on a column ... until the last column or export it
+       has started is written back or drained", which can be read to
+       include that drain. If a header arrives between the status read and
+       the ``REC_BASE`` write, the write is ignored with ``OKAY``, a later
+       ``REC_SIZE`` write is performed and clears ``HEAD`` and ``TAIL``, and
+       the ring then reads descriptors at the old base, in memory the driver
+       may have released, and writes columns into whatever buffers they
+       name. The same race silently discards a ``RESTART`` written while a
+       halted ring drains a refused column.
+     - High
+     - Fixed. A column or export refused at its first beat drains without
+       setting the busy bit, and a waiting export sets it. With ``RUN`` 0 or
+       the ring halted, busy stays 0 once read 0 until ``RUN`` is set or the
+       ring restarted, so the race cannot arise (section 9.4).
+       ``a_busy_only_running`` checks it.
+     - ``test_ring_moved_during_drain``
+   * - 3
+     - Full export mask, ``Lr`` 300. Channel 7 is being sent, channel 8 has
+       been taken into the export buffer and its descriptor has been read
+       ahead. Software clears ``EXP_RUN``. Section 9.6 says every taken
+       export is written to the next descriptor, and section 9.9 finishes
+       "one that waits for its descriptor". The unit description, sections
+       3.1 and 3.2, drops the read-ahead copy because no started job waits
+       for it and refuses channel 8 at its start because ``RUN`` is 0, so
+       channel 8 is drained and counted in ``EXP_DROPS``. The two readings
+       differ in memory, in ``EXP_HEAD`` and in ``EXP_DROPS``. After a halt
+       the same export sits in the buffer while the job before it is
+       drained, and the busy definition of section 9.4 does not say whether
+       it keeps the ring busy, so a ``RESTART`` in the intake gap of section
+       5 either lets it be written or is ignored.
+     - Medium
+     - The RTL drops the read-ahead copy and drains the waiting export at its
+       start, counted in ``EXP_DROPS``. Sections 9.6 and 9.9 now say so, and
+       busy stays set while an export waits.
+     - ``test_export_run_cleared_waiting``
+   * - 4
+     - Export ``A`` (descriptor 4) has every data response, and its status
+       write is queued behind the first bursts of export ``B`` (descriptor
+       5). ``B``'s first burst gets ``SLVERR``, so the ring halts with
+       ``ERR_SRC`` 2. ``A``'s status write is then issued, as section 9.9
+       requires, and also gets ``SLVERR``. ``A`` is retired as a drop and
+       ``HEAD`` stays at 4, but ``ERR_SRC`` keeps the first error, 2. The
+       table of section 9.8 then tells software that the descriptor at
+       ``HEAD`` "can be used again as it is", although ``A``'s status word
+       may have landed, so the restart halts again with ``ERR_SRC`` 4 and
+       drops one more export. The same split arises for ``ERR_SRC`` 1, 4
+       and 5, which take effect at a younger job's check while an older
+       job's data and status writes are still outstanding. With ``ERR_SRC``
+       5 first, software rewrites descriptor 4 and leaves the bad descriptor
+       5 in place. The sentence of section 9.8 that older jobs are written
+       back "because all their responses came first" is false in these
+       cases.
+     - Medium
+     - Specification. ``ERR_SRC`` and ``ERR_RESP`` keep the first error in time
+       and may name a descriptor after ``HEAD``. Before ``RESTART`` software
+       rewrites word 1 of the descriptor at ``HEAD`` if its done bit is set,
+       and for causes 4 and 5 repairs the first bad descriptor from ``HEAD`` on
+       (sections 9.8 and 9.9).
+     - none (known issue 14: no test injects a bus error with several jobs in
+       flight)
+   * - 5
+     - Record ring of 8 descriptors, ``HEAD`` 0, ``TAIL`` 3, columns on
+       descriptors 0 and 1 in progress. Software writes ``TAIL`` 1, which
+       moves it past ``HEAD``. Section 9.5 says the ring then owns only the
+       descriptors from ``HEAD`` up to the new ``TAIL``. Both columns are
+       finished, ``HEAD`` becomes 2, one beyond ``TAIL``, and the ring owns
+       ``(1 - 2) mod 8 = 7`` descriptors, among them descriptors 3 to 7 that
+       software never handed over. Any of them with its done bit clear is
+       written. The stated outcome is wrong, and the formal harness leaves
+       this case out.
+     - Medium
+     - Fixed. A ``TAIL`` write that lands among the descriptors held by jobs in
+       progress, including one waiting for its descriptor, is ignored (sections
+       9.4, 9.5 and 9.9), so ``HEAD`` never passes ``TAIL``. ``a_head_owned``
+       and ``a_jobs_owned`` check it.
+     - ``test_tail_past_head``, ``dma_owner`` (``make formal``)
+   * - 6
+     - ``REC_BASE`` 0xFFFFFF00 and ``REC_SIZE`` 32. Descriptors 16 to 31 lie
+       at 2\ :sup:`32` and above, but ``o_axi_araddr`` has 32 bits. Section
+       9.5 gives the address as ``BASE + 16 n`` and refuses a buffer past the
+       top of the address space, but says nothing of the ring itself, so a
+       model cannot tell whether the DMA reads and writes status words at
+       0x00000000 upward or refuses the ring.
+     - Medium
+     - Specification. The ring itself must end at or below 2\ :sup:`32`, and
+       otherwise its descriptor addresses wrap with no error (section 9.5).
+     - none (known issue 14)
+   * - 7
+     - A descriptor read returns ``SLVERR`` on the first beat and
+       ``DECERR`` on the second. Section 9.4 says ``ERR_RESP`` holds "the
+       response of that transfer", but the two-beat read has two responses,
+       so ``ERR_RESP`` can read 2 or 3.
+     - Medium
+     - Specification. ``ERR_RESP`` holds the response of the first beat that is
+       not ``OKAY`` (section 9.4), as the RTL does.
+     - none
+   * - 8
+     - Every period with both passes releases its zoom column's records
+       after the last zoom job, so the record column enters the bus during
+       the first coarse jobs of the same period. With four echoes on 32
+       channels it has 129 beats and a status beat, which take 130 cycles of
+       the write data channel from the export ring. The export lag at the
+       last channel is then ``Lr + 12 + 31 x 6 + 130``, which stays at or
+       below 608 words only while ``Lr`` is at most about 280 cycles. The
+       unit description, section 5, states about 410 cycles as the limit of
+       the full mask, derived with the record ring idle, although the
+       record ring is never idle in the requirements' four-echo case.
+     - Medium
+     - Specification. With a zoom column of the record ring on the bus the
+       read-latency limit is about 280 cycles, derived, and 410 cycles without
+       (unit description, section 5).
+     - none (derived, known issue 10)
+   * - 9
+     - The rows at and beyond the limits of section 5 do not follow from its
+       model. At ``Lr`` 2 and ``Lb`` 240 the stated rate of 256 beats per
+       ``Lb + 48`` cycles gives 468 cycles per export, and the admission
+       rule (at most 608 words reserved) then refuses channels 13, 22 and 31
+       and leaves a lag of about 760 cycles. The table reports one channel
+       dropped and 1,200 cycles, which fits about 450 cycles per export. At
+       ``Lr`` 420 and ``Lb`` 64 the model refuses channel 30 and gives about
+       340 cycles of lag against 654 reported. Part of that gap is that the
+       read of channel 31 is exposed again, because the drop leaves the
+       engine less than ``Lr`` behind, which contradicts "every later read
+       is hidden". The row "64, 256, about 494" comes from the same formula.
+     - Medium
+     - Specification. The rate beyond the outstanding limit is 16 writes per
+       ``Lb`` plus a turn-around fitted to the measured runs, with 27 writes
+       per export, and a drop exposes the next descriptor read (unit
+       description, section 5).
+     - ``test_export_latency_limit``, ``test_export_latency_sweep``
+   * - 10
+     - Section 5 says the gap between the coarse passes of two columns is at
+       least 15,000 cycles. At ``PASS_MIN`` a period lasts 18,704 cycles or
+       more at 32 channels and 6,384 at 8 (interface specification, section
+       7.1), the coarse jobs take 13,312 and 3,328 cycles, and the bank
+       release can vary by about 190 cycles, so the gap is about 5,200 cycles
+       at 32 channels and 2,900 at 8. The figure holds only for the reset
+       context of 128 and 128 shots. The buffer still empties within the
+       stated latencies.
+     - Medium
+     - Specification. The gap is stated as about 5,200 cycles at 32 channels
+       and 2,900 at 8, derived, and the buffer empties within it at every
+       measured latency.
+     - ``test_export_latency_sweep``
+   * - 11
+     - Section 5 says the four-entry job queue keeps up while ``Lb`` is below
+       about 590 cycles. Only the oldest job writes back, so one status
+       write of a ring is in flight at a time and status writes follow each
+       other at ``Lb`` plus a few cycles at best. Against one export per 422
+       cycles the queue fills once ``Lb`` exceeds about 415 cycles.
+     - Low
+     - Specification. The bound is about 415 cycles, set by the serial status
+       writes, above the outstanding limit of about 208 cycles.
+     - none (derived)
+   * - 12
+     - A status write-back gets ``SLVERR`` but lands in memory. Section 9.8
+       counts the column in ``REC_DROPS`` and, in its last sentence, lets
+       software that sees ``done`` read the buffer. Software that polls done
+       bits takes the column whole, while the counter reports it dropped, so
+       delivered columns plus ``REC_DROPS`` exceed the columns sent.
+     - Low
+     - Specification. A column or export whose status write failed counts as
+       dropped even if its status word landed, and software that consumes by
+       done bit discards the descriptor at ``HEAD`` after an ``ERR_SRC`` 3 halt
+       (section 9.8).
+     - ``test_error_status_writeback``, ``test_error_export_writeback``
+
+The reviewer also recomputed the following and found them closing.
+
+* 422 cycles per export (416 data beats, one status beat and five intake
+  cycles) and the lag ``Lr + 12 + 6 k`` at channel ``k``. This gives ``Lr``
+  up to 410 cycles with the record ring idle and reproduces the measured lags
+  of 207, 621 and 729 cycles to within three cycles.
+* The outstanding limit of 13 completed bursts plus the burst being sent,
+  one burst addressed ahead and one status write. It gives ``Lb`` up to 208
+  cycles and meets the rate formula at one beat per cycle.
+* The export buffer. The threshold of 608 reserved words plus one
+  reservation of 416 fills exactly 1,024 words, and at most two taken exports
+  wait, within the four-entry queue.
+* The descriptor read, hidden once the engine is ``Lr`` behind for every
+  export after the first of a column in which nothing is dropped.
+* The top-of-memory check on 30 bits (a 29-bit beat address plus a 29-bit
+  beat length). An end of exactly 2\ :sup:`32` passes and 2\ :sup:`32` + 8
+  fails, in the order done bit, top of memory, short buffer.
+* A short job between two data jobs, whose status word and ``HEAD`` step
+  keep column order.
+* A write-back response and a column header in one cycle. Owned descriptors
+  minus jobs in progress are the same with old or new values, so the
+  decision does not change.
+* Rings of 0, 1 and 2 descriptors, which own none, none and one.
+* ``TAIL`` and ``EXP_MASK`` writes in the cycle of a check, which follow the
+  rule that a write takes effect at the end of its cycle.
+* Reset during a burst.
+* The record latency of a four-echo column, about 4,800 cycles (75 us) from
+  the final zoom shot to the last status response at ``Lr`` 400 and ``Lb``
+  208, within the 150 us of the requirements.
