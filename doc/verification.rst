@@ -864,6 +864,9 @@ Cover point                       Event (bound module)                    Reache
 ``c_export_halt_used``            Export ring halted, ``ERR_SRC`` 4       ``test_error_export_used`` (host
                                   (descriptor already used)               variant)
                                   (``bk_dma_regs``)
+``c_export_halt_top``             Export ring halted, ``ERR_SRC`` 5       ``test_top_of_space_export`` (host
+                                  (buffer past the top of the address     variant)
+                                  space) (``bk_dma_regs``)
 ``c_record_drop``                 Record column dropped on a full ring    ``test_error_data_write`` (host
                                   (``bk_dma_regs``)                       variant),
                                                                           ``test_error_descriptor_read`` (host

@@ -1909,6 +1909,9 @@ async def test_min_period(dut):
     env = await start(dut, SEED_MIN_PERIOD, base_regs(shots=least, columns=4), dither=False,
                       limit_cycles=(columns + 8) * length + DRAIN_CYCLES)
     await read_pass_min(env, least)
+
+    # the commit of start() is taken once the initial clear ends
+    await env.wait_idle(2 * length)
     env.check(env.commits and env.commits[-1][1], f"commit at PASS_MIN refused: {env.commits}")
     scene = scenes.four_echo_scene(env.num_ch)
     await env.enable(mc_source(env, scene, SEED_MIN_PERIOD))

@@ -175,6 +175,25 @@ column with dither on.
 | Gate-level reset of the 8-channel netlist (revision `eb6ef8e`) from unknown state, Icarus with the kit's cell models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 18 min 50 s and 6.2 GB peak for the first run | `make gls` |
 
+## Release
+
+Release 1.0 is not made. Its gate needs every block of `make pnr` routed
+with no DRC violation and no negative slack at both corners, and most
+blocks have not finished (known issue 11), one of them with a setup miss
+that needs an RTL change. The state of each check is listed below.
+
+| Check | State | Make target |
+|---|---|---|
+| Lint, both variants at 32 and 8 channels | passed | `make lint` |
+| Unit and top-level tests, instrumented | passed, with the expected failures of known issues 3 to 8 | `make coverage` |
+| Elaboration | passed | `make elab` |
+| Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
+| Proofs | passed | `make formal` |
+| Mutants, 30 rows | passed | `make mutants` |
+| Synthesis at 32 and 8 channels | run, setup met at both corners (32 channels at an earlier revision) | `make synth`, `make -C syn synth NUM_CH=8` |
+| Layout at 8 channels, block by block | 3 of 21 blocks routed clean, 1 missed, the rest not finished or not run | `make pnr` |
+| Gate-level reset and top-level test, 8 channels | passed | `make gls` |
+
 ## Known issues
 
 Each line is a missed target, a failing test or a weakness found by test,
