@@ -275,25 +275,25 @@ Block             Top module           Parameters            Core         Cells 
 ================  ===================  ====================  ===========  =======  ======  =========
 ``apb``           ``bk_apb_slave``     none                  5 %          126      0      173
 ``xtalk_norm``    ``bk_xtalk_norm``    none                  400 um       4,349    0      1,930
-``dsp``           ``bk_dsp_sched``     NUM_CH 8              600 um       5,652    0      4,173
+``dsp``           ``bk_dsp_sched``     NUM_CH 8              600 um       5,652    0      437
 ``peak_nms``      ``bk_peak_nms``      none                  600 um       6,464    0      245
 ``xtalk_batch``   ``bk_xtalk_batch``   NUM_CH 8, LANES 32    600 um       10,103   0      2,567
-``seq``           ``bk_shot_seq``      none                  600 um       10,761   0      3,932
+``seq``           ``bk_shot_seq``      none                  600 um       10,761   0      268
 ``xtalk_wstore``  ``bk_xtalk_wstore``  NUM_CH 8              45 %         11,183   0      788
-``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         12,348   0      4,103
+``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         12,348   0      343
 ``ref_hist``      ``bk_ref_hist``      none                  45 %         14,531   0      53
 ``hist``          ``bk_hist``          ENG_CH 4              40 %         1,962    8      108
 ``mac``           ``bk_mac_arb``       LANES 4               45 %         14,529   0      546
 ``cordic``        ``bk_cordic_ln``     TAG_W 63              45 %         14,625   0      172
-``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,071   0      5,523
-``range``         ``bk_range``         NUM_CH 8              40 %         17,884   2      5,572
-``mfilt``         ``bk_mfilt``         LANES 32              45 %         18,068   0      5,273
+``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,071   0      1,091
+``range``         ``bk_range``         NUM_CH 8              40 %         17,884   2      1,912
+``mfilt``         ``bk_mfilt``         LANES 32              45 %         18,068   0      3,533
 ``xtalk_issue``   ``bk_xtalk_issue``   LANES 32              45 %         19,365   0      3,882
 ``peak_echo``     ``bk_peak_echo``     NUM_CH 8              45 %         31,173   0      1,731
 ``peak_keep``     ``bk_peak_keep``     none                  45 %         35,848   0      1,026
 ``host``          ``bk_host``          NUM_CH 8              40 %         36,563   2      5,821
 ``xtalk_stream``  ``bk_xtalk_stream``  NUM_CH 8              45 %         36,710   0      946
-``ingress``       ``bk_ingress``       NUM_CH 8              45 %         38,497   0      6,510
+``ingress``       ``bk_ingress``       NUM_CH 8              45 %         38,497   0      2,350
 ================  ===================  ====================  ===========  =======  ======  =========
 
 The port bits were counted by Yosys on the RTL at the parameters of each
@@ -302,10 +302,12 @@ parameters, then the widths of the top module's ports). For the seven
 blocks synthesized by their layout runs so far (``apb``, ``xtalk_norm``,
 ``peak_nms``, ``xtalk_batch``, ``xtalk_wstore``, ``ref_hist`` and ``hist``)
 the counts equal those that ``make -C syn pnr-report BLOCK=<name>`` takes
-from the block's netlist. The blocks ``dsp``, ``seq``, ``admit``,
-``pileup_live``, ``range``, ``mfilt``, ``ingress`` and ``host`` have not
-been laid out, because each of them takes every context as ports at this
-revision. Five of them carry more than 5,000 port bits.
+from the block's netlist. The counts of ``dsp``, ``seq``, ``admit``,
+``pileup_live``, ``range``, ``mfilt`` and ``ingress`` are those of revision
+``4566c6a``, in which each unit takes only the context fields it reads.
+Before it they took every context and held 3,932 to 6,510 port bits. Of
+these blocks only ``dsp`` has been laid out. ``host`` still drives every
+context as outputs (5,821 port bits) and has not been laid out.
 
 The cell count of ``mac`` was taken from its own block synthesis, because
 the 8-channel build has 32 lanes. Both engines of ``bk_admit`` and
@@ -362,8 +364,8 @@ SRAM macros             placed by the flow, with the Liberty views of all
 Macro power             Metal5 stripes over each macro pick up its Metal4
                         ``VDD!``, ``VDDARRAY!`` and ``VSS!`` bars and meet
                         the TopMetal1 core stripes (``syn/pdn.tcl``)
-Pin spacing             one routing track, because most blocks take every
-                        context as about 4,000 port bits
+Pin spacing             one routing track, because several blocks carry
+                        2,000 to 6,000 port bits (5.1)
 Hold repair margin      0.2 ns, 0.1 ns in ``xtalk_wstore``
 Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
                         because the decap cells break rule M1.b of the
@@ -410,7 +412,15 @@ Block           Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  D
 ``apb``         245    2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
 ``xtalk_norm``  8,296  122,882   +4.968      +0.539     +8.376      +0.187     0    0         1:53  1:12  1,099
 ``peak_nms``    8,952  151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
+``dsp``         7,974  120,525   +2.252      +0.422     +7.391      +0.161     0    0         1:08  1:02  964
 ==============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+
+The ``dsp`` block was laid out at revision ``4566c6a``, in which each unit
+takes only the context fields it reads, by
+``make -C syn pnr BLOCK=dsp NUM_CORES=2``. With 437 port bits, against 4,173
+before, its pins no longer fill the edges of its 640 um die, and it routed
+with no violation. The run of ``xtalk_batch`` that was
+still in detailed routing was stopped once its setup miss was known.
 
 The machine ran simulations and an 8-channel synthesis at the same time,
 with a load average of about 30 on its 8 cores, so the wall times are
@@ -451,7 +461,8 @@ Block             Attempt  Revision     Change                  Result
 ================  =======  ===========  ======================  ==========================
 ``xtalk_batch``   1        ``804df9c``  none                    slow setup -0.217 ns
                                                                 after global routing,
-                                                                still in detailed routing
+                                                                stopped in detailed
+                                                                routing
 ``xtalk_batch``   2        ``1c059e6``  port buffers left out   slow setup -0.547 ns
                                                                 after global routing,
                                                                 stopped
@@ -565,11 +576,10 @@ The following checks have not been run or do not yet pass.
 
 * The gate-level top-level test covers ``test_quiet_scene`` only
   (section 6.1).
-* Three blocks pass layout (``apb``, ``xtalk_norm`` and ``peak_nms``).
-  ``xtalk_batch`` fails setup on its port-to-port weight update, which
-  needs a change in the RTL (section 5.5). The other blocks have no layout
-  figures yet, and ``dsp``, ``seq``, ``admit``, ``pileup_live``, ``range``,
-  ``mfilt``, ``ingress`` and ``host`` have not been started.
+* Four blocks pass layout (``apb``, ``xtalk_norm``, ``peak_nms`` and
+  ``dsp``). ``xtalk_batch`` fails setup on its port-to-port weight update,
+  which needs a change in the RTL (section 5.5). The other blocks did not
+  finish in the time of the layout runs or were not started.
 * The 32-channel figures of section 4 predate the interpolated window
   placement and the lost-column count, and were not measured again.
 * The MAC array holds about 5,900 cells per lane, which is the main reason

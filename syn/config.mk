@@ -120,8 +120,8 @@ export HOLD_SLACK_MARGIN = 0.2
 # and a core of 100 um or more, which sets the size of the smallest block.
 export CORE_MARGIN ?= 20
 
-# Most blocks take every context as ports (about 4,000 pins), so pins may
-# sit on adjacent tracks to keep the die from growing for them alone.
+# Several blocks carry 2,000 to 6,000 port bits, so pins may sit on
+# adjacent tracks to keep the die from growing for them alone.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PDN_TCL           = $(SYN_DIR)/pdn.tcl
 export USE_FILL          = 1
