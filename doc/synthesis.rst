@@ -131,9 +131,9 @@ The 8-channel figures were measured by ``make -C syn synth NUM_CH=8`` at
 revision ``eb6ef8e``, which resets the last flags of the record buffer's
 output FIFO. That run took 28 min 3 s of wall time on a shared machine of 8
 cores, with a peak of 2.07 GB in Yosys. The 32-channel figures were measured
-by ``make synth`` at the earlier revision ``4b2a8df``, before the check of a
-shadow commit in ``bk_host_regs`` and the reset of the last flags, and were
-not measured again. Cells are standard cells, macros are
+by ``make synth`` at revision ``4566c6a``, in which each unit also takes only
+the context fields it reads. That run took 1 h 6 min on the same shared
+machine, with a peak of 3.2 GB. Cells are standard cells, macros are
 counted apart, and areas are cell areas from the typical Liberty files.
 Neither netlist contains a latch, and no inferred memory exceeded the limit
 of 4,096 bits.
@@ -146,12 +146,12 @@ The totals are listed below.
 ============================  ===========  ==========
 Quantity                      32 channels  8 channels
 ============================  ===========  ==========
-Standard cells                901,460      570,947
-Flops                         90,784       55,214
+Standard cells                913,400      570,947
+Flops                         90,789       55,214
 SRAM macros                   65           21
-Standard cell area (mm2)      12.93        7.89
+Standard cell area (mm2)      13.06        7.89
 Macro area (mm2)              16.71        4.98
-Timing endpoints              93,922       56,320
+Timing endpoints              93,927       56,320
 ============================  ===========  ==========
 
 The cells, flops and macros of each unit are listed below. The ``mac`` row
@@ -163,21 +163,21 @@ outside the units.
 Unit              Inst   Cells    Flops   Macros  Cells    Flops   Macros
                          (32)     (32)    (32)    (8)      (8)     (8)
 ================  =====  =======  ======  ======  =======  ======  ======
-``mac``           2      208,753  9,141   0       208,661  9,141   0
-``bk_xtalk``      1      159,346  15,906  1       88,759   9,546   1
-``bk_ingress``    1      141,859  11,252  0       38,497   2,972   0
-``bk_host``       1      104,120  12,751  2       35,027   7,137   2
-``bk_admit``      2      92,224   16,454  0       24,593   4,478   0
-``bk_peak``       1      85,478   9,426   0       75,601   7,410   0
-``bk_pileup``     1      52,010   8,334   0       46,669   7,278   0
-``bk_range``      1      19,750   2,276   2       17,884   2,080   2
+``mac``           2      208,844  9,145   0       208,661  9,141   0
+``bk_xtalk``      1      159,779  15,906  1       88,759   9,546   1
+``bk_ingress``    1      146,762  11,252  0       38,497   2,972   0
+``bk_host``       1      104,356  12,753  2       35,027   7,137   2
+``bk_admit``      2      98,420   16,454  0       24,593   4,478   0
+``bk_peak``       1      85,410   9,426   0       75,601   7,410   0
+``bk_pileup``     1      52,340   8,334   0       46,669   7,278   0
+``bk_range``      1      19,799   2,275   2       17,884   2,080   2
 ``bk_ref_hist``   1      14,531   2,350   0       14,531   2,350   0
-``bk_shot_seq``   1      10,761   1,365   0       10,761   1,365   0
-``bk_hist``       2      6,578    664     60      3,924    592     16
-``bk_dsp_sched``  1      5,662    848     0       5,652    848     0
-core glue         1      262      17      0       262      17      0
+``bk_shot_seq``   1      10,593   1,365   0       10,761   1,365   0
+``bk_hist``       2      6,484    664     60      3,924    592     16
+``bk_dsp_sched``  1      5,696    848     0       5,652    848     0
+core glue         1      260      17      0       262      17      0
 ``bk_apb_slave``  1      126      0       0       126      0       0
-Total                    901,460  90,784  65      570,947  55,214  21
+Total                    913,400  90,789  65      570,947  55,214  21
 ================  =====  =======  ======  ======  =======  ======  ======
 
 The MAC array does not depend on the channel count, and at 8 channels
@@ -214,8 +214,8 @@ The slack at each corner is listed below.
 ========  ======  ================  =============  ===============  ===============
 Channels  Corner  Worst setup (ns)  Setup failing  Worst hold (ns)  Hold failing
 ========  ======  ================  =============  ===============  ===============
-32        slow    +2.123            0 of 93,922    -0.614           1,684 of 93,922
-32        fast    +4.577            0 of 93,922    -0.250           2,214 of 93,922
+32        slow    +2.123            0 of 93,927    -0.622           1,684 of 93,927
+32        fast    +4.501            0 of 93,927    -0.250           2,216 of 93,927
 8         slow    +3.526            0 of 56,320    -0.622           908 of 56,320
 8         fast    +5.068            0 of 56,320    -0.250           1,092 of 56,320
 ========  ======  ================  =============  ===============  ===============
@@ -580,8 +580,6 @@ The following checks have not been run or do not yet pass.
   ``dsp``). ``xtalk_batch`` fails setup on its port-to-port weight update,
   which needs a change in the RTL (section 5.5). The other blocks did not
   finish in the time of the layout runs or were not started.
-* The 32-channel figures of section 4 predate the interpolated window
-  placement and the lost-column count, and were not measured again.
 * The MAC array holds about 5,900 cells per lane, which is the main reason
   the 8-channel netlist is far above 40,000 cells and why its block runs at
   4 lanes.

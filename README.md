@@ -167,9 +167,9 @@ column with dither on.
 | Mutants, 30 rows | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 35.1 min wall and 184.6 CPU-min: lint, then the instrumented suite 18 min 8 s, elab, formal about 3 min, mutants about 16 min | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2 (revision before the minimum pass length, which adds one compare) | 901,460 cells, 90,784 flops, 65 SRAM macros (16.71 mm2) plus 12.93 mm2 of standard cells, no latch | `make synth` |
-| Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +2.123 ns and +4.577 ns, no failing endpoint (worst path from the canceller's regressor store into its adaptation step) | `make synth` |
-| Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.614 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
+| Synthesis at 32 channels, IHP SG13G2, revision `4566c6a` (context views, before the DMA changes, which the sensor-die top does not contain) | 913,400 cells, 90,789 flops, 65 SRAM macros (16.71 mm2) plus 13.06 mm2 of standard cells, no latch; 1 h 6 min and 3.2 GB peak on a shared machine | `make synth` |
+| Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +2.123 ns and +4.501 ns, no failing endpoint of 93,927 (worst path from the canceller's regressor store into its adaptation step) | `make synth` |
+| Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `eb6ef8e` (tlast reset, before the DMA pipeline and the context views) | 570,947 cells, 55,214 flops, 21 macros, 7.89 mm2 of cells plus 4.98 mm2 of macros, no latch, setup +3.526 ns and +5.068 ns (slow / fast), 28 min and 2.1 GB peak | `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `dsp` (437 port bits, 4,173 before the context views) 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; each with 0 DRC violations and 0 unrouted nets. `xtalk_batch` misses setup by 0.217 ns (slow) after two attempts (known issue 11); the other blocks are listed in `doc/synthesis.rst` section 5 | `make -C syn pnr BLOCK=name` |
 | Gate-level reset of the 8-channel netlist (revision `eb6ef8e`) from unknown state, Icarus with the kit's cell models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
@@ -190,7 +190,7 @@ that needs an RTL change. The state of each check is listed below.
 | Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
 | Proofs | passed | `make formal` |
 | Mutants, 30 rows | passed | `make mutants` |
-| Synthesis at 32 and 8 channels | run, setup met at both corners (32 channels at an earlier revision) | `make synth`, `make -C syn synth NUM_CH=8` |
+| Synthesis at 32 and 8 channels | run, setup met at both corners (8 channels before the context views) | `make synth`, `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, block by block | 4 of 21 blocks routed clean, 1 missed, the rest not finished or not run | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed | `make gls` |
 
