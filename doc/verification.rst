@@ -936,66 +936,36 @@ Buffer ending at or above 2^32                ``test_top_of_space_*``
 4.5 Measured coverage
 ---------------------
 
-The figures below come from one instrumented run on the build that holds
-the refused commit below ``PASS_MIN``. ``pytest dv/unit dv/top dv/host
-dv/model -n 4`` was run with ``BK_COVERAGE_DIR`` set on four workers of a
-shared, heavily loaded machine, and ``pytest dv/host -n 2`` beside it,
-because the host-variant tests came last in the first run. The report is
-that of ``scripts/coverage.py`` on the data of both, which are the two
-steps of ``make coverage``. The first run was stopped after 1 h 48 min of
-wall time and 138 min of CPU time, the second took 14 min of wall time and
-14 min of CPU time. The data holds every unit test (196 runs), every
-host-variant test (27 runs, two of them failed, see below) and 23 of the 60
-top-level tests.
-
-The top-level tests with data are ``test_bank_swap_same_bin``,
-``test_close_echoes``, ``test_commit_below_min``,
-``test_commit_in_flight``, ``test_commit_on_boundary``,
-``test_flood_all``, ``test_flood_echo_live_floor``, ``test_flood_eight``,
-``test_flood_one``, ``test_host_stall_drop``, ``test_min_period``, the two
-pre-gate ambient tests, ``test_reset_mid_traffic``,
-``test_stop_abort_reenable``, ``test_target_flood``,
-``test_target_isolation``, ``test_target_latency``,
-``test_trigger_cycle_event`` and ``test_target_range`` at 32 channels, and
-``test_retro_saturation``, ``test_stop_mid_run`` and
-``test_xt_region_target`` at 8 channels. ``test_target_range`` failed at
-its start, because the harness changed while the run was going, and adds
-only the reset phase. The other 37 top-level tests were not run with
-coverage. The working tree changed during the run, so a few data files were
-written by models built from an earlier version of a file. The merged
-figures map every point to the present line numbers.
-
-In the host-variant run, ``test_reset_mid_burst`` failed on a read that
-the AXI4-Lite master flushed during the reset (``result`` was ``None`` in
-``bk_host_env.py``), and ``test_export_mask_change`` reported that the job
-of column 1, channel 3 started during the mask write. Neither was looked
-into further here, and both still wrote their coverage data.
-
-The figures per unit are listed below. Every one of the 33 cover points was
-hit, and 11 exclusions were applied.
+The figures below come from ``make coverage`` inside one run of
+``.ci/run`` on a clean clone at revision ``0245511``, in which the whole
+suite ran once instrumented: 477 tests passed and the 6 expected failures
+failed as expected. Its 285 runs were merged, and 10 exclusions were
+applied. Every one of the 34 cover points was hit. The figures per unit are
+listed below.
 
 =========  ========================  ==========================
 Unit       Lines                     Branches
 =========  ========================  ==========================
-admit      373 of 374 (99.7%)        2,011 of 2,100 (95.8%)
-common     55 of 55 (100%)           595 of 671 (88.7%)
+admit      373 of 374 (99.7%)        2,027 of 2,100 (96.5%)
+common     55 of 55 (100%)           609 of 685 (88.9%)
 dsp        265 of 267 (99.3%)        1,373 of 1,418 (96.8%)
-hist       132 of 132 (100%)         1,072 of 1,083 (99.0%)
-host       798 of 805 (99.1%)        2,340 of 2,585 (90.5%)
-ingress    251 of 251 (100%)         950 of 979 (97.0%)
+hist       132 of 132 (100%)         1,071 of 1,083 (98.9%)
+host       895 of 901 (99.3%)        3,485 of 3,947 (88.3%)
+ingress    251 of 251 (100%)         953 of 979 (97.3%)
 mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
-peak       592 of 593 (99.8%)        2,872 of 2,941 (97.7%)
+peak       592 of 593 (99.8%)        2,885 of 2,941 (98.1%)
 pileup     290 of 290 (100%)         1,966 of 1,982 (99.2%)
-range      308 of 309 (99.7%)        1,616 of 1,670 (96.8%)
-seq        293 of 296 (99.0%)        1,710 of 1,845 (92.7%)
-top        40 of 40 (100%)           121 of 133 (91.0%)
-xtalk      620 of 621 (99.8%)        3,642 of 3,963 (91.9%)
-Total      4,315 of 4,331 (99.6%)    22,387 of 23,518 (95.2%)
+range      285 of 286 (99.7%)        1,612 of 1,664 (96.9%)
+seq        293 of 296 (99.0%)        1,711 of 1,845 (92.7%)
+top        51 of 51 (100%)           172 of 184 (93.5%)
+xtalk      620 of 621 (99.8%)        3,793 of 3,963 (95.7%)
+Total      4,400 of 4,415 (99.7%)    23,776 of 24,939 (95.3%)
 =========  ========================  ==========================
 
-Every measured line of ``rtl/pkg`` is excluded, so the unit has no
-row. ``make coverage`` itself, with the whole suite in one pytest call, has
-not been run to its end.
+Every measured line of ``rtl/pkg`` is excluded, so the unit has no row.
+The ``host`` unit is below 90% of branches because the error paths of the
+pipelined DMA with several jobs in flight are not reached by any test, and
+``common`` because the RAM wrappers tie off ports that no instance uses.
 
 Instrumentation costs little in simulation. Run alone after its build, the
 admission unit test at 4 channels took 10.3 s of CPU time plain and 11.1 s
@@ -1077,25 +1047,21 @@ like ``make test``, so the suite can be profiled as it runs in CI:
 A test that waits for a model that another worker is building is charged
 the wall time of the wait but not its CPU time.
 
-The stage times below come from one run of ``.ci/run`` on a clean clone,
-on eight cores that other jobs kept loaded to between 22 and 38 runnable
-processes, so the wall times are several times those of an idle machine.
-The side stages were set back to normal priority after 25 min of the run,
-because the other jobs left them no idle core. The run printed a CPU time
-for ``coverage`` that included the side stages, which ended while it ran,
-so the figure given for it is the printed one less theirs, and it agrees
-with the 68.4 min that the time log gives for the tests.
+The stage times below come from the run of ``.ci/run`` on a clean clone at
+revision ``0245511``, on eight cores that layout runs kept loaded to a load
+average of 15 to 22. ``elab``, ``formal`` and ``mutants`` run one after the
+other beside ``coverage``, at lower priority.
 
 =========  ==========  ===========  =============================================
 Stage      Wall (min)  CPU (min)    Result
 =========  ==========  ===========  =============================================
-lint       0.4         0.4          passed
-coverage   44.8        68.7         459 passed, 6 expected failures, lines
-                                    99.6%, branches 95.9%
-elab       27.0        1.1          passed
-formal     9.4         4.5          passed
-mutants    5.5         19.4         27 killed, 1 proved equivalent, 2 waived
-Total      45.5        94.3         passed
+lint       0.7         0.5          passed
+coverage   16.7        69.3         477 passed, 6 expected failures, lines
+                                    99.7%, branches 95.3%, 34 cover points hit
+elab       9.0         1.1          passed
+formal     8.9         6.9          20 tasks passed, four at a time
+mutants    4.0         17.9         27 killed, 1 proved equivalent, 2 waived
+Total      23.1        96.0         passed
 =========  ==========  ===========  =============================================
 
 5 Results
