@@ -1029,8 +1029,8 @@ not change, and every model shares the Verilator runtime.
 
 ``.ci/run`` installs ``lcov`` and ``ccache`` from Debian when they are
 missing and the Python packages into ``build/venv``, and then runs the
-stages of ``make ci`` one after the other: ``lint``, ``coverage``,
-``elab``, ``formal`` and ``mutants``. It prints the wall and CPU time of
+stages of ``make ci``: ``lint`` first and alone, then ``coverage``, with
+``elab``, ``formal`` and ``mutants`` in turn beside it at lower priority. It prints the wall and CPU time of
 each stage and of the whole run, also when a stage fails. CI must finish
 within 30 min of wall time on eight cores and 180 min of CPU time, so that
 a machine of two cores still completes the run within two hours.
