@@ -306,7 +306,7 @@ from the block's netlist. The counts of ``dsp``, ``seq``, ``admit``,
 ``pileup_live``, ``range``, ``mfilt`` and ``ingress`` are those of revision
 ``4566c6a``, in which each unit takes only the context fields it reads.
 Before it they took every context and held 3,932 to 6,510 port bits. Of
-these blocks only ``dsp`` has been laid out. ``host`` still drives every
+these blocks ``dsp`` and ``seq`` have been laid out. ``host`` still drives every
 context as outputs (5,821 port bits) and has not been laid out.
 
 The cell count of ``mac`` was taken from its own block synthesis, because
@@ -406,21 +406,24 @@ detailed router in every block.
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
 
-==============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
-Block           Cells  Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
-==============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
-``apb``         245    2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
-``xtalk_norm``  8,296  122,882   +4.968      +0.539     +8.376      +0.187     0    0         1:53  1:12  1,099
-``peak_nms``    8,952  151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
-``dsp``         7,974  120,525   +2.252      +0.422     +7.391      +0.161     0    0         1:08  1:02  964
-==============  =====  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+==============  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+Block           Cells   Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
+==============  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+``apb``         245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
+``xtalk_norm``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         1:53  1:12  1,099
+``peak_nms``    8,952   151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
+``dsp``         7,974   120,525   +2.252      +0.422     +7.391      +0.161     0    0         1:08  1:02  964
+``seq``         12,693  183,986   +0.493      +0.481     +6.637      +0.162     0    0         1:29  1:29  1,045
+==============  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
-The ``dsp`` block was laid out at revision ``4566c6a``, in which each unit
-takes only the context fields it reads, by
-``make -C syn pnr BLOCK=dsp NUM_CORES=2``. With 437 port bits, against 4,173
-before, its pins no longer fill the edges of its 640 um die, and it routed
-with no violation. The run of ``xtalk_batch`` that was
-still in detailed routing was stopped once its setup miss was known.
+The ``dsp`` and ``seq`` blocks were laid out at revision ``4566c6a``, in
+which each unit takes only the context fields it reads, by
+``make -C syn pnr BLOCK=<name> NUM_CORES=2``, side by side. With 437 port
+bits, against 4,173 before, the pins of ``dsp`` no longer fill the edges of
+its 640 um die, and it routed with no violation. ``seq`` (268 port bits,
+3,932 before) closes setup at the slow corner with the smallest margin of
+the routed blocks, 0.493 ns. The run of ``xtalk_batch`` that was still in
+detailed routing was stopped once its setup miss was known.
 
 The machine ran simulations and an 8-channel synthesis at the same time,
 with a load average of about 30 on its 8 cores, so the wall times are
@@ -576,8 +579,8 @@ The following checks have not been run or do not yet pass.
 
 * The gate-level top-level test covers ``test_quiet_scene`` only
   (section 6.1).
-* Four blocks pass layout (``apb``, ``xtalk_norm``, ``peak_nms`` and
-  ``dsp``). ``xtalk_batch`` fails setup on its port-to-port weight update,
+* Five blocks pass layout (``apb``, ``xtalk_norm``, ``peak_nms``, ``dsp``
+  and ``seq``). ``xtalk_batch`` fails setup on its port-to-port weight update,
   which needs a change in the RTL (section 5.5). The other blocks did not
   finish in the time of the layout runs or were not started.
 * The MAC array holds about 5,900 cells per lane, which is the main reason

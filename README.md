@@ -171,7 +171,7 @@ column with dither on.
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +2.123 ns and +4.501 ns, no failing endpoint of 93,927 (worst path from the canceller's regressor store into its adaptation step) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `eb6ef8e` (tlast reset, before the DMA pipeline and the context views) | 570,947 cells, 55,214 flops, 21 macros, 7.89 mm2 of cells plus 4.98 mm2 of macros, no latch, setup +3.526 ns and +5.068 ns (slow / fast), 28 min and 2.1 GB peak | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `dsp` (437 port bits, 4,173 before the context views) 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; each with 0 DRC violations and 0 unrouted nets. `xtalk_batch` misses setup by 0.217 ns (slow) after two attempts (known issue 11); the other blocks are listed in `doc/synthesis.rst` section 5 | `make -C syn pnr BLOCK=name` |
+| Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `dsp` (437 port bits, 4,173 before the context views) 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162; each with 0 DRC violations and 0 unrouted nets. `xtalk_batch` misses setup by 0.217 ns (slow) after two attempts (known issue 11); the other blocks are listed in `doc/synthesis.rst` section 5 | `make -C syn pnr BLOCK=name` |
 | Gate-level reset of the 8-channel netlist (revision `eb6ef8e`) from unknown state, Icarus with the kit's cell models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 18 min 50 s and 6.2 GB peak for the first run | `make gls` |
 
@@ -191,7 +191,7 @@ that needs an RTL change. The state of each check is listed below.
 | Proofs | passed | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis at 32 and 8 channels | run, setup met at both corners (8 channels before the context views) | `make synth`, `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, block by block | 4 of 21 blocks routed clean, 1 missed, the rest not finished or not run | `make pnr` |
+| Layout at 8 channels, block by block | 5 of 21 blocks routed clean, 1 missed, the rest not finished or not run | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed | `make gls` |
 
 ## Known issues
@@ -251,7 +251,8 @@ review or reasoning.
     measured.
 11. Layout is not complete (`make -C syn pnr BLOCK=name`, section 5 of
     `doc/synthesis.rst`). Routed with no DRC violation and positive setup
-    and hold at both corners: `apb`, `xtalk_norm`, `peak_nms` and `dsp`.
+    and hold at both corners: `apb`, `xtalk_norm`, `peak_nms`, `dsp` and
+    `seq`.
     `xtalk_batch` misses setup by 0.217 ns at the slow corner after two
     attempts, on a port-to-port path from `i_mod_word` through the weight
     update and its saturation to `o_wr_word`, which the port budgets give
