@@ -626,8 +626,8 @@ faults found are listed below.
        the descriptor before its read is issued, where section 9.5 says the
        descriptor is used.
      - High
-     - Verified against the RTL, which did not hang: a started job's read is
-       issued whatever ``RUN`` reads. A ``TAIL`` write that takes back the
+     - The case was run on the RTL, which did not hang, because a started
+       job's read is issued whatever ``RUN`` reads. A ``TAIL`` write that takes back the
        descriptor of a started job whose read is still on the bus let ``HEAD``
        pass ``TAIL``, so such a job is now drained and dropped. The unit
        description, sections 3.1 and 3.2, and the interface, section 9.9, state
