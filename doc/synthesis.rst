@@ -473,7 +473,9 @@ Block             Attempt  Revision     Change                  Result
                                                                 tree synthesis
 ``xtalk_wstore``  2        ``f1316b1``  hold margin 0.1 ns      no setup or hold failure
                                                                 after global routing,
-                                                                still in detailed routing
+                                                                run ended in detailed
+                                                                routing with 3,342
+                                                                violations at pass 4
 ================  =======  ===========  ======================  ==========================
 
 The second attempt at ``xtalk_batch`` left out the port buffers of that

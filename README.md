@@ -258,8 +258,11 @@ review or reasoning.
     update and its saturation to `o_wr_word`, which the port budgets give
     40% of the period (inside `bk_xtalk` it is a full-period path from the
     weight store's flops). Registering the returned word in the RTL would
-    close it. The other blocks did not finish or were not run in the time
-    of the layout runs. The split leaves the paths, clock skew and hold
+    close it. The second attempt at `xtalk_wstore` (hold margin 0.1 ns, after
+    a first run stopped at the resizer's buffer limit in clock tree
+    synthesis) ended in detailed routing with 3,342 violations left, and
+    `ref_hist` and `hist` were still routing when the runs ended. The other
+    blocks were not run. The split leaves the paths, clock skew and hold
     between blocks untimed (each side is held to its own port budget), and
     the own logic of `bk_xtalk` (7,017 cells), `bk_peak` (2,116),
     `bk_pileup` (3,231) and the core glue (262) is in no block.
