@@ -218,7 +218,9 @@ The mapping was compiled with the macro Verilog models of the PDK (functional
 mode) and run against a reference array for every geometry in the table,
 random reads and writes on both ports. The mapping now keeps only the macro
 shapes above, and the trimmed wrapper was compiled against the macro models
-again but not rerun. It has not been through synthesis or layout.
+again but not rerun on its own. It has since been synthesized with the
+design (``make synth``) and simulated at gate level with the kit's macro
+models (``make gls``).
 
 9 Assertions
 ============

@@ -220,6 +220,7 @@ columns             0, above 64                      1, 64
 G                   above 4                          4
 quantum             0                                1
 dead                above 512                        512
+hist_start          below the clamped dead           the clamped dead
 pre_len             7                                6
 guard               above ``64 - 2^pre_len``         ``64 - 2^pre_len``, with
                                                      the clamped pre_len
