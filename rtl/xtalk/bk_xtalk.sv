@@ -432,16 +432,16 @@ module bk_xtalk
   // Adaptation batch
   // ==========================================================================
 
-  logic                  batch_rd_en;
-  logic   [    CH_W-1:0] batch_rd_ch;
-  logic   [    CH_W-1:0] mod_ch;
-  wword_t                mod_word;
-  logic                  wr_en;
-  logic   [    CH_W-1:0] wr_ch;
-  wword_t                wr_word;
-  logic                  d_rd_en;
-  logic   [D_ADDR_W-1:0] d_rd_addr;
-  logic   [     D_W-1:0] d_rd_data;
+  logic                                    batch_rd_req;
+  logic                                    batch_rd_en;
+  logic        [   CH_W-1:0]               batch_rd_ch;
+  logic                                    wr_en;
+  logic        [   CH_W-1:0]               wr_ch;
+  group_t                                  wr_group;
+  logic signed [LANES/2-1:0][ DELTA_W-1:0] wr_delta;
+  logic        [        1:0]               d_rd_en;
+  logic        [        1:0][D_ADDR_W-1:0] d_rd_addr;
+  logic        [        1:0][     D_W-1:0] d_rd_data;
 
   bk_xtalk_batch #(
       .NUM_CH  (NUM_CH),
@@ -456,13 +456,13 @@ module bk_xtalk
       .i_range      (range_r),
       .o_active     (batch_active),
       .o_done       (batch_done),
-      .o_rd_en      (batch_rd_en),
+      .o_rd_req     (batch_rd_req),
       .o_rd_ch      (batch_rd_ch),
-      .o_mod_ch     (mod_ch),
-      .i_mod_word   (mod_word),
+      .i_rd_en      (batch_rd_en),
       .o_wr_en      (wr_en),
       .o_wr_ch      (wr_ch),
-      .o_wr_word    (wr_word),
+      .o_wr_group   (wr_group),
+      .o_wr_delta   (wr_delta),
       .o_d_rd_en    (d_rd_en),
       .o_d_rd_addr  (d_rd_addr),
       .i_d_rd_data  (d_rd_data),
@@ -484,25 +484,32 @@ module bk_xtalk
       .i_mac_sum0   (i_mac_sum[0])
   );
 
+  // filter slot handshake of the batch read
+  assign batch_rd_en = batch_rd_req && (!filt_valid || filt_take);
+
   // ==========================================================================
   // Stored d values
   // ==========================================================================
 
+  // The stream writes on both ports and the batch reads on both.
   logic                a_en;
   logic                a_we;
   logic [D_ADDR_W-1:0] a_addr;
   logic [     D_W-1:0] a_wdata;
   logic [     D_W-1:0] a_rdata;
-  // port B only writes
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic                b_en;
+  logic                b_we;
+  logic [D_ADDR_W-1:0] b_addr;
   logic [     D_W-1:0] b_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign a_en      = batch_active ? d_rd_en : d_wr_en[0];
+  assign a_en      = batch_active ? d_rd_en[0] : d_wr_en[0];
   assign a_we      = !batch_active;
-  assign a_addr    = batch_active ? d_rd_addr : d_wr_addr[0];
+  assign a_addr    = batch_active ? d_rd_addr[0] : d_wr_addr[0];
   assign a_wdata   = d_wr_data[0];
-  assign d_rd_data = a_rdata;
+  assign b_en      = batch_active ? d_rd_en[1] : d_wr_en[1];
+  assign b_we      = !batch_active;
+  assign b_addr    = batch_active ? d_rd_addr[1] : d_wr_addr[1];
+  assign d_rd_data = {b_rdata, a_rdata};
 
   bk_ram_2p #(
       .DEPTH(NUM_CH * SAMPLES),
@@ -514,9 +521,9 @@ module bk_xtalk
       .i_a_addr (a_addr),
       .i_a_wdata(a_wdata),
       .o_a_rdata(a_rdata),
-      .i_b_en   (d_wr_en[1]),
-      .i_b_we   (1'b1),
-      .i_b_addr (d_wr_addr[1]),
+      .i_b_en   (b_en),
+      .i_b_we   (b_we),
+      .i_b_addr (b_addr),
       .i_b_wdata(d_wr_data[1]),
       .o_b_rdata(b_rdata)
   );
@@ -538,7 +545,8 @@ module bk_xtalk
   assign rd_ch   = issue_rd_en ? issue_rd_ch : (batch_rd_en ? batch_rd_ch : fetch_ch_r);
 
   bk_xtalk_wstore #(
-      .NUM_CH(NUM_CH)
+      .NUM_CH(NUM_CH),
+      .LANES (LANES)
   ) u_wstore (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -546,11 +554,10 @@ module bk_xtalk
       .i_rd_en   (rd_en),
       .i_rd_ch   (rd_ch),
       .o_rd_word (rd_word),
-      .i_mod_ch  (mod_ch),
-      .o_mod_word(mod_word),
       .i_wr_en   (wr_en),
       .i_wr_ch   (wr_ch),
-      .i_wr_word (wr_word)
+      .i_wr_group(wr_group),
+      .i_wr_delta(wr_delta)
   );
 
   always_ff @(posedge i_clk) begin
@@ -622,10 +629,12 @@ module bk_xtalk
     end
   end
 
-  d_written_before_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    batch_active && d_rd_en |-> d_written_r[d_rd_addr])
-  else $error("batch read a d value not written in this column");
+  for (genvar h = 0; h < 2; h++) begin : g_d_checks
+    d_written_before_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      batch_active && d_rd_en[h] |-> d_written_r[d_rd_addr[h]])
+    else $error("batch read a d value not written in this column");
+  end
 
   weight_select_clears_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wsel_write |=> !o_wdata_valid)

@@ -21,18 +21,18 @@ module bk_xtalk_batch
     output logic              o_done,
 
     // weight store
-    output logic              o_rd_en,
-    output logic   [CH_W-1:0] o_rd_ch,
-    output logic   [CH_W-1:0] o_mod_ch,
-    input  wword_t            i_mod_word,
-    output logic              o_wr_en,
-    output logic   [CH_W-1:0] o_wr_ch,
-    output wword_t            o_wr_word,
+    output logic                                   o_rd_req,
+    output logic        [   CH_W-1:0]              o_rd_ch,
+    input  logic                                   i_rd_en,
+    output logic                                   o_wr_en,
+    output logic        [   CH_W-1:0]              o_wr_ch,
+    output group_t                                 o_wr_group,
+    output logic signed [LANES/2-1:0][DELTA_W-1:0] o_wr_delta,
 
-    // stored d values
-    output logic                o_d_rd_en,
-    output logic [D_ADDR_W-1:0] o_d_rd_addr,
-    input  logic [     D_W-1:0] i_d_rd_data,
+    // stored d values, oldest pair on port 0
+    output logic [1:0]               o_d_rd_en,
+    output logic [1:0][D_ADDR_W-1:0] o_d_rd_addr,
+    input  logic [1:0][     D_W-1:0] i_d_rd_data,
 
     // normalized steps
     input logic [Q_W-1:0] i_quot [SAMPLES],
@@ -89,6 +89,7 @@ module bk_xtalk_batch
   logic                 order_adapts;
   logic                 order_blocked;
   logic                 load;
+  logic                 rd_req;
   logic                 skip;
   logic                 order_step;
   logic                 order_end;
@@ -96,13 +97,17 @@ module bk_xtalk_batch
   assign order_adapts = adapt_r[order_ch_r[$clog2(NUM_CH)-1:0]];
   assign order_blocked = pending_r[order_ch_r[$clog2(
       NUM_CH
-  )-1:0]] || inflight_r == (QUEUE_W + 1)'(QUEUE_DEPTH) || (filt_valid_r && !i_filt_take);
-  assign load = run_r && !order_done_r && order_adapts && !order_blocked;
+  )-1:0]] || inflight_r == (QUEUE_W + 1)'(QUEUE_DEPTH);
+  assign rd_req = run_r && !order_done_r && order_adapts && !order_blocked;
   assign skip = run_r && !order_done_r && !order_adapts;
   assign order_step = load || skip;
   assign order_end = (order_ch_r == CH_LAST) && ({1'b0, order_sample_r} + 1'b1 == i_range);
 
-  assign o_rd_en = load;
+  // The parent issues the read when the filter slot is free or taken in the
+  // same cycle, so that the handshake never runs from a port to a port here.
+  assign load = i_rd_en;
+
+  assign o_rd_req = rd_req;
   assign o_rd_ch = order_ch_r;
 
   always_comb begin
@@ -162,7 +167,7 @@ module bk_xtalk_batch
   assign o_filt_sample = filt_sample_r;
 
   // ==========================================================================
-  // Error and step
+  // Filter pairs in flight
   // ==========================================================================
 
   // half 1 of the array and the spare tag bits carry nothing for the batch
@@ -178,16 +183,61 @@ module bk_xtalk_batch
   assign filt_result = i_mac_valid[0] && result_tag.kind == KIND_BATCH && result_tag.filter;
   assign upd_result  = i_mac_valid[1] && result_tag.kind == KIND_BATCH && result_tag.update;
 
-  // stage 1: y = (sum + 2^13) >>> 14 and the d read
+  // The d values of the two oldest pairs in the array are read on both ports
+  // of the d store in every cycle. A result then finds its value ready, also
+  // when the result before it came in the previous cycle and moved it up.
+  logic    [  CH_W-1:0] flight_ch_r    [META_DEPTH];
+  sample_t              flight_sample_r[META_DEPTH];
+  logic    [META_W-1:0] flight_wr_r;
+  logic    [META_W-1:0] flight_rd_r;
+  logic    [  META_W:0] flight_count_r;
+  logic                 flight_pop_r;
+  logic    [META_W-1:0] flight_next;
 
-  assign y_biased    = {i_mac_sum0[SUM_W-1], i_mac_sum0} + (SUM_W + 1)'(1 << (W_FRAC - 1));
-  assign o_d_rd_en   = filt_result;
-  assign o_d_rd_addr = D_ADDR_W'(SAMPLES * int'(result_tag.ch) + int'(result_tag.sample));
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_wr_r    <= '0;
+      flight_rd_r    <= '0;
+      flight_count_r <= '0;
+      flight_pop_r   <= 1'b0;
+    end else begin
+      if (i_filt_take) flight_wr_r <= flight_wr_r + 1'b1;
+      if (filt_result) flight_rd_r <= flight_rd_r + 1'b1;
+      flight_count_r <= flight_count_r + (META_W + 1)'(i_filt_take) - (META_W + 1)'(filt_result);
+      flight_pop_r   <= filt_result;
+    end
+  end
 
+  always_ff @(posedge i_clk) begin
+    if (i_filt_take) begin
+      flight_ch_r[flight_wr_r]     <= filt_ch_r;
+      flight_sample_r[flight_wr_r] <= filt_sample_r;
+    end
+  end
+
+  assign flight_next = flight_rd_r + 1'b1;
+
+  assign o_d_rd_en[0] = (flight_count_r != '0);
+  assign o_d_rd_en[1] = (flight_count_r > (META_W + 1)'(1));
+  assign o_d_rd_addr[0] = D_ADDR_W'(SAMPLES * int'(flight_ch_r[flight_rd_r])
+                                    + int'(flight_sample_r[flight_rd_r]));
+  assign o_d_rd_addr[1] = D_ADDR_W'(SAMPLES * int'(flight_ch_r[flight_next])
+                                    + int'(flight_sample_r[flight_next]));
+
+  // ==========================================================================
+  // Error and step
+  // ==========================================================================
+
+  // stage 1: y = (sum + 2^13) >>> 14 and the d value of the result
+  logic        [     D_W-1:0] result_d;
   logic                       err_valid_r;
   logic        [    CH_W-1:0] err_ch_r;
   sample_t                    err_sample_r;
   logic signed [Y_FULL_W-1:0] err_y_r;
+  logic        [     D_W-1:0] err_d_r;
+
+  assign y_biased = {i_mac_sum0[SUM_W-1], i_mac_sum0} + (SUM_W + 1)'(1 << (W_FRAC - 1));
+  assign result_d = flight_pop_r ? i_d_rd_data[1] : i_d_rd_data[0];
 
   // stage 2: e = sat16(d - y)
   localparam int DIFF_W = Y_FULL_W + 1;
@@ -195,7 +245,7 @@ module bk_xtalk_batch
   logic signed [DIFF_W-1:0] diff;
   lambda_t                  err;
 
-  assign diff = DIFF_W'($signed(i_d_rd_data)) - DIFF_W'(err_y_r);
+  assign diff = DIFF_W'($signed(err_d_r)) - DIFF_W'(err_y_r);
 
   always_comb begin
     if (diff[DIFF_W-1:LAMBDA_W-1] == '0 || diff[DIFF_W-1:LAMBDA_W-1] == '1) begin
@@ -262,6 +312,7 @@ module bk_xtalk_batch
     err_ch_r       <= result_tag.ch;
     err_sample_r   <= result_tag.sample;
     err_y_r        <= $signed(y_biased[SUM_W:W_FRAC]);
+    err_d_r        <= result_d;
     step_ch_r      <= err_ch_r;
     step_sample_r  <= err_sample_r;
     step_err_r     <= err;
@@ -344,12 +395,13 @@ module bk_xtalk_batch
   // Weight update
   // ==========================================================================
 
-  // w[k] + ((g * x + 2^14) >>> 15), clamped, for the taps of one group
-  logic                      write_valid_r;
-  logic        [   CH_W-1:0] write_ch_r;
-  group_t                    write_group_r;
-  logic                      write_last_r;
-  logic signed [DELTA_W-1:0] write_delta_r [HALF];
+  // (g * x + 2^14) >>> 15 for the taps of one group, added and clamped in
+  // the weight store
+  logic                                write_valid_r;
+  logic        [CH_W-1:0]              write_ch_r;
+  group_t                              write_group_r;
+  logic                                write_last_r;
+  logic signed [HALF-1:0][DELTA_W-1:0] write_delta_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -375,29 +427,10 @@ module bk_xtalk_batch
     end
   end
 
-  localparam int SUMW_W = DELTA_W + 1;
-
-  wword_t write_word;
-
-  always_comb begin
-    write_word = i_mod_word;
-    for (int l = 0; l < HALF; l++) begin
-      logic        [       3:0] tap;
-      logic signed [SUMW_W-1:0] total;
-      tap   = 4'(int'(write_group_r) * HALF + l);
-      total = SUMW_W'(i_mod_word[tap]) + SUMW_W'(write_delta_r[l]);
-      if (total[SUMW_W-1:W_W-1] == '0 || total[SUMW_W-1:W_W-1] == '1) begin
-        write_word[tap] = weight_t'(total[W_W-1:0]);
-      end else begin
-        write_word[tap] = total[SUMW_W-1] ? weight_t'(16'h8000) : weight_t'(16'h7fff);
-      end
-    end
-  end
-
-  assign o_mod_ch  = write_ch_r;
-  assign o_wr_en   = write_valid_r;
-  assign o_wr_ch   = write_ch_r;
-  assign o_wr_word = write_word;
+  assign o_wr_en    = write_valid_r;
+  assign o_wr_ch    = write_ch_r;
+  assign o_wr_group = write_group_r;
+  assign o_wr_delta = write_delta_r;
 
   always_comb begin
     pending_clear = '0;
@@ -429,31 +462,39 @@ module bk_xtalk_batch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) filt_result |-> run_r)
   else $error("batch filter result outside the batch");
 
+  // The filter read of a pair waits until the last update of the previous
+  // pair of its channel has left. The store forwards an update that it
+  // applies in the cycle of the read.
   channel_read_after_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load |-> !(write_valid_r && write_ch_r == order_ch_r))
   else $error("filter read of a channel being written");
+
+  read_only_on_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> rd_req && (!filt_valid_r || i_filt_take))
+  else $error("weight read without a request or a free filter slot");
 
   write_has_pending_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_valid_r |-> pending_r[write_ch_r[$clog2(NUM_CH)-1:0]])
   else $error("weight write without a pair in flight");
 
+  filter_result_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    filt_result |-> flight_count_r != '0 && result_tag.ch == flight_ch_r[flight_rd_r]
+                    && result_tag.sample == flight_sample_r[flight_rd_r])
+  else $error("batch filter result out of order");
+
+  filter_pairs_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_filt_take && !filt_result && flight_count_r == (META_W + 1)'(META_DEPTH)))
+  else $error("more filter pairs in flight than MAC_LAT allows");
+
   start_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r)
   else $error("batch restarted while running");
 
-  // weights stay in Q1.14 and the clamp never wraps
-  for (genvar l = 0; l < HALF; l++) begin : g_weight_checks
-    weight_write_clamped :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_valid_r |->
-        ($signed(write_delta_r[l]) >= 0 && $signed(write_word[int'(write_group_r)*HALF+l])
-                                           >= $signed(i_mod_word[int'(write_group_r)*HALF+l]))
-        || ($signed(write_delta_r[l]) < 0 && $signed(write_word[int'(write_group_r)*HALF+l])
-                                           <= $signed(i_mod_word[int'(write_group_r)*HALF+l])))
-    else $error("weight update wrapped");
-  end
 `endif
   // verilog_format: on
 

@@ -53,6 +53,9 @@ CASES = [
     ("xtalk8", "backpressure"),
     ("xtalk32", "zoom_passthrough"),
     ("xtalk8", "zoom_passthrough"),
+    ("xtalk32", "one_channel"),
+    ("xtalk8w", "one_channel"),
+    ("xtalk8", "one_channel"),
 ]
 
 

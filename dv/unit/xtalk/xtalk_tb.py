@@ -201,6 +201,7 @@ class Harness:
         self.cal_done_pulses = 0
         self.input_stalls = 0
         self.mac_fault = None
+        self.busy_tail = None
 
     async def start(self):
         dut = self.dut
@@ -303,8 +304,9 @@ class Harness:
         dut = self.dut
         for _ in range(4):
             await FallingEdge(dut.i_clk)
-        for _ in range(limit):
+        for cycle in range(limit):
             if not int(dut.o_busy.value):
+                self.busy_tail = cycle + 4
                 # the monitor samples 1 ns after the edge, so let it see the last cycles
                 for _ in range(2):
                     await FallingEdge(dut.i_clk)
@@ -600,6 +602,62 @@ async def freezes(dut):
         result = await h.run_column(Column(ctx, 0, ref, channels(), seq=seq))
         seq += 1
         adapting(result, others if hold == 0 else list(range(NUM_CH)), f"hold-over column {hold}")
+    h.report()
+
+
+@cocotb.test()
+async def one_channel(dut):
+    """One adapting channel, so each pair of the batch follows the last update of the one before.
+
+    Every other channel fires both detectors. With a single channel left the
+    filter read of a pair comes right behind the weight write of the previous
+    pair, and at fewer than 32 lanes the group writes of a pair follow each
+    other in consecutive cycles. The weights are checked against the model
+    after every column, and the cycles from the last output beat to the end
+    of o_busy are logged.
+    """
+    h = Harness(dut)
+    await h.start()
+    ctx = bk.Context.reset().copy(xt_dt_gain=0x10, xt_hold=0, xt_range=32, k=0x40,
+                                  xt_mu=0x6000, xt_eps=1)
+    h.set_ctx(0, ctx_fields(ctx))
+    ambient = 40
+    rng = random.Random(23)
+
+    def channels(adapting):
+        result = {}
+        for ch in range(NUM_CH):
+            rate = np.full(COARSE_BINS, ambient, np.int64)
+            rate[PRE_BINS:PRE_BINS + 32] += [rng.randrange(0, 400) for _ in range(32)]
+            if adapting is not None and ch != adapting:
+                rate[PRE_BINS + 2] = 3000
+            live = np.full(COARSE_BINS, 128, np.int64)
+            flags = np.zeros(COARSE_BINS, bool)
+            result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), ambient * 64)
+        return result
+
+    def reference():
+        rate = np.zeros(REF_BINS, np.int64)
+        rate[31:35] = [100, 1000, 700, 150]
+        rate[35:60] = [rng.randrange(0, 300) for _ in range(25)]
+        live = np.full(REF_BINS, 128, np.int64)
+        flags = np.zeros(REF_BINS, bool)
+        return PileupOut(rate, live, flags, flags.copy(), live)
+
+    await h.calibrate(1)
+    await h.run_column(Column(ctx, 0, reference(), channels(None), seq=0), weights=False)
+    tails = []
+    for seq, (adapting, load) in enumerate([(0, 0), (NUM_CH - 1, 0), (NUM_CH // 2, 1),
+                                            (1, 0)], start=1):
+        dut.i_load.value = load
+        result = await h.run_column(Column(ctx, 0, reference(), channels(adapting), seq=seq),
+                                    label=f"column {seq}, channel {adapting} alone")
+        if result.adapting != [adapting]:
+            h.faults.append(f"stimulus: column {seq} adapts {result.adapting}, meant [{adapting}]")
+        if not load:
+            tails.append(h.busy_tail)
+    dut.i_load.value = 0
+    dut._log.info(f"cycles from the last output beat to o_busy low, one channel: {tails}")
     h.report()
 
 
