@@ -30,10 +30,12 @@ Module                  Contents
 ``bk_xtalk_stream``     residual stream pipeline and both freeze detectors
 ``bk_xtalk_issue``      MAC beats of the energies, the prediction and the
                         batch, energy and prediction results
-``bk_xtalk_batch``      batch order, error and step pipeline, weight update
+``bk_xtalk_batch``      batch order, error and step pipeline, rounded weight
+                        updates
 ``bk_xtalk_norm``       ``z_i``, ``dn_i`` and the restoring divider for
                         ``q_i``
-``bk_xtalk_wstore``     weight store, one channel word per access
+``bk_xtalk_wstore``     weight store, one channel word per read, update
+                        register and saturating update sum
 ======================  ======================================================
 
 The weights are held in flops (``NUM_CH`` words of 256 bits) rather than in
@@ -41,7 +43,7 @@ a macro. The batch reads one channel word for the filter of a pair and, in
 the same cycle, reads and rewrites the word of an earlier pair in its update,
 which a macro with one read and one write port cannot do. The values
 ``d_{c,i}`` sit in a ``bk_ram_2p`` of ``32 NUM_CH`` words of 24 bits, written
-by the stream on both ports and read by the batch on port A.
+by the stream on both ports and read by the batch on both ports.
 
 1.1 Parameters
 --------------
@@ -360,7 +362,53 @@ plus the loop (1,050 at 32 channels and 32 lanes, 4,125 at 32 channels and
 840 cycles at 8 channels and 32 lanes. The reference job of the next column
 is held for the batch.
 
-3.4 Reset
+3.4 Weight update
+-----------------
+
+Neither ``bk_xtalk_batch`` nor ``bk_xtalk_wstore`` has a combinational path
+from an input port to an output port, and every write input of the store
+drives exactly one flop. The weight update is therefore split between the two
+modules as listed below, with ``t`` the cycle in which the result of an update
+beat arrives from half 1 of the MAC array.
+
+=====  ==================================================================
+Cycle  Step
+=====  ==================================================================
+t      the batch rounds the lane results to ``(g x + 2^14) >>> 15``
+t + 1  the batch drives ``o_wr_en``, the channel, the tap group and the
+       rounded values from flops, and the store takes them into its update
+       register. After the last group of a pair the pending bit of its
+       channel clears at the end of the cycle.
+t + 2  the store reads the word of the channel in its update register, adds
+       the values to the taps of the group, clamps them to Q1.14 and writes
+       the word at the end of the cycle
+=====  ==================================================================
+
+The filter read of pair ``(c, i)`` must see every update of ``(c, i - 1)``.
+It is issued at the earliest in cycle ``t + 2`` of the last update of that
+pair, which is the cycle in which the store applies it, so the store forwards
+the new word to its read register when the read channel is the one being
+updated. At fewer than 32 lanes the update groups of one pair follow each
+other at most one per cycle and touch different taps. Each reads the word in
+the cycle it is applied, after the group before it has been written, so they
+need no forwarding. The assertions ``channel_read_after_write`` in the batch and
+``no_read_of_arriving_write`` in the store check that no read is issued while
+an update of its channel is still in the batch. With the forwarding the loop
+of section 3.3 keeps its 26 cycles.
+
+The batch asks for a filter read with ``o_rd_req`` and ``bk_xtalk`` issues it
+when the filter slot is empty or taken in the same cycle. The pairs whose
+filter beats are in the array wait in a queue in order. Both ports of the
+``d`` store read the values of the two oldest pairs in every cycle, and a
+filter result takes port 1 when a result arrived in the cycle before it and
+port 0 otherwise, so the ``d`` value is ready in the cycle of its result.
+
+The absence of paths from input to output was checked by a Yosys run on each
+module alone at ``NUM_CH = 8`` and ``LANES = 32``, outside the make targets,
+which removed the flops after synthesis and traced the output cones back to
+the inputs.
+
+3.5 Reset
 ---------
 
 While ``i_rst_n`` is low ``o_ready`` is low, and ``o_valid`` and
@@ -394,3 +442,8 @@ The ``d`` store adds one ``RM_IHPSG13_2P_1024x32`` macro. The worst setup
 slack is 2.31 ns at the slow corner, on the path from the ``d`` macro
 through the error of the batch, and 5.58 ns at the fast corner. The hold
 slack before the clock tree is negative, as for the whole block.
+
+The weight update sum has since moved from ``bk_xtalk_batch`` into
+``bk_xtalk_wstore`` (section 3.4), which adds an update register of about
+300 flops to the store and a queue of 16 filter pairs to the batch. The
+synthesis was not repeated for that change.
