@@ -446,4 +446,4 @@ slack before the clock tree is negative, as for the whole block.
 The weight update sum has since moved from ``bk_xtalk_batch`` into
 ``bk_xtalk_wstore`` (section 3.4), which adds an update register of about
 300 flops to the store and a queue of 16 filter pairs to the batch. The
-synthesis was not repeated for that change.
+32-channel synthesis above was not repeated for that change.
