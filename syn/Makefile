@@ -7,7 +7,13 @@ ROOT_DIR  := $(abspath $(SYN_DIR)/..)
 BUILD_DIR ?= $(ROOT_DIR)/build/syn
 
 NUM_CH     ?= 32
-FILELIST   ?= $(ROOT_DIR)/rtl/bk_dtof_sensor.f
+COMMA      := ,
+
+# A block row may name another file list in its settings (FILELIST=name.f),
+# for the units of the host-attached variant
+BLOCK_SETTINGS = $(if $(BLOCK),$(shell awk '$$1 == "$(BLOCK)" { print $$5 }' $(SYN_DIR)/blocks.txt))
+BLOCK_FILELIST = $(patsubst FILELIST=%,%,$(filter FILELIST=%,$(subst $(COMMA), ,$(BLOCK_SETTINGS))))
+FILELIST      ?= $(ROOT_DIR)/rtl/$(or $(BLOCK_FILELIST),bk_dtof_sensor.f)
 PYTHON     ?= python3
 
 # Yosys's ABC can hang when TMPDIR is a long path, so it is kept short
