@@ -124,6 +124,8 @@ export CORE_MARGIN ?= 20
 # adjacent tracks to keep the die from growing for them alone.
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PDN_TCL           = $(SYN_DIR)/pdn.tcl
+export PRE_CTS_TCL          = $(SYN_DIR)/repair_limits.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/repair_limits.tcl
 export USE_FILL          = 1
 
 # Decap cells break rule M1.b of the kit's DRC deck, so rows are filled with
