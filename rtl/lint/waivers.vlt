@@ -15,6 +15,3 @@ lint_off -rule UNUSEDSIGNAL -file "*top/bk_dtof_core.sv" -match "*dsp_busy*"
 // The sensor-die variant has no histogram export, so the core's bank-read
 // tap is left open there.
 lint_off -rule PINCONNECTEMPTY -file "*top/bk_dtof_sensor.sv" -match "*o_tap_*"
-
-// The canceller's busy flag is an observation point like the scheduler's.
-lint_off -rule UNUSEDSIGNAL -file "*top/bk_dtof_core.sv" -match "*xt_busy*"

@@ -634,7 +634,28 @@ module bk_dtof_core
     end
   end
 
-  assign ctx_busy   = seq_ctx_busy | flight_ctxs;
+  // The canceller reads its column's fields from the slot of the reference
+  // job until the adaptation batch is done, which can be after the period
+  // has left the range estimator. That slot is held while it is busy.
+  logic [  CTX_W-1:0] xt_ctx_r;
+  logic [NUM_CTX-1:0] xt_ctxs;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      xt_ctx_r <= '0;
+    end else if (lam_valid && lam_ready && lam_beat.job.kind == JOB_REF) begin
+      xt_ctx_r <= lam_beat.job.ctx;
+    end
+  end
+
+  always_comb begin
+    xt_ctxs = '0;
+    if (xt_busy) begin
+      xt_ctxs[xt_ctx_r] = 1'b1;
+    end
+  end
+
+  assign ctx_busy   = seq_ctx_busy | flight_ctxs | xt_ctxs;
   assign bank_clear = eng_cleared[0] & eng_cleared[1] & ref_cleared & ~flight_banks;
 
   always_comb begin
@@ -709,6 +730,42 @@ module bk_dtof_core
   // every closed period was in flight
   a_flight_close :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_close |-> flight_valid_r[0]);
+
+  // A slot named by a beat or item between the bank reader and the range
+  // estimator, by a period in flight or by the canceller's batch is busy,
+  // and no commit rewrites it, also after the bank of its period is cleared.
+  logic [NUM_CTX-1:0] check_read;
+
+  always_comb begin
+    check_read = flight_ctxs | xt_ctxs;
+    if (rd_beat_valid) begin
+      check_read[rd_beat.job.ctx] = 1'b1;
+    end
+    if (lam_valid) begin
+      check_read[lam_beat.job.ctx] = 1'b1;
+    end
+    if (xt_valid) begin
+      check_read[xt_beat.job.ctx] = 1'b1;
+    end
+    if (mf_valid) begin
+      check_read[mf_beat.job.ctx] = 1'b1;
+    end
+    if (item_valid) begin
+      check_read[item.job.ctx] = 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_CTX; s++) begin : g_check_slot
+    a_read_slot_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) check_read[s] |-> ctx_busy[s]);
+
+    a_read_slot_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) check_read[s] |=> $stable(
+        ctx[s]
+    ) && $stable(
+        chan_ctx[s]
+    ));
+  end
 
   // no trigger before the init clear is done
   a_trigger_after_init :
