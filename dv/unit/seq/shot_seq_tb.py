@@ -327,13 +327,19 @@ class Trace:
 class Bench:
     """Drives commands and a bank-clear model, and records every event."""
 
-    def __init__(self, dut, ctxs=None, clear_delay=300):
+    def __init__(self, dut, ctxs=None, clear_delay=300, close_delay=None):
         self.dut = dut
         self.cycle = 0
         self.ctxs = ctxs or [default_ctx() for _ in range(4)]
         self.clear_delay = clear_delay
         self.cleared = [1, 1]
         self.clear_at = [None, None]
+        # With close_delay, a period stays in the DSP path after its
+        # col_done for that long, and its bank counts as cleared only once
+        # it has left, as the core combines the two.
+        self.close_delay = close_delay
+        self.flight = [0, 0]
+        self.close_at = [None, None]
         self.init_done = 1
         self.ctx_cur = 0
         self.ctx_plan = {}
@@ -409,12 +415,21 @@ class Bench:
             active = self.cmds.pop(now, set())
             for name in COMMANDS:
                 self._drive(name, 1 if name in active else 0)
+            ready = [0, 0]
             for bank in range(2):
+                edge = False
                 if self.clear_at[bank] is not None and self.clear_at[bank] <= now:
                     self.cleared[bank] = 1
                     self.clear_at[bank] = None
+                    edge = True
+                if self.close_at[bank] is not None and self.close_at[bank] <= now:
+                    self.flight[bank] = 0
+                    self.close_at[bank] = None
+                    edge = True
+                ready[bank] = self.cleared[bank] & (1 - self.flight[bank])
+                if edge and ready[bank]:
                     self.rises[bank].append(now)
-            self._drive("i_bank_clear", self.cleared[0] | (self.cleared[1] << 1))
+            self._drive("i_bank_clear", ready[0] | (ready[1] << 1))
             self._drive("i_init_done", self.init_done)
             if now in self.ctx_plan:
                 self.ctx_cur = self.ctx_plan.pop(now)
@@ -452,6 +467,9 @@ class Bench:
             info["cycle"] = now
             self.done.append(info)
             self.clear_at[info["bank"]] = now + self.delay_for(info)
+            if self.close_delay is not None:
+                self.flight[info["bank"]] = 1
+                self.close_at[info["bank"]] = now + self.close_delay
         if int(dut.o_overrun.value):
             self.overruns.append(now)
         if int(dut.o_stopped.value):
@@ -768,6 +786,45 @@ async def ctx_binding(dut):
     cleared = bench.done[3]["cycle"] + 100
     assert all(bench.busy[c] & 0b0100 for c in range(first1 + 1, cleared))
     assert not bench.busy[cleared + 3] & 0b0100, hex(bench.busy[cleared + 3])
+
+
+@cocotb.test()
+async def ctx_held_to_close(dut):
+    """A slot stays busy after its bank's clear until the period leaves the DSP path."""
+    ctxs = [default_ctx(shots_coarse=20, shots_zoom=20, columns=4) for _ in range(4)]
+    clear, close = 100, 2500
+    bench = Bench(dut, ctxs, clear_delay=clear, close_delay=close)
+    await bench.reset()
+    run = await start_run(bench)
+
+    # a commit at every strobe into the lowest free slot, as the host does
+    taken = {}
+    while len(bench.done) < 9:
+        count = len(bench.strobes)
+        await bench.wait_until(lambda: len(bench.strobes) > count or len(bench.done) >= 9)
+        if len(bench.strobes) == count:
+            break
+        strobe = bench.strobes[-1]
+        assert bench.cycle == strobe
+        busy = bench.busy[strobe]
+        free = [s for s in range(4) if s != bench.ctx_cur and not busy >> s & 1]
+        assert free, f"no free slot at the strobe of cycle {strobe}, busy {busy:04b}"
+        taken[strobe] = free
+        bench.ctx_plan[strobe + 1] = free[0]
+    check_model(bench, [run])
+
+    # With a commit from the first strobe on, every strobe from the fourth
+    # finds exactly one free slot, that of the zoom column of the period
+    # that last used the new period's bank.
+    for strobe in sorted(taken)[3:]:
+        assert len(taken[strobe]) == 1, (strobe, taken[strobe])
+    for info in bench.done[2:8]:
+        slot = info["zoom"]["ctx"]
+        assert info["zoom"]["valid"]
+        ended = info["cycle"] + close
+        # busy through the engines' clear and up to the period's close
+        assert all(bench.busy[c] >> slot & 1 for c in range(info["cycle"], ended)), info
+        assert not bench.busy[ended + 3] >> slot & 1, (info, hex(bench.busy[ended + 3]))
 
 
 @cocotb.test()

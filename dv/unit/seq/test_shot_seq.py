@@ -25,7 +25,7 @@ SOURCES = [
 BUILDS = {
     "free": (dict(MIN_INTERVAL=8, BUCKET_DEPTH=64, REFILL_CYC=2),
              ["spacing_no_dither", "spacing_dither", "boundary_hold",
-              "ctx_binding", "column_commit", "stop_mid_run",
+              "ctx_binding", "ctx_held_to_close", "column_commit", "stop_mid_run",
               "stop_first_period", "stop_in_strobe", "stop_before_strobe",
               "abort_mid_column", "abort_in_zoom", "abort_in_trigger",
               "abort_in_strobe", "abort_in_drain", "idle_cut_short", "enable_in_init",
