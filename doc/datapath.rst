@@ -632,9 +632,13 @@ whose zoom pass has not started have no records, so the sequencer reports
 them to the host. Every started column therefore ends exactly once,
 delivered or dropped, and a dropped column counts once in ``COL_DROPS`` with
 the ``COL_DROP`` interrupt. A column is alive from its
-bind until its zoom period is closed or it is dropped, and its context slot
-stays in use for that whole time, including the period between its coarse
-jobs and its zoom pass. A column whose valid bit is 0 reads
+bind until the last unit that reads its context has passed it, and its
+context slot stays in use for that whole time, including the period between
+its coarse jobs and its zoom pass. That is when its zoom period is closed
+(section 8.3), or for a column dropped before its zoom pass when the period
+of its coarse pass is closed, and in both cases not before the canceller has
+finished the adaptation batch of its coarse pass (section 7.5), which can
+run past the close of that period. A column whose valid bit is 0 reads
 as zero in every field except the drop flag. The overrun flag of a pass is
 that of the boundary that starts it.
 

@@ -807,6 +807,34 @@ faults found are listed below.
        done bit discards the descriptor at ``HEAD`` after an ``ERR_SRC`` 3 halt
        (section 9.8).
      - ``test_error_status_writeback``, ``test_error_export_writeback``
+   * - 13
+     - With a commit at every boundary the only free slot at a strobe is
+       the one freed by the bank of the new period. The known issues took
+       the sequencer's busy rule to free it at the engines' clear of that
+       bank, with beats of the column still in the pile-up unit or the peak
+       detector. The core already holds the bank and both slots until the
+       range estimator closes the period, so those beats were covered.
+       The canceller's adaptation batch was not. It reads ``R`` from the
+       slot of its column's reference job for up to about 1,050 cycles
+       after the last coarse beat, past the close of the period. An abort
+       in the zoom-only drain of a stop ends the queued column's life at
+       that close. Only the DSP time of the dropped zoom-only period, which
+       the sequencer waits for before it reaches idle, then kept a commit in
+       that idle from rewriting the slot under the batch, which would have
+       updated the weights with another context's ``R``. Found by
+       reasoning, not produced in a test.
+     - Medium
+     - The core holds the slot of the canceller's column while the
+       canceller is busy. A column lives until the last unit that reads its
+       context has passed it (interface specification, section 7, datapath
+       specification, section 8.1, sequencer description, section 3.2), and
+       ``bk_dtof_core`` asserts that every slot named by a beat between the
+       bank reader and the range estimator, by a period in flight or by the
+       canceller is busy and unchanged.
+     - ``ctx_held_to_close`` (``test_shot_seq``, unit), the assertions in
+       the top-level tests ``test_commit_every_boundary``,
+       ``test_commit_in_clear``, ``test_commit_in_flight`` and
+       ``test_min_period``
 
 The reviewer also recomputed the following and found them closing.
 

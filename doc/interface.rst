@@ -344,17 +344,22 @@ copies the shadow set into the lowest free slot and makes it current, and
 ``CTRL.COMMIT`` reads 0 again from the next cycle. While the sequencer is
 idle a commit is therefore taken in the cycle after its write. A slot is free
 when it is not current and no live column uses it. A column lives from its
-bind until its zoom period has left the DSP path (datapath section 8.1). Up
-to four contexts are alive.
+bind until the last unit that reads its context has passed it, which is when
+its zoom period has left the range estimator and the canceller has finished
+the adaptation batch of its coarse pass (datapath section 8.1). Up to four
+contexts are alive.
 
 A commit that finds no free slot at a strobe stays pending, without an
 interrupt, until a later strobe finds a free slot or the sequencer reaches
 idle. In operation a strobe always finds one. A boundary is strobed only once
-the bank of the new period is cleared, which frees the columns of that bank,
-so the running coarse column, the running zoom column, the queued column and
-the current slot hold at most three slots at a strobe. With a commit at every
-boundary, each strobe from the fifth of a run on finds exactly one free slot,
-the slot of the column whose zoom pass used the bank of the new period.
+the bank of the new period is cleared and its last period has left the range
+estimator, which frees the columns of that bank, so the running coarse
+column, the running zoom column, the queued column and the current slot hold
+at most three slots at a strobe. The canceller's column at a strobe is the
+queued column or the running zoom column, so it holds no further slot. With a
+commit at every boundary, each strobe from the fifth of a run on finds
+exactly one free slot, the slot of the column whose zoom pass used the bank
+of the new period.
 
 A commit that is pending when no further strobe follows is taken in the first
 idle cycle. This is the case during the initial clear after reset (section

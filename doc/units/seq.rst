@@ -190,14 +190,46 @@ because its bank holds zoom data for the DSP.
 columns, the queued column, and both columns of every bank that has not yet
 been cleared since its period. A bank's slots are freed after
 ``i_bank_clear`` of that bank has been seen low and then high again once its
-period has ended. The rule assumes that an engine lowers its cleared flag when
-the bank becomes the acquisition bank and raises it only after the clear that
-follows the DSP's bank-done strobe. A column's slot is therefore busy from the
-trigger after its bind, as the coarse, queued and zoom column in turn and then
-through its bank, until at least the ``o_col_done`` of its zoom period, which
-two assertions check for both columns of every record. Beats of a column that
-are still inside the pile-up unit or the peak detector after the bank has been
-cleared are not covered.
+period has ended. The rule assumes that ``i_bank_clear`` of a bank is low
+from the period's first shot and rises only once the bank has been cleared
+and the period has left the DSP path. In the core it is the engines' cleared
+flag masked with the periods in flight, and a period leaves the DSP path with
+``o_per_done`` of the range estimator (datapath specification, section 8.3).
+Beats of a column that are still in the pile-up unit, the canceller, the
+matched filter, the peak detector or the range estimator after the engines
+have cleared the bank therefore keep its slot busy. The unit test
+ctx_held_to_close holds ``i_bank_clear`` low for 2,400 cycles after the
+engines' clear and checks that the slot of the ending zoom column stays busy
+until the rise.
+
+A column's slot is busy from the trigger after its bind, as the coarse,
+queued and zoom column in turn and then through its bank, until its zoom
+period has left the range estimator. Two assertions check it for both
+columns of every record at ``o_col_done``. A column lost to an abort keeps
+its slot through the bank of its coarse pass.
+
+The busy vector that the core passes to the host is the OR of
+``o_ctx_busy`` and the two terms below, and a commit is taken only into a
+slot that none of them holds. The terms are listed below.
+
+==========================  ================================================
+Term                        Slots held
+==========================  ================================================
+``o_ctx_busy``              columns of the sequencer and of uncleared banks
+periods in flight           both columns of every period from its
+                            ``o_col_done`` until ``o_per_done``
+canceller                   slot of the last reference job while ``o_busy``
+                            of ``bk_xtalk`` is set
+==========================  ================================================
+
+The canceller reads every field of its column from that slot until the
+adaptation batch is done, up to about 1,050 cycles after the column's last
+coarse beat and so possibly after the period has left the range estimator.
+In a run the column is then still queued for its zoom pass, but a column
+lost to an abort in the zoom-only drain of a stop can end before its batch.
+``bk_dtof_core`` asserts that a slot named by a beat or item between the
+bank reader and the range estimator, by a period in flight or by the
+canceller is busy and is not rewritten by a commit.
 
 4 Rate limit
 ============
@@ -368,6 +400,11 @@ ctx_binding            free      binding to the slot current one cycle after
                                  context and shot count, the record's zoom
                                  context, busy slots until the zoom bank is
                                  cleared
+ctx_held_to_close      free      a commit into the lowest free slot at every
+                                 strobe, one free slot from the fourth
+                                 strobe on, the ending zoom column's slot
+                                 busy until its bank's clear, held 2,400
+                                 cycles past the engines' clear
 column_commit          free      column-count commits in mid-run, zoom passes
                                  firing the stored columns
 stop_mid_run           free      stop completes the period, two zoom-only
