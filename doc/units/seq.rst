@@ -474,8 +474,8 @@ zoom columns at ``o_col_done`` and lost columns, must be zero in ``IDLE`` and
 6.1 Results
 -----------
 
-All 26 tests passed on Verilator 5.052 with assertions on, in five builds
-(free, default, sweep, settings and bucket) run with two pytest workers. The
+All 27 tests passed on Verilator 5.052 with assertions on, in five builds
+(free, default, sweep, settings and bucket) run with three pytest workers. The
 schedule model agreed with every trigger, strobe, overrun pulse, column record,
 lost-column pulse and idle count of the runs it checked. The random run
 covered 12 runs with 624 triggers and 107 periods, of which 17 held a
