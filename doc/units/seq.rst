@@ -370,8 +370,10 @@ the count to ``COL_DROPS`` and raises ``COL_DROP``.
 The cocotb testbench drives the unit through a small wrapper that can raise a
 stop or an abort in the exact cycle of a strobe or a trigger. Python models
 the engines' cleared flags (low from the first trigger of a period, high a
-set time after its ``o_col_done``). A schedule model written from the
-datapath specification walks every run shot by shot and predicts each
+set time after its ``o_col_done``). One test also keeps every period in
+flight for a longer set time, as the core does until the range estimator
+closes it. A schedule model written from the datapath specification walks
+every run shot by shot and predicts each
 trigger's cycle, column, pass, bank and context slot, each strobe, overrun
 pulse and column record (both columns, field by field), the lost-column
 pulses, and the idle count, from the LFSR model, the bench's
