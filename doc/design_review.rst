@@ -823,7 +823,7 @@ faults found are listed below.
        that idle from rewriting the slot under the batch, which would have
        updated the weights with another context's ``R``. Found by
        reasoning, not produced in a test.
-     - Medium
+     - Low
      - The core holds the slot of the canceller's column while the
        canceller is busy. A column lives until the last unit that reads its
        context has passed it (interface specification, section 7, datapath
