@@ -190,14 +190,46 @@ because its bank holds zoom data for the DSP.
 columns, the queued column, and both columns of every bank that has not yet
 been cleared since its period. A bank's slots are freed after
 ``i_bank_clear`` of that bank has been seen low and then high again once its
-period has ended. The rule assumes that an engine lowers its cleared flag when
-the bank becomes the acquisition bank and raises it only after the clear that
-follows the DSP's bank-done strobe. A column's slot is therefore busy from the
-trigger after its bind, as the coarse, queued and zoom column in turn and then
-through its bank, until at least the ``o_col_done`` of its zoom period, which
-two assertions check for both columns of every record. Beats of a column that
-are still inside the pile-up unit or the peak detector after the bank has been
-cleared are not covered.
+period has ended. The rule assumes that ``i_bank_clear`` of a bank is low
+from the period's first shot and rises only once the bank has been cleared
+and the period has left the DSP path. In the core it is the engines' cleared
+flag masked with the periods in flight, and a period leaves the DSP path with
+``o_per_done`` of the range estimator (datapath specification, section 8.3).
+Beats of a column that are still in the pile-up unit, the canceller, the
+matched filter, the peak detector or the range estimator after the engines
+have cleared the bank therefore keep its slot busy. The unit test
+ctx_held_to_close holds ``i_bank_clear`` low for 2,400 cycles after the
+engines' clear and checks that the slot of the ending zoom column stays busy
+until the rise.
+
+A column's slot is busy from the trigger after its bind, as the coarse,
+queued and zoom column in turn and then through its bank, until its zoom
+period has left the range estimator. Two assertions check it for both
+columns of every record at ``o_col_done``. A column lost to an abort keeps
+its slot through the bank of its coarse pass.
+
+The busy vector that the core passes to the host is the OR of
+``o_ctx_busy`` and the two terms below, and a commit is taken only into a
+slot that none of them holds. The terms are listed below.
+
+==========================  ================================================
+Term                        Slots held
+==========================  ================================================
+``o_ctx_busy``              columns of the sequencer and of uncleared banks
+periods in flight           both columns of every period from its
+                            ``o_col_done`` until ``o_per_done``
+canceller                   slot of the last reference job while ``o_busy``
+                            of ``bk_xtalk`` is set
+==========================  ================================================
+
+The canceller reads every field of its column from that slot until the
+adaptation batch is done, up to about 1,050 cycles after the column's last
+coarse beat and so possibly after the period has left the range estimator.
+In a run the column is then still queued for its zoom pass, but a column
+lost to an abort in the zoom-only drain of a stop can end before its batch.
+``bk_dtof_core`` asserts that a slot named by a beat or item between the
+bank reader and the range estimator, by a period in flight or by the
+canceller is busy and is not rewritten by a commit.
 
 4 Rate limit
 ============
@@ -338,8 +370,10 @@ the count to ``COL_DROPS`` and raises ``COL_DROP``.
 The cocotb testbench drives the unit through a small wrapper that can raise a
 stop or an abort in the exact cycle of a strobe or a trigger. Python models
 the engines' cleared flags (low from the first trigger of a period, high a
-set time after its ``o_col_done``). A schedule model written from the
-datapath specification walks every run shot by shot and predicts each
+set time after its ``o_col_done``). One test also keeps every period in
+flight for a longer set time, as the core does until the range estimator
+closes it. A schedule model written from the datapath specification walks
+every run shot by shot and predicts each
 trigger's cycle, column, pass, bank and context slot, each strobe, overrun
 pulse and column record (both columns, field by field), the lost-column
 pulses, and the idle count, from the LFSR model, the bench's
@@ -368,6 +402,11 @@ ctx_binding            free      binding to the slot current one cycle after
                                  context and shot count, the record's zoom
                                  context, busy slots until the zoom bank is
                                  cleared
+ctx_held_to_close      free      a commit into the lowest free slot at every
+                                 strobe, one free slot from the fourth
+                                 strobe on, the ending zoom column's slot
+                                 busy until its bank's clear, held 2,400
+                                 cycles past the engines' clear
 column_commit          free      column-count commits in mid-run, zoom passes
                                  firing the stored columns
 stop_mid_run           free      stop completes the period, two zoom-only
@@ -437,8 +476,8 @@ zoom columns at ``o_col_done`` and lost columns, must be zero in ``IDLE`` and
 6.1 Results
 -----------
 
-All 26 tests passed on Verilator 5.052 with assertions on, in five builds
-(free, default, sweep, settings and bucket) run with two pytest workers. The
+All 27 tests passed on Verilator 5.052 with assertions on, in five builds
+(free, default, sweep, settings and bucket) run with three pytest workers. The
 schedule model agreed with every trigger, strobe, overrun pulse, column record,
 lost-column pulse and idle count of the runs it checked. The random run
 covered 12 runs with 624 triggers and 107 periods, of which 17 held a
