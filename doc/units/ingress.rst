@@ -190,8 +190,10 @@ bins) and clears need no change for the zoom bins.
 
 Each of the 33 lanes has a 32-bit saturating order-error counter and a
 port-contract-error counter. ``o_cnt_order`` and ``o_cnt_port`` show the
-counters of lane ``i_cnt_sel`` one cycle after the selection, and read zero
-for selections above 32. ``i_cnt_clear`` clears every counter and wins over
+counters of lane ``i_cnt_sel`` one cycle after the selection. Selection 32 is
+the reference lane at every channel count, and a selection that names no lane
+of the build (8 to 31 at 8 channels, or above 32) reads zero.
+``i_cnt_clear`` clears every counter and wins over
 an increment in the same cycle. ``o_port_err`` is high for one cycle after
 any counter increments.
 
@@ -235,8 +237,8 @@ Test                            Content
 ``trigger_cycle_attribution``   event in the trigger cycle, end marker, events
                                 while no shot is live
 ``error_counters``              order and port-contract errors on a channel
-                                and on the reference lane, clear, selection
-                                out of range
+                                and on the reference lane, clear, selections
+                                that name no lane
 ``zoom_and_disabled``           disabled lane and reference, zoom shot with
                                 an empty plan
 ``reset_midstream``             reset in mid-shot, marker and event in the
@@ -262,8 +264,8 @@ Test                            Content
                                 plans changed between passes, fixed seed
 ==============================  =============================================
 
-``trigger_cycle_attribution``, ``random_shots`` and the six zoom tests also
-run at ``NUM_CH = 8``. All twenty runs pass. Lint of the unit alone with
+``error_counters``, ``trigger_cycle_attribution``, ``random_shots`` and the
+six zoom tests also run at ``NUM_CH = 8``. All twenty-one runs pass. Lint of the unit alone with
 ``verilator --lint-only -Wall`` and ``slang -Wextra`` is clean at ``NUM_CH``
 of 32 and 8, and Yosys elaborates it at ``NUM_CH = 8`` without latches or
 undriven nets.

@@ -52,7 +52,8 @@ module bk_ingress
   localparam int LANES = NUM_CH + 1;
   localparam int REF = NUM_CH;
 
-  localparam logic [5:0] SEL_END = 6'(LANES);
+  localparam logic [5:0] SEL_CH_END = 6'(NUM_CH);
+  localparam logic [5:0] SEL_REF = 6'd32;
 
   // ==========================================================================
   // Shot marker pipeline
@@ -210,14 +211,31 @@ module bk_ingress
     end
   end
 
+  // Selection 32 is the reference lane at every channel count, and a
+  // selection between the last channel and 32 names no lane and reads zero.
+  logic       sel_hit;
+  logic [5:0] sel_lane;
+
+  always_comb begin
+    sel_hit  = 1'b0;
+    sel_lane = '0;
+    if (i_cnt_sel == SEL_REF) begin
+      sel_hit  = 1'b1;
+      sel_lane = 6'(REF);
+    end else if (i_cnt_sel < SEL_CH_END) begin
+      sel_hit  = 1'b1;
+      sel_lane = i_cnt_sel;
+    end
+  end
+
   // selected counters, registered
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       order_read_r <= '0;
       port_read_r  <= '0;
-    end else if (i_cnt_sel < SEL_END) begin
-      order_read_r <= order_count_r[i_cnt_sel];
-      port_read_r  <= port_count_r[i_cnt_sel];
+    end else if (sel_hit) begin
+      order_read_r <= order_count_r[sel_lane];
+      port_read_r  <= port_count_r[sel_lane];
     end else begin
       order_read_r <= '0;
       port_read_r  <= '0;
@@ -244,6 +262,10 @@ module bk_ingress
 
   a_no_output_without_shot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|o_offer_valid) |-> $past(live_r));
+
+  a_cnt_sel_none_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !sel_hit |=> (o_cnt_order == '0) && (o_cnt_port == '0));
 
   a_port_err_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_port_err |-> $past(

@@ -15,6 +15,7 @@ from zoom_model import ref_zoom_shot, zoom_shot
 
 NUM_CH = int(os.environ.get("BK_NUM_CH", "32"))
 REF = NUM_CH
+CNT_SEL_REF = 32
 NUM_CTX = 4
 LANE_LATENCY = 2
 
@@ -233,8 +234,11 @@ class Harness:
         self.idle_inputs()
 
     async def read_counters(self, lane):
+        return await self.read_selection(CNT_SEL_REF if lane == REF else lane)
+
+    async def read_selection(self, sel):
         dut = self.dut
-        dut.i_cnt_sel.value = lane
+        dut.i_cnt_sel.value = sel
         await FallingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
         self.cycle += 2
@@ -478,6 +482,12 @@ async def error_counters(dut):
     if h.port_err_pulses == 0:
         faults.append("o_port_err never pulsed")
 
+    # selections that name no channel of a smaller build read zero
+    for sel in range(NUM_CH, CNT_SEL_REF):
+        order, port = await h.read_selection(sel)
+        if order or port:
+            faults.append(f"selection {sel} reads {order} {port}, expected 0 0")
+
     # clear wins and empties every counter
     dut.i_cnt_clear.value = 1
     await FallingEdge(dut.i_clk)
@@ -487,7 +497,7 @@ async def error_counters(dut):
         if order or port:
             faults.append(f"lane {lane} counters {order} {port} after clear")
     # unused selection reads zero
-    order, port = await h.read_counters(40)
+    order, port = await h.read_selection(40)
     if order or port:
         faults.append("selection 40 reads non-zero")
     report(dut, faults)

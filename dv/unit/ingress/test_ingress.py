@@ -43,6 +43,7 @@ def test_ingress(testcase):
 
 # The layout configuration: the lanes that exist at 8 channels
 TESTS_8 = [
+    "error_counters",
     "trigger_cycle_attribution",
     "random_shots",
     "zoom_window_edges",
