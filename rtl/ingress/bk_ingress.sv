@@ -76,11 +76,17 @@ module bk_ingress
       marker_r    <= 1'b0;
       out_start_r <= 1'b0;
       live_r      <= 1'b0;
+      zoom_r      <= 1'b0;
+      parity_r    <= 1'b0;
+      bank_r      <= 1'b0;
     end else begin
       marker_r    <= i_shot_start;
       out_start_r <= marker_r;
       if (marker_r) begin
-        live_r <= marker_shot_r.live;
+        live_r   <= marker_shot_r.live;
+        zoom_r   <= marker_shot_r.zoom;
+        parity_r <= marker_shot_r.parity;
+        bank_r   <= marker_shot_r.bank;
       end
     end
   end
@@ -88,11 +94,6 @@ module bk_ingress
   always_ff @(posedge i_clk) begin
     marker_shot_r <= i_shot;
     out_shot_r    <= marker_shot_r;
-    if (marker_r) begin
-      zoom_r   <= marker_shot_r.zoom;
-      parity_r <= marker_shot_r.parity;
-      bank_r   <= marker_shot_r.bank;
-    end
   end
 
   assign o_shot_start = out_start_r;

@@ -70,9 +70,16 @@ module bk_peak_echo
 
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_IDLE) && i_load) begin
-      list_r  <= i_list;
+      list_r <= i_list;
+      job_r  <= i_job;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+    end else if ((state_r == ST_IDLE) && i_load) begin
       count_r <= i_count;
-      job_r   <= i_job;
     end
   end
 

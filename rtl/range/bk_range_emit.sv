@@ -109,7 +109,9 @@ module bk_range_emit
   assign o_list_addr = {job_r.bank, job_r.ch[CHAN_W-1:0], SLOT_W'(read_step_r)};
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_IDLE) begin
+    if (!i_rst_n) begin
+      read_step_r <= '0;
+    end else if (state_r == ST_IDLE) begin
       read_step_r <= '0;
     end else if (state_r == ST_READ) begin
       read_step_r <= read_step_r + 1'b1;
@@ -261,7 +263,12 @@ module bk_range_emit
   // A job with nothing to send still takes one step, which carries its
   // period-done flag through the output pipeline.
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_ORDER) begin
+    if (!i_rst_n) begin
+      order_r    <= '0;
+      reported_r <= '0;
+      steps_r    <= '0;
+      step_r     <= '0;
+    end else if (state_r == ST_ORDER) begin
       order_r    <= order;
       reported_r <= reported;
       steps_r    <= STEP_W'(job_r.col_first) + reported + STEP_W'(job_r.col_last);
