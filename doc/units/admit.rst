@@ -195,7 +195,9 @@ Both limits are asserted.
 
 Items leave on ``o_tr`` one per cycle. The channel is picked by round robin
 after the channel of the previous item, and a channel's items leave in buffer
-order. The ``o_tr`` bin uses the truncation layout as shown below.
+order. Every round-robin pick of the unit is made by ``bk_admit_pick``, which
+asserts in every evaluation that its choice is the lowest requester above the
+last winner, or the lowest requester when none is above it. The ``o_tr`` bin uses the truncation layout as shown below.
 
 ==================  ==================================
 Item                ``o_tr.bin``

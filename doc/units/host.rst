@@ -32,6 +32,10 @@ Module             Contents
 ``bk_apb_slave``   APB4 to register bus, instantiated by the top level
 =================  ===========================================================
 
+``bk_host`` asserts the stream rule at its record port (data and last flag
+held while ``o_rec_tvalid`` waits for ``i_rec_tready``), that no record is
+offered in reset, and that ``o_reg_err`` comes only with a request.
+
 1.1 Ports of bk_host
 --------------------
 

@@ -164,6 +164,9 @@ Clamping ``M`` below ``2^31`` changes no result, because the clamped square
 times ``2^11`` exceeds every right-hand side (below ``2^65``), so such a bin
 passes and its confidence search ends at 255.
 
+Each ``bk_peak_mul`` asserts that its output equals the exact product of the
+operands it took two cycles earlier.
+
 Passing peaks enter a list kept in decreasing ``F``. A new peak goes behind
 entries of equal ``F``, because it arrives later in the stream, which is the
 higher bin of a coarse job and the later window or higher bin of a zoom

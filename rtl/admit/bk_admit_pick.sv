@@ -65,4 +65,38 @@ module bk_admit_pick #(
   assign o_valid                = any_all;
   assign o_idx                  = any_above ? idx_above : idx_all;
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // reference pick, the lowest requester above i_last or else the lowest
+  logic             ref_valid;
+  logic [IDX_W-1:0] ref_idx;
+
+  always_comb begin
+    ref_valid = 1'b0;
+    ref_idx   = '0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (i_req[i]) begin
+        ref_valid = 1'b1;
+        ref_idx   = IDX_W'(unsigned'(i));
+      end
+    end
+    for (int i = N - 1; i >= 0; i--) begin
+      if (i_req[i] && (IDX_W'(unsigned'(i)) > i_last)) begin
+        ref_idx = IDX_W'(unsigned'(i));
+      end
+    end
+  end
+
+  // The unit has no clock, so its checks are deferred immediate assertions
+  // that see the settled inputs of every evaluation.
+  always_comb begin
+    a_valid_any : assert final (o_valid == ref_valid);
+
+    a_pick_round_robin : assert final (!o_valid || o_idx == ref_idx);
+  end
+`endif
+
 endmodule

@@ -165,4 +165,25 @@ module bk_host
       .o_rec_err  (rec_err)
   );
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_stream_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_tvalid && !i_rec_tready |=> o_rec_tvalid && $stable(
+      o_rec_tdata
+  ) && $stable(
+      o_rec_tlast
+  ));
+
+  // no record is offered while the unit is in reset
+  a_stream_quiet_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_rec_tvalid);
+
+  a_reg_err_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_err |-> i_reg_req);
+`endif
+
 endmodule

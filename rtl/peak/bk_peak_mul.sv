@@ -55,4 +55,19 @@ module bk_peak_mul #(
 
   assign o_product = product_r;
 
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  logic [A_W+B_W-1:0] exact;
+
+  assign exact = (A_W + B_W)'(i_a) * (A_W + B_W)'(i_b);
+
+  // The unit has no reset, so every check starts two cycles after its first
+  // sample and needs no warm-up state.
+  a_product :
+  assert property (@(posedge i_clk) 1'b1 |-> ##2 o_product == $past(exact, 2));
+`endif
+
 endmodule
