@@ -54,6 +54,11 @@ module bk_ingress_lane
   localparam hbin_t GATE_BIN0 = hbin_t'(PRE_BINS);
   localparam hbin_t ZOOM_BIN0 = hbin_t'(EV_ZOOM_BASE);
 
+  // coarse bin field of a distance in LSB
+  localparam int CBIN_LO = CBIN_SHIFT;
+  localparam int CBIN_HI = CBIN_SHIFT + HBIN_W - 1;
+  localparam hbin_t SPAN_END = hbin_t'(COARSE_BINS);
+
   // ==========================================================================
   // Input register
   // ==========================================================================
@@ -195,12 +200,12 @@ module bk_ingress_lane
 
   // coarse shot, region 0 starts at bin 0
   assign in_pre = !ahead[0] && (start_dist[0][SUM_W-2:10] == '0);
-  assign in_span         = !ahead[0] && (start_dist[0][SUM_W-2:14] == '0)
-                           && (start_dist[0][13:12] != 2'b11);
+  assign in_span         = !ahead[0] && (start_dist[0][SUM_W-2:CBIN_HI+1] == '0)
+                           && (start_dist[0][CBIN_HI:CBIN_LO] < SPAN_END);
   assign after_gate = !ahead[1];
   assign before_gate_end = ({1'b0, in_time_r} < 17'(gate_hi_r));
   assign coarse_offered = in_span && (in_pre || (after_gate && before_gate_end));
-  assign coarse_bin = hbin_t'(start_dist[0][13:4]);
+  assign coarse_bin = start_dist[0][CBIN_HI:CBIN_LO];
 
   // zoom shot, windows never overlap
   always_comb begin

@@ -174,7 +174,9 @@ module bk_pileup
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int k = 0; k < 2; k++) begin
-        for (int c = 0; c < NUM_CH; c++) amb_store_r[k][c] <= '0;
+        for (int c = 0; c < NUM_CH; c++) begin
+          amb_store_r[k][c] <= '0;
+        end
       end
     end else if (store_write) begin
       amb_store_r[result_bank][result_ch] <= ambient_total;
@@ -221,29 +223,24 @@ module bk_pileup
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  known_job_kind :
+  a_known_job_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.job.kind inside {JOB_REF, JOB_COARSE, JOB_ZOOM})
-  else $error("unknown job kind");
+    i_valid |-> i_beat.job.kind inside {JOB_REF, JOB_COARSE, JOB_ZOOM});
 
-  stored_channel_in_build :
+  a_stored_channel_in_build :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push && result_tag.job.kind != JOB_REF |-> int'(result_tag.job.ch) < NUM_CH)
-  else $error("ambient store indexed outside the build");
+    push && result_tag.job.kind != JOB_REF |-> int'(result_tag.job.ch) < NUM_CH);
 
-  input_held_while_stalled :
+  a_input_held_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !o_ready |=> i_valid && $stable(i_beat))
-  else $error("input beat changed while stalled");
+    i_valid && !o_ready |=> i_valid && $stable(i_beat));
 
-  output_held_while_stalled :
+  a_output_held_while_stalled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !i_ready |=> o_valid && $stable(o_beat))
-  else $error("output beat changed while stalled");
+    o_valid && !i_ready |=> o_valid && $stable(o_beat));
 
-  lanes_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[0] == lane_valid[1])
-  else $error("log lanes out of step");
+  a_lanes_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[0] == lane_valid[1]);
 
   // beat order within a job
   logic              expect_start_r;
@@ -283,15 +280,13 @@ module bk_pileup
     end
   end
 
-  beats_in_order :
+  a_beats_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.seg == want_seg && i_beat.pair == want_pair)
-  else $error("job beats out of order");
+    i_valid |-> i_beat.seg == want_seg && i_beat.pair == want_pair);
 
-  last_on_final_pair :
+  a_last_on_final_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid |-> i_beat.last == (i_beat.seg == SEG_BINS && i_beat.pair == bin_pairs - 1'b1))
-  else $error("last flag misplaced");
+    i_valid |-> i_beat.last == (i_beat.seg == SEG_BINS && i_beat.pair == bin_pairs - 1'b1));
 
   // a job keeps its descriptor
   job_kind_e       job_kind_r;
@@ -304,10 +299,9 @@ module bk_pileup
     end
   end
 
-  job_kind_stable :
+  a_job_kind_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_valid && !expect_start_r |-> i_beat.job.kind == job_kind_r && i_beat.job.ch == job_ch_r)
-  else $error("job changed inside a job");
+    i_valid && !expect_start_r |-> i_beat.job.kind == job_kind_r && i_beat.job.ch == job_ch_r);
 `endif
 // verilog_format: on
 

@@ -31,6 +31,10 @@ module bk_pileup_live
 
   localparam int CH_SEL_W = $clog2(NUM_CH);
 
+  // zoom pair index, the window above the pair within the window
+  localparam int WIN_PAIR_W = SLOT_W - 1;
+  localparam logic [WIN_PAIR_W-1:0] WIN_PAIR_LAST = '1;
+
   pileup_ctx_t               ctx;
   pileup_chan_t              chan;
   logic                      is_ref;
@@ -56,7 +60,7 @@ module bk_pileup_live
   assign take_entry = i_enable && i_valid && (i_beat.seg != SEG_BINS);
   assign take_bins  = i_enable && i_valid && (i_beat.seg == SEG_BINS);
   assign take_end   = take_bins && i_beat.last;
-  assign window_end = take_bins && is_zoom && (i_beat.pair[3:0] == 4'hF);
+  assign window_end = take_bins && is_zoom && (i_beat.pair[WIN_PAIR_W-1:0] == WIN_PAIR_LAST);
 
   // The bin that holds the end of the dead time is counted as live, because
   // on average only half of it is dead. A zoom window is 32 bins, so a
@@ -64,7 +68,9 @@ module bk_pileup_live
   always_comb begin
     dead_span = is_zoom ? 9'(ctx.dead_time >> ZBIN_SHIFT) : 9'(ctx.dead_time >> CBIN_SHIFT);
     dead_bins = (dead_span > 9'(DBIN_LIMIT)) ? DBIN_LIMIT : DBIN_W'(dead_span);
-    if (dead_bins != '0) dead_bins = dead_bins - 1'b1;
+    if (dead_bins != '0) begin
+      dead_bins = dead_bins - 1'b1;
+    end
   end
 
   assign gate_region = (chan.gate_start != '0) && (chan.gate_end >= chan.gate_start);
@@ -73,7 +79,9 @@ module bk_pileup_live
   always_comb begin
     pre_len = (ctx.pre_len_log2 > 3'd6) ? 7'd64 : 7'(1) << ctx.pre_len_log2;
     guard   = {1'b0, ctx.guard};
-    if (guard > PRE_BINS_U7 - pre_len) guard = PRE_BINS_U7 - pre_len;
+    if (guard > PRE_BINS_U7 - pre_len) begin
+      guard = PRE_BINS_U7 - pre_len;
+    end
     ambient_end   = PRE_BINS_U7 - guard;
     ambient_start = ambient_end - pre_len;
   end
@@ -85,24 +93,24 @@ module bk_pileup_live
   // Prefix sums of the entry slots per region, so that the count of shots
   // still dead d bins into a region is total - prefix[d]. Coarse jobs use
   // regions 0 (span) and 1 (gate), zoom jobs one region per window.
-  entry_sum_t                entry_prefix_r[REGIONS] [ENTRY_SLOTS];
-  entry_sum_t                entry_total_r [REGIONS];
-  entry_sum_t                entry_run_r;
-  entry_sum_t                entry_run;
-  entry_sum_t                entry_mid;
-  entry_sum_t                entry_end;
-  logic       [REGION_W-1:0] entry_region;
-  logic       [         3:0] entry_pair;
+  entry_sum_t                  entry_prefix_r[REGIONS] [ENTRY_SLOTS];
+  entry_sum_t                  entry_total_r [REGIONS];
+  entry_sum_t                  entry_run_r;
+  entry_sum_t                  entry_run;
+  entry_sum_t                  entry_mid;
+  entry_sum_t                  entry_end;
+  logic       [  REGION_W-1:0] entry_region;
+  logic       [WIN_PAIR_W-1:0] entry_pair;
 
   always_comb begin
     unique case (i_beat.seg)
       SEG_GATE_ENTRY: entry_region = REGION_W'(1);
-      SEG_ZENTRY:     entry_region = i_beat.pair[5:4];
+      SEG_ZENTRY:     entry_region = i_beat.pair[WIN_PAIR_W+:REGION_W];
       default:        entry_region = '0;
     endcase
   end
 
-  assign entry_pair = i_beat.pair[3:0];
+  assign entry_pair = i_beat.pair[WIN_PAIR_W-1:0];
   assign entry_run  = (entry_pair == '0) ? '0 : entry_run_r;
   assign entry_mid  = entry_run + entry_sum_t'(i_beat.trunc[0]);
   assign entry_end  = entry_mid + entry_sum_t'(i_beat.trunc[1]);
@@ -257,8 +265,8 @@ module bk_pileup_live
         count_bin[b].entry_slot   = '0;
       end else if (is_zoom) begin
         count_bin[b].entry_use    = 1'b1;
-        count_bin[b].entry_region = i_beat.pair[5:4];
-        count_bin[b].entry_slot   = {i_beat.pair[3:0], 1'(b)};
+        count_bin[b].entry_region = i_beat.pair[WIN_PAIR_W+:REGION_W];
+        count_bin[b].entry_slot   = {i_beat.pair[WIN_PAIR_W-1:0], 1'(b)};
       end else if (bin < SLOTS_U) begin
         count_bin[b].entry_use    = 1'b1;
         count_bin[b].entry_region = REGION_W'(0);
@@ -454,44 +462,37 @@ module bk_pileup_live
 
 `ifndef SYNTHESIS
   for (genvar b = 0; b < 2; b++) begin : g_check
-    live_within_shots :
+    a_live_within_shots :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      live_valid_r |-> live_bin_r[b].live <= live_sum_t'(COUNT_MAX))
-    else $error("live-shot count above 4095");
+      live_valid_r |-> live_bin_r[b].live <= live_sum_t'(COUNT_MAX));
 
-    data_bins_have_operands :
+    a_data_bins_have_operands :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       operand_valid_r && !operand_zero_r[b]
-        |-> operand_rest_r[b] != '0 && operand_rest_r[b] <= operand_live_r[b])
-    else $error("log operands out of order");
+        |-> operand_rest_r[b] != '0 && operand_rest_r[b] <= operand_live_r[b]);
   end
 
-  entry_pair_in_range :
+  a_entry_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_entry |-> i_beat.pair < (is_zoom ? ZOOM_PAIRS_U : ENTRY_PAIRS_U))
-  else $error("entry beat pair out of range");
+    take_entry |-> i_beat.pair < (is_zoom ? ZOOM_PAIRS_U : ENTRY_PAIRS_U));
 
-  entry_segment_of_job :
+  a_entry_segment_of_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_entry |-> !is_ref && (is_zoom == (i_beat.seg == SEG_ZENTRY)))
-  else $error("entry segment does not match the job kind");
+    take_entry |-> !is_ref && (is_zoom == (i_beat.seg == SEG_ZENTRY)));
 
-  ref_pair_in_range :
+  a_ref_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_bins && is_ref |-> i_beat.pair < REF_PAIRS_U)
-  else $error("reference beat pair out of range");
+    take_bins && is_ref |-> i_beat.pair < REF_PAIRS_U);
 
   if (NUM_CH < NUM_CH_MAX) begin : g_narrow
-    channel_in_build :
+    a_channel_in_build :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> is_ref || i_beat.job.ch < CH_W'(NUM_CH))
-    else $error("channel outside the build");
+      i_valid |-> is_ref || i_beat.job.ch < CH_W'(NUM_CH));
   end
 
-  bins_pair_in_range :
+  a_bins_pair_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take_bins |-> i_beat.pair < (is_zoom ? ZOOM_PAIRS_U : BIN_PAIRS_U))
-  else $error("bins beat pair out of range");
+    take_bins |-> i_beat.pair < (is_zoom ? ZOOM_PAIRS_U : BIN_PAIRS_U));
 `endif
 
 endmodule
