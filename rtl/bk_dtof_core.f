@@ -1,3 +1,7 @@
+// ============================================================================
+// bk_dtof_core.f : sources shared by both variants
+// ============================================================================
+
 pkg/bk_pkg.sv
 mac/bk_mac_pkg.sv
 xtalk/bk_xtalk_pkg.sv

@@ -1,3 +1,7 @@
+// ============================================================================
+// bk_dtof_host.f : host-attached variant, AXI4-Lite and AXI4 DMA
+// ============================================================================
+
 -f bk_dtof_core.f
 host/bk_dma_pkg.sv
 host/bk_axil_slave.sv

@@ -1,4 +1,8 @@
-# bk_hist_rmw forwarding loses no update: unbounded, 2 words per bank, 2-bit bins
+# =============================================================================
+# hist.sby : unbounded proof that forwarding loses no update
+# =============================================================================
+
+# bk_hist_rmw at 2 words per bank with 2-bit bins
 
 [options]
 mode prove

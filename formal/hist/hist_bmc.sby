@@ -1,4 +1,8 @@
-# bk_hist_rmw forwarding loses no update: bounded, 4 words per bank, 2-bit bins, depth 25
+# =============================================================================
+# hist_bmc.sby : bounded check that forwarding loses no update
+# =============================================================================
+
+# bk_hist_rmw at 4 words per bank with 2-bit bins, depth 25
 
 [options]
 mode bmc
