@@ -145,9 +145,9 @@ the ports and the RAM, so ``i_rd_*`` should come from flops.
   read of bank ``b``. With the last read in cycle ``t`` and ``i_bank_done`` in
   ``t`` or ``t + 1``, it rises in ``t + 2``, one cycle after the last clear
   write.
-* It falls in the cycle after ``i_acq_bank`` changes to ``b``, or after an
-  update for ``b`` is presented. The second rule keeps the first period after
-  reset correct, when the acquisition bank is used without having changed.
+* It falls in the cycle after an update for ``b`` is presented. A bank that
+  becomes the acquisition bank keeps the flag until its first update,
+  because it still holds only zeros (datapath specification, section 5.3).
 
 6 Init sweep
 ============

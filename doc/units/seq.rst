@@ -190,11 +190,13 @@ because its bank holds zoom data for the DSP.
 columns, the queued column, and both columns of every bank that has not yet
 been cleared since its period. A bank's slots are freed after
 ``i_bank_clear`` of that bank has been seen low and then high again once its
-period has ended. The rule assumes that ``i_bank_clear`` of a bank is low
-from the period's first shot and rises only once the bank has been cleared
-and the period has left the DSP path. In the core it is the engines' cleared
-flag masked with the periods in flight, and a period leaves the DSP path with
-``o_per_done`` of the range estimator (datapath specification, section 8.3).
+period has ended. The rule assumes that ``i_bank_clear`` of a bank is low by the cycle
+after the period's ``o_col_done`` and rises only once the bank has been
+cleared and the period has left the DSP path. In the core it is the engines'
+cleared flag masked with the periods in flight, and a period leaves the DSP
+path with ``o_per_done`` of the range estimator (datapath specification,
+section 8.3). The engines lower their own flag only at the first update of
+the bank, so the mask alone holds the low phase of a period without photons.
 Beats of a column that are still in the pile-up unit, the canceller, the
 matched filter, the peak detector or the range estimator after the engines
 have cleared the bank therefore keep its slot busy. The unit test
