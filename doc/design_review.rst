@@ -807,34 +807,6 @@ faults found are listed below.
        done bit discards the descriptor at ``HEAD`` after an ``ERR_SRC`` 3 halt
        (section 9.8).
      - ``test_error_status_writeback``, ``test_error_export_writeback``
-   * - 13
-     - With a commit at every boundary the only free slot at a strobe is
-       the one freed by the bank of the new period. The known issues took
-       the sequencer's busy rule to free it at the engines' clear of that
-       bank, with beats of the column still in the pile-up unit or the peak
-       detector. The core already holds the bank and both slots until the
-       range estimator closes the period, so those beats were covered.
-       The canceller's adaptation batch was not. It reads ``R`` from the
-       slot of its column's reference job for up to about 1,050 cycles
-       after the last coarse beat, past the close of the period. An abort
-       in the zoom-only drain of a stop ends the queued column's life at
-       that close. Only the DSP time of the dropped zoom-only period, which
-       the sequencer waits for before it reaches idle, then kept a commit in
-       that idle from rewriting the slot under the batch, which would have
-       updated the weights with another context's ``R``. Found by
-       reasoning, not produced in a test.
-     - Low
-     - The core holds the slot of the canceller's column while the
-       canceller is busy. A column lives until the last unit that reads its
-       context has passed it (interface specification, section 7, datapath
-       specification, section 8.1, sequencer description, section 3.2), and
-       ``bk_dtof_core`` asserts that every slot named by a beat between the
-       bank reader and the range estimator, by a period in flight or by the
-       canceller is busy and unchanged.
-     - ``ctx_held_to_close`` (``test_shot_seq``, unit), the assertions in
-       the top-level tests ``test_commit_every_boundary``,
-       ``test_commit_in_clear``, ``test_commit_in_flight`` and
-       ``test_min_period``
 
 The reviewer also recomputed the following and found them closing.
 
@@ -865,3 +837,78 @@ The reviewer also recomputed the following and found them closing.
 * The record latency of a four-echo column, about 4,800 cycles (75 us) from
   the final zoom shot to the last status response at ``Lr`` 400 and ``Lb``
   208, within the 150 us of the requirements.
+
+10 Review of the RTL before sign-off
+===================================
+
+Before the sign-off runs the RTL of the units not changed since their last
+review (admission, ingress, histogram engines, pile-up, peak detector, range
+estimator, MAC array, DSP scheduler, record buffer and registers) was read
+against the unit descriptions and the interface specification, and cases
+were simulated where a fault seemed likely. The weight update of the
+canceller and the release of context slots were changed at the same time and
+examined by their designers. The faults found are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - At 8 channels, one order error and one port error on the reference
+       lane, then ``CNT_SEL`` = 32. Interface section 6.1 selects the
+       reference lane with 32, but the ingress unit compared the select with
+       ``NUM_CH``, so 32 read zeros and 8 read the reference lane's counters.
+       At 32 channels both values coincide, and the unit testbench selected
+       the lane with ``NUM_CH``.
+     - Medium
+     - RTL. 32 selects the reference lane in every build and a value naming
+       no lane of the build reads 0, with an assertion. The testbench selects
+       the lane with 32.
+     - ``error_counters`` (``test_ingress``, unit, now also at 8 channels)
+   * - 2
+     - After the init sweep, ``i_acq_bank`` changes from 0 to 1 with no
+       update. The histogram unit description, section 5, lowered
+       ``o_cleared[1]`` in the next cycle, but the engines lower it only at
+       the first update, as the datapath specification, section 5.3, has it.
+       Changing the RTL to the unit description made every stop wait for
+       ever: after the end marker the acquisition bank moves to a bank that
+       no shot then writes or reads, so its flag never rises again.
+     - Low
+     - Specification. The flag falls with the first update of the bank,
+       which still holds only zeros until then. The sequencer's release rule
+       takes its low phase from the core's mask of periods in flight
+       (sequencer description, section 3.2).
+     - ``test_stop_mid_run``, ``test_commit_every_boundary`` (top level)
+   * - 3
+     - With a commit at every boundary the only free slot at a strobe is
+       the one freed by the bank of the new period. The known issues took
+       the sequencer's busy rule to free it at the engines' clear of that
+       bank, with beats of the column still in the pile-up unit or the peak
+       detector. The core already holds the bank and both slots until the
+       range estimator closes the period, so those beats were covered.
+       The canceller's adaptation batch was not. It reads ``R`` from the
+       slot of its column's reference job for up to about 1,050 cycles
+       after the last coarse beat, past the close of the period. An abort
+       in the zoom-only drain of a stop ends the queued column's life at
+       that close. Only the DSP time of the dropped zoom-only period, which
+       the sequencer waits for before it reaches idle, then kept a commit in
+       that idle from rewriting the slot under the batch, which would have
+       updated the weights with another context's ``R``. Found by
+       reasoning, not produced in a test.
+     - Low
+     - The core holds the slot of the canceller's column while the
+       canceller is busy. A column lives until the last unit that reads its
+       context has passed it (interface specification, section 7, datapath
+       specification, section 8.1, sequencer description, section 3.2), and
+       ``bk_dtof_core`` asserts that every slot named by a beat between the
+       bank reader and the range estimator, by a period in flight or by the
+       canceller is busy and unchanged.
+     - ``ctx_held_to_close`` (``test_shot_seq``, unit), the assertions in
+       the top-level tests ``test_commit_every_boundary``,
+       ``test_commit_in_clear``, ``test_commit_in_flight`` and
+       ``test_min_period``
