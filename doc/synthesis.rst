@@ -491,9 +491,10 @@ attempt at ``xtalk_wstore`` continued from the placement of the first.
 
 ``make gls`` simulates the 8-channel netlist written by synthesis
 (``1_2_yosys.v``) and synthesizes it first when it is missing. The SRAM
-macros are simulated by the port models in ``dv/gls``, which read one cycle
-after the address and write under the bit mask. They are written from the
-macro ports and do not copy the kit's models.
+macros are simulated by the kit's own models, read from the PDK for the
+macros that the netlist instantiates. Their functional form is used
+(``FUNCTIONAL`` defined), because the timing form takes its delayed inputs
+from specify blocks, which neither simulator runs here.
 
 The runs are listed below.
 

@@ -27,14 +27,35 @@ for file in "$NETLIST" "${CELL_MODELS[@]}" "$CELL_LIB"; do
   fi
 done
 mkdir -p "$BUILD"
-SRAM_MODELS=("$GLS_DIR"/bk_gls_sram.v "$GLS_DIR"/RM_IHPSG13_*.v)
+
+# The kit's SRAM models in their functional form, for the macros of the
+# netlist. The timing form takes its delayed inputs from specify blocks,
+# which neither simulator runs here.
+SRAM_DIR=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
+mapfile -t MACROS < <(grep -o 'RM_IHPSG13_[12]P_[0-9]*x[0-9]*_c[0-9]_bm_bist' "$NETLIST" | sort -u)
+if [ "${#MACROS[@]}" -eq 0 ]; then
+  echo "gls: no SRAM macro found in $NETLIST" >&2
+  exit 1
+fi
+SRAM_MODELS=("$SRAM_DIR/RM_IHPSG13_1P_core_behavioral_bm_bist.v"
+  "$SRAM_DIR/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v")
+for macro in "${MACROS[@]}"; do
+  SRAM_MODELS+=("$SRAM_DIR/$macro.v")
+done
+for file in "${SRAM_MODELS[@]}"; do
+  if [ ! -f "$file" ]; then
+    echo "gls: $file is missing" >&2
+    exit 1
+  fi
+done
+printf '%s\n' "${SRAM_MODELS[@]}" > "$BUILD/sram_models.txt"
 
 # -----------------------------------------------------------------------------
 # Reset from unknown state in Icarus
 # -----------------------------------------------------------------------------
 
 SECONDS=0
-iverilog -g2012 -gno-specify -s tb_gls_reset -o "$BUILD/reset.vvp" \
+iverilog -g2012 -gno-specify -DFUNCTIONAL -s tb_gls_reset -o "$BUILD/reset.vvp" \
   "$GLS_DIR/tb_gls_reset.sv" "$NETLIST" "${CELL_MODELS[@]}" \
   "${SRAM_MODELS[@]}"
 vvp -n "$BUILD/reset.vvp" | tee "$BUILD/reset.log"
@@ -55,7 +76,7 @@ if [ ! "$BUILD/netlist_cells.v" -nt "$NETLIST" ] ||
   [ "$(cat "$SOURCE_STAMP" 2>/dev/null)" != "$NETLIST" ]; then
   yosys -q -l "$BUILD/netlist.log" -p "
   read_liberty -ignore_miss_func $CELL_LIB
-  read_verilog -lib ${SRAM_MODELS[*]}
+  read_verilog -lib -DFUNCTIONAL ${SRAM_MODELS[*]}
   read_verilog $NETLIST
   hierarchy -top bk_dtof_sensor
   setattr -mod -set keep_hierarchy 1 *

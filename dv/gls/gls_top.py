@@ -19,8 +19,8 @@ import cocotb_tools.runner  # noqa: E402
 from bk_runner import BUILD, RTL, run  # noqa: E402
 
 NUM_CH = 8
-GLS = Path(__file__).resolve().parent
 NETLIST = BUILD / "gls" / "netlist_cells.v"
+SRAM_LIST = BUILD / "gls" / "sram_models.txt"
 TESTS = ["test_quiet_scene"]
 
 # The netlist names the instances of a generate block with escaped
@@ -33,6 +33,7 @@ GENERATE_PATH = re.compile(r"\.(g_\w+\[\d+\]\.u_\w+)\.")
 # count and passes no make variables, hence the module setting and MAKEFLAGS.
 BUILD_JOBS = int(os.environ.get("GLS_BUILD_JOBS", "2"))
 GLS_ARGS = [
+    "+define+FUNCTIONAL",
     "-Wno-PINNOTFOUND",
     "-Wno-lint",
     "-Wno-style",
@@ -57,8 +58,10 @@ def _testbench():
 def test_gls(testcase):
     if not NETLIST.is_file():
         pytest.fail(f"{NETLIST} is missing, run make gls")
-    sources = [RTL / "pkg" / "bk_pkg.sv", NETLIST, GLS / "bk_gls_sram.v",
-               *sorted(GLS.glob("RM_IHPSG13_*.v")), _testbench()]
+    if not SRAM_LIST.is_file():
+        pytest.fail(f"{SRAM_LIST} is missing, run make gls")
+    srams = [Path(line) for line in SRAM_LIST.read_text().split()]
+    sources = [RTL / "pkg" / "bk_pkg.sv", NETLIST, *srams, _testbench()]
     test_dir = BUILD / "gls" / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
     paths = [DV, DV / "common", DV / "top", DV / "model"]
