@@ -152,6 +152,7 @@ class Injection:
     resp:   int
     skip:   int = 0             # matching transfers to let through first
     land:   bool = False        # write the status beat before the error response
+    span:   tuple = None        # start address range, end excluded
     hits:   list = field(default_factory=list)
 
 
@@ -207,7 +208,7 @@ class HostMemory:
             phase = self.env.classify_write(ident, address, length)
             self.aw_log.append((self.env.now(), ident, address, length, phase))
             self._write_phase = (ident, address, length, phase)
-            self._write_injection = self._match(phase, ident)
+            self._write_injection = self._match(phase, ident, address)
             return aw
 
         async def w_tap():
@@ -232,7 +233,7 @@ class HostMemory:
             ar = await ar_recv()
             address, length, ident = int(ar.araddr), int(ar.arlen), int(ar.arid)
             self.ar_log.append((self.env.now(), ident, address, length, ERR_DESC))
-            self._read_injection = self._match(ERR_DESC, ident)
+            self._read_injection = self._match(ERR_DESC, ident, address)
             if self._read_injection is not None:
                 self._read_injection.hits.append((self.env.now(), ident, address, length))
                 self.env.log.info("cycle %d: read response %d injected on ring %d, "
@@ -254,8 +255,11 @@ class HostMemory:
         read_if.ar_channel.recv = ar_tap
         read_if.r_channel.send = r_send_tap
 
-    def _match(self, phase, ring):
+    def _match(self, phase, ring, address):
         for injection in self.injections:
+            if injection.span is not None and not \
+                    injection.span[0] <= address < injection.span[1]:
+                continue
             if injection.phase == phase and injection.ring == ring and not injection.hits:
                 if injection.skip:
                     injection.skip -= 1
@@ -263,8 +267,9 @@ class HostMemory:
                 return injection
         return None
 
-    def inject(self, phase, ring, resp, skip=0, land=False):
-        injection = Injection(phase=phase, ring=ring, resp=resp, skip=skip, land=land)
+    def inject(self, phase, ring, resp, skip=0, land=False, span=None):
+        injection = Injection(phase=phase, ring=ring, resp=resp, skip=skip, land=land,
+                              span=span)
         self.injections.append(injection)
         return injection
 
