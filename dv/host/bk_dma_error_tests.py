@@ -12,7 +12,8 @@ from bk_host_env import (CTRL_EXP_RUN, CTRL_REC_RUN, ERR_DATA, ERR_DESC, ERR_WBA
                          REG_EXP_DROPS, REG_REC_DROPS, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
                          RING_EXP, RING_REC, STATUS_ERR_BITS, STATUS_ERR_SRC, STATUS_HALTED,
                          export_beats)
-from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, REC_RING_BASE, RING_FIELDS, buffer_index,
+from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, REC_RING_BASE, RING_FIELDS,
+                           buffer_index,
                            check_error_fields, check_export_accounting, exp_buffers,
                            landed_count, mc_source, race_regs, rec_buffers, restart, start,
                            wait_dma_idle, wait_for, wait_halted)
@@ -438,3 +439,460 @@ async def test_dma_error_second_error(dut):
     await record_in_flight(dut, SEED_INFLIGHT + 5, [(ERR_DATA, 2, RESP_SLVERR, False),
                                                     (ERR_WBACK, 1, RESP_DECERR, False)],
                            (ERR_DATA, RESP_SLVERR), second_apart=True)
+
+
+# =============================================================================
+# 2 Export ring
+# =============================================================================
+
+async def check_partial_export(env, watch, software, index, mark, key, where):
+    """A dropped export's buffer holds a prefix of the model's beats and nothing more.
+
+    key is the (sequence, channel) the export must belong to. Returns the
+    beats written.
+    """
+    address, _ = software.buffers[index]
+    start = address & ~7
+    bursts = [entry for entry in watch.writes[software.ring][mark:]
+              if entry[3] == ERR_DATA and buffer_index(software, entry[1]) == index]
+    written = sum(entry[2] + 1 for entry in bursts)
+    after = env.memory.ram.read(start + 8 * written, 8)
+    env.check(after == bytes([FILL_BYTE]) * 8,
+              f"{where}: export descriptor {index} buffer written past its {written} "
+              f"addressed beats")
+    if not written:
+        return 0
+    beats = [env.memory.read_word(start + 8 * n) for n in range(written)]
+    sequence, channel = key
+    result = env.sb.results.get(sequence)
+    if result is None:
+        await env.clocks(4000)
+        result = env.sb.results.get(sequence)
+    if result is None:
+        env.sb.error(f"{where}: column {sequence} was not checked")
+        return written
+    want = export_beats(channel, result.model.hist)
+    env.check(written <= EXP_BEATS and beats == want[:written],
+              f"{where}: export descriptor {index} holds {written} beats that are not a "
+              f"prefix of the model's export of column {sequence} channel {channel}")
+    return written
+
+
+def next_export(mask, key):
+    """The export taken after key when no channel is refused in between."""
+    sequence, channel = key
+    for later in range(channel + 1, 32):
+        if mask >> later & 1:
+            return sequence, later
+    return sequence + 1, (mask & -mask).bit_length() - 1
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_export_sending(dut):
+    """Data error in the middle of an export while the next one waits."""
+    seed = SEED_SENDING
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=INFLIGHT_LIMIT)
+    env.memory.latency(READ_LATENCY, 64)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_EXP]
+    shift = fields["shift"]
+    failing = 1
+    where = f"export data error on burst 6 of export descriptor {failing}"
+    injection = env.memory.inject(ERR_DATA, RING_EXP, RESP_SLVERR, skip=5,
+                                  span=fault_span(exp, ERR_DATA, failing))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    error_cycle = watch.first_error(RING_EXP)
+    check_error_fields(env, status, shift, ERR_DATA, RESP_SLVERR, where)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1, f"{where}: EXP_ERR not raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: EXP_DROP not raised ({raw:#x})")
+    head = await exp.head_register()
+    env.check(head == failing, f"{where}: EXP_HEAD {head}, expected {failing}")
+    await exp.poll()
+    returned = [landed.index for landed in exp.landed]
+    env.check(returned == list(range(failing)), f"{where}: exports returned {returned}")
+    rec_state = await status_fields(env, 0)
+    env.check(not rec_state["halted"], f"{where}: the record ring halted too")
+
+    # the failing export stops mid-way, the one behind it is not written
+    late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: export bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    key = next_export(mask, (exp.landed[0].status.sequence, exp.landed[0].status.channel)) \
+        if exp.landed else (0, 1)
+    written = await check_partial_export(env, watch, exp, failing, 0, key, where)
+    env.log.info("%s: %d of %d beats addressed before the error took effect", where,
+                 written, EXP_BEATS)
+    env.check(written < EXP_BEATS, f"{where}: the whole export was addressed, so the "
+              f"test did not reach the drain of its rest")
+    for index in range(failing, RING_SIZE):
+        count = len(watch.status_writes(exp, index))
+        env.check(count == 0, f"{where}: export descriptor {index}: {count} status writes")
+        address, length = exp.buffers[index]
+        word = env.memory.read_word(exp.descriptor(index) + 8)
+        env.check(word == length, f"{where}: export descriptor {index} word 1 is {word:#x}")
+        if index > failing:
+            env.check(env.memory.ram.read(address & ~7, 8) == bytes([FILL_BYTE]) * 8,
+                      f"{where}: export descriptor {index} buffer written")
+
+    # the record ring runs on while the export ring is halted
+    records = landed_count(rec)
+    await check_halted_quiet(env, exp, where)
+    env.check(landed_count(rec) > records or rec.landed, f"{where}: no column landed "
+              f"while the export ring was halted")
+    rec_drops = await env.read(REG_REC_DROPS)
+    env.check(rec_drops == 0, f"{where}: REC_DROPS {rec_drops} with the record ring running")
+
+    exp.arm(failing)
+    before = landed_count(exp)
+    await restart(env, exp, where)
+    await wait_for(env, lambda: landed_count(exp) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: export after the restart")
+    first_landed = [d for d in exp.landed if not d.status.short][before]
+    env.check(first_landed.index == failing, f"{where}: first export after the restart "
+              f"in descriptor {first_landed.index}")
+    await finish_errors(env, mask)
+
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_export_status_sending(dut):
+    """Write-back error of one export while the next one sends its data."""
+    seed = SEED_SENDING + 1
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=INFLIGHT_LIMIT)
+    env.memory.latency(READ_LATENCY, 64)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_EXP]
+    shift = fields["shift"]
+    where = "export write-back error on descriptor 0 while descriptor 1 is sent"
+    injection = env.memory.inject(ERR_WBACK, RING_EXP, RESP_DECERR, land=True,
+                                  span=fault_span(exp, ERR_WBACK, 0))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    error_cycle = watch.first_error(RING_EXP)
+    check_error_fields(env, status, shift, ERR_WBACK, RESP_DECERR, where)
+    head = await exp.head_register()
+    env.check(head == 0, f"{where}: EXP_HEAD {head}, expected 0")
+    await exp.poll()
+    env.check(not exp.landed, f"{where}: exports returned {[d.index for d in exp.landed]}")
+    late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: export bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+
+    # the failing export whole in its buffer, the next one cut short
+    first_beat = env.memory.read_word(exp.buffers[0][0] & ~7)
+    key = (0, first_beat >> 59 & 0x1F)
+    written = await check_partial_export(env, watch, exp, 0, 0, key, where)
+    env.check(written == EXP_BEATS, f"{where}: descriptor 0 holds {written} beats")
+    written = await check_partial_export(env, watch, exp, 1, 0, next_export(mask, key), where)
+    env.log.info("%s: %d of %d beats of descriptor 1 addressed before the error took "
+                 "effect", where, written, EXP_BEATS)
+    env.check(0 < written < EXP_BEATS, f"{where}: descriptor 1 has {written} beats "
+              f"addressed, so the test did not reach the drain of a job being sent")
+    env.check(len(watch.status_writes(exp, 0)) == 1 and not watch.status_writes(exp, 1),
+              f"{where}: status writes {len(watch.status_writes(exp, 0))} and "
+              f"{len(watch.status_writes(exp, 1))} on descriptors 0 and 1")
+    drops = await env.read(REG_EXP_DROPS)
+    env.check(drops >= 2, f"{where}: EXP_DROPS {drops}")
+
+    # word 1 at HEAD written again before the restart
+    exp.arm(0)
+    exp.arm(1)
+    before = landed_count(exp)
+    await restart(env, exp, where)
+    await wait_for(env, lambda: landed_count(exp) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: export after the restart")
+    env.check(exp.landed[before].index == 0, f"{where}: first export after the restart in "
+              f"descriptor {exp.landed[before].index}")
+    await finish_errors(env, mask)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_descriptor_beats(dut):
+    """ERR_RESP keeps the first beat of a descriptor read that is not OKAY."""
+    seed = SEED_SENDING + 2
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=INFLIGHT_LIMIT)
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    shift = RING_FIELDS[RING_REC]["shift"]
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, seed))
+    cases = (((RESP_OKAY, RESP_DECERR), RESP_DECERR),
+             ((RESP_SLVERR, RESP_DECERR), RESP_SLVERR),
+             ((RESP_EXOKAY, RESP_OKAY), RESP_EXOKAY))
+    for beats, resp in cases:
+        head = await rec.head_register()
+        failing = (head + 1) % rec.size
+        where = f"descriptor {failing} read with beat responses {beats}"
+        mark = len(watch.writes[RING_REC])
+
+        # the column before it held in flight
+        env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+        injection = env.memory.inject(ERR_DESC, RING_REC, resp, beats=beats,
+                                      span=fault_span(rec, ERR_DESC, failing))
+        await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+        env.check(len(watch.jobs(rec, mark)) >= 1, f"{where}: no column in flight")
+        env.memory.latency(READ_LATENCY, RUN_LATENCY)
+        status = await wait_halted(env, shift, where)
+        if status is None:
+            env.finish()
+        check_error_fields(env, status, shift, ERR_DESC, resp, where)
+        dma_head = await rec.head_register()
+        env.check(dma_head == failing, f"{where}: REC_HEAD {dma_head}, expected {failing}")
+        env.check(env.memory.ram.read(rec.buffers[failing][0] & ~7, 8)
+                  == bytes([FILL_BYTE]) * 8, f"{where}: buffer written")
+        await rec.poll()
+        before = len(rec.landed)
+        await restart(env, rec, where)
+        await wait_for(env, lambda: len(rec.landed) > before, 4 * CYCLES_COLUMN,
+                       f"{where}: landing after the restart")
+        env.check(rec.landed[before].index == failing, f"{where}: first landing after the "
+                  f"restart in descriptor {rec.landed[before].index}")
+        for key in (RING_REC, RING_EXP):
+            watch.read_errors[key] = []
+    await finish_errors(env)
+
+
+# =============================================================================
+# 3 Both rings
+# =============================================================================
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_both_rings(dut):
+    """Data errors on both rings while each has writes held."""
+    seed = SEED_BOTH
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=INFLIGHT_LIMIT)
+    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x03
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    rec_job, exp_burst = 1, 2
+    where = (f"record data error on job {rec_job} and export data error on burst "
+             f"{exp_burst + 1} of export 0")
+    rec_injection = env.memory.inject(ERR_DATA, RING_REC, RESP_DECERR,
+                                      span=fault_span(rec, ERR_DATA, rec_job))
+    exp_injection = env.memory.inject(ERR_DATA, RING_EXP, RESP_SLVERR, skip=exp_burst,
+                                      span=fault_span(exp, ERR_DATA, 0))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: len(watch.jobs(rec)) >= QUEUE_JOBS, 8 * CYCLES_COLUMN,
+                   f"{where}: four columns in flight")
+    env.check(rec_injection.hits and exp_injection.hits,
+              f"{where}: failing bursts not addressed while responses were held")
+    env.log.info("%s: columns in flight on %s, export jobs %s, %d record and %d export "
+                 "writes without a response", where, watch.jobs(rec), watch.jobs(exp),
+                 watch.outstanding(RING_REC), watch.outstanding(RING_EXP))
+    env.check(watch.outstanding(RING_EXP) > 0, f"{where}: no export write held")
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+
+    for software, job, resp in ((rec, rec_job, RESP_DECERR), (exp, 0, RESP_SLVERR)):
+        ring = software.ring
+        fields = RING_FIELDS[ring]
+        name = f"{where}, {fields['name']} ring"
+        status = await wait_halted(env, fields["shift"], name)
+        if status is None:
+            env.finish()
+        check_error_fields(env, status, fields["shift"], ERR_DATA, resp, name)
+        head = await software.head_register()
+        env.check(head == job, f"{name}: HEAD {head}, expected {job}")
+        late = watch.data_after(ring, watch.first_error(ring) + LATE_ADDRESS)
+        env.check(not late, f"{name}: data addressed after the error: "
+                  f"{[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    for ring in (RING_REC, RING_EXP):
+        fields = RING_FIELDS[ring]
+        env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1,
+                  f"{where}: {fields['name']} ERR or DROP not raised ({raw:#x})")
+    for software in (rec, exp):
+        await software.poll()
+    env.check([d.index for d in rec.landed] == list(range(rec_job)),
+              f"{where}: record descriptors returned {[d.index for d in rec.landed]}")
+    env.check(not exp.landed, f"{where}: export descriptors returned "
+              f"{[d.index for d in exp.landed]}")
+    for job in range(rec_job, QUEUE_JOBS):
+        await check_partial_record(env, watch, rec, job, 0, where)
+        env.check(not watch.status_writes(rec, job), f"{where}: record descriptor {job} "
+                  f"written back")
+    env.check(not watch.status_writes(exp, 0), f"{where}: export descriptor 0 written back")
+
+    # restart both, records and exports land again
+    touched = {buffer_index(rec, a) for _, a, _, p in watch.writes[RING_REC] if p == ERR_DATA}
+    for job in touched - {d.index for d in rec.landed}:
+        rec.arm(job)
+    touched = {buffer_index(exp, a) for _, a, _, p in watch.writes[RING_EXP] if p == ERR_DATA}
+    for job in touched:
+        exp.arm(job)
+    records, exports = landed_count(rec), landed_count(exp)
+    await restart(env, rec, where)
+    await restart(env, exp, where)
+    await wait_for(env, lambda: landed_count(rec) > records and landed_count(exp) > exports,
+                   4 * CYCLES_COLUMN, f"{where}: landing on both rings after the restart")
+    await finish_errors(env, mask)
+
+
+# =============================================================================
+# 4 Random errors
+# =============================================================================
+
+EPISODES       = 5
+RANDOM_READ    = (4, 16, 200)
+RANDOM_WRITE   = (8, 64, 300)
+
+
+async def random_episode(env, watch, rng, number, late_check):
+    ring = rng.choice((RING_REC, RING_REC, RING_EXP))
+    software = env.rings[ring]
+    fields = RING_FIELDS[ring]
+    shift = fields["shift"]
+    phase = rng.choice((ERR_DATA, ERR_WBACK, ERR_DESC))
+    responses = (RESP_SLVERR, RESP_DECERR) + ((RESP_EXOKAY,) if phase == ERR_DATA else ())
+    resp = rng.choice(responses)
+    land = phase == ERR_WBACK and rng.random() < 0.5
+    offset = rng.randrange(QUEUE_JOBS if ring == RING_REC else 2)
+    hold = ring == RING_REC and offset > 0
+    read_latency, write_latency = rng.choice(RANDOM_READ), rng.choice(RANDOM_WRITE)
+    head = await software.head_register()
+    failing = (head + offset) % software.size
+    names = {ERR_DESC: "descriptor read", ERR_DATA: "data write", ERR_WBACK: "write-back"}
+    where = (f"episode {number}: {fields['name']} ring {names[phase]} error {resp} on "
+             f"descriptor {failing} (HEAD {head}), latencies {read_latency} and "
+             f"{write_latency}{', held first' if hold else ''}")
+    env.log.info("%s", where)
+    marks = {key: len(watch.writes[key]) for key in (RING_REC, RING_EXP)}
+    landed_before = len(software.landed)
+    env.memory.latency(read_latency, HOLD_LATENCY if hold else write_latency)
+    injection = env.memory.inject(phase, ring, resp, land=land,
+                                  span=fault_span(software, phase, failing))
+
+    # with the responses held, wait for the columns ahead of the failing one
+    most = 0
+    if hold:
+        need = offset + (0 if phase == ERR_DESC else 1)
+        start_cycle = env.now()
+        while env.now() - start_cycle < 6 * CYCLES_COLUMN:
+            most = max(most, len(watch.jobs(software, marks[ring])))
+            if most >= need:
+                break
+            await env.clocks(64)
+        env.log.info("%s: %d columns in flight at most", where, most)
+        env.check(most >= need, f"{where}: only {most} columns in flight, {need} wanted")
+        env.memory.latency(read_latency, write_latency)
+
+    await wait_for(env, lambda: injection.hits, 8 * CYCLES_COLUMN, f"{where}: injection")
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    check_error_fields(env, status, shift, phase, resp, where)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1,
+              f"{where}: ERR or DROP not raised ({raw:#x})")
+    dma_head = await software.head_register()
+    env.check(dma_head == failing, f"{where}: HEAD {dma_head}, expected {failing}")
+    await software.poll()
+    returned = [landed.index for landed in software.landed[landed_before:]]
+    env.check(failing not in returned, f"{where}: the failing descriptor was returned")
+
+    # nothing written back from the failing descriptor on, no data after the error
+    error_cycle = watch.first_error(ring)
+    if late_check:
+        late = watch.data_after(ring, error_cycle + LATE_ADDRESS, marks[ring])
+        env.check(not late, f"{where}: data addressed after the error at cycle "
+                  f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    touched = []
+    for _, address, _, kind in watch.writes[ring][marks[ring]:]:
+        index = buffer_index(software, address)
+        if kind == ERR_DATA and index not in touched and index not in returned:
+            touched.append(index)
+    for index in touched:
+        writes = len(watch.status_writes(software, index, marks[ring]))
+        want = 1 if index == failing and phase == ERR_WBACK else 0
+        env.check(writes == want, f"{where}: descriptor {index}: {writes} status writes")
+        if ring == RING_REC:
+            await check_partial_record(env, watch, software, index, marks[ring], where,
+                                       whole=index == failing and phase == ERR_WBACK)
+    if phase == ERR_DESC:
+        env.check(failing not in touched, f"{where}: data written after a failed read")
+
+    # clear the first error records so a later episode finds its own
+    for key in (RING_REC, RING_EXP):
+        watch.responses[key] = [(c, RESP_OKAY) for c, _ in watch.responses[key]]
+        watch.read_errors[key] = []
+
+    if rng.random() < 0.5:
+        await check_halted_quiet(env, software, where)
+    for index in set(touched) | {failing}:
+        software.arm(index)
+    before = landed_count(software)
+    await restart(env, software, where)
+    await wait_for(env, lambda: landed_count(software) > before, 6 * CYCLES_COLUMN,
+                   f"{where}: landing after the restart")
+    first_landed = [d for d in software.landed if not d.status.short][before]
+    env.check(first_landed.index == failing, f"{where}: first landing after the restart "
+              f"in descriptor {first_landed.index}")
+
+
+async def random_run(dut, seed, backpressure):
+    env = await start(dut, seed, regs=race_regs(), backpressure=backpressure,
+                      limit_cycles=2 * INFLIGHT_LIMIT)
+    rng = random.Random(seed)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x05
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: env.rings[RING_REC].landed, 5 * CYCLES_COLUMN,
+                   "first landing")
+    for number in range(EPISODES):
+        await random_episode(env, watch, rng, number, late_check=backpressure == 0)
+        env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    await finish_errors(env, mask)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_0(dut):
+    await random_run(dut, SEED_RANDOM[0], 0.0)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_1(dut):
+    await random_run(dut, SEED_RANDOM[1], 0.0)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_2(dut):
+    await random_run(dut, SEED_RANDOM[2], 0.3)

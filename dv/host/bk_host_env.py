@@ -153,6 +153,7 @@ class Injection:
     skip:   int = 0             # matching transfers to let through first
     land:   bool = False        # write the status beat before the error response
     span:   tuple = None        # start address range, end excluded
+    beats:  tuple = None        # read response of each beat, in place of resp
     hits:   list = field(default_factory=list)
 
 
@@ -176,6 +177,7 @@ class HostMemory:
         self.r_bursts = []
         self.w_beats = 0
         self.w_in_burst = 0
+        self.r_in_burst = 0
         self.reset_marks = []
         self._write_phase = None
         self._write_injection = None
@@ -242,8 +244,13 @@ class HostMemory:
             return ar
 
         async def r_send_tap(r):
-            if self._read_injection is not None:
-                r.rresp = AxiResp(self._read_injection.resp)
+            injection = self._read_injection
+            if injection is not None:
+                resp = injection.resp
+                if injection.beats is not None:
+                    resp = injection.beats[min(self.r_in_burst, len(injection.beats) - 1)]
+                r.rresp = AxiResp(resp)
+            self.r_in_burst = 0 if int(r.rlast) else self.r_in_burst + 1
             if int(r.rlast):
                 self.r_bursts.append((self.env.now(), int(r.rid), int(r.rresp)))
                 self._read_injection = None
@@ -267,9 +274,9 @@ class HostMemory:
                 return injection
         return None
 
-    def inject(self, phase, ring, resp, skip=0, land=False, span=None):
+    def inject(self, phase, ring, resp, skip=0, land=False, span=None, beats=None):
         injection = Injection(phase=phase, ring=ring, resp=resp, skip=skip, land=land,
-                              span=span)
+                              span=span, beats=beats)
         self.injections.append(injection)
         return injection
 
@@ -292,6 +299,7 @@ class HostMemory:
         self._write_injection = None
         self._read_injection = None
         self.w_in_burst = 0
+        self.r_in_burst = 0
 
     def responses_consumed(self):
         """Texts for bursts without a delivered response since the last reset."""

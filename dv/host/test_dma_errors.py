@@ -27,6 +27,13 @@ TESTS = [
     "test_dma_error_status_middle",
     "test_dma_error_descriptor_in_flight",
     "test_dma_error_second_error",
+    "test_dma_error_export_sending",
+    "test_dma_error_export_status_sending",
+    "test_dma_error_descriptor_beats",
+    "test_dma_error_both_rings",
+    "test_dma_error_random_0",
+    "test_dma_error_random_1",
+    "test_dma_error_random_2",
 ]
 
 
