@@ -34,6 +34,7 @@ READ_LATENCY   = 16
 HOLD_LATENCY   = 60000            # write responses held while jobs pile up
 RUN_LATENCY    = 8
 SLOW_LATENCY   = 600              # leaves time to act between two errors
+WAIT_READ_LATENCY = 3000          # a descriptor read still on the bus after a halt
 LATE_ADDRESS   = 4                # cycles from an error response to the last data address
 RING_SIZE      = 8
 
@@ -59,6 +60,7 @@ class BusWatch:
         self.writes = {RING_REC: [], RING_EXP: []}       # (cycle, address, len, phase)
         self.responses = {RING_REC: [], RING_EXP: []}    # (cycle, resp)
         self.read_errors = {RING_REC: [], RING_EXP: []}  # cycle of a beat not OKAY
+        self.reads = {RING_REC: 0, RING_EXP: 0}           # read bursts delivered
         dut = env.dut
         cocotb.start_soon(self._watch(dut.mst_awvalid, dut.axi_awready, self._write))
         cocotb.start_soon(self._watch(dut.lat_bvalid, dut.mst_bready, self._response))
@@ -88,8 +90,11 @@ class BusWatch:
 
     def _read(self):
         dut = self.env.dut
+        ring = int(dut.lat_rid.value)
         if int(dut.lat_rresp.value) != RESP_OKAY:
-            self.read_errors[int(dut.lat_rid.value)].append(self.env.now())
+            self.read_errors[ring].append(self.env.now())
+        if dut.lat_rlast.value:
+            self.reads[ring] += 1
 
     def first_error(self, ring):
         """Cycle of the first write or read response of the ring that is not OKAY."""
@@ -439,6 +444,82 @@ async def test_dma_error_second_error(dut):
     await record_in_flight(dut, SEED_INFLIGHT + 5, [(ERR_DATA, 2, RESP_SLVERR, False),
                                                     (ERR_WBACK, 1, RESP_DECERR, False)],
                            (ERR_DATA, RESP_SLVERR), second_apart=True)
+
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_descriptor_waiting(dut):
+    """Data error of one column while the next waits for its descriptor read."""
+    seed = SEED_INFLIGHT + 6
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=INFLIGHT_LIMIT)
+    env.memory.latency(WAIT_READ_LATENCY, HOLD_LATENCY)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_REC]
+    shift = fields["shift"]
+    where = "data error on column 0 while column 1 waits for descriptor 1"
+    injection = env.memory.inject(ERR_DATA, RING_REC, RESP_SLVERR,
+                                  span=fault_span(rec, ERR_DATA, 0))
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, seed))
+
+    # column 1 started, its descriptor read on the bus
+    def read_waiting():
+        issued = [entry for entry in env.memory.ar_log if entry[1] == RING_REC]
+        return (injection.hits and issued and issued[-1][2] == rec.descriptor(1)
+                and watch.reads[RING_REC] < len(issued))
+    await wait_for(env, read_waiting, 6 * CYCLES_COLUMN, f"{where}: read on the bus")
+    read_cycle = [e for e in env.memory.ar_log if e[2] == rec.descriptor(1)][0][0]
+    env.check(watch.jobs(rec) == [0], f"{where}: in flight {watch.jobs(rec)}")
+    env.memory.latency(WAIT_READ_LATENCY, RUN_LATENCY)
+    await wait_for(env, lambda: watch.first_error(RING_REC) is not None, CYCLES_COLUMN,
+                   f"{where}: error response", step=4)
+
+    # halted, still busy with the read on the bus, RESTART ignored
+    await env.clocks(8)
+    state = await status_fields(env, shift)
+    in_bus = env.now() < read_cycle + WAIT_READ_LATENCY
+    env.check(in_bus, f"{where}: the read was answered before the check, raise "
+              f"WAIT_READ_LATENCY")
+    env.check(state["halted"] and state["busy"] and state["src"] == ERR_DATA,
+              f"{where}: DMA_STATUS {state['raw']:#x} with the read on the bus, expected "
+              f"halted, busy and ERR_SRC 2")
+    await env.write(REG_DMA_CTRL, env.dma_run | (1 << fields["restart"]))
+    await env.clocks(4)
+    state = await status_fields(env, shift)
+    env.check(state["halted"], f"{where}: RESTART while busy was performed")
+
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    env.check(env.now() >= read_cycle + WAIT_READ_LATENCY,
+              f"{where}: busy cleared with the descriptor read on the bus")
+    check_error_fields(env, status, shift, ERR_DATA, RESP_SLVERR, where)
+    head = await rec.head_register()
+    env.check(head == 0, f"{where}: REC_HEAD {head}, expected 0")
+    for index in (0, 1):
+        count = len(watch.status_writes(rec, index))
+        env.check(count == 0, f"{where}: descriptor {index}: {count} status writes")
+    env.check(env.memory.ram.read(rec.buffers[1][0] & ~7, 8) == bytes([FILL_BYTE]) * 8,
+              f"{where}: descriptor 1 buffer written")
+    await check_partial_record(env, watch, rec, 0, 0, where)
+    drops = await env.read(REG_REC_DROPS)
+    env.check(drops >= 2, f"{where}: REC_DROPS {drops}, expected both columns")
+    await check_halted_quiet(env, rec, where)
+
+    rec.arm(0)
+    await rec.poll()
+    before = len(rec.landed)
+    await restart(env, rec, where)
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    await wait_for(env, lambda: len(rec.landed) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: landing after the restart")
+    env.check(rec.landed[before].index == 0, f"{where}: first landing after the restart "
+              f"in descriptor {rec.landed[before].index}")
+    await finish_errors(env)
 
 
 # =============================================================================
