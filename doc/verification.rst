@@ -668,6 +668,121 @@ Test                                  Stimulus and what it checks
                                       written.
 ====================================  ==============================================
 
+3.3 DMA error tests
+-------------------
+
+The tests in ``dv/host/bk_dma_error_tests.py`` inject bus errors on the
+host-attached top while several jobs of a ring are in progress. Write
+responses are held in the delay line for 60,000 cycles until the testbench
+sees the wanted number of jobs in flight at the ports of the DUT, and are then
+released at 8 cycles. A job is counted from the first data burst addressed
+into its buffer until the response to its status write has been taken, so
+four counted jobs fill the job queue. The testbench records write addresses,
+write responses and read data at the DUT side of the delay line.
+
+Every test checks the following against the interface specification,
+section 9.8, and the reference model.
+
+* ``ERR_SRC``, ``ERR_RESP`` and ``HALTED``, the ``ERR`` and ``DROP`` events
+  and ``o_irq``.
+* ``HEAD`` stops at the failing descriptor, and every descriptor before it is
+  returned with its records or export equal to the model.
+* No status word is written to the failing descriptor or a later one, apart
+  from a failing write-back itself.
+* The buffer of a dropped job holds a prefix of its model records or export
+  beats and nothing past its addressed bursts, and a failed write-back leaves
+  the whole column or export.
+* No data burst of the ring is addressed more than 4 cycles after the error
+  response has been taken, with no backpressure on the write address channel.
+  The specification gives no such bound, so the 4 cycles are the testbench's
+  own.
+* While the ring is halted, later jobs are dropped and counted and the ring
+  makes no transfer.
+* After the restart of section 9.8 the next job lands in the descriptor at
+  ``HEAD``. At the end the landed columns plus ``REC_DROPS`` equal the columns
+  offered to the ring, and the landed exports plus ``EXP_DROPS`` equal the
+  selected channel jobs.
+
+The tests are listed below. Jobs and descriptors are counted from 0.
+
+=========================================  ==========================================
+Test                                       Stimulus and what it checks
+=========================================  ==========================================
+``test_dma_error_data_first``              Four columns in flight, ``SLVERR`` on the
+                                           data of column 0. Nothing is returned,
+                                           all four are dropped and ``HEAD`` stays
+                                           at 0.
+``test_dma_error_data_middle``             As above with ``DECERR`` on column 2.
+                                           Columns 0 and 1 are written back and
+                                           ``HEAD`` stops at 2.
+``test_dma_error_data_last``               ``EXOKAY`` on column 3, so ``ERR_RESP``
+                                           reads 1. Three columns are written back.
+``test_dma_error_status_middle``           ``SLVERR`` on the status write of
+                                           column 1, whose status word lands. Its
+                                           buffer holds the whole column, the
+                                           younger columns are dropped, and word 1
+                                           is written again before ``RESTART``.
+``test_dma_error_descriptor_in_flight``    ``DECERR`` on the read of descriptor 3
+                                           with three columns in flight. The ring
+                                           halts at once while still busy, a
+                                           ``RESTART`` then is ignored, the three
+                                           columns are written back and ``HEAD``
+                                           stops at 3 with nothing written there.
+``test_dma_error_second_error``            ``SLVERR`` on the data of column 2 and
+                                           ``DECERR`` on the status write of column
+                                           1, responses at 600 cycles. ``ERR``,
+                                           cleared after the first error, is not
+                                           raised by the second, ``ERR_SRC`` keeps
+                                           2 with ``SLVERR`` and ``HEAD`` stops at 1.
+``test_dma_error_descriptor_waiting``      Read latency 3,000 cycles. A data error
+                                           on column 0 arrives while the read of
+                                           descriptor 1 is on the bus. The ring
+                                           stays halted and busy until the read
+                                           returns, ignores ``RESTART`` meanwhile,
+                                           and drains column 1 without a write.
+``test_dma_error_record_long``             Four echoes per channel, every channel
+                                           exported, response latency 2,
+                                           ``SLVERR`` on the first burst of column
+                                           1. The ring halts with ``HEAD`` at 1 and
+                                           the exports run on.
+``test_dma_error_export_sending``          Response latency 64, ``SLVERR`` on the
+                                           sixth burst of export 1. The export
+                                           stops part-way, export 2 is not written,
+                                           and the record ring runs on without a
+                                           drop.
+``test_dma_error_export_status_sending``   ``DECERR`` on the status write of export
+                                           0, which lands, while export 1 is sent.
+                                           Export 1 stops part-way.
+``test_dma_error_descriptor_beats``        Descriptor reads answered ``OKAY`` then
+                                           ``DECERR``, ``SLVERR`` then ``DECERR``,
+                                           and ``EXOKAY`` then ``OKAY``, each with a
+                                           column in flight. ``ERR_RESP`` reads 3,
+                                           2 and 1.
+``test_dma_error_both_rings``              Four record columns and 16 export writes
+                                           held, ``DECERR`` on the data of column 1
+                                           and ``SLVERR`` on the third burst of
+                                           export 0. Each ring halts with its own
+                                           fields and ``HEAD`` (1 and 0), and both
+                                           run on after their restarts.
+``test_dma_error_random_0`` to ``_2``      Seeds 351 to 353, backpressure 0, 0 and
+                                           0.3, five errors each on a random ring,
+                                           transfer, response and descriptor (0 to
+                                           3 past ``HEAD`` on the record ring, with
+                                           the responses held until the columns
+                                           ahead of it are in flight, 0 or 1 on the
+                                           export ring), read latency 4, 16 or 200
+                                           and response latency 8, 64 or 300. The
+                                           4-cycle address check is left out at
+                                           backpressure 0.3.
+=========================================  ==========================================
+
+The drain of a column that is still being sent when its error response
+arrives is reached only on the export ring. At 8 channels a column has at
+most 33 beats in three bursts, and every burst of a column was addressed
+before the response to its first burst in every run. The tests do not cover
+an error together with a reset, a change of ``RUN`` or ``TAIL``, or a
+descriptor read ahead that is dropped before its response.
+
 4 Coverage
 ==========
 
@@ -1450,7 +1565,9 @@ Suite                  Unit                    Checks
                                                full export mask at 64 cycles
                                                of latency, buffers at the top
                                                of the address space, ring
-                                               races with register writes
+                                               races with register writes, bus
+                                               errors with up to four columns
+                                               in flight
 =====================  ======================  ================================
 
 In ``dv/unit/export`` the export ring must keep up at read and response

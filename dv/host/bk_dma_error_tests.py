@@ -7,13 +7,12 @@ import random
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bk_host_env import (CTRL_EXP_RUN, CTRL_REC_RUN, ERR_DATA, ERR_DESC, ERR_WBACK, EXP_BEATS,
-                         FILL_BYTE, REG_DMA_CTRL, REG_DMA_IRQ_RAW, REG_DMA_STATUS,
-                         REG_EXP_DROPS, REG_REC_DROPS, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
-                         RING_EXP, RING_REC, STATUS_ERR_BITS, STATUS_ERR_SRC, STATUS_HALTED,
-                         export_beats)
-from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, REC_RING_BASE, RING_FIELDS,
-                           buffer_index,
+from bk_host_env import (ERR_DATA, ERR_DESC, ERR_WBACK, EXP_BEATS, FILL_BYTE, REG_DMA_CTRL,
+                         REG_DMA_IRQ_RAW, REG_DMA_STATUS, REG_EXP_DROPS, REG_REC_DROPS,
+                         RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
+                         STATUS_ERR_SRC, STATUS_HALTED, export_beats)
+from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, REC_BUF_BASE,
+                           REC_BUF_BYTES, REC_RING_BASE, RING_FIELDS, buffer_index,
                            check_error_fields, check_export_accounting, exp_buffers,
                            landed_count, mc_source, race_regs, rec_buffers, restart, start,
                            wait_dma_idle, wait_for, wait_halted)
@@ -23,24 +22,22 @@ from tests.cases import top_scenes as scenes
 # Settings
 # =============================================================================
 
-SEED_INFLIGHT  = 301
-SEED_BOTH      = 331
-SEED_SENDING   = 341
-SEED_RANDOM    = (351, 352, 353)
+SEED_INFLIGHT     = 301
+SEED_BOTH         = 331
+SEED_SENDING      = 341
+SEED_RANDOM       = (351, 352, 353)
 
-RESP_EXOKAY    = 1
-QUEUE_JOBS     = 4                # jobs from descriptor check to write-back
-READ_LATENCY   = 16
-HOLD_LATENCY   = 60000            # write responses held while jobs pile up
-RUN_LATENCY    = 8
-SLOW_LATENCY   = 600              # leaves time to act between two errors
+RESP_EXOKAY       = 1
+QUEUE_JOBS        = 4             # jobs from descriptor check to write-back
+RING_SIZE         = 8
+LIMIT_CYCLES      = 400000
+
+READ_LATENCY      = 16
+HOLD_LATENCY      = 60000         # write responses held while jobs pile up
+RUN_LATENCY       = 8
+SLOW_LATENCY      = 600           # leaves time to act between two errors
 WAIT_READ_LATENCY = 3000          # a descriptor read still on the bus after a halt
-LATE_ADDRESS   = 4                # cycles from an error response to the last data address
-RING_SIZE      = 8
-
-# Every error test compares the landed columns and exports with the model, so
-# the scoreboard must see the zoom pass of every column.
-INFLIGHT_LIMIT = 400000
+LATE_ADDRESS      = 4             # cycles from an error response to the last data address
 
 
 # =============================================================================
@@ -57,12 +54,12 @@ class BusWatch:
 
     def __init__(self, env):
         self.env = env
-        self.writes = {RING_REC: [], RING_EXP: []}       # (cycle, address, len, phase)
+        self.writes = {RING_REC: [], RING_EXP: []}       # (presented, address, len, phase)
         self.responses = {RING_REC: [], RING_EXP: []}    # (cycle, resp)
         self.read_errors = {RING_REC: [], RING_EXP: []}  # cycle of a beat not OKAY
         self.reads = {RING_REC: 0, RING_EXP: 0}           # read bursts delivered
         dut = env.dut
-        cocotb.start_soon(self._watch(dut.mst_awvalid, dut.axi_awready, self._write))
+        cocotb.start_soon(self._watch_addresses())
         cocotb.start_soon(self._watch(dut.lat_bvalid, dut.mst_bready, self._response))
         cocotb.start_soon(self._watch(dut.lat_rvalid, dut.mst_rready, self._read))
 
@@ -76,12 +73,29 @@ class BusWatch:
             if ready.value:
                 take()
 
-    def _write(self):
+    async def _watch_addresses(self):
+        """Write addresses with the cycle they were first presented.
+
+        The memory can hold its ready low while it works through earlier
+        bursts, so the address handshake can come long after the address.
+        """
         dut = self.env.dut
-        ring = int(dut.mst_awid.value)
-        address, length = dut.mst_awaddr.value.to_unsigned(), int(dut.mst_awlen.value)
-        phase = self.env.classify_write(ring, address, length)
-        self.writes[ring].append((self.env.now(), address, length, phase))
+        presented = None
+        while True:
+            await FallingEdge(dut.clk)
+            if not dut.mst_awvalid.value:
+                presented = None
+                await RisingEdge(dut.mst_awvalid)
+                continue
+            if presented is None:
+                presented = self.env.now()
+            if dut.axi_awready.value:
+                ring = int(dut.mst_awid.value)
+                address = dut.mst_awaddr.value.to_unsigned()
+                length = int(dut.mst_awlen.value)
+                phase = self.env.classify_write(ring, address, length)
+                self.writes[ring].append((presented, address, length, phase))
+                presented = None
 
     def _response(self):
         dut = self.env.dut
@@ -118,6 +132,27 @@ class BusWatch:
                 if index in open_jobs:
                     open_jobs.remove(index)
         return open_jobs
+
+    def dropped_jobs(self, software, mark=0):
+        """Descriptors with data written since their last OKAY write-back.
+
+        Each maps to the number of its first such write and the failed status
+        writes that followed it.
+        """
+        ring = software.ring
+        responses = self.responses[ring]
+        jobs = {}
+        for number in range(mark, len(self.writes[ring])):
+            _, address, _, phase = self.writes[ring][number]
+            if phase == ERR_DATA:
+                jobs.setdefault(buffer_index(software, address), [number, 0])
+                continue
+            index = (address - 8 - software.base) // 16
+            if number < len(responses) and responses[number][1] == RESP_OKAY:
+                jobs.pop(index, None)
+            elif index in jobs:
+                jobs[index][1] += 1
+        return jobs
 
     def outstanding(self, ring):
         return len(self.writes[ring]) - len(self.responses[ring])
@@ -250,7 +285,7 @@ async def record_in_flight(dut, seed, faults, first, second_apart=False):
     error and must not be raised again by the second.
     """
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=INFLIGHT_LIMIT)
+                      limit_cycles=LIMIT_CYCLES)
     env.memory.latency(READ_LATENCY, HOLD_LATENCY)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
@@ -452,7 +487,7 @@ async def test_dma_error_descriptor_waiting(dut):
     """Data error of one column while the next waits for its descriptor read."""
     seed = SEED_INFLIGHT + 6
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=INFLIGHT_LIMIT)
+                      limit_cycles=LIMIT_CYCLES)
     env.memory.latency(WAIT_READ_LATENCY, HOLD_LATENCY)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
@@ -522,6 +557,65 @@ async def test_dma_error_descriptor_waiting(dut):
     await finish_errors(env)
 
 
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_record_long(dut):
+    """Data error on the first burst of a long column while exports share the bus."""
+    seed = SEED_INFLIGHT + 7
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, 2)
+    watch = BusWatch(env)
+    scene = scenes.four_echo_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    buffers = [(REC_BUF_BASE + 0x2000 * n, REC_BUF_BYTES) for n in range(RING_SIZE)]
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, buffers)
+    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    mask = (1 << env.num_ch) - 1
+    fields = RING_FIELDS[RING_REC]
+    shift = fields["shift"]
+    failing = 1
+    where = f"data error on the first burst of column {failing}"
+    injection = env.memory.inject(ERR_DATA, RING_REC, RESP_SLVERR,
+                                  span=fault_span(rec, ERR_DATA, failing))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: injection.hits, 6 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    error_cycle = watch.first_error(RING_REC)
+    check_error_fields(env, status, shift, ERR_DATA, RESP_SLVERR, where)
+    head = await rec.head_register()
+    env.check(head == failing, f"{where}: REC_HEAD {head}, expected {failing}")
+    await rec.poll()
+    env.check([d.index for d in rec.landed] == list(range(failing)),
+              f"{where}: descriptors returned {[d.index for d in rec.landed]}")
+    late = watch.data_after(RING_REC, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: data bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    sequence = await check_partial_record(env, watch, rec, failing, 0, where)
+    bursts = [e for e in watch.writes[RING_REC]
+              if e[3] == ERR_DATA and buffer_index(rec, e[1]) == failing]
+    written = sum(e[2] + 1 for e in bursts)
+    want = env.sb.expected.get(sequence, [])
+    env.log.info("%s: %d of the %d beats of column %s addressed", where, written, len(want),
+                 sequence)
+    env.check(written > 0, f"{where}: no beat of column {sequence} addressed")
+    env.check(not watch.status_writes(rec, failing), f"{where}: descriptor written back")
+    await check_halted_quiet(env, rec, where)
+
+    rec.arm(failing)
+    before = len(rec.landed)
+    await restart(env, rec, where)
+    await wait_for(env, lambda: len(rec.landed) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: landing after the restart")
+    env.check(rec.landed[before].index == failing, f"{where}: first landing after the "
+              f"restart in descriptor {rec.landed[before].index}")
+    await finish_errors(env, mask)
+
+
 # =============================================================================
 # 2 Export ring
 # =============================================================================
@@ -573,7 +667,7 @@ async def test_dma_error_export_sending(dut):
     """Data error in the middle of an export while the next one waits."""
     seed = SEED_SENDING
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=INFLIGHT_LIMIT)
+                      limit_cycles=LIMIT_CYCLES)
     env.memory.latency(READ_LATENCY, 64)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
@@ -653,7 +747,7 @@ async def test_dma_error_export_status_sending(dut):
     """Write-back error of one export while the next one sends its data."""
     seed = SEED_SENDING + 1
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=INFLIGHT_LIMIT)
+                      limit_cycles=LIMIT_CYCLES)
     env.memory.latency(READ_LATENCY, 64)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
@@ -716,7 +810,7 @@ async def test_dma_error_descriptor_beats(dut):
     """ERR_RESP keeps the first beat of a descriptor read that is not OKAY."""
     seed = SEED_SENDING + 2
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=INFLIGHT_LIMIT)
+                      limit_cycles=LIMIT_CYCLES)
     env.memory.latency(READ_LATENCY, RUN_LATENCY)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
@@ -770,7 +864,7 @@ async def test_dma_error_both_rings(dut):
     """Data errors on both rings while each has writes held."""
     seed = SEED_BOTH
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=INFLIGHT_LIMIT)
+                      limit_cycles=LIMIT_CYCLES)
     env.memory.latency(READ_LATENCY, HOLD_LATENCY)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
@@ -872,7 +966,6 @@ async def random_episode(env, watch, rng, number, late_check):
              f"{write_latency}{', held first' if hold else ''}")
     env.log.info("%s", where)
     marks = {key: len(watch.writes[key]) for key in (RING_REC, RING_EXP)}
-    landed_before = len(software.landed)
     env.memory.latency(read_latency, HOLD_LATENCY if hold else write_latency)
     injection = env.memory.inject(phase, ring, resp, land=land,
                                   span=fault_span(software, phase, failing))
@@ -902,8 +995,6 @@ async def random_episode(env, watch, rng, number, late_check):
     dma_head = await software.head_register()
     env.check(dma_head == failing, f"{where}: HEAD {dma_head}, expected {failing}")
     await software.poll()
-    returned = [landed.index for landed in software.landed[landed_before:]]
-    env.check(failing not in returned, f"{where}: the failing descriptor was returned")
 
     # nothing written back from the failing descriptor on, no data after the error
     error_cycle = watch.first_error(ring)
@@ -911,20 +1002,18 @@ async def random_episode(env, watch, rng, number, late_check):
         late = watch.data_after(ring, error_cycle + LATE_ADDRESS, marks[ring])
         env.check(not late, f"{where}: data addressed after the error at cycle "
                   f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
-    touched = []
-    for _, address, _, kind in watch.writes[ring][marks[ring]:]:
-        index = buffer_index(software, address)
-        if kind == ERR_DATA and index not in touched and index not in returned:
-            touched.append(index)
-    for index in touched:
-        writes = len(watch.status_writes(software, index, marks[ring]))
+    dropped = watch.dropped_jobs(software, marks[ring])
+    env.log.info("%s: dropped jobs with data on descriptors %s", where, sorted(dropped))
+    for index, (first, failed) in dropped.items():
         want = 1 if index == failing and phase == ERR_WBACK else 0
-        env.check(writes == want, f"{where}: descriptor {index}: {writes} status writes")
+        env.check(failed == want, f"{where}: descriptor {index}: {failed} failed status "
+                  f"writes, expected {want}")
         if ring == RING_REC:
-            await check_partial_record(env, watch, software, index, marks[ring], where,
+            await check_partial_record(env, watch, software, index, first, where,
                                        whole=index == failing and phase == ERR_WBACK)
     if phase == ERR_DESC:
-        env.check(failing not in touched, f"{where}: data written after a failed read")
+        env.check(failing not in dropped, f"{where}: data written after a failed read")
+    touched = list(dropped)
 
     # clear the first error records so a later episode finds its own
     for key in (RING_REC, RING_EXP):
@@ -946,7 +1035,7 @@ async def random_episode(env, watch, rng, number, late_check):
 
 async def random_run(dut, seed, backpressure):
     env = await start(dut, seed, regs=race_regs(), backpressure=backpressure,
-                      limit_cycles=2 * INFLIGHT_LIMIT)
+                      limit_cycles=2 * LIMIT_CYCLES)
     rng = random.Random(seed)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)

@@ -28,6 +28,7 @@ TESTS = [
     "test_dma_error_descriptor_in_flight",
     "test_dma_error_second_error",
     "test_dma_error_descriptor_waiting",
+    "test_dma_error_record_long",
     "test_dma_error_export_sending",
     "test_dma_error_export_status_sending",
     "test_dma_error_descriptor_beats",
