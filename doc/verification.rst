@@ -672,16 +672,18 @@ Test                                  Stimulus and what it checks
 -------------------
 
 The tests in ``dv/host/bk_dma_error_tests.py`` inject bus errors on the
-host-attached top while several jobs of a ring are in progress. Write
-responses are held in the delay line for 60,000 cycles until the testbench
-sees the wanted number of jobs in flight at the ports of the DUT, and are then
-released at 8 cycles. A job is counted from the first data burst addressed
-into its buffer until the response to its status write has been taken, so
-four counted jobs fill the job queue. The testbench records write addresses,
-write responses and read data at the DUT side of the delay line.
+host-attached top while several jobs of a ring are in progress. Where a test
+needs several jobs in flight, write responses are held in the delay line for
+60,000 cycles until the testbench sees the wanted number of jobs in flight at
+the ports of the DUT, and are then released at 8 cycles. A job is counted
+from the first data burst addressed into its buffer until the response to
+its status write has been taken, so four counted jobs fill the job queue.
+The testbench records write addresses, with the cycle in which each was
+first presented, write responses and read data at the DUT side of the delay
+line.
 
-Every test checks the following against the interface specification,
-section 9.8, and the reference model.
+The tests check the following against the interface specification, section
+9.8, and the reference model.
 
 * ``ERR_SRC``, ``ERR_RESP`` and ``HALTED``, the ``ERR`` and ``DROP`` events
   and ``o_irq``.
@@ -734,6 +736,13 @@ Test                                       Stimulus and what it checks
                                            cleared after the first error, is not
                                            raised by the second, ``ERR_SRC`` keeps
                                            2 with ``SLVERR`` and ``HEAD`` stops at 1.
+``test_dma_error_descriptor_then_status``  ``SLVERR`` on the read of descriptor 3
+                                           with three columns in flight, then
+                                           ``DECERR`` on the status write of column
+                                           1, whose status word lands. ``ERR`` is
+                                           not raised again, ``ERR_SRC`` keeps 1,
+                                           and ``HEAD`` stops at 1 ahead of the
+                                           descriptor that ``ERR_SRC`` names.
 ``test_dma_error_descriptor_waiting``      Read latency 3,000 cycles. A data error
                                            on column 0 arrives while the read of
                                            descriptor 1 is on the bus. The ring

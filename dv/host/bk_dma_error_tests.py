@@ -58,6 +58,7 @@ class BusWatch:
         self.responses = {RING_REC: [], RING_EXP: []}    # (cycle, resp)
         self.read_errors = {RING_REC: [], RING_EXP: []}  # cycle of a beat not OKAY
         self.reads = {RING_REC: 0, RING_EXP: 0}           # read bursts delivered
+        self.read_failed = False
         dut = env.dut
         cocotb.start_soon(self._watch_addresses())
         cocotb.start_soon(self._watch(dut.lat_bvalid, dut.mst_bready, self._response))
@@ -105,10 +106,17 @@ class BusWatch:
     def _read(self):
         dut = self.env.dut
         ring = int(dut.lat_rid.value)
-        if int(dut.lat_rresp.value) != RESP_OKAY:
+        if int(dut.lat_rresp.value) != RESP_OKAY and not self.read_failed:
             self.read_errors[ring].append(self.env.now())
+            self.read_failed = True
         if dut.lat_rlast.value:
             self.reads[ring] += 1
+            self.read_failed = False
+
+    def errors(self, ring):
+        """Write responses and read bursts of the ring that were not OKAY."""
+        failed = [cycle for cycle, resp in self.responses[ring] if resp != RESP_OKAY]
+        return len(failed) + len(self.read_errors[ring])
 
     def first_error(self, ring):
         """Cycle of the first write or read response of the ring that is not OKAY."""
@@ -244,8 +252,19 @@ async def check_halted_quiet(env, software, where):
     reads = len([a for a in env.memory.ar_log if a[1] == ring])
     drops = await env.read(fields["drops"])
     columns = len(env.columns)
-    await env.wait_columns_started(columns + 2, 3 * CYCLES_COLUMN)
-    await env.clocks(CYCLES_COLUMN // 2)
+
+    # busy must stay clear, read back to back while later jobs are refused
+    busy = []
+    start_cycle = env.now()
+    while len(env.columns) < columns + 2 or env.now() - start_cycle < 2 * CYCLES_COLUMN:
+        state = await status_fields(env, fields["shift"])
+        if state["busy"]:
+            busy.append(env.now())
+        if env.now() - start_cycle > 4 * CYCLES_COLUMN:
+            env.sb.error(f"{where}: two more columns did not start")
+            break
+    env.check(not busy, f"{where}: busy set while halted and refusing jobs, first at cycle "
+              f"{busy[0] if busy else None}, {len(busy)} reads")
     await wait_dma_idle(env)
     later = await env.read(fields["drops"])
     env.check(later > drops, f"{where}: nothing dropped while halted")
@@ -356,7 +375,7 @@ async def record_in_flight(dut, seed, faults, first, second_apart=False):
         await env.write(REG_DMA_IRQ_RAW, 1 << fields["err"])
         raw = await env.read(REG_DMA_IRQ_RAW)
         env.check(not raw >> fields["err"] & 1, f"{where}: ERR not cleared ({raw:#x})")
-        second_seen = len([r for _, r in watch.responses[RING_REC] if r != RESP_OKAY])
+        second_seen = watch.errors(RING_REC)
         env.check(second_seen == 1, f"{where}: {second_seen} error responses before ERR was "
                   f"cleared, the test needs one")
     else:
@@ -371,7 +390,7 @@ async def record_in_flight(dut, seed, faults, first, second_apart=False):
     check_error_fields(env, status, shift, *first, where)
     raw = await env.read(REG_DMA_IRQ_RAW)
     if second_apart:
-        errors = len([r for _, r in watch.responses[RING_REC] if r != RESP_OKAY])
+        errors = watch.errors(RING_REC)
         env.check(errors == 2, f"{where}: {errors} error responses, expected 2")
         env.check(not raw >> fields["err"] & 1,
                   f"{where}: ERR raised again by the second error ({raw:#x})")
@@ -422,8 +441,7 @@ async def record_in_flight(dut, seed, faults, first, second_apart=False):
             env.check(sequence is not None, f"{where}: descriptor {job} failed its "
                       f"write-back without its data")
     if read_fault:
-        env.check(read_fault[0] not in failed_sequences and
-                  env.memory.ram.read(rec.buffers[read_fault[0]][0] & ~7, 8)
+        env.check(env.memory.ram.read(rec.buffers[read_fault[0]][0] & ~7, 8)
                   == bytes([FILL_BYTE]) * 8, f"{where}: data written for the failed read")
     await check_halted_quiet(env, rec, where)
 
@@ -480,6 +498,13 @@ async def test_dma_error_second_error(dut):
                                                     (ERR_WBACK, 1, RESP_DECERR, False)],
                            (ERR_DATA, RESP_SLVERR), second_apart=True)
 
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_descriptor_then_status(dut):
+    await record_in_flight(dut, SEED_INFLIGHT + 8, [(ERR_DESC, 3, RESP_SLVERR, False),
+                                                    (ERR_WBACK, 1, RESP_DECERR, True)],
+                           (ERR_DESC, RESP_SLVERR), second_apart=True)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")

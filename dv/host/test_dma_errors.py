@@ -20,22 +20,24 @@ from bk_runner import BUILD, read_filelist, run  # noqa: E402
 NUM_CH = int(os.environ.get("BK_HOST_NUM_CH", "8"))
 TB     = [DV / "host" / "bk_axi_delay.sv", DV / "host" / "tb_dtof_host.sv"]
 
+# longest first, so parallel workers finish together
 TESTS = [
+    "test_dma_error_random_0",
+    "test_dma_error_random_1",
+    "test_dma_error_random_2",
     "test_dma_error_data_first",
     "test_dma_error_data_middle",
     "test_dma_error_data_last",
     "test_dma_error_status_middle",
     "test_dma_error_descriptor_in_flight",
     "test_dma_error_second_error",
+    "test_dma_error_descriptor_then_status",
     "test_dma_error_descriptor_waiting",
     "test_dma_error_record_long",
     "test_dma_error_export_sending",
     "test_dma_error_export_status_sending",
     "test_dma_error_descriptor_beats",
     "test_dma_error_both_rings",
-    "test_dma_error_random_0",
-    "test_dma_error_random_1",
-    "test_dma_error_random_2",
 ]
 
 
