@@ -1375,6 +1375,43 @@ for two dropped columns once seven columns had started, but with records
 leaving three periods after the coarse pass only one column had been
 dropped by then. It now waits for nine columns.
 
+The DMA error tests of section 3.3 were run at the present revision with the
+rest of ``dv/host`` (``pytest dv/host -n 3``, which ``make test`` includes)
+on a shared machine. All 42 tests of the folder passed, and the error tests
+among them are listed below. Two random tests failed on their first run and
+passed after the test fixes described below the table.
+
+==========================================  ======  =====
+Test                                        Result  Time
+                                                    (s)
+==========================================  ======  =====
+``test_dma_error_random_0``                 pass    37
+``test_dma_error_random_1``                 pass    37
+``test_dma_error_random_2``                 pass    53
+``test_dma_error_data_first``               pass    13
+``test_dma_error_data_middle``              pass    13
+``test_dma_error_data_last``                pass    16
+``test_dma_error_status_middle``            pass    16
+``test_dma_error_descriptor_in_flight``     pass    15
+``test_dma_error_second_error``             pass    13
+``test_dma_error_descriptor_then_status``   pass    14
+``test_dma_error_descriptor_waiting``       pass    13
+``test_dma_error_record_long``              pass    19
+``test_dma_error_export_sending``           pass    11
+``test_dma_error_export_status_sending``    pass    7
+``test_dma_error_descriptor_beats``         pass    14
+``test_dma_error_both_rings``               pass    15
+==========================================  ======  =====
+
+The address check first took the cycle of the memory's address handshake,
+which comes long after the address is presented while the memory works
+through earlier bursts, and reported an export burst 10 cycles after an
+error. It now takes the cycle in which the address was first presented.
+A random error on a write-back could also fall on a later use of a
+descriptor that had already been returned once in the same episode, so
+dropped jobs are now found from the data written after the last ``OKAY``
+write-back of each descriptor.
+
 No failure is open in the design. ``test_stop_abort_reenable`` passes at
 both widths now that ``COL_DROPS`` counts the columns lost at an abort.
 ``test_four_groups`` passes at both widths. Its earlier failure (column 1,
