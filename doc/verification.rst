@@ -697,7 +697,8 @@ The tests check the following against the interface specification, section
 * No data burst of the ring is addressed more than 4 cycles after the error
   response has been taken, with no backpressure on the write address channel.
   The specification gives no such bound, so the 4 cycles are the testbench's
-  own.
+  own. A failed descriptor read takes effect only when its job starts, so
+  until then the jobs before it may still be addressed.
 * While the ring is halted, later jobs are dropped and counted and the ring
   makes no transfer.
 * After the restart of section 9.8 the next job lands in the descriptor at
@@ -783,6 +784,10 @@ Test                                       Stimulus and what it checks
                                            and response latency 8, 64 or 300. The
                                            4-cycle address check is left out at
                                            backpressure 0.3.
+``test_dma_error_random_both_0`` and       Seeds 361 and 362, backpressure 0 and
+``_1``                                     0.3, four episodes each with one drawn
+                                           error on each ring at once, checked and
+                                           restarted ring by ring.
 =========================================  ==========================================
 
 The drain of a column that is still being sent when its error response

@@ -3,6 +3,7 @@
 # =============================================================================
 
 import random
+from dataclasses import dataclass
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
@@ -26,6 +27,7 @@ SEED_INFLIGHT     = 301
 SEED_BOTH         = 331
 SEED_SENDING      = 341
 SEED_RANDOM       = (351, 352, 353)
+SEED_RANDOM_BOTH  = (361, 362)
 
 RESP_EXOKAY       = 1
 QUEUE_JOBS        = 4             # jobs from descriptor check to write-back
@@ -971,94 +973,155 @@ RANDOM_READ    = (4, 16, 200)
 RANDOM_WRITE   = (8, 64, 300)
 
 
-async def random_episode(env, watch, rng, number, late_check):
-    ring = rng.choice((RING_REC, RING_REC, RING_EXP))
+@dataclass
+class RandomFault:
+    """One drawn error and what the ring must show for it."""
+    ring:      int
+    phase:     int
+    resp:      int
+    offset:    int
+    failing:   int
+    where:     str
+    mark:      int
+    landed:    int
+    injection: object
+
+
+async def draw_fault(env, watch, rng, ring, number):
+    """Draw and arm an error on the descriptor 0 to 3 past HEAD (0 or 1 for exports)."""
     software = env.rings[ring]
-    fields = RING_FIELDS[ring]
-    shift = fields["shift"]
     phase = rng.choice((ERR_DATA, ERR_WBACK, ERR_DESC))
     responses = (RESP_SLVERR, RESP_DECERR) + ((RESP_EXOKAY,) if phase == ERR_DATA else ())
     resp = rng.choice(responses)
     land = phase == ERR_WBACK and rng.random() < 0.5
     offset = rng.randrange(QUEUE_JOBS if ring == RING_REC else 2)
-    hold = ring == RING_REC and offset > 0
-    read_latency, write_latency = rng.choice(RANDOM_READ), rng.choice(RANDOM_WRITE)
     head = await software.head_register()
     failing = (head + offset) % software.size
     names = {ERR_DESC: "descriptor read", ERR_DATA: "data write", ERR_WBACK: "write-back"}
-    where = (f"episode {number}: {fields['name']} ring {names[phase]} error {resp} on "
-             f"descriptor {failing} (HEAD {head}), latencies {read_latency} and "
-             f"{write_latency}{', held first' if hold else ''}")
-    env.log.info("%s", where)
-    marks = {key: len(watch.writes[key]) for key in (RING_REC, RING_EXP)}
-    env.memory.latency(read_latency, HOLD_LATENCY if hold else write_latency)
+    where = (f"episode {number}: {RING_FIELDS[ring]['name']} ring {names[phase]} error "
+             f"{resp} on descriptor {failing} (HEAD {head})")
     injection = env.memory.inject(phase, ring, resp, land=land,
                                   span=fault_span(software, phase, failing))
+    return RandomFault(ring=ring, phase=phase, resp=resp, offset=offset, failing=failing,
+                       where=where, mark=len(watch.writes[ring]),
+                       landed=len(software.landed), injection=injection)
 
-    # with the responses held, wait for the columns ahead of the failing one
+
+async def hold_until_queued(env, watch, fault, read_latency, write_latency):
+    """Responses held until the record columns ahead of the failing one are in flight."""
+    software = env.rings[fault.ring]
+    need = fault.offset + (0 if fault.phase == ERR_DESC else 1)
     most = 0
-    if hold:
-        need = offset + (0 if phase == ERR_DESC else 1)
-        start_cycle = env.now()
-        while env.now() - start_cycle < 6 * CYCLES_COLUMN:
-            most = max(most, len(watch.jobs(software, marks[ring])))
-            if most >= need:
-                break
-            await env.clocks(64)
-        env.log.info("%s: %d columns in flight at most", where, most)
-        env.check(most >= need, f"{where}: only {most} columns in flight, {need} wanted")
-        env.memory.latency(read_latency, write_latency)
+    start_cycle = env.now()
+    while env.now() - start_cycle < 6 * CYCLES_COLUMN:
+        most = max(most, len(watch.jobs(software, fault.mark)))
+        if most >= need:
+            break
+        await env.clocks(64)
+    env.log.info("%s: %d columns in flight at most", fault.where, most)
+    env.check(most >= need, f"{fault.where}: only {most} columns in flight, {need} wanted")
+    env.memory.latency(read_latency, write_latency)
 
-    await wait_for(env, lambda: injection.hits, 8 * CYCLES_COLUMN, f"{where}: injection")
+
+async def check_fault(env, watch, fault, late_check):
+    """The halt, the registers and the memory after one drawn error."""
+    software = env.rings[fault.ring]
+    fields = RING_FIELDS[fault.ring]
+    shift = fields["shift"]
+    where = fault.where
+    await wait_for(env, lambda: fault.injection.hits, 8 * CYCLES_COLUMN, f"{where}: injection")
     status = await wait_halted(env, shift, where)
     if status is None:
         env.finish()
-    check_error_fields(env, status, shift, phase, resp, where)
+    check_error_fields(env, status, shift, fault.phase, fault.resp, where)
     raw = await env.read(REG_DMA_IRQ_RAW)
     env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1,
               f"{where}: ERR or DROP not raised ({raw:#x})")
     dma_head = await software.head_register()
-    env.check(dma_head == failing, f"{where}: HEAD {dma_head}, expected {failing}")
+    env.check(dma_head == fault.failing, f"{where}: HEAD {dma_head}, expected {fault.failing}")
     await software.poll()
 
     # nothing written back from the failing descriptor on, no data after the error
-    error_cycle = watch.first_error(ring)
+    error_cycle = watch.first_error(fault.ring)
     if late_check:
-        late = watch.data_after(ring, error_cycle + LATE_ADDRESS, marks[ring])
+        late = watch.data_after(fault.ring, error_cycle + LATE_ADDRESS, fault.mark)
+
+        # A failed read ahead halts the ring only when its job starts, so the
+        # jobs before it still send their data.
+        if fault.phase == ERR_DESC:
+            returned = {landed.index for landed in software.landed[fault.landed:]}
+            late = [entry for entry in late
+                    if buffer_index(software, entry[1]) not in returned]
         env.check(not late, f"{where}: data addressed after the error at cycle "
                   f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
-    dropped = watch.dropped_jobs(software, marks[ring])
+    dropped = watch.dropped_jobs(software, fault.mark)
     env.log.info("%s: dropped jobs with data on descriptors %s", where, sorted(dropped))
     for index, (first, failed) in dropped.items():
-        want = 1 if index == failing and phase == ERR_WBACK else 0
-        env.check(failed == want, f"{where}: descriptor {index}: {failed} failed status "
-                  f"writes, expected {want}")
-        if ring == RING_REC:
-            await check_partial_record(env, watch, software, index, first, where,
-                                       whole=index == failing and phase == ERR_WBACK)
-    if phase == ERR_DESC:
-        env.check(failing not in dropped, f"{where}: data written after a failed read")
-    touched = list(dropped)
+        whole = index == fault.failing and fault.phase == ERR_WBACK
+        env.check(failed == int(whole), f"{where}: descriptor {index}: {failed} failed "
+                  f"status writes, expected {int(whole)}")
+        if fault.ring == RING_REC:
+            await check_partial_record(env, watch, software, index, first, where, whole=whole)
+    if fault.phase == ERR_DESC:
+        env.check(fault.failing not in dropped, f"{where}: data written after a failed read")
+    return list(dropped)
 
-    # clear the first error records so a later episode finds its own
-    for key in (RING_REC, RING_EXP):
-        watch.responses[key] = [(c, RESP_OKAY) for c, _ in watch.responses[key]]
-        watch.read_errors[key] = []
 
-    if rng.random() < 0.5:
-        await check_halted_quiet(env, software, where)
-    for index in set(touched) | {failing}:
+async def restart_fault(env, watch, fault, touched, quiet):
+    """Descriptors written again, the restart, the next landing at HEAD."""
+    software = env.rings[fault.ring]
+    if quiet:
+        await check_halted_quiet(env, software, fault.where)
+    for index in set(touched) | {fault.failing}:
         software.arm(index)
     before = landed_count(software)
-    await restart(env, software, where)
+    await restart(env, software, fault.where)
     await wait_for(env, lambda: landed_count(software) > before, 6 * CYCLES_COLUMN,
-                   f"{where}: landing after the restart")
+                   f"{fault.where}: landing after the restart")
     first_landed = [d for d in software.landed if not d.status.short][before]
-    env.check(first_landed.index == failing, f"{where}: first landing after the restart "
-              f"in descriptor {first_landed.index}")
+    env.check(first_landed.index == fault.failing, f"{fault.where}: first landing after "
+              f"the restart in descriptor {first_landed.index}")
 
 
-async def random_run(dut, seed, backpressure):
+def forget_errors(watch):
+    """Clear the error records, so the next episode finds its own first error."""
+    for key in (RING_REC, RING_EXP):
+        watch.responses[key] = [(cycle, RESP_OKAY) for cycle, _ in watch.responses[key]]
+        watch.read_errors[key] = []
+
+
+async def random_episode(env, watch, rng, number, late_check):
+    ring = rng.choice((RING_REC, RING_REC, RING_EXP))
+    read_latency, write_latency = rng.choice(RANDOM_READ), rng.choice(RANDOM_WRITE)
+    fault = await draw_fault(env, watch, rng, ring, number)
+    hold = ring == RING_REC and fault.offset > 0
+    fault.where += f", latencies {read_latency} and {write_latency}"
+    env.log.info("%s%s", fault.where, ", held first" if hold else "")
+    env.memory.latency(read_latency, HOLD_LATENCY if hold else write_latency)
+    if hold:
+        await hold_until_queued(env, watch, fault, read_latency, write_latency)
+    touched = await check_fault(env, watch, fault, late_check)
+    forget_errors(watch)
+    await restart_fault(env, watch, fault, touched, quiet=rng.random() < 0.5)
+
+
+async def both_episode(env, watch, rng, number, late_check):
+    """One drawn error on each ring in the same stretch of traffic."""
+    read_latency, write_latency = rng.choice(RANDOM_READ), rng.choice(RANDOM_WRITE)
+    faults = [await draw_fault(env, watch, rng, ring, number) for ring in (RING_REC, RING_EXP)]
+    hold = faults[0].offset > 0
+    env.log.info("%s and %s, latencies %d and %d%s", faults[0].where, faults[1].where,
+                 read_latency, write_latency, ", held first" if hold else "")
+    env.memory.latency(read_latency, HOLD_LATENCY if hold else write_latency)
+    if hold:
+        await hold_until_queued(env, watch, faults[0], read_latency, write_latency)
+    touched = [await check_fault(env, watch, fault, late_check) for fault in faults]
+    forget_errors(watch)
+    for fault, dropped in zip(faults, touched):
+        await restart_fault(env, watch, fault, dropped, quiet=False)
+
+
+async def random_run(dut, seed, backpressure, episode=random_episode):
     env = await start(dut, seed, regs=race_regs(), backpressure=backpressure,
                       limit_cycles=2 * LIMIT_CYCLES)
     rng = random.Random(seed)
@@ -1073,7 +1136,7 @@ async def random_run(dut, seed, backpressure):
     await wait_for(env, lambda: env.rings[RING_REC].landed, 5 * CYCLES_COLUMN,
                    "first landing")
     for number in range(EPISODES):
-        await random_episode(env, watch, rng, number, late_check=backpressure == 0)
+        await episode(env, watch, rng, number, late_check=backpressure == 0)
         env.memory.latency(READ_LATENCY, RUN_LATENCY)
     await finish_errors(env, mask)
 
@@ -1091,3 +1154,13 @@ async def test_dma_error_random_1(dut):
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def test_dma_error_random_2(dut):
     await random_run(dut, SEED_RANDOM[2], 0.3)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_both_0(dut):
+    await random_run(dut, SEED_RANDOM_BOTH[0], 0.0, episode=both_episode)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_both_1(dut):
+    await random_run(dut, SEED_RANDOM_BOTH[1], 0.3, episode=both_episode)

@@ -25,6 +25,8 @@ TESTS = [
     "test_dma_error_random_0",
     "test_dma_error_random_1",
     "test_dma_error_random_2",
+    "test_dma_error_random_both_0",
+    "test_dma_error_random_both_1",
     "test_dma_error_data_first",
     "test_dma_error_data_middle",
     "test_dma_error_data_last",
