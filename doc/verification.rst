@@ -1415,7 +1415,20 @@ error. It now takes the cycle in which the address was first presented.
 A random error on a write-back could also fall on a later use of a
 descriptor that had already been returned once in the same episode, so
 dropped jobs are now found from the data written after the last ``OKAY``
-write-back of each descriptor.
+write-back of each descriptor. The random tests with errors on both rings
+first reported export data addressed after a failed export descriptor read,
+which the specification allows for the export before it, and the check now
+leaves those out.
+
+The random episodes were also run on 18 further seeds (600 to 617, six
+episodes each, every third seed with an error on each ring at once) through
+a scratch pytest file that is not part of the suite. On seed 605
+``EXP_BUSY`` stayed set for good. The cause was the test, which turned the
+delay line on while a write was in flight, so ``bk_axi_delay`` held that
+write's response until the next last beat and one response of the export
+ring was always outstanding. The random tests now set the latencies before
+the rings start, and every later change is between nonzero values. All 18
+seeds then passed.
 
 No failure is open in the design. ``test_stop_abort_reenable`` passes at
 both widths now that ``COL_DROPS`` counts the columns lost at an abort.

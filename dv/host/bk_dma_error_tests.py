@@ -1125,6 +1125,11 @@ async def random_run(dut, seed, backpressure, episode=random_episode):
     env = await start(dut, seed, regs=race_regs(), backpressure=backpressure,
                       limit_cycles=2 * LIMIT_CYCLES)
     rng = random.Random(seed)
+
+    # Turn the delay line on before the first transfer. A burst sent while it
+    # is off and answered after it turns on leaves its response waiting for a
+    # last beat that the line never counted.
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
     env.sb.missing_allowed = True
