@@ -1382,30 +1382,32 @@ dropped by then. It now waits for nine columns.
 
 The DMA error tests of section 3.3 were run at the present revision with the
 rest of ``dv/host`` (``pytest dv/host -n 3``, which ``make test`` includes)
-on a shared machine. All 42 tests of the folder passed, and the error tests
-among them are listed below. Two random tests failed on their first run and
-passed after the test fixes described below the table.
+on a shared machine. All 44 tests of the folder passed, and the error tests
+among them are listed below. Some failed on their first runs and passed
+after the test fixes described below the table.
 
 ==========================================  ======  =====
 Test                                        Result  Time
                                                     (s)
 ==========================================  ======  =====
-``test_dma_error_random_0``                 pass    37
-``test_dma_error_random_1``                 pass    37
-``test_dma_error_random_2``                 pass    53
-``test_dma_error_data_first``               pass    13
-``test_dma_error_data_middle``              pass    13
-``test_dma_error_data_last``                pass    16
-``test_dma_error_status_middle``            pass    16
-``test_dma_error_descriptor_in_flight``     pass    15
-``test_dma_error_second_error``             pass    13
-``test_dma_error_descriptor_then_status``   pass    14
-``test_dma_error_descriptor_waiting``       pass    13
-``test_dma_error_record_long``              pass    19
-``test_dma_error_export_sending``           pass    11
-``test_dma_error_export_status_sending``    pass    7
-``test_dma_error_descriptor_beats``         pass    14
-``test_dma_error_both_rings``               pass    15
+``test_dma_error_random_0``                 pass    16
+``test_dma_error_random_1``                 pass    20
+``test_dma_error_random_2``                 pass    40
+``test_dma_error_random_both_0``            pass    18
+``test_dma_error_random_both_1``            pass    23
+``test_dma_error_data_first``               pass    10
+``test_dma_error_data_middle``              pass    10
+``test_dma_error_data_last``                pass    10
+``test_dma_error_status_middle``            pass    10
+``test_dma_error_descriptor_in_flight``     pass    10
+``test_dma_error_second_error``             pass    10
+``test_dma_error_descriptor_then_status``   pass    10
+``test_dma_error_descriptor_waiting``       pass    10
+``test_dma_error_record_long``              pass    13
+``test_dma_error_export_sending``           pass    8
+``test_dma_error_export_status_sending``    pass    4
+``test_dma_error_descriptor_beats``         pass    9
+``test_dma_error_both_rings``               pass    8
 ==========================================  ======  =====
 
 The address check first took the cycle of the memory's address handshake,
