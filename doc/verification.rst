@@ -687,8 +687,9 @@ The tests check the following against the interface specification, section
 
 * ``ERR_SRC``, ``ERR_RESP`` and ``HALTED``, the ``ERR`` and ``DROP`` events
   and ``o_irq``.
-* ``HEAD`` stops at the failing descriptor, and every descriptor before it is
-  returned with its records or export equal to the model.
+* ``HEAD`` stops at the failing descriptor, or at an older one whose own
+  write-back failed later, and every descriptor before it is returned with
+  its records or export equal to the model.
 * No status word is written to the failing descriptor or a later one, apart
   from a failing write-back itself.
 * The buffer of a dropped job holds a prefix of its model records or export
