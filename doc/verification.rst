@@ -1431,7 +1431,9 @@ delay line on while a write was in flight, so ``bk_axi_delay`` held that
 write's response until the next last beat and one response of the export
 ring was always outstanding. The random tests now set the latencies before
 the rings start, and every later change is between nonzero values. All 18
-seeds then passed.
+seeds then passed, and so did 12 more (700 to 711) with four echoes per
+channel, read latencies up to 600 cycles, response latencies up to 900
+cycles and backpressure 0.5 on every third seed.
 
 No failure is open in the design. ``test_stop_abort_reenable`` passes at
 both widths now that ``COL_DROPS`` counts the columns lost at an abort.
