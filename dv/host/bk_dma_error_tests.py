@@ -1,0 +1,1171 @@
+# =============================================================================
+# bk_dma_error_tests.py : DMA bus errors with several jobs in flight
+# =============================================================================
+
+import random
+from dataclasses import dataclass
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bk_host_env import (ERR_DATA, ERR_DESC, ERR_WBACK, EXP_BEATS, FILL_BYTE, REG_DMA_CTRL,
+                         REG_DMA_IRQ_RAW, REG_DMA_STATUS, REG_EXP_DROPS, REG_REC_DROPS,
+                         RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
+                         STATUS_ERR_SRC, STATUS_HALTED, export_beats)
+from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, REC_BUF_BASE,
+                           REC_BUF_BYTES, REC_RING_BASE, RING_FIELDS, buffer_index,
+                           check_error_fields, check_export_accounting, exp_buffers,
+                           landed_count, mc_source, race_regs, rec_buffers, restart, start,
+                           wait_dma_idle, wait_for, wait_halted)
+from tests.cases import top_scenes as scenes
+
+# =============================================================================
+# Settings
+# =============================================================================
+
+SEED_INFLIGHT     = 301
+SEED_BOTH         = 331
+SEED_SENDING      = 341
+SEED_RANDOM       = (351, 352, 353)
+SEED_RANDOM_BOTH  = (361, 362)
+
+RESP_EXOKAY       = 1
+QUEUE_JOBS        = 4             # jobs from descriptor check to write-back
+RING_SIZE         = 8
+LIMIT_CYCLES      = 400000
+
+READ_LATENCY      = 16
+HOLD_LATENCY      = 60000         # write responses held while jobs pile up
+RUN_LATENCY       = 8
+SLOW_LATENCY      = 600           # leaves time to act between two errors
+WAIT_READ_LATENCY = 3000          # a descriptor read still on the bus after a halt
+LATE_ADDRESS      = 4             # cycles from an error response to the last data address
+
+
+# =============================================================================
+# Bus as the DMA sees it
+# =============================================================================
+
+class BusWatch:
+    """Write addresses, write responses and read bursts at the ports of the DUT.
+
+    The memory logs a write address only when it starts the burst, and the
+    delay line holds responses after the memory has sent them, so job counts
+    and response cycles are taken here, behind both.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.writes = {RING_REC: [], RING_EXP: []}       # (presented, address, len, phase)
+        self.responses = {RING_REC: [], RING_EXP: []}    # (cycle, resp)
+        self.read_errors = {RING_REC: [], RING_EXP: []}  # cycle of a beat not OKAY
+        self.reads = {RING_REC: 0, RING_EXP: 0}           # read bursts delivered
+        self.read_failed = False
+        dut = env.dut
+        cocotb.start_soon(self._watch_addresses())
+        cocotb.start_soon(self._watch(dut.lat_bvalid, dut.mst_bready, self._response))
+        cocotb.start_soon(self._watch(dut.lat_rvalid, dut.mst_rready, self._read))
+
+    async def _watch(self, valid, ready, take):
+        clk = self.env.dut.clk
+        while True:
+            await FallingEdge(clk)
+            if not valid.value:
+                await RisingEdge(valid)
+                continue
+            if ready.value:
+                take()
+
+    async def _watch_addresses(self):
+        """Write addresses with the cycle they were first presented.
+
+        The memory can hold its ready low while it works through earlier
+        bursts, so the address handshake can come long after the address.
+        """
+        dut = self.env.dut
+        presented = None
+        while True:
+            await FallingEdge(dut.clk)
+            if not dut.mst_awvalid.value:
+                presented = None
+                await RisingEdge(dut.mst_awvalid)
+                continue
+            if presented is None:
+                presented = self.env.now()
+            if dut.axi_awready.value:
+                ring = int(dut.mst_awid.value)
+                address = dut.mst_awaddr.value.to_unsigned()
+                length = int(dut.mst_awlen.value)
+                phase = self.env.classify_write(ring, address, length)
+                self.writes[ring].append((presented, address, length, phase))
+                presented = None
+
+    def _response(self):
+        dut = self.env.dut
+        self.responses[int(dut.lat_bid.value)].append((self.env.now(),
+                                                      int(dut.lat_bresp.value)))
+
+    def _read(self):
+        dut = self.env.dut
+        ring = int(dut.lat_rid.value)
+        if int(dut.lat_rresp.value) != RESP_OKAY and not self.read_failed:
+            self.read_errors[ring].append(self.env.now())
+            self.read_failed = True
+        if dut.lat_rlast.value:
+            self.reads[ring] += 1
+            self.read_failed = False
+
+    def errors(self, ring):
+        """Write responses and read bursts of the ring that were not OKAY."""
+        failed = [cycle for cycle, resp in self.responses[ring] if resp != RESP_OKAY]
+        return len(failed) + len(self.read_errors[ring])
+
+    def first_error(self, ring):
+        """Cycle of the first write or read response of the ring that is not OKAY."""
+        cycles = [cycle for cycle, resp in self.responses[ring] if resp != RESP_OKAY]
+        cycles += self.read_errors[ring]
+        return min(cycles) if cycles else None
+
+    def jobs(self, software, mark=0):
+        """Descriptors whose data are addressed and whose write-back has no response."""
+        answered = len(self.responses[software.ring])
+        open_jobs = []
+        for number, (_, address, _, phase) in enumerate(self.writes[software.ring]):
+            if number < mark:
+                continue
+            if phase == ERR_DATA:
+                index = buffer_index(software, address)
+                if index not in open_jobs:
+                    open_jobs.append(index)
+            elif number < answered:
+                index = (address - 8 - software.base) // 16
+                if index in open_jobs:
+                    open_jobs.remove(index)
+        return open_jobs
+
+    def dropped_jobs(self, software, mark=0):
+        """Descriptors with data written since their last OKAY write-back.
+
+        Each maps to the number of its first such write and the failed status
+        writes that followed it.
+        """
+        ring = software.ring
+        responses = self.responses[ring]
+        jobs = {}
+        for number in range(mark, len(self.writes[ring])):
+            _, address, _, phase = self.writes[ring][number]
+            if phase == ERR_DATA:
+                jobs.setdefault(buffer_index(software, address), [number, 0])
+                continue
+            index = (address - 8 - software.base) // 16
+            if number < len(responses) and responses[number][1] == RESP_OKAY:
+                jobs.pop(index, None)
+            elif index in jobs:
+                jobs[index][1] += 1
+        return jobs
+
+    def outstanding(self, ring):
+        return len(self.writes[ring]) - len(self.responses[ring])
+
+    def status_writes(self, software, index, mark=0):
+        address = software.descriptor(index) + 8
+        return [entry for entry in self.writes[software.ring][mark:]
+                if entry[3] == ERR_WBACK and entry[1] == address]
+
+    def data_after(self, ring, cycle, mark=0):
+        return [entry for entry in self.writes[ring][mark:]
+                if entry[3] == ERR_DATA and entry[0] > cycle]
+
+
+# =============================================================================
+# Common checks
+# =============================================================================
+
+def fault_span(software, phase, index):
+    """Start addresses of the transfer of a descriptor that an injection matches."""
+    descriptor = software.descriptor(index)
+    if phase == ERR_DESC:
+        return (descriptor, descriptor + 1)
+    if phase == ERR_WBACK:
+        return (descriptor + 8, descriptor + 9)
+    address, length = software.buffers[index]
+    return (address & ~7, (address & ~7) + length)
+
+
+async def status_fields(env, shift):
+    status = await env.read(REG_DMA_STATUS)
+    return {"busy": status >> shift & 1, "halted": status >> (shift + STATUS_HALTED) & 1,
+            "src": status >> (shift + STATUS_ERR_SRC) & 7, "raw": status}
+
+
+async def model_beats(env, sequence, where):
+    """The model's records of a column, waiting for its zoom pass when needed."""
+    want = env.sb.expected.get(sequence)
+    if want is None:
+        await env.clocks(4000)
+        want = env.sb.expected.get(sequence)
+    if want is None:
+        env.sb.error(f"{where}: column {sequence} has no model records")
+    return want
+
+
+async def check_partial_record(env, watch, software, index, mark, where, whole=False):
+    """A dropped column's buffer holds a prefix of its model records and nothing more.
+
+    Returns the column's sequence number, or None when nothing was written.
+    """
+    address, _ = software.buffers[index]
+    start = address & ~7
+    bursts = [entry for entry in watch.writes[software.ring][mark:]
+              if entry[3] == ERR_DATA and buffer_index(software, entry[1]) == index]
+    written = sum(entry[2] + 1 for entry in bursts)
+    expected_start = start
+    for _, burst_address, length, _ in bursts:
+        env.check(burst_address == expected_start,
+                  f"{where}: descriptor {index} burst at {burst_address:#x}, expected "
+                  f"{expected_start:#x}")
+        expected_start = burst_address + 8 * (length + 1)
+    after = env.memory.ram.read(start + 8 * written, 8)
+    env.check(after == bytes([FILL_BYTE]) * 8,
+              f"{where}: descriptor {index} buffer written past its {written} addressed beats")
+    if not written:
+        first = env.memory.ram.read(start, 8)
+        env.check(first == bytes([FILL_BYTE]) * 8, f"{where}: descriptor {index} buffer "
+                  f"written without a data burst")
+        return None
+    beats = [env.memory.read_word(start + 8 * n) for n in range(written)]
+    sequence = beats[0] >> 32 & 0xFFFF
+    want = await model_beats(env, sequence, where)
+    if want is not None:
+        env.check(beats == want[:written] and written <= len(want),
+                  f"{where}: descriptor {index} holds {written} beats that are not a prefix "
+                  f"of the {len(want)} model beats of column {sequence}")
+        env.check(not whole or written == len(want),
+                  f"{where}: descriptor {index} holds {written} of the {len(want)} beats "
+                  f"of column {sequence}")
+    return sequence
+
+
+async def check_halted_quiet(env, software, where):
+    """While halted, later jobs are dropped whole without a transfer or busy."""
+    fields = RING_FIELDS[software.ring]
+    ring = software.ring
+    writes = len([a for a in env.memory.aw_log if a[1] == ring])
+    reads = len([a for a in env.memory.ar_log if a[1] == ring])
+    drops = await env.read(fields["drops"])
+    columns = len(env.columns)
+
+    # busy must stay clear, read back to back while later jobs are refused
+    busy = []
+    start_cycle = env.now()
+    while len(env.columns) < columns + 2 or env.now() - start_cycle < 2 * CYCLES_COLUMN:
+        state = await status_fields(env, fields["shift"])
+        if state["busy"]:
+            busy.append(env.now())
+        if env.now() - start_cycle > 4 * CYCLES_COLUMN:
+            env.sb.error(f"{where}: two more columns did not start")
+            break
+    env.check(not busy, f"{where}: busy set while halted and refusing jobs, first at cycle "
+              f"{busy[0] if busy else None}, {len(busy)} reads")
+    await wait_dma_idle(env)
+    later = await env.read(fields["drops"])
+    env.check(later > drops, f"{where}: nothing dropped while halted")
+    env.check(len([a for a in env.memory.aw_log if a[1] == ring]) == writes and
+              len([a for a in env.memory.ar_log if a[1] == ring]) == reads,
+              f"{where}: the halted ring made transfers")
+    state = await status_fields(env, fields["shift"])
+    env.check(state["halted"], f"{where}: halt cleared without a restart")
+
+
+async def finish_errors(env, mask=0, columns=2):
+    """Run on after the last restart, then the accounting of both rings."""
+    await env.run_columns(len(env.columns) + columns, (columns + 3) * CYCLES_COLUMN,
+                          DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for software in env.rings.values():
+        await software.poll()
+    drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    if mask:
+        await check_export_accounting(env, mask)
+    await env.finish_host()
+
+
+# =============================================================================
+# 1 Record ring, four columns in flight
+# =============================================================================
+
+async def record_in_flight(dut, seed, faults, first, second_apart=False):
+    """Errors on the first four columns of the record ring with all four in flight.
+
+    faults lists (phase, job, resp, land) with job 0 to 3 on descriptors 0 to
+    3. first is the (phase, resp) that ERR_SRC and ERR_RESP must keep. With
+    second_apart the responses come slowly, ERR is cleared after the first
+    error and must not be raised again by the second.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_REC]
+    shift = fields["shift"]
+    names = {ERR_DESC: "descriptor read", ERR_DATA: "data write", ERR_WBACK: "write-back"}
+    where = ", ".join(f"{names[phase]} error {resp} on job {job}"
+                      for phase, job, resp, _ in faults)
+    injections = [env.memory.inject(phase, RING_REC, resp, land=land,
+                                    span=fault_span(rec, phase, job))
+                  for phase, job, resp, land in faults]
+    failing = min(job for _, job, _, _ in faults)
+    read_fault = [job for phase, job, _, _ in faults if phase == ERR_DESC]
+    status_jobs = {job for phase, job, _, _ in faults if phase == ERR_WBACK}
+    queued = read_fault[0] if read_fault else QUEUE_JOBS
+
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, seed))
+
+    # jobs pile up behind the held responses
+    await wait_for(env, lambda: len(watch.jobs(rec)) >= queued, 8 * CYCLES_COLUMN,
+                   f"{where}: {queued} columns in flight")
+    in_flight = watch.jobs(rec)
+    state = await status_fields(env, shift)
+    env.log.info("%s: columns in flight on descriptors %s, %d writes without a response",
+                 where, in_flight, watch.outstanding(RING_REC))
+    env.check(in_flight == list(range(queued)),
+              f"{where}: in flight on descriptors {in_flight}")
+    env.check(state["busy"], f"{where}: REC_BUSY clear with {queued} columns in flight")
+    env.check(not landed_count(rec), f"{where}: a column landed while responses were held")
+
+    if read_fault:
+        # the failed read halts the ring at once, with the older columns held
+        await wait_for(env, lambda: injections[0].hits, 3 * CYCLES_COLUMN,
+                       f"{where}: descriptor read of job {read_fault[0]}")
+        start_cycle = env.now()
+        while True:
+            state = await status_fields(env, shift)
+            if state["halted"] or env.now() - start_cycle > 3 * CYCLES_COLUMN:
+                break
+            await env.clocks(32)
+        env.check(state["halted"] and state["busy"] and state["src"] == ERR_DESC,
+                  f"{where}: DMA_STATUS {state['raw']:#x} with older columns held, "
+                  f"expected halted, busy and ERR_SRC 1")
+        await env.write(REG_DMA_CTRL, env.dma_run | (1 << fields["restart"]))
+        await env.clocks(4)
+        state = await status_fields(env, shift)
+        env.check(state["halted"] and state["src"] == ERR_DESC,
+                  f"{where}: RESTART while busy was performed (DMA_STATUS "
+                  f"{state['raw']:#x})")
+    else:
+        data_hits = [injection for injection in injections if injection.phase == ERR_DATA]
+        env.check(all(injection.hits for injection in data_hits),
+                  f"{where}: data burst of the failing column not addressed in flight")
+
+    # responses released
+    if second_apart:
+        env.memory.latency(READ_LATENCY, SLOW_LATENCY)
+        await wait_for(env, lambda: watch.first_error(RING_REC) is not None,
+                       4 * CYCLES_COLUMN, f"{where}: first error response", step=8)
+        await env.clocks(8)
+        state = await status_fields(env, shift)
+        env.check(state["halted"] and state["busy"],
+                  f"{where}: DMA_STATUS {state['raw']:#x} after the first error, expected "
+                  f"halted and busy")
+        await env.write(REG_DMA_IRQ_RAW, 1 << fields["err"])
+        raw = await env.read(REG_DMA_IRQ_RAW)
+        env.check(not raw >> fields["err"] & 1, f"{where}: ERR not cleared ({raw:#x})")
+        second_seen = watch.errors(RING_REC)
+        env.check(second_seen == 1, f"{where}: {second_seen} error responses before ERR was "
+                  f"cleared, the test needs one")
+    else:
+        env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    error_cycle = watch.first_error(RING_REC)
+    env.log.info("%s: first error response at cycle %s", where, error_cycle)
+
+    # registers
+    check_error_fields(env, status, shift, *first, where)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    if second_apart:
+        errors = watch.errors(RING_REC)
+        env.check(errors == 2, f"{where}: {errors} error responses, expected 2")
+        env.check(not raw >> fields["err"] & 1,
+                  f"{where}: ERR raised again by the second error ({raw:#x})")
+    else:
+        env.check(raw >> fields["err"] & 1, f"{where}: ERR not raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: DROP not raised ({raw:#x})")
+    env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
+    head = await rec.head_register()
+    env.check(head == failing, f"{where}: REC_HEAD {head}, expected {failing}")
+    await rec.poll()
+    returned = [landed.index for landed in rec.landed]
+    env.check(returned == list(range(failing)),
+              f"{where}: descriptors returned {returned}, expected {list(range(failing))}")
+    drops = await env.read(REG_REC_DROPS)
+    env.check(drops >= queued - failing + (1 if read_fault else 0),
+              f"{where}: REC_DROPS {drops} with columns {failing} to {queued} failed")
+
+    # nothing written back after the failing column, no data after the error
+    touched = []
+    for _, address, _, phase in watch.writes[RING_REC]:
+        index = buffer_index(rec, address)
+        if phase == ERR_DATA and index not in touched:
+            touched.append(index)
+    if read_fault and read_fault[0] not in touched:
+        touched.append(read_fault[0])
+    env.log.info("%s: descriptors used %s, returned %s", where, touched, returned)
+    late = watch.data_after(RING_REC, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: data bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    failed_sequences = []
+    for job in touched:
+        count = len(watch.status_writes(rec, job))
+        want = 1 if job < failing or job in status_jobs else 0
+        env.check(count == want, f"{where}: descriptor {job}: {count} status writes, "
+                  f"expected {want}")
+        if job < failing:
+            continue
+        address, length = rec.buffers[job]
+        word = env.memory.read_word(rec.descriptor(job) + 8)
+        landed_ok = any(land for phase, j, _, land in faults if j == job and phase == ERR_WBACK)
+        env.check(word == length or (landed_ok and word >> 63),
+                  f"{where}: descriptor {job} word 1 is {word:#x}")
+        sequence = await check_partial_record(env, watch, rec, job, 0, where,
+                                              whole=job in status_jobs)
+        if sequence is not None:
+            failed_sequences.append(sequence)
+        if job in status_jobs:
+            env.check(sequence is not None, f"{where}: descriptor {job} failed its "
+                      f"write-back without its data")
+    if read_fault:
+        env.check(env.memory.ram.read(rec.buffers[read_fault[0]][0] & ~7, 8)
+                  == bytes([FILL_BYTE]) * 8, f"{where}: data written for the failed read")
+    await check_halted_quiet(env, rec, where)
+
+    # restart as the interface specification lists it
+    for job in touched:
+        if job >= failing:
+            rec.arm(job)
+    before = landed_count(rec)
+    await restart(env, rec, where)
+    await wait_for(env, lambda: landed_count(rec) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: landing after the restart")
+    first_landed = [d for d in rec.landed if not d.status.short][before]
+    env.check(first_landed.index == failing, f"{where}: first landing after the restart "
+              f"in descriptor {first_landed.index}, HEAD was {failing}")
+    env.check(all(first_landed.status.sequence > s for s in failed_sequences),
+              f"{where}: column {first_landed.status.sequence} landed after the restart, "
+              f"failed columns {failed_sequences}")
+    await finish_errors(env)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_data_first(dut):
+    await record_in_flight(dut, SEED_INFLIGHT, [(ERR_DATA, 0, RESP_SLVERR, False)],
+                           (ERR_DATA, RESP_SLVERR))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_data_middle(dut):
+    await record_in_flight(dut, SEED_INFLIGHT + 1, [(ERR_DATA, 2, RESP_DECERR, False)],
+                           (ERR_DATA, RESP_DECERR))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_data_last(dut):
+    await record_in_flight(dut, SEED_INFLIGHT + 2, [(ERR_DATA, 3, RESP_EXOKAY, False)],
+                           (ERR_DATA, RESP_EXOKAY))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_status_middle(dut):
+    await record_in_flight(dut, SEED_INFLIGHT + 3, [(ERR_WBACK, 1, RESP_SLVERR, True)],
+                           (ERR_WBACK, RESP_SLVERR))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_descriptor_in_flight(dut):
+    await record_in_flight(dut, SEED_INFLIGHT + 4, [(ERR_DESC, 3, RESP_DECERR, False)],
+                           (ERR_DESC, RESP_DECERR))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_second_error(dut):
+    await record_in_flight(dut, SEED_INFLIGHT + 5, [(ERR_DATA, 2, RESP_SLVERR, False),
+                                                    (ERR_WBACK, 1, RESP_DECERR, False)],
+                           (ERR_DATA, RESP_SLVERR), second_apart=True)
+
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_descriptor_then_status(dut):
+    await record_in_flight(dut, SEED_INFLIGHT + 8, [(ERR_DESC, 3, RESP_SLVERR, False),
+                                                    (ERR_WBACK, 1, RESP_DECERR, True)],
+                           (ERR_DESC, RESP_SLVERR), second_apart=True)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_descriptor_waiting(dut):
+    """Data error of one column while the next waits for its descriptor read."""
+    seed = SEED_INFLIGHT + 6
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(WAIT_READ_LATENCY, HOLD_LATENCY)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_REC]
+    shift = fields["shift"]
+    where = "data error on column 0 while column 1 waits for descriptor 1"
+    injection = env.memory.inject(ERR_DATA, RING_REC, RESP_SLVERR,
+                                  span=fault_span(rec, ERR_DATA, 0))
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, seed))
+
+    # column 1 started, its descriptor read on the bus
+    def read_waiting():
+        issued = [entry for entry in env.memory.ar_log if entry[1] == RING_REC]
+        return (injection.hits and issued and issued[-1][2] == rec.descriptor(1)
+                and watch.reads[RING_REC] < len(issued))
+    await wait_for(env, read_waiting, 6 * CYCLES_COLUMN, f"{where}: read on the bus")
+    read_cycle = [e for e in env.memory.ar_log if e[2] == rec.descriptor(1)][0][0]
+    env.check(watch.jobs(rec) == [0], f"{where}: in flight {watch.jobs(rec)}")
+    env.memory.latency(WAIT_READ_LATENCY, RUN_LATENCY)
+    await wait_for(env, lambda: watch.first_error(RING_REC) is not None, CYCLES_COLUMN,
+                   f"{where}: error response", step=4)
+
+    # halted, still busy with the read on the bus, RESTART ignored
+    await env.clocks(8)
+    state = await status_fields(env, shift)
+    in_bus = env.now() < read_cycle + WAIT_READ_LATENCY
+    env.check(in_bus, f"{where}: the read was answered before the check, raise "
+              f"WAIT_READ_LATENCY")
+    env.check(state["halted"] and state["busy"] and state["src"] == ERR_DATA,
+              f"{where}: DMA_STATUS {state['raw']:#x} with the read on the bus, expected "
+              f"halted, busy and ERR_SRC 2")
+    await env.write(REG_DMA_CTRL, env.dma_run | (1 << fields["restart"]))
+    await env.clocks(4)
+    state = await status_fields(env, shift)
+    env.check(state["halted"], f"{where}: RESTART while busy was performed")
+
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    env.check(env.now() >= read_cycle + WAIT_READ_LATENCY,
+              f"{where}: busy cleared with the descriptor read on the bus")
+    check_error_fields(env, status, shift, ERR_DATA, RESP_SLVERR, where)
+    head = await rec.head_register()
+    env.check(head == 0, f"{where}: REC_HEAD {head}, expected 0")
+    for index in (0, 1):
+        count = len(watch.status_writes(rec, index))
+        env.check(count == 0, f"{where}: descriptor {index}: {count} status writes")
+    env.check(env.memory.ram.read(rec.buffers[1][0] & ~7, 8) == bytes([FILL_BYTE]) * 8,
+              f"{where}: descriptor 1 buffer written")
+    await check_partial_record(env, watch, rec, 0, 0, where)
+    drops = await env.read(REG_REC_DROPS)
+    env.check(drops >= 2, f"{where}: REC_DROPS {drops}, expected both columns")
+    await check_halted_quiet(env, rec, where)
+
+    rec.arm(0)
+    await rec.poll()
+    before = len(rec.landed)
+    await restart(env, rec, where)
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    await wait_for(env, lambda: len(rec.landed) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: landing after the restart")
+    env.check(rec.landed[before].index == 0, f"{where}: first landing after the restart "
+              f"in descriptor {rec.landed[before].index}")
+    await finish_errors(env)
+
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_record_long(dut):
+    """Data error on the first burst of a long column while exports share the bus."""
+    seed = SEED_INFLIGHT + 7
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, 2)
+    watch = BusWatch(env)
+    scene = scenes.four_echo_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    buffers = [(REC_BUF_BASE + 0x2000 * n, REC_BUF_BYTES) for n in range(RING_SIZE)]
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, buffers)
+    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    mask = (1 << env.num_ch) - 1
+    fields = RING_FIELDS[RING_REC]
+    shift = fields["shift"]
+    failing = 1
+    where = f"data error on the first burst of column {failing}"
+    injection = env.memory.inject(ERR_DATA, RING_REC, RESP_SLVERR,
+                                  span=fault_span(rec, ERR_DATA, failing))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: injection.hits, 6 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    error_cycle = watch.first_error(RING_REC)
+    check_error_fields(env, status, shift, ERR_DATA, RESP_SLVERR, where)
+    head = await rec.head_register()
+    env.check(head == failing, f"{where}: REC_HEAD {head}, expected {failing}")
+    await rec.poll()
+    env.check([d.index for d in rec.landed] == list(range(failing)),
+              f"{where}: descriptors returned {[d.index for d in rec.landed]}")
+    late = watch.data_after(RING_REC, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: data bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    sequence = await check_partial_record(env, watch, rec, failing, 0, where)
+    bursts = [e for e in watch.writes[RING_REC]
+              if e[3] == ERR_DATA and buffer_index(rec, e[1]) == failing]
+    written = sum(e[2] + 1 for e in bursts)
+    want = env.sb.expected.get(sequence, [])
+    env.log.info("%s: %d of the %d beats of column %s addressed", where, written, len(want),
+                 sequence)
+    env.check(written > 0, f"{where}: no beat of column {sequence} addressed")
+    env.check(not watch.status_writes(rec, failing), f"{where}: descriptor written back")
+    await check_halted_quiet(env, rec, where)
+
+    rec.arm(failing)
+    before = len(rec.landed)
+    await restart(env, rec, where)
+    await wait_for(env, lambda: len(rec.landed) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: landing after the restart")
+    env.check(rec.landed[before].index == failing, f"{where}: first landing after the "
+              f"restart in descriptor {rec.landed[before].index}")
+    await finish_errors(env, mask)
+
+
+# =============================================================================
+# 2 Export ring
+# =============================================================================
+
+async def check_partial_export(env, watch, software, index, mark, key, where):
+    """A dropped export's buffer holds a prefix of the model's beats and nothing more.
+
+    key is the (sequence, channel) the export must belong to. Returns the
+    beats written.
+    """
+    address, _ = software.buffers[index]
+    start = address & ~7
+    bursts = [entry for entry in watch.writes[software.ring][mark:]
+              if entry[3] == ERR_DATA and buffer_index(software, entry[1]) == index]
+    written = sum(entry[2] + 1 for entry in bursts)
+    after = env.memory.ram.read(start + 8 * written, 8)
+    env.check(after == bytes([FILL_BYTE]) * 8,
+              f"{where}: export descriptor {index} buffer written past its {written} "
+              f"addressed beats")
+    if not written:
+        return 0
+    beats = [env.memory.read_word(start + 8 * n) for n in range(written)]
+    sequence, channel = key
+    result = env.sb.results.get(sequence)
+    if result is None:
+        await env.clocks(4000)
+        result = env.sb.results.get(sequence)
+    if result is None:
+        env.sb.error(f"{where}: column {sequence} was not checked")
+        return written
+    want = export_beats(channel, result.model.hist)
+    env.check(written <= EXP_BEATS and beats == want[:written],
+              f"{where}: export descriptor {index} holds {written} beats that are not a "
+              f"prefix of the model's export of column {sequence} channel {channel}")
+    return written
+
+
+def next_export(mask, key):
+    """The export taken after key when no channel is refused in between."""
+    sequence, channel = key
+    for later in range(channel + 1, 32):
+        if mask >> later & 1:
+            return sequence, later
+    return sequence + 1, (mask & -mask).bit_length() - 1
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_export_sending(dut):
+    """Data error in the middle of an export while the next one waits."""
+    seed = SEED_SENDING
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, 64)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_EXP]
+    shift = fields["shift"]
+    failing = 1
+    where = f"export data error on burst 6 of export descriptor {failing}"
+    injection = env.memory.inject(ERR_DATA, RING_EXP, RESP_SLVERR, skip=5,
+                                  span=fault_span(exp, ERR_DATA, failing))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    error_cycle = watch.first_error(RING_EXP)
+    check_error_fields(env, status, shift, ERR_DATA, RESP_SLVERR, where)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1, f"{where}: EXP_ERR not raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: EXP_DROP not raised ({raw:#x})")
+    head = await exp.head_register()
+    env.check(head == failing, f"{where}: EXP_HEAD {head}, expected {failing}")
+    await exp.poll()
+    returned = [landed.index for landed in exp.landed]
+    env.check(returned == list(range(failing)), f"{where}: exports returned {returned}")
+    rec_state = await status_fields(env, 0)
+    env.check(not rec_state["halted"], f"{where}: the record ring halted too")
+
+    # the failing export stops mid-way, the one behind it is not written
+    late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: export bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    key = next_export(mask, (exp.landed[0].status.sequence, exp.landed[0].status.channel)) \
+        if exp.landed else (0, 1)
+    written = await check_partial_export(env, watch, exp, failing, 0, key, where)
+    env.log.info("%s: %d of %d beats addressed before the error took effect", where,
+                 written, EXP_BEATS)
+    env.check(written < EXP_BEATS, f"{where}: the whole export was addressed, so the "
+              f"test did not reach the drain of its rest")
+    for index in range(failing, RING_SIZE):
+        count = len(watch.status_writes(exp, index))
+        env.check(count == 0, f"{where}: export descriptor {index}: {count} status writes")
+        address, length = exp.buffers[index]
+        word = env.memory.read_word(exp.descriptor(index) + 8)
+        env.check(word == length, f"{where}: export descriptor {index} word 1 is {word:#x}")
+        if index > failing:
+            env.check(env.memory.ram.read(address & ~7, 8) == bytes([FILL_BYTE]) * 8,
+                      f"{where}: export descriptor {index} buffer written")
+
+    # the record ring runs on while the export ring is halted
+    records = landed_count(rec)
+    await check_halted_quiet(env, exp, where)
+    env.check(landed_count(rec) > records or rec.landed, f"{where}: no column landed "
+              f"while the export ring was halted")
+    rec_drops = await env.read(REG_REC_DROPS)
+    env.check(rec_drops == 0, f"{where}: REC_DROPS {rec_drops} with the record ring running")
+
+    exp.arm(failing)
+    before = landed_count(exp)
+    await restart(env, exp, where)
+    await wait_for(env, lambda: landed_count(exp) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: export after the restart")
+    first_landed = [d for d in exp.landed if not d.status.short][before]
+    env.check(first_landed.index == failing, f"{where}: first export after the restart "
+              f"in descriptor {first_landed.index}")
+    await finish_errors(env, mask)
+
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_export_status_sending(dut):
+    """Write-back error of one export while the next one sends its data."""
+    seed = SEED_SENDING + 1
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, 64)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_EXP]
+    shift = fields["shift"]
+    where = "export write-back error on descriptor 0 while descriptor 1 is sent"
+    injection = env.memory.inject(ERR_WBACK, RING_EXP, RESP_DECERR, land=True,
+                                  span=fault_span(exp, ERR_WBACK, 0))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    error_cycle = watch.first_error(RING_EXP)
+    check_error_fields(env, status, shift, ERR_WBACK, RESP_DECERR, where)
+    head = await exp.head_register()
+    env.check(head == 0, f"{where}: EXP_HEAD {head}, expected 0")
+    await exp.poll()
+    env.check(not exp.landed, f"{where}: exports returned {[d.index for d in exp.landed]}")
+    late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: export bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+
+    # the failing export whole in its buffer, the next one cut short
+    first_beat = env.memory.read_word(exp.buffers[0][0] & ~7)
+    key = (0, first_beat >> 59 & 0x1F)
+    written = await check_partial_export(env, watch, exp, 0, 0, key, where)
+    env.check(written == EXP_BEATS, f"{where}: descriptor 0 holds {written} beats")
+    written = await check_partial_export(env, watch, exp, 1, 0, next_export(mask, key), where)
+    env.log.info("%s: %d of %d beats of descriptor 1 addressed before the error took "
+                 "effect", where, written, EXP_BEATS)
+    env.check(0 < written < EXP_BEATS, f"{where}: descriptor 1 has {written} beats "
+              f"addressed, so the test did not reach the drain of a job being sent")
+    env.check(len(watch.status_writes(exp, 0)) == 1 and not watch.status_writes(exp, 1),
+              f"{where}: status writes {len(watch.status_writes(exp, 0))} and "
+              f"{len(watch.status_writes(exp, 1))} on descriptors 0 and 1")
+    drops = await env.read(REG_EXP_DROPS)
+    env.check(drops >= 2, f"{where}: EXP_DROPS {drops}")
+
+    # word 1 at HEAD written again before the restart
+    exp.arm(0)
+    exp.arm(1)
+    before = landed_count(exp)
+    await restart(env, exp, where)
+    await wait_for(env, lambda: landed_count(exp) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: export after the restart")
+    env.check(exp.landed[before].index == 0, f"{where}: first export after the restart in "
+              f"descriptor {exp.landed[before].index}")
+    await finish_errors(env, mask)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_descriptor_beats(dut):
+    """ERR_RESP keeps the first beat of a descriptor read that is not OKAY."""
+    seed = SEED_SENDING + 2
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    shift = RING_FIELDS[RING_REC]["shift"]
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, seed))
+    cases = (((RESP_OKAY, RESP_DECERR), RESP_DECERR),
+             ((RESP_SLVERR, RESP_DECERR), RESP_SLVERR),
+             ((RESP_EXOKAY, RESP_OKAY), RESP_EXOKAY))
+    for beats, resp in cases:
+        head = await rec.head_register()
+        failing = (head + 1) % rec.size
+        where = f"descriptor {failing} read with beat responses {beats}"
+        mark = len(watch.writes[RING_REC])
+
+        # the column before it held in flight
+        env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+        injection = env.memory.inject(ERR_DESC, RING_REC, resp, beats=beats,
+                                      span=fault_span(rec, ERR_DESC, failing))
+        await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+        env.check(len(watch.jobs(rec, mark)) >= 1, f"{where}: no column in flight")
+        env.memory.latency(READ_LATENCY, RUN_LATENCY)
+        status = await wait_halted(env, shift, where)
+        if status is None:
+            env.finish()
+        check_error_fields(env, status, shift, ERR_DESC, resp, where)
+        dma_head = await rec.head_register()
+        env.check(dma_head == failing, f"{where}: REC_HEAD {dma_head}, expected {failing}")
+        env.check(env.memory.ram.read(rec.buffers[failing][0] & ~7, 8)
+                  == bytes([FILL_BYTE]) * 8, f"{where}: buffer written")
+        await rec.poll()
+        before = len(rec.landed)
+        await restart(env, rec, where)
+        await wait_for(env, lambda: len(rec.landed) > before, 4 * CYCLES_COLUMN,
+                       f"{where}: landing after the restart")
+        env.check(rec.landed[before].index == failing, f"{where}: first landing after the "
+                  f"restart in descriptor {rec.landed[before].index}")
+        for key in (RING_REC, RING_EXP):
+            watch.read_errors[key] = []
+    await finish_errors(env)
+
+
+# =============================================================================
+# 3 Both rings
+# =============================================================================
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_both_rings(dut):
+    """Data errors on both rings while each has writes held."""
+    seed = SEED_BOTH
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x03
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    rec_job, exp_burst = 1, 2
+    where = (f"record data error on job {rec_job} and export data error on burst "
+             f"{exp_burst + 1} of export 0")
+    rec_injection = env.memory.inject(ERR_DATA, RING_REC, RESP_DECERR,
+                                      span=fault_span(rec, ERR_DATA, rec_job))
+    exp_injection = env.memory.inject(ERR_DATA, RING_EXP, RESP_SLVERR, skip=exp_burst,
+                                      span=fault_span(exp, ERR_DATA, 0))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: len(watch.jobs(rec)) >= QUEUE_JOBS, 8 * CYCLES_COLUMN,
+                   f"{where}: four columns in flight")
+    env.check(rec_injection.hits and exp_injection.hits,
+              f"{where}: failing bursts not addressed while responses were held")
+    env.log.info("%s: columns in flight on %s, export jobs %s, %d record and %d export "
+                 "writes without a response", where, watch.jobs(rec), watch.jobs(exp),
+                 watch.outstanding(RING_REC), watch.outstanding(RING_EXP))
+    env.check(watch.outstanding(RING_EXP) > 0, f"{where}: no export write held")
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+
+    for software, job, resp in ((rec, rec_job, RESP_DECERR), (exp, 0, RESP_SLVERR)):
+        ring = software.ring
+        fields = RING_FIELDS[ring]
+        name = f"{where}, {fields['name']} ring"
+        status = await wait_halted(env, fields["shift"], name)
+        if status is None:
+            env.finish()
+        check_error_fields(env, status, fields["shift"], ERR_DATA, resp, name)
+        head = await software.head_register()
+        env.check(head == job, f"{name}: HEAD {head}, expected {job}")
+        late = watch.data_after(ring, watch.first_error(ring) + LATE_ADDRESS)
+        env.check(not late, f"{name}: data addressed after the error: "
+                  f"{[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    for ring in (RING_REC, RING_EXP):
+        fields = RING_FIELDS[ring]
+        env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1,
+                  f"{where}: {fields['name']} ERR or DROP not raised ({raw:#x})")
+    for software in (rec, exp):
+        await software.poll()
+    env.check([d.index for d in rec.landed] == list(range(rec_job)),
+              f"{where}: record descriptors returned {[d.index for d in rec.landed]}")
+    env.check(not exp.landed, f"{where}: export descriptors returned "
+              f"{[d.index for d in exp.landed]}")
+    for job in range(rec_job, QUEUE_JOBS):
+        await check_partial_record(env, watch, rec, job, 0, where)
+        env.check(not watch.status_writes(rec, job), f"{where}: record descriptor {job} "
+                  f"written back")
+    env.check(not watch.status_writes(exp, 0), f"{where}: export descriptor 0 written back")
+
+    # restart both, records and exports land again
+    touched = {buffer_index(rec, a) for _, a, _, p in watch.writes[RING_REC] if p == ERR_DATA}
+    for job in touched - {d.index for d in rec.landed}:
+        rec.arm(job)
+    touched = {buffer_index(exp, a) for _, a, _, p in watch.writes[RING_EXP] if p == ERR_DATA}
+    for job in touched:
+        exp.arm(job)
+    records, exports = landed_count(rec), landed_count(exp)
+    await restart(env, rec, where)
+    await restart(env, exp, where)
+    await wait_for(env, lambda: landed_count(rec) > records and landed_count(exp) > exports,
+                   4 * CYCLES_COLUMN, f"{where}: landing on both rings after the restart")
+    await finish_errors(env, mask)
+
+
+# =============================================================================
+# 4 Random errors
+# =============================================================================
+
+EPISODES       = 5
+RANDOM_READ    = (4, 16, 200)
+RANDOM_WRITE   = (8, 64, 300)
+
+
+@dataclass
+class RandomFault:
+    """One drawn error and what the ring must show for it."""
+    ring:      int
+    phase:     int
+    resp:      int
+    offset:    int
+    failing:   int
+    where:     str
+    mark:      int
+    landed:    int
+    injection: object
+
+
+async def draw_fault(env, watch, rng, ring, number):
+    """Draw and arm an error on the descriptor 0 to 3 past HEAD (0 or 1 for exports)."""
+    software = env.rings[ring]
+    phase = rng.choice((ERR_DATA, ERR_WBACK, ERR_DESC))
+    responses = (RESP_SLVERR, RESP_DECERR) + ((RESP_EXOKAY,) if phase == ERR_DATA else ())
+    resp = rng.choice(responses)
+    land = phase == ERR_WBACK and rng.random() < 0.5
+    offset = rng.randrange(QUEUE_JOBS if ring == RING_REC else 2)
+    head = await software.head_register()
+    failing = (head + offset) % software.size
+    names = {ERR_DESC: "descriptor read", ERR_DATA: "data write", ERR_WBACK: "write-back"}
+    where = (f"episode {number}: {RING_FIELDS[ring]['name']} ring {names[phase]} error "
+             f"{resp} on descriptor {failing} (HEAD {head})")
+    injection = env.memory.inject(phase, ring, resp, land=land,
+                                  span=fault_span(software, phase, failing))
+    return RandomFault(ring=ring, phase=phase, resp=resp, offset=offset, failing=failing,
+                       where=where, mark=len(watch.writes[ring]),
+                       landed=len(software.landed), injection=injection)
+
+
+async def hold_until_queued(env, watch, fault, read_latency, write_latency):
+    """Responses held until the record columns ahead of the failing one are in flight."""
+    software = env.rings[fault.ring]
+    need = fault.offset + (0 if fault.phase == ERR_DESC else 1)
+    most = 0
+    start_cycle = env.now()
+    while env.now() - start_cycle < 6 * CYCLES_COLUMN:
+        most = max(most, len(watch.jobs(software, fault.mark)))
+        if most >= need:
+            break
+        await env.clocks(64)
+    env.log.info("%s: %d columns in flight at most", fault.where, most)
+    env.check(most >= need, f"{fault.where}: only {most} columns in flight, {need} wanted")
+    env.memory.latency(read_latency, write_latency)
+
+
+async def check_fault(env, watch, fault, late_check):
+    """The halt, the registers and the memory after one drawn error."""
+    software = env.rings[fault.ring]
+    fields = RING_FIELDS[fault.ring]
+    shift = fields["shift"]
+    where = fault.where
+    await wait_for(env, lambda: fault.injection.hits, 8 * CYCLES_COLUMN, f"{where}: injection")
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    check_error_fields(env, status, shift, fault.phase, fault.resp, where)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1,
+              f"{where}: ERR or DROP not raised ({raw:#x})")
+    dma_head = await software.head_register()
+    env.check(dma_head == fault.failing, f"{where}: HEAD {dma_head}, expected {fault.failing}")
+    await software.poll()
+
+    # nothing written back from the failing descriptor on, no data after the error
+    error_cycle = watch.first_error(fault.ring)
+    if late_check:
+        late = watch.data_after(fault.ring, error_cycle + LATE_ADDRESS, fault.mark)
+
+        # A failed read ahead halts the ring only when its job starts, so the
+        # jobs before it still send their data.
+        if fault.phase == ERR_DESC:
+            returned = {landed.index for landed in software.landed[fault.landed:]}
+            late = [entry for entry in late
+                    if buffer_index(software, entry[1]) not in returned]
+        env.check(not late, f"{where}: data addressed after the error at cycle "
+                  f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    dropped = watch.dropped_jobs(software, fault.mark)
+    env.log.info("%s: dropped jobs with data on descriptors %s", where, sorted(dropped))
+    for index, (first, failed) in dropped.items():
+        whole = index == fault.failing and fault.phase == ERR_WBACK
+        env.check(failed == int(whole), f"{where}: descriptor {index}: {failed} failed "
+                  f"status writes, expected {int(whole)}")
+        if fault.ring == RING_REC:
+            await check_partial_record(env, watch, software, index, first, where, whole=whole)
+    if fault.phase == ERR_DESC:
+        env.check(fault.failing not in dropped, f"{where}: data written after a failed read")
+    return list(dropped)
+
+
+async def restart_fault(env, watch, fault, touched, quiet):
+    """Descriptors written again, the restart, the next landing at HEAD."""
+    software = env.rings[fault.ring]
+    if quiet:
+        await check_halted_quiet(env, software, fault.where)
+    for index in set(touched) | {fault.failing}:
+        software.arm(index)
+    before = landed_count(software)
+    await restart(env, software, fault.where)
+    await wait_for(env, lambda: landed_count(software) > before, 6 * CYCLES_COLUMN,
+                   f"{fault.where}: landing after the restart")
+    first_landed = [d for d in software.landed if not d.status.short][before]
+    env.check(first_landed.index == fault.failing, f"{fault.where}: first landing after "
+              f"the restart in descriptor {first_landed.index}")
+
+
+def forget_errors(watch):
+    """Clear the error records, so the next episode finds its own first error."""
+    for key in (RING_REC, RING_EXP):
+        watch.responses[key] = [(cycle, RESP_OKAY) for cycle, _ in watch.responses[key]]
+        watch.read_errors[key] = []
+
+
+async def random_episode(env, watch, rng, number, late_check):
+    ring = rng.choice((RING_REC, RING_REC, RING_EXP))
+    read_latency, write_latency = rng.choice(RANDOM_READ), rng.choice(RANDOM_WRITE)
+    fault = await draw_fault(env, watch, rng, ring, number)
+    hold = ring == RING_REC and fault.offset > 0
+    fault.where += f", latencies {read_latency} and {write_latency}"
+    env.log.info("%s%s", fault.where, ", held first" if hold else "")
+    env.memory.latency(read_latency, HOLD_LATENCY if hold else write_latency)
+    if hold:
+        await hold_until_queued(env, watch, fault, read_latency, write_latency)
+    touched = await check_fault(env, watch, fault, late_check)
+    forget_errors(watch)
+    await restart_fault(env, watch, fault, touched, quiet=rng.random() < 0.5)
+
+
+async def both_episode(env, watch, rng, number, late_check):
+    """One drawn error on each ring in the same stretch of traffic."""
+    read_latency, write_latency = rng.choice(RANDOM_READ), rng.choice(RANDOM_WRITE)
+    faults = [await draw_fault(env, watch, rng, ring, number) for ring in (RING_REC, RING_EXP)]
+    hold = faults[0].offset > 0
+    env.log.info("%s and %s, latencies %d and %d%s", faults[0].where, faults[1].where,
+                 read_latency, write_latency, ", held first" if hold else "")
+    env.memory.latency(read_latency, HOLD_LATENCY if hold else write_latency)
+    if hold:
+        await hold_until_queued(env, watch, faults[0], read_latency, write_latency)
+    touched = [await check_fault(env, watch, fault, late_check) for fault in faults]
+    forget_errors(watch)
+    for fault, dropped in zip(faults, touched):
+        await restart_fault(env, watch, fault, dropped, quiet=False)
+
+
+async def random_run(dut, seed, backpressure, episode=random_episode):
+    env = await start(dut, seed, regs=race_regs(), backpressure=backpressure,
+                      limit_cycles=2 * LIMIT_CYCLES)
+    rng = random.Random(seed)
+
+    # Turn the delay line on before the first transfer. A burst sent while it
+    # is off and answered after it turns on leaves its response waiting for a
+    # last beat that the line never counted.
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x05
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: env.rings[RING_REC].landed, 5 * CYCLES_COLUMN,
+                   "first landing")
+    for number in range(EPISODES):
+        await episode(env, watch, rng, number, late_check=backpressure == 0)
+        env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    await finish_errors(env, mask)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_0(dut):
+    await random_run(dut, SEED_RANDOM[0], 0.0)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_1(dut):
+    await random_run(dut, SEED_RANDOM[1], 0.0)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_2(dut):
+    await random_run(dut, SEED_RANDOM[2], 0.3)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_both_0(dut):
+    await random_run(dut, SEED_RANDOM_BOTH[0], 0.0, episode=both_episode)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="ms")
+async def test_dma_error_random_both_1(dut):
+    await random_run(dut, SEED_RANDOM_BOTH[1], 0.3, episode=both_episode)
