@@ -389,9 +389,12 @@ retire the oldest job.
 The variant's testbench in ``dv/host`` drives the whole block through an
 AXI4-Lite manager and an AXI4 memory model with random backpressure and
 injected error responses, and checks the landed columns and exports against
-the reference model. Its 20 tests run at 8 channels with a memory model that
-answers within a few cycles, so they exercise the pipeline with few jobs in
-flight.
+the reference model. Its 26 tests of normal operation, races and single
+errors run at 8 channels with a memory model that answers within a few
+cycles, so they exercise the pipeline with few jobs in flight. Its 18 bus
+error tests (``test_dma_error_*``) hold the responses until four columns are
+in flight, counted at the ports, and then inject the error on a data burst,
+a status write or a descriptor read, on one ring or on both.
 
 The export testbench in ``dv/unit/export`` holds ``bk_dma`` at 32 channels,
 with a player of back-to-back coarse jobs on the tap and an AXI4 memory whose
@@ -408,8 +411,10 @@ the restart are covered on both rings by the variant's testbench
 (``test_top_of_space_record``, ``test_top_of_space_export``), which also hits
 the cover point ``c_export_halt_top``. Lint and elaboration cover the modules.
 The variant's testbench covers the halt with ``ERR_SRC`` 4 on both rings
-(``test_error_used_descriptor``, ``test_error_export_used``). Bus errors with
-several jobs in flight are not covered by a test. The races of the ring
+(``test_error_used_descriptor``, ``test_error_export_used``). At 8 channels
+every burst of a record column is addressed before its first response
+returns, so the drain of a record column still being sent after an error is
+reached only on the export ring. The races of the ring
 engine are covered by ``test_run_cleared_read_waiting``,
 ``test_tail_back_read_waiting``, ``test_tail_back_take_cycle``,
 ``test_ring_moved_during_drain``, ``test_export_run_cleared_waiting`` and
