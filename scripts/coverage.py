@@ -84,6 +84,63 @@ def function_lines(text, name):
     return lines
 
 
+ARM = re.compile(r"(\d+):(\w+)(?:@(\S+))?")
+
+
+def read_arms():
+    """Arm exclusions as (number, file pattern, line, arm, instance pattern)."""
+    arms = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        fields = line.split(None, 2)
+        if line.startswith("#") or len(fields) < 3:
+            continue
+        match = ARM.fullmatch(fields[1])
+        if match:
+            line_no, arm, instance = match.groups()
+            arms.append((number, fields[0], int(line_no), arm, instance or "*"))
+    return arms
+
+
+def instance_match(hierarchy, pattern):
+    """Hierarchy against a pattern where only * is a wildcard."""
+    regex = ".*".join(re.escape(part) for part in pattern.split("*"))
+    return re.fullmatch(regex, hierarchy) is not None
+
+
+def filter_arms(merged, filtered, arms):
+    """Copy the merged data without the excluded arms, which must be unhit."""
+    used = defaultdict(int)
+    kept = []
+    for number, line in enumerate(merged.read_text(errors="replace").splitlines(), 1):
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            kept.append(line)
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        source = Path(fields.get("f", "")).resolve()
+        name = str(source.relative_to(REPO)) if source.is_relative_to(REPO) else str(source)
+        drop = None
+        for arm in arms:
+            entry, pattern, line_no, kind, instance = arm
+            if (fnmatch.fnmatch(name, pattern) and fields.get("l") == str(line_no)
+                    and fields.get("o") == kind and instance_match(fields.get("h", ""), instance)):
+                drop = entry
+                break
+        if drop is None:
+            kept.append(line)
+            continue
+        if int(match.group(2)):
+            fail(f"exclusions.txt:{drop}: {name} line {fields['l']} arm {fields['o']} "
+                 f"is excluded as unreachable but was hit in {fields.get('h')}")
+        used[drop] += 1
+    for entry, pattern, line_no, kind, instance in arms:
+        if not used[entry]:
+            fail(f"exclusions.txt:{entry}: {pattern} has no arm {kind} on line {line_no} "
+                 f"in {instance}")
+    filtered.write_text("\n".join(kept) + "\n")
+    return sum(used.values())
+
+
 def read_exclusions(files):
     """Excluded lines per file, from 'glob  lines|construct  reason'."""
     excluded, unreachable = defaultdict(set), defaultdict(set)
@@ -96,6 +153,11 @@ def read_exclusions(files):
             fail(f"exclusions.txt:{number}: no reason given")
         pattern, what, _ = fields
         if what == "no-points":
+            count += 1
+            continue
+        if ARM.fullmatch(what):
+            if not any(fnmatch.fnmatch(f, pattern) for f in files):
+                fail(f"exclusions.txt:{number}: {pattern} names no measured file")
             count += 1
             continue
         matches = [f for f in files if fnmatch.fnmatch(f, pattern)]
@@ -228,7 +290,11 @@ def main():
     # merge every run
     merged, info = out / "merged.dat", out / "merged.info"
     run(["verilator_coverage", "--write", str(merged)] + [str(r) for r in runs])
-    run(["verilator_coverage", "--write-info", str(info), str(merged)])
+
+    # excluded arms leave the data before the tracefile is written
+    filtered = out / "filtered.dat"
+    arm_points = filter_arms(merged, filtered, read_arms())
+    run(["verilator_coverage", "--write-info", str(info), str(filtered)])
     lines, branches = read_info(info)
     rtl = sorted(name for name in lines if name.startswith("rtl/"))
     shipped = shipped_sources("bk_dtof_sensor.f") | shipped_sources("bk_dtof_host.f")
@@ -275,7 +341,8 @@ def main():
     line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
     print(f"{'total':10} {total[0]:6}/{total[1]:<6} {line_pct:5.1f}% "
           f"{total[2]:6}/{total[3]:<6} {branch_pct:5.1f}%")
-    print(f"{len(runs)} runs merged, {count} exclusions applied")
+    print(f"{len(runs)} runs merged, {count} exclusions applied, "
+          f"{arm_points} excluded arm points")
 
     # standard summary and HTML
     branch_rc = ["--rc", "branch_coverage=1"]
