@@ -107,8 +107,12 @@ def instance_match(hierarchy, pattern):
     return re.fullmatch(regex, hierarchy) is not None
 
 
-def filter_arms(merged, filtered, arms):
-    """Copy the merged data without the excluded arms, which must be unhit."""
+def filter_arms(merged, filtered, arms, units=None):
+    """Copy the merged data without the excluded arms, which must be unhit.
+
+    An arm must match a point, except in a partial report, whose runs may
+    leave out every instance that an arm names.
+    """
     used = defaultdict(int)
     kept = []
     for number, line in enumerate(merged.read_text(errors="replace").splitlines(), 1):
@@ -134,15 +138,18 @@ def filter_arms(merged, filtered, arms):
                  f"is excluded as unreachable but was hit in {fields.get('h')}")
         used[drop] += 1
     for entry, pattern, line_no, kind, instance in arms:
-        if not used[entry]:
+        if not used[entry] and units is None:
             fail(f"exclusions.txt:{entry}: {pattern} has no arm {kind} on line {line_no} "
                  f"in {instance}")
     filtered.write_text("\n".join(kept) + "\n")
     return sum(used.values())
 
 
-def read_exclusions(files):
-    """Excluded lines per file, from 'glob  lines|construct  reason'."""
+def read_exclusions(files, partial=False):
+    """Excluded lines per file, from 'glob  lines|construct  reason'.
+
+    A partial report passes over the patterns that name none of its files.
+    """
     excluded, unreachable = defaultdict(set), defaultdict(set)
     count = 0
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
@@ -155,14 +162,14 @@ def read_exclusions(files):
         if what == "no-points":
             count += 1
             continue
-        if ARM.fullmatch(what):
-            if not any(fnmatch.fnmatch(f, pattern) for f in files):
-                fail(f"exclusions.txt:{number}: {pattern} names no measured file")
-            count += 1
-            continue
         matches = [f for f in files if fnmatch.fnmatch(f, pattern)]
+        if not matches and partial:
+            continue
         if not matches:
             fail(f"exclusions.txt:{number}: {pattern} names no measured file")
+        if ARM.fullmatch(what):
+            count += 1
+            continue
         for name in matches:
             text = (REPO / name).read_text()
             if what == "assertions":
@@ -279,9 +286,15 @@ def percent(hit, found):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: coverage.py <data folder> <output folder>")
-    data, out = Path(sys.argv[1]), Path(sys.argv[2])
+    # --only names the units of a partial report, from a subset of the tests
+    args = sys.argv[1:]
+    units_only = None
+    if len(args) == 4 and args[2] == "--only":
+        units_only = set(args[3].split(","))
+        args = args[:2]
+    if len(args) != 2:
+        fail("usage: coverage.py <data folder> <output folder> [--only unit,unit]")
+    data, out = Path(args[0]), Path(args[1])
     runs = sorted(data.glob("*.dat"))
     if not runs:
         fail(f"no coverage data in {data}")
@@ -293,19 +306,24 @@ def main():
 
     # excluded arms leave the data before the tracefile is written
     filtered = out / "filtered.dat"
-    arm_points = filter_arms(merged, filtered, read_arms())
+    arm_points = filter_arms(merged, filtered, read_arms(), units_only)
     run(["verilator_coverage", "--write-info", str(info), str(filtered)])
     lines, branches = read_info(info)
     rtl = sorted(name for name in lines if name.startswith("rtl/"))
     shipped = shipped_sources("bk_dtof_sensor.f") | shipped_sources("bk_dtof_host.f")
     pointless = without_points(shipped)
+    if units_only is not None:
+        rtl = [name for name in rtl if name.split("/")[1] in units_only]
+        shipped = {name for name in shipped if name.split("/")[1] in units_only}
+        if not rtl:
+            fail(f"no coverage data for the units {', '.join(sorted(units_only))}")
     missing = sorted(shipped - set(rtl) - pointless)
-    if missing:
+    if missing and units_only is None:
         fail(f"no coverage data for {', '.join(missing)}")
     measured = sorted(pointless & set(rtl))
     if measured:
         fail(f"{', '.join(measured)} listed as without coverage points but measured")
-    excluded, unreachable, count = read_exclusions(rtl)
+    excluded, unreachable, count = read_exclusions(rtl, partial=units_only is not None)
     for name, numbers in unreachable.items():
         reached = sorted(n for n in numbers if lines[name].get(n))
         if reached:
@@ -313,6 +331,7 @@ def main():
 
     # per unit figures and the filtered tracefile
     units = defaultdict(lambda: [0, 0, 0, 0])
+    files = {}
     filtered = []
     for name in rtl:
         skip = excluded.get(name, set())
@@ -323,6 +342,8 @@ def main():
         unit[1] += len(kept)
         unit[2] += sum(1 for b in taken if b[3])
         unit[3] += len(taken)
+        files[name] = (sum(1 for h in kept.values() if h), len(kept),
+                       sum(1 for b in taken if b[3]), len(taken))
         filtered.append(f"SF:{REPO / name}")
         filtered += [f"DA:{n},{h}" for n, h in sorted(kept.items())]
         filtered += ["BRDA:{},{},{},{}".format(*b) for b in taken]
@@ -343,6 +364,13 @@ def main():
           f"{total[2]:6}/{total[3]:<6} {branch_pct:5.1f}%")
     print(f"{len(runs)} runs merged, {count} exclusions applied, "
           f"{arm_points} excluded arm points")
+    if units_only is not None:
+        for name in missing:
+            print(f"{name:32} not measured, no run built it")
+        for name, (lh, lf, bh, bf) in sorted(files.items()):
+            line = f"{percent(lh, lf):5.1f}%" if lf else "    -"
+            branch = f"{percent(bh, bf):5.1f}%" if bf else "    -"
+            print(f"{name:32} {lh:5}/{lf:<5} {line} {bh:5}/{bf:<5} {branch}")
 
     # standard summary and HTML
     branch_rc = ["--rc", "branch_coverage=1"]
@@ -354,6 +382,13 @@ def main():
             fail(f"lcov --summary does not give {hit} of {found} {kind}")
     run(["genhtml", "--quiet", "--output-directory", str(out / "html"),
          str(out / "rtl.info")] + branch_rc)
+
+    # A partial report gives figures only. Its runs leave other units out, so
+    # the cover points and the limits are not checked and nothing passes.
+    if units_only is not None:
+        print(f"coverage: partial report of {', '.join(sorted(units_only))}, "
+              "cover points and limits not checked")
+        return
 
     # cover points of the test plan
     points = read_cover_points(merged)
