@@ -938,6 +938,42 @@ async def commit_at_minimum(dut):
     assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT
 
 
+@cocotb.test()
+async def low_clamps(dut):
+    """Zero in every field with a lower clamp commits as the clamped value."""
+    tb = await start(dut)
+    low = pass_min(tb.num_ch)
+    await tb.write(REG_SHOTS, shots_word(low, low))
+    await tb.write(REG_COLUMNS, 0)
+    await tb.write(0x108, 0x0003)
+    await tb.write(0x118, 0x00000033)
+    await tb.write(0x124, 0x00000000)
+    await tb.write(REG_CTRL, CTRL_COMMIT)
+    await strobe(tb)
+    slot = tb.cur()
+    assert slot != 0
+    expected = tb.model.context()
+    assert expected["columns"] == 1 and expected["quantum"] == 1
+    assert expected["radius"] == 1 and expected["zradius"] == 1
+    assert expected["xt_mu"] == 1 and expected["xt_eps"] == 1
+    assert tb.ctx(slot) == expected
+    assert await tb.read(REG_COLUMNS) == 0
+    assert await tb.read(REG_IRQ_RAW) == IRQ_COMMIT
+
+    # the upper end of COLUMNS, and one past it
+    for columns, clamped in ((64, 64), (65, 64), (0x7F, 64), (1, 1)):
+        await tb.write(REG_COLUMNS, columns)
+        await tb.write(REG_CTRL, CTRL_COMMIT)
+        await strobe(tb)
+        assert tb.ctx(tb.cur())["columns"] == clamped
+
+    # a zero seed loads as one, zero calibration columns count as one
+    await tb.write(REG_DITHER, 0x00000001)
+    assert int(dut.o_dither_seed.value) == 1
+    await tb.write(REG_XT_CAL, 0)
+    assert int(dut.o_cal_cols.value) == 1
+
+
 # =============================================================================
 # Interrupts
 # =============================================================================

@@ -33,6 +33,7 @@ TESTS = [
     "commit_waits_for_slot",
     "commit_refused",
     "commit_at_minimum",
+    "low_clamps",
     "irq_w1c",
     "column_full",
     "back_to_back",
@@ -53,16 +54,23 @@ TESTS = [
 ]
 
 
-# register tests repeated at the layout channel count
+# register and counter tests repeated at the layout channel count
 TESTS_8CH = [
     "reset_values",
     "register_strobes",
     "unmapped_addresses",
+    "counters_and_commands",
     "commit_at_boundary",
     "commit_refused",
     "commit_at_minimum",
+    "low_clamps",
+    "irq_w1c",
+    "column_full",
+    "lost_columns",
+    "protocol_fault",
     "xt_context",
     "zoom_fields",
+    "cal_handshake",
     "weight_readback",
 ]
 
