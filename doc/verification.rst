@@ -695,7 +695,8 @@ The target fails when any of the following holds:
   ``bk_dtof_host.f`` that holds procedural code has no data, a line of the
   merged data or of the exclusion file cannot be parsed, or an exclusion
   names no measured file or line,
-* a line excluded as unreachable was hit,
+* a line or branch arm excluded as unreachable was hit, or an excluded arm
+  matches no point of the data,
 * ``verilator_coverage``, ``lcov`` or ``genhtml`` fails, or ``lcov`` counts
   other figures than the script.
 
@@ -712,7 +713,8 @@ Verilator keeps the points of each specialization of a module in each build
 apart, so a module's branches count once for every build and parameter set
 that elaborates it. An arm that a tie-off fixes in one instance therefore
 stays unhit there, for example the port A write and the port B read of
-``bk_ram_2p`` in the histogram memories. The script counts the lines and
+``bk_ram_2p`` in the histogram memories, and such arms are excluded in
+those instances only (section 4.2). The script counts the lines and
 branches of the filtered tracefile itself and stops when ``lcov --summary``
 gives other counts.
 
@@ -723,47 +725,63 @@ through their functions.
 4.2 Exclusions
 --------------
 
-The excluded lines are listed in ``dv/coverage/exclusions.txt``, one
-pattern a line with its lines and its reason. The lines are given as a
+The excluded lines and arms are listed in ``dv/coverage/exclusions.txt``,
+one pattern a line with its lines and its reason. The lines are given as a
 range or as a construct that the script finds in the file: every
 ``ifndef SYNTHESIS`` block (``assertions``), the default arm that sets the
-state in a ``case`` on ``state_r`` (``state-default``), or a whole function
-(``function:`` and its name). A line of the last two kinds that is hit
-fails the report, because the exclusion is then wrong. Nothing is excluded because no test reaches it, and the RTL
+state in a ``case`` on ``state_r`` (``state-default``) or a whole function
+(``function:`` and its name). A shipped file that Verilator gives no
+coverage points is listed as ``no-points``. One arm of a branch is given
+as its line and the arm name of the Verilator point (``199:if``), and
+``@`` with an instance pattern limits it to the instances whose hierarchy
+matches (``199:if@*.g_bank[*].u_ram``). Excluded arms are taken out of the
+merged data before the tracefile is written, so a tie-off in one instance
+leaves the same arm counted in every other instance. A line of the
+``state-default`` or ``function:`` kind and an excluded arm must never be
+hit, and an arm exclusion must match at least one point, or the report
+fails. Nothing is excluded because no test reaches it, and the RTL
 carries no coverage pragmas. The exclusions are listed below.
 
-=================================  =========================  ============================================
-File                               Lines                      Reason
-=================================  =========================  ============================================
-``rtl/*/*.sv``                     assertions                 Assertion, cover and checker code, not built
-                                                              into the netlist
-``rtl/peak/bk_peak_echo.sv``       state-default              The state register holds only its enumerated
-                                                              states from reset on, so the default arm
-                                                              never runs
-``rtl/peak/bk_peak_plan.sv``       state-default              The state register holds only its enumerated
-                                                              states from reset on, so the default arm
-                                                              never runs
-``rtl/range/bk_range_emit.sv``     state-default              The state register holds only its enumerated
-                                                              states from reset on, so the default arm
-                                                              never runs
-``rtl/host/bk_dma_ring.sv``        state-default              The state register holds only its enumerated
-                                                              states from reset on, so the default arm
-                                                              never runs
-``rtl/xtalk/bk_xtalk_norm.sv``     state-default              The state register holds only its enumerated
-                                                              states from reset on, so the default arm
-                                                              never runs
-``rtl/seq/bk_shot_seq.sv``         state-default              The state register holds only its enumerated
-                                                              states from reset on, so the default arm
-                                                              never runs
-``rtl/pkg/bk_pkg.sv``              function:dsp_work_cyc      Evaluated only at elaboration, for the
-                                                              PASS_MIN parameter
-``rtl/pkg/bk_pkg.sv``              function:pass_min          Evaluated only at elaboration, for the
-                                                              PASS_MIN parameter
-``rtl/pileup/bk_pileup_pkg.sv``    function:cordic_shift      Evaluated only at elaboration, for the
-                                                              CORDIC stage parameters
-``rtl/pileup/bk_pileup_pkg.sv``    function:cordic_angle      Evaluated only at elaboration, for the
-                                                              CORDIC stage parameters
-=================================  =========================  ============================================
+===============================  ==============================  ============================================
+File                             Lines or arm                    Reason
+===============================  ==============================  ============================================
+``rtl/*/*.sv``                   assertions                      Assertion, cover and checker code, not built
+                                                                 into the netlist
+``rtl/peak/bk_peak_echo.sv``     state-default                   The state register holds only its enumerated
+                                                                 states from reset on, so the default arm
+                                                                 never runs
+``rtl/peak/bk_peak_plan.sv``     state-default                   As above
+``rtl/range/bk_range_emit.sv``   state-default                   As above
+``rtl/host/bk_dma_ring.sv``      state-default                   As above
+``rtl/xtalk/bk_xtalk_norm.sv``   state-default                   As above
+``rtl/seq/bk_shot_seq.sv``       state-default                   As above
+``rtl/pkg/bk_pkg.sv``            no-points                       ``dsp_work_cyc`` and ``pass_min`` run at
+                                                                 elaboration, and the context view functions
+                                                                 are field copies in package scope, where
+                                                                 Verilator keeps no points
+``rtl/pileup/bk_pileup_pkg.sv``  no-points                       Its functions run only at elaboration, for
+                                                                 the CORDIC stage parameters
+``rtl/range/bk_range_pkg.sv``    no-points                       Verilator keeps no points in package scope,
+                                                                 so ``walk_index``, ``sub_bin`` and
+                                                                 ``to_echo`` are not measured
+``rtl/common/bk_ram_2p.sv``      ``199:if`` in the histogram     The histogram memories tie ``i_a_we`` low,
+                                 memories                        so port A never writes
+``rtl/common/bk_ram_2p.sv``      ``212:if`` in the histogram     The histogram memories tie ``i_b_we`` high,
+                                 memories and the canceller's    and so does the canceller's d store, so
+                                 d store                         port B never reads
+``rtl/common/bk_ram_2p.sv``      ``202:if`` in the record and    Both tie ``i_b_we`` low, so port B never
+                                 export buffers                  writes
+``rtl/common/bk_ram_2p.sv``      ``209:if`` in the record and    The record buffer drives ``i_a_we`` from
+                                 export buffers                  ``i_a_en`` and the export buffer ties it
+                                                                 high, so port A never reads
+``rtl/host/bk_rec_buf.sv``       ``235:else``                    A column ends only in a filling slot, and
+                                                                 ``a_filling_not_queued`` holds
+                                                                 ``q_count_r`` at 1 while one fills, so the
+                                                                 arm for two queued columns never runs
+``rtl/host/bk_dma_regs.sv``      ``139:case``                    ``is_ring`` needs address bits 1:0 at zero,
+                                                                 so ``ring_ofs`` takes only the four listed
+                                                                 offsets and the default arm never runs
+===============================  ==============================  ============================================
 
 4.3 Cover points
 ----------------
@@ -936,21 +954,32 @@ Buffer ending at or above 2^32                ``test_top_of_space_*``
 4.5 Measured coverage
 ---------------------
 
-The figures below come from ``make coverage`` inside one run of
+The figures below come from the data of ``make coverage`` inside one run of
 ``.ci/run`` on a clean clone at revision ``0245511``, in which the whole
 suite ran once instrumented: 477 tests passed and the 6 expected failures
-failed as expected. Its 285 runs were merged, and 10 exclusions were
-applied. Every one of the 34 cover points was hit. The figures per unit are
-listed below.
+failed as expected. The tests added since then (``test_common``,
+``low_clamps`` and the host unit tests repeated at 8 channels) were run
+instrumented on their own, as ``make coverage`` runs them, and their 21
+data files were copied into one folder with the 285 of that run and
+merged by ``scripts/coverage.py``. The RTL and the other tests have not changed
+since that revision, so the whole suite was not run again. The 21
+exclusions of section 4.2 were applied, and every one of the 34 cover
+points was hit. The figures per unit are listed below.
+
+.. code-block:: sh
+
+   BK_COVERAGE_DIR=$PWD/build/cov_new/data python -m pytest dv/unit/common \
+     dv/unit/host -n 3 -k "test_common or low_clamps or test_host_8ch"
+   python scripts/coverage.py build/cov_all build/cov_all_report
 
 =========  ========================  ==========================
 Unit       Lines                     Branches
 =========  ========================  ==========================
 admit      373 of 374 (99.7%)        2,027 of 2,100 (96.5%)
-common     55 of 55 (100%)           609 of 685 (88.9%)
+common     55 of 55 (100%)           648 of 650 (99.7%)
 dsp        265 of 267 (99.3%)        1,373 of 1,418 (96.8%)
 hist       132 of 132 (100%)         1,071 of 1,083 (98.9%)
-host       895 of 901 (99.3%)        3,485 of 3,947 (88.3%)
+host       897 of 898 (99.9%)        3,503 of 3,936 (89.0%)
 ingress    251 of 251 (100%)         953 of 979 (97.3%)
 mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
 peak       592 of 593 (99.8%)        2,885 of 2,941 (98.1%)
@@ -959,13 +988,62 @@ range      285 of 286 (99.7%)        1,612 of 1,664 (96.9%)
 seq        293 of 296 (99.0%)        1,711 of 1,845 (92.7%)
 top        51 of 51 (100%)           172 of 184 (93.5%)
 xtalk      620 of 621 (99.8%)        3,793 of 3,963 (95.7%)
-Total      4,400 of 4,415 (99.7%)    23,776 of 24,939 (95.3%)
+Total      4,402 of 4,412 (99.8%)    23,833 of 24,893 (95.7%)
 =========  ========================  ==========================
 
 Every measured line of ``rtl/pkg`` is excluded, so the unit has no row.
-The ``host`` unit is below 90% of branches because the error paths of the
-pipelined DMA with several jobs in flight are not reached by any test, and
-``common`` because the RAM wrappers tie off ports that no instance uses.
+The files of ``common`` and ``host`` are listed below, before (the run at
+``0245511`` with the 10 exclusions of that revision) and after the arm
+exclusions and tests above. ``--only common,host`` gives these rows.
+
+=============================  ==================  ==================  ==================
+File                           Branches before     Branches after      Lines after
+=============================  ==================  ==================  ==================
+``common/bk_div.sv``           248 of 248          248 of 248          26 of 26
+``common/bk_ram_1p.sv``        35 of 35            42 of 42            5 of 5
+``common/bk_ram_2p.sv``        218 of 294 (74.1%)  232 of 234 (99.1%)  10 of 10
+``common/bk_skid.sv``          108 of 108          126 of 126          14 of 14
+``host/bk_apb_slave.sv``       8 of 8              8 of 8              2 of 2
+``host/bk_axil_slave.sv``      33 of 33            33 of 33            47 of 47
+``host/bk_dma.sv``             8 of 8              8 of 8              4 of 4
+``host/bk_dma_axi.sv``         152 of 160 (95.0%)  152 of 160 (95.0%)  56 of 57
+``host/bk_dma_regs.sv``        300 of 326 (92.0%)  300 of 324 (92.6%)  126 of 126
+``host/bk_dma_ring.sv``        920 of 1,124        920 of 1,124        217 of 217
+                               (81.9%)             (81.9%)
+``host/bk_export.sv``          210 of 210          210 of 210          81 of 81
+``host/bk_host_regs.sv``       1,560 of 1,760      1,578 of 1,760      282 of 282
+                               (88.6%)             (89.7%)
+``host/bk_rec_buf.sv``         294 of 318 (92.5%)  294 of 309 (95.1%)  82 of 82
+=============================  ==================  ==================  ==================
+
+The test of the wrappers adds its own instances of ``bk_ram_1p``,
+``bk_ram_2p`` and ``bk_skid``, 39 branches that are all hit. Without it
+``common`` stands at 609 of 611 (99.7%). The two branches left are the
+read of port A of the canceller's d store in the host-attached top, which
+happens only in an adaptation batch after a calibration, and no test of
+that variant calibrates.
+
+``host`` stays below 90% of branches. Its 433 missed branches fall into
+the groups below. The DMA's error paths are part of the second and the
+fourth group only.
+
+* 160 in the record ring of the export unit testbench, which ties the
+  record stream off, so that ring never starts. The same ring is reached
+  in the host-attached top.
+* 65 more in the export testbench: the export ring's error paths, and the
+  record-ring registers and write-address arbitration that it never uses.
+* 178 in the register file of the top-level builds (125 in the sensor-die
+  top at 32 and 8 channels, 53 in the host-attached top). Their tests never
+  write the clamped fields, the template and walk pages or the counters
+  that the host unit tests cover.
+* 11 in the DMA of the host-attached top: error paths, the saturation of
+  the drop counters, and the write-address slice holding a burst while the
+  write order queue is full (``bk_dma_axi.sv`` line 174), which needs the
+  W channel stalled behind accepted bursts.
+* 15 in the record buffer of the top-level builds, its protocol-error
+  paths, which the core never produces.
+* 4 in the host unit tests: the saturation of ``OVERRUNS``, ``COL_DONE``,
+  ``REC_ERRS`` and ``COL_DROPS`` at 2^32 - 1, which no simulation reaches.
 
 Instrumentation costs little in simulation. Run alone after its build, the
 admission unit test at 4 channels took 10.3 s of CPU time plain and 11.1 s
