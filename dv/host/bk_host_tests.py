@@ -849,6 +849,67 @@ async def test_axil_register_map(dut):
     await env.finish_host()
 
 
+# field bits of the read-write registers, from the register tables
+FIELD_MASKS = {
+    0x010: 0x000001FF, 0x018: 0xFFFF0001, 0x030: 0x0000003F, 0x050: 0x000000FF,
+    0x054: 0x00000F1F, 0x100: 0x0FFF0FFF, 0x104: 0x0000007F, 0x108: 0x00000F07,
+    0x10C: 0x03FF03FF, 0x110: 0x8FFF3FFF, 0x114: 0x0FFF3F07, 0x118: 0x0000FFFF,
+    0x11C: 0xFFFFFFFF, 0x120: 0xFF0F013F, 0x124: 0xFFFFFFFF, 0x128: 0x0000003F,
+}
+FIELD_MASKS.update({0x140 + 4 * n: 0xFFFFFFFF for n in range(24)})
+CHAN_SKEW_MASK = 0xFFFF03FF
+CHAN_GATE_MASK = 0x03FF03FF
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_axil_register_fields(dut):
+    env = HostEnv(dut, seed=9, backpressure=0.0)
+    env.watchdog(60000)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    masks = dict(FIELD_MASKS)
+    channels = {}
+    for ch in range(env.num_ch):
+        masks[0x200 + 8 * ch] = CHAN_SKEW_MASK
+        masks[0x204 + 8 * ch] = CHAN_GATE_MASK
+        channels[0x200 + 8 * ch] = 0
+        channels[0x204 + 8 * ch] = 703 << 16
+
+    # Ones, zeros and a pattern in every field. The ones and zeros reach the
+    # upper and lower clamps of the shadow set, which only a commit applies.
+    for data in (0xFFFFFFFF, 0x00000000, 0xA5C3965A):
+        for address, mask in sorted(masks.items()):
+            await env.write(address, data)
+            value = await env.read(address)
+            env.check(value == data & mask, f"{address:#05x} written {data:#010x} reads "
+                      f"{value:#010x}, expected {data & mask:#010x}")
+
+    # byte strobes keep the other lanes
+    for address, mask in ((0x100, 0x0FFF0FFF), (0x120, 0xFF0F013F), (0x204, CHAN_GATE_MASK)):
+        await env.write(address, 0)
+        for lane in range(4):
+            await env.write(address, 0xFFFFFFFF, strobe=1 << lane)
+        value = await env.read(address)
+        env.check(value == mask, f"{address:#05x} reads {value:#010x} after four strobed "
+                  f"writes, expected {mask:#010x}")
+
+    # IRQ_RAW clears by writing ones and holds nothing here
+    await env.write(REG_IRQ_RAW, 0x1FF)
+    value = await env.read(REG_IRQ_RAW)
+    env.check(value == 0, f"IRQ_RAW reads {value:#x} after clearing every bit")
+
+    # back to the reset values, so the context the environment knows holds
+    resets = {**{address: 0 for address in masks}, **channels, **RESET_VALUES}
+    for address in sorted(masks):
+        await env.write(address, resets[address])
+    for address in sorted(masks):
+        want = resets[address]
+        value = await env.read(address)
+        env.check(value == want, f"{address:#05x} reads {value:#010x} after restoring "
+                  f"{want:#010x}")
+    await env.finish_host()
+
+
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_axil_handshakes(dut):
     env = HostEnv(dut, seed=8, backpressure=0.0)

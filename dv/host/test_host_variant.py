@@ -47,6 +47,7 @@ TESTS = [
     "test_latency_full_mask",
     "test_top_of_space_export",
     "test_axil_register_map",
+    "test_axil_register_fields",
     "test_axil_handshakes",
 ]
 
