@@ -958,10 +958,11 @@ The figures below come from the data of ``make coverage`` inside one run of
 ``.ci/run`` on a clean clone at revision ``0245511``, in which the whole
 suite ran once instrumented: 477 tests passed and the 6 expected failures
 failed as expected. The tests added since then (``test_common``,
-``low_clamps`` and the host unit tests repeated at 8 channels) were run
-instrumented on their own, as ``make coverage`` runs them, and their 21
-data files were copied into one folder with the 285 of that run and
-merged by ``scripts/coverage.py``. The RTL and the other tests have not changed
+``low_clamps``, the host unit tests repeated at 8 channels and
+``test_axil_register_fields``) were run instrumented on their own, as
+``make coverage`` runs them. Their 22 data files were copied into one
+folder with the merged data of that run and merged by
+``scripts/coverage.py``. The RTL and the other tests have not changed
 since that revision, so the whole suite was not run again. The 21
 exclusions of section 4.2 were applied, and every one of the 34 cover
 points was hit. The figures per unit are listed below.
@@ -969,26 +970,27 @@ points was hit. The figures per unit are listed below.
 .. code-block:: sh
 
    BK_COVERAGE_DIR=$PWD/build/cov_new/data python -m pytest dv/unit/common \
-     dv/unit/host -n 3 -k "test_common or low_clamps or test_host_8ch"
+     dv/unit/host dv/host/test_host_variant.py -n 3 \
+     -k "test_common or low_clamps or test_host_8ch or register_fields"
    python scripts/coverage.py build/cov_all build/cov_all_report
 
 =========  ========================  ==========================
 Unit       Lines                     Branches
 =========  ========================  ==========================
-admit      373 of 374 (99.7%)        2,027 of 2,100 (96.5%)
+admit      373 of 374 (99.7%)        2,033 of 2,100 (96.8%)
 common     55 of 55 (100%)           648 of 650 (99.7%)
 dsp        265 of 267 (99.3%)        1,373 of 1,418 (96.8%)
 hist       132 of 132 (100%)         1,071 of 1,083 (98.9%)
-host       897 of 898 (99.9%)        3,503 of 3,936 (89.0%)
-ingress    251 of 251 (100%)         953 of 979 (97.3%)
+host       897 of 898 (99.9%)        3,547 of 3,936 (90.1%)
+ingress    251 of 251 (100%)         957 of 979 (97.8%)
 mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
 peak       592 of 593 (99.8%)        2,885 of 2,941 (98.1%)
 pileup     290 of 290 (100%)         1,966 of 1,982 (99.2%)
 range      285 of 286 (99.7%)        1,612 of 1,664 (96.9%)
 seq        293 of 296 (99.0%)        1,711 of 1,845 (92.7%)
 top        51 of 51 (100%)           172 of 184 (93.5%)
-xtalk      620 of 621 (99.8%)        3,793 of 3,963 (95.7%)
-Total      4,402 of 4,412 (99.8%)    23,833 of 24,893 (95.7%)
+xtalk      620 of 621 (99.8%)        3,806 of 3,963 (96.0%)
+Total      4,402 of 4,412 (99.8%)    23,900 of 24,893 (96.0%)
 =========  ========================  ==========================
 
 Every measured line of ``rtl/pkg`` is excluded, so the unit has no row.
@@ -1011,8 +1013,8 @@ File                           Branches before     Branches after      Lines aft
 ``host/bk_dma_ring.sv``        920 of 1,124        920 of 1,124        217 of 217
                                (81.9%)             (81.9%)
 ``host/bk_export.sv``          210 of 210          210 of 210          81 of 81
-``host/bk_host_regs.sv``       1,560 of 1,760      1,578 of 1,760      282 of 282
-                               (88.6%)             (89.7%)
+``host/bk_host_regs.sv``       1,560 of 1,760      1,622 of 1,760      282 of 282
+                               (88.6%)             (92.2%)
 ``host/bk_rec_buf.sv``         294 of 318 (92.5%)  294 of 309 (95.1%)  82 of 82
 =============================  ==================  ==================  ==================
 
@@ -1023,19 +1025,22 @@ read of port A of the canceller's d store in the host-attached top, which
 happens only in an adaptation batch after a calibration, and no test of
 that variant calibrates.
 
-``host`` stays below 90% of branches. Its 433 missed branches fall into
-the groups below. The DMA's error paths are part of the second and the
-fourth group only.
+``host`` is at 90.1% of branches. Its 389 missed branches fall into the
+groups below. The DMA's error paths are part of the second and the fourth
+group only.
 
 * 160 in the record ring of the export unit testbench, which ties the
   record stream off, so that ring never starts. The same ring is reached
   in the host-attached top.
 * 65 more in the export testbench: the export ring's error paths, and the
   record-ring registers and write-address arbitration that it never uses.
-* 178 in the register file of the top-level builds (125 in the sensor-die
-  top at 32 and 8 channels, 53 in the host-attached top). Their tests never
-  write the clamped fields, the template and walk pages or the counters
-  that the host unit tests cover.
+* 125 in the register file of the sensor-die top at 32 and 8 channels,
+  whose tests never write the clamped fields, the template and walk pages
+  or most live registers. The host unit tests and
+  ``test_axil_register_fields`` cover them in their own instances.
+* 9 in the register file of the host-attached top: the ``OVERRUNS``,
+  ``COL_DROPS`` and ``REC_ERRS`` events, which its tests do not raise, and
+  the counter saturations.
 * 11 in the DMA of the host-attached top: error paths, the saturation of
   the drop counters, and the write-address slice holding a burst while the
   write order queue is full (``bk_dma_axi.sv`` line 174), which needs the
@@ -1504,11 +1509,19 @@ Suite                  Unit                    Checks
                                                jobs, reset
 ``dv/unit/host``       ``bk_apb_slave`` and    Reset values, strobes, unmapped
                        ``bk_host``, 32 and 8   addresses, commits at the
-                       channels                boundary, interrupts, record
+                       channels                boundary, context clamps,
+                                               interrupts, record
                                                buffer and drops, protocol
                                                faults, canceller context,
                                                calibration handshake, weight
                                                read-back, reset
+``dv/unit/common``     ``bk_ram_1p``,          Every read of both RAMs against
+                       ``bk_ram_2p`` and       a model of the words written,
+                       ``bk_skid``             reads and writes of one word in
+                                               a cycle, read data held through
+                                               idle cycles, order, full flag
+                                               and held output of the skid
+                                               buffer, reset
 ``dv/unit/export``     ``bk_dma``, 32          Every export beat and status
                        channels, record ring   word against the player's hash,
                        idle                    64 back-to-back channel jobs
@@ -1523,8 +1536,9 @@ Suite                  Unit                    Checks
                                                changes and drops, ring stalls,
                                                error responses and descriptors
                                                still marked done on both rings,
-                                               AXI4-Lite register map and
-                                               handshakes, reset in mid-burst,
+                                               AXI4-Lite register map, every
+                                               register field and handshakes,
+                                               reset in mid-burst,
                                                full export mask at 64 cycles
                                                of latency, buffers at the top
                                                of the address space, ring
