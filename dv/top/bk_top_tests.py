@@ -2302,3 +2302,79 @@ async def test_commit_every_boundary(dut):
     env.check(not env.commit_waits, f"commits waited for a slot at {env.commit_waits}")
     env.check(env.slot_current == 0, f"slot {env.slot_current} current after the idle commit")
     await conclude(env)
+
+
+# =============================================================================
+# 19 Register fields
+# =============================================================================
+
+# field bits and reset values of the read-write registers, from the register
+# tables
+FIELDS = {
+    0x010: (0x000001FF, 0), 0x018: (0xFFFF0001, 0x00010000), 0x030: (0x0000003F, 0),
+    0x050: (0x000000FF, 16), 0x054: (0x00000F1F, 0), 0x100: (0x0FFF0FFF, 0x00800080),
+    0x104: (0x0000007F, 1), 0x108: (0x00000F07, 0x104), 0x10C: (0x03FF03FF, 0x02000200),
+    0x110: (0x8FFF3FFF, 0x80040300), 0x114: (0x0FFF3F07, 0x00080006),
+    0x118: (0x0000FFFF, 0x4250), 0x11C: (0xFFFFFFFF, 0xFFFFFFFF),
+    0x120: (0xFF0F013F, 0x08040120), 0x124: (0xFFFFFFFF, 0x01002000),
+    0x128: (0x0000003F, 32),
+}
+TEMPLATE_RESETS = {0x14C: 0x40002000, 0x150: 0x2000, 0x168: 0x20000000,
+                   0x16C: 0x40004000, 0x170: 0x20004000}
+FIELDS.update({0x140 + 4 * n: (0xFFFFFFFF, TEMPLATE_RESETS.get(0x140 + 4 * n, 0))
+               for n in range(24)})
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_apb_register_fields(dut):
+    """Every read-write field through APB4: ones, zeros, a pattern and byte strobes."""
+    env = TopEnv(dut, seed=19, backpressure=0.0)
+    env.watchdog(60000)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    fields = dict(FIELDS)
+    for ch in range(env.num_ch):
+        fields[0x200 + 8 * ch] = (0xFFFF03FF, 0)
+        fields[0x204 + 8 * ch] = (0x03FF03FF, 703 << 16)
+
+    for address, (_, reset) in sorted(fields.items()):
+        value = await env.read(address)
+        env.check(value == reset, f"{address:#05x} reads {value:#010x} after reset, "
+                  f"expected {reset:#010x}")
+
+    # The ones and zeros reach the upper and lower clamps of the shadow set,
+    # which only a commit applies.
+    for data in (0xFFFFFFFF, 0x00000000, 0xA5C3965A):
+        for address, (mask, _) in sorted(fields.items()):
+            await env.write(address, data)
+            value = await env.read(address)
+            env.check(value == data & mask, f"{address:#05x} written {data:#010x} reads "
+                      f"{value:#010x}, expected {data & mask:#010x}")
+
+    for address in (0x100, 0x120, 0x204 + 8 * (env.num_ch - 1)):
+        mask = fields[address][0]
+        await env.write(address, 0)
+        for lane in range(4):
+            await env.write(address, 0xFFFFFFFF, strobe=1 << lane)
+        value = await env.read(address)
+        env.check(value == mask, f"{address:#05x} reads {value:#010x} after four strobed "
+                  f"writes, expected {mask:#010x}")
+
+    # past the last channel nothing is mapped
+    if env.num_ch < 32:
+        for address in (0x200 + 8 * env.num_ch, 0x204 + 8 * env.num_ch):
+            await env.write(address, 0xFFFFFFFF, error=True)
+            await env.read(address, error=True)
+
+    await env.write(REG_IRQ_RAW, 0x1FF)
+    value = await env.read(REG_IRQ_RAW)
+    env.check(value == 0, f"IRQ_RAW reads {value:#x} after clearing every bit")
+
+    # back to the reset values, so the context the environment knows holds
+    for address, (_, reset) in sorted(fields.items()):
+        await env.write(address, reset)
+    for address, (_, reset) in sorted(fields.items()):
+        value = await env.read(address)
+        env.check(value == reset, f"{address:#05x} reads {value:#010x} after restoring "
+                  f"{reset:#010x}")
+    env.finish()

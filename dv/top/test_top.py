@@ -69,6 +69,7 @@ TESTS = [
     "test_stop_disable_channel",
     "test_bright_saturated_echo",
     "test_late_gate",
+    "test_apb_register_fields",
 ]
 
 
@@ -140,11 +141,13 @@ def test_top(testcase):
 
 
 # The layout configuration, two engines of four channels. It runs the two
-# tests of many columns, where 8 channels keep each column short, and no
-# test that would repeat a 32-channel check.
+# tests of many columns, where 8 channels keep each column short, and the
+# register fields, whose channel range differs. No test repeats a
+# 32-channel check.
 TESTS_8CH = [
     "test_xt_long_glass",
     "test_xt_wide_object",
+    "test_apb_register_fields",
 ]
 
 
