@@ -875,9 +875,10 @@ async def test_axil_register_fields(dut):
         channels[0x200 + 8 * ch] = 0
         channels[0x204 + 8 * ch] = 703 << 16
 
-    # Ones, zeros and a pattern in every field. The ones and zeros reach the
-    # upper and lower clamps of the shadow set, which only a commit applies.
-    for data in (0xFFFFFFFF, 0x00000000, 0xA5C3965A):
+    # Ones, zeros and patterns in every field. The ones and zeros reach the
+    # upper and lower clamps of the shadow set, which only a commit applies,
+    # and the last pattern a histogram start inside the dead time.
+    for data in (0xFFFFFFFF, 0x00000000, 0xA5C3965A, 0x0F0F00F0):
         for address, mask in sorted(masks.items()):
             await env.write(address, data)
             value = await env.read(address)

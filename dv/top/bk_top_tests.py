@@ -2337,14 +2337,17 @@ async def test_apb_register_fields(dut):
         fields[0x200 + 8 * ch] = (0xFFFF03FF, 0)
         fields[0x204 + 8 * ch] = (0x03FF03FF, 703 << 16)
 
-    for address, (_, reset) in sorted(fields.items()):
+    read_only = {REG_ID: ID_VALUE, 0x014: 0, REG_OVERRUNS: 0, REG_COL_DROPS: 0,
+                 0x02C: 0, 0x05C: 0, REG_PASS_MIN: pass_min(env.num_ch)}
+    for address, reset in sorted({**read_only, **{a: f[1] for a, f in fields.items()}}.items()):
         value = await env.read(address)
         env.check(value == reset, f"{address:#05x} reads {value:#010x} after reset, "
                   f"expected {reset:#010x}")
 
     # The ones and zeros reach the upper and lower clamps of the shadow set,
-    # which only a commit applies.
-    for data in (0xFFFFFFFF, 0x00000000, 0xA5C3965A):
+    # which only a commit applies, and the last pattern a histogram start
+    # inside the dead time.
+    for data in (0xFFFFFFFF, 0x00000000, 0xA5C3965A, 0x0F0F00F0):
         for address, (mask, _) in sorted(fields.items()):
             await env.write(address, data)
             value = await env.read(address)
