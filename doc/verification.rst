@@ -385,6 +385,11 @@ Test                                Stimulus and what it checks
                                     one at 60 m. No echo before the gate,
                                     pre-pulse ambient present, gate entry records
                                     written.
+``test_apb_register_fields``        Every read-write field at 32 and 8 channels
+                                    through APB4, with ones, zeros, a pattern and
+                                    byte strobes, and the channel registers past
+                                    the last channel at 8. Fields as in the
+                                    register tables, reset values restored.
 ``test_false_echo_quiet``           2 Mcps on every channel and no target,
                                     128 + 84 shots, ten columns. False echoes at
                                     most the 99.9% Poisson limit for 2.9e-7 per
@@ -958,19 +963,19 @@ The figures below come from the data of ``make coverage`` inside one run of
 ``.ci/run`` on a clean clone at revision ``0245511``, in which the whole
 suite ran once instrumented: 477 tests passed and the 6 expected failures
 failed as expected. The tests added since then (``test_common``,
-``low_clamps``, the host unit tests repeated at 8 channels and
-``test_axil_register_fields``) were run instrumented on their own, as
-``make coverage`` runs them. Their 22 data files were copied into one
-folder with the merged data of that run and merged by
-``scripts/coverage.py``. The RTL and the other tests have not changed
-since that revision, so the whole suite was not run again. The 21
-exclusions of section 4.2 were applied, and every one of the 34 cover
-points was hit. The figures per unit are listed below.
+``low_clamps``, the host unit tests repeated at 8 channels,
+``test_axil_register_fields`` and ``test_apb_register_fields`` at 32 and 8
+channels) were run instrumented on their own, as ``make coverage`` runs
+them. Their 24 data files were copied into one folder with the merged data
+of that run and merged by ``scripts/coverage.py``. The RTL and the other
+tests have not changed since that revision, so the whole suite was not run
+again. The 21 exclusions of section 4.2 were applied, and every one of the
+34 cover points was hit. The figures per unit are listed below.
 
 .. code-block:: sh
 
    BK_COVERAGE_DIR=$PWD/build/cov_new/data python -m pytest dv/unit/common \
-     dv/unit/host dv/host/test_host_variant.py -n 3 \
+     dv/unit/host dv/host/test_host_variant.py dv/top/test_top.py -n 3 \
      -k "test_common or low_clamps or test_host_8ch or register_fields"
    python scripts/coverage.py build/cov_all build/cov_all_report
 
@@ -981,16 +986,16 @@ admit      373 of 374 (99.7%)        2,033 of 2,100 (96.8%)
 common     55 of 55 (100%)           648 of 650 (99.7%)
 dsp        265 of 267 (99.3%)        1,373 of 1,418 (96.8%)
 hist       132 of 132 (100%)         1,071 of 1,083 (98.9%)
-host       897 of 898 (99.9%)        3,547 of 3,936 (90.1%)
-ingress    251 of 251 (100%)         957 of 979 (97.8%)
+host       897 of 898 (99.9%)        3,657 of 3,936 (92.9%)
+ingress    251 of 251 (100%)         961 of 979 (98.2%)
 mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
 peak       592 of 593 (99.8%)        2,885 of 2,941 (98.1%)
 pileup     290 of 290 (100%)         1,966 of 1,982 (99.2%)
 range      285 of 286 (99.7%)        1,612 of 1,664 (96.9%)
-seq        293 of 296 (99.0%)        1,711 of 1,845 (92.7%)
+seq        293 of 296 (99.0%)        1,712 of 1,845 (92.8%)
 top        51 of 51 (100%)           172 of 184 (93.5%)
-xtalk      620 of 621 (99.8%)        3,806 of 3,963 (96.0%)
-Total      4,402 of 4,412 (99.8%)    23,900 of 24,893 (96.0%)
+xtalk      620 of 621 (99.8%)        3,807 of 3,963 (96.1%)
+Total      4,402 of 4,412 (99.8%)    24,016 of 24,893 (96.5%)
 =========  ========================  ==========================
 
 Every measured line of ``rtl/pkg`` is excluded, so the unit has no row.
@@ -1013,8 +1018,8 @@ File                           Branches before     Branches after      Lines aft
 ``host/bk_dma_ring.sv``        920 of 1,124        920 of 1,124        217 of 217
                                (81.9%)             (81.9%)
 ``host/bk_export.sv``          210 of 210          210 of 210          81 of 81
-``host/bk_host_regs.sv``       1,560 of 1,760      1,622 of 1,760      282 of 282
-                               (88.6%)             (92.2%)
+``host/bk_host_regs.sv``       1,560 of 1,760      1,732 of 1,760      282 of 282
+                               (88.6%)             (98.4%)
 ``host/bk_rec_buf.sv``         294 of 318 (92.5%)  294 of 309 (95.1%)  82 of 82
 =============================  ==================  ==================  ==================
 
@@ -1025,8 +1030,8 @@ read of port A of the canceller's d store in the host-attached top, which
 happens only in an adaptation batch after a calibration, and no test of
 that variant calibrates.
 
-``host`` is at 90.1% of branches. Its 389 missed branches fall into the
-groups below. The DMA's error paths are part of the second and the fourth
+``host`` is at 92.9% of branches. Its 279 missed branches fall into the
+groups below. The DMA's error paths are part of the second and the third
 group only.
 
 * 160 in the record ring of the export unit testbench, which ties the
@@ -1034,21 +1039,16 @@ group only.
   in the host-attached top.
 * 65 more in the export testbench: the export ring's error paths, and the
   record-ring registers and write-address arbitration that it never uses.
-* 125 in the register file of the sensor-die top at 32 and 8 channels,
-  whose tests never write the clamped fields, the template and walk pages
-  or most live registers. The host unit tests and
-  ``test_axil_register_fields`` cover them in their own instances.
-* 9 in the register file of the host-attached top: the ``OVERRUNS``,
-  ``COL_DROPS`` and ``REC_ERRS`` events, which its tests do not raise, and
-  the counter saturations.
 * 11 in the DMA of the host-attached top: error paths, the saturation of
   the drop counters, and the write-address slice holding a burst while the
   write order queue is full (``bk_dma_axi.sv`` line 174), which needs the
   W channel stalled behind accepted bursts.
+* 28 in the register file: the ``OVERRUNS``, ``COL_DROPS`` and ``REC_ERRS``
+  events in the top-level builds whose tests do not raise them, and the
+  saturation of ``OVERRUNS``, ``COL_DONE``, ``REC_ERRS`` and ``COL_DROPS``
+  at 2^32 - 1, which no simulation reaches.
 * 15 in the record buffer of the top-level builds, its protocol-error
   paths, which the core never produces.
-* 4 in the host unit tests: the saturation of ``OVERRUNS``, ``COL_DONE``,
-  ``REC_ERRS`` and ``COL_DROPS`` at 2^32 - 1, which no simulation reaches.
 
 Instrumentation costs little in simulation. Run alone after its build, the
 admission unit test at 4 channels took 10.3 s of CPU time plain and 11.1 s
