@@ -4,11 +4,14 @@
 
 import json
 import os
+import random
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotb.simtime import get_sim_time
 from cocotbext.axi import AxiBus, AxiRam
+
+from bk_model.records import Echo, Header, encode_echo, encode_header
 
 # =============================================================================
 # Settings
@@ -39,14 +42,31 @@ MASK32       = 0xFFFF_FFFF
 
 REG_DMA_CTRL   = 0x300
 REG_DMA_STATUS = 0x304
+REG_REC_DROPS  = 0x314
 REG_EXP_DROPS  = 0x318
 REG_EXP_MASK   = 0x31C
+REG_REC_BASE   = 0x320
+REG_REC_SIZE   = 0x324
+REG_REC_HEAD   = 0x328
+REG_REC_TAIL   = 0x32C
 REG_EXP_BASE   = 0x330
 REG_EXP_SIZE   = 0x334
 REG_EXP_TAIL   = 0x33C
+REG_REC_DESCS  = 0x340
 REG_EXP_DESCS  = 0x344
+CTRL_REC_RUN   = 1 << 0
 CTRL_EXP_RUN   = 1 << 1
 STATUS_HALTED  = 1 << 9           # EXP_HALTED
+REC_HALTED     = 1 << 1
+
+# record ring beside the export ring, one buffer too short
+REC_RING_BASE  = 0x0000_8000
+REC_BUF_BASE   = 0x0800_0000
+REC_RING_SIZE  = 16
+REC_OWNED      = REC_RING_SIZE - 1
+REC_COLUMNS    = REC_OWNED + 2
+REC_BUF_BYTES  = 1032
+REC_SHORT      = 3
 
 
 # =============================================================================
@@ -284,6 +304,100 @@ class ExportEnv:
 
 
 # =============================================================================
+# Record ring
+# =============================================================================
+
+def record_columns(rng):
+    """Header and echo beats of each column, 0 to 128 echoes."""
+    columns = []
+    for index in range(REC_COLUMNS):
+        count = rng.choice([0, 1, 4, 33, 128, rng.randrange(129)])
+        if index == REC_SHORT:
+            count = max(count, 4)
+        header = Header(column=rng.randrange(64), count=count, sequence=0x4400 + index,
+                        overrun=rng.random() < 0.3, no_ref=rng.random() < 0.3)
+        echoes = [encode_echo(Echo(channel=n // 4 % NUM_CH, index=n % 4,
+                                   range=rng.randrange(1 << 19),
+                                   intensity=rng.randrange(1 << 16),
+                                   confidence=rng.randrange(256)))
+                  for n in range(count)]
+        columns.append((header, [encode_header(header)] + echoes))
+    return columns
+
+
+def record_buffer(index):
+    return REC_BUF_BASE + 0x1000 * index + (0xFF8 - 0x40 * index) % 0x1000
+
+
+async def start_records(env):
+    """Descriptors of the record ring, the last one kept back, and REC_RUN."""
+    for index in range(REC_RING_SIZE):
+        address = record_buffer(index)
+        length = 8 if index == REC_SHORT else REC_BUF_BYTES
+        env.ram.write(REC_RING_BASE + 16 * index, address.to_bytes(8, "little"))
+        env.ram.write(REC_RING_BASE + 16 * index + 8, length.to_bytes(8, "little"))
+        env.ram.write(address, bytes([FILL_BYTE]) * (REC_BUF_BYTES + 8))
+    await env.write_reg(REG_REC_BASE, REC_RING_BASE)
+    await env.write_reg(REG_REC_SIZE, REC_RING_SIZE)
+    await env.write_reg(REG_REC_TAIL, REC_OWNED)
+    await env.write_reg(REG_DMA_CTRL, CTRL_EXP_RUN | CTRL_REC_RUN)
+
+
+async def send_records(dut, columns, rng):
+    """Every column in order, with idle cycles between beats.
+
+    The stream is driven here rather than by a stream source, because the
+    ring's tready is combinational and must be sampled where the design
+    samples it, after every write of the cycle.
+    """
+    beats = [(beat, n == len(column) - 1) for _, column in columns
+             for n, beat in enumerate(column)]
+    position = 0
+    offered = False
+    while position < len(beats):
+        await FallingEdge(dut.clk)
+        if not offered:
+            if rng.random() < 0.2:
+                dut.rec_tvalid.value = 0
+                continue
+            beat, last = beats[position]
+            dut.rec_tdata.value = beat
+            dut.rec_tlast.value = int(last)
+            dut.rec_tvalid.value = 1
+            offered = True
+        await ReadOnly()
+        if int(dut.rec_tready.value):
+            position += 1
+            offered = False
+    await FallingEdge(dut.clk)
+    dut.rec_tvalid.value = 0
+    dut.rec_tlast.value = 0
+
+
+def check_records(env, columns):
+    """Each owned descriptor against its column; the columns past them dropped."""
+    for index in range(REC_OWNED):
+        header, beats = columns[index]
+        descriptor = REC_RING_BASE + 16 * index
+        address = record_buffer(index)
+        where = f"record descriptor {index}"
+        status = env.word(descriptor + 8)
+        short = index == REC_SHORT
+        want = (1 << 63 | int(short) << 62 | header.column << 32 | header.sequence << 16
+                | len(beats))
+        env.check(status == want, f"{where}: status {status:#018x}, expected {want:#018x}")
+        env.check(env.word(descriptor) == address, f"{where}: word 0 changed")
+        written = 0 if short else len(beats)
+        seen = [env.word(address + 8 * n) for n in range(written)]
+        env.check(seen == beats[:written], f"{where}: buffer differs from the column's beats")
+        after = env.ram.read(address + 8 * written, 8)
+        env.check(after == bytes([FILL_BYTE]) * 8, f"{where}: written past its beats")
+    kept_back = env.word(REC_RING_BASE + 16 * REC_OWNED + 8)
+    env.check(kept_back == REC_BUF_BYTES, f"descriptor {REC_OWNED} not owned but word 1 "
+              f"is {kept_back:#x}")
+
+
+# =============================================================================
 # Tests
 # =============================================================================
 
@@ -357,4 +471,41 @@ async def export_latency_limit(dut):
     with open("limit_point.json", "w") as handle:
         json.dump({"read": READ_LATENCY, "write": RESP_LATENCY, "landed": len(landed),
                    "dropped": dropped}, handle)
+    env.fail_on_errors()
+
+
+@cocotb.test(timeout_time=40, timeout_unit="ms")
+async def export_with_records(dut):
+    """Columns of records land on their own ring while every channel is exported."""
+    env = ExportEnv(dut, LATENCY)
+    rng = random.Random(SEED)
+    columns = record_columns(rng)
+    await env.start()
+    await start_records(env)
+    await send_records(dut, columns, rng)
+    await env.wait_drained()
+    for _ in range(200):
+        if await env.read_reg(REG_REC_HEAD) == REC_OWNED:
+            break
+        await env.clocks(256)
+
+    counts = await env.counters()
+    landed = env.check_landed()
+    check_records(env, columns)
+    jobs = COLUMNS * NUM_CH
+    rec = {name: await env.read_reg(address) for name, address in (
+        ("REC_HEAD", REG_REC_HEAD), ("REC_DROPS", REG_REC_DROPS), ("REC_DESCS", REG_REC_DESCS))}
+    dut._log.info("records %s, exports %s", rec, counts)
+    env.check(rec == {"REC_HEAD": REC_OWNED, "REC_DROPS": REC_COLUMNS - REC_OWNED + 1,
+                      "REC_DESCS": REC_OWNED},
+              f"record ring {rec}, expected HEAD {REC_OWNED}, "
+              f"{REC_COLUMNS - REC_OWNED + 1} drops and {REC_OWNED} write-backs")
+    env.check(not counts["DMA_STATUS"] & (STATUS_HALTED | REC_HALTED),
+              f"a ring halted (DMA_STATUS {counts['DMA_STATUS']:#x})")
+    # The columns come far faster than one a period, so an export job may be
+    # refused for want of bus time. It must then be counted.
+    env.check(len(landed) + counts["EXP_DROPS"] == jobs,
+              f"{len(landed)} exports landed and {counts['EXP_DROPS']} dropped of {jobs}")
+    env.check(counts["bus_fault_r"] == 0, f"bus rule broken at cycle "
+              f"{int(dut.bus_fault_cycle_r.value)}")
     env.fail_on_errors()

@@ -90,6 +90,9 @@ module tb_export
     reg_write     = 1'b0;
     reg_addr      = '0;
     reg_wdata     = '0;
+    rec_tvalid    = 1'b0;
+    rec_tdata     = '0;
+    rec_tlast     = 1'b0;
   end
 
   // ==========================================================================
@@ -278,17 +281,20 @@ module tb_export
   end
 
   // ==========================================================================
-  // Ring events, record stream idle
+  // Ring events and record stream
   // ==========================================================================
 
-  logic dma_irq;
-  logic rec_tready;
-  logic refused;
-  logic src_valid;
-  logic ring_busy;
-  logic ring_head_adv;
-  logic ring_done;
-  logic ring_err;
+  logic        dma_irq;
+  logic        rec_tvalid;
+  logic        rec_tready;
+  logic [63:0] rec_tdata;
+  logic        rec_tlast;
+  logic        refused;
+  logic        src_valid;
+  logic        ring_busy;
+  logic        ring_head_adv;
+  logic        ring_done;
+  logic        ring_err;
 
   assign refused       = u_dma.exp_refused;
   assign src_valid     = u_dma.src_valid[RING_EXP];
@@ -387,10 +393,10 @@ module tb_export
       .i_reg_strb   (4'hF),
       .o_reg_rdata  (reg_rdata),
       .o_reg_err    (reg_err),
-      .i_rec_tvalid (1'b0),
+      .i_rec_tvalid (rec_tvalid),
       .o_rec_tready (rec_tready),
-      .i_rec_tdata  ('0),
-      .i_rec_tlast  (1'b0),
+      .i_rec_tdata  (rec_tdata),
+      .i_rec_tlast  (rec_tlast),
       .i_tap_valid  (tap_valid),
       .i_tap_beat   (tap_beat),
       .o_axi_awid   (mst_awid),

@@ -47,6 +47,10 @@ def test_export_no_drop(latency):
     _run("export_no_drop", latency, test_dir=BUILD / "export" / f"no_drop_{latency}")
 
 
+def test_export_with_records():
+    _run("export_with_records", 64, test_dir=BUILD / "export" / "with_records")
+
+
 # one column per point, logged to build/export/limit_<read>_<response>
 @pytest.mark.parametrize("read_latency, resp_latency, keeps_up", LIMITS)
 def test_export_latency_limit(read_latency, resp_latency, keeps_up):
