@@ -964,19 +964,23 @@ The figures below come from the data of ``make coverage`` inside one run of
 suite ran once instrumented: 477 tests passed and the 6 expected failures
 failed as expected. The tests added since then (``test_common``,
 ``low_clamps``, the host unit tests repeated at 8 channels,
-``test_axil_register_fields`` and ``test_apb_register_fields`` at 32 and 8
-channels) were run instrumented on their own, as ``make coverage`` runs
-them. Their 24 data files were copied into one folder with the merged data
-of that run and merged by ``scripts/coverage.py``. The RTL and the other
-tests have not changed since that revision, so the whole suite was not run
-again. The 21 exclusions of section 4.2 were applied, and every one of the
-34 cover points was hit. The figures per unit are listed below.
+``test_axil_register_fields``, ``test_apb_register_fields`` at 32 and 8
+channels and ``test_export_with_records``) were run instrumented on their
+own, as ``make coverage`` runs them. Their 25 data files were copied into
+one folder with the merged data of that run and merged by
+``scripts/coverage.py``. The RTL has not changed since that revision. Of
+the other tests only the export testbench has, by the record stream that
+``test_export_with_records`` drives and the others leave idle, so the
+whole suite was not run again. The 21 exclusions of section 4.2 were
+applied, and every one of the 34 cover points was hit. The figures per
+unit are listed below.
 
 .. code-block:: sh
 
    BK_COVERAGE_DIR=$PWD/build/cov_new/data python -m pytest dv/unit/common \
-     dv/unit/host dv/host/test_host_variant.py dv/top/test_top.py -n 3 \
-     -k "test_common or low_clamps or test_host_8ch or register_fields"
+     dv/unit/host dv/unit/export dv/host/test_host_variant.py dv/top/test_top.py \
+     -n 3 -k "test_common or low_clamps or test_host_8ch or register_fields \
+     or with_records"
    python scripts/coverage.py build/cov_all build/cov_all_report
 
 =========  ========================  ==========================
@@ -986,7 +990,7 @@ admit      373 of 374 (99.7%)        2,033 of 2,100 (96.8%)
 common     55 of 55 (100%)           648 of 650 (99.7%)
 dsp        265 of 267 (99.3%)        1,373 of 1,418 (96.8%)
 hist       132 of 132 (100%)         1,071 of 1,083 (98.9%)
-host       897 of 898 (99.9%)        3,657 of 3,936 (92.9%)
+host       897 of 898 (99.9%)        3,789 of 3,936 (96.3%)
 ingress    251 of 251 (100%)         961 of 979 (98.2%)
 mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
 peak       592 of 593 (99.8%)        2,885 of 2,941 (98.1%)
@@ -995,7 +999,7 @@ range      285 of 286 (99.7%)        1,612 of 1,664 (96.9%)
 seq        293 of 296 (99.0%)        1,712 of 1,845 (92.8%)
 top        51 of 51 (100%)           172 of 184 (93.5%)
 xtalk      620 of 621 (99.8%)        3,807 of 3,963 (96.1%)
-Total      4,402 of 4,412 (99.8%)    24,016 of 24,893 (96.5%)
+Total      4,402 of 4,412 (99.8%)    24,148 of 24,893 (97.0%)
 =========  ========================  ==========================
 
 Every measured line of ``rtl/pkg`` is excluded, so the unit has no row.
@@ -1013,10 +1017,10 @@ File                           Branches before     Branches after      Lines aft
 ``host/bk_apb_slave.sv``       8 of 8              8 of 8              2 of 2
 ``host/bk_axil_slave.sv``      33 of 33            33 of 33            47 of 47
 ``host/bk_dma.sv``             8 of 8              8 of 8              4 of 4
-``host/bk_dma_axi.sv``         152 of 160 (95.0%)  152 of 160 (95.0%)  56 of 57
-``host/bk_dma_regs.sv``        300 of 326 (92.0%)  300 of 324 (92.6%)  126 of 126
-``host/bk_dma_ring.sv``        920 of 1,124        920 of 1,124        217 of 217
-                               (81.9%)             (81.9%)
+``host/bk_dma_axi.sv``         152 of 160 (95.0%)  155 of 160 (96.9%)  56 of 57
+``host/bk_dma_regs.sv``        300 of 326 (92.0%)  304 of 324 (93.8%)  126 of 126
+``host/bk_dma_ring.sv``        920 of 1,124        1,045 of 1,124      217 of 217
+                               (81.9%)             (93.0%)
 ``host/bk_export.sv``          210 of 210          210 of 210          81 of 81
 ``host/bk_host_regs.sv``       1,560 of 1,760      1,732 of 1,760      282 of 282
                                (88.6%)             (98.4%)
@@ -1030,19 +1034,16 @@ read of port A of the canceller's d store in the host-attached top, which
 happens only in an adaptation batch after a calibration, and no test of
 that variant calibrates.
 
-``host`` is at 92.9% of branches. Its 279 missed branches fall into the
-groups below. The DMA's error paths are part of the second and the third
-group only.
+``host`` is at 96.3% of branches. Its 147 missed branches fall into the
+groups below.
 
-* 160 in the record ring of the export unit testbench, which ties the
-  record stream off, so that ring never starts. The same ring is reached
-  in the host-attached top.
-* 65 more in the export testbench: the export ring's error paths, and the
-  record-ring registers and write-address arbitration that it never uses.
-* 11 in the DMA of the host-attached top: error paths, the saturation of
-  the drop counters, and the write-address slice holding a burst while the
-  write order queue is full (``bk_dma_axi.sv`` line 174), which needs the
-  W channel stalled behind accepted bursts.
+* 93 in the export testbench: the error paths of both rings, a ring
+  stopped or out of descriptors while a job waits, the interrupt registers
+  and the write-address slice holding a burst while the write order queue
+  is full (``bk_dma_axi.sv`` line 174), which needs the W channel stalled
+  behind accepted bursts.
+* 11 in the DMA of the host-attached top: error paths, the same
+  write-address case and the saturation of the drop counters.
 * 28 in the register file: the ``OVERRUNS``, ``COL_DROPS`` and ``REC_ERRS``
   events in the top-level builds whose tests do not raise them, and the
   saturation of ``OVERRUNS``, ``COL_DONE``, ``REC_ERRS`` and ``COL_DROPS``
@@ -1523,14 +1524,17 @@ Suite                  Unit                    Checks
                                                and held output of the skid
                                                buffer, reset
 ``dv/unit/export``     ``bk_dma``, 32          Every export beat and status
-                       channels, record ring   word against the player's hash,
-                       idle                    64 back-to-back channel jobs
+                       channels                word against the player's hash,
+                                               64 back-to-back channel jobs
                                                without drops at 4 and 64
                                                cycles of latency, unequal read
                                                and response latencies each
                                                side of the rate limits, AXI4
                                                burst rules, latency sweep from
-                                               16 to 256 cycles
+                                               16 to 256 cycles, 17 record
+                                               columns beside the exports with
+                                               a short buffer and two columns
+                                               past the owned descriptors
 ``dv/host``            ``bk_dtof_host``, 8     Records landing in order,
                        channels                histogram export with mask
                                                changes and drops, ring stalls,
@@ -1544,6 +1548,13 @@ Suite                  Unit                    Checks
                                                of the address space, ring
                                                races with register writes
 =====================  ======================  ================================
+
+In ``test_export_with_records`` the record columns come far faster than
+one a period, so an export job may be refused for want of bus time. Every
+job must land or be counted in ``EXP_DROPS``, and one of 64 was dropped in
+the run of section 4.5. Each record descriptor must carry its column's
+status word and beats, the short buffer none, and ``REC_DROPS`` must count
+the short column and the two past the owned descriptors.
 
 In ``dv/unit/export`` the export ring must keep up at read and response
 latencies of 4 and 208 cycles and of 400 and 64 cycles. At 4 and 240 and at
