@@ -115,7 +115,7 @@ def filter_arms(merged, filtered, arms, units=None):
     """
     used = defaultdict(int)
     kept = []
-    for number, line in enumerate(merged.read_text(errors="replace").splitlines(), 1):
+    for line in merged.read_text(errors="replace").splitlines():
         match = re.fullmatch(r"C '(.*)' (\d+)", line)
         if not match:
             kept.append(line)
