@@ -152,6 +152,8 @@ class Injection:
     resp:   int
     skip:   int = 0             # matching transfers to let through first
     land:   bool = False        # write the status beat before the error response
+    span:   tuple = None        # start address range, end excluded
+    beats:  tuple = None        # read response of each beat, in place of resp
     hits:   list = field(default_factory=list)
 
 
@@ -175,6 +177,7 @@ class HostMemory:
         self.r_bursts = []
         self.w_beats = 0
         self.w_in_burst = 0
+        self.r_in_burst = 0
         self.reset_marks = []
         self._write_phase = None
         self._write_injection = None
@@ -207,7 +210,7 @@ class HostMemory:
             phase = self.env.classify_write(ident, address, length)
             self.aw_log.append((self.env.now(), ident, address, length, phase))
             self._write_phase = (ident, address, length, phase)
-            self._write_injection = self._match(phase, ident)
+            self._write_injection = self._match(phase, ident, address)
             return aw
 
         async def w_tap():
@@ -232,7 +235,7 @@ class HostMemory:
             ar = await ar_recv()
             address, length, ident = int(ar.araddr), int(ar.arlen), int(ar.arid)
             self.ar_log.append((self.env.now(), ident, address, length, ERR_DESC))
-            self._read_injection = self._match(ERR_DESC, ident)
+            self._read_injection = self._match(ERR_DESC, ident, address)
             if self._read_injection is not None:
                 self._read_injection.hits.append((self.env.now(), ident, address, length))
                 self.env.log.info("cycle %d: read response %d injected on ring %d, "
@@ -241,8 +244,13 @@ class HostMemory:
             return ar
 
         async def r_send_tap(r):
-            if self._read_injection is not None:
-                r.rresp = AxiResp(self._read_injection.resp)
+            injection = self._read_injection
+            if injection is not None:
+                resp = injection.resp
+                if injection.beats is not None:
+                    resp = injection.beats[min(self.r_in_burst, len(injection.beats) - 1)]
+                r.rresp = AxiResp(resp)
+            self.r_in_burst = 0 if int(r.rlast) else self.r_in_burst + 1
             if int(r.rlast):
                 self.r_bursts.append((self.env.now(), int(r.rid), int(r.rresp)))
                 self._read_injection = None
@@ -254,8 +262,11 @@ class HostMemory:
         read_if.ar_channel.recv = ar_tap
         read_if.r_channel.send = r_send_tap
 
-    def _match(self, phase, ring):
+    def _match(self, phase, ring, address):
         for injection in self.injections:
+            if injection.span is not None and not \
+                    injection.span[0] <= address < injection.span[1]:
+                continue
             if injection.phase == phase and injection.ring == ring and not injection.hits:
                 if injection.skip:
                     injection.skip -= 1
@@ -263,8 +274,9 @@ class HostMemory:
                 return injection
         return None
 
-    def inject(self, phase, ring, resp, skip=0, land=False):
-        injection = Injection(phase=phase, ring=ring, resp=resp, skip=skip, land=land)
+    def inject(self, phase, ring, resp, skip=0, land=False, span=None, beats=None):
+        injection = Injection(phase=phase, ring=ring, resp=resp, skip=skip, land=land,
+                              span=span, beats=beats)
         self.injections.append(injection)
         return injection
 
@@ -287,6 +299,7 @@ class HostMemory:
         self._write_injection = None
         self._read_injection = None
         self.w_in_burst = 0
+        self.r_in_burst = 0
 
     def responses_consumed(self):
         """Texts for bursts without a delivered response since the last reset."""
