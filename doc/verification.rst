@@ -1095,10 +1095,10 @@ suite ran once instrumented: 477 tests passed and the 6 expected failures
 failed as expected. The tests added since then (``test_common``,
 ``low_clamps``, the host unit tests repeated at 8 channels,
 ``test_axil_register_fields``, ``test_apb_register_fields`` at 32 and 8
-channels and ``test_export_with_records``) were run instrumented on their
-own, as ``make coverage`` runs them. Their 25 data files were copied into
-one folder with the merged data of that run and merged by
-``scripts/coverage.py``. The RTL has not changed since that revision. Of
+channels, ``test_export_with_records`` and the 18 DMA error tests of
+section 3.3) were run instrumented on their own, as ``make coverage`` runs
+them. Their 43 data files were copied into one folder with the merged data
+of that run and merged by ``scripts/coverage.py``. The RTL has not changed since that revision. Of
 the other tests only the export testbench has, by the record stream that
 ``test_export_with_records`` drives and the others leave idle, so the
 whole suite was not run again. The 21 exclusions of section 4.2 were
@@ -1111,6 +1111,8 @@ unit are listed below.
      dv/unit/host dv/unit/export dv/host/test_host_variant.py dv/top/test_top.py \
      -n 3 -k "test_common or low_clamps or test_host_8ch or register_fields \
      or with_records"
+   BK_COVERAGE_DIR=$PWD/build/cov_new/data python -m pytest \
+     dv/host/test_dma_errors.py -n 3
    python scripts/coverage.py build/cov_all build/cov_all_report
 
 =========  ========================  ==========================
@@ -1120,7 +1122,7 @@ admit      373 of 374 (99.7%)        2,033 of 2,100 (96.8%)
 common     55 of 55 (100%)           648 of 650 (99.7%)
 dsp        265 of 267 (99.3%)        1,373 of 1,418 (96.8%)
 hist       132 of 132 (100%)         1,071 of 1,083 (98.9%)
-host       897 of 898 (99.9%)        3,789 of 3,936 (96.3%)
+host       897 of 898 (99.9%)        3,790 of 3,936 (96.3%)
 ingress    251 of 251 (100%)         961 of 979 (98.2%)
 mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
 peak       592 of 593 (99.8%)        2,885 of 2,941 (98.1%)
@@ -1129,7 +1131,7 @@ range      285 of 286 (99.7%)        1,612 of 1,664 (96.9%)
 seq        293 of 296 (99.0%)        1,712 of 1,845 (92.8%)
 top        51 of 51 (100%)           172 of 184 (93.5%)
 xtalk      620 of 621 (99.8%)        3,807 of 3,963 (96.1%)
-Total      4,402 of 4,412 (99.8%)    24,148 of 24,893 (97.0%)
+Total      4,402 of 4,412 (99.8%)    24,149 of 24,893 (97.0%)
 =========  ========================  ==========================
 
 Every measured line of ``rtl/pkg`` is excluded, so the unit has no row.
@@ -1149,8 +1151,8 @@ File                           Branches before     Branches after      Lines aft
 ``host/bk_dma.sv``             8 of 8              8 of 8              4 of 4
 ``host/bk_dma_axi.sv``         152 of 160 (95.0%)  155 of 160 (96.9%)  56 of 57
 ``host/bk_dma_regs.sv``        300 of 326 (92.0%)  304 of 324 (93.8%)  126 of 126
-``host/bk_dma_ring.sv``        920 of 1,124        1,045 of 1,124      217 of 217
-                               (81.9%)             (93.0%)
+``host/bk_dma_ring.sv``        920 of 1,124        1,046 of 1,124      217 of 217
+                               (81.9%)             (93.1%)
 ``host/bk_export.sv``          210 of 210          210 of 210          81 of 81
 ``host/bk_host_regs.sv``       1,560 of 1,760      1,732 of 1,760      282 of 282
                                (88.6%)             (98.4%)
@@ -1164,15 +1166,16 @@ read of port A of the canceller's d store in the host-attached top, which
 happens only in an adaptation batch after a calibration, and no test of
 that variant calibrates.
 
-``host`` is at 96.3% of branches. Its 147 missed branches fall into the
-groups below.
+``host`` is at 96.3% of branches. The DMA error tests add one branch to
+what the rest of the suite reaches, so they alone leave ``host`` at 88.6%
+(3,486 of 3,936). Its 146 missed branches fall into the groups below.
 
 * 93 in the export testbench: the error paths of both rings, a ring
   stopped or out of descriptors while a job waits, the interrupt registers
   and the write-address slice holding a burst while the write order queue
   is full (``bk_dma_axi.sv`` line 174), which needs the W channel stalled
   behind accepted bursts.
-* 11 in the DMA of the host-attached top: error paths, the same
+* 10 in the DMA of the host-attached top: error paths, the same
   write-address case and the saturation of the drop counters.
 * 28 in the register file: the ``OVERRUNS``, ``COL_DROPS`` and ``REC_ERRS``
   events in the top-level builds whose tests do not raise them, and the
