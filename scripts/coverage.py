@@ -84,8 +84,72 @@ def function_lines(text, name):
     return lines
 
 
-def read_exclusions(files):
-    """Excluded lines per file, from 'glob  lines|construct  reason'."""
+ARM = re.compile(r"(\d+):(\w+)(?:@(\S+))?")
+
+
+def read_arms():
+    """Arm exclusions as (number, file pattern, line, arm, instance pattern)."""
+    arms = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        fields = line.split(None, 2)
+        if line.startswith("#") or len(fields) < 3:
+            continue
+        match = ARM.fullmatch(fields[1])
+        if match:
+            line_no, arm, instance = match.groups()
+            arms.append((number, fields[0], int(line_no), arm, instance or "*"))
+    return arms
+
+
+def instance_match(hierarchy, pattern):
+    """Hierarchy against a pattern where only * is a wildcard."""
+    regex = ".*".join(re.escape(part) for part in pattern.split("*"))
+    return re.fullmatch(regex, hierarchy) is not None
+
+
+def filter_arms(merged, filtered, arms, units=None):
+    """Copy the merged data without the excluded arms, which must be unhit.
+
+    An arm must match a point, except in a partial report, whose runs may
+    leave out every instance that an arm names.
+    """
+    used = defaultdict(int)
+    kept = []
+    for line in merged.read_text(errors="replace").splitlines():
+        match = re.fullmatch(r"C '(.*)' (\d+)", line)
+        if not match:
+            kept.append(line)
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:])
+        source = Path(fields.get("f", "")).resolve()
+        name = str(source.relative_to(REPO)) if source.is_relative_to(REPO) else str(source)
+        drop = None
+        for arm in arms:
+            entry, pattern, line_no, kind, instance = arm
+            if (fnmatch.fnmatch(name, pattern) and fields.get("l") == str(line_no)
+                    and fields.get("o") == kind and instance_match(fields.get("h", ""), instance)):
+                drop = entry
+                break
+        if drop is None:
+            kept.append(line)
+            continue
+        if int(match.group(2)):
+            fail(f"exclusions.txt:{drop}: {name} line {fields['l']} arm {fields['o']} "
+                 f"is excluded as unreachable but was hit in {fields.get('h')}")
+        used[drop] += 1
+    for entry, pattern, line_no, kind, instance in arms:
+        if not used[entry] and units is None:
+            fail(f"exclusions.txt:{entry}: {pattern} has no arm {kind} on line {line_no} "
+                 f"in {instance}")
+    filtered.write_text("\n".join(kept) + "\n")
+    return sum(used.values())
+
+
+def read_exclusions(files, partial=False):
+    """Excluded lines per file, from 'glob  lines|construct  reason'.
+
+    A partial report passes over the patterns that name none of its files.
+    """
     excluded, unreachable = defaultdict(set), defaultdict(set)
     count = 0
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
@@ -99,8 +163,13 @@ def read_exclusions(files):
             count += 1
             continue
         matches = [f for f in files if fnmatch.fnmatch(f, pattern)]
+        if not matches and partial:
+            continue
         if not matches:
             fail(f"exclusions.txt:{number}: {pattern} names no measured file")
+        if ARM.fullmatch(what):
+            count += 1
+            continue
         for name in matches:
             text = (REPO / name).read_text()
             if what == "assertions":
@@ -217,9 +286,15 @@ def percent(hit, found):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: coverage.py <data folder> <output folder>")
-    data, out = Path(sys.argv[1]), Path(sys.argv[2])
+    # --only names the units of a partial report, from a subset of the tests
+    args = sys.argv[1:]
+    units_only = None
+    if len(args) == 4 and args[2] == "--only":
+        units_only = set(args[3].split(","))
+        args = args[:2]
+    if len(args) != 2:
+        fail("usage: coverage.py <data folder> <output folder> [--only unit,unit]")
+    data, out = Path(args[0]), Path(args[1])
     runs = sorted(data.glob("*.dat"))
     if not runs:
         fail(f"no coverage data in {data}")
@@ -228,18 +303,27 @@ def main():
     # merge every run
     merged, info = out / "merged.dat", out / "merged.info"
     run(["verilator_coverage", "--write", str(merged)] + [str(r) for r in runs])
-    run(["verilator_coverage", "--write-info", str(info), str(merged)])
+
+    # excluded arms leave the data before the tracefile is written
+    filtered = out / "filtered.dat"
+    arm_points = filter_arms(merged, filtered, read_arms(), units_only)
+    run(["verilator_coverage", "--write-info", str(info), str(filtered)])
     lines, branches = read_info(info)
     rtl = sorted(name for name in lines if name.startswith("rtl/"))
     shipped = shipped_sources("bk_dtof_sensor.f") | shipped_sources("bk_dtof_host.f")
     pointless = without_points(shipped)
+    if units_only is not None:
+        rtl = [name for name in rtl if name.split("/")[1] in units_only]
+        shipped = {name for name in shipped if name.split("/")[1] in units_only}
+        if not rtl:
+            fail(f"no coverage data for the units {', '.join(sorted(units_only))}")
     missing = sorted(shipped - set(rtl) - pointless)
-    if missing:
+    if missing and units_only is None:
         fail(f"no coverage data for {', '.join(missing)}")
     measured = sorted(pointless & set(rtl))
     if measured:
         fail(f"{', '.join(measured)} listed as without coverage points but measured")
-    excluded, unreachable, count = read_exclusions(rtl)
+    excluded, unreachable, count = read_exclusions(rtl, partial=units_only is not None)
     for name, numbers in unreachable.items():
         reached = sorted(n for n in numbers if lines[name].get(n))
         if reached:
@@ -247,6 +331,7 @@ def main():
 
     # per unit figures and the filtered tracefile
     units = defaultdict(lambda: [0, 0, 0, 0])
+    files = {}
     filtered = []
     for name in rtl:
         skip = excluded.get(name, set())
@@ -257,6 +342,8 @@ def main():
         unit[1] += len(kept)
         unit[2] += sum(1 for b in taken if b[3])
         unit[3] += len(taken)
+        files[name] = (sum(1 for h in kept.values() if h), len(kept),
+                       sum(1 for b in taken if b[3]), len(taken))
         filtered.append(f"SF:{REPO / name}")
         filtered += [f"DA:{n},{h}" for n, h in sorted(kept.items())]
         filtered += ["BRDA:{},{},{},{}".format(*b) for b in taken]
@@ -275,7 +362,15 @@ def main():
     line_pct, branch_pct = percent(total[0], total[1]), percent(total[2], total[3])
     print(f"{'total':10} {total[0]:6}/{total[1]:<6} {line_pct:5.1f}% "
           f"{total[2]:6}/{total[3]:<6} {branch_pct:5.1f}%")
-    print(f"{len(runs)} runs merged, {count} exclusions applied")
+    print(f"{len(runs)} runs merged, {count} exclusions applied, "
+          f"{arm_points} excluded arm points")
+    if units_only is not None:
+        for name in missing:
+            print(f"{name:32} not measured, no run built it")
+        for name, (lh, lf, bh, bf) in sorted(files.items()):
+            line = f"{percent(lh, lf):5.1f}%" if lf else "    -"
+            branch = f"{percent(bh, bf):5.1f}%" if bf else "    -"
+            print(f"{name:32} {lh:5}/{lf:<5} {line} {bh:5}/{bf:<5} {branch}")
 
     # standard summary and HTML
     branch_rc = ["--rc", "branch_coverage=1"]
@@ -287,6 +382,13 @@ def main():
             fail(f"lcov --summary does not give {hit} of {found} {kind}")
     run(["genhtml", "--quiet", "--output-directory", str(out / "html"),
          str(out / "rtl.info")] + branch_rc)
+
+    # A partial report gives figures only. Its runs leave other units out, so
+    # the cover points and the limits are not checked and nothing passes.
+    if units_only is not None:
+        print(f"coverage: partial report of {', '.join(sorted(units_only))}, "
+              "cover points and limits not checked")
+        return
 
     # cover points of the test plan
     points = read_cover_points(merged)
