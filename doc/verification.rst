@@ -902,8 +902,7 @@ File                             Lines or arm                    Reason
 ``rtl/common/bk_ram_2p.sv``      ``199:if`` in the histogram     The histogram memories tie ``i_a_we`` low,
                                  memories                        so port A never writes
 ``rtl/common/bk_ram_2p.sv``      ``212:if`` in the histogram     The histogram memories tie ``i_b_we`` high,
-                                 memories and the canceller's    and so does the canceller's d store, so
-                                 d store                         port B never reads
+                                 memories                        so port B never reads
 ``rtl/common/bk_ram_2p.sv``      ``202:if`` in the record and    Both tie ``i_b_we`` low, so port B never
                                  export buffers                  writes
 ``rtl/common/bk_ram_2p.sv``      ``209:if`` in the record and    The record buffer drives ``i_a_we`` from
