@@ -282,7 +282,7 @@ Block             Top module           Parameters            Core         Cells 
 ``xtalk_wstore``  ``bk_xtalk_wstore``  NUM_CH 8              45 %         11,183   0      788
 ``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         12,348   0      343
 ``ref_hist``      ``bk_ref_hist``      none                  45 %         14,531   0      53
-``hist``          ``bk_hist``          ENG_CH 4              40 %         1,962    8      108
+``hist``          ``bk_hist``          ENG_CH 4              57 %         1,962    8      108
 ``mac``           ``bk_mac_arb``       LANES 4               45 %         14,529   0      546
 ``cordic``        ``bk_cordic_ln``     TAG_W 63              45 %         14,625   0      172
 ``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,071   0      1,091
@@ -373,14 +373,26 @@ Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
 ======================  ===================================================
 
 A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
-fifth field, and ``syn/config.mk`` applies them after its own. Only
-``xtalk_wstore`` has one (``HOLD_SLACK_MARGIN=0.1``). Every bit of its
-write word reaches the weight flops of all eight channels through the write
-enable select alone, so each of them needs the whole clock insertion delay
-added as hold delay. At a margin of 0.2 ns the hold repair stopped at the
-resizer's buffer limit after 2,803 buffers, with 2,133 endpoints to repair.
-At 0.1 ns it repaired them with 546 buffers. The sign-off check is still a
-hold slack of 0 ns or more.
+fifth field, and ``syn/config.mk`` applies them after its own. Two blocks
+have one.
+
+* ``xtalk_wstore`` (``HOLD_SLACK_MARGIN=0.1``). Every bit of its write word
+  reaches the weight flops of all eight channels through the write enable
+  select alone, so each of them needs the whole clock insertion delay added
+  as hold delay. At a margin of 0.2 ns the hold repair stopped at the
+  resizer's buffer limit after 2,803 buffers, with 2,133 endpoints to
+  repair. At 0.1 ns it repaired them with 546 buffers. The sign-off check is
+  still a hold slack of 0 ns or more.
+* ``hist`` (``CORE_ASPECT_RATIO=0.39`` and ``MACRO_PLACEMENT_TCL``, at a
+  utilisation of 57 %). Every pin of the IHP SG13G2 SRAM macros lies on one
+  long edge, on Metal2, and the macros block Metal2 to Metal4.
+  ``syn/hist_macros.tcl`` places each of the four banks in one column, the
+  first macro along the bottom of the core with its pins up (MX) and the
+  second along the top with its pins down (R0), 40 um from the core edge.
+  The pins of all eight macros then face one channel of 355 um, and the two
+  macros of a bank, which share their address and data nets, face each
+  other across it. The core is 3,107 um by 1,206 um, so that the four
+  columns fit side by side with gaps of about 95 um.
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
@@ -393,37 +405,43 @@ the supply bars stay vertical under the Metal5 stripes. A macro turned by
 5.4 Layout results
 ------------------
 
-The blocks were laid out with the RTL and flow settings of revision
-``804df9c`` by
-``make -C syn pnr BLOCK=<name> NUM_CORES=3``, three blocks at a time, and
-``apb`` alone with ``NUM_CORES=1``. The figures are those printed by
-``make -C syn pnr-report BLOCK=<name>``. Cells exclude fill cells, and the
-cell area is the sum of the cell footprints. Wall time and peak memory were
-measured by ``/usr/bin/time -v`` around the make command, and the peak
-memory is that of the largest single process of the run, which was the
-detailed router in every block.
+The figures are those printed by ``make -C syn pnr-report BLOCK=<name>``.
+Cells exclude fill cells, and the cell area is the sum of the cell
+footprints. Wall time, CPU time (user and system) and peak memory were
+measured by ``/usr/bin/time -v`` around ``make -C syn pnr BLOCK=<name>``,
+and the peak memory is that of the largest single process of the run, which
+was the detailed router in every block.
+
+The blocks were run in three groups, each on a clean clone of its revision.
+
+* ``apb``, ``xtalk_norm`` and ``peak_nms`` at revision ``804df9c`` with
+  ``NUM_CORES=3``, three blocks at a time, and ``apb`` alone with
+  ``NUM_CORES=1``.
+* ``dsp`` and ``seq`` at revision ``4566c6a``, in which each unit takes only
+  the context fields it reads, with ``NUM_CORES=2``, side by side.
+* The blocks from ``admit`` on at revision ``5d5f2cc`` with ``NUM_CORES=2``,
+  up to seven blocks side by side under ``nice -n 10``, and ``hist`` with the
+  row and placement script of section 5.3.
 
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
 
-==============  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
-Block           Cells   Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
-==============  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
-``apb``         245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
-``xtalk_norm``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         1:53  1:12  1,099
-``peak_nms``    8,952   151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
-``dsp``         7,974   120,525   +2.252      +0.422     +7.391      +0.161     0    0         1:08  1:02  964
-``seq``         12,693  183,986   +0.493      +0.481     +6.637      +0.162     0    0         1:29  1:29  1,045
-==============  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+Block             Revision     Cells   Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
+================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+``apb``           ``804df9c``  245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
+``xtalk_norm``    ``804df9c``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         1:53  1:12  1,099
+``peak_nms``      ``804df9c``  8,952   151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
+``dsp``           ``4566c6a``  7,974   120,525   +2.252      +0.422     +7.391      +0.161     0    0         1:08  1:02  964
+``seq``           ``4566c6a``  12,693  183,986   +0.493      +0.481     +6.637      +0.162     0    0         1:29  1:29  1,045
+================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
-The ``dsp`` and ``seq`` blocks were laid out at revision ``4566c6a``, in
-which each unit takes only the context fields it reads, by
-``make -C syn pnr BLOCK=<name> NUM_CORES=2``, side by side. With 437 port
-bits, against 4,173 before, the pins of ``dsp`` no longer fill the edges of
-its 640 um die, and it routed with no violation. ``seq`` (268 port bits,
-3,932 before) closes setup at the slow corner with the smallest margin of
-the routed blocks, 0.493 ns. The run of ``xtalk_batch`` that was still in
-detailed routing was stopped once its setup miss was known.
+With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
+``dsp`` no longer fill the edges of its 640 um die, and it routed with no
+violation. ``seq`` (268 port bits, 3,932 before) closes setup at the slow
+corner with the smallest margin of the routed blocks, 0.493 ns. The run of
+``xtalk_batch`` that was still in detailed routing was stopped once its
+setup miss was known.
 
 The machine ran simulations and an 8-channel synthesis at the same time,
 with a load average of about 30 on its 8 cores, so the wall times are
@@ -457,6 +475,36 @@ synthesis of section 4 times it with positive slack.
 The first run of ``xtalk_wstore`` stopped in clock tree synthesis, where
 the hold repair reached the buffer limit of the resizer (section 5.3).
 
+The first run of ``hist`` (40 % of a square core of 2,316 um) did not get
+through global routing. The macro placer stacked four macros in a column at
+the left edge and put the other four in two rows beside it, with 80 um
+channels between them. The pin edges of the three macros of the bottom row
+faced a channel closed above by the second row, whose only exits were the
+gaps of 80 um and 100 um between the columns, and two macros of the left
+column faced each other across an 80 um channel. Global placement already
+estimated 20 % of the routing tiles as overflowed. The global router ran
+three rounds of 30 congestion iterations, dropping the clock rules of two
+nets, without removing the overflow, and the run was stopped. The second
+attempt places the macros as described in section 5.3. The RTL of
+``bk_hist`` and the other flow settings did not change between the two
+attempts. Before the second attempt was queued, the flow's ``grt`` target
+was run on the new floorplan in a separate build at revision ``5d5f2cc``.
+It routed every net with no overflow after 5 congestion iterations (3 s of
+routing) and found no setup violation.
+
+The first run of ``range`` at revision ``5d5f2cc`` stopped in global
+routing with 8,838 overflowed tracks left after 30 congestion iterations
+(Metal2 4,737, Metal3 2,543, Metal4 1,214, Metal5 344). The macro placer
+put its two macros at the top and bottom edges of the core, pins facing
+inwards, and the pin placer then put 691 of the 1,914 block pins between a
+macro and the die edge. The nets of those pins, nearly all of them bits of
+``i_chan_ctx`` and ``i_ctx``, can reach the cells only around the macro or
+across it on Metal5, and 87 % of the overflow lies over the two macros. The
+second attempt stacks the macros at the centre of the core
+(``syn/centre_macros.tcl``), the lower one with its pins down and the upper
+one with its pins up, so that every die edge is free for pins and the
+macro pins face the cells.
+
 The attempts are listed below.
 
 ================  =======  ===========  ======================  ==========================
@@ -476,6 +524,16 @@ Block             Attempt  Revision     Change                  Result
                                                                 run ended in detailed
                                                                 routing with 3,342
                                                                 violations at pass 4
+``hist``          1        not          none                    global routing did not
+                           recorded                             converge, stopped
+``hist``          2        ``5d5f2cc``  macros in two rows      running
+                                        facing one channel,
+                                        57 %, aspect 0.39
+``range``         1        ``5d5f2cc``  none                    global routing ended
+                                                                with 8,838 overflowed
+                                                                tracks, flow stopped
+``range``         2        ``5d5f2cc``  macros stacked at the   queued
+                                        core centre
 ================  =======  ===========  ======================  ==========================
 
 The second attempt at ``xtalk_batch`` left out the port buffers of that
