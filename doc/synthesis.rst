@@ -359,7 +359,8 @@ Setting                 Value
 ======================  ===================================================
 Core                    utilisation or side from ``syn/blocks.txt``,
                         20 um inside the die
-SRAM macros             placed by the flow, with the Liberty views of all
+SRAM macros             placed by the flow, or by a script in ``hist``
+                        and ``range``, with the Liberty views of all
                         three corners and the GDS of the kit
 Macro power             Metal5 stripes over each macro pick up its Metal4
                         ``VDD!``, ``VDDARRAY!`` and ``VSS!`` bars and meet
@@ -373,8 +374,8 @@ Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
 ======================  ===================================================
 
 A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
-fifth field, and ``syn/config.mk`` applies them after its own. Two blocks
-have one.
+fifth field, and ``syn/config.mk`` applies them after its own. Three
+blocks have one.
 
 * ``xtalk_wstore`` (``HOLD_SLACK_MARGIN=0.1``). Every bit of its write word
   reaches the weight flops of all eight channels through the write enable
@@ -393,6 +394,11 @@ have one.
   macros of a bank, which share their address and data nets, face each
   other across it. The core is 3,107 um by 1,206 um, so that the four
   columns fit side by side with gaps of about 95 um.
+* ``range`` (``MACRO_PLACEMENT_TCL``). ``syn/centre_macros.tcl`` stacks the
+  macros at the centre of the core, 20 um apart, the lower half with their
+  pins down and the upper half with their pins up. Every die edge is then
+  free for block pins, with at least 100 um of cells between the edge and
+  the macros (section 5.5).
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
