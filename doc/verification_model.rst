@@ -484,9 +484,16 @@ Can one event count both errors?           No, by the reading above.
 Is a disabled reference lane counted?      No. It drops every event without
                                            counting, as a disabled channel
                                            lane does.
-Reference-lane counters (``CNT_SEL`` 32)   Offered and accepted count the
-                                           reference bins written, truncated
-                                           and not kept stay zero.
+Reference-lane counters (``CNT_SEL`` 32)   Settled by section 6.1 of the
+                                           interface specification: only
+                                           ``CNT_ORDER`` and ``CNT_PORT``
+                                           count. The model's counters of
+                                           lane 32 still add the reference
+                                           bins written to offered and
+                                           accepted, so the top-level
+                                           environment compares order and
+                                           port errors and expects zero in
+                                           the other four.
 Not-kept counter                           Every offered event not kept,
                                            including those discarded after
                                            the channel's shot ended, so
@@ -654,29 +661,47 @@ the weight read port after each batch, checks the calibration status bits
 and ``CAL_DONE`` pulses, and checks the canceller's MAC beats against the
 array's limit of 16 beats from a ``first``. The tests are listed below.
 
-======================  ======================================================
-Test                    Content
-======================  ======================================================
-``random_columns``      15 columns with random contexts as written (``R`` 0 to
-                        63, ``mu`` and ``eps`` 0 to 65535, ``pre_len`` 7),
-                        random reference and stream values, calibration
-                        commands, dropped and no-reference columns, among
-                        them a no-reference column inside a calibration and
-                        one that takes a command
-``glass_scene``         70 cover-glass columns after 20 calibration columns,
-                        every beat against the model and the residual against
-                        ``FloatNLMS`` with the bounds of section 7.2
-``large_step``          ``mu`` written as ``0xFFFF`` and used as ``0xFFF0``,
-                        ``eps = 1``, a large regressor and then a small one
-                        that drives weights to +32767
-``freezes``             both detectors together, each alone, weights kept, a
-                        glass return above ``dt_gain * x_max`` that is
-                        predicted and fires neither, hold-over of two columns
-``backpressure``        random output stalls, input gaps and a busy array
-``reset_midcolumn``     reset inside a coarse job, then a column offered in the
-                        first cycle after reset and a new calibration
-======================  ======================================================
+=====================  ============  ===============================================
+Test                   Builds        Content
+=====================  ============  ===============================================
+``random_columns``     32, 8w, 8     15 columns with random contexts as written
+                                     (``R`` 0 to 63, ``mu`` and ``eps`` 0 to
+                                     65535, ``pre_len`` 7), random reference and
+                                     stream values, calibration commands, dropped
+                                     and no-reference columns, among them a
+                                     no-reference column inside a calibration and
+                                     one that takes a command
+``glass_scene``        8w, 8         70 cover-glass columns after 20 calibration
+                                     columns, every beat against the model and the
+                                     residual against ``FloatNLMS`` with the bounds
+                                     of section 7.2
+``large_step``         32            ``mu`` written as ``0xFFFF`` and used as
+                                     ``0xFFF0``, ``eps = 1``, a large regressor and
+                                     then a small one that drives weights to +32767
+``freezes``            8w            both detectors together, each alone, weights
+                                     kept, a glass return above ``dt_gain * x_max``
+                                     that is predicted and fires neither, hold-over
+                                     of two columns
+``backpressure``       32, 8         random output stalls, input gaps and a busy
+                                     array
+``reset_midcolumn``    8w            reset inside a coarse job, then a column
+                                     offered in the first cycle after reset and a
+                                     new calibration
+``one_channel``        32, 8w, 8     one adapting channel per column (channel 0,
+                                     the last, a middle one with a busy array, then
+                                     channel 1) while every other channel fires
+                                     both detectors, so the filter read of each pair
+                                     follows the weight write of the pair before,
+                                     weights checked after every column
+``zoom_passthrough``   32, 8         zoom jobs of four contexts between the
+                                     reference and coarse jobs of a column and in
+                                     zoom-only periods, a dropped zoom column and
+                                     output stalls. Zoom beats carry the zoom
+                                     ambient of their own context, and the weights,
+                                     detectors and calibration count follow the
+                                     coarse columns alone
+=====================  ============  ===============================================
 
-The builds are 32 channels at 32 lanes, 8 channels at 32 lanes and 8
-channels at 8 lanes. ``python3 -m pytest dv/unit/xtalk -n 2`` runs them in
-about five minutes.
+The builds are 32 channels at 32 lanes (32), 8 channels at 32 lanes (8w) and
+8 channels at 8 lanes (8). ``python3 -m pytest dv/unit/xtalk -n 2`` runs the
+15 cases.
