@@ -899,19 +899,24 @@ File                             Lines or arm                    Reason
 ``rtl/range/bk_range_pkg.sv``    no-points                       Verilator keeps no points in package scope,
                                                                  so ``walk_index``, ``sub_bin`` and
                                                                  ``to_echo`` are not measured
-``rtl/common/bk_ram_2p.sv``      ``199:if`` in the histogram     The histogram memories tie ``i_a_we`` low,
-                                 memories                        so port A never writes
-``rtl/common/bk_ram_2p.sv``      ``212:if`` in the histogram     The histogram memories tie ``i_b_we`` high,
-                                 memories                        so port B never reads
-``rtl/common/bk_ram_2p.sv``      ``202:if`` in the record and    Both tie ``i_b_we`` low, so port B never
-                                 export buffers                  writes
-``rtl/common/bk_ram_2p.sv``      ``209:if`` in the record and    The record buffer drives ``i_a_we`` from
-                                 export buffers                  ``i_a_en`` and the export buffer ties it
-                                                                 high, so port A never reads
+``rtl/common/bk_ram_2p.sv``      ``199:if@*.g_bank[*].u_ram``    The histogram memories tie ``i_a_we`` low,
+                                                                 so port A never writes
+``rtl/common/bk_ram_2p.sv``      ``199:if@*.g_engine[*].u_ram``  As above
+``rtl/common/bk_ram_2p.sv``      ``212:if@*.g_bank[*].u_ram``    The histogram memories tie ``i_b_we`` high,
+                                                                 so port B never reads
+``rtl/common/bk_ram_2p.sv``      ``212:if@*.g_engine[*].u_ram``  As above
+``rtl/common/bk_ram_2p.sv``      ``202:if@*.u_rec_buf.u_ram``    The record buffer ties ``i_b_we`` low, so
+                                                                 port B never writes
+``rtl/common/bk_ram_2p.sv``      ``209:if@*.u_rec_buf.u_ram``    The record buffer drives ``i_a_we`` from
+                                                                 ``i_a_en``, so port A never reads
+``rtl/common/bk_ram_2p.sv``      ``202:if@*.u_export.u_buf``     The export buffer ties ``i_b_we`` low, so
+                                                                 port B never writes
+``rtl/common/bk_ram_2p.sv``      ``209:if@*.u_export.u_buf``     The export buffer ties ``i_a_we`` high, so
+                                                                 port A never reads
 ``rtl/host/bk_rec_buf.sv``       ``235:else``                    A column ends only in a filling slot, and
-                                                                 ``a_filling_not_queued`` holds
-                                                                 ``q_count_r`` at 1 while one fills, so the
-                                                                 arm for two queued columns never runs
+                                                                 ``a_filling_not_queued`` holds ``q_count_r``
+                                                                 at 1 while one fills, so the arm for two
+                                                                 queued columns never runs
 ``rtl/host/bk_dma_regs.sv``      ``139:case``                    ``is_ring`` needs address bits 1:0 at zero,
                                                                  so ``ring_ofs`` takes only the four listed
                                                                  offsets and the default arm never runs
@@ -1097,12 +1102,20 @@ failed as expected. The tests added since then (``test_common``,
 channels, ``test_export_with_records`` and the 18 DMA error tests of
 section 3.3) were run instrumented on their own, as ``make coverage`` runs
 them. Their 43 data files were copied into one folder with the merged data
-of that run and merged by ``scripts/coverage.py``. The RTL has not changed since that revision. Of
-the other tests only the export testbench has, by the record stream that
-``test_export_with_records`` drives and the others leave idle, so the
-whole suite was not run again. The 21 exclusions of section 4.2 were
-applied, and every one of the 34 cover points was hit. The figures per
-unit are listed below.
+of that run and merged by ``scripts/coverage.py``. The RTL of those runs
+was that of ``0245511``. Of the other tests only the export testbench had
+changed, by the record stream that ``test_export_with_records`` drives and
+the others leave idle, so the whole suite was not run again. The 21
+exclusions then in force were applied, and every one of the 34 cover points
+was hit. The figures per unit are listed below.
+
+The RTL has changed since these runs, by the split weight update of the
+canceller and its hold on the context slot, and by the fixes of the review
+of section 10 of the design review record (the added resets and the
+reference-lane counters at ``CNT_SEL`` 32). The arm exclusion of port B
+reads in the canceller's d store was then removed, because the adaptation
+batch now reads that port, which leaves the 20 exclusions of section 4.2.
+The figures below were not measured again on the present RTL.
 
 .. code-block:: sh
 
@@ -1283,7 +1296,7 @@ Total      23.1        96.0         passed
 5 Results
 =========
 
-At the present revision the whole suite was run once by ``make coverage`` on
+At revision ``e077050`` the whole suite was run once by ``make coverage`` on
 eight workers of an otherwise idle machine, with the models built from an
 empty folder: 459 passed and 6 expected failures (the tests of
 ``KNOWN_FAILING``) in 18 min 8 s. The minimum pass length raised the
@@ -1467,7 +1480,7 @@ for two dropped columns once seven columns had started, but with records
 leaving three periods after the coarse pass only one column had been
 dropped by then. It now waits for nine columns.
 
-The DMA error tests of section 3.3 were run at the present revision with the
+The DMA error tests of section 3.3 were run at revision ``c539627`` with the
 rest of ``dv/host`` (``pytest dv/host -n 3``, which ``make test`` includes)
 on a shared machine. All 44 tests of the folder passed, and the error tests
 among them are listed below. Some failed on their first runs and passed
