@@ -173,7 +173,8 @@ issues and synthesis figures) found the faults below.
        counts (datapath section 6.6), which bounds the false-echo probability
        per bin by the Gaussian tail of ``k``.
      - ``test_false_echo_quiet``, ``test_false_echo_bright``,
-       ``test_strongest_100m``, the long counts of ``test_model.py``
+       ``test_strongest_100m``, ``test_false_echo_rates_short``
+       (model), the long counts of ``make stats``
    * - 2
      - The rate check at a column boundary also checked column 0, which held
        the trigger for up to 112 cycles once per sweep.
@@ -699,8 +700,9 @@ faults found are listed below.
        rewrites word 1 of the descriptor at ``HEAD`` if its done bit is set,
        and for causes 4 and 5 repairs the first bad descriptor from ``HEAD`` on
        (sections 9.8 and 9.9).
-     - none (known issue 14: no test injects a bus error with several jobs in
-       flight)
+     - ``test_dma_error_second_error``,
+       ``test_dma_error_descriptor_then_status``,
+       ``test_dma_error_status_middle``
    * - 5
      - Record ring of 8 descriptors, ``HEAD`` 0, ``TAIL`` 3, columns on
        descriptors 0 and 1 in progress. Software writes ``TAIL`` 1, which
@@ -736,7 +738,7 @@ faults found are listed below.
      - Medium
      - Specification. ``ERR_RESP`` holds the response of the first beat that is
        not ``OKAY`` (section 9.4), as the RTL does.
-     - none
+     - ``test_dma_error_descriptor_beats``
    * - 8
      - Every period with both passes releases its zoom column's records
        after the last zoom job, so the record column enters the bus during
