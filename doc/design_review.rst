@@ -841,7 +841,7 @@ The reviewer also recomputed the following and found them closing.
   208, within the 150 us of the requirements.
 
 10 Review of the RTL before sign-off
-===================================
+====================================
 
 Before the sign-off runs the RTL of the units not changed since their last
 review (admission, ingress, histogram engines, pile-up, peak detector, range

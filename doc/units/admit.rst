@@ -286,10 +286,14 @@ Test                Stimulus
 ``random_traffic``  three seeds of random rates, ``G``, quantum, dither,
                     banks, stops and entry records (60 shots each)
 ``counter_clear``   clears between bursts and in the middle of traffic
+``zoom_entries``    zoom shots truncated in window 0, at the start of window
+                    1, inside window 1 and not at all, with an entry record
+                    in each of the three windows, records and truncation
+                    bins checked per shot
 ==================  ==========================================================
 
-Not covered by the tests: counter saturation at ``2^32 - 1``, zoom-window
-entry records and ``G`` above 4 (asserted at the input instead).
+Not covered by the tests: counter saturation at ``2^32 - 1`` and ``G`` above
+4 (asserted at the input instead).
 
 The shares measured under flood, at ``G = 4``, quantum 1 and dither on, are
 listed below (kept events per shot, mean over the steady shots).

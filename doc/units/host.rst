@@ -410,68 +410,71 @@ a cycle model of the buffer rules above, which decides drops from the
 handshakes seen on the ports, including the protocol-error rules. A stand-in
 for the weight register of the canceller follows the rules of the canceller
 unit document, with a weight computed from the channel and tap and a chosen
-fetch latency. The tests are listed below. All of them passed on Verilator
-5.052 with assertions on at ``NUM_CH = 32``, and the nine marked 8 also at
-``NUM_CH = 8``. The expected ``PASS_MIN`` is computed in the testbench from
-the formula of the interface specification, section 7.1.
+fetch latency. The tests are listed below. They run at ``NUM_CH = 32``, and
+the 16 marked 8 also at ``NUM_CH = 8``. The expected ``PASS_MIN`` is
+computed in the testbench from the formula of the interface specification,
+section 7.1.
 
-========================  ====================================================
-Test                      Checks
-========================  ====================================================
-reset_values (8)          every register, every context slot with both
-                          templates, the walk table, zoom radius and channel
-                          offsets, and the outputs after reset
-register_strobes (8)      300 random writes with random strobes, read back
-unmapped_addresses (8)    PSLVERR on gaps, unaligned and absent channels,
-                          writes to them ignored
-counters_and_commands     command pulses, CNT_SEL, counter reads, DITHER,
-                          STATUS
-commit_at_boundary (8)    clamps, shadow write and COMMIT write in the strobe
-                          cycle, COMMIT written the cycle before the strobe
-commit_waits_for_slot     no free slot at a boundary, one slot freed, idle
-                          commit with and without a free slot
-commit_refused (8)        coarse or zoom one below ``PASS_MIN``, zero shots,
-                          no slot written, COMMIT reads 0, COMMIT_ERR and
-                          o_irq, bit 8 clear and enable under byte strobe 1,
-                          refusal while idle, a short commit waiting for a
-                          slot, SHOTS and COMMIT written in the strobe cycle
-commit_at_minimum (8)     both passes at ``PASS_MIN`` applied at a boundary
-                          and while idle, one shot less on either refused
-irq_w1c                   W1C with a same-cycle event, strobes, IRQ_EN, o_irq
-column_full               128 echoes at one beat per cycle, empty column
-back_to_back              24 columns of 0 to 128 echoes, backpressure
-drop_when_full            third column dropped whole, later columns kept
-start_on_release          START in the cycle the last beat is taken
-end_drop                  END_DROP release and drop counts
-lost_columns              lost-column pulses of one and two columns, a pulse
-                          in every cycle around an END_DROP including the
-                          same cycle, COL_DROPS and COL_DROP
-stall_then_backpressure   ready low over five columns, three dropped whole,
-                          then 30% backpressure from mid-column
-random_columns            60 random columns with drops and END_DROP
-protocol_fault            START inside an open column while another column
-                          leaves, END, ECHO and END_DROP outside a column,
-                          START inside a column dropped for space, 129th ECHO
-                          of a kept and of a dropped column, next columns
-                          whole, COL_DROPS, REC_ERRS, interrupts
-random_faults             60 random columns, a fifth losing their end and
-                          half of the next ones their start, stray records
-                          between columns, backpressure
-xt_context (8)            XT_CTRL, XT_STEP, XT_ALIGN and template words with
-                          strobes, clamps and commit into a slot
-zoom_fields (8)           PEAK zoom radius with its clamp, signed walk
-                          entries and channel offsets with strobes and
-                          read-back, commit into a slot, a busy slot left
-                          unchanged
-cal_handshake             XT_CAL, CTRL.CAL pulse, read without a gap while
-                          pending, STATUS bits 17 and 18, CAL_DONE
-weight_readback (8)       fetch for random channels and taps, bit 31 clear on
-                          the first read after a write, strobes, absent
-                          channels, a second write restarting the fetch
-reset_midstream           reset under traffic, access in the first cycle after
-                          reset, then clean columns
-first_cycle_write         write in the first cycle after reset
-========================  ====================================================
+==========================  ====================================================
+Test                        Checks
+==========================  ====================================================
+reset_values (8)            every register, every context slot with both
+                            templates, the walk table, zoom radius and channel
+                            offsets, and the outputs after reset
+register_strobes (8)        300 random writes with random strobes, read back
+unmapped_addresses (8)      PSLVERR on gaps, unaligned and absent channels,
+                            writes to them ignored
+counters_and_commands (8)   command pulses, CNT_SEL, counter reads, DITHER,
+                            STATUS
+commit_at_boundary (8)      clamps, shadow write and COMMIT write in the strobe
+                            cycle, COMMIT written the cycle before the strobe
+commit_waits_for_slot       no free slot at a boundary, one slot freed, idle
+                            commit with and without a free slot
+commit_refused (8)          coarse or zoom one below ``PASS_MIN``, zero shots,
+                            no slot written, COMMIT reads 0, COMMIT_ERR and
+                            o_irq, bit 8 clear and enable under byte strobe 1,
+                            refusal while idle, a short commit waiting for a
+                            slot, SHOTS and COMMIT written in the strobe cycle
+commit_at_minimum (8)       both passes at ``PASS_MIN`` applied at a boundary
+                            and while idle, one shot less on either refused
+low_clamps (8)              zero in every field with a lower clamp commits as
+                            the clamped value, COLUMNS of 64, 65, 127 and 1, a
+                            zero DITHER seed and zero XT_CAL counting as 1
+irq_w1c (8)                 W1C with a same-cycle event, strobes, IRQ_EN, o_irq
+column_full (8)             128 echoes at one beat per cycle, empty column
+back_to_back                24 columns of 0 to 128 echoes, backpressure
+drop_when_full              third column dropped whole, later columns kept
+start_on_release            START in the cycle the last beat is taken
+end_drop                    END_DROP release and drop counts
+lost_columns (8)            lost-column pulses of one and two columns, a pulse
+                            in every cycle around an END_DROP including the
+                            same cycle, COL_DROPS and COL_DROP
+stall_then_backpressure     ready low over five columns, three dropped whole,
+                            then 30% backpressure from mid-column
+random_columns              60 random columns with drops and END_DROP
+protocol_fault (8)          START inside an open column while another column
+                            leaves, END, ECHO and END_DROP outside a column,
+                            START inside a column dropped for space, 129th ECHO
+                            of a kept and of a dropped column, next columns
+                            whole, COL_DROPS, REC_ERRS, interrupts
+random_faults               60 random columns, a fifth losing their end and
+                            half of the next ones their start, stray records
+                            between columns, backpressure
+xt_context (8)              XT_CTRL, XT_STEP, XT_ALIGN and template words with
+                            strobes, clamps and commit into a slot
+zoom_fields (8)             PEAK zoom radius with its clamp, signed walk
+                            entries and channel offsets with strobes and
+                            read-back, commit into a slot, a busy slot left
+                            unchanged
+cal_handshake (8)           XT_CAL, CTRL.CAL pulse, read without a gap while
+                            pending, STATUS bits 17 and 18, CAL_DONE
+weight_readback (8)         fetch for random channels and taps, bit 31 clear on
+                            the first read after a write, strobes, absent
+                            channels, a second write restarting the fetch
+reset_midstream             reset under traffic, access in the first cycle after
+                            reset, then clean columns
+first_cycle_write           write in the first cycle after reset
+==========================  ====================================================
 
 The saturation of the 32-bit counters is not simulated, because it needs
 2^32 events.
