@@ -458,12 +458,59 @@ three modules with ``bk_pkg`` and ``bk_mac_pkg`` at ``LANES`` of 32, 8 and
 ``bk_mfilt`` or ``bk_mac_array`` is linted without the arbiter. A Yosys
 ``read_slang`` elaboration of ``bk_mfilt`` on client 0 of ``bk_mac_arb`` at
 32 and 8 lanes passes ``check -assert`` with no latch, and ``wreduce``
-leaves every multiplier at 16 x 16 signed. The unit testbench is
-``dv/unit/mac`` (array, arbiter and matched filter at 32, 8 and 2 lanes),
-and the top-level tests run the three modules inside the core. Its zoom
-tests run zoom jobs with full-scale residuals at every window edge between
-coarse jobs, with the second client on the array and output stalls
-(``mfilt_zoom_windows``), and back to back at full rate
-(``mfilt_zoom_rate``, 51 cycles per zoom job at 32 lanes and 204 at 8
-lanes). Expected values come from the model's correlation applied to each
-window alone.
+leaves every multiplier at 16 x 16 signed. The top-level tests run the
+three modules inside the core.
+
+The unit testbench in ``dv/unit/mac`` runs the array alone at 32, 8 and 2
+lanes (``test_mac_array``), the array behind the arbiter at 32 and 8 lanes
+(``test_mac_arb``), and the matched filter on client 0 of the arbiter at 32
+and 8 lanes (``test_mfilt``). Every result of the array is compared with a
+beat-level model of the array in ``dv/unit/mac/mac_model.py``, and the
+shapes also with direct sums of the filter and the block FIR. Every filter
+output is compared with the model's correlation, applied to each window
+alone for a zoom job. The tests are listed below.
+
+=============================  ================================================
+Test                           Stimulus and checks
+=============================  ================================================
+``matched_filter_shape``       pairs of matched-filter outputs on random
+                               residuals
+``block_fir_shape``            the canceller's prediction and energy as block
+                               FIRs over a regressor from -15
+``adaptation_shape``           half 0 filters one pair while half 1 forms 16
+                               separate products every beat
+``extreme_operands``           -32768 x -32768 summed 16 times in every lane,
+                               and the negative extremes
+``guard_bits``                 accumulators swinging from the largest
+                               positive to the largest negative sum
+``random_traffic``             random sequences per half, random tags, idle
+                               cycles between and inside sequences
+``back_to_back``               sequences of one beat on both halves in every
+                               cycle
+``array_reset``                reset with sequences open and results in
+                               flight, then a beat in the first cycle after
+``arb_random``                 two clients with random sequences, no
+                               interleaving, results back to their issuer
+``arb_priority``               client 1 asking without pause keeps client 0
+                               waiting until it stops
+``arb_idle_inside_sequence``   a client that pauses inside its sequence keeps
+                               the array
+``arb_reset_while_held``       reset while client 0 holds the array, then
+                               client 1 in the first cycle after
+``mfilt_jobs``                 random jobs in every context slot, a zoom job,
+                               gaps and output backpressure
+``mfilt_back_to_back``         jobs without gaps and the output always ready,
+                               one pair every ``32 / LANES`` cycles
+``mfilt_shared_array``         the canceller's client takes the array between
+                               pairs, both streams exact
+``mfilt_dense_sharing``        client 1 holds the array nearly always, so a
+                               job's energy sequence waits for its grant and
+                               the filter runs in the gaps
+``mfilt_reset_mid_job``        reset in mid-job, nothing of the old job
+                               leaves, pairs before a pair 0 are dropped
+``mfilt_zoom_windows``         zoom jobs with full-scale residuals at every
+                               window edge between coarse jobs, with the
+                               second client on the array and output stalls
+``mfilt_zoom_rate``            zoom jobs back to back at full rate, 51 cycles
+                               per zoom job at 32 lanes and 204 at 8 lanes
+=============================  ================================================
