@@ -226,6 +226,8 @@ Test                    Content
                         ``2^23 - 1``, intensities unrelated to ``F``
 ``rank_by_f``           ranking on ``F`` with intensities in the opposite order
 ``ordering_ties``       equal ``F``, zoom peaks and listed echoes
+``equal_intensity``     equal intensities whose ``F`` differ by less than one
+                        intensity step, ranked on ``F``
 ``repeat_window``       zoom peaks at 240 and 256 from a listed echo removed,
                         at 272 and 288 kept, both signs, ``u`` across the
                         limit
@@ -237,9 +239,16 @@ Test                    Content
 ``throughput``          the cycle counts of section 3
 ``reset_midstream``     reset inside a zoom column, then a clean run
 ``short_dropped``       dropped and kept zoom columns alternating
-``div_*``               edges, 2,000 random divisions, back-to-back starts,
-                        reset in mid-division, at both divider shapes of the
-                        unit (33/27/8 and 30/19/10 bits)
+``div_edges``           zero numerator, the largest quotient, unit and largest
+                        denominators
+``div_random``          2,000 random divisions within the caller's bound
+``div_back_to_back``    a start in the done cycle, a start while busy not
+                        taken
+``div_reset``           reset in mid-division, then a division in the first
+                        cycle after it
 ======================  ======================================================
+
+The four divider tests run at both divider shapes of the unit (33/27/8 and
+30/19/10 bits).
 
 The tests run at 32 channels, and four of them also at 8 channels.
