@@ -521,8 +521,9 @@ Sequence number of a dropped column        Supplied by the testbench, so the
                                            it per column, which suggests that
                                            a dropped column consumes its
                                            number.
-Ambient rate (section 6.3 appears twice)   The second text, ``A = (A_sum``
-                                           ``+ P / 2) >> pre_len_log2``.
+Ambient rate                               ``A = (A_sum + P / 2) >>``
+                                           ``pre_len_log2``, the one formula
+                                           that section 6.3 now gives.
 Detectors outside calibration state        They run in every column that is
                                            not dropped. In calibration they
                                            do not freeze, but the stream and
