@@ -295,8 +295,9 @@ Test                Stimulus
 Not covered by the tests: counter saturation at ``2^32 - 1`` and ``G`` above
 4 (asserted at the input instead).
 
-The shares measured under flood, at ``G = 4``, quantum 1 and dither on, are
-listed below (kept events per shot, mean over the steady shots).
+The shares measured by the flood tests above (``make test``, ``test_admit``
+at ``ENG_CH = 16``), at ``G = 4``, quantum 1 and dither on unless stated,
+are listed below (kept events per shot, mean over the steady shots).
 
 ===========================================  ==========================
 Load                                         Kept per flooded channel

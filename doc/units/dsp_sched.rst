@@ -265,7 +265,7 @@ total ``W``                                                       18,773  6,293
 The job reads are those of section 7 with ``i_ready`` high. The adaptation
 batch of a column starts when its last coarse beat enters the canceller and
 takes ``R NUM_CH + 26`` cycles at 32 lanes when ``NUM_CH`` is at least the
-26-cycle loop, and at most ``26 R + 26`` below it (840 measured at 8
+26-cycle loop, and at most ``26 R + 26`` below it (840 cycles at 8
 channels). The batch is client 1 of the MAC array and has priority over the
 matched filter, so it holds the filter's last pairs of the same period, and
 with them the period close, for up to its whole length. The batch of the
@@ -307,10 +307,10 @@ Channels    ``W``       ``PASS_MIN``  Shortest period at ``PASS_MIN``
 8           6,293       29            6,496
 ==========  ==========  ============  ================================
 
-The margin was checked against ``test_dsp_worst_column``, which measured
-16,495 cycles at 32 channels and 128 + 128 shots from the first reference
-beat of a period to the later of its last coarse beat and the last record
-of its zoom column. The same span in the table, without the batch and the
+The margin was checked against ``test_dsp_worst_column`` (``make test``),
+which measured 16,495 cycles at 32 channels and 128 + 128 shots from the
+first reference beat of a period to the later of its last coarse beat and
+the last record of its zoom column. The same span in the table, without the batch and the
 margin, is 16,699 cycles. At ``PASS_MIN``, ``test_min_period`` (``make
 test``) ran seven columns at 84 + 84 shots, 32 channels and dither off, so
 every shot interval was the shortest, with four echoes on every channel.

@@ -306,7 +306,9 @@ come from a float64 NumPy model of the datapath equations, which covers the
 reference bins of section 6.2 of the datapath specification, and from a
 bit-exact model of section 2. The contexts are packed with the shared
 record layouts of the testbenches. Assertions are on. The results below were
-measured on this revision of the RTL.
+measured by ``make test`` (``test_pileup`` and ``test_cordic_sweep``) at
+revision ``ffb7a27``. The later changes of the unit (context views and
+renamed fields) were not measured again.
 
 ======================  ===================================================  ==========
 Test                    Stimulus                                             Max error

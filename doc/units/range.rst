@@ -157,7 +157,7 @@ The worst zoom job has four zoom peaks. Its candidates are taken in cycles
 0, 1, 11 and 12, and its job end in cycle 23, so a zoom column of 32 such
 jobs needs about 24.5 cycles per job. The emitter takes about 11 to 16 cycles
 per job and overlaps the next job's divisions. The results measured by the
-``throughput`` test are listed below.
+``throughput`` test (``make test``, ``test_range``) are listed below.
 
 =======================================================  ==================
 Case (32 channels, four peaks and four listed echoes)    Cycles

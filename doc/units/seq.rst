@@ -479,7 +479,8 @@ zoom columns at ``o_col_done`` and lost columns, must be zero in ``IDLE`` and
 -----------
 
 All 27 tests passed on Verilator 5.052 with assertions on, in five builds
-(free, default, sweep, settings and bucket) run with three pytest workers. The
+(free, default, sweep, settings and bucket) run with three pytest workers
+(``make test``, ``test_shot_seq``). The
 schedule model agreed with every trigger, strobe, overrun pulse, column record,
 lost-column pulse and idle count of the runs it checked. The random run
 covered 12 runs with 624 triggers and 107 periods, of which 17 held a
@@ -518,6 +519,6 @@ Columns  Shots      Periods 0 and 1         Each later period
 A held shot costs ``112 - d`` cycles, so the figures are the number of held
 shots times about 108.5. The second start-up period at 64 + 128 includes a
 boundary held for bank 0, because its 64 coarse shots end before the bank's
-clear. The one- and two-column figures at 128 shots were measured once with
-those settings added to idle_settings, which runs only the three-column
-settings in the suite to keep its run time short.
+clear. The one- and two-column figures at 128 shots were measured once,
+outside the make targets, with those settings added to idle_settings, which
+runs only the three-column settings in the suite to keep its run time short.

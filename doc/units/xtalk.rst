@@ -334,8 +334,10 @@ above. Every sequence therefore opens with ``first``, spans at most
 3.3 Cycle counts
 ----------------
 
-The cycle counts below were measured with ``R = 32``, ``MAC_LAT = 8``, no
-stalls on either stream and a MAC port that is always ready.
+The cycle counts below were measured in a simulation of the unit's first
+build, outside the make targets, with ``R = 32``, ``MAC_LAT = 8``, no stalls
+on either stream and a MAC port that is always ready. They have not been
+measured again since the weight update moved into the store (section 3.4).
 
 =================================  ===============  ==============  =============
 Step                               32 ch, 32 lanes  8 ch, 32 lanes  8 ch, 8 lanes
