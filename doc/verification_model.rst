@@ -307,7 +307,9 @@ Threshold, confidence    exact          the integer forms agree with the float
 =======================  =============  ======================================
 
 The bit-exact model and the float model were compared over all 8,386,560
-operand pairs with the vectorized lane. The self-tests repeat the comparison
+operand pairs with the vectorized lane, in a run outside the make targets.
+``make test`` makes the same comparison for the RTL lane
+(``test_cordic_sweep``). The self-tests repeat the comparison
 on 200,000 random pairs and every ``L`` with ``M = 1`` and ``M = L - 1``, and
 they check that ``x``, ``y`` and ``z`` stay inside 20, 21 and 20 bits.
 
@@ -345,11 +347,14 @@ RMS float64 residual                             1.25 x    1.025 to 1.128,
                                                  floor
 ===============================================  ========  ==================
 
-The scene has eight channels with glass taps of 0.25 to 0.35, 0 to 0.12 and
-0 to 0.05, a reference pulse of 0.05, 0.45, 0.30 and 0.08 per shot, a laser
-energy within 10 % per column, 0.004 ambient per bin and shot, 128 shots, no
-dead time, ``dt_gain`` of 1.0 and 20 calibration columns. The floor is
-about 50 LSB. ``nlms_within_bounds`` applies the table.
+The model figures come from runs of ``GlassScene`` on eight seeds outside
+the make targets, and the RTL figures from ``glass_scene`` of the canceller
+unit testbench (``make test``, section 13). The scene has eight channels
+with glass taps of 0.25 to 0.35, 0 to 0.12 and 0 to 0.05, a reference pulse
+of 0.05, 0.45, 0.30 and 0.08 per shot, a laser energy within 10 % per
+column, 0.004 ambient per bin and shot, 128 shots, no dead time, ``dt_gain``
+of 1.0 and 20 calibration columns. The floor is about 50 LSB.
+``nlms_within_bounds`` applies the table.
 
 8 Detection statistics
 ======================
@@ -366,7 +371,8 @@ the counts on, it is the model's own pile-up, ambient, residual, filter and
 threshold arithmetic, vectorized, without the canceller. The self-tests check
 the shortcut against the photon Monte Carlo and ``ColumnModel`` channel by
 channel. ``python -m bk_model.false_echo --columns 60000`` in ``dv/model``
-reproduces the table below in about 15 minutes.
+reproduces the table below in about 15 minutes. ``make stats`` runs the same
+count at its default of 20,000 columns.
 
 =======  =====  =========  ==========  =========  ==========  =========
 Mcps     k      Data bins  Crossings   Per bin    Echoes per  Gaussian
@@ -391,8 +397,9 @@ because the truncations leave fewer than 8 live shots late in the range.
 9.1 Single targets
 ------------------
 
-``python -m bk_model.targets`` in ``dv/model`` runs the range and ambient
-targets of the requirements on the model alone, in about 15 seconds. Each
+``python -m bk_model.targets`` in ``dv/model``, the second step of
+``make stats``, runs the range and ambient targets of the requirements on
+the model alone, in about 15 seconds. Each
 trial is one channel of a column drawn by the photon Monte Carlo with the
 reset context, 128 coarse and 128 zoom shots, a 1 ns pulse with a mean of one
 signal photon per shot, and the reference pulse of the stimulus. The channel
@@ -434,7 +441,8 @@ its window either way.
 9.2 Close echoes
 ----------------
 
-``python -m bk_model.echo_study --part close`` draws two echoes of 1.5
+``python -m bk_model.echo_study --part close``, which no make target runs,
+draws two echoes of 1.5
 signal photons per shot each, the first at 60 m moved to the centre of its
 coarse bin and the second one, two or three coarse bins behind it, with
 2 Mcps of ambient in every channel of three columns (96 trials per
