@@ -490,6 +490,7 @@ Test                                Stimulus and what it checks
                                     three columns. Both are reported as zoom
                                     echoes within 0.15 m, from one window up to
                                     two bins apart and from two windows at three.
+                                    Expected failure.
 ``test_four_groups``                Targets at 20, 55, 100 and 160 m of 1.5, 2,
                                     0.5 and 1.2 photons per shot, three columns.
                                     Three zoom echoes and one coarse-only echo,
@@ -502,7 +503,8 @@ Test                                Stimulus and what it checks
                                     apart behind 60 m at 20 Mcps, three columns.
                                     Both are reported as zoom echoes, and the
                                     mean ratio of their intensities is within
-                                    10% of the true ratio of 1.
+                                    10% of the true ratio of 1. Expected
+                                    failure.
 ``test_flood_second_echo_strong``   As ``test_flood_second_echo`` with 1.75
                                     photons per shot in the second target. Both
                                     are reported as zoom echoes, and the ratio
@@ -562,10 +564,11 @@ Test                                Stimulus and what it checks
                                     slot 0.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the two marked for 8 channels.
-``test_top_8ch`` runs the configuration of two engines of four channels with
-``test_xt_wide_object`` and ``test_xt_long_glass``, whose many columns are
-short at 8 channels. The runs of many columns
+``test_top`` runs every test above except the two marked for 8 channels
+only. ``test_top_8ch`` runs the configuration of two engines of four
+channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
+columns are short at 8 channels, and with ``test_apb_register_fields``,
+whose channel range differs. The runs of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
 marked ``long`` and can be left out with ``-m "not long"``.
@@ -588,10 +591,16 @@ The tests that reach the limits of the ring engine and its races with
 register writes are listed below. Where the write meets a waiting or
 started job, the ring must go idle within 4,000 cycles. Every race test then
 runs one more column and checks that ``REC_DROPS`` equals the columns that
-did not land. The other
-host-attached tests cover records landing in order, histogram export with
-mask changes and drops, ring stalls, error responses on both rings, the
-AXI4-Lite register map and handshakes, and a reset in mid-burst.
+did not land. The other host-attached tests cover records landing in order
+(``test_records_in_order``), histogram export with mask changes and drops
+(``test_export_histograms``, ``test_export_mask_change`` and
+``test_export_drops``), ring stalls and ``RUN`` cleared under traffic
+(``test_ring_stall_drops`` and ``test_run_cleared``), one error response
+or used descriptor on each ring (the eight ``test_error_*`` tests), the
+AXI4-Lite register map, every register field and the handshakes
+(``test_axil_register_map``, ``test_axil_register_fields`` and
+``test_axil_handshakes``), and a reset in mid-burst
+(``test_reset_mid_burst``).
 
 ====================================  ==============================================
 Test                                  Stimulus and what it checks
