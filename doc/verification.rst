@@ -1709,13 +1709,26 @@ Suite                  Unit                    Checks
                        arbiter, three builds   against the model, random
                                                columns, glass scene against
                                                the float64 NLMS, large step,
-                                               freezes, backpressure, reset
-``dv/unit/peak``       ``bk_peak``             Threshold and confidence
-                                               boundaries, echoes one bin
+                                               freezes, one adapting channel,
+                                               zoom jobs passed through,
+                                               backpressure, reset
+``dv/unit/peak``       ``bk_peak``, and        Threshold and confidence
+                       ``bk_peak_plan`` alone  boundaries, echoes one bin
                                                apart, ties, wide values,
                                                double-talk flag, dropped and
                                                back-to-back columns, random
-                                               jobs, reset
+                                               jobs, zoom plans and zoom
+                                               peaks, reset
+``dv/unit/range``      ``bk_range``, 32 and 8  Interpolation signs and
+                       channels, ``bk_div``    rounding, ``t0``, range clamps,
+                       at both shapes of the   walk index edges, ranking on
+                       unit                    ``F`` and ties, the duplicate
+                                               rule, more than four
+                                               candidates, dropped columns,
+                                               period ends, random periods,
+                                               throughput, reset, and the
+                                               divider against integer
+                                               division
 ``dv/unit/host``       ``bk_apb_slave`` and    Reset values, strobes, unmapped
                        ``bk_host``, 32 and 8   addresses, commits at the
                        channels                boundary, context clamps,
@@ -1758,6 +1771,10 @@ Suite                  Unit                    Checks
                                                errors with up to four columns
                                                in flight
 =====================  ======================  ================================
+
+The wrappers have no unit description of their own. Their tests are
+``ram_1p_random``, ``ram_2p_random``, ``skid_random`` and ``skid_reset``
+(``test_common``).
 
 In ``test_export_with_records`` the record columns come far faster than
 one a period, so an export job may be refused for want of bus time. Every
