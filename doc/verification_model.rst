@@ -633,8 +633,11 @@ canceller's regressor, step terms, rounding, a hand-worked update, freezes,
 hold-over, the Geigel test on the residual, calibration with no-reference
 columns, the step clamp against the normalized step bound, saturation at a
 step near 2, convergence against float64 with the same decisions, the
-glass-scene bounds, the counting shortcut, record encoding and
-column assembly. For the zoom pass they cover the zoom registers, the
+glass-scene bounds, the counting shortcut and its detection generator
+against the photon Monte Carlo with a short false-echo count, shot
+attribution by arrival cycle, record encoding and column assembly, with
+histogram sums equal to the accepted counts and channels of unknown
+outcome. For the zoom pass they cover the zoom registers, the
 planner (one echo, echoes one and two bins apart in one window, three bins
 apart split at the midpoint, a second split held by the first window, four
 echoes for three windows, echoes in the crosstalk region and near bin 703),
@@ -654,8 +657,9 @@ edges on ``F`` (up to 23 bits) and its independence from the intensity,
 shot counts, the duplicate rule at 256 and 257 and at the reachable gaps of
 240 and 272 on either side, a duplicate at a window edge in a column, a
 column through both passes with its records, a zoom pass without shots,
-dropped and disabled channels, zoom admission and a short run of the target
-study.
+dropped and disabled channels, zoom admission, channels of unknown outcome
+in the zoom pass, the ideal max-min share of the target study and a short
+run of that study.
 
 13 Canceller unit testbench
 ===========================
