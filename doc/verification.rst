@@ -812,6 +812,16 @@ before the response to its first burst in every run. The tests do not cover
 an error together with a reset, a change of ``RUN`` or ``TAIL``, or a
 descriptor read ahead that is dropped before its response.
 
+3.4 Gate-level runs
+-------------------
+
+``make gls`` runs outside CI on the 8-channel netlist, which it builds with
+``make -C syn synth NUM_CH=8`` when it is missing. It checks the reset from
+unknown state in Icarus (``dv/gls/tb_gls_reset.sv``) and runs
+``test_quiet_scene`` of the top level on the netlist
+(``dv/gls/bk_gls_tests.py``). The runs and their results are described in
+the synthesis document, section 6.
+
 4 Coverage
 ==========
 
