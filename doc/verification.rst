@@ -36,7 +36,9 @@ harness numbers the cycles and keeps counting through a reset.
 ------------
 
 ``dv/stim/photon_mc.py`` is a NumPy photon Monte Carlo with one named fixed
-seed per test (``SEED_QUIET_SCENE`` = 101 to ``SEED_STOP_MID_RUN`` = 146).
+seed per test (``SEED_QUIET_SCENE`` = 101 to ``SEED_STOP_MID_RUN`` = 146,
+and ``SEED_COMMIT_CLEAR`` = 150 and ``SEED_COMMIT_CHAIN`` = 151 in
+``dv/top/bk_top_tests.py``).
 Per shot and channel it draws Poisson ambient photons uniformly over the
 shot, Poisson signal photons with a Gaussian pulse (FWHM given per target)
 and, where the scene has one, a cover-glass return. It then applies a
