@@ -718,10 +718,10 @@ The tests check the following against the interface specification, section
   until then the jobs before it may still be addressed.
 * While the ring is halted, later jobs are dropped and counted and the ring
   makes no transfer.
-* After the restart of section 9.8 the next job lands in the descriptor at
-  ``HEAD``. At the end the landed columns plus ``REC_DROPS`` equal the columns
-  offered to the ring, and the landed exports plus ``EXP_DROPS`` equal the
-  selected channel jobs.
+* After the restart of the interface specification, section 9.8, the next
+  job lands in the descriptor at ``HEAD``. At the end the landed columns
+  plus ``REC_DROPS`` equal the columns offered to the ring, and the landed
+  exports plus ``EXP_DROPS`` equal the selected channel jobs.
 
 The tests are listed below. Jobs and descriptors are counted from 0.
 

@@ -359,20 +359,21 @@ of 1.0 and 20 calibration columns. The floor is about 50 LSB.
 8 Detection statistics
 ======================
 
-The false-echo rate of section 6.6 was counted on ambient light alone with
-the reset context (128 shots, default template, ``k`` of 5.0 and 3.0,
-``live_floor`` 8, dead time 512 LSB). ``false_echo`` draws the port stamps
-with the law of the photon Monte Carlo, a Poisson process with a
-non-paralysable dead time from the integer stamp. It then applies the lane
-rules for a channel with zero skew and the full gate, and an admission that
-keeps the first ``G + pool / ENG_CH`` (7) offered events of a shot, which
-is an even share of the budget when every channel sees the same light. From
-the counts on, it is the model's own pile-up, ambient, residual, filter and
-threshold arithmetic, vectorized, without the canceller. The self-tests check
-the shortcut against the photon Monte Carlo and ``ColumnModel`` channel by
-channel. ``python -m bk_model.false_echo --columns 60000`` in ``dv/model``
-reproduces the table below in about 15 minutes. ``make stats`` runs the same
-count at its default of 20,000 columns.
+The false-echo rate of section 6.6 of the datapath specification was counted
+on ambient light alone with the reset context (128 shots, default template,
+``k`` of 5.0 and 3.0, ``live_floor`` 8, dead time 512 LSB). ``false_echo``
+draws the port stamps with the law of the photon Monte Carlo, a Poisson
+process with a non-paralysable dead time from the integer stamp. It then
+applies the lane rules for a channel with zero skew and the full gate, and
+an admission that keeps the first ``G + pool / ENG_CH`` (7) offered events
+of a shot, which is an even share of the budget when every channel sees the
+same light. From the counts on, it is the model's own pile-up, ambient,
+residual, filter and threshold arithmetic, vectorized, without the
+canceller. The self-tests check the shortcut against the photon Monte Carlo
+and ``ColumnModel`` channel by channel.
+``python -m bk_model.false_echo --columns 60000`` in ``dv/model``
+reproduces the table below in about 15 minutes. ``make stats`` runs the
+same count at its default of 20,000 columns.
 
 =======  =====  =========  ==========  =========  ==========  =========
 Mcps     k      Data bins  Crossings   Per bin    Echoes per  Gaussian
@@ -477,7 +478,8 @@ figure. At one and three bins the two planners give the same results.
 
 Where the specification leaves a choice open, the model takes the reading
 below. A difference from the design on one of these points is settled in the
-specification, not in the model.
+specification, not in the model. The sections named in the table are those
+of the datapath specification unless another document is named.
 
 =========================================  ===================================
 Question                                   Reading taken
