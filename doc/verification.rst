@@ -1326,8 +1326,8 @@ name 64 or fewer shots, and their times, are from the earlier builds
 described next and were not measured again, except for the figures quoted
 in the README.
 
-The results below are from the build that holds the zoom path. The suite
-was run with pytest on three workers of a shared machine, at simulator seed
+The results below are from the build that holds the zoom path. The tests
+of ``make test`` were run with pytest on three workers of a shared machine, at simulator seed
 12345 and the named stimulus seeds. A later build adds the window placement
 on interpolated coarse positions, the count of the columns lost at an
 abort and the saturated flag of a zoom peak taken from its bin and both
@@ -1633,8 +1633,8 @@ took.
 =========
 
 The targets of the requirements are measured at 128 coarse and 128 zoom
-shots per column with dither on, using the 32 channels as parallel trials.
-Each test writes its figures to ``build/top/figures`` and logs them on one
+shots per column with dither on, using the 32 channels as parallel trials,
+by the top-level tests of ``make test``. Each test writes its figures to ``build/top/figures`` and logs them on one
 line that starts with ``FIGURE`` and the test's name, followed by the
 figures in JSON. A missed limit fails the test.
 
