@@ -32,7 +32,8 @@ Module             Content
                    of a commit whose coarse or zoom pass is below it
                    (``commit_accepted``), reset context
 ``ingress``        channel and reference lanes of one shot, entry records,
-                   shot attribution by arrival cycle
+                   shot attribution by arrival cycle, and the zoom lanes
+                   (``zoom_shot`` and ``ref_zoom_shot``)
 ``admission``      prediction of the all-kept case, rule checks of an observed
                    outcome
 ``hist``           12-bit saturating event, truncation and entry counts, word
@@ -209,8 +210,8 @@ with ``bin``, ``mf`` and ``u`` will do in a unit test. The module
 functions ``plan_channel``, ``interpolate``, ``reference_window``,
 ``reference_time``, ``walk_index``, ``sat19``, ``repeats`` and ``select``
 take plain values, so a unit testbench of the planner or the range
-estimator can use them alone. ``zoom_shot`` and ``ref_zoom_shot`` are the
-zoom lanes of ingress.
+estimator can use them alone. ``zoom_shot`` and ``ref_zoom_shot`` of the
+``ingress`` module are the zoom lanes of ingress.
 
 5 Exact predictions
 ===================

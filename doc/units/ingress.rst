@@ -223,7 +223,8 @@ The unit tests are in ``dv/unit/ingress`` and run with
 records, reference bins and counters of coarse shots come from the reference
 model (``bk_model.ingress``). Those of zoom shots come from a separate Python
 implementation of the datapath specification, section 8.2, kept with the
-tests (``zoom_model.py``), because the reference model has no zoom pass yet.
+tests (``zoom_model.py``), which was written before the reference model had
+its zoom lanes (``zoom_shot`` and ``ref_zoom_shot`` of ``bk_model.ingress``).
 Each test also checks that every offer has its event exactly 2 cycles
 earlier, that the tags match the shot by the marker rule, that zoom records
 come in window order, and that ``o_pending`` covers every output item. The
@@ -265,7 +266,8 @@ Test                            Content
 ==============================  =============================================
 
 ``error_counters``, ``trigger_cycle_attribution``, ``random_shots`` and the
-six zoom tests also run at ``NUM_CH = 8``. All twenty-one runs pass. Lint of the unit alone with
+six zoom tests also run at ``NUM_CH = 8``. All twenty-one runs pass. Lint
+of the unit alone with
 ``verilator --lint-only -Wall`` and ``slang -Wextra`` is clean at ``NUM_CH``
 of 32 and 8, and Yosys elaborates it at ``NUM_CH = 8`` without latches or
 undriven nets.
