@@ -290,7 +290,9 @@ the Verilator run above.
 11 Results and limits
 =====================
 
-The runs and their results are listed below.
+The runs and their results are listed below. The simulation runs belong to
+``make test`` and the proofs to ``make formal``. The macro mapping and the
+elaboration with it were run outside the make targets.
 
 =============================================  ===========================================
 Run                                            Result
