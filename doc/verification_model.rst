@@ -401,14 +401,13 @@ because the truncations leave fewer than 8 live shots late in the range.
 
 ``python -m bk_model.targets`` in ``dv/model``, the second step of
 ``make stats``, runs the range and ambient targets of the requirements on
-the model alone, in about 15 seconds. Each
-trial is one channel of a column drawn by the photon Monte Carlo with the
-reset context, 128 coarse and 128 zoom shots, a 1 ns pulse with a mean of one
-signal photon per shot, and the reference pulse of the stimulus. The channel
-offset is set to 4,096 (the 256 LSB from the emission to the reference pulse
-at the reset ``REF_START`` and ``HIST_START``), so the range field reads the
-round-trip time. The first echo of the channel (largest ``F``) is the
-trial's result.
+the model alone, in about 15 seconds. Each trial is one channel of a column
+drawn by the photon Monte Carlo with the reset context, 128 coarse and 128
+zoom shots, a 1 ns pulse with a mean of one signal photon per shot, and the
+reference pulse of the stimulus. The channel offset is set to 4,096 (the 256
+LSB from the emission to the reference pulse at the reset ``REF_START`` and
+``HIST_START``), so the range field reads the round-trip time. The first
+echo of the channel (largest ``F``) is the trial's result.
 Channels that offer more than ``G`` events keep the ideal max-min share of
 their engine's pool, which the design reaches only approximately, and the
 dither of the trigger does not change a timestamp. The results of 100 trials
@@ -444,16 +443,15 @@ its window either way.
 ----------------
 
 ``python -m bk_model.echo_study --part close``, which no make target runs,
-draws two echoes of 1.5
-signal photons per shot each, the first at 60 m moved to the centre of its
-coarse bin and the second one, two or three coarse bins behind it, with
-2 Mcps of ambient in every channel of three columns (96 trials per
-separation, seeds of the top-level close-echo test). An echo is found when a
-zoom record lies within 15 cm of it. The window rule holds when both echoes
-are found and share a window at a separation of one or two bins, or lie in
-separate windows at three bins. The results with the specified planner at
-both suppression radii, and at radius 2 with windows centred on the bin
-centres alone, are listed below (bias and spread in cm).
+draws two echoes of 1.5 signal photons per shot each, the first at 60 m
+moved to the centre of its coarse bin and the second one, two or three
+coarse bins behind it, with 2 Mcps of ambient in every channel of three
+columns (96 trials per separation, seeds of the top-level close-echo test).
+An echo is found when a zoom record lies within 15 cm of it. The window rule
+holds when both echoes are found and share a window at a separation of one
+or two bins, or lie in separate windows at three bins. The results with the
+specified planner at both suppression radii, and at radius 2 with windows
+centred on the bin centres alone, are listed below (bias and spread in cm).
 
 ================  ==========  ======  ======  ==========  ==========  ==========  ==========
 Planner, radius   Separation  Both    Rule    Near bias   Near std    Far bias    Far std
