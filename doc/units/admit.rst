@@ -265,7 +265,8 @@ match and ``o_pending`` must stay high while an item is held. Concurrent
 assertions in the RTL are enabled.
 
 The tests are listed below. Each runs at ``ENG_CH = 16`` (``CH_BASE = 16``)
-and at ``ENG_CH = 4``, on the named seed given in the test.
+and at ``ENG_CH = 4``, on the named seed given in the test. Both runs passed
+at revision ``59f5737`` (``make test``, ``test_admit``).
 
 ==================  ==========================================================
 Test                Stimulus

@@ -412,8 +412,8 @@ for the weight register of the canceller follows the rules of the canceller
 unit document, with a weight computed from the channel and tap and a chosen
 fetch latency. The tests are listed below. They run at ``NUM_CH = 32``, and
 the 16 marked 8 also at ``NUM_CH = 8``, and all 42 runs passed on Verilator
-5.052 with assertions on (``make test``, ``test_host`` and
-``test_host_8ch``). The expected ``PASS_MIN`` is computed in the testbench
+5.052 with assertions on at revision ``59f5737`` (``make test``,
+``test_host`` and ``test_host_8ch``). The expected ``PASS_MIN`` is computed in the testbench
 from the formula of the interface specification, section 7.1.
 
 ==========================  ====================================================
