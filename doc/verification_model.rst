@@ -718,4 +718,5 @@ Test                   Builds        Content
 
 The builds are 32 channels at 32 lanes (32), 8 channels at 32 lanes (8w) and
 8 channels at 8 lanes (8). ``python3 -m pytest dv/unit/xtalk -n 2`` runs the
-15 cases.
+15 cases. The five cases of ``one_channel`` and ``zoom_passthrough`` passed
+at revision ``59f5737``.
