@@ -106,7 +106,6 @@ after the clock edge, so every port is also a hold check. The setup
 uncertainty covers clock jitter and the skew that is unknown before the
 clock tree is built. The hold margin of 0.2 ns is added by the flow's hold
 repair (``HOLD_SLACK_MARGIN``), so the constraint itself keeps only 0.05 ns.
-The layout block ``xtalk_wstore`` repairs hold to 0.1 ns (section 5.3).
 
 3.1 Timing exceptions
 ---------------------
@@ -367,23 +366,30 @@ Macro power             Metal5 stripes over each macro pick up its Metal4
                         the TopMetal1 core stripes (``syn/pdn.tcl``)
 Pin spacing             one routing track, because several blocks carry
                         2,000 to 6,000 port bits (5.1)
-Hold repair margin      0.2 ns, 0.1 ns in ``xtalk_wstore``
+Hold repair margin      0.2 ns
+Hold buffer limit       the resizer's 20 % of the block's instances, 100 %
+                        in ``axil`` and ``xtalk_batch``
+                        (``syn/repair_limits.tcl``)
 Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
                         because the decap cells break rule M1.b of the
                         kit's DRC deck
 ======================  ===================================================
 
 A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
-fifth field, and ``syn/config.mk`` applies them after its own. Three
-blocks have one.
+fifth field, and ``syn/config.mk`` applies them after its own. Five blocks
+have one.
 
-* ``xtalk_wstore`` (``HOLD_SLACK_MARGIN=0.1``). Every bit of its write word
-  reaches the weight flops of all eight channels through the write enable
-  select alone, so each of them needs the whole clock insertion delay added
-  as hold delay. At a margin of 0.2 ns the hold repair stopped at the
-  resizer's buffer limit after 2,803 buffers, with 2,133 endpoints to
-  repair. At 0.1 ns it repaired them with 546 buffers. The sign-off check is
-  still a hold slack of 0 ns or more.
+* ``axil`` and ``dma`` (``FILELIST=bk_dtof_host.f``). They belong to the
+  host-attached variant, so they read its file list.
+* ``axil`` and ``xtalk_batch`` (``MAX_BUFFER_PERCENT=100``). Their inputs
+  reach flops through little logic (the AXI4-Lite slave registers its
+  channels directly, and the batch registers the RAM word and the weights of
+  each update), so each input bit needs several hold buffers. With the
+  resizer's default limit of 20 % of the instances, clock tree synthesis
+  stopped at that limit in both (section 5.5). ``syn/repair_limits.tcl``
+  passes the row's limit to the hold repair before clock tree synthesis and
+  before global routing. The sign-off check is still a hold slack of 0 ns or
+  more.
 * ``hist`` (``CORE_ASPECT_RATIO=0.39`` and ``MACRO_PLACEMENT_TCL``, at a
   utilisation of 57 %). Every pin of the IHP SG13G2 SRAM macros lies on one
   long edge, on Metal2, and the macros block Metal2 to Metal4.
