@@ -560,12 +560,32 @@ Test                                Stimulus and what it checks
                                     after the last zoom-only strobe of the stop
                                     stays pending until idle and then takes
                                     slot 0.
+``test_slot_reuse_dsp_tail``        8 channels only. Targets at 20, 55, 100 and
+                                    160 m, 0.6 photons per shot each, on every
+                                    channel, both passes at ``PASS_MIN`` (29),
+                                    dither off, 16 columns. A new set is
+                                    committed after every strobe. It changes
+                                    the range offset of every channel, the walk
+                                    table, ``k``, ``zradius``, the pre-pulse
+                                    gate length and guard, the canceller range
+                                    ``R`` and taps 6 to 8 of the coarse
+                                    template, each field repeating after 3, 5,
+                                    9 or 11 columns. From column 4 on, each
+                                    column takes the slot of the column four
+                                    earlier with a different set. Every record
+                                    matches the model run with its own
+                                    column's context, the last record of the
+                                    slot's previous column leaves the range
+                                    estimator before the strobe that rewrites
+                                    the slot, no commit waits, and every column
+                                    reports at least three echoes per channel.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the two marked for 8 channels.
+``test_top`` runs every test above except the three marked for 8 channels.
 ``test_top_8ch`` runs the configuration of two engines of four channels with
 ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many columns are
-short at 8 channels. The runs of many columns
+short at 8 channels, and ``test_slot_reuse_dsp_tail``, whose period at
+``PASS_MIN`` is shortest there. The runs of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
 marked ``long`` and can be left out with ``-m "not long"``.
@@ -1075,6 +1095,7 @@ Commit pending through the initial clear      ``test_commit_in_clear``
 Write in the first cycle after reset          ``test_commit_in_clear``
 Commit pending at every boundary              ``test_commit_every_boundary``
 Commit after the last zoom-only strobe        ``test_commit_every_boundary``
+Slot reused, a field of every DSP stage new   ``test_slot_reuse_dsp_tail``
 Full export mask at 64 cycles of latency      ``test_latency_full_mask``
 Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
@@ -1397,7 +1418,9 @@ Test                                Result  Time   Figures from the log
 ``test_late_gate``                  pass    30     No echo before the gate
 ==================================  ======  =====  ========================================
 
-The runs at 8 channels are listed below.
+The runs at 8 channels are listed below. ``test_slot_reuse_dsp_tail`` was
+run alone, on one worker of a shared machine, on the build that added it.
+Its time includes the start of the simulator, and it took 22.0 s of CPU time.
 
 ==================================  ======  =====  ========================================
 Test                                Result  Time   Figures from the log
@@ -1429,6 +1452,12 @@ Test                                Result  Time   Figures from the log
                                                    flagged saturated
 ``test_stop_mid_run``               pass    32     Columns 0 to 3 delivered
 ``test_xt_region_target``           pass    37     No failure
+``test_slot_reuse_dsp_tail``        pass    40     16 columns, slots 1, 0, 2, 3 in turn, no
+                                                   commit waits, 29 to 32 echoes per column,
+                                                   DSP work at most 4,159 of 6,293 cycles,
+                                                   5,519 cycles at the least from the last
+                                                   record of a slot's previous column to
+                                                   the strobe that rewrites the slot
 ==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
@@ -1587,6 +1616,14 @@ The items below are not checked by these tests.
   equal passes are checked for alternation here, and the unit testbench of
   the sequencer checks the rest.
 * The 8-channel configuration beyond the tests of ``test_top_8ch``.
+* A context slot rewritten while beats of its previous column are still in
+  the DSP path. The slot taken at a strobe belongs to the zoom column of the
+  bank that the strobe waits for, and that column's zoom jobs run first in
+  the bank's DSP work. Its last record therefore leaves the range estimator
+  well before the strobe, 5,519 cycles at the least in
+  ``test_slot_reuse_dsp_tail``, where both passes are at ``PASS_MIN`` and
+  dither is off. Only the unit test ``ctx_held_to_close`` of the sequencer
+  holds a slot behind a late bank clear.
 
 The kept events of a shot are found by splitting each channel's update
 stream, because an update carries no shot tag. When a later shot's first

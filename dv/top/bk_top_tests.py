@@ -20,7 +20,9 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
                              CTRL_COMMIT, IRQ_COMMIT, IRQ_COMMIT_ERR, IRQ_OVERRUN,
                              REG_IRQ_EN, REG_OVERRUNS, REG_PASS_MIN, REG_STATUS,
-                             dsp_work, commit_accepted, pass_min)
+                             REG_AMBIENT, REG_PEAK, REG_TMPL_COARSE, TMPL_COARSE_RESET,
+                             dsp_work, commit_accepted, pass_min, reg_tmpl, reg_walk,
+                             tmpl_words)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import ShotStim, TopEnv
 from stim import photon_mc as mc
@@ -2301,6 +2303,139 @@ async def test_commit_every_boundary(dut):
     env.check(slots == [1, 0, 2, 3, 1], f"context slots {slots}")
     env.check(not env.commit_waits, f"commits waited for a slot at {env.commit_waits}")
     env.check(env.slot_current == 0, f"slot {env.slot_current} current after the idle commit")
+    await conclude(env)
+
+
+# -----------------------------------------------------------------------------
+# Context slot reuse behind the DSP path
+# -----------------------------------------------------------------------------
+
+SEED_SLOT_REUSE   = 152
+SLOT_K            = (0x40, 0x30, 0x48, 0x38, 0x28)
+SLOT_AMBIENT      = ((6, 0), (5, 16), (4, 40))          # pre_len, guard
+SLOT_XT_RANGE     = (32, 24, 16, 28, 20)
+SLOT_ZRADIUS      = (4, 3, 5)
+SLOT_TMPL_COARSE  = ((0x2000, 0x4000, 0x2000), (0x1800, 0x4000, 0x1800),
+                     (0x2000, 0x3800, 0x2000))
+SLOT_TMPL_TAP     = 6                                     # first of the three taps set
+SLOT_OFFSET_STEP  = 96                                    # 1/16 LSB
+SLOT_WALK_STEP    = 8                                     # 1/16 LSB
+SLOT_FIELDS       = ("k", "zradius", "pre_len", "guard", "R", "coarse template", "walk",
+                     "offsets")
+
+
+def slot_settings(index, num_ch):
+    """Shadow values of column index, a field of every DSP stage changed.
+
+    Every field cycles with a period of 3, 5, 9 or 11 columns, so the set
+    of a column differs from that of the column four earlier, whose context
+    slot it takes once the slots rotate.
+    """
+    pre_len, guard = SLOT_AMBIENT[index % 3]
+    regs = {
+        REG_AMBIENT: (8 << 16) | (guard << 8) | pre_len,
+        REG_PEAK: (SLOT_ZRADIUS[index % 3] << 12) | (2 << 8) | SLOT_K[index % 5],
+        REG_XT_CTRL: xt_ctrl(range_bins=SLOT_XT_RANGE[index % 5]),
+    }
+
+    # coarse template, taps 6 to 8 (words 3 and 4)
+    taps = list(TMPL_COARSE_RESET)
+    taps[SLOT_TMPL_TAP:SLOT_TMPL_TAP + 3] = SLOT_TMPL_COARSE[index % 3]
+    for pair, word in enumerate(tmpl_words(taps)):
+        regs[reg_tmpl(REG_TMPL_COARSE, pair)] = word
+
+    # walk table
+    walk = [((index * 5 + entry) % 9 - 4) * SLOT_WALK_STEP for entry in range(16)]
+    for pair in range(8):
+        regs[reg_walk(pair)] = (walk[2 * pair] & 0xFFFF) | ((walk[2 * pair + 1] & 0xFFFF) << 16)
+
+    # range offset per channel, skew kept at zero
+    for ch in range(num_ch):
+        offset = ((index * 7 + ch * 3) % 11 - 5) * SLOT_OFFSET_STEP
+        regs[reg_skew(ch)] = (offset & 0xFFFF) << 16
+    return regs
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_slot_reuse_dsp_tail(dut):
+    """Commits at every boundary at PASS_MIN, four echoes: each slot reused behind its column."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    columns = 16
+    length = period_cycles(least)
+
+    # dither off, so every period is as short as PASS_MIN allows
+    env = await start(dut, SEED_SLOT_REUSE,
+                      base_regs(shots=least, columns=4, extra=slot_settings(0, num_ch)),
+                      dither=False, limit_cycles=(columns + 6) * length + DRAIN_CYCLES)
+    scene = scenes.four_echo_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, SEED_SLOT_REUSE))
+
+    # set n is written after strobe n - 1 and taken at strobe n
+    missed = []
+    for index in range(1, columns):
+        await env.wait_columns_started(index, 2 * length)
+        for address, value in slot_settings(index, num_ch).items():
+            await env.write(address, value)
+        await env.write(REG_CTRL, COMMIT_BIT)
+        if len(env.strobes) > index:
+            missed.append(index)
+    await env.run_columns(columns, 3 * length, DRAIN_CYCLES)
+
+    # the committed set of every column and the slot it took
+    def changed(ctx):
+        return (ctx.k, ctx.zradius, ctx.pre_len_log2, ctx.guard, ctx.xt_range,
+                ctx.tmpl_coarse, ctx.walk, [ctx.chan[ch].offset for ch in range(num_ch)])
+
+    wrong, same = [], []
+    base = base_regs(shots=least, columns=4)
+    contexts = [Context.from_registers(column.regs, num_ch) for column in env.columns]
+    for serial, ctx in enumerate(contexts):
+        want = Context.from_registers({**base, **slot_settings(serial, num_ch)}, num_ch)
+        if ctx != want:
+            wrong.append(serial)
+        if serial >= 4:
+            same += [(serial, field) for field, new, old in
+                     zip(SLOT_FIELDS, changed(ctx), changed(contexts[serial - 4])) if new == old]
+    slots = [column.slot for column in env.columns]
+    reused = [serial for serial in range(4, len(slots)) if slots[serial] == slots[serial - 4]]
+
+    # cycles from the last record of the slot's previous column to the strobe
+    # that rewrote the slot
+    margins, early = {}, []
+    for serial in reused:
+        column = env.columns[serial]
+        end = env.record_marks.get(serial - 4, (None, None))[1]
+        if end is None or column.strobe_cycle is None or end >= column.strobe_cycle:
+            early.append((serial, end, column.strobe_cycle))
+        else:
+            margins[serial] = column.strobe_cycle - end
+
+    received = echoes_of(env)
+    echoes = {seq: sum(len(found) for found in per_channel.values())
+              for seq, per_channel in sorted(received.items())}
+    spans = dsp_spans(env)
+    figures = {"pass_min": least, "columns": len(env.columns), "slots": slots,
+               "commits": len(env.commits), "waits": env.commit_waits,
+               "echoes_per_column": echoes, "dsp_cycles": spans,
+               "worst_dsp": max(spans.values(), default=None), "dsp_work": dsp_work(num_ch),
+               "reuse_margin_cycles": margins,
+               "least_reuse_margin": min(margins.values(), default=None)}
+    record_figures("slot_reuse_dsp_tail", figures)
+
+    env.check(len(env.columns) == columns, f"{len(env.columns)} columns started")
+    env.check(not missed, f"sets written after the strobe that should take them: {missed}")
+    env.check(not wrong, f"columns whose context is not their own set: {wrong}")
+    env.check(not same, f"fields equal to those of the slot's previous column: {same}")
+    env.check(all(applied for _, applied in env.commits), f"commits refused: {env.commits}")
+    env.check(not env.commit_waits, f"commits waited for a slot at {env.commit_waits}")
+    env.check(reused == list(range(4, columns)), f"slots {slots}, reused by columns {reused}")
+    env.check(not early, f"slots rewritten before the last record of their previous column "
+                         f"(column, record end, strobe): {early}")
+    env.check(len(env.frames) == len(env.columns),
+              f"{len(env.frames)} columns delivered of {len(env.columns)}")
+    env.check(all(count >= 3 * env.num_ch for count in echoes.values()),
+              f"columns with fewer than three echoes per channel: {echoes}")
     await conclude(env)
 
 

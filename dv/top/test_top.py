@@ -141,13 +141,14 @@ def test_top(testcase):
 
 
 # The layout configuration, two engines of four channels. It runs the two
-# tests of many columns, where 8 channels keep each column short, and the
-# register fields, whose channel range differs. No test repeats a
-# 32-channel check.
+# tests of many columns, where 8 channels keep each column short, the
+# register fields, whose channel range differs, and the slot reuse at the
+# shortest period of this build. No test repeats a 32-channel check.
 TESTS_8CH = [
     "test_xt_long_glass",
     "test_xt_wide_object",
     "test_apb_register_fields",
+    "test_slot_reuse_dsp_tail",
 ]
 
 
