@@ -579,13 +579,24 @@ Test                                Stimulus and what it checks
                                     estimator before the strobe that rewrites
                                     the slot, no commit waits, and every column
                                     reports at least three echoes per channel.
+``test_abort_zoom_tail``            8 channels only. The scene and passes of
+                                    ``test_slot_reuse_dsp_tail`` without
+                                    commits. An abort follows the first coarse
+                                    beat of column 3, when every zoom job of
+                                    column 1 has been read and the last one is
+                                    still downstream, so column 1 has a record
+                                    after the abort. Every column that is
+                                    delivered matches the model, and
+                                    ``COL_DROPS`` counts the others. Expected
+                                    failure.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the three marked for 8 channels.
+``test_top`` runs every test above except the four marked for 8 channels.
 ``test_top_8ch`` runs the configuration of two engines of four channels with
 ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many columns are
-short at 8 channels, and ``test_slot_reuse_dsp_tail``, whose period at
-``PASS_MIN`` is shortest there. The runs of many columns
+short at 8 channels, and ``test_slot_reuse_dsp_tail`` and
+``test_abort_zoom_tail``, whose period at ``PASS_MIN`` is shortest there.
+The runs of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
 marked ``long`` and can be left out with ``-m "not long"``.
@@ -1096,6 +1107,7 @@ Write in the first cycle after reset          ``test_commit_in_clear``
 Commit pending at every boundary              ``test_commit_every_boundary``
 Commit after the last zoom-only strobe        ``test_commit_every_boundary``
 Slot reused, a field of every DSP stage new   ``test_slot_reuse_dsp_tail``
+Abort with a zoom job in the DSP path         ``test_abort_zoom_tail``
 Full export mask at 64 cycles of latency      ``test_latency_full_mask``
 Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
@@ -1418,9 +1430,10 @@ Test                                Result  Time   Figures from the log
 ``test_late_gate``                  pass    30     No echo before the gate
 ==================================  ======  =====  ========================================
 
-The runs at 8 channels are listed below. ``test_slot_reuse_dsp_tail`` was
-run alone, on one worker of a shared machine, on the build that added it.
-Its time includes the start of the simulator, and it took 22.0 s of CPU time.
+The runs at 8 channels are listed below. ``test_slot_reuse_dsp_tail`` and
+``test_abort_zoom_tail`` were run alone, on one worker of a shared machine,
+on the build that added them. Their times include the start of the
+simulator.
 
 ==================================  ======  =====  ========================================
 Test                                Result  Time   Figures from the log
@@ -1458,6 +1471,11 @@ Test                                Result  Time   Figures from the log
                                                    5,519 cycles at the least from the last
                                                    record of a slot's previous column to
                                                    the strobe that rewrites the slot
+``test_abort_zoom_tail``            xfail   19     Abort at cycle 28,676, last record of
+                                                   column 1 at 28,776. Column 1 delivered
+                                                   with 24 echoes where the model has 26,
+                                                   channel 7 with 2 of its 4, columns 2 to
+                                                   4 dropped and counted
 ==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
@@ -1602,6 +1620,17 @@ with every record matching the model. The failure message of
 the suite as an expected failure. Its 16 samples have a standard error near
 2.2%, so the 5% check on their mean is too weak to decide, and
 ``test_pre_gate_ambient_wide`` makes the same measurement on 96 samples.
+
+``test_abort_zoom_tail`` is an expected failure of data. Column 1 leaves in
+part, with a header count of 24 and two of the four echoes of channel 7, and
+its remaining zoom echo on channel 7 is 25/16 LSB from the model's. An
+abort marks the beats of the period being read that have not yet left the
+DSP scheduler (DSP scheduler specification, section 6). The result fits
+the last beats of the zoom job of channel 7 being marked and the column
+then being closed without the drop flag, where the interface specification
+(section 5) has it dropped whole. Only the record stream and the bank read
+were observed, not the signals between the scheduler and the range
+estimator.
 
 6 Not covered
 =============

@@ -2439,6 +2439,48 @@ async def test_slot_reuse_dsp_tail(dut):
     await conclude(env)
 
 
+SEED_ABORT_ZOOM_TAIL = 153
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_abort_zoom_tail(dut):
+    """An abort while the last zoom job of a column is in the DSP path: no column leaves in part."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    length = period_cycles(least)
+    env = await start(dut, SEED_ABORT_ZOOM_TAIL, base_regs(shots=least, columns=4),
+                      dither=False, limit_cycles=10 * length + DRAIN_CYCLES)
+    env.sb.missing_allowed = True
+    scene = scenes.four_echo_scene(env.num_ch)
+    await env.enable(mc_source(env, scene, SEED_ABORT_ZOOM_TAIL))
+
+    # The DSP work of the period of column 3 reads the zoom jobs of column 1
+    # and then the coarse jobs of column 3. The abort follows the first
+    # coarse beat, while the zoom job of the last channel is downstream.
+    coarse, zoom = 3, 1
+    await env.wait_columns_started(coarse + 1, (coarse + 2) * length)
+    while coarse not in env.sb.coarse_end_cycles:
+        await env.clocks(1)
+    abort_cycle = env.cycle
+    await env.abort()
+    await env.wait_idle(DRAIN_CYCLES)
+    await env.clocks(2000)
+
+    read_whole = zoom in env.sb.results and env.sb.results[zoom].zoom_checked
+    last_record = env.record_marks.get(zoom, (None, None))[1]
+    delivered = sorted(env.sb.received)
+    drops = await env.read(REG_COL_DROPS)
+    figures = {"abort_cycle": abort_cycle, "zoom_read_whole": read_whole,
+               "last_record_of_zoom_column": last_record, "started": len(env.columns),
+               "delivered": delivered, "col_drops": drops}
+    record_figures("abort_zoom_tail", figures)
+    env.check(read_whole, f"zoom jobs of column {zoom} not all read before the abort")
+    env.check(last_record is None or last_record > abort_cycle,
+              f"last record of column {zoom} at cycle {last_record}, before the abort at "
+              f"{abort_cycle}")
+    await conclude(env)
+
+
 # =============================================================================
 # 19 Register fields
 # =============================================================================
