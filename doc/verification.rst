@@ -560,12 +560,43 @@ Test                                Stimulus and what it checks
                                     after the last zoom-only strobe of the stop
                                     stays pending until idle and then takes
                                     slot 0.
+``test_slot_reuse_dsp_tail``        8 channels only. Targets at 20, 55, 100 and
+                                    160 m, 0.6 photons per shot each, on every
+                                    channel, both passes at ``PASS_MIN`` (29),
+                                    dither off, 16 columns. A new set is
+                                    committed after every strobe. It changes
+                                    the range offset of every channel, the walk
+                                    table, ``k``, ``zradius``, the pre-pulse
+                                    gate length and guard, the canceller range
+                                    ``R`` and taps 6 to 8 of the coarse
+                                    template, each field repeating after 3, 5,
+                                    9 or 11 columns. From column 4 on, each
+                                    column takes the slot of the column four
+                                    earlier with a different set. Every record
+                                    matches the model run with its own
+                                    column's context, the last record of the
+                                    slot's previous column leaves the range
+                                    estimator before the strobe that rewrites
+                                    the slot, no commit waits, and every column
+                                    reports at least three echoes per channel.
+``test_abort_zoom_tail``            8 channels only. The scene and passes of
+                                    ``test_slot_reuse_dsp_tail`` without
+                                    commits. An abort follows the first coarse
+                                    beat of column 3, when every zoom job of
+                                    column 1 has been read and the last one is
+                                    still downstream, so column 1 has a record
+                                    after the abort. Every column that is
+                                    delivered matches the model, and
+                                    ``COL_DROPS`` counts the others. Expected
+                                    failure.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the two marked for 8 channels.
+``test_top`` runs every test above except the four marked for 8 channels.
 ``test_top_8ch`` runs the configuration of two engines of four channels with
 ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many columns are
-short at 8 channels. The runs of many columns
+short at 8 channels, and ``test_slot_reuse_dsp_tail`` and
+``test_abort_zoom_tail``, whose period at ``PASS_MIN`` is shortest there.
+The runs of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
 marked ``long`` and can be left out with ``-m "not long"``.
@@ -1075,6 +1106,8 @@ Commit pending through the initial clear      ``test_commit_in_clear``
 Write in the first cycle after reset          ``test_commit_in_clear``
 Commit pending at every boundary              ``test_commit_every_boundary``
 Commit after the last zoom-only strobe        ``test_commit_every_boundary``
+Slot reused, a field of every DSP stage new   ``test_slot_reuse_dsp_tail``
+Abort with a zoom job in the DSP path         ``test_abort_zoom_tail``
 Full export mask at 64 cycles of latency      ``test_latency_full_mask``
 Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
@@ -1397,7 +1430,10 @@ Test                                Result  Time   Figures from the log
 ``test_late_gate``                  pass    30     No echo before the gate
 ==================================  ======  =====  ========================================
 
-The runs at 8 channels are listed below.
+The runs at 8 channels are listed below. ``test_slot_reuse_dsp_tail`` and
+``test_abort_zoom_tail`` were run alone, on one worker of a shared machine,
+on the build that added them. Their times include the start of the
+simulator.
 
 ==================================  ======  =====  ========================================
 Test                                Result  Time   Figures from the log
@@ -1429,6 +1465,17 @@ Test                                Result  Time   Figures from the log
                                                    flagged saturated
 ``test_stop_mid_run``               pass    32     Columns 0 to 3 delivered
 ``test_xt_region_target``           pass    37     No failure
+``test_slot_reuse_dsp_tail``        pass    40     16 columns, slots 1, 0, 2, 3 in turn, no
+                                                   commit waits, 29 to 32 echoes per column,
+                                                   DSP work at most 4,159 of 6,293 cycles,
+                                                   5,519 cycles at the least from the last
+                                                   record of a slot's previous column to
+                                                   the strobe that rewrites the slot
+``test_abort_zoom_tail``            xfail   19     Abort at cycle 28,676, last record of
+                                                   column 1 at 28,776. Column 1 delivered
+                                                   with 24 echoes where the model has 26,
+                                                   channel 7 with 2 of its 4, columns 2 to
+                                                   4 dropped and counted
 ==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
@@ -1574,6 +1621,17 @@ the suite as an expected failure. Its 16 samples have a standard error near
 2.2%, so the 5% check on their mean is too weak to decide, and
 ``test_pre_gate_ambient_wide`` makes the same measurement on 96 samples.
 
+``test_abort_zoom_tail`` is an expected failure of data. Column 1 leaves in
+part, with a header count of 24 and two of the four echoes of channel 7, and
+its remaining zoom echo on channel 7 is 25/16 LSB from the model's. An
+abort marks the beats of the period being read that have not yet left the
+DSP scheduler (DSP scheduler specification, section 6). The result fits
+the last beats of the zoom job of channel 7 being marked and the column
+then being closed without the drop flag, where the interface specification
+(section 5) has it dropped whole. Only the record stream and the bank read
+were observed, not the signals between the scheduler and the range
+estimator.
+
 6 Not covered
 =============
 
@@ -1587,6 +1645,14 @@ The items below are not checked by these tests.
   equal passes are checked for alternation here, and the unit testbench of
   the sequencer checks the rest.
 * The 8-channel configuration beyond the tests of ``test_top_8ch``.
+* A context slot rewritten while beats of its previous column are still in
+  the DSP path. The slot taken at a strobe belongs to the zoom column of the
+  bank that the strobe waits for, and that column's zoom jobs run first in
+  the bank's DSP work. Its last record therefore leaves the range estimator
+  well before the strobe, 5,519 cycles at the least in
+  ``test_slot_reuse_dsp_tail``, where both passes are at ``PASS_MIN`` and
+  dither is off. Only the unit test ``ctx_held_to_close`` of the sequencer
+  holds a slot behind a late bank clear.
 
 The kept events of a shot are found by splitting each channel's update
 stream, because an update carries no shot tag. When a later shot's first
