@@ -734,10 +734,15 @@ module bk_dtof_core
   // A slot named by a beat or item between the bank reader and the range
   // estimator, by a period in flight or by the canceller's batch is busy,
   // and no commit rewrites it, also after the bank of its period is cleared.
+  // The canceller's slot is taken from its own column register, so that the
+  // check does not rest on the copy that the hold is built from.
   logic [NUM_CTX-1:0] check_read;
 
   always_comb begin
     check_read = flight_ctxs | xt_ctxs;
+    if (xt_busy || u_xtalk.col_open_r) begin
+      check_read[u_xtalk.col_ctx_r] = 1'b1;
+    end
     if (rd_beat_valid) begin
       check_read[rd_beat.job.ctx] = 1'b1;
     end
