@@ -306,14 +306,21 @@ review or reasoning.
     sequencer reached idle after a stop or abort only from a `STATUS` read,
     records such a commit at that read's cycle, and flags any shadow write
     made while a commit may be waiting.
-20. With a commit at every boundary, from the fifth strobe on the only free
-    context slot is the one released by the bank clear that the strobe
-    waits for. Beats still in the pile-up unit or the peak detector after
-    that clear are not covered by the busy rule (sequencer specification,
-    section 3.2), so only the margin of `W` keeps a column's last records
-    ahead of the rewrite of its slot. The worst DSP span of the
-    minimum-period run (16,495 of 18,816 cycles) suggests the margin is
-    enough. No test forces the case.
+20. The periods in flight keep both context slots of a period busy from the
+    end of its column until the range estimator has formed its last record,
+    so no beat of the pile-up unit, the canceller, the matched filter, the
+    peak detector or the range estimator is left for a slot when a commit
+    rewrites it. The canceller's adaptation batch can run up to about 1,050
+    cycles past that point, and the slot of its reference job is held while
+    the canceller is busy (`a_read_slot_busy` and `a_read_slot_kept`, in
+    every simulation). In a run the sequencer also holds the canceller's
+    column, so the canceller's hold decides alone only when an abort in the
+    zoom-only drain of a stop ends a column before its batch, and no test
+    forces that case. `test_slot_reuse_dsp_tail` (8 channels) commits at
+    every strobe and reuses every slot, but in a normal run the last record
+    of a slot's previous column leaves at least 5,519 cycles before the
+    rewrite, so only the sequencer unit test `ctx_held_to_close` holds a slot
+    behind a late bank clear.
 21. With all tasks of a proof file in one call, SymbiYosys was seen to wait
     for ever on a task whose engine never started, on a loaded machine.
     `make formal` therefore runs each task as its own call, four at a time,
