@@ -316,7 +316,8 @@ review or reasoning.
     every simulation). In a run the sequencer also holds the canceller's
     column, so the canceller's hold decides alone only when an abort in the
     zoom-only drain of a stop ends a column before its batch, and no test
-    forces that case. `test_slot_reuse_dsp_tail` (8 channels) commits at
+    forces that case. A copy whose hold always named slot 0 passed
+    `test_commit_every_boundary` for that reason. `test_slot_reuse_dsp_tail` (8 channels) commits at
     every strobe and reuses every slot, but in a normal run the last record
     of a slot's previous column leaves at least 5,519 cycles before the
     rewrite, so only the sequencer unit test `ctx_held_to_close` holds a slot
