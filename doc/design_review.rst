@@ -910,7 +910,7 @@ examined by their designers. The faults found are listed below.
        ``bk_dtof_core`` asserts that every slot named by a beat between the
        bank reader and the range estimator, by a period in flight or by the
        canceller is busy and unchanged.
-     - ``ctx_held_to_close`` (``test_shot_seq``, unit), the assertions in
-       the top-level tests ``test_commit_every_boundary``,
-       ``test_commit_in_clear``, ``test_commit_in_flight`` and
-       ``test_min_period``
+     - ``a_read_slot_busy`` and ``a_read_slot_kept`` in every top-level
+       test, ``test_slot_reuse_dsp_tail``, ``ctx_held_to_close``
+       (``test_shot_seq``, unit). No test reaches the case in which the
+       canceller's hold alone keeps the slot (known issue 20).
