@@ -260,9 +260,8 @@ a test fails when any check of this section or its own fails.
 2. ``COL_DONE`` equals the columns received, ``COL_DROPS`` the columns
    started but not received, and ``REC_ERRS`` is zero.
 3. The six counters (``CNT_OFFERED`` to ``CNT_PORT``) of every channel equal
-   the model's counters. For the reference lane (``CNT_SEL`` = 32)
-   ``CNT_ORDER`` and ``CNT_PORT`` are compared and the other four must read
-   zero. A ``CNT_CLEAR`` write zeroes the model's counters before the next
+   the model's counters, also for the reference lane (``CNT_SEL`` = 32),
+   where the model counts only order and port errors. A ``CNT_CLEAR`` write zeroes the model's counters before the next
    shot.
 4. ``STATUS.XT_CALIBRATED``, the calibration-running bit of ``STATUS``,
    ``CTRL.CAL`` and ``IRQ_RAW.CAL_DONE`` agree with the state of the model's

@@ -496,13 +496,8 @@ Is a disabled reference lane counted?      No. It drops every event without
 Reference-lane counters (``CNT_SEL`` 32)   Settled by section 6.1 of the
                                            interface specification: only
                                            ``CNT_ORDER`` and ``CNT_PORT``
-                                           count. The model's counters of
-                                           lane 32 still add the reference
-                                           bins written to offered and
-                                           accepted, so the top-level
-                                           environment compares order and
-                                           port errors and expects zero in
-                                           the other four.
+                                           count, and the model keeps the
+                                           other four of lane 32 at zero.
 Not-kept counter                           Every offered event not kept,
                                            including those discarded after
                                            the channel's shot ended, so

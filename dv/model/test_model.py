@@ -1109,7 +1109,8 @@ def test_column_model_end_to_end():
     header = bk.decode_header(beats[0])
     assert (header.column, header.sequence, header.count) == (3, 1, 4)
     assert [bk.decode_echo(b).range for b in beats[1:]] == [(100 + ch) * 256 + 128 for ch in range(4)]
-    assert model.counters[0].offered == 32 and model.counters[bk.REF_LANE].accepted == 16
+    assert model.counters[0].offered == 32 and model.hist.ref.sum() == 16
+    assert model.counters[bk.REF_LANE].offered == 0 and model.counters[bk.REF_LANE].accepted == 0
 
 
 def test_attribution():

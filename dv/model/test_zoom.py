@@ -568,7 +568,7 @@ def test_column_plan_and_zoom_histograms():
     assert model.hist.zoom_events[2, 14] == 16
     assert model.hist.ref_zoom[13] == 16 and model.hist.ref_zoom.sum() == 16
     assert model.hist.event_image(0)[768 + 14] == 16
-    assert model.counters[0].offered == 32 and model.counters[bk.REF_LANE].offered == 32
+    assert model.counters[0].offered == 32 and model.counters[bk.REF_LANE].offered == 0
     assert model.errors == []
     assert len(model.zoom_lam_beats(0)) == 48 and model.zoom_lam_beats(0)[0]["amb_sum"] == 0
 

@@ -970,14 +970,6 @@ class TopEnv:
                 seen = await self.read_counters(lane)
                 want = model[lane]
                 for name, _ in COUNTER_REGS:
-                    # The reference lane has no admission, and the admission
-                    # unit reads its counters as zero for a selection outside
-                    # its channels, so only order and port errors count there.
-                    if lane == REF_LANE and name in ("offered", "accepted", "trunc", "notkept"):
-                        if seen[name] != 0:
-                            self.sb.error(f"reference lane counter {name}: read {seen[name]}, "
-                                          "expected zero")
-                        continue
                     if seen[name] != getattr(want, name):
                         self.sb.error(f"lane {lane} counter {name}: read {seen[name]}, "
                                       f"model {getattr(want, name)}")

@@ -171,9 +171,9 @@ class ColumnModel:
             count.accepted += len(outcome.kept)
             count.notkept += len(lane.offered) - len(outcome.kept)
             count.trunc += int(outcome.trunc_bin is not None)
+        # The reference lane has no admission, so only its order and port
+        # errors are counted (interface section 6.1).
         ref_count = self.counters[REF_LANE]
-        ref_count.offered += len(result.ref.offered)
-        ref_count.accepted += len(result.ref.offered)
         ref_count.order += result.ref.order_errors
         ref_count.port += result.ref.port_errors
         self.errors.extend(result.errors)

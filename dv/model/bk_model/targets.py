@@ -9,7 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
-from .column import REF_LANE, ColumnModel
+from .column import ColumnModel
 from .config import CAP, NUM_CH, Context
 from .ingress import ingress_shot, zoom_shot
 
@@ -152,7 +152,7 @@ def run_column(ctx, distance_m, mcps, seed):
             result.ranges.append(float("nan"))
             result.coarse_only.append(False)
         result.ambient.append(model.ambient_sum(ch) / (ctx.pre_len * 2048))
-    assert model.counters[REF_LANE].offered > 0
+    assert model.hist.ref.sum() > 0
     return result
 
 
