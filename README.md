@@ -122,7 +122,7 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 | `make pnr` | layout at 8 channels, block by block (`syn/blocks.txt`, one block with `make -C syn pnr BLOCK=name`), from the same configuration and SDC, outside CI |
 | `make gls` | gate-level runs of the synthesized 8-channel netlist, outside CI: reset from unknown state in Icarus, and one top-level test |
 
-`.ci/run` installs lcov from Debian when `genhtml` is missing.
+`.ci/run` installs lcov and ccache from Debian when they are missing.
 
 ## Measured results
 
@@ -273,16 +273,19 @@ review or reasoning.
     24 beats) at zero delay, on the netlist of revision `eb6ef8e`. Later
     revisions changed the context ports (no logic) and the DMA, which the
     sensor-die netlist does not contain; the netlist was not built again.
-13. The 8-channel configuration runs only `test_xt_long_glass` and
-    `test_xt_wide_object` at the top level; the other top-level tests run at
-    32 channels.
+13. The 8-channel configuration runs only `test_xt_long_glass`,
+    `test_xt_wide_object`, `test_apb_register_fields`,
+    `test_slot_reuse_dsp_tail` and `test_abort_zoom_tail` at the top level;
+    the other top-level tests run at 32 channels.
 14. The DMA proofs run one ring at a time with a response queue of 4
     entries (16 in the design), and both rings writing together are covered
     only by the held-request proof. That a status word follows every data
     response of its own job, and that write-backs retire in order, are
     asserted in every simulation (`a_status_after_data`,
-    `a_status_in_order`) but not proved. No test injects a bus error while
-    several jobs are in flight. A descriptor ring that itself extends past
+    `a_status_in_order`) but not proved. The DMA error tests
+    (`test_dma_error_*`) inject errors with up to four jobs in flight, but
+    not together with a reset, a change of `RUN` or `TAIL`, or a descriptor
+    read ahead that is dropped before its response. A descriptor ring that itself extends past
     2^32 wraps its descriptor addresses with no error (interface section
     9.5).
 15. The top-level checker still infers which events of a shot were kept by
@@ -294,10 +297,12 @@ review or reasoning.
 17. The plans of the zoom planner are checked at the top level only through
     the zoom-shot offers and entry records they cause, because the testbench
     has no tap on them (the peak unit's tests check them directly).
-18. `make coverage` reports two units below 90% of branches, though the
-    whole RTL is at 95.3%: `host` at 88.3%, where the pipelined DMA's error
-    paths with several jobs in flight are not reached (known issue 14), and
-    `common` at 88.9% (tied-off ports of the RAM wrappers).
+18. `test_abort_zoom_tail` (expected failure, 8 channels): an abort while
+    the last zoom job of a column is still between the DSP scheduler and the
+    range estimator delivers that column in part (24 of 26 echoes, one
+    channel with 2 of its 4 and one zoom range 25/16 LSB off) instead of
+    whole or dropped and counted in `COL_DROPS`. The same was seen after a
+    stop on a second seed.
 19. A commit that waits at a boundary strobe for a free context slot cannot
     be produced at the top level with legal settings, because a strobe needs
     its bank cleared, which frees that bank's columns. The top-level
