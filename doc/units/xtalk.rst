@@ -395,8 +395,10 @@ other at most one per cycle and touch different taps. Each reads the word in
 the cycle it is applied, after the group before it has been written, so they
 need no forwarding. The assertions ``channel_read_after_write`` in the batch and
 ``no_read_of_arriving_write`` in the store check that no read is issued while
-an update of its channel is still in the batch. With the forwarding the loop
-of section 3.3 keeps its 26 cycles.
+an update of its channel is in the batch's write register or arriving at the
+store. An update still in the earlier stages of the batch is kept from a read
+only by the channel's pending bit, which no assertion checks. With the
+forwarding the loop of section 3.3 keeps its 26 cycles.
 
 The batch asks for a filter read with ``o_rd_req`` and ``bk_xtalk`` issues it
 when the filter slot is empty or taken in the same cycle. The pairs whose
