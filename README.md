@@ -335,3 +335,12 @@ review or reasoning.
     address valid for one cycle unless a Python coroutine awaited every
     rising edge, so the testbench keeps one. The cause was not isolated, and
     the host-attached environment has not shown it.
+23. In the canceller, an update still in the batch's early stages is kept
+    from a read of its channel only by the channel's pending bit. The
+    assertions `channel_read_after_write` and `no_read_of_arriving_write`
+    cover only the last register of the batch and the store's input.
+24. The top-level environment takes a commit at idle into the lowest slot
+    that is not current and does not model a slot still held by the
+    canceller after an abort in a stop's drain, and its scoreboard takes a
+    job's fields from the job's first beat, so a drop flag raised part-way
+    through a job is not seen by it.
