@@ -30,6 +30,7 @@ module bk_xtalk_tb
     output logic                      o_wdata_valid,
     output logic                      o_busy,
     output logic                      o_mac_valid,
+    output logic                      o_weight_write,
     input  logic                      i_load
 );
 
@@ -85,6 +86,10 @@ module bk_xtalk_tb
       .o_wdata_valid(o_wdata_valid),
       .o_busy       (o_busy)
   );
+
+  // The write strobe of the weight store has no port, so the reset tests
+  // watch it through a hierarchical reference.
+  assign o_weight_write = u_xtalk.wr_en;
 
   // ==========================================================================
   // Other client

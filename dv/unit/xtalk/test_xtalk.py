@@ -56,6 +56,9 @@ CASES = [
     ("xtalk32", "one_channel"),
     ("xtalk8w", "one_channel"),
     ("xtalk8", "one_channel"),
+    ("xtalk32", "reset_batch"),
+    ("xtalk8w", "reset_batch"),
+    ("xtalk8", "reset_batch"),
 ]
 
 

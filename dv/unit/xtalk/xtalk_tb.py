@@ -362,9 +362,13 @@ class Harness:
     # -------------------------------------------------------------------------
     async def run_column(self, column, gap=0.0, weights=True, label=None):
         """Send a column, compare every output beat, then the weights; returns the ColumnResult."""
-        label = label or f"column {column.seq}"
         start = len(self.out)
         await self.send(column.beats(), gap)
+        return await self.finish_column(column, start, weights, label)
+
+    async def finish_column(self, column, start, weights=True, label=None):
+        """Model a column already sent, then compare its output beats, weights and status."""
+        label = label or f"column {column.seq}"
         result = self.model.column(column.ctx, column.ref_out.lambda_q, column.ref_out.nodata,
                                    column.channels, drop=column.drop, no_ref=column.no_ref)
         if not await self.wait_output(start + NUM_CH * RANGE_PAIRS):
@@ -706,6 +710,264 @@ async def reset_midcolumn(dut):
     await h.run_column(make_column(rng, ctx, 0, 2), label="column after reset")
     await h.calibrate(1)
     await h.run_column(make_column(rng, ctx, 0, 3), label="calibration after reset")
+    h.report()
+
+
+# =============================================================================
+# Reset during the adaptation batch
+# =============================================================================
+
+# Control outputs and their reset values (XT_WDATA resets to zero)
+RESET_VALUES = {"o_ready": 0, "o_valid": 0, "o_mac_valid": 0, "o_busy": 0,
+                "o_cal_pending": 0, "o_calibrated": 0, "o_cal_busy": 0, "o_cal_done": 0,
+                "o_wdata_valid": 0, "o_wdata": 0}
+
+# Batch cycle of the reset (counted from the first cycle of o_busy after the
+# column end), reset length, calibration columns ahead of the batch column,
+# and the access made in the first cycle after reset
+BATCH_RESETS = [
+    ("first", 3, 2, "beat"),
+    (300, 2, 1, "read"),
+    ("last", 1, 2, "beat"),
+]
+
+
+class BatchScene:
+    """Ambient, a glass return in the first 32 range bins and a reference pulse."""
+
+    def __init__(self, seed):
+        self.rng = random.Random(seed)
+        self.ctx = bk.Context.reset().copy(xt_dt_gain=0x10, xt_hold=0, xt_range=32, k=0x40,
+                                           xt_mu=0x4000, xt_eps=1)
+        self.ambient = 40
+
+    def column(self, seq):
+        rng = self.rng
+        channels = {}
+        for ch in range(NUM_CH):
+            rate = np.full(COARSE_BINS, self.ambient, np.int64)
+            rate[PRE_BINS:PRE_BINS + 32] += [rng.randrange(0, 400) for _ in range(32)]
+            live = np.full(COARSE_BINS, 128, np.int64)
+            flags = np.zeros(COARSE_BINS, bool)
+            channels[ch] = (PileupOut(rate, live, flags, flags.copy(), live), self.ambient * 64)
+        ref_rate = np.zeros(REF_BINS, np.int64)
+        ref_rate[31:35] = [100, 1000, 700, 150]
+        ref_rate[35:60] = [rng.randrange(0, 300) for _ in range(25)]
+        live = np.full(REF_BINS, 128, np.int64)
+        flags = np.zeros(REF_BINS, bool)
+        ref = PileupOut(ref_rate, live, flags, flags.copy(), live)
+        return Column(self.ctx, 0, ref, channels, addr=seq % 64, seq=seq)
+
+
+async def watch_after_reset(h, quiet):
+    """Fault on any output named in quiet that goes high, while out of reset."""
+    dut = h.dut
+    seen = set()
+    while True:
+        await FallingEdge(dut.i_clk)
+        await Timer(1, unit="ns")
+        if not int(dut.i_rst_n.value):
+            continue
+        for name, label in list(quiet.items()):
+            if int(getattr(dut, name).value) and (name, label) not in seen:
+                seen.add((name, label))
+                h.faults.append(f"{label}: {name} high after reset before any access that "
+                                "allows it")
+
+
+async def batch_rise(h, label, limit=5000):
+    """Wait from the end of a column's input for the first cycle of its batch."""
+    dut = h.dut
+    await Timer(1, unit="ns")
+    if int(dut.o_busy.value):
+        h.faults.append(f"{label}: o_busy high when the last input beat was taken, so the "
+                        "batch cannot be told from the normalization")
+    for cycle in range(limit):
+        await FallingEdge(dut.i_clk)
+        await Timer(1, unit="ns")
+        if int(dut.o_busy.value):
+            return cycle + 1
+    h.faults.append(f"{label}: no batch within {limit} cycles of the column end")
+    return None
+
+
+async def reset_under_traffic(h, cycles, junk_beat, label):
+    """Reset from the current falling edge while every input port offers a transfer.
+
+    A beat, a calibration command and a weight read are held for the whole
+    reset, and the output is ready. None may be taken, and every control
+    output holds its reset value from the first clock edge of the reset on.
+    o_ready is low from the moment i_rst_n falls.
+    """
+    dut = h.dut
+    dut.i_rst_n.value = 0
+    dut.i_valid.value = 1
+    dut.i_beat.value = junk_beat
+    dut.i_cal.value = 1
+    dut.i_cal_cols.value = 7
+    dut.i_wsel_write.value = 1
+    dut.i_wsel_ch.value = 1
+    dut.i_wsel_tap.value = 3
+    await Timer(1, unit="ns")
+    if int(dut.o_ready.value):
+        h.faults.append(f"{label}: o_ready high with i_rst_n low, before the first edge")
+    for cycle in range(cycles):
+        await FallingEdge(dut.i_clk)
+        await Timer(1, unit="ns")
+        for name, value in RESET_VALUES.items():
+            got = int(getattr(dut, name).value)
+            if got != value:
+                h.faults.append(f"{label}: reset cycle {cycle}: {name} {got}, reset value {value}")
+        if int(dut.o_weight_write.value):
+            h.faults.append(f"{label}: reset cycle {cycle}: weight store written")
+    await FallingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    for name in ("i_valid", "i_cal", "i_wsel_write"):
+        getattr(dut, name).value = 0
+    h.model = bk.Canceller(NUM_CH)
+    h.cal_done_pulses = 0
+
+
+@cocotb.test()
+async def reset_batch(dut):
+    """Reset at the first, a middle and the last cycle of the adaptation batch.
+
+    Each round calibrates, runs a column whose batch is timed, then resets
+    during the batch of the next column with every input port offering a
+    transfer. After reset the outputs must stay quiet, the weights read as
+    zero, and the next column and a new calibration match a model started
+    from reset. The first cycle after reset carries either the next column's
+    first beat or a weight read together with a calibration command.
+    """
+    h = Harness(dut)
+    await h.start()
+    scene = BatchScene(43)
+    h.set_ctx(0, ctx_fields(scene.ctx))
+    quiet = {}
+    cocotb.start_soon(watch_after_reset(h, quiet))
+    seq = 0
+    for round_, (offset, cycles, cal, access) in enumerate(BATCH_RESETS):
+        label = f"round {round_} (reset at batch cycle {offset}, {cycles} cycles)"
+
+        # timed batch of a calibration column
+        await h.calibrate(cal)
+        column = scene.column(seq)
+        seq += 1
+        start = len(h.out)
+        await h.send(column.beats())
+        delay = await batch_rise(h, f"{label} timed column")
+        length, writes, late = 0, [], []
+        while int(dut.o_busy.value):
+            if int(dut.o_weight_write.value):
+                writes.append(length)
+            length += 1
+            await FallingEdge(dut.i_clk)
+            await Timer(1, unit="ns")
+
+        # every weight write of the batch falls inside o_busy
+        for cycle in range(64):
+            if int(dut.o_weight_write.value):
+                late.append(length + cycle)
+            await FallingEdge(dut.i_clk)
+            await Timer(1, unit="ns")
+        if late:
+            h.faults.append(f"{label} timed column: weight writes at batch cycles {late[:8]}, "
+                            f"after o_busy fell at cycle {length}")
+        await h.finish_column(column, start, label=f"{label} timed column")
+        dut._log.info(f"{label}: batch starts {delay} cycles after the last input beat, o_busy "
+                      f"stays high for {length} cycles, {len(writes)} weight writes in cycles "
+                      f"{writes[:1]} to {writes[-1:]}")
+
+        # the column whose batch is reset
+        column = scene.column(seq)
+        seq += 1
+        start = len(h.out)
+        await h.send(column.beats())
+        weights_before = h.model.weights.copy()
+        if not weights_before.any():
+            h.faults.append(f"stimulus: {label}: every weight zero before the reset")
+        result = h.model.column(column.ctx, column.ref_out.lambda_q, column.ref_out.nodata,
+                                column.channels)
+        if not result.adapting:
+            h.faults.append(f"stimulus: {label}: no channel adapts in the batch column")
+        if await batch_rise(h, f"{label} reset column") is None:
+            break
+        target = {"first": 0, "last": length - 1}.get(offset, offset)
+        for _ in range(target):
+            await FallingEdge(dut.i_clk)
+        await Timer(1, unit="ns")
+        if not int(dut.o_busy.value):
+            h.faults.append(f"{label}: o_busy low at batch cycle {target}, so the reset missed "
+                            "the batch")
+
+        # beats that left before the reset, a prefix of the model's stream
+        before = h.out[start:]
+        h.compare(column, result, before, f"{label} before reset")
+        if target >= 8 and len(before) != NUM_CH * RANGE_PAIRS:
+            h.faults.append(f"{label}: {len(before)} of {NUM_CH * RANGE_PAIRS} output beats "
+                            "before the reset")
+
+        junk = next(scene.column(seq + 100).ref_beats())
+        await reset_under_traffic(h, cycles, junk, label)
+        h.out.clear()
+        for name in ("o_weight_write", "o_wdata_valid", "o_cal_pending", "o_cal_done",
+                     "o_calibrated"):
+            quiet[name] = label
+
+        if access == "beat":
+            # the next column's first beat in the first cycle after reset
+            column = scene.column(seq)
+            seq += 1
+            first = next(column.ref_beats())
+            dut.i_valid.value = 1
+            dut.i_beat.value = first
+            await Timer(1, unit="ns")
+            if not int(dut.o_ready.value):
+                h.faults.append(f"{label}: beat offered in the first cycle after reset not taken")
+            await h.send(column.beats())
+            await h.finish_column(column, 0, weights=False, label=f"{label} column after reset")
+            quiet.clear()
+            await h.check_weights(f"{label} column after reset")
+        else:
+            # a weight read and a calibration command in the first cycle after reset
+            ch, tap = map(int, np.argwhere(weights_before != 0)[0])
+            for name in ("o_busy", "o_mac_valid"):
+                quiet[name] = label
+            dut.i_wsel_write.value = 1
+            dut.i_wsel_ch.value = ch
+            dut.i_wsel_tap.value = tap
+            dut.i_cal.value = 1
+            dut.i_cal_cols.value = 1
+            await FallingEdge(dut.i_clk)
+            dut.i_wsel_write.value = 0
+            dut.i_cal.value = 0
+            del quiet["o_wdata_valid"]
+            del quiet["o_cal_pending"]
+            h.model.calibrate(1)
+            for _ in range(5000):
+                await FallingEdge(dut.i_clk)
+                if int(dut.o_wdata_valid.value):
+                    break
+            else:
+                h.faults.append(f"{label}: weight read in the first cycle after reset never "
+                                "completed")
+            got = signed(int(dut.o_wdata.value), 16)
+            if got != 0:
+                h.faults.append(f"{label}: weight ({ch}, {tap}) read {got} after reset, "
+                                f"{int(weights_before[ch, tap])} before it, expected 0")
+            await h.check_weights(f"{label} after reset")
+            h.check_status(f"{label} after reset")
+            quiet.clear()
+            column = scene.column(seq)
+            seq += 1
+            await h.run_column(column, label=f"{label} calibration after reset")
+        quiet.clear()
+
+        # a calibration from reset
+        if access == "beat":
+            await h.calibrate(1)
+            await h.run_column(scene.column(seq), label=f"{label} calibration after reset")
+            seq += 1
     h.report()
 
 
