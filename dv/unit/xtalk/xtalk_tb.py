@@ -724,13 +724,15 @@ RESET_VALUES = {"o_ready": 0, "o_valid": 0, "o_mac_valid": 0, "o_busy": 0,
 
 # Batch cycle of the reset (counted from the first cycle of o_busy after the
 # column end), reset length, calibration columns ahead of the batch column,
-# and the access made in the first cycle after reset. The last write is the
-# last cycle of the timed batch with the store's write strobe high.
+# and the access made in the first cycle after reset. A write round resets
+# in a cycle of the timed batch with the store's write strobe high, the last
+# one or the first one in its second half.
 BATCH_RESETS = [
     ("first", 3, 2, "beat"),
     (300, 2, 1, "read"),
     ("last", 1, 2, "beat"),
     ("last write", 1, 2, "read"),
+    ("middle write", 1, 2, "beat"),
 ]
 
 
@@ -822,7 +824,6 @@ async def reset_under_traffic(h, cycles, junk_beat, label):
                 h.faults.append(f"{label}: reset cycle {cycle}: {name} {got}, reset value {value}")
         if int(dut.o_weight_write.value):
             h.faults.append(f"{label}: reset cycle {cycle}: weight store written")
-    await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
     for name in ("i_valid", "i_cal", "i_wsel_write"):
         getattr(dut, name).value = 0
@@ -834,7 +835,7 @@ async def reset_under_traffic(h, cycles, junk_beat, label):
 async def reset_batch(dut):
     """Reset at the first, a middle and the last cycle of the adaptation batch.
 
-    A further round resets for one cycle at the last weight write. Each round calibrates, runs a column whose batch is timed, then resets
+    Two further rounds reset for one cycle at a weight write. Each round calibrates, runs a column whose batch is timed, then resets
     during the batch of the next column with every input port offering a
     transfer. After reset the outputs must stay quiet, the weights read as
     zero, and the next column and a new calibration match a model started
@@ -894,15 +895,16 @@ async def reset_batch(dut):
             h.faults.append(f"stimulus: {label}: no channel adapts in the batch column")
         if await batch_rise(h, f"{label} reset column") is None:
             break
-        target = {"first": 0, "last": length - 1,
-                  "last write": writes[-1] if writes else 0}.get(offset, offset)
+        middle = [cycle for cycle in writes if cycle >= length // 2]
+        target = {"first": 0, "last": length - 1, "last write": writes[-1] if writes else 0,
+                  "middle write": middle[0] if middle else 0}.get(offset, offset)
         for _ in range(target):
             await FallingEdge(dut.i_clk)
         await Timer(1, unit="ns")
         if not int(dut.o_busy.value):
             h.faults.append(f"{label}: o_busy low at batch cycle {target}, so the reset missed "
                             "the batch")
-        if offset == "last write" and not int(dut.o_weight_write.value):
+        if "write" in str(offset) and not int(dut.o_weight_write.value):
             h.faults.append(f"{label}: no weight write at batch cycle {target}")
 
         # beats that left before the reset, a prefix of the model's stream
