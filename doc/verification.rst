@@ -1688,6 +1688,8 @@ Suite                  Unit                    Checks
                                                columns, glass scene against
                                                the float64 NLMS, large step,
                                                freezes, backpressure, reset
+                                               in a coarse job and at five
+                                               cycles of the adaptation batch
 ``dv/unit/peak``       ``bk_peak``             Threshold and confidence
                                                boundaries, echoes one bin
                                                apart, ties, wide values,

@@ -675,6 +675,19 @@ Test                    Content
 ``backpressure``        random output stalls, input gaps and a busy array
 ``reset_midcolumn``     reset inside a coarse job, then a column offered in the
                         first cycle after reset and a new calibration
+``reset_batch``         reset during the adaptation batch at cycles 0 and 300
+                        and at the last cycle of ``o_busy`` (counted from its
+                        rise), and for one cycle at the last weight write and
+                        at one in the second half of the batch. A beat, a
+                        calibration command and a weight read are offered
+                        throughout the reset. Every control output must hold
+                        its reset value, no port may take a transfer, the
+                        store's write strobe (probed by the testbench) must
+                        stay low, every weight must read zero, and the next
+                        column and a new calibration must match a model
+                        started from reset. The first cycle after reset
+                        carries the next column's first beat or a weight read
+                        with a calibration command.
 ======================  ======================================================
 
 The builds are 32 channels at 32 lanes, 8 channels at 32 lanes and 8

@@ -835,9 +835,9 @@ async def reset_under_traffic(h, cycles, junk_beat, label):
 async def reset_batch(dut):
     """Reset at the first, a middle and the last cycle of the adaptation batch.
 
-    Two further rounds reset for one cycle at a weight write. Each round calibrates, runs a column whose batch is timed, then resets
-    during the batch of the next column with every input port offering a
-    transfer. After reset the outputs must stay quiet, the weights read as
+    Two further rounds reset for one cycle at a weight write. Each round
+    calibrates, runs a column whose batch is timed, then resets during the
+    batch of the next column with every input port offering a transfer. After reset the outputs must stay quiet, the weights read as
     zero, and the next column and a new calibration match a model started
     from reset. The first cycle after reset carries either the next column's
     first beat or a weight read together with a calibration command.
@@ -917,8 +917,8 @@ async def reset_batch(dut):
         junk = next(scene.column(seq + 100).ref_beats())
         await reset_under_traffic(h, cycles, junk, label)
         h.out.clear()
-        for name in ("o_weight_write", "o_wdata_valid", "o_cal_pending", "o_cal_done",
-                     "o_calibrated"):
+        for name in ("o_weight_write", "o_wdata_valid", "o_cal_pending", "o_cal_busy",
+                     "o_cal_done", "o_calibrated"):
             quiet[name] = label
 
         if access == "beat":
@@ -935,6 +935,11 @@ async def reset_batch(dut):
             await h.finish_column(column, 0, weights=False, label=f"{label} column after reset")
             quiet.clear()
             await h.check_weights(f"{label} column after reset")
+
+            # a calibration from reset
+            await h.calibrate(1)
+            await h.run_column(scene.column(seq), label=f"{label} calibration after reset")
+            seq += 1
         else:
             # a weight read and a calibration command in the first cycle after reset
             ch, tap = map(int, np.argwhere(weights_before != 0)[0])
@@ -968,13 +973,6 @@ async def reset_batch(dut):
             column = scene.column(seq)
             seq += 1
             await h.run_column(column, label=f"{label} calibration after reset")
-        quiet.clear()
-
-        # a calibration from reset
-        if access == "beat":
-            await h.calibrate(1)
-            await h.run_column(scene.column(seq), label=f"{label} calibration after reset")
-            seq += 1
     h.report()
 
 
