@@ -1788,7 +1788,9 @@ Suite                  Unit                    Checks
                                                the float64 NLMS, large step,
                                                freezes, one adapting channel,
                                                zoom jobs passed through,
-                                               backpressure, reset
+                                               backpressure, reset in a coarse
+                                               job and at five cycles of the
+                                               adaptation batch
 ``dv/unit/peak``       ``bk_peak``, and        Threshold and confidence
                        ``bk_peak_plan`` alone  boundaries, echoes one bin
                                                apart, ties, wide values,

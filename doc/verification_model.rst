@@ -696,6 +696,21 @@ Test                   Builds        Content
 ``reset_midcolumn``    8w            reset inside a coarse job, then a column
                                      offered in the first cycle after reset and a
                                      new calibration
+``reset_batch``        32, 8w, 8     reset during the adaptation batch at cycles 0
+                                     and 300 and at the last cycle of ``o_busy``
+                                     (counted from its rise), and for one cycle at
+                                     the last weight write and at one in the second
+                                     half of the batch. A beat, a calibration
+                                     command and a weight read are offered
+                                     throughout the reset. Every control output must
+                                     hold its reset value, no port may take a
+                                     transfer, the store's write strobe (probed by
+                                     the testbench) must stay low, every weight must
+                                     read zero, and the next column and a new
+                                     calibration must match a model started from
+                                     reset. The first cycle after reset carries the
+                                     next column's first beat or a weight read with
+                                     a calibration command.
 ``one_channel``        32, 8w, 8     one adapting channel per column (channel 0,
                                      the last, a middle one with a busy array, then
                                      channel 1) while every other channel fires
@@ -713,5 +728,6 @@ Test                   Builds        Content
 
 The builds are 32 channels at 32 lanes (32), 8 channels at 32 lanes (8w) and
 8 channels at 8 lanes (8). ``python3 -m pytest dv/unit/xtalk -n 2`` runs the
-15 cases. The five cases of ``one_channel`` and ``zoom_passthrough`` passed
-at revision ``59f5737``.
+18 cases. The five cases of ``one_channel`` and ``zoom_passthrough`` passed
+at revision ``59f5737``, and the three of ``reset_batch`` with the other 15
+at revision ``f897b43``.
