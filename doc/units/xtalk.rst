@@ -364,6 +364,13 @@ plus the loop (1,050 at 32 channels and 32 lanes, 4,125 at 32 channels and
 840 cycles at 8 channels and 32 lanes. The reference job of the next column
 is held for the batch.
 
+The unit test ``reset_batch`` (``make test``) times the batch of the present
+RTL with ``R = 32`` from the column's last input beat to the fall of
+``o_busy``: 1,052 cycles at 32 channels and 32 lanes, 656 at 8 channels and
+32 lanes and 1,055 at 8 channels and 8 lanes. The figure at 8 channels and
+32 lanes is below the 840 of the table, and the difference has not been
+traced.
+
 3.4 Weight update
 -----------------
 
@@ -415,10 +422,14 @@ the inputs.
 3.5 Reset
 ---------
 
-While ``i_rst_n`` is low ``o_ready`` is low, and ``o_valid`` and
-``o_mac_valid`` are low from the first clock edge of the reset on. Reset clears the column state, the calibration state, the hold-over
-counts and the weights. A beat offered in the first cycle after reset can be
-taken.
+While ``i_rst_n`` is low ``o_ready`` is low, and from the first clock edge
+of the reset on ``o_valid``, ``o_mac_valid``, ``o_busy``, ``o_cal_pending``,
+``o_calibrated``, ``o_cal_busy``, ``o_cal_done`` and ``o_wdata_valid`` are
+low and ``o_wdata`` is zero. A calibration command or a weight read offered
+during reset is ignored. Reset clears the column state, the calibration
+state, the hold-over counts and the weights, which then read as zero. A beat,
+a calibration command or a weight read offered in the first cycle after
+reset is taken.
 
 4 Implementation
 ================
