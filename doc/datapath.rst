@@ -702,6 +702,17 @@ the range estimator, which also means that every plan and echo list of the
 period is written. A column is in flight, and its bank is not ready, from
 its ``col_done`` until its period is closed.
 
+An abort also reaches the work that has already left the scheduler. From the
+cycle after the abort until every period then in flight is closed, every
+beat offered to the peak detector carries the drop flag, and so does every
+item of a job whose first item is offered to the range estimator in that
+time. A beat or an item keeps the flag it was first offered with while it is
+held. A job that the peak detector had started before the abort loses the
+bins of its later beats, but its items can only follow its last beat, so the
+job is dropped at the range estimator. A zoom column whose last zoom job
+offered its first item to the range estimator before the abort is therefore
+delivered whole, and any other zoom column in flight is dropped whole.
+
 For zoom bin ``d`` (0 to 31) of window ``w`` with ``N = shots_zoom`` of the
 zoom column's context, the pile-up unit computes:
 

@@ -134,7 +134,12 @@ stream are not affected.
 An abort ends every started column that has not been delivered. Each such
 column counts once in ``COL_DROPS`` and raises ``COL_DROP``, whether it
 reaches the buffer as a dropped column or has no records at all because its
-zoom pass never ran. A stop lets every started column fire its zoom pass.
+zoom pass never ran. A column whose zoom jobs have all been read when the
+abort takes effect can still be in the DSP path. It is then either delivered
+whole, with the records it would have had without the abort, or dropped
+whole, as the progress of its last zoom job decides (datapath specification,
+section 8.3). Both outcomes are correct, and a column is never delivered in
+part. A stop lets every started column fire its zoom pass.
 
 5.1 Header beat
 ---------------

@@ -207,7 +207,10 @@ are marked as well, except the one presented on ``o_beat``, which stays
 stable as the handshake requires. A period whose ``i_col_done`` arrives in
 the cycle of the abort is dropped too. Dropped periods are still read and
 cleared in full, in the same order, and ``o_bank_done`` pulses as usual.
-Beats that have already left the unit keep ``drop = 0``.
+Beats that have already left the unit keep ``drop = 0``. The core drops them
+further on, at the peak detector and at the range estimator (datapath
+specification, section 8.3), so a zoom column of which part has left the
+unit is still delivered whole or dropped whole.
 
 7 Budget
 ========

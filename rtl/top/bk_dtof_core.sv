@@ -658,9 +658,27 @@ module bk_dtof_core
   assign ctx_busy   = seq_ctx_busy | flight_ctxs | xt_ctxs;
   assign bank_clear = eng_cleared[0] & eng_cleared[1] & ref_cleared & ~flight_banks;
 
+  // A beat held at the peak detector keeps the drop it was first offered
+  // with, so the abort never changes a beat in mid-handshake.
+  logic peak_held_r;
+  logic peak_abort_r;
+  logic peak_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peak_held_r  <= 1'b0;
+      peak_abort_r <= 1'b0;
+    end else begin
+      peak_held_r  <= mf_valid && !mf_ready;
+      peak_abort_r <= peak_abort;
+    end
+  end
+
+  assign peak_abort = peak_held_r ? peak_abort_r : flight_abort_r;
+
   always_comb begin
     peak_beat = mf_beat;
-    peak_beat.job.drop = mf_beat.job.drop | flight_abort_r;
+    peak_beat.job.drop = mf_beat.job.drop | peak_abort;
   end
 
   // ==========================================================================
@@ -670,6 +688,7 @@ module bk_dtof_core
   logic     item_valid;
   logic     item_ready;
   pk_item_t item;
+  pk_item_t range_item;
 
   bk_peak #(
       .NUM_CH(NUM_CH)
@@ -686,6 +705,35 @@ module bk_dtof_core
       .o_item      (item)
   );
 
+  // The peak detector keeps the drop flag of a job's first beat and skips
+  // the bins of its later dropped beats, so a job that is open there at an
+  // abort arrives with part of its bins and drop clear. Every job whose
+  // first item is offered after the abort is therefore dropped here, and
+  // the flag is held until its job end is taken.
+  logic item_open_r;
+  logic item_abort_r;
+  logic item_abort;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      item_open_r  <= 1'b0;
+      item_abort_r <= 1'b0;
+    end else if (item_valid && item_ready && (item.kind == ITEM_JOB_END)) begin
+      item_open_r <= 1'b0;
+    end else if (item_valid && !item_open_r) begin
+      item_open_r  <= 1'b1;
+      item_abort_r <= flight_abort_r;
+    end
+  end
+
+  assign item_abort = item_open_r ? item_abort_r : flight_abort_r;
+
+  always_comb begin
+    range_item             = item;
+    range_item.job.drop    = item.job.drop | item_abort;
+    range_item.double_talk = item.double_talk && !item_abort;
+  end
+
   bk_range #(
       .NUM_CH(NUM_CH)
   ) u_range (
@@ -695,7 +743,7 @@ module bk_dtof_core
       .i_chan_ctx  (range_chan),
       .i_item_valid(item_valid),
       .o_item_ready(item_ready),
-      .i_item      (item),
+      .i_item      (range_item),
       .i_t0_valid  (t0_valid),
       .i_t0        (t0_stats),
       .o_rec_valid (rec_valid),
@@ -766,6 +814,57 @@ module bk_dtof_core
         chan_ctx[s]
     ));
   end
+
+  // A job whose beats reach the peak detector partly dropped, because the
+  // abort came while it was open, reaches the range estimator dropped. Its
+  // column then ends with a dropped end record rather than with part of its
+  // bins. The flag of each job is queued from its last beat to its job end.
+  logic peak_take;
+  logic peak_open_r;
+  logic peak_first_drop_r;
+  logic peak_mixed_r;
+  logic peak_mixed;
+  logic item_end_take;
+  logic item_end_mixed;
+  bit   mixed_queue   [$];
+
+  assign peak_take     = mf_valid && mf_ready;
+  assign peak_mixed    = peak_mixed_r || (peak_open_r && (peak_beat.job.drop != peak_first_drop_r));
+  assign item_end_take = item_valid && item_ready && (item.kind == ITEM_JOB_END);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peak_open_r  <= 1'b0;
+      peak_mixed_r <= 1'b0;
+      mixed_queue.delete();
+    end else begin
+      if (peak_take) begin
+        if (!peak_open_r) begin
+          peak_first_drop_r <= peak_beat.job.drop;
+        end
+        peak_open_r  <= !peak_beat.last;
+        peak_mixed_r <= !peak_beat.last && peak_mixed;
+        if (peak_beat.last) begin
+          mixed_queue.push_back(peak_mixed);
+        end
+      end
+      if (item_end_take && (mixed_queue.size() != 0)) begin
+        void'(mixed_queue.pop_front());
+      end
+    end
+  end
+
+  always_comb begin
+    item_end_mixed = (mixed_queue.size() != 0) && mixed_queue[0];
+  end
+
+  a_split_job_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    item_end_take && item_end_mixed |-> range_item.job.drop);
+
+  a_job_end_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    item_end_take |-> mixed_queue.size() != 0);
 
   // no trigger before the init clear is done
   a_trigger_after_init :
