@@ -25,6 +25,7 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              tmpl_words)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import ShotStim, TopEnv
+from bk_top_fields import JOB_ZOOM, SEG_BINS
 from stim import photon_mc as mc
 from stim.photon_mc import PhotonMC, expected_bin, range_to_lsb
 from tests.cases import top_scenes as scenes
@@ -2478,6 +2479,68 @@ async def test_abort_zoom_tail(dut):
     env.check(last_record is None or last_record > abort_cycle,
               f"last record of column {zoom} at cycle {last_record}, before the abort at "
               f"{abort_cycle}")
+    await conclude(env)
+
+
+SEED_ABORT_ZOOM_SWEEP = 154
+
+# Abort points of the sweep: a zoom pair of the last channel's job at the
+# bank reader, or cycles after the reader's last zoom beat of the column.
+ABORT_POINTS = [("pair", 36), ("pair", 46), ("after", 0), ("after", 30), ("after", 60),
+                ("after", 90), ("after", 120), ("after", 160), ("after", 240)]
+
+
+@cocotb.test(timeout_time=900, timeout_unit="ms")
+async def test_abort_zoom_sweep(dut):
+    """Aborts from inside the last zoom job of a column to its last record: whole or dropped."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    length = period_cycles(least)
+    runs = len(ABORT_POINTS)
+    env = await start(dut, SEED_ABORT_ZOOM_SWEEP, base_regs(shots=least, columns=4),
+                      dither=False, limit_cycles=runs * 6 * length + DRAIN_CYCLES)
+    env.sb.missing_allowed = True
+    scene = scenes.four_echo_scene(env.num_ch)
+    source = mc_source(env, scene, SEED_ABORT_ZOOM_SWEEP)
+
+    # Each run aborts once, while the second column of the run is on its way
+    # from the bank reader to the record stream.
+    outcomes = []
+    for index, (kind, value) in enumerate(ABORT_POINTS):
+        first = len(env.columns)
+        zoom = first + 1
+        if index == 0:
+            await env.enable(source)
+        else:
+            await env.reenable()
+        await env.wait_columns_started(first + 4, 5 * length)
+        last_job = (zoom, JOB_ZOOM, env.num_ch - 1)
+
+        def read_done():
+            result = env.sb.results.get(zoom)
+            return result is not None and result.zoom_checked
+
+        if kind == "pair":
+            while not read_done() and (last_job not in env.sb.jobs or
+                                       len(env.sb.jobs[last_job].beats[SEG_BINS]) < value):
+                await env.clocks(1)
+        else:
+            while not read_done():
+                await env.clocks(1)
+            await env.clocks(value)
+        abort_cycle = env.cycle
+        await env.abort()
+        await env.wait_idle(DRAIN_CYCLES)
+        await env.clocks(2000)
+        outcomes.append({"point": f"{kind} {value}", "column": zoom, "abort_cycle": abort_cycle,
+                         "delivered": zoom in env.sb.received,
+                         "last_record": env.record_marks.get(zoom, (None, None))[1]})
+
+    drops = await env.read(REG_COL_DROPS)
+    record_figures("abort_zoom_sweep", {"outcomes": outcomes, "started": len(env.columns),
+                                        "delivered": sorted(env.sb.received),
+                                        "col_drops": drops})
+    env.check(len(outcomes) == runs, f"{len(outcomes)} of {runs} aborts made")
     await conclude(env)
 
 

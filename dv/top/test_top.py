@@ -122,9 +122,6 @@ KNOWN_FAILING = {
     "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
                            "found on 2 to 6 of 8 channels per column at 128 shots, not on "
                            "all (the model agrees)",
-    "test_abort_zoom_tail": "an abort while the last zoom job of a column is downstream of "
-                            "the DSP scheduler delivers that column with two echoes of its "
-                            "last channel missing, where it should be dropped whole",
 }
 
 
@@ -146,14 +143,15 @@ def test_top(testcase):
 # The layout configuration, two engines of four channels. It runs the two
 # tests of many columns, where 8 channels keep each column short, the
 # register fields, whose channel range differs, and the slot reuse and the
-# abort behind a zoom job at the shortest period of this build. No test
-# repeats a 32-channel check.
+# aborts behind and across the last zoom job of a column at the shortest
+# period of this build. No test repeats a 32-channel check.
 TESTS_8CH = [
     "test_xt_long_glass",
     "test_xt_wide_object",
     "test_apb_register_fields",
     "test_slot_reuse_dsp_tail",
     "test_abort_zoom_tail",
+    "test_abort_zoom_sweep",
 ]
 
 
