@@ -590,15 +590,22 @@ Test                                Stimulus and what it checks
                                     still downstream, so column 1 has a record
                                     after the abort. Every column that is
                                     delivered matches the model, and
-                                    ``COL_DROPS`` counts the others. Expected
-                                    failure.
+                                    ``COL_DROPS`` counts the others.
+``test_abort_zoom_sweep``           8 channels only. Nine runs, each aborted
+                                    once, from zoom pair 36 of the last zoom job
+                                    of the run's second column at the bank
+                                    reader to 240 cycles after its last zoom
+                                    beat is read. Every delivered column matches
+                                    the model, and ``COL_DROPS`` counts every
+                                    other column.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the four marked for 8 channels
+``test_top`` runs every test above except the five marked for 8 channels
 only. ``test_top_8ch`` runs the configuration of two engines of four
 channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
-columns are short at 8 channels, with ``test_slot_reuse_dsp_tail`` and
-``test_abort_zoom_tail``, whose period at ``PASS_MIN`` is shortest there,
+columns are short at 8 channels, with ``test_slot_reuse_dsp_tail``,
+``test_abort_zoom_tail`` and ``test_abort_zoom_sweep``, whose period at
+``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs. The runs
 of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
@@ -1132,7 +1139,8 @@ Write in the first cycle after reset          ``test_commit_in_clear``
 Commit pending at every boundary              ``test_commit_every_boundary``
 Commit after the last zoom-only strobe        ``test_commit_every_boundary``
 Slot reused, a field of every DSP stage new   ``test_slot_reuse_dsp_tail``
-Abort with a zoom job in the DSP path         ``test_abort_zoom_tail``
+Abort with a zoom job in the DSP path         ``test_abort_zoom_tail``,
+                                              ``test_abort_zoom_sweep``
 Full export mask at 64 cycles of latency      ``test_latency_full_mask``
 Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
@@ -1466,7 +1474,7 @@ Test                                Result  Time   Figures from the log
 The runs at 8 channels are listed below. ``test_slot_reuse_dsp_tail`` and
 ``test_abort_zoom_tail`` were run alone, on one worker of a shared machine,
 on the build that added them. Their times include the start of the
-simulator.
+simulator. The time of ``test_abort_zoom_sweep`` was not taken.
 
 ==================================  ======  =====  ========================================
 Test                                Result  Time   Figures from the log
@@ -1504,11 +1512,15 @@ Test                                Result  Time   Figures from the log
                                                    5,519 cycles at the least from the last
                                                    record of a slot's previous column to
                                                    the strobe that rewrites the slot
-``test_abort_zoom_tail``            xfail   19     Abort at cycle 28,676, last record of
-                                                   column 1 at 28,776. Column 1 delivered
-                                                   with 24 echoes where the model has 26,
-                                                   channel 7 with 2 of its 4, columns 2 to
-                                                   4 dropped and counted
+``test_abort_zoom_tail``            pass    17     Abort at cycle 28,676, last record of
+                                                   column 1 at 28,776. Column 1 dropped
+                                                   whole, columns 1 to 4 counted
+                                                   (``COL_DROPS`` 4)
+``test_abort_zoom_sweep``           pass    n/a    Pairs 36 and 46 and 0, 30 and 60 cycles
+                                                   after the last zoom read drop the column,
+                                                   90, 120, 160 and 240 cycles deliver it
+                                                   whole. 45 columns started, 13
+                                                   delivered, ``COL_DROPS`` 32
 ==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
@@ -1654,16 +1666,15 @@ the suite as an expected failure. Its 16 samples have a standard error near
 2.2%, so the 5% check on their mean is too weak to decide, and
 ``test_pre_gate_ambient_wide`` makes the same measurement on 96 samples.
 
-``test_abort_zoom_tail`` is an expected failure of data. Column 1 leaves in
-part, with a header count of 24 and two of the four echoes of channel 7, and
-its remaining zoom echo on channel 7 is 25/16 LSB from the model's. An
-abort marks the beats of the period being read that have not yet left the
-DSP scheduler (DSP scheduler specification, section 6). The result fits
-the last beats of the zoom job of channel 7 being marked and the column
-then being closed without the drop flag, where the interface specification
-(section 5) has it dropped whole. Only the record stream and the bank read
-were observed, not the signals between the scheduler and the range
-estimator.
+``test_abort_zoom_tail`` first failed with data. Column 1 left in part,
+with a header count of 24 and two of the four echoes of channel 7, and its
+remaining zoom echo on channel 7 was 25/16 LSB from the model's. The peak
+detector takes a job's drop flag from its first beat and skips the bins of
+later dropped beats, and the abort marked the beats of channel 7's last zoom
+job from pair 9 on. The core now drops at the range estimator every job whose
+first item arrives while an aborted period is in flight, so a job cut in two
+at the peak detector ends its column with a dropped end record
+(``a_split_job_dropped``).
 
 6 Not covered
 =============
