@@ -297,12 +297,15 @@ review or reasoning.
 17. The plans of the zoom planner are checked at the top level only through
     the zoom-shot offers and entry records they cause, because the testbench
     has no tap on them (the peak unit's tests check them directly).
-18. `test_abort_zoom_tail` (expected failure, 8 channels): an abort while
-    the last zoom job of a column is still between the DSP scheduler and the
-    range estimator delivers that column in part (24 of 26 echoes, one
-    channel with 2 of its 4 and one zoom range 25/16 LSB off) instead of
-    whole or dropped and counted in `COL_DROPS`. The same was seen after a
-    stop on a second seed.
+18. An abort can cut a job in two at the peak detector, which takes a job's
+    drop flag from its first beat and skips the bins of later dropped beats.
+    The core drops every job whose first item reaches the range estimator
+    while an aborted period is in flight, so such a column is dropped whole
+    (`a_split_job_dropped`, `test_abort_zoom_tail`, `test_abort_zoom_sweep`),
+    but the peak detector still builds partial lists and plans for it, which
+    are never used. A job cut by the DSP scheduler's own marking needs an
+    abort within about three cycles of the job's start at the peak detector,
+    and no test reproduces it.
 19. A commit that waits at a boundary strobe for a free context slot cannot
     be produced at the top level with legal settings, because a strobe needs
     its bank cleared, which frees that bank's columns. The top-level
