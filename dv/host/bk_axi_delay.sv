@@ -4,6 +4,9 @@
 
 // A latency of 0 passes the memory straight through. Bursts are matched to
 // their addresses in order, because the cocotbext-axi memory answers in order.
+// A change between 0 and a nonzero latency is applied only once no burst of
+// that direction is open, because a burst counted in one mode and answered in
+// the other would leave its response waiting for ever.
 module bk_axi_delay #(
     parameter int DATA_W = 64,
     parameter int ID_W   = 1,
@@ -52,6 +55,34 @@ module bk_axi_delay #(
   localparam int B_W = ID_W + 2;
 
   // ==========================================================================
+  // Mode per direction
+  // ==========================================================================
+
+  logic        read_delayed_r;
+  logic        write_delayed_r;
+  logic [15:0] reads_open_r;
+  logic [15:0] writes_open_r;
+  logic        read_done;
+  logic        write_done;
+
+  assign read_done  = o_rvalid && i_rready && o_rlast;
+  assign write_done = o_bvalid && i_bready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_delayed_r <= i_read_latency != '0;
+      write_delayed_r <= i_write_latency != '0;
+      reads_open_r <= '0;
+      writes_open_r <= '0;
+    end else begin
+      reads_open_r  <= reads_open_r + 16'(i_ar_fire) - 16'(read_done);
+      writes_open_r <= writes_open_r + 16'(i_wlast_fire) - 16'(write_done);
+      if (reads_open_r == '0 && !i_ar_fire) read_delayed_r <= i_read_latency != '0;
+      if (writes_open_r == '0 && !i_wlast_fire) write_delayed_r <= i_write_latency != '0;
+    end
+  end
+
+  // ==========================================================================
   // Queues
   // ==========================================================================
 
@@ -68,11 +99,6 @@ module bk_axi_delay #(
   logic [PTR_W-1:0] r_rd_r;
   logic [PTR_W-1:0] b_wr_r;
   logic [PTR_W-1:0] b_rd_r;
-
-  logic read_delayed;
-  logic write_delayed;
-  assign read_delayed  = i_read_latency != '0;
-  assign write_delayed = i_write_latency != '0;
 
   logic [R_W-1:0] r_head;
   logic [B_W-1:0] b_head;
@@ -121,19 +147,19 @@ module bk_axi_delay #(
       b_out_data_r <= '0;
     end else begin
       // arrivals
-      if (read_delayed && i_ar_fire) begin
+      if (read_delayed_r && i_ar_fire) begin
         ar_time[ar_wr_r[PTR_W-2:0]] <= i_cycle;
         ar_wr_r                     <= ar_wr_r + PTR_W'(1);
       end
-      if (write_delayed && i_wlast_fire) begin
+      if (write_delayed_r && i_wlast_fire) begin
         w_time[w_wr_r[PTR_W-2:0]] <= i_cycle;
         w_wr_r                    <= w_wr_r + PTR_W'(1);
       end
-      if (read_delayed && i_sub_rtake) begin
+      if (read_delayed_r && i_sub_rtake) begin
         r_beat[r_wr_r[PTR_W-2:0]] <= {i_sub_rid, i_sub_rdata, i_sub_rresp, i_sub_rlast};
         r_wr_r                    <= r_wr_r + PTR_W'(1);
       end
-      if (write_delayed && i_sub_btake) begin
+      if (write_delayed_r && i_sub_btake) begin
         b_beat[b_wr_r[PTR_W-2:0]] <= {i_sub_bid, i_sub_bresp};
         b_wr_r                    <= b_wr_r + PTR_W'(1);
       end
@@ -165,7 +191,7 @@ module bk_axi_delay #(
   // ==========================================================================
 
   always_comb begin
-    if (read_delayed) begin
+    if (read_delayed_r) begin
       o_rvalid = r_out_r;
       {o_rid, o_rdata, o_rresp, o_rlast} = r_out_data_r;
     end else begin
@@ -175,7 +201,7 @@ module bk_axi_delay #(
       o_rresp  = i_sub_rresp;
       o_rlast  = i_sub_rlast;
     end
-    if (write_delayed) begin
+    if (write_delayed_r) begin
       o_bvalid = b_out_r;
       {o_bid, o_bresp} = b_out_data_r;
     end else begin
@@ -207,5 +233,14 @@ module bk_axi_delay #(
     end
   end
   assign o_overflow = overflow_r;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  a_response_has_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_level <= w_level);
+  a_read_has_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_level != '0 |-> ar_level != '0);
 
 endmodule
