@@ -8,15 +8,19 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bk_host_env import (ERR_DATA, ERR_DESC, ERR_WBACK, EXP_BEATS, FILL_BYTE, REG_DMA_CTRL,
-                         REG_DMA_IRQ_RAW, REG_DMA_STATUS, REG_EXP_DROPS, REG_REC_DROPS,
-                         RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
-                         STATUS_ERR_SRC, STATUS_HALTED, export_beats)
-from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, REC_BUF_BASE,
-                           REC_BUF_BYTES, REC_RING_BASE, RING_FIELDS, buffer_index,
-                           check_error_fields, check_export_accounting, exp_buffers,
-                           landed_count, mc_source, race_regs, rec_buffers, restart, start,
+from bk_host_env import (CTRL_EXP_RUN, CTRL_REC_RUN, ERR_DATA, ERR_DESC, ERR_WBACK, EXP_BEATS,
+                         FILL_BYTE, IRQ_EXP_DONE, IRQ_REC_DONE, REG_DMA_CTRL, REG_DMA_IRQ_RAW,
+                         REG_DMA_STATUS, REG_EXP_DESCS, REG_EXP_DROPS, REG_REC_DESCS,
+                         REG_REC_DROPS, RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP,
+                         RING_REC, STATUS_ERR_BITS, STATUS_ERR_SRC, STATUS_HALTED,
+                         export_beats)
+from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, HANG_CYCLES,
+                           REC_BUF_BASE, REC_BUF_BYTES, REC_RING_BASE, RING_FIELDS,
+                           ExportTracker, buffer_index, check_error_fields,
+                           check_export_accounting, exp_buffers, landed_count, mc_source,
+                           race_regs, rec_buffers, restart, ring_idle, start, untouched,
                            wait_dma_idle, wait_for, wait_halted)
+from bk_model.config import REG_COL_DONE
 from tests.cases import top_scenes as scenes
 
 # =============================================================================
@@ -28,6 +32,8 @@ SEED_BOTH         = 331
 SEED_SENDING      = 341
 SEED_RANDOM       = (351, 352, 353)
 SEED_RANDOM_BOTH  = (361, 362)
+SEED_UNUSED       = 371
+SEED_BESIDE       = 381
 
 RESP_EXOKAY       = 1
 QUEUE_JOBS        = 4             # jobs from descriptor check to write-back
@@ -60,9 +66,11 @@ class BusWatch:
         self.responses = {RING_REC: [], RING_EXP: []}    # (cycle, resp)
         self.read_errors = {RING_REC: [], RING_EXP: []}  # cycle of a beat not OKAY
         self.reads = {RING_REC: 0, RING_EXP: 0}           # read bursts delivered
+        self.read_addresses = {RING_REC: [], RING_EXP: []}  # (presented, address)
         self.read_failed = False
         dut = env.dut
         cocotb.start_soon(self._watch_addresses())
+        cocotb.start_soon(self._watch_read_addresses())
         cocotb.start_soon(self._watch(dut.lat_bvalid, dut.mst_bready, self._response))
         cocotb.start_soon(self._watch(dut.lat_rvalid, dut.mst_rready, self._read))
 
@@ -98,6 +106,23 @@ class BusWatch:
                 length = int(dut.mst_awlen.value)
                 phase = self.env.classify_write(ring, address, length)
                 self.writes[ring].append((presented, address, length, phase))
+                presented = None
+
+    async def _watch_read_addresses(self):
+        """Descriptor read addresses with the cycle they were first presented."""
+        dut = self.env.dut
+        presented = None
+        while True:
+            await FallingEdge(dut.clk)
+            if not dut.mst_arvalid.value:
+                presented = None
+                await RisingEdge(dut.mst_arvalid)
+                continue
+            if presented is None:
+                presented = self.env.now()
+            if dut.axi_arready.value:
+                ring = int(dut.mst_arid.value)
+                self.read_addresses[ring].append((presented, dut.mst_araddr.value.to_unsigned()))
                 presented = None
 
     def _response(self):
@@ -175,6 +200,15 @@ class BusWatch:
     def data_after(self, ring, cycle, mark=0):
         return [entry for entry in self.writes[ring][mark:]
                 if entry[3] == ERR_DATA and entry[0] > cycle]
+
+    def reads_after(self, ring, cycle, mark=0):
+        return [entry for entry in self.read_addresses[ring][mark:] if entry[0] > cycle]
+
+    def reads_behind(self, ring, address, mark=0):
+        """Reads presented after the first read of address from read number mark on."""
+        entries = self.read_addresses[ring]
+        first = next((n for n in range(mark, len(entries)) if entries[n][1] == address), None)
+        return [] if first is None else entries[first + 1:]
 
 
 # =============================================================================
@@ -277,8 +311,33 @@ async def check_halted_quiet(env, software, where):
     env.check(state["halted"], f"{where}: halt cleared without a restart")
 
 
-async def finish_errors(env, mask=0, columns=2):
-    """Run on after the last restart, then the accounting of both rings."""
+DESCS_REGS = {RING_REC: REG_REC_DESCS, RING_EXP: REG_EXP_DESCS}
+
+
+def check_no_late_read(env, watch, software, where, error_cycle, failed=None, mark=0):
+    """No descriptor read after an error until the restart.
+
+    After a write error no read may be presented later than LATE_ADDRESS
+    cycles after the error response. After a failed descriptor read (failed
+    names its descriptor) the ring reads nothing more.
+    """
+    ring = software.ring
+    if failed is None:
+        late = watch.reads_after(ring, error_cycle + LATE_ADDRESS, mark)
+        text = f"after the error at cycle {error_cycle}"
+    else:
+        late = watch.reads_behind(ring, software.descriptor(failed), mark)
+        text = f"after the failed read of descriptor {failed}"
+    env.check(not late, f"{where}: descriptor reads presented {text}: "
+              f"{[(c, hex(a)) for c, a in late[:4]]}")
+
+
+async def finish_errors(env, mask=0, columns=2, quiet=()):
+    """Run on after the last restart, then the accounting of both rings.
+
+    The rings listed in quiet never had an error and must not have dropped
+    anything.
+    """
     await env.run_columns(len(env.columns) + columns, (columns + 3) * CYCLES_COLUMN,
                           DRAIN_CYCLES)
     await wait_dma_idle(env)
@@ -290,6 +349,29 @@ async def finish_errors(env, mask=0, columns=2):
     env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
     if mask:
         await check_export_accounting(env, mask)
+
+    # only write-backs answered OKAY are counted, and every offered column is
+    # either counted there or dropped
+    shorts = 0
+    for software in env.rings.values():
+        name = RING_FIELDS[software.ring]["name"]
+        descs = await env.read(DESCS_REGS[software.ring])
+        env.check(descs == len(software.landed), f"{name} DESCS {descs}, "
+                  f"{len(software.landed)} descriptors passed by HEAD")
+        if software.ring == RING_REC:
+            shorts = len(software.landed) - landed_count(software)
+    if RING_REC in env.rings:
+        offered = await env.read(REG_COL_DONE)
+        descs = await env.read(REG_REC_DESCS)
+        env.check(offered == descs - shorts + drops, f"COL_DONE {offered}, REC_DESCS {descs} "
+                  f"with {shorts} short and REC_DROPS {drops}")
+    for ring in quiet:
+        fields = RING_FIELDS[ring]
+        state = await status_fields(env, fields["shift"])
+        quiet_drops = await env.read(fields["drops"])
+        env.check(not state["halted"] and not state["src"] and quiet_drops == 0,
+                  f"{fields['name']} ring beside the errors: DMA_STATUS {state['raw']:#x}, "
+                  f"DROPS {quiet_drops}")
     await env.finish_host()
 
 
@@ -406,6 +488,12 @@ async def record_in_flight(dut, seed, faults, first, second_apart=False):
     returned = [landed.index for landed in rec.landed]
     env.check(returned == list(range(failing)),
               f"{where}: descriptors returned {returned}, expected {list(range(failing))}")
+    descs = await env.read(REG_REC_DESCS)
+    env.check(descs == len(returned), f"{where}: REC_DESCS {descs} with descriptors "
+              f"{returned} written back")
+    env.check(bool(raw >> IRQ_REC_DONE & 1) == bool(returned),
+              f"{where}: REC_DONE {raw >> IRQ_REC_DONE & 1} with descriptors {returned} "
+              f"written back ({raw:#x})")
     drops = await env.read(REG_REC_DROPS)
     env.check(drops >= queued - failing + (1 if read_fault else 0),
               f"{where}: REC_DROPS {drops} with columns {failing} to {queued} failed")
@@ -446,6 +534,8 @@ async def record_in_flight(dut, seed, faults, first, second_apart=False):
         env.check(env.memory.ram.read(rec.buffers[read_fault[0]][0] & ~7, 8)
                   == bytes([FILL_BYTE]) * 8, f"{where}: data written for the failed read")
     await check_halted_quiet(env, rec, where)
+    check_no_late_read(env, watch, rec, where, error_cycle,
+                       read_fault[0] if read_fault else None)
 
     # restart as the interface specification lists it
     for job in touched:
@@ -622,6 +712,13 @@ async def test_dma_error_record_long(dut):
     late = watch.data_after(RING_REC, error_cycle + LATE_ADDRESS)
     env.check(not late, f"{where}: data bursts addressed after the error at cycle "
               f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    check_no_late_read(env, watch, rec, where, error_cycle)
+    exp_state = await status_fields(env, RING_FIELDS[RING_EXP]["shift"])
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(not exp_state["halted"] and not exp_state["src"]
+              and not raw >> RING_FIELDS[RING_EXP]["err"] & 1
+              and not raw >> RING_FIELDS[RING_EXP]["drop"] & 1,
+              f"{where}: export ring DMA_STATUS {exp_state['raw']:#x}, DMA_IRQ_RAW {raw:#x}")
     sequence = await check_partial_record(env, watch, rec, failing, 0, where)
     bursts = [e for e in watch.writes[RING_REC]
               if e[3] == ERR_DATA and buffer_index(rec, e[1]) == failing]
@@ -640,7 +737,7 @@ async def test_dma_error_record_long(dut):
                    f"{where}: landing after the restart")
     env.check(rec.landed[before].index == failing, f"{where}: first landing after the "
               f"restart in descriptor {rec.landed[before].index}")
-    await finish_errors(env, mask)
+    await finish_errors(env, mask, quiet=(RING_EXP,))
 
 
 # =============================================================================
@@ -726,12 +823,17 @@ async def test_dma_error_export_sending(dut):
     returned = [landed.index for landed in exp.landed]
     env.check(returned == list(range(failing)), f"{where}: exports returned {returned}")
     rec_state = await status_fields(env, 0)
-    env.check(not rec_state["halted"], f"{where}: the record ring halted too")
+    env.check(not rec_state["halted"] and not rec_state["src"],
+              f"{where}: the record ring stopped too (DMA_STATUS {rec_state['raw']:#x})")
+    env.check(not raw >> RING_FIELDS[RING_REC]["err"] & 1
+              and not raw >> RING_FIELDS[RING_REC]["drop"] & 1,
+              f"{where}: REC_ERR or REC_DROP raised ({raw:#x})")
 
     # the failing export stops mid-way, the one behind it is not written
     late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
     env.check(not late, f"{where}: export bursts addressed after the error at cycle "
               f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    check_no_late_read(env, watch, exp, where, error_cycle)
     key = next_export(mask, (exp.landed[0].status.sequence, exp.landed[0].status.channel)) \
         if exp.landed else (0, 1)
     written = await check_partial_export(env, watch, exp, failing, 0, key, where)
@@ -765,7 +867,7 @@ async def test_dma_error_export_sending(dut):
     first_landed = [d for d in exp.landed if not d.status.short][before]
     env.check(first_landed.index == failing, f"{where}: first export after the restart "
               f"in descriptor {first_landed.index}")
-    await finish_errors(env, mask)
+    await finish_errors(env, mask, quiet=(RING_REC,))
 
 
 
@@ -798,11 +900,17 @@ async def test_dma_error_export_status_sending(dut):
     check_error_fields(env, status, shift, ERR_WBACK, RESP_DECERR, where)
     head = await exp.head_register()
     env.check(head == 0, f"{where}: EXP_HEAD {head}, expected 0")
+    descs = await env.read(REG_EXP_DESCS)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(descs == 0 and not raw >> IRQ_EXP_DONE & 1, f"{where}: EXP_DESCS {descs}, "
+              f"EXP_DONE {raw >> IRQ_EXP_DONE & 1} after a failed write-back whose status "
+              f"word landed")
     await exp.poll()
     env.check(not exp.landed, f"{where}: exports returned {[d.index for d in exp.landed]}")
     late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
     env.check(not late, f"{where}: export bursts addressed after the error at cycle "
               f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    check_no_late_read(env, watch, exp, where, error_cycle)
 
     # the failing export whole in its buffer, the next one cut short
     first_beat = env.memory.read_word(exp.buffers[0][0] & ~7)
@@ -882,6 +990,120 @@ async def test_dma_error_descriptor_beats(dut):
     await finish_errors(env)
 
 
+# -----------------------------------------------------------------------------
+# A failed read ahead that no export uses
+# -----------------------------------------------------------------------------
+
+UNUSED_READ_LATENCY = 300         # a read ahead answers while the export before it is sent
+UNUSED_DESCRIPTOR   = 7           # last export of the first column, read furthest ahead
+
+
+async def unused_read_run(dut, seed, on_bus):
+    """EXP_RUN cleared while the failed read ahead of a waiting export is held or on the bus.
+
+    The export that would have used the descriptor is drained, so the error
+    belongs to no export and must not halt the ring.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(UNUSED_READ_LATENCY, 2)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = (1 << env.num_ch) - 1
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_EXP]
+    shift = fields["shift"]
+    waiting = UNUSED_DESCRIPTOR
+    sending = waiting - 1
+    descriptor = exp.descriptor(waiting)
+    where = (f"EXP_RUN cleared with the failed read ahead of descriptor {waiting} "
+             f"{'on the bus' if on_bus else 'answered'} while descriptor {sending} is sent")
+    injection = env.memory.inject(ERR_DESC, RING_EXP, RESP_SLVERR,
+                                  span=fault_span(exp, ERR_DESC, waiting))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: exp.landed, 4 * CYCLES_COLUMN, "first export")
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+
+    # the read ahead answered, or still on the bus, with the export before it
+    # still sending
+    tracker = ExportTracker(env, exp)
+    start_cycle = env.now()
+    while True:
+        await FallingEdge(dut.clk)
+        tracker.update()
+        issued = any(address == descriptor for _, address in watch.read_addresses[RING_EXP])
+        answered = issued and watch.reads[RING_EXP] >= len(watch.read_addresses[RING_EXP])
+        ready = issued and not answered if on_bus else answered
+        if ready and tracker.sending == sending and tracker.addressed < EXP_BEATS - 16:
+            break
+        if tracker.sending == waiting or env.now() - start_cycle > 4 * CYCLES_COLUMN:
+            env.sb.error(f"{where}: not reached (export on descriptor {tracker.sending}, "
+                         f"read issued {issued}, answered {answered})")
+            env.finish()
+    drops_before = await env.read(REG_EXP_DROPS)
+    await env.write(REG_DMA_CTRL, 1 << CTRL_REC_RUN)
+    cleared = env.now()
+    tracker.update()
+    env.log.info("%s, %d beats of it addressed", where, tracker.addressed)
+    env.check(tracker.sending == sending, f"{where}: the waiting export started before the "
+              f"write")
+
+    # the export being sent lands, the waiting one is drained, no halt
+    if not await ring_idle(env, shift, HANG_CYCLES, where):
+        env.finish()
+
+    # the drain does not set the busy bit, and its drop is counted at its end
+    drops = drops_before
+    start_cycle = env.now()
+    while drops == drops_before and env.now() - start_cycle < 2 * EXP_BEATS:
+        await env.clocks(32)
+        drops = await env.read(REG_EXP_DROPS)
+    env.check(drops > drops_before, f"{where}: EXP_DROPS {drops_before} to {drops}")
+    env.check(bool(injection.hits) and bool(watch.read_errors[RING_EXP]),
+              f"{where}: the error response did not reach the ring")
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status >> shift & STATUS_ERR_BITS == 0, f"{where}: DMA_STATUS {status:#x}, "
+              f"expected the export ring running with no error")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(not raw >> fields["err"] & 1, f"{where}: EXP_ERR raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: EXP_DROP not raised ({raw:#x})")
+    await exp.poll()
+    head = await exp.head_register()
+    env.check(head == waiting, f"{where}: EXP_HEAD {head}, expected {waiting}")
+    env.check(exp.landed and exp.landed[-1].index == sending,
+              f"{where}: last export returned in descriptor "
+              f"{exp.landed[-1].index if exp.landed else None}")
+    env.check(untouched(env, exp, waiting), f"{where}: descriptor {waiting} or its buffer "
+              f"written")
+
+    # EXP_RUN again: the descriptor is read once more and used
+    before = landed_count(exp)
+    await env.write(REG_DMA_CTRL, (1 << CTRL_REC_RUN) | (1 << CTRL_EXP_RUN))
+    await wait_for(env, lambda: landed_count(exp) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: export after EXP_RUN was set again")
+    first_landed = [d for d in exp.landed if not d.status.short][before]
+    env.check(first_landed.index == waiting, f"{where}: first export after EXP_RUN in "
+              f"descriptor {first_landed.index}")
+    again = [cycle for cycle, address in watch.read_addresses[RING_EXP]
+             if address == descriptor and cycle > cleared]
+    env.check(len(again) == 1, f"{where}: descriptor {waiting} read {len(again)} times after "
+              f"EXP_RUN was cleared, expected once")
+    await finish_errors(env, mask)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_unused_read_answered(dut):
+    await unused_read_run(dut, SEED_UNUSED, on_bus=False)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_unused_read_on_bus(dut):
+    await unused_read_run(dut, SEED_UNUSED + 1, on_bus=True)
+
+
 # =============================================================================
 # 3 Both rings
 # =============================================================================
@@ -932,6 +1154,7 @@ async def test_dma_error_both_rings(dut):
         late = watch.data_after(ring, watch.first_error(ring) + LATE_ADDRESS)
         env.check(not late, f"{name}: data addressed after the error: "
                   f"{[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+        check_no_late_read(env, watch, software, name, watch.first_error(ring))
     raw = await env.read(REG_DMA_IRQ_RAW)
     for ring in (RING_REC, RING_EXP):
         fields = RING_FIELDS[ring]
@@ -964,6 +1187,68 @@ async def test_dma_error_both_rings(dut):
     await finish_errors(env, mask)
 
 
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_record_beside_export(dut):
+    """A record data error leaves the export ring running, its exports and counters whole.
+
+    The delay line is switched on and off while both rings have bursts open.
+    """
+    seed = SEED_BESIDE
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    failing = 2
+    where = f"record data error on column {failing} with exports running"
+    injection = env.memory.inject(ERR_DATA, RING_REC, RESP_SLVERR,
+                                  span=fault_span(rec, ERR_DATA, failing))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    await wait_for(env, lambda: exp.landed, 4 * CYCLES_COLUMN, f"{where}: first export")
+    env.memory.latency(READ_LATENCY, 64)
+    await wait_for(env, lambda: injection.hits, 6 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, 0, where)
+    if status is None:
+        env.finish()
+    error_cycle = watch.first_error(RING_REC)
+    check_error_fields(env, status, 0, ERR_DATA, RESP_SLVERR, where)
+    head = await rec.head_register()
+    env.check(head == failing, f"{where}: REC_HEAD {head}, expected {failing}")
+    check_no_late_read(env, watch, rec, where, error_cycle)
+
+    # the export ring sees nothing of it
+    fields = RING_FIELDS[RING_EXP]
+    exp_state = await status_fields(env, fields["shift"])
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(not exp_state["halted"] and not exp_state["src"],
+              f"{where}: export ring DMA_STATUS {exp_state['raw']:#x}")
+    env.check(not raw >> fields["err"] & 1 and not raw >> fields["drop"] & 1,
+              f"{where}: EXP_ERR or EXP_DROP raised ({raw:#x})")
+    exports = landed_count(exp)
+    await check_halted_quiet(env, rec, where)
+    env.check(landed_count(exp) > exports, f"{where}: no export landed while the record "
+              f"ring was halted")
+    env.memory.latency(0, 0)
+    exp_drops = await env.read(REG_EXP_DROPS)
+    env.check(exp_drops == 0, f"{where}: EXP_DROPS {exp_drops}")
+
+    touched = {buffer_index(rec, a) for _, a, _, p in watch.writes[RING_REC] if p == ERR_DATA}
+    for job in touched - {d.index for d in rec.landed}:
+        rec.arm(job)
+    before = landed_count(rec)
+    await restart(env, rec, where)
+    await wait_for(env, lambda: landed_count(rec) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: landing after the restart")
+    env.check(rec.landed[before].index == failing, f"{where}: first landing after the "
+              f"restart in descriptor {rec.landed[before].index}")
+    await finish_errors(env, mask, quiet=(RING_EXP,))
+
+
 # =============================================================================
 # 4 Random errors
 # =============================================================================
@@ -983,6 +1268,7 @@ class RandomFault:
     failing:   int
     where:     str
     mark:      int
+    read_mark: int
     landed:    int
     injection: object
 
@@ -1004,6 +1290,7 @@ async def draw_fault(env, watch, rng, ring, number):
                                   span=fault_span(software, phase, failing))
     return RandomFault(ring=ring, phase=phase, resp=resp, offset=offset, failing=failing,
                        where=where, mark=len(watch.writes[ring]),
+                       read_mark=len(watch.read_addresses[ring]),
                        landed=len(software.landed), injection=injection)
 
 
@@ -1054,6 +1341,9 @@ async def check_fault(env, watch, fault, late_check):
                     if buffer_index(software, entry[1]) not in returned]
         env.check(not late, f"{where}: data addressed after the error at cycle "
                   f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+        check_no_late_read(env, watch, software, where, error_cycle,
+                           fault.failing if fault.phase == ERR_DESC else None,
+                           fault.read_mark)
     dropped = watch.dropped_jobs(software, fault.mark)
     env.log.info("%s: dropped jobs with data on descriptors %s", where, sorted(dropped))
     for index, (first, failed) in dropped.items():
@@ -1101,6 +1391,10 @@ async def random_episode(env, watch, rng, number, late_check):
     if hold:
         await hold_until_queued(env, watch, fault, read_latency, write_latency)
     touched = await check_fault(env, watch, fault, late_check)
+    other = RING_FIELDS[RING_EXP if ring == RING_REC else RING_REC]
+    state = await status_fields(env, other["shift"])
+    env.check(not state["halted"] and not state["src"], f"{fault.where}: the {other['name']} "
+              f"ring stopped too (DMA_STATUS {state['raw']:#x})")
     forget_errors(watch)
     await restart_fault(env, watch, fault, touched, quiet=rng.random() < 0.5)
 
@@ -1126,9 +1420,6 @@ async def random_run(dut, seed, backpressure, episode=random_episode):
                       limit_cycles=2 * LIMIT_CYCLES)
     rng = random.Random(seed)
 
-    # Turn the delay line on before the first transfer. A burst sent while it
-    # is off and answered after it turns on leaves its response waiting for a
-    # last beat that the line never counted.
     env.memory.latency(READ_LATENCY, RUN_LATENCY)
     watch = BusWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
