@@ -661,10 +661,10 @@ Offset   Name             Type  Reset       Description
 0x334    EXP_SIZE         RW    0           export ring size, as REC_SIZE
 0x338    EXP_HEAD         RO    0           export ring head, as REC_HEAD
 0x33C    EXP_TAIL         RW    0           export ring tail, as REC_TAIL
-0x340    REC_DESCS        RO    0           record descriptors written back,
-                                            saturating
-0x344    EXP_DESCS        RO    0           export descriptors written back,
-                                            saturating
+0x340    REC_DESCS        RO    0           record descriptors whose write-back
+                                            was answered ``OKAY``, saturating
+0x344    EXP_DESCS        RO    0           export descriptors whose write-back
+                                            was answered ``OKAY``, saturating
 =======  ===============  ====  ==========  ============================================
 
 A ring's busy bit is set while a column or export that the ring has taken
@@ -797,7 +797,12 @@ descriptor, writes the header and echo beats in stream order to the buffer,
 waits for the responses of every data burst, writes back the status word,
 advances ``HEAD`` and raises ``REC_DONE``. Otherwise the column is drained
 from the stream, dropped whole, counted in ``REC_DROPS``, and ``REC_DROP`` is
-raised. Accumulation never waits for the DMA.
+raised. Accumulation never waits for the DMA. ``COL_DONE`` (section 6.1)
+counts every column offered to the record ring, whether the ring writes it,
+drains it or drops it after an error. Once the sequencer is idle and every
+column has left the core's record buffer, ``COL_DONE`` therefore equals
+``REC_DESCS`` plus ``REC_DROPS`` less the columns written back with
+``short`` set.
 
 A ring works on several columns or exports at once. It takes the descriptor
 after those it is writing, which is ``HEAD`` when it is writing none. The
@@ -858,11 +863,11 @@ bits are listed below.
 ====  ===========  ===================================================
 Bit   Name         Set when
 ====  ===========  ===================================================
-0     REC_DONE     a record descriptor is written back
+0     REC_DONE     a record write-back is answered ``OKAY``
 1     REC_DROP     a column is not written whole to the record ring
 2     REC_ERR      a bus error or a failed descriptor check halts the record
                    ring
-4     EXP_DONE     an export descriptor is written back
+4     EXP_DONE     an export write-back is answered ``OKAY``
 5     EXP_DROP     a channel histogram is not exported whole
 6     EXP_ERR      a bus error or a failed descriptor check halts the export
                    ring
@@ -877,7 +882,19 @@ raises its ``ERR`` event. A descriptor whose done bit (word 1, bit 63) is set
 halts the ring in the same way, with ``ERR_RESP`` 0. The checks of a
 descriptor, and a failed read of it (``ERR_SRC`` 1), take effect when a
 column or export takes the descriptor into use, so a read ahead that fails
-halts the ring only when the next column or export comes to it.
+halts the ring only when the next column or export comes to it. A read ahead
+whose descriptor is given up before any column or export takes it, because
+``RUN`` is cleared or ``TAIL`` takes the descriptor back, belongs to no
+column or export. Its error is discarded with it, whether the response has
+arrived or is still on the bus. The ring does not halt, ``ERR_SRC``,
+``ERR_RESP`` and the ``ERR`` event are left as they are, and the descriptor
+is read again for the next column or export.
+
+An error halts only the ring that issued the transfer. The other ring is not
+halted, its ``ERR_SRC``, ``ERR_RESP``, ``ERR`` and ``DROP`` events are left
+as they are, and it goes on taking, writing, writing back and counting its
+columns or exports by the rules of sections 9.5 and 9.6, as if no error had
+occurred.
 
 Every error belongs to one column or export. Those before it are finished
 and written back as usual, unless one of their own transfers fails too (see
@@ -890,6 +907,27 @@ export being sent is drained. ``HEAD`` stays at the descriptor of the failing
 column or export. A later one that was already being sent may have written
 part of its buffer, and its descriptor, which is not written back, can be
 used again as it is.
+
+The transfers that a ring can still make after an error are bounded as
+follows. Cycle 0 is the cycle in which the error response of a data or
+status write is taken (``bvalid`` and ``bready`` high).
+
+* A data write address or a descriptor read address can still be presented
+  up to cycle 4, and none is presented later until the ring is restarted.
+* Every data burst addressed before then lies in the buffer of a column or
+  export in progress and sends all its beats.
+* After cycle 4 the only new addresses that the ring presents are the
+  status write-backs of the columns or exports before the failing one. An
+  address presented earlier is held until it is taken, as AXI4 requires.
+* After a failed descriptor read the ring presents no further descriptor
+  read while it holds the failed copy and, once a column or export has taken
+  that copy, until it is restarted. The columns or exports before the
+  failing one still send their data and write back.
+
+A column or export whose status write fails is not counted in ``DESCS`` and
+raises no ``DONE`` event, even when its status word has landed, because
+``HEAD`` does not pass it. It is counted in ``DROPS`` once, like every other
+column or export that an error drops.
 
 An older column or export can still fail after the error. After a data
 error its data responses have all come first, because responses return in
@@ -966,6 +1004,10 @@ the core.
      - They are finished and written back, including one that has started and waits for its descriptor, whose read is issued whatever ``RUN`` does. In the export ring, a taken export that has not started is drained at its start and counted in ``EXP_DROPS``, and a descriptor read ahead for it is dropped. Later ones are dropped and counted.
    * - Ring halted while a started column or export waits for its descriptor
      - Its read is not issued, or its data are discarded. It is drained and counted as dropped.
+   * - ``RUN`` cleared, or ``TAIL`` moved back, while a failed read ahead is held or still on the bus
+     - The copy and its error are discarded. The ring does not halt, and the descriptor is read again for the next column or export (section 9.8).
+   * - Error response on one ring while the other ring is writing
+     - Only the ring that issued the transfer halts. The other ring's bursts follow the bursts already addressed, in address order, and its columns or exports are written and counted as usual (section 9.8).
    * - ``RESTART`` while the ring is not halted, or halted and still busy
      - Ignored.
    * - ``BASE`` or ``SIZE`` written while ``RUN`` is 1 or the ring is busy

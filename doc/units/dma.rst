@@ -123,10 +123,12 @@ its header beat, because the core releases a column only when it is whole.
 The copy read ahead is dropped when the ring halts or no longer owns the
 descriptor, and when ``RUN`` is cleared unless a started job waits for it. A
 read that is still on the bus then completes and its data are discarded. A
-dropped descriptor is read again for the next job. ``a_desc_read_issued``
-checks that a started job with no read on the way issues its read in the
-same cycle unless it is being drained, and ``a_desc_used_at_once`` that a
-copy that has arrived is used at once.
+dropped descriptor is read again for the next job. A copy dropped this way
+takes the error of a failed read with it, so a failed read halts the ring
+only when a job uses the copy (interface specification, section 9.8).
+``a_desc_read_issued`` checks that a started job with no read on the way
+issues its read in the same cycle unless it is being drained, and
+``a_desc_used_at_once`` that a copy that has arrived is used at once.
 
 3.2 Job intake
 --------------
@@ -204,6 +206,19 @@ An older job can still reach its status write after a younger job's error,
 and that write can fail. The error outputs then report the second error, but
 ``bk_dma_regs`` keeps only the first, so ``ERR_SRC`` can describe a job after
 ``HEAD`` (interface specification, section 9.8).
+
+``DESCS`` and the ``DONE`` event count a job only when its write-back is
+answered ``OKAY``, together with the advance of ``HEAD``. A job retired as a
+drop, including one whose status write failed, is counted once in
+``DROPS``.
+The addresses that a ring may still present after an error are bounded in
+the interface specification, section 9.8.
+
+The two ring engines keep their own job, burst and response queues and their
+own halt. An error therefore halts only its own ring. The rings share the
+address arbiters and the write order queue of ``bk_dma_axi``, so the bursts
+of the halted ring that are already addressed still send their beats, in
+address order, before the later bursts of the other ring.
 
 The record ring's source is the core's record stream. There is no second
 column buffer, because the core's record buffer already holds two whole
@@ -391,10 +406,40 @@ AXI4-Lite manager and an AXI4 memory model with random backpressure and
 injected error responses, and checks the landed columns and exports against
 the reference model. Its 26 tests of normal operation, races and single
 errors run at 8 channels with a memory model that answers within a few
-cycles, so they exercise the pipeline with few jobs in flight. Its 18 bus
+cycles, so they exercise the pipeline with few jobs in flight. Its 21 bus
 error tests (``test_dma_error_*``) hold the responses until four columns are
 in flight, counted at the ports, and then inject the error on a data burst,
 a status write or a descriptor read, on one ring or on both.
+
+Besides the halt, the registers and the memory of each case, the bus error
+tests check the rules of the interface specification, section 9.8, as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Rule
+     - Checked in
+   * - No data write or descriptor read address after cycle 4 of a write error, and no descriptor read behind a failed one
+     - the seven record cases with four columns in flight, ``_both_rings``, ``_record_long``, ``_record_beside_export``, the two export cases and the random tests without backpressure (``_random_0``, ``_random_1``, ``_random_both_0``)
+   * - ``DESCS`` and ``DONE`` count only write-backs answered ``OKAY``
+     - the seven record cases at the halt, ``_export_status_sending`` (a failed write-back whose status word landed), and the end of every test
+   * - ``COL_DONE`` equals ``REC_DESCS`` plus ``REC_DROPS`` less the short columns
+     - the end of every test
+   * - A failed read ahead that no export uses does not halt the ring
+     - ``_unused_read_answered``, ``_unused_read_on_bus``
+   * - An error leaves the other ring running and counting as usual
+     - ``_export_sending``, ``_record_long``, ``_record_beside_export`` (no halt, no ``ERR`` or ``DROP`` event, no drop to the end), and the single-ring episodes of the random tests (no halt, ``ERR_SRC`` 0)
+
+The two read-ahead cases clear ``EXP_RUN`` once the failed read has been
+answered and while it is still on the bus. A ``TAIL`` write that takes such
+a descriptor back is not tested. The ring beside an error is checked against
+the model and for zero drops, not against a second run without the error.
+The memory's delay line applies a change between zero and a nonzero latency
+only once no burst of that direction is open, and
+``test_dma_error_record_beside_export`` switches it both ways during
+traffic.
 
 The export testbench in ``dv/unit/export`` holds ``bk_dma`` at 32 channels,
 with a player of back-to-back coarse jobs on the tap and an AXI4 memory whose
