@@ -1187,11 +1187,33 @@ async def test_dma_error_both_rings(dut):
     await finish_errors(env, mask)
 
 
+async def latency_in_flight(env, read, write, where):
+    """Change the memory latency while a write response is open at the delay line.
+
+    A change from zero comes in the cycle after a last write beat, before its
+    response. Any other change comes while responses wait in the line.
+    """
+    dut = env.dut
+    from_zero = int(dut.write_latency.value) == 0
+    start_cycle = env.now()
+    while env.now() - start_cycle < 2 * CYCLES_COLUMN:
+        await FallingEdge(dut.clk)
+        if from_zero and dut.mst_wvalid.value and dut.mst_wlast.value and \
+                dut.axi_wready.value:
+            await RisingEdge(dut.clk)
+            env.memory.latency(read, write)
+            return
+        if not from_zero and int(dut.lat_pending.value):
+            env.memory.latency(read, write)
+            return
+    env.sb.error(f"{where}: no write response open to change the latency under")
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_dma_error_record_beside_export(dut):
     """A record data error leaves the export ring running, its exports and counters whole.
 
-    The delay line is switched on and off while both rings have bursts open.
+    The delay line is switched on and off while write responses are open.
     """
     seed = SEED_BESIDE
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
@@ -1210,7 +1232,7 @@ async def test_dma_error_record_beside_export(dut):
     await env.enable(mc_source(env, scene, seed))
 
     await wait_for(env, lambda: exp.landed, 4 * CYCLES_COLUMN, f"{where}: first export")
-    env.memory.latency(READ_LATENCY, 64)
+    await latency_in_flight(env, READ_LATENCY, 64, where)
     await wait_for(env, lambda: injection.hits, 6 * CYCLES_COLUMN, where)
     status = await wait_halted(env, 0, where)
     if status is None:
@@ -1230,10 +1252,10 @@ async def test_dma_error_record_beside_export(dut):
     env.check(not raw >> fields["err"] & 1 and not raw >> fields["drop"] & 1,
               f"{where}: EXP_ERR or EXP_DROP raised ({raw:#x})")
     exports = landed_count(exp)
+    await wait_for(env, lambda: landed_count(exp) > exports, 2 * CYCLES_COLUMN,
+                   f"{where}: an export landing while the record ring is halted")
+    await latency_in_flight(env, 0, 0, where)
     await check_halted_quiet(env, rec, where)
-    env.check(landed_count(exp) > exports, f"{where}: no export landed while the record "
-              f"ring was halted")
-    env.memory.latency(0, 0)
     exp_drops = await env.read(REG_EXP_DROPS)
     env.check(exp_drops == 0, f"{where}: EXP_DROPS {exp_drops}")
 
