@@ -437,9 +437,10 @@ answered and while it is still on the bus. A ``TAIL`` write that takes such
 a descriptor back is not tested. The ring beside an error is checked against
 the model and for zero drops, not against a second run without the error.
 The memory's delay line applies a change between zero and a nonzero latency
-only once no burst of that direction is open, and
-``test_dma_error_record_beside_export`` switches it both ways during
-traffic.
+only once no burst of that direction is open.
+``test_dma_error_record_beside_export`` switches it on in the cycle after a
+last write beat and off while write responses wait in the line, and it hangs
+with a delay line that switches at once.
 
 The export testbench in ``dv/unit/export`` holds ``bk_dma`` at 32 channels,
 with a player of back-to-back coarse jobs on the tap and an AXI4 memory whose
