@@ -731,9 +731,9 @@ needs several jobs in flight, write responses are held in the delay line for
 the ports of the DUT, and are then released at 8 cycles. A job is counted
 from the first data burst addressed into its buffer until the response to
 its status write has been taken, so four counted jobs fill the job queue.
-The testbench records write addresses, with the cycle in which each was
-first presented, write responses and read data at the DUT side of the delay
-line.
+The testbench records write and read addresses, with the cycle in which
+each was first presented, write responses and read data at the DUT side of
+the delay line.
 
 The tests check the following against the interface specification, section
 9.8, and the reference model.
@@ -748,11 +748,18 @@ The tests check the following against the interface specification, section
 * The buffer of a dropped job holds a prefix of its model records or export
   beats and nothing past its addressed bursts, and a failed write-back leaves
   the whole column or export.
-* No data burst of the ring is addressed more than 4 cycles after the error
-  response has been taken, with no backpressure on the write address channel.
-  The specification gives no such bound, so the 4 cycles are the testbench's
-  own. A failed descriptor read takes effect only when its job starts, so
-  until then the jobs before it may still be addressed.
+* No data burst and no descriptor read of the ring is addressed more than 4
+  cycles after the error response has been taken, with no backpressure on
+  the address channels (interface specification, section 9.8). A failed
+  descriptor read takes effect only when its job starts, so until then the
+  jobs before it may still be addressed.
+* A column or export whose write-back failed is not counted in ``DESCS`` and
+  raises no ``DONE``. At the end of every test ``DESCS`` equals the
+  descriptors that ``HEAD`` has passed, and with the sequencer idle
+  ``COL_DONE`` equals ``REC_DESCS`` plus ``REC_DROPS`` less the short
+  columns.
+* An error halts only its own ring, and the other ring is not halted, raises
+  no ``ERR`` or ``DROP`` and drops nothing.
 * While the ring is halted, later jobs are dropped and counted and the ring
   makes no transfer.
 * After the restart of the interface specification, section 9.8, the next
@@ -809,6 +816,20 @@ Test                                       Stimulus and what it checks
                                            ``SLVERR`` on the first burst of column
                                            1. The ring halts with ``HEAD`` at 1 and
                                            the exports run on.
+``test_dma_error_record_beside_export``    ``SLVERR`` on the data of column 2
+                                           while four channels are exported, with
+                                           the delay line switched on and off while
+                                           write responses are open. The export
+                                           ring runs on with its exports and
+                                           counters whole.
+``test_dma_error_unused_read_answered``    ``EXP_RUN`` cleared while the failed
+                                           read ahead of a waiting export is held.
+                                           The export is drained, the ring does
+                                           not halt, ``ERR_SRC``, ``ERR_RESP`` and
+                                           ``ERR`` are unchanged, and the
+                                           descriptor is read again.
+``test_dma_error_unused_read_on_bus``      As above with the failed read still on
+                                           the bus when ``EXP_RUN`` is cleared.
 ``test_dma_error_export_sending``          Response latency 64, ``SLVERR`` on the
                                            sixth burst of export 1. The export
                                            stops part-way, export 2 is not written,
@@ -848,8 +869,9 @@ The drain of a column that is still being sent when its error response
 arrives is reached only on the export ring. At 8 channels a column has at
 most 33 beats in three bursts, and every burst of a column was addressed
 before the response to its first burst in every run. The tests do not cover
-an error together with a reset, a change of ``RUN`` or ``TAIL``, or a
-descriptor read ahead that is dropped before its response.
+an error together with a reset, or a read ahead given up by moving ``TAIL``
+back. The ring beside an error is checked against the model and for no
+drops, not against a second run without the error.
 
 3.4 Gate-level runs
 -------------------
