@@ -284,8 +284,8 @@ review or reasoning.
     asserted in every simulation (`a_status_after_data`,
     `a_status_in_order`) but not proved. The DMA error tests
     (`test_dma_error_*`) inject errors with up to four jobs in flight, but
-    not together with a reset, a change of `RUN` or `TAIL`, or a descriptor
-    read ahead that is dropped before its response. A descriptor ring that itself extends past
+    not together with a reset, and a read ahead given up by moving `TAIL`
+    back is not tested (clearing `RUN` is). A descriptor ring that itself extends past
     2^32 wraps its descriptor addresses with no error (interface section
     9.5).
 15. The top-level checker still infers which events of a shot were kept by
