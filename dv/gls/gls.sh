@@ -37,11 +37,13 @@ if [ "${#MACROS[@]}" -eq 0 ]; then
   echo "gls: no SRAM macro found in $NETLIST" >&2
   exit 1
 fi
-SRAM_MODELS=("$SRAM_DIR/RM_IHPSG13_1P_core_behavioral_bm_bist.v"
-  "$SRAM_DIR/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v")
+SRAM_MACROS=()
 for macro in "${MACROS[@]}"; do
-  SRAM_MODELS+=("$SRAM_DIR/$macro.v")
+  SRAM_MACROS+=("$SRAM_DIR/$macro.v")
 done
+SRAM_MODELS=("$SRAM_DIR/RM_IHPSG13_1P_core_behavioral_bm_bist.v"
+  "$SRAM_DIR/RM_IHPSG13_2P_core_behavioral_bm_bist_ideal.v"
+  "${SRAM_MACROS[@]}")
 for file in "${SRAM_MODELS[@]}"; do
   if [ ! -f "$file" ]; then
     echo "gls: $file is missing" >&2
@@ -68,7 +70,9 @@ grep -q "^GLS RESET PASS" "$BUILD/reset.log" || { echo "gls: reset check failed"
 
 # The kit's cell models do not build in Verilator, so the cells are replaced
 # by their Liberty functions. Only the cells are flattened, which keeps the
-# unit instances that the testbench monitors. A converted netlist newer than
+# unit instances that the testbench monitors. The SRAM macros stay black
+# boxes here, read from their own model files only, because Yosys cannot
+# parse the real-valued timing of the core models that Verilator builds. A converted netlist newer than
 # the synthesized one, and made from the same file, is kept.
 SECONDS=0
 SOURCE_STAMP=$BUILD/netlist_cells.source
@@ -76,7 +80,7 @@ if [ ! "$BUILD/netlist_cells.v" -nt "$NETLIST" ] ||
   [ "$(cat "$SOURCE_STAMP" 2>/dev/null)" != "$NETLIST" ]; then
   yosys -q -l "$BUILD/netlist.log" -p "
   read_liberty -ignore_miss_func $CELL_LIB
-  read_verilog -lib -DFUNCTIONAL ${SRAM_MODELS[*]}
+  read_verilog -lib -DFUNCTIONAL ${SRAM_MACROS[*]}
   read_verilog $NETLIST
   hierarchy -top bk_dtof_sensor
   setattr -mod -set keep_hierarchy 1 *

@@ -2,23 +2,14 @@
 # test_dma_errors.py : pytest entry for the DMA bus error tests
 # =============================================================================
 
-import os
 import sys
 from pathlib import Path
 
 import pytest
 
-DV = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-# The runner hands this process's sys.path to the simulator as PYTHONPATH.
-for _path in (DV, DV / "common", DV / "top", DV / "host", DV / "model"):
-    if str(_path) not in sys.path:
-        sys.path.insert(0, str(_path))
-
-from bk_runner import BUILD, read_filelist, run  # noqa: E402
-
-NUM_CH = int(os.environ.get("BK_HOST_NUM_CH", "8"))
-TB     = [DV / "host" / "bk_axi_delay.sv", DV / "host" / "tb_dtof_host.sv"]
+from test_host_variant import run_host  # noqa: E402
 
 # longest first, so parallel workers finish together
 TESTS = [
@@ -46,20 +37,6 @@ TESTS = [
 ]
 
 
-def _environment(num_ch):
-    paths = [DV, DV / "common", DV / "top", DV / "host", DV / "model"]
-    existing = os.environ.get("PYTHONPATH", "")
-    return {
-        "PYTHONPATH": os.pathsep.join([str(p) for p in paths] + ([existing] if existing else [])),
-        "BK_NUM_CH": str(num_ch),
-    }
-
-
 @pytest.mark.parametrize("testcase", TESTS)
 def test_dma_errors(testcase):
-    build_name = f"dtof_host/ch{NUM_CH}"
-    test_dir = BUILD / build_name / "runs" / testcase
-    test_dir.mkdir(parents=True, exist_ok=True)
-    run("tb_dtof_host", read_filelist("bk_dtof_host.f") + TB, "bk_dma_error_tests", build_name,
-        parameters={"NUM_CH": NUM_CH}, testcase=testcase,
-        extra_env=_environment(NUM_CH), test_dir=test_dir)
+    run_host("bk_dma_error_tests", testcase)

@@ -61,11 +61,16 @@ def _environment(num_ch):
     }
 
 
-@pytest.mark.parametrize("testcase", TESTS)
-def test_host_variant(testcase):
+def run_host(module, testcase):
+    """One cocotb test of a module on the host-attached top."""
     build_name = f"dtof_host/ch{NUM_CH}"
     test_dir = BUILD / build_name / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
-    run("tb_dtof_host", read_filelist("bk_dtof_host.f") + TB, "bk_host_tests", build_name,
+    run("tb_dtof_host", read_filelist("bk_dtof_host.f") + TB, module, build_name,
         parameters={"NUM_CH": NUM_CH}, testcase=testcase,
         extra_env=_environment(NUM_CH), test_dir=test_dir)
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_host_variant(testcase):
+    run_host("bk_host_tests", testcase)
