@@ -914,3 +914,23 @@ examined by their designers. The faults found are listed below.
        test, ``test_slot_reuse_dsp_tail``, ``ctx_held_to_close``
        (``test_shot_seq``, unit). No test reaches the case in which the
        canceller's hold alone keeps the slot (known issue 20).
+   * - 4
+     - At 8 channels with both passes at ``PASS_MIN``, an abort one cycle
+       after the first coarse beat of column 3, while the last zoom job of
+       column 1 is between the DSP scheduler and the range estimator. The
+       peak detector takes a job's drop flag from its first beat and skips
+       the bins of later dropped beats, and the core marked every beat from
+       the cycle after the abort, so the job of channel 7 went on as kept
+       with most of its bins missing. Column 1 left with 24 of its 26
+       echoes and one zoom range 25/16 LSB off, against interface section 5.
+       Found by a new top-level test.
+     - High
+     - RTL. The core drops at the range estimator every job whose first
+       item arrives while an aborted period is in flight, so a column is
+       delivered whole if the first item of its last zoom job arrived
+       before the abort and dropped whole otherwise. A beat held at the peak
+       detector keeps the drop flag it was first offered with.
+       ``a_split_job_dropped`` asserts that a job cut in two at the peak
+       detector reaches the range estimator dropped.
+     - ``test_abort_zoom_tail``, ``test_abort_zoom_sweep`` (top level, 8
+       channels)
