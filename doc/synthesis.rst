@@ -126,16 +126,15 @@ Exception                               Where                          Reason
 4 Synthesis results
 ===================
 
-The 8-channel figures were measured by ``make -C syn synth NUM_CH=8`` at
-revision ``eb6ef8e``, which resets the last flags of the record buffer's
-output FIFO. That run took 28 min 3 s of wall time on a shared machine of 8
-cores, with a peak of 2.07 GB in Yosys. The 32-channel figures were measured
-by ``make synth`` at revision ``4566c6a``, in which each unit also takes only
-the context fields it reads. That run took 1 h 6 min on the same shared
-machine, with a peak of 3.2 GB. Cells are standard cells, macros are
-counted apart, and areas are cell areas from the typical Liberty files.
-Neither netlist contains a latch, and no inferred memory exceeded the limit
-of 4,096 bits.
+Both figures were measured at revision ``59f5737`` on a shared machine of 8
+cores that also ran eight layout blocks and a test run (load average about
+25), by ``make synth`` in 2 h 1 min with a peak of 3.29 GB in Yosys and by
+``make -C syn synth NUM_CH=8`` in 1 h 21 min with a peak of 2.06 GB. The
+later revisions change the RTL only in ``bk_dtof_core``, where an abort drops
+a job split at the peak detector (four flops and their logic in the core
+glue), and in assertions. Cells are standard cells, macros are counted apart, and areas
+are cell areas from the typical Liberty files. Neither netlist contains a
+latch, and no inferred memory exceeded the limit of 4,096 bits.
 
 4.1 Cells and macros
 --------------------
@@ -145,51 +144,54 @@ The totals are listed below.
 ============================  ===========  ==========
 Quantity                      32 channels  8 channels
 ============================  ===========  ==========
-Standard cells                913,400      570,947
-Flops                         90,789       55,214
+Standard cells                939,927      576,844
+Flops                         91,355       55,751
 SRAM macros                   65           21
-Standard cell area (mm2)      13.06        7.89
-Macro area (mm2)              16.71        4.98
-Timing endpoints              93,927       56,320
+Standard cell area (mm2)      13.22        8.00
+Macro area (mm2)              16.72        4.98
+Timing endpoints              94,496       56,860
 ============================  ===========  ==========
 
-The cells, flops and macros of each unit are listed below. The ``mac`` row
-combines ``bk_mfilt`` and ``bk_mac_arb`` with the ``bk_mac_array`` inside
-it, and the ``core glue`` row holds only the logic of ``bk_dtof_core``
-outside the units.
+The cells, flops and macros of each unit are listed below, as
+``syn/report.py`` prints them. ``bk_mac_arb`` holds the MAC array, and the
+``core glue`` row holds only the logic of ``bk_dtof_core`` outside the
+units.
 
 ================  =====  =======  ======  ======  =======  ======  ======
 Unit              Inst   Cells    Flops   Macros  Cells    Flops   Macros
                          (32)     (32)    (32)    (8)      (8)     (8)
 ================  =====  =======  ======  ======  =======  ======  ======
-``mac``           2      208,844  9,145   0       208,661  9,141   0
-``bk_xtalk``      1      159,779  15,906  1       88,759   9,546   1
-``bk_ingress``    1      146,762  11,252  0       38,497   2,972   0
-``bk_host``       1      104,356  12,753  2       35,027   7,137   2
-``bk_admit``      2      98,420   16,454  0       24,593   4,478   0
-``bk_peak``       1      85,410   9,426   0       75,601   7,410   0
-``bk_pileup``     1      52,340   8,334   0       46,669   7,278   0
-``bk_range``      1      19,799   2,275   2       17,884   2,080   2
+``bk_mac_arb``    1      190,789  5,849   0       190,743  5,849   0
+``bk_xtalk``      1      182,553  16,469  1       91,420   10,077  1
+``bk_ingress``    1      152,970  11,252  0       39,382   2,972   0
+``bk_host``       1      103,488  12,753  2       36,338   7,137   2
+``bk_admit``      2      97,258   16,454  0       25,714   4,478   0
+``bk_peak``       1      85,613   9,426   0       75,784   7,410   0
+``bk_pileup``     1      52,171   8,334   0       46,511   7,278   0
+``bk_range``      1      19,410   2,276   2       17,689   2,080   2
+``bk_mfilt``      1      18,043   3,296   0       18,127   3,296   0
 ``bk_ref_hist``   1      14,531   2,350   0       14,531   2,350   0
-``bk_shot_seq``   1      10,593   1,365   0       10,761   1,365   0
-``bk_hist``       2      6,484    664     60      3,924    592     16
-``bk_dsp_sched``  1      5,696    848     0       5,652    848     0
-core glue         1      260      17      0       262      17      0
+``bk_shot_seq``   1      10,593   1,365   0       10,593   1,365   0
+``bk_hist``       2      6,484    664     60      3,926    592     16
+``bk_dsp_sched``  1      5,623    848     0       5,685    848     0
+core glue         1      275      19      0       275      19      0
 ``bk_apb_slave``  1      126      0       0       126      0       0
-Total                    913,400  90,789  65      570,947  55,214  21
+Total                    939,927  91,355  65      576,844  55,751  21
 ================  =====  =======  ======  ======  =======  ======  ======
 
 The MAC array does not depend on the channel count, and at 8 channels
-``bk_mac_array`` alone holds 189,377 cells with only 5,837 flops, about
-5,900 cells per lane for a 16 by 16 product and its share of the sum tree.
-The canceller, the peak detector and the pile-up unit are also nearly the
-same size at both channel counts, because their pipelines work on one bin
-pair at a time. The ingress lanes and the context copies of ``bk_host``
-scale with ``NUM_CH``.
+``bk_mac_arb`` holds about 5,900 cells per lane for a 16 by 16 product and
+its share of the sum tree. The peak detector and the pile-up unit are nearly
+the same size at both channel counts, because their pipelines work on one
+bin pair at a time. The ingress lanes, the context copies of ``bk_host`` and
+the weight store of the canceller scale with ``NUM_CH``. The weight store
+(``bk_xtalk_wstore``) is built from flops on purpose and holds 16 weights of
+16 bits per channel (1.44 mm2 at 32 channels). Since the weight update moved
+into the store behind its input register (canceller description, section
+3.4), ``bk_xtalk`` holds 182,553 cells at 32 channels, against 159,779 at
+revision ``4566c6a``.
 
-The weight store of the canceller (``bk_xtalk_wstore``) is built from flops
-on purpose and holds 16 weights of 16 bits per channel. The macros are
-listed below.
+The macros are listed below.
 
 =========================  ===========  ==========  ==========
 Macro                      Count (32)   Count (8)   Area (um2)
@@ -213,10 +215,10 @@ The slack at each corner is listed below.
 ========  ======  ================  =============  ===============  ===============
 Channels  Corner  Worst setup (ns)  Setup failing  Worst hold (ns)  Hold failing
 ========  ======  ================  =============  ===============  ===============
-32        slow    +2.123            0 of 93,927    -0.622           1,684 of 93,927
-32        fast    +4.501            0 of 93,927    -0.250           2,216 of 93,927
-8         slow    +3.526            0 of 56,320    -0.622           908 of 56,320
-8         fast    +5.068            0 of 56,320    -0.250           1,092 of 56,320
+32        slow    +1.975            0 of 94,496    -0.622           1,683 of 94,496
+32        fast    +4.281            0 of 94,496    -0.250           2,219 of 94,496
+8         slow    +3.706            0 of 56,860    -0.613           908 of 56,860
+8         fast    +5.036            0 of 56,860    -0.250           1,086 of 56,860
 ========  ======  ================  =============  ===============  ===============
 
 A negative hold slack before the clock tree is expected, and the layout run
@@ -225,31 +227,37 @@ straight from flops (histogram engines, record buffer, regressor store and
 echo lists) and, at the fast corner, the TDC time inputs that go straight
 into the first flop of each ingress lane.
 
-The worst setup path into each unit at the slow corner and 8 channels is
+The worst setup path into each unit at the slow corner and 32 channels is
 listed below, with the module of its start and end point.
 
 ================  ==========  ==================================  ======================================
 Unit              Slack (ns)  Start (module)                      End (module)
 ================  ==========  ==================================  ======================================
-``bk_xtalk``      3.526       macro ``A_DOUT[0]`` (bk_ram_2p)     ``step_err_r[10]`` (bk_xtalk_batch)
-ports             3.762       ``i_paddr[4]``                      ``o_prdata[1]``
-``bk_admit``      4.316       ``o_queued[1]`` (bk_admit_fifo)     ``item_valid_r[2]`` (bk_admit_lane)
-``mac``           4.669       ``s1_b_r[148]`` (bk_mac_array)      ``s2_prod_r[319]`` (bk_mac_array)
-``bk_range``      5.228       macro ``A_DOUT[57]`` (bk_ram_1p)    ``cand_r[518]`` (bk_range_emit)
-``bk_hist``       5.820       macro ``A_DOUT[13]`` (bk_ram_2p)    ``s3_word_r[7]`` (bk_hist_rmw)
-``bk_peak``       6.928       ``count_r[2]`` (bk_peak_echo)       ``group_f_r[35]`` (bk_peak_plan)
-``bk_host``       8.180       ``i_axis_tready``                   ``col_drops_r[10]`` (bk_host_regs)
-``bk_ingress``    8.597       ``marker_shot_r[1]`` (bk_ingress)   ``region_base_r[50]`` (bk_ingress_lane)
-``bk_dsp_sched``  8.910       ``beat_in[52]`` (bk_dsp_reader)     ``moment_r[22]`` (bk_dsp_ref)
-``bk_shot_seq``   9.469       ``o_ctx_cur[0]`` (bk_host_regs)     ``token_r[76]`` (bk_seq_rate)
-``bk_pileup``     9.586       ``rd_ptr_r[0]`` (bk_dsp_fifo)       ``count_bin_r[9]`` (bk_pileup_live)
+ports             1.975       ``i_paddr[2]``                      ``o_prdata[8]``
+``bk_admit``      4.708       ``o_queued[2]`` (bk_admit_fifo)     ``item_valid_r[1]`` (bk_admit_lane)
+``bk_mac_arb``    4.758       ``s2_prod_r[992]`` (bk_mac_array)   ``s3_part_r[284]`` (bk_mac_array)
+``bk_range``      5.274       macro ``A_DOUT[57]`` (bk_ram_1p)    ``cand_r[517]`` (bk_range_emit)
+``bk_hist``       5.491       macro ``A_DOUT[12]`` (bk_ram_2p)    ``s3_word_r[5]`` (bk_hist_rmw)
+``bk_xtalk``      6.317       ``wr_ch_r[4]`` (bk_xtalk_wstore)    ``word_r[1097]`` (bk_xtalk_wstore)
+``bk_host``       6.473       ``i_paddr[2]``                      ``gate_r[481]`` (bk_host_regs)
+``bk_peak``       7.159       ``count_r[2]`` (bk_peak_echo)       ``group_f_r[59]`` (bk_peak_plan)
+``bk_mfilt``      7.163       ``tmax_par_r`` (bk_mfilt)           ``tmax_r[21]`` (bk_mfilt)
+``bk_ingress``    7.612       ``marker_shot_r[1]`` (bk_ingress)   ``region_base_r[30]`` (bk_ingress_lane)
+``bk_dsp_sched``  8.741       ``beat_in[52]`` (bk_dsp_reader)     ``moment_r[18]`` (bk_dsp_ref)
+``bk_shot_seq``   9.096       ``o_ctx_cur[0]`` (bk_host_regs)     ``token_r[41]`` (bk_seq_rate)
+``bk_pileup``     9.548       ``rd_ptr_r[0]`` (bk_dsp_fifo)       ``count_bin_r[90]`` (bk_pileup_live)
 ``bk_ref_hist``   11.537      ``upd_bin_r[0]`` (bk_ref_hist)      ``count_r[136]`` (bk_ref_hist)
-core glue         13.791      ``o_per_done`` (bk_range_emit)      ``flight_info_r[54]`` (bk_dtof_core)
+core glue         12.678      ``energy_left_r[2]`` (bk_xtalk)     ``xt_ctx_r[0]`` (bk_dtof_core)
 ================  ==========  ==================================  ======================================
 
-At 32 channels the worst path is the same path of the canceller, from the
-``RM_IHPSG13_2P_1024x32`` of its regressor store (+2.123 ns), ahead of APB
-read data (+2.603 ns).
+The worst path of the whole design is APB read data, which depends on the
+address in the same cycle and so has 40 % of the period (section 3). The
+canceller's worst path now runs inside its weight store (+6.317 ns). Before
+the weight update moved into the store it ran from the regressor store into
+the adaptation step and was the worst of the design (+2.123 ns at revision
+``4566c6a``).
+At 8 channels the worst path is the same APB path (+3.706 ns), ahead of the
+MAC array (+4.589 ns).
 
 5 Layout
 ========
