@@ -265,76 +265,74 @@ MAC array (+4.589 ns).
 5.1 Blocks
 ----------
 
-At 8 channels the netlist holds 572,740 cells, far above the 40,000 cells
+At 8 channels the netlist holds 576,844 cells, far above the 40,000 cells
 past which the specification lays a design out at reduced sizes or unit by
 unit. ``make pnr`` therefore lays out the blocks of ``syn/blocks.txt`` one
 at a time. Each block is one unit, one submodule of a unit above 40,000
 cells, or a unit with fewer MAC lanes. Each row gives the block name, its
 top module, the parameters set on it and either its core utilisation or the
 side of its square core. Every block uses the same ``syn/config.mk`` and
-``syn/constraint.sdc`` as the synthesis.
+``syn/constraint.sdc`` as the synthesis. The AXI4-Lite slave and the DMA
+belong to the host-attached variant and are laid out from its file list.
 
 The blocks are listed below with the cell count of their module in the
-8-channel synthesis and the number of port bits of the block.
+8-channel synthesis of revision ``59f5737`` and the number of port bits of
+the block.
 
 ================  ===================  ====================  ===========  =======  ======  =========
 Block             Top module           Parameters            Core         Cells    Macros  Port bits
 ================  ===================  ====================  ===========  =======  ======  =========
-``apb``           ``bk_apb_slave``     none                  5 %          126      0      173
-``xtalk_norm``    ``bk_xtalk_norm``    none                  400 um       4,349    0      1,930
-``dsp``           ``bk_dsp_sched``     NUM_CH 8              600 um       5,652    0      437
-``peak_nms``      ``bk_peak_nms``      none                  600 um       6,464    0      245
-``xtalk_batch``   ``bk_xtalk_batch``   NUM_CH 8, LANES 32    600 um       10,103   0      2,567
-``seq``           ``bk_shot_seq``      none                  600 um       10,761   0      268
-``xtalk_wstore``  ``bk_xtalk_wstore``  NUM_CH 8              45 %         11,183   0      788
-``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         12,348   0      343
-``ref_hist``      ``bk_ref_hist``      none                  45 %         14,531   0      53
-``hist``          ``bk_hist``          ENG_CH 4              57 %         1,962    8      108
-``mac``           ``bk_mac_arb``       LANES 4               45 %         14,529   0      546
-``cordic``        ``bk_cordic_ln``     TAG_W 63              45 %         14,625   0      172
-``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,071   0      1,091
-``range``         ``bk_range``         NUM_CH 8              40 %         17,884   2      1,912
-``mfilt``         ``bk_mfilt``         LANES 32              45 %         18,068   0      3,533
-``xtalk_issue``   ``bk_xtalk_issue``   LANES 32              45 %         19,365   0      3,882
-``peak_echo``     ``bk_peak_echo``     NUM_CH 8              45 %         31,173   0      1,731
-``peak_keep``     ``bk_peak_keep``     none                  45 %         35,848   0      1,026
-``host``          ``bk_host``          NUM_CH 8              40 %         36,563   2      5,821
-``xtalk_stream``  ``bk_xtalk_stream``  NUM_CH 8              45 %         36,710   0      946
-``ingress``       ``bk_ingress``       NUM_CH 8              45 %         38,497   0      2,350
+``apb``           ``bk_apb_slave``     none                  5 %          126      0       173
+``axil``          ``bk_axil_slave``    none                  5 %          329      0       197
+``xtalk_norm``    ``bk_xtalk_norm``    none                  400 um       4,493    0       1,930
+``dsp``           ``bk_dsp_sched``     NUM_CH 8              600 um       5,685    0       437
+``peak_nms``      ``bk_peak_nms``      none                  600 um       6,377    0       245
+``xtalk_batch``   ``bk_xtalk_batch``   NUM_CH 8, LANES 32    600 um       8,366    0       2,376
+``seq``           ``bk_shot_seq``      none                  600 um       10,593   0       268
+``xtalk_wstore``  ``bk_xtalk_wstore``  NUM_CH 8              45 %         17,220   0       563
+``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         13,014   0       343
+``ref_hist``      ``bk_ref_hist``      none                  45 %         14,531   0       53
+``hist``          ``bk_hist``          ENG_CH 4              57 %         1,963    8       108
+``mac``           ``bk_mac_arb``       LANES 4               45 %         14,529   0       546
+``cordic``        ``bk_cordic_ln``     TAG_W 63              45 %         14,376   0       172
+``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,004   0       1,091
+``range``         ``bk_range``         NUM_CH 8              40 %         17,689   2       1,912
+``mfilt``         ``bk_mfilt``         LANES 32              45 %         18,127   0       3,533
+``xtalk_issue``   ``bk_xtalk_issue``   LANES 32              45 %         18,599   0       3,882
+``peak_echo``     ``bk_peak_echo``     NUM_CH 8              45 %         31,428   0       1,731
+``peak_keep``     ``bk_peak_keep``     none                  45 %         35,848   0       1,026
+``host``          ``bk_host``          NUM_CH 8              40 %         36,338   2       5,821
+``xtalk_stream``  ``bk_xtalk_stream``  NUM_CH 8              45 %         35,618   0       946
+``ingress``       ``bk_ingress``       NUM_CH 8              45 %         39,382   0       2,350
+``dma``           ``bk_dma``           NUM_CH 8              45 %         14,236   2       514
 ================  ===================  ====================  ===========  =======  ======  =========
 
-The port bits were counted by Yosys on the RTL at the parameters of each
-row (``read_slang`` of the file list with the row's top module and
-parameters, then the widths of the top module's ports). For the seven
-blocks synthesized by their layout runs so far (``apb``, ``xtalk_norm``,
-``peak_nms``, ``xtalk_batch``, ``xtalk_wstore``, ``ref_hist`` and ``hist``)
-the counts equal those that ``make -C syn pnr-report BLOCK=<name>`` takes
-from the block's netlist. The counts of ``dsp``, ``seq``, ``admit``,
-``pileup_live``, ``range``, ``mfilt`` and ``ingress`` are those of revision
-``4566c6a``, in which each unit takes only the context fields it reads.
-Before it they took every context and held 3,932 to 6,510 port bits. Of
-these blocks ``dsp`` and ``seq`` have been laid out. ``host`` still drives every
-context as outputs (5,821 port bits) and has not been laid out.
-
-The cell count of ``mac`` was taken from its own block synthesis, because
-the 8-channel build has 32 lanes. Both engines of ``bk_admit`` and
-``bk_hist`` are the same module at different channel bases, so one of each
-is laid out. ``cordic`` is the even lane of the pile-up unit, whose tag is
-the wider of the two.
+The port bits were counted by Yosys on the RTL of revision ``59f5737`` at
+the parameters of each row (``read_slang`` of the file list with the row's
+top module and parameters, then ``stat`` of the top module). The cell
+counts of ``axil`` and ``dma``, which the sensor-die netlist does not
+contain, and of ``mac``, whose 8-channel build has 32 lanes, come from the
+block's own synthesis in a layout run (``mac`` in a run of an earlier
+revision, whose figures the present table keeps).
+Both engines of ``bk_admit`` and ``bk_hist`` are the same module at
+different channel bases, so one of each is laid out. ``cordic`` is the even
+lane of the pile-up unit, whose tag is the wider of the two. ``host`` still
+drives every context as outputs (5,821 port bits).
 
 The blocks leave the following logic out.
 
 * The MAC array runs at 4 lanes rather than 32 (``bk_mac_arb``, 14,529
-  cells against 190,593). Its lanes are identical, so the layout covers one
+  cells against 190,743). Its lanes are identical, so the layout covers one
   lane's logic and a smaller sum tree.
 * The own logic of three units whose submodules are laid out separately is
-  in no block: ``bk_xtalk`` (7,017 cells of hold-over, weight fetch and
-  column control), ``bk_peak`` (2,116 cells) and ``bk_pileup`` (3,231 cells
+  in no block: ``bk_xtalk`` (7,124 cells of hold-over, weight fetch and
+  column control), ``bk_peak`` (2,131 cells) and ``bk_pileup`` (3,232 cells
   around its two log lanes, with its output skid buffer).
-* The odd log lane of the pile-up unit, the second admission engine and the
-  second histogram engine are copies of laid-out blocks.
-* ``bk_dtof_core`` glue (262 cells, 17 flops) and ``bk_dtof_sensor``, which
-  only joins the APB slave to the core.
+* The odd log lane of the pile-up unit (11,899 cells), the second admission
+  engine and the second histogram engine are copies of laid-out blocks.
+* ``bk_dtof_core`` glue (275 cells, 19 flops), ``bk_dtof_sensor``, which
+  only joins the APB slave to the core, and ``bk_dtof_host`` outside its
+  AXI4-Lite slave and DMA.
 
 5.2 Paths left untimed by the split
 -----------------------------------
