@@ -437,9 +437,12 @@ The blocks were run in three groups, each on a clean clone of its revision.
   ``NUM_CORES=1``.
 * ``dsp`` and ``seq`` at revision ``4566c6a``, in which each unit takes only
   the context fields it reads, with ``NUM_CORES=2``, side by side.
-* The blocks from ``admit`` on at revision ``5d5f2cc`` with ``NUM_CORES=2``,
-  up to seven blocks side by side under ``nice -n 10``, and ``hist`` with the
-  row and placement script of section 5.3.
+* ``axil``, ``hist`` and the attempts of section 5.5 at revision
+  ``59f5737`` with ``NUM_CORES=2``, eight or nine blocks side by side under
+  ``nice -n 10``, on a machine that also ran both syntheses of section 4, a
+  gate-level run and test runs (load average 22 to 34). Runs of these blocks
+  started at revision ``5d5f2cc`` were stopped before they finished, apart
+  from the first attempts at ``hist`` and ``range`` of section 5.5.
 
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
@@ -452,14 +455,19 @@ Block             Revision     Cells   Cell um2  Slow setup  Slow hold  Fast set
 ``peak_nms``      ``804df9c``  8,952   151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
 ``dsp``           ``4566c6a``  7,974   120,525   +2.252      +0.422     +7.391      +0.161     0    0         1:08  1:02  964
 ``seq``           ``4566c6a``  12,693  183,986   +0.493      +0.481     +6.637      +0.162     0    0         1:29  1:29  1,045
+``axil``          ``59f5737``  956     15,578    +3.633      +0.555     +5.025      +0.199     0    0         0:46  0:27  739
+``hist``          ``59f5737``  5,241   61,768    +2.232      +0.002     +4.442      +0.053     0    0         2:17  1:25  1,278
 ================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
 ``dsp`` no longer fill the edges of its 640 um die, and it routed with no
 violation. ``seq`` (268 port bits, 3,932 before) closes setup at the slow
-corner with the smallest margin of the routed blocks, 0.493 ns. The run of
-``xtalk_batch`` that was still in detailed routing was stopped once its
-setup miss was known.
+corner with the smallest setup margin of the routed blocks, 0.493 ns.
+``hist`` keeps the smallest hold margin, +0.002 ns at the slow corner, from
+the last flop of its read-modify-write pipeline to the write data of a
+macro. Its worst setup path runs from port to port (``i_tr`` to
+``o_released``, +2.232 ns). The run of ``xtalk_batch`` at revision ``804df9c`` that was
+still in detailed routing was stopped once its setup miss was known.
 
 The machine ran simulations and an 8-channel synthesis at the same time,
 with a load average of about 30 on its 8 cores, so the wall times are

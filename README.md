@@ -167,10 +167,10 @@ column with dither on.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 23.1 min wall and 96.0 CPU-min, with layout runs sharing the machine (load average 15 to 22): lint 0.7 min, the instrumented suite 16.7 min and 69.3 CPU-min, and beside it at lower priority elab 9.0 min, formal 8.9 min (6.9 CPU-min) and mutants 4.0 min (17.9 CPU-min) | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2, revision `4566c6a` (context views, before the DMA changes, which the sensor-die top does not contain) | 913,400 cells, 90,789 flops, 65 SRAM macros (16.71 mm2) plus 13.06 mm2 of standard cells, no latch; 1 h 6 min and 3.2 GB peak on a shared machine | `make synth` |
-| Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +2.123 ns and +4.501 ns, no failing endpoint of 93,927 (worst path from the canceller's regressor store into its adaptation step) | `make synth` |
+| Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the later revisions add an abort rule of four flops to the core glue) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
+| Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
-| Synthesis at 8 channels, revision `eb6ef8e` (tlast reset, before the DMA pipeline and the context views) | 570,947 cells, 55,214 flops, 21 macros, 7.89 mm2 of cells plus 4.98 mm2 of macros, no latch, setup +3.526 ns and +5.068 ns (slow / fast), 28 min and 2.1 GB peak | `make -C syn synth NUM_CH=8` |
+| Synthesis at 8 channels, revision `59f5737` | 576,844 cells, 55,751 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros, no latch, setup +3.706 ns and +5.036 ns (slow / fast), 1 h 21 min and 2.06 GB peak | `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `dsp` (437 port bits, 4,173 before the context views) 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162; each with 0 DRC violations and 0 unrouted nets. `xtalk_batch` misses setup by 0.217 ns (slow) after two attempts (known issue 11); the other blocks are listed in `doc/synthesis.rst` section 5 | `make -C syn pnr BLOCK=name` |
 | Gate-level reset of the 8-channel netlist (revision `eb6ef8e`) from unknown state, Icarus with the kit's cell models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 18 min 50 s and 6.2 GB peak for the first run | `make gls` |
