@@ -624,8 +624,14 @@ are checked only by the Icarus run.
 6.1 Results
 -----------
 
-The results on the 8-channel netlist of section 4 (revision ``eb6ef8e``) are
-listed below, from ``make gls``.
+The results on the 8-channel netlist of section 4 (revision ``59f5737``),
+with the kit's SRAM models, are listed below, from ``make gls``. The same
+checks had passed on the netlist of revision ``eb6ef8e`` with the project's
+own SRAM models, which the kit's have since replaced. The first run at
+``59f5737`` stopped in the netlist conversion, because Yosys cannot parse
+the real-valued timing of the kit's core SRAM models. The conversion now
+reads only the macro model files as black boxes, and Verilator builds the
+core models.
 
 =====================  =======================================================
 Check                  Result
@@ -641,23 +647,25 @@ Top-level test         pass. ``test_quiet_scene`` ran 3 columns, and all 24
                        a channel without a target.
 =====================  =======================================================
 
-The run times and memory of the first run, which built everything, are
-listed below. The machine has 8 cores and was shared with other jobs.
+The run times and memory are listed below. The first run, at revision
+``eb6ef8e``, built everything on a machine of 8 cores shared with other
+jobs. The run at ``59f5737`` also built everything, beside eight layout
+blocks and a test run (load average about 24), and ``/usr/bin/time -v``
+gave 55 min 8 s of wall time and a peak of 6.16 GB for the whole
+``make gls``.
 
-==================================  ============  ==============
-Step                                Wall time     Peak memory
-==================================  ============  ==============
-Icarus compile                      54 s          5.4 GB
-Icarus reset run (438 cycles)       57 s          1.9 GB
-Netlist conversion (Yosys)          2 min 55 s    5.6 GB
-Verilation                          7 min 24 s    6.2 GB
-C++ compile and link (2 jobs)       5 min 32 s    1.1 GB per job
-Top-level test (1.54 ms simulated)  49 s          83 MB
-Whole ``make gls``                  18 min 50 s   6.2 GB
-==================================  ============  ==============
+==================================  ============  ==============  ==============
+Step                                Wall time     Peak memory     Wall time
+                                    (eb6ef8e)     (eb6ef8e)       (59f5737)
+==================================  ============  ==============  ==============
+Icarus compile and reset run        1 min 51 s    5.4 GB          4 min 57 s
+Netlist conversion (Yosys)          2 min 55 s    5.6 GB          6 min 58 s
+Verilation, C++ build and test      13 min 45 s   6.2 GB          43 min 10 s
+Whole ``make gls``                  18 min 50 s   6.2 GB          55 min 8 s
+==================================  ============  ==============  ==============
 
 A second run that reused the converted netlist and the Verilator model took
-2 min 15 s.
+2 min 15 s at revision ``eb6ef8e``.
 
 7 Status
 ========

@@ -172,8 +172,8 @@ column with dither on.
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737` | 576,844 cells, 55,751 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros, no latch, setup +3.706 ns and +5.036 ns (slow / fast), 1 h 21 min and 2.06 GB peak | `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `dsp` (437 port bits, 4,173 before the context views) 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162; each with 0 DRC violations and 0 unrouted nets. `xtalk_batch` misses setup by 0.217 ns (slow) after two attempts (known issue 11); the other blocks are listed in `doc/synthesis.rst` section 5 | `make -C syn pnr BLOCK=name` |
-| Gate-level reset of the 8-channel netlist (revision `eb6ef8e`) from unknown state, Icarus with the kit's cell models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
-| Top-level test on the same netlist, Verilator with the cells' Liberty functions, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 18 min 50 s and 6.2 GB peak for the first run | `make gls` |
+| Gate-level reset of the 8-channel netlist (revision `59f5737`) from unknown state, Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
+| Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
 ## Release
 
@@ -270,9 +270,9 @@ review or reasoning.
     `bk_mac_arb` at 4 lanes. The 0 ns minimum delay on `i_rst_n` makes hold
     repair buffer the reset of every block (2,224 buffers in `ref_hist`).
 12. The gate-level top-level test runs only `test_quiet_scene` (3 columns,
-    24 beats) at zero delay, on the netlist of revision `eb6ef8e`. Later
-    revisions changed the context ports (no logic) and the DMA, which the
-    sensor-die netlist does not contain; the netlist was not built again.
+    24 beats) at zero delay, on the netlist of revision `59f5737`. The later
+    revisions add the abort rule of `bk_dtof_core` (four flops of core glue),
+    which was not synthesized again.
 13. The 8-channel configuration runs only `test_xt_long_glass`,
     `test_xt_wide_object`, `test_apb_register_fields`,
     `test_slot_reuse_dsp_tail` and `test_abort_zoom_tail` at the top level;
