@@ -486,20 +486,36 @@ hold buffers for that reason.
 5.5 Failed runs and second attempts
 -----------------------------------
 
-``xtalk_batch`` does not meet setup. After global routing and timing
-repair its worst setup slack at the slow corner was -0.217 ns on 15
-endpoints, all of them bits of ``o_wr_word``. The worst path starts at
-``i_mod_word`` and runs through the tap select, the 19-bit sum of weight and
-update and the saturation to ``o_wr_word``, about 30 cells in all. A path
-from port to port has only 40 % of the period under the port budgets. The
-timing repair of the flow upsized 268 cells and added 330 buffers without
-closing it. Inside ``bk_xtalk`` the same path runs from the weight flops of
-``bk_xtalk_wstore`` through its channel select and back into them. It is
-therefore a flop-to-flop path of a full period there, and the 8-channel
-synthesis of section 4 times it with positive slack.
+At its first RTL ``xtalk_batch`` did not meet setup. After global routing
+and timing repair its worst setup slack at the slow corner was -0.217 ns on
+15 endpoints, all of them bits of ``o_wr_word``. The worst path started at
+``i_mod_word`` and ran through the tap select, the 19-bit sum of weight and
+update and the saturation to ``o_wr_word``, about 30 cells in all, a path
+from port to port with only 40 % of the period under the port budgets. The
+timing repair upsized 268 cells and added 330 buffers without closing it,
+and a second attempt without port buffers was worse (-0.547 ns).
 
-The first run of ``xtalk_wstore`` stopped in clock tree synthesis, where
-the hold repair reached the buffer limit of the resizer (section 5.3).
+The path was then moved in the RTL (revision ``5c747c5``). The batch now
+drives the update as registered outputs, and ``bk_xtalk_wstore`` registers
+them and forms the sum and its saturation from flop to flop, with
+read-after-write forwarding (canceller description, section 3.4). Neither
+block has a path from port to port. The batch block of the new RTL has
+2,376 port bits instead of 2,567, and every one of its inputs reaches a flop
+through little logic, so the hold repair before clock tree synthesis needs
+about two buffers for each of its 1,190 failing endpoints. The first run of the new RTL stopped there
+at the resizer's buffer limit after 2,259 hold buffers, and the second, with
+the limit raised to 100 % (section 5.3), inserted 2,345 hold buffers and
+passed clock tree synthesis and global routing with a worst setup slack of
++0.08 ns.
+
+The first run of ``xtalk_wstore`` at its first RTL stopped in clock tree
+synthesis, where the hold repair reached the buffer limit of the resizer.
+Every bit of its write word then reached the weight flops of all eight
+channels through the write enable select alone. The second, with a hold
+margin of 0.1 ns, ended in detailed routing with 3,342 violations at pass 4.
+At the new RTL the write word comes from the store's own input register, and
+the run at the common margin of 0.2 ns passed clock tree synthesis and
+global routing with no setup or hold failure.
 
 The first run of ``hist`` (40 % of a square core of 2,316 um) did not get
 through global routing. The macro placer stacked four macros in a column at
@@ -511,12 +527,9 @@ column faced each other across an 80 um channel. Global placement already
 estimated 20 % of the routing tiles as overflowed. The global router ran
 three rounds of 30 congestion iterations, dropping the clock rules of two
 nets, without removing the overflow, and the run was stopped. The second
-attempt places the macros as described in section 5.3. The RTL of
-``bk_hist`` and the other flow settings did not change between the two
-attempts. Before the second attempt was queued, the flow's ``grt`` target
-was run on the new floorplan in a separate build at revision ``5d5f2cc``.
-It routed every net with no overflow after 5 congestion iterations (3 s of
-routing) and found no setup violation.
+attempt places the macros as described in section 5.3, and it closed
+(section 5.4). The RTL of ``bk_hist`` and the other flow settings did not
+change between the two attempts.
 
 The first run of ``range`` at revision ``5d5f2cc`` stopped in global
 routing with 8,838 overflowed tracks left after 30 congestion iterations
@@ -528,10 +541,16 @@ macro and the die edge. The nets of those pins, nearly all of them bits of
 across it on Metal5, and 87 % of the overflow lies over the two macros. The
 second attempt stacks the macros at the centre of the core
 (``syn/centre_macros.tcl``), the lower one with its pins down and the upper
-one with its pins up, so that every die edge is free for pins and the
-macro pins face the cells.
+one with its pins up, so that every die edge is free for pins and the macro
+pins face the cells. It passed global routing with no overflow and a worst
+setup slack of -0.00 ns after timing repair.
 
-The attempts are listed below.
+The first run of ``axil`` stopped in clock tree synthesis at the resizer's
+buffer limit, and the second, with the limit raised to 100 %, closed
+(section 5.4).
+
+The attempts are listed below. The revisions marked as not recorded were
+runs of the branch that made the change, before it was merged.
 
 ================  =======  ===========  ======================  ==========================
 Block             Attempt  Revision     Change                  Result
@@ -543,6 +562,13 @@ Block             Attempt  Revision     Change                  Result
 ``xtalk_batch``   2        ``1c059e6``  port buffers left out   slow setup -0.547 ns
                                                                 after global routing,
                                                                 stopped
+``xtalk_batch``   3        not          update registered,      flow stopped in clock
+                           recorded     sum in the store        tree synthesis at the
+                                                                buffer limit
+``xtalk_batch``   4        ``59f5737``  buffer limit 100 %      setup +0.08 ns after
+                                                                global routing, in
+                                                                detailed routing when
+                                                                the runs ended
 ``xtalk_wstore``  1        ``804df9c``  none                    flow stopped in clock
                                                                 tree synthesis
 ``xtalk_wstore``  2        ``f1316b1``  hold margin 0.1 ns      no setup or hold failure
@@ -550,25 +576,28 @@ Block             Attempt  Revision     Change                  Result
                                                                 run ended in detailed
                                                                 routing with 3,342
                                                                 violations at pass 4
+``xtalk_wstore``  3        ``59f5737``  update registered,      no setup or hold failure
+                                        sum in the store,       after global routing,
+                                        margin 0.2 ns           in detailed routing when
+                                                                the runs ended
 ``hist``          1        not          none                    global routing did not
                            recorded                             converge, stopped
-``hist``          2        ``5d5f2cc``  macros in two rows      running
+``hist``          2        ``59f5737``  macros in two rows      closed
                                         facing one channel,
                                         57 %, aspect 0.39
 ``range``         1        ``5d5f2cc``  none                    global routing ended
                                                                 with 8,838 overflowed
                                                                 tracks, flow stopped
-``range``         2        ``5d5f2cc``  macros stacked at the   queued
-                                        core centre
+``range``         2        ``59f5737``  macros stacked at the   no overflow, setup
+                                        core centre             -0.00 ns after global
+                                                                routing, in detailed
+                                                                routing when the runs
+                                                                ended
+``axil``          1        not          none                    flow stopped in clock
+                           recorded                             tree synthesis at the
+                                                                buffer limit
+``axil``          2        ``59f5737``  buffer limit 100 %      closed
 ================  =======  ===========  ======================  ==========================
-
-The second attempt at ``xtalk_batch`` left out the port buffers of that
-block alone. The slack became worse, so the setting was withdrawn. A
-smaller core is not expected to help, because the pin placer already put
-most ``i_mod_word`` and ``o_wr_word`` pins on the same edge, near each
-other. The path has to be shortened in the RTL, for example by registering
-the weight word that ``bk_xtalk_wstore`` returns before the sum. The second
-attempt at ``xtalk_wstore`` continued from the placement of the first.
 
 6 Gate-level runs
 =================
@@ -672,14 +701,15 @@ A second run that reused the converted netlist and the Verilator model took
 
 The following checks have not been run or do not yet pass.
 
-* The gate-level top-level test covers ``test_quiet_scene`` only
-  (section 6.1).
-* Five blocks pass layout (``apb``, ``xtalk_norm``, ``peak_nms``, ``dsp``
-  and ``seq``). ``xtalk_batch`` fails setup on its port-to-port weight update,
-  which needs a change in the RTL (section 5.5). The other blocks did not
-  finish in the time of the layout runs or were not started.
+* The gate-level top-level test covers ``test_quiet_scene`` only, on the
+  netlist of revision ``59f5737`` (section 6.1).
+* Seven blocks pass layout (``apb``, ``xtalk_norm``, ``peak_nms``, ``dsp``,
+  ``seq``, ``axil`` and ``hist``), five of them at earlier revisions. Eight
+  were in global or detailed routing when the runs ended, and eight were not
+  run at a recent revision (section 5.5).
 * The MAC array holds about 5,900 cells per lane, which is the main reason
   the 8-channel netlist is far above 40,000 cells and why its block runs at
   4 lanes.
 * The host-attached variant is not part of ``rtl/bk_dtof_sensor.f``, so
-  its DMA, AXI4-Lite slave and export are missing from the figures above.
+  its DMA, AXI4-Lite slave and export are missing from the synthesis
+  figures of section 4. Its AXI4-Lite slave and DMA are layout blocks.

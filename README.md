@@ -171,16 +171,16 @@ column with dither on.
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737` | 576,844 cells, 55,751 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros, no latch, setup +3.706 ns and +5.036 ns (slow / fast), 1 h 21 min and 2.06 GB peak | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 21 blocks of at most 38,497 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `dsp` (437 port bits, 4,173 before the context views) 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162; each with 0 DRC violations and 0 unrouted nets. `xtalk_batch` misses setup by 0.217 ns (slow) after two attempts (known issue 11); the other blocks are listed in `doc/synthesis.rst` section 5 | `make -C syn pnr BLOCK=name` |
+| Layout at 8 channels, 23 blocks of at most 39,382 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170 (all three at revision `804df9c`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162 (both at `4566c6a`); `axil` 956 cells, setup +3.633 / +5.025, hold +0.555 / +0.199; `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (both at `59f5737`); each with 0 DRC violations and 0 unrouted nets. The other 16 blocks have not finished at a recent revision (known issue 11) | `make -C syn pnr BLOCK=name` |
 | Gate-level reset of the 8-channel netlist (revision `59f5737`) from unknown state, Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
 ## Release
 
 Release 1.0 is not made. Its gate needs every block of `make pnr` routed
-with no DRC violation and no negative slack at both corners, and most
-blocks have not finished (known issue 11), one of them with a setup miss
-that needs an RTL change. The state of each check is listed below.
+with no DRC violation and no negative slack at both corners, and 16 of the
+23 blocks have not finished a layout at a recent revision (known issue 11).
+The state of each check is listed below.
 
 | Check | State | Make target |
 |---|---|---|
@@ -190,9 +190,9 @@ that needs an RTL change. The state of each check is listed below.
 | Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
 | Proofs | passed | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Synthesis at 32 and 8 channels | run, setup met at both corners (8 channels before the context views) | `make synth`, `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, block by block | 5 of 21 blocks routed clean, 1 missed, the rest not finished or not run | `make pnr` |
-| Gate-level reset and top-level test, 8 channels | passed | `make gls` |
+| Synthesis at 32 and 8 channels | run at revision `59f5737`, setup met at both corners; the later abort rule of the core glue not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
+| Layout at 8 channels, block by block | 7 of 23 blocks routed clean (5 at earlier revisions), 8 in routing when the runs ended, 8 not run at a recent revision | `make pnr` |
+| Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737` | `make gls` |
 
 ## Known issues
 
@@ -252,23 +252,28 @@ review or reasoning.
 11. Layout is not complete (`make -C syn pnr BLOCK=name`, section 5 of
     `doc/synthesis.rst`). Routed with no DRC violation and positive setup
     and hold at both corners: `apb`, `xtalk_norm`, `peak_nms`, `dsp` and
-    `seq`.
-    `xtalk_batch` misses setup by 0.217 ns at the slow corner after two
-    attempts, on a port-to-port path from `i_mod_word` through the weight
-    update and its saturation to `o_wr_word`, which the port budgets give
-    40% of the period (inside `bk_xtalk` it is a full-period path from the
-    weight store's flops). Registering the returned word in the RTL would
-    close it. The second attempt at `xtalk_wstore` (hold margin 0.1 ns, after
-    a first run stopped at the resizer's buffer limit in clock tree
-    synthesis) ended in detailed routing with 3,342 violations left, and
-    `ref_hist` and `hist` were still routing when the runs ended. The other
-    blocks were not run. The split leaves the paths, clock skew and hold
-    between blocks untimed (each side is held to its own port budget), and
-    the own logic of `bk_xtalk` (7,017 cells), `bk_peak` (2,116),
-    `bk_pileup` (3,231) and the core glue (262) is in no block.
-    `bk_mac_array` holds 189,377 cells at 32 lanes, so its block is
-    `bk_mac_arb` at 4 lanes. The 0 ns minimum delay on `i_rst_n` makes hold
-    repair buffer the reset of every block (2,224 buffers in `ref_hist`).
+    `seq` at earlier revisions, and `axil` and `hist` at revision `59f5737`.
+    `xtalk_batch` missed setup by 0.217 ns (slow) in two attempts at its
+    first RTL, on a port-to-port weight update path, which the RTL then
+    moved behind registers into the weight store. At the new RTL its first
+    run stopped at the resizer's hold buffer limit, and its second (limit
+    100%) reached global routing with +0.08 ns of setup slack. `xtalk_wstore`
+    failed twice at its first RTL (buffer limit; 3,342 router violations left
+    at pass 4) and reached global routing at the new RTL with no failure.
+    `range` failed global routing once (8,838 overflowed tracks) and, with
+    its macros at the core centre, reached global routing with -0.00 ns.
+    These three, `xtalk_stream`, `ingress` (-0.06 ns of setup slack at the
+    slow corner after global routing, on a context input) and `peak_keep`
+    were in detailed routing, and `host` and `dma` in global routing, when
+    the runs ended. `ref_hist`, `admit`, `mac`, `cordic`, `pileup_live`,
+    `mfilt`, `xtalk_issue` and `peak_echo` were not run at a recent
+    revision. The split leaves the paths, clock skew and hold between
+    blocks untimed (each side is held to its own port budget), and the own
+    logic of `bk_xtalk` (7,124 cells), `bk_peak` (2,131), `bk_pileup`
+    (3,232) and the core glue (275) is in no block. `bk_mac_arb` holds
+    190,743 cells at 32 lanes, so its block runs at 4 lanes. The 0 ns
+    minimum delay on `i_rst_n` makes hold repair buffer the reset of every
+    block.
 12. The gate-level top-level test runs only `test_quiet_scene` (3 columns,
     24 beats) at zero delay, on the netlist of revision `59f5737`. The later
     revisions add the abort rule of `bk_dtof_core` (four flops of core glue),
