@@ -549,6 +549,15 @@ The first run of ``axil`` stopped in clock tree synthesis at the resizer's
 buffer limit, and the second, with the limit raised to 100 %, closed
 (section 5.4).
 
+The first run of ``host`` (40 % utilisation, 5,821 port bits, the two
+macros of the record buffer placed by the flow) stopped in global routing
+with 10,623 overflowed tracks (Metal2 2,196, Metal3 1,432, Metal4 5,366,
+Metal5 1,629) at an average usage of 24 %, so the overflow is local. Where
+it lies was not examined. The block drives every context as outputs, like
+the ports of ``range`` before its second attempt, and the same macro
+placement at the core centre is the change for its second attempt, which
+was not run.
+
 The attempts are listed below. The revisions marked as not recorded were
 runs of the branch that made the change, before it was merged.
 
@@ -597,6 +606,9 @@ Block             Attempt  Revision     Change                  Result
                            recorded                             tree synthesis at the
                                                                 buffer limit
 ``axil``          2        ``59f5737``  buffer limit 100 %      closed
+``host``          1        ``59f5737``  none                    global routing ended
+                                                                with 10,623 overflowed
+                                                                tracks, flow stopped
 ================  =======  ===========  ======================  ==========================
 
 6 Gate-level runs
@@ -704,9 +716,10 @@ The following checks have not been run or do not yet pass.
 * The gate-level top-level test covers ``test_quiet_scene`` only, on the
   netlist of revision ``59f5737`` (section 6.1).
 * Seven blocks pass layout (``apb``, ``xtalk_norm``, ``peak_nms``, ``dsp``,
-  ``seq``, ``axil`` and ``hist``), five of them at earlier revisions. Eight
-  were in global or detailed routing when the runs ended, and eight were not
-  run at a recent revision (section 5.5).
+  ``seq``, ``axil`` and ``hist``), five of them at earlier revisions. The
+  first run of ``host`` failed global routing, seven blocks were in global
+  or detailed routing when the runs ended, and eight were not run at a
+  recent revision (section 5.5).
 * The MAC array holds about 5,900 cells per lane, which is the main reason
   the 8-channel netlist is far above 40,000 cells and why its block runs at
   4 lanes.

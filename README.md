@@ -132,8 +132,8 @@ column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 channels (and two long tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 477 passed and 6 expected failures (known issues 3 to 8), 16 min 34 s on a shared machine of 8 cores with every model built from an empty folder | `make coverage` |
-| RTL coverage over the whole suite, 10 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.7% (4,400 of 4,415), branches 95.3% (23,776 of 24,939); below 90% of branches only `host` 88.3% (the pipelined DMA's error paths with several jobs in flight) and `common` 88.9% (tied-off ports of the RAM wrappers); 34 of 34 cover points hit | `make coverage` |
+| Test suite: unit, top-level at 32 channels (and six tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 524 passed and 6 expected failures (known issues 3 to 8), 49 min 18 s on a clean clone beside eight layout runs (see the CI row) | `make coverage` |
+| RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,489 of 4,499), branches 97.2% (24,680 of 25,393); every unit at 92.8% of branches or more (lowest `seq`); 34 of 34 cover points hit | `make coverage` |
 | Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
 | Commit below `PASS_MIN` (idle, at a boundary, with a legal write in the strobe cycle) | refused each time, `COMMIT_ERR` set, no column took a refused count | `make test` (`test_commit_below_min`) |
 | Range bias and spread, 2 Mcps, 1 ns pulse, one signal photon per shot (target: bias within 2 cm, spread at most 3 cm) | 20 m: -0.2 mm, 11.0 mm (110 trials); 100 m: +1.6 mm, 10.7 mm (110); 180 m: +0.6 mm, 10.2 mm (100); no echo missed | `make test` (`test_target_range`) |
@@ -191,7 +191,7 @@ The state of each check is listed below.
 | Proofs | passed | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis at 32 and 8 channels | run at revision `59f5737`, setup met at both corners; the later abort rule of the core glue not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, block by block | 7 of 23 blocks routed clean (5 at earlier revisions), 8 in routing when the runs ended, 8 not run at a recent revision | `make pnr` |
+| Layout at 8 channels, block by block | 7 of 23 blocks routed clean (5 at earlier revisions), 1 failed its first run (`host`), 7 in routing when the runs ended, 8 not run at a recent revision | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737` | `make gls` |
 
 ## Known issues
@@ -264,8 +264,9 @@ review or reasoning.
     its macros at the core centre, reached global routing with -0.00 ns.
     These three, `xtalk_stream`, `ingress` (-0.06 ns of setup slack at the
     slow corner after global routing, on a context input) and `peak_keep`
-    were in detailed routing, and `host` and `dma` in global routing, when
-    the runs ended. `ref_hist`, `admit`, `mac`, `cordic`, `pileup_live`,
+    were in detailed routing, and `dma` in global routing, when the runs
+    ended. The first run of `host` (5,821 port bits, 40%) failed global
+    routing with 10,623 overflowed tracks. `ref_hist`, `admit`, `mac`, `cordic`, `pileup_live`,
     `mfilt`, `xtalk_issue` and `peak_echo` were not run at a recent
     revision. The split leaves the paths, clock skew and hold between
     blocks untimed (each side is held to its own port budget), and the own
@@ -280,8 +281,9 @@ review or reasoning.
     which was not synthesized again.
 13. The 8-channel configuration runs only `test_xt_long_glass`,
     `test_xt_wide_object`, `test_apb_register_fields`,
-    `test_slot_reuse_dsp_tail` and `test_abort_zoom_tail` at the top level;
-    the other top-level tests run at 32 channels.
+    `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail` and
+    `test_abort_zoom_sweep` at the top level; the other top-level tests run
+    at 32 channels.
 14. The DMA proofs run one ring at a time with a response queue of 4
     entries (16 in the design), and both rings writing together are covered
     only by the held-request proof. That a status word follows every data
