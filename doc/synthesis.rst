@@ -553,10 +553,9 @@ The first run of ``host`` (40 % utilisation, 5,821 port bits, the two
 macros of the record buffer placed by the flow) stopped in global routing
 with 10,623 overflowed tracks (Metal2 2,196, Metal3 1,432, Metal4 5,366,
 Metal5 1,629) at an average usage of 24 %, so the overflow is local. Where
-it lies was not examined. The block drives every context as outputs, like
-the ports of ``range`` before its second attempt, and the same macro
-placement at the core centre is the change for its second attempt, which
-was not run.
+it lies was not examined. Like ``range``, the block carries thousands of
+context port bits and two macros, so its second attempt would stack the
+macros at the core centre as ``range`` does. That attempt was not run.
 
 The attempts are listed below. The revisions marked as not recorded were
 runs of the branch that made the change, before it was merged.
