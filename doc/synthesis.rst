@@ -132,7 +132,13 @@ cores that also ran eight layout blocks and a test run (load average about
 ``make -C syn synth NUM_CH=8`` in 1 h 21 min with a peak of 2.06 GB. The
 later revisions change the RTL only in ``bk_dtof_core``, where an abort drops
 a job split at the peak detector (four flops and their logic in the core
-glue), and in assertions. Cells are standard cells, macros are counted apart, and areas
+glue), and in assertions. ``make -C syn synth NUM_CH=8`` was run again at
+revision ``1c89985``, whose RTL is that of the present revision, in 1 h 11
+min with a peak of 2.07 GB. It gave 578,390 cells and 55,755 flops, with
+296 cells and 23 flops of core glue, the same 21 macros and the same worst
+setup slack (+3.706 ns and +5.036 ns). The other units differ by up to
+about 1,000 cells from the run at ``59f5737``, with the same flop counts.
+The tables below are those of ``59f5737``. Cells are standard cells, macros are counted apart, and areas
 are cell areas from the typical Liberty files. Neither netlist contains a
 latch, and no inferred memory exceeded the limit of 4,096 bits.
 
