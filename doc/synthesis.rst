@@ -677,7 +677,10 @@ own SRAM models, which the kit's have since replaced. The first run at
 ``59f5737`` stopped in the netlist conversion, because Yosys cannot parse
 the real-valued timing of the kit's core SRAM models. The conversion now
 reads only the macro model files as black boxes, and Verilator builds the
-core models.
+core models. The reset check was also run on the netlist of revision
+``1c89985``, the RTL of the present revision, by the Icarus commands of
+``make gls`` alone, and passed its 450 checks. The top-level test was not
+run on that netlist.
 
 =====================  =======================================================
 Check                  Result

@@ -172,7 +172,7 @@ column with dither on.
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the RTL of the present revision) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, 23 blocks of at most 39,382 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170 (all three at revision `804df9c`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162 (both at `4566c6a`); `axil` 956 cells, setup +3.633 / +5.025, hold +0.555 / +0.199; `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (both at `59f5737`); each with 0 DRC violations and 0 unrouted nets. The other 16 blocks have not finished at a recent revision (known issue 11) | `make -C syn pnr BLOCK=name` |
-| Gate-level reset of the 8-channel netlist (revision `59f5737`) from unknown state, Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
+| Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` (the present RTL) from unknown state, Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
 ## Release
@@ -192,7 +192,7 @@ The state of each check is listed below.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also on the present RTL, setup met at both corners; the present RTL not synthesized at 32 channels | `make synth`, `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, block by block | 7 of 23 blocks routed clean (5 at earlier revisions), 1 failed its first run (`host`), 7 in routing when the runs ended, 8 not run at a recent revision | `make pnr` |
-| Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737` | `make gls` |
+| Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`; the reset check also on the present RTL | `make gls` |
 
 ## Known issues
 
@@ -277,8 +277,8 @@ review or reasoning.
     block.
 12. The gate-level top-level test runs only `test_quiet_scene` (3 columns,
     24 beats) at zero delay, on the netlist of revision `59f5737`. The later
-    revisions add the abort rule of `bk_dtof_core` (four flops of core glue),
-    which was not synthesized again.
+    abort rule of `bk_dtof_core` (four flops of core glue) is in the netlist
+    of revision `1c89985`, on which only the reset check was run.
 13. The 8-channel configuration runs only `test_xt_long_glass`,
     `test_xt_wide_object`, `test_apb_register_fields`,
     `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail` and
