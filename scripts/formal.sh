@@ -22,8 +22,10 @@ run_task() {
   [ "${task}" = "." ] && task=""
   label="${name}${task:+_${task}}"
   log="${out}/${label}.log"
+  # Each task gets a prefix of its own, so that tasks of one file running at
+  # once do not share the status database, which they can corrupt.
   timeout --kill-after=30 "${TASK_LIMIT}" \
-    sby -f --prefix "${out}/${name}" "${sby_file}" ${task} > "${log}" 2>&1
+    sby -f --prefix "${out}/${label}" "${sby_file}" ${task} > "${log}" 2>&1
   rc=$?
   if [ "${rc}" -eq 124 ] || [ "${rc}" -eq 137 ]; then
     echo "${label} TIMEOUT"
