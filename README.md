@@ -132,7 +132,7 @@ column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 channels (and six tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 524 passed and 6 expected failures (known issues 3 to 8), 49 min 18 s on a clean clone beside eight layout runs (see the CI row) | `make coverage` |
+| Test suite: unit, top-level at 32 channels (and six tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 524 passed and 6 expected failures (known issues 3 to 8), 24 min 38 s on a clean clone of 8 cores | `make coverage` |
 | RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,489 of 4,499), branches 97.2% (24,680 of 25,393); every unit at 92.8% of branches or more (lowest `seq`); 34 of 34 cover points hit | `make coverage` |
 | Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
 | Commit below `PASS_MIN` (idle, at a boundary, with a legal write in the strobe cycle) | refused each time, `COMMIT_ERR` set, no column took a refused count | `make test` (`test_commit_below_min`) |
@@ -165,7 +165,7 @@ column with dither on.
 | Each DMA ring reads and writes only descriptors it owns, read with the done flag clear, and only their buffers, never a buffer ending above 2^32, ring of up to 4, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas), each ring alone | `make formal` (`dma_owner.sby`) |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 23.1 min wall and 96.0 CPU-min, with layout runs sharing the machine (load average 15 to 22): lint 0.7 min, the instrumented suite 16.7 min and 69.3 CPU-min, and beside it at lower priority elab 9.0 min, formal 8.9 min (6.9 CPU-min) and mutants 4.0 min (17.9 CPU-min) | `.ci/run` |
+| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 35.0 min wall and 199.5 CPU-min on an otherwise idle machine, both above the target (known issue 25): lint 0.8 min, the instrumented suite 25.0 min and 148.0 CPU-min, and beside it at lower priority elab 2.6 min, formal 15.6 min (12.8 CPU-min) and mutants 15.5 min (35.4 CPU-min) | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
 | Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the later revisions add an abort rule of four flops to the core glue) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
@@ -340,7 +340,10 @@ review or reasoning.
 21. With all tasks of a proof file in one call, SymbiYosys was seen to wait
     for ever on a task whose engine never started, on a loaded machine.
     `make formal` therefore runs each task as its own call, four at a time,
-    and a task that runs past 1,200 seconds fails.
+    and a task that runs past 1,200 seconds fails. Tasks of one proof file
+    running at once also shared SymbiYosys's status database, and in one run
+    it was corrupted ("database disk image is malformed"), which failed six
+    admission tasks. Each task now has a prefix and a database of its own.
 22. In the export testbench the AXI4 memory model of cocotbext-axi missed an
     address valid for one cycle unless a Python coroutine awaited every
     rising edge, so the testbench keeps one. The cause was not isolated, and
@@ -354,3 +357,8 @@ review or reasoning.
     canceller after an abort in a stop's drain, and its scoreboard takes a
     job's fields from the job's first beat, so a drop flag raised part-way
     through a job is not seen by it.
+25. `.ci/run` takes 35.0 minutes and 199.5 CPU-minutes on a clean clone of
+    8 cores (targets 30 minutes and 180 CPU-minutes). The instrumented suite
+    alone takes 148.0 CPU-minutes since the DMA error tests, the abort, slot
+    and canceller reset tests were added, and the mutants and proofs finish
+    after it.
