@@ -10,17 +10,20 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from bk_host_env import (CTRL_EXP_RUN, CTRL_REC_RUN, ERR_DATA, ERR_DESC, ERR_WBACK, EXP_BEATS,
                          FILL_BYTE, IRQ_EXP_DONE, IRQ_REC_DONE, REG_DMA_CTRL, REG_DMA_IRQ_RAW,
-                         REG_DMA_STATUS, REG_EXP_DESCS, REG_EXP_DROPS, REG_REC_DESCS,
-                         REG_REC_DROPS, RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP,
-                         RING_REC, STATUS_ERR_BITS, STATUS_ERR_SRC, STATUS_HALTED,
-                         export_beats)
+                         REG_DMA_STATUS, REG_EXP_BASE, REG_EXP_DESCS, REG_EXP_DROPS,
+                         REG_EXP_TAIL, REG_REC_BASE, REG_REC_DESCS, REG_REC_DROPS,
+                         RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
+                         STATUS_ERR_BITS, STATUS_ERR_SRC, STATUS_HALTED, export_beats)
 from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, HANG_CYCLES,
-                           REC_BUF_BASE, REC_BUF_BYTES, REC_RING_BASE, RING_FIELDS,
+                           LFSR_SEED, REC_BUF_BASE, REC_BUF_BYTES, REC_PAGE_OFFSETS,
+                           REC_RING_BASE, RESET_VALUES, RING_FIELDS,
                            ExportTracker, buffer_index, check_error_fields,
                            check_export_accounting, exp_buffers, landed_count, mc_source,
                            race_regs, rec_buffers, restart, ring_idle, start, untouched,
                            wait_dma_idle, wait_for, wait_halted)
-from bk_model.config import REG_COL_DONE
+from bk_model.config import REG_COL_DONE, REG_DITHER
+from bk_top_fields import JOB_COARSE, JOB_FIELDS, unpack
+from bk_top_scoreboard import Scoreboard
 from tests.cases import top_scenes as scenes
 
 # =============================================================================
@@ -1482,3 +1485,486 @@ async def test_dma_error_random_both_0(dut):
 @cocotb.test(timeout_time=400, timeout_unit="ms")
 async def test_dma_error_random_both_1(dut):
     await random_run(dut, SEED_RANDOM_BOTH[1], 0.3, episode=both_episode)
+
+
+# -----------------------------------------------------------------------------
+# A failed read ahead taken back by TAIL
+# -----------------------------------------------------------------------------
+
+PAUSE_SETTLE = 64                 # a poll that had started has written TAIL by then
+
+
+def export_starts(env):
+    """Cycle, column and channel of the first beat of every coarse job on the tap."""
+    starts = []
+    on_beat = env.sb.on_beat
+
+    def tap(beat, cycle=None, *more):
+        job = unpack(beat["job"], JOB_FIELDS)
+        if job["kind"] == JOB_COARSE and beat["seg"] == 0 and beat["pair"] == 0 \
+                and not job["drop"]:
+            starts.append((env.now() if cycle is None else cycle, job["col_seq"], job["ch"]))
+        on_beat(beat, cycle, *more)
+    env.sb.on_beat = tap
+    return starts
+
+
+async def wait_read_ahead(env, watch, exp, waiting, on_bus, where):
+    """Wait until the read ahead of descriptor waiting is answered, or on the bus,
+    while the export before it is sent, and return the export tracker.
+
+    Software stops handing export descriptors back once the read is issued,
+    so its own TAIL writes cannot follow the test's own register accesses.
+    """
+    dut = env.dut
+    sending = (waiting - 1) % exp.size
+    descriptor = exp.descriptor(waiting)
+    tracker = ExportTracker(env, exp)
+    paused_at = None
+    start_cycle = env.now()
+    while True:
+        await FallingEdge(dut.clk)
+        tracker.update()
+        issued = any(address == descriptor for _, address in watch.read_addresses[RING_EXP])
+        if issued and paused_at is None:
+            env.polling_paused = True
+            exp.handback = False
+            paused_at = env.now()
+        answered = issued and watch.reads[RING_EXP] >= len(watch.read_addresses[RING_EXP])
+        ready = issued and not answered if on_bus else answered
+        settled = paused_at is not None and env.now() - paused_at >= PAUSE_SETTLE
+        if ready and settled and tracker.sending == sending and \
+                tracker.addressed < EXP_BEATS - 16:
+            return tracker
+        if tracker.sending == waiting or env.now() - start_cycle > 4 * CYCLES_COLUMN:
+            env.sb.error(f"{where}: not reached (export on descriptor {tracker.sending}, "
+                         f"read issued {issued}, answered {answered})")
+            env.finish()
+
+
+async def tail_back_read_run(dut, seed, on_bus):
+    """EXP_TAIL moved back over the failed read ahead of a waiting export.
+
+    The descriptor is no longer owned, so the copy and its error are dropped,
+    the waiting export is drained at its start, and the descriptor is read
+    again once it is handed over again.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(UNUSED_READ_LATENCY, 2)
+    watch = BusWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = (1 << env.num_ch) - 1
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_EXP]
+    shift = fields["shift"]
+    waiting = UNUSED_DESCRIPTOR
+    sending = waiting - 1
+    descriptor = exp.descriptor(waiting)
+    where = (f"EXP_TAIL moved back onto descriptor {waiting} with its failed read ahead "
+             f"{'on the bus' if on_bus else 'answered'} while descriptor {sending} is sent")
+    injection = env.memory.inject(ERR_DESC, RING_EXP, RESP_SLVERR,
+                                  span=fault_span(exp, ERR_DESC, waiting))
+    starts = export_starts(env)
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: exp.landed, 4 * CYCLES_COLUMN, "first export")
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+
+    tracker = await wait_read_ahead(env, watch, exp, waiting, on_bus, where)
+    drops_before = await env.read(REG_EXP_DROPS)
+    tail_before = await env.read(REG_EXP_TAIL)
+    head = await exp.head_register()
+    env.check((waiting - head) % exp.size < (tail_before - head) % exp.size,
+              f"{where}: EXP_HEAD {head} and EXP_TAIL {tail_before} do not hand over "
+              f"descriptor {waiting}")
+    await env.write(REG_EXP_TAIL, waiting)
+    written = env.now()
+    exp.tail = waiting
+    tracker.update()
+    env.log.info("%s, %d beats of it addressed", where, tracker.addressed)
+    env.check(tracker.sending == sending, f"{where}: the waiting export started before the "
+              f"write")
+    tail = await env.read(REG_EXP_TAIL)
+    env.check(tail == waiting, f"{where}: EXP_TAIL {tail}, expected the write performed "
+              f"({waiting})")
+
+    # the export being sent lands, the waiting one is drained, no halt
+    if not await ring_idle(env, shift, HANG_CYCLES, where):
+        env.finish()
+    drops = drops_before
+    start_cycle = env.now()
+    while drops == drops_before and env.now() - start_cycle < 2 * EXP_BEATS:
+        await env.clocks(32)
+        drops = await env.read(REG_EXP_DROPS)
+    env.check(drops > drops_before, f"{where}: EXP_DROPS {drops_before} to {drops}")
+    env.check(bool(injection.hits) and bool(watch.read_errors[RING_EXP]),
+              f"{where}: the error response did not reach the ring")
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status >> shift & STATUS_ERR_BITS == 0, f"{where}: DMA_STATUS {status:#x}, "
+              f"expected the export ring running with no error")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(not raw >> fields["err"] & 1, f"{where}: EXP_ERR raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: EXP_DROP not raised ({raw:#x})")
+    await exp.poll()
+    head = await exp.head_register()
+    env.check(head == waiting, f"{where}: EXP_HEAD {head}, expected {waiting}")
+    env.check(exp.landed and exp.landed[-1].index == sending,
+              f"{where}: last export returned in descriptor "
+              f"{exp.landed[-1].index if exp.landed else None}")
+
+    # Later channels are refused while the ring owns nothing. One or two
+    # exports can have been taken before the write, and both are drained.
+    await env.clocks(CYCLES_COLUMN // 2)
+    later = [(sequence, ch) for cycle, sequence, ch in starts if cycle > written]
+    later_drops = await env.read(REG_EXP_DROPS)
+    env.check(1 + len(later) <= later_drops - drops_before <= 2 + len(later),
+              f"{where}: EXP_DROPS {drops_before} to {later_drops}, expected the waiting "
+              f"export and the {len(later)} channels started since the write")
+    env.check(not any(key in env.exports for key in later),
+              f"{where}: a channel started since the write was exported")
+    reads = [(cycle, hex(address)) for cycle, address in watch.read_addresses[RING_EXP]
+             if cycle > written]
+    env.check(not reads, f"{where}: export descriptor reads while the ring owned no "
+              f"descriptor {reads[:4]}")
+    env.check(untouched(env, exp, waiting), f"{where}: descriptor {waiting} or its buffer "
+              f"written")
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status >> shift & (STATUS_ERR_BITS | 1) == 0, f"{where}: DMA_STATUS "
+              f"{status:#x} with the ring owning no descriptor, expected idle with no error")
+
+    # handed over again: read once more and used
+    before = landed_count(exp)
+    exp.handback = True
+    env.polling_paused = False
+    await exp.give(exp.size)
+    await wait_for(env, lambda: landed_count(exp) > before, 4 * CYCLES_COLUMN,
+                   f"{where}: export after the descriptors were handed over again")
+    first_landed = [d for d in exp.landed if not d.status.short][before]
+    env.check(first_landed.index == waiting, f"{where}: first export after the hand-over "
+              f"in descriptor {first_landed.index}")
+    again = [cycle for cycle, address in watch.read_addresses[RING_EXP]
+             if address == descriptor and cycle > written]
+    env.check(len(again) == 1, f"{where}: descriptor {waiting} read {len(again)} times after "
+              f"EXP_TAIL was moved back, expected once")
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status >> shift & STATUS_ERR_BITS == 0, f"{where}: DMA_STATUS {status:#x} "
+              f"after the hand-over")
+    await finish_errors(env, mask)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_tail_back_answered(dut):
+    await tail_back_read_run(dut, SEED_UNUSED + 2, on_bus=False)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_tail_back_on_bus(dut):
+    await tail_back_read_run(dut, SEED_UNUSED + 3, on_bus=True)
+
+
+# =============================================================================
+# 5 Reset with an error and jobs in flight
+# =============================================================================
+
+SEED_RESET       = 391
+RESET_LENGTH     = 6
+RESET_RING_BASE  = 0x0004_0000    # the moved ring, above every old descriptor and buffer
+RESET_BUF_BASE   = 0x0005_0000
+QUIET_CYCLES     = 200
+
+# outputs that interface section 9.2 and section 1.2 hold low during reset
+RESET_LOW = ("dut_awready", "dut_wready", "dut_arready", "dut_bvalid", "dut_rvalid",
+             "mst_awvalid", "mst_wvalid", "mst_arvalid", "mst_bready", "mst_rready",
+             "laser_trig")
+
+
+class BurstWatch:
+    """Write beats taken at the DUT port within the open burst."""
+
+    def __init__(self, env):
+        self.env = env
+        self.in_burst = 0
+        cocotb.start_soon(self._watch())
+
+    async def _watch(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if not dut.rst_n.value:
+                self.in_burst = 0
+            elif dut.mst_wvalid.value and dut.axi_wready.value:
+                self.in_burst = 0 if dut.mst_wlast.value else self.in_burst + 1
+
+    def mid_burst(self):
+        dut = self.env.dut
+        return self.in_burst >= 2 and bool(dut.mst_wvalid.value) and not dut.mst_wlast.value
+
+
+async def watch_reset(env, seen):
+    """Outputs in every reset cycle and in the two cycles after it."""
+    dut = env.dut
+    await FallingEdge(dut.clk)
+    while dut.rst_n.value:
+        await FallingEdge(dut.clk)
+    seen["start"] = env.now()
+    while not dut.rst_n.value:
+        high = [name for name in RESET_LOW if getattr(dut, name).value]
+        if high:
+            seen["high"].append((env.now(), high))
+        await FallingEdge(dut.clk)
+    seen["end"] = env.now()
+    for key in ("first", "second"):
+        seen[key] = {name: int(getattr(dut, name).value)
+                     for name in ("dut_awready", "dut_wready", "dut_arready",
+                                  "mst_bready", "mst_rready")}
+        await FallingEdge(dut.clk)
+
+
+async def reset_with_probe(env, read_address, write_address, write_data, where):
+    """Reset from the next cycle, with a read and a write presented in the first
+    cycle after it; returns the read data."""
+    dut = env.dut
+    seen = {"high": []}
+    watcher = cocotb.start_soon(watch_reset(env, seen))
+    dut.probe_araddr.value = read_address
+    dut.probe_awaddr.value = write_address
+    dut.probe_wdata.value = write_data
+    dut.probe_arm.value = 1
+    dut.reset_request.value = 1
+    await env.clocks(RESET_LENGTH)
+    dut.reset_request.value = 0
+    await watcher
+    await env.clocks(8)
+    env.log.info("%s: reset in cycles %d to %d", where, seen["start"], seen["end"] - 1)
+
+    # nothing is taken or offered while in reset
+    env.check(not seen["high"], f"{where}: outputs high in reset {seen['high'][:4]}")
+    first, second = seen["first"], seen["second"]
+    env.check(first["dut_awready"] and first["dut_wready"] and first["dut_arready"],
+              f"{where}: AXI4-Lite ready outputs in the first cycle after reset {first}")
+    env.check(not first["mst_bready"] and not first["mst_rready"] and second["mst_bready"]
+              and second["mst_rready"], f"{where}: bready and rready {first} in the first "
+              f"cycle after reset and {second} in the second")
+
+    # the probe's read and write taken in the first cycle and answered
+    env.check(int(dut.probe_ar_first_r.value) == 1, f"{where}: read not taken in the first "
+              f"cycle after reset")
+    env.check(int(dut.probe_aw_first_r.value) == 1 and int(dut.probe_w_first_r.value) == 1,
+              f"{where}: write not taken in the first cycle after reset")
+    env.check(int(dut.probe_r_done_r.value) == 1 and
+              int(dut.probe_rresp_r.value) == RESP_OKAY,
+              f"{where}: first-cycle read of {read_address:#05x} not answered OKAY")
+    env.check(int(dut.probe_b_done_r.value) == 1 and int(dut.probe_bresp_r.value) == RESP_OKAY,
+              f"{where}: first-cycle write of {write_address:#05x} not answered OKAY")
+    rdata = int(dut.probe_rdata_r.value)
+    dut.probe_arm.value = 0
+    await env.clocks(2)
+    return rdata
+
+
+async def check_reset_values(env, watch, marks, written, where):
+    """Every register at its reset value, apart from the first-cycle write, and
+    the manager silent with both rings stopped."""
+    env.check(int(env.dut.irq.value) == 0, f"{where}: o_irq high after reset")
+    for address, want in sorted(RESET_VALUES.items()):
+        want = written.get(address, want)
+        value = await env.read(address)
+        env.check(value == want, f"{where}: {address:#05x} reads {value:#x} after reset, "
+                  f"expected {want:#x}")
+    await env.clocks(QUIET_CYCLES)
+    now = [len(watch.writes[RING_REC]) + len(watch.writes[RING_EXP]),
+           len(watch.read_addresses[RING_REC]) + len(watch.read_addresses[RING_EXP])]
+    env.check(now == marks, f"{where}: write and read addresses after reset with both rings "
+              f"stopped ({marks} before, {now} after)")
+
+
+def fresh_scoreboard(env):
+    """Sequence numbers restart at reset, so the landings start a new record."""
+    errors = env.sb.errors
+    env.sb = Scoreboard(env)
+    env.sb.errors = errors
+    env.errors = errors
+    env.frames = []
+    env.sequence_seen = []
+    env.exports = {}
+    env.export_order = []
+    env.rings = {}
+
+
+async def reset_in_flight(dut, seed, phase):
+    """A record ring error with columns in flight, then a reset in mid-burst.
+
+    The ring is seen halted with its error fields before the reset. After it
+    every register reads its reset value, the rings restart from a fresh
+    program and both run with no drop, their landings equal to the model.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+    watch = BusWatch(env)
+    bursts = BurstWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_REC]
+    shift = fields["shift"]
+    if phase == ERR_DATA:
+        job, resp, queued = 1, RESP_SLVERR, QUEUE_JOBS
+        where = f"reset after a data error on column {job} with four columns in flight"
+    else:
+        job, resp, queued = 3, RESP_DECERR, 3
+        where = f"reset after a failed read of descriptor {job} with three columns in flight"
+    injection = env.memory.inject(phase, RING_REC, resp, span=fault_span(rec, phase, job))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    # columns pile up behind the held responses
+    await wait_for(env, lambda: len(watch.jobs(rec)) >= queued and
+                   (phase == ERR_DATA or injection.hits), 8 * CYCLES_COLUMN,
+                   f"{where}: {queued} columns in flight")
+    in_flight = watch.jobs(rec)
+    env.log.info("%s: columns in flight on descriptors %s, %d record and %d export writes "
+                 "without a response", where, in_flight, watch.outstanding(RING_REC),
+                 watch.outstanding(RING_EXP))
+    env.check(in_flight == list(range(queued)), f"{where}: in flight on descriptors "
+              f"{in_flight}")
+    env.check(bool(injection.hits), f"{where}: failing transfer not presented in flight")
+
+    # The agent leaves the register bus to the probe from here on. Responses
+    # then come slowly, so the halted ring still has writes open at the reset.
+    env.polling_paused = True
+    await env.clocks(PAUSE_SETTLE)
+    if phase == ERR_DATA:
+        env.memory.latency(READ_LATENCY, SLOW_LATENCY)
+        await wait_for(env, lambda: watch.first_error(RING_REC) is not None,
+                       4 * CYCLES_COLUMN, f"{where}: error response", step=1)
+    state = await status_fields(env, shift)
+    env.check(state["halted"] and state["busy"] and state["src"] == phase,
+              f"{where}: DMA_STATUS {state['raw']:#x} before the reset, expected halted and "
+              f"busy with ERR_SRC {phase}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1, f"{where}: REC_ERR not raised before the reset "
+              f"({raw:#x})")
+    if phase == ERR_DESC:
+        env.memory.latency(READ_LATENCY, SLOW_LATENCY)
+    await wait_for(env, bursts.mid_burst, 2 * CYCLES_COLUMN,
+                   f"{where}: a burst in mid-flight", step=1)
+    open_writes = watch.outstanding(RING_REC)
+    env.log.info("%s: reset with %d record and %d export writes without a response, "
+                 "beat %d of a burst", where, open_writes, watch.outstanding(RING_EXP),
+                 bursts.in_burst)
+    env.check(open_writes > 0, f"{where}: no record write open at the reset")
+
+    # reset, with DMA_STATUS read and REC_BASE written in its first cycle
+    await reset_and_restart(env, watch, scene, seed, mask, REG_DMA_STATUS, REG_REC_BASE,
+                            where)
+
+
+async def reset_and_restart(env, watch, scene, seed, mask, read_address, write_address,
+                            where):
+    """Reset with a first-cycle access, the reset values, then both rings
+    programmed again, the written one at a new base, and run with no drop."""
+    bases = {REG_REC_BASE: RESET_RING_BASE, REG_EXP_BASE: RESET_RING_BASE}
+    value = await reset_with_probe(env, read_address, write_address, bases[write_address],
+                                   where)
+    env.check(value == RESET_VALUES[read_address], f"{where}: {read_address:#05x} read "
+              f"{value:#x} in the first cycle after reset")
+    marks = [len(watch.writes[RING_REC]) + len(watch.writes[RING_EXP]),
+             len(watch.read_addresses[RING_REC]) + len(watch.read_addresses[RING_EXP])]
+    await check_reset_values(env, watch, marks, {write_address: bases[write_address]},
+                             where)
+
+    fresh_scoreboard(env)
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    if write_address == REG_REC_BASE:
+        buffers = [(RESET_BUF_BASE + 0x2000 * n + REC_PAGE_OFFSETS[n], REC_BUF_BYTES)
+                   for n in range(RING_SIZE)]
+        rec = env.add_ring(RING_REC, RESET_RING_BASE, RING_SIZE, buffers)
+        exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    else:
+        buffers = [(RESET_BUF_BASE + 0x2000 * n + 0x400 + 0x48 * n, EXP_BEATS * 8)
+                   for n in range(RING_SIZE)]
+        rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+        exp = env.add_ring(RING_EXP, RESET_RING_BASE, RING_SIZE, buffers)
+    await env.configure(race_regs())
+    await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)
+    env.polling_paused = False
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed + 1000))
+    await wait_for(env, lambda: rec.landed and exp.landed, 4 * CYCLES_COLUMN,
+                   f"{where}: landing on both rings after the reset")
+    first_record, first_export = rec.landed[0], exp.landed[0]
+    env.check(first_record.index == 0 and first_record.status.sequence == 0,
+              f"{where}: first column after the reset in descriptor {first_record.index} "
+              f"with sequence {first_record.status.sequence}")
+    env.check(first_export.index == 0 and first_export.status.sequence == 0,
+              f"{where}: first export after the reset in descriptor {first_export.index} "
+              f"of column {first_export.status.sequence}")
+    await finish_errors(env, mask, quiet=(RING_REC, RING_EXP))
+
+
+async def reset_read_ahead_run(dut, seed):
+    """A failed export read ahead held, not yet taken by an export, then a reset
+    in mid-burst of the export before it.
+
+    The copy must not outlive the reset: the export ring, moved to a new base
+    in the first cycle after the reset, starts at descriptor 0 with no halt.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(UNUSED_READ_LATENCY, 2)
+    watch = BusWatch(env)
+    bursts = BurstWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = (1 << env.num_ch) - 1
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    shift = RING_FIELDS[RING_EXP]["shift"]
+    waiting = UNUSED_DESCRIPTOR
+    where = (f"reset with the failed read ahead of export descriptor {waiting} held "
+             f"while descriptor {waiting - 1} is sent")
+    injection = env.memory.inject(ERR_DESC, RING_EXP, RESP_SLVERR,
+                                  span=fault_span(exp, ERR_DESC, waiting))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: exp.landed, 4 * CYCLES_COLUMN, "first export")
+
+    tracker = await wait_read_ahead(env, watch, exp, waiting, False, where)
+    env.check(bool(injection.hits) and bool(watch.read_errors[RING_EXP]),
+              f"{where}: the error response did not reach the ring")
+    state = await status_fields(env, shift)
+    env.check(state["busy"] and not state["halted"] and not state["src"],
+              f"{where}: DMA_STATUS {state['raw']:#x} before the reset, expected busy "
+              f"with no halt")
+    await wait_for(env, bursts.mid_burst, CYCLES_COLUMN, f"{where}: a burst in mid-flight",
+                   step=1)
+    tracker.update()
+    env.log.info("%s: reset in beat %d of a burst, %d beats of descriptor %s addressed",
+                 where, bursts.in_burst, tracker.addressed, tracker.sending)
+    env.check(tracker.sending == waiting - 1, f"{where}: export on descriptor "
+              f"{tracker.sending} at the reset")
+
+    # reset, with DMA_IRQ_RAW read and EXP_BASE written in its first cycle
+    await reset_and_restart(env, watch, scene, seed, mask, REG_DMA_IRQ_RAW, REG_EXP_BASE,
+                            where)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_data(dut):
+    await reset_in_flight(dut, SEED_RESET, ERR_DATA)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_descriptor(dut):
+    await reset_in_flight(dut, SEED_RESET + 1, ERR_DESC)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_read_ahead(dut):
+    await reset_read_ahead_run(dut, SEED_RESET + 2)

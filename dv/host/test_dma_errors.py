@@ -34,6 +34,11 @@ TESTS = [
     "test_dma_error_export_status_sending",
     "test_dma_error_descriptor_beats",
     "test_dma_error_both_rings",
+    "test_dma_error_reset_data",
+    "test_dma_error_reset_descriptor",
+    "test_dma_error_reset_read_ahead",
+    "test_dma_error_tail_back_answered",
+    "test_dma_error_tail_back_on_bus",
 ]
 
 
