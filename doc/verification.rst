@@ -849,6 +849,41 @@ Test                                       Stimulus and what it checks
                                            export 0. Each ring halts with its own
                                            fields and ``HEAD`` (1 and 0), and both
                                            run on after their restarts.
+``test_dma_error_tail_back_answered``      Read latency 300 and response latency 2.
+                                           ``EXP_TAIL`` is moved back onto
+                                           descriptor 7 while its failed read ahead
+                                           is held and descriptor 6 is sent. The
+                                           write is performed, export 6 lands, the
+                                           waiting export is drained, and it and
+                                           every channel started since the write
+                                           are counted in ``EXP_DROPS``. The ring
+                                           makes no read, does not halt and leaves
+                                           ``ERR_SRC``, ``ERR_RESP`` and ``EXP_ERR``
+                                           as they were, and descriptor 7 is not
+                                           written. Once ``TAIL`` is moved forward
+                                           again, descriptor 7 is read exactly once
+                                           more and the next export lands in it.
+``test_dma_error_tail_back_on_bus``        As above with the failed read still on
+                                           the bus when ``EXP_TAIL`` is written.
+``test_dma_error_reset_data``              Four columns in flight, ``SLVERR`` on the
+                                           data of column 1, then responses at 600
+                                           cycles. With the ring halted and busy
+                                           and the status write of column 0 open,
+                                           the block is reset in mid-burst, and
+                                           ``DMA_STATUS`` is read and ``REC_BASE``
+                                           written in the first cycle after it.
+``test_dma_error_reset_descriptor``        ``DECERR`` on the read of descriptor 3
+                                           with three columns in flight. The reset
+                                           comes in mid-burst with the ring halted
+                                           and four record writes open.
+``test_dma_error_reset_read_ahead``        Read latency 300. The failed read ahead
+                                           of export descriptor 7 is held, with no
+                                           halt, while descriptor 6 is sent, and
+                                           the reset comes in mid-burst.
+                                           ``DMA_IRQ_RAW`` is read and ``EXP_BASE``
+                                           moved in the first cycle after it, and
+                                           the export ring starts at descriptor 0
+                                           of the new base with no halt.
 ``test_dma_error_random_0`` to ``_2``      Seeds 351 to 353, backpressure 0, 0 and
                                            0.3, five errors each on a random ring,
                                            transfer, response and descriptor (0 to
@@ -865,12 +900,35 @@ Test                                       Stimulus and what it checks
                                            restarted ring by ring.
 =========================================  ==========================================
 
+The three reset tests check the rules of the interface specification,
+sections 1.2 and 9.2. Before the reset the ring reads halted, or busy and
+not halted while the failed read ahead is held. In every reset cycle,
+including the first, the AXI4-Lite ready and response valid outputs, the
+manager's valid, ``bready`` and ``rready`` outputs and ``o_laser_trig`` are
+low, so no beat is taken on any channel. In the first cycle after the reset
+the three AXI4-Lite ready outputs are high, a read and a write presented in
+that cycle are taken and answered ``OKAY``, the read with the reset value,
+and ``bready`` and ``rready`` are low in that cycle and high in the next.
+The live registers (apart from ``STATUS``, ``LASER_IDLE``, ``XT_WDATA`` and
+``PASS_MIN``), the shadow registers from ``SHOTS`` to the walk table and
+every DMA register then read their reset values, apart from the ring base
+written in the first cycle, ``o_irq`` is low and the manager presents no
+address for 200 cycles. Both
+rings are then programmed again, one at a new base, with a new scoreboard,
+because sequence numbers restart at reset. The first column and the first
+export land in descriptor 0 with sequence 0, every landing equals the
+model, and at the end neither ring has halted or dropped anything.
+
 The drain of a column that is still being sent when its error response
 arrives is reached only on the export ring. At 8 channels a column has at
 most 33 beats in three bursts, and every burst of a column was addressed
-before the response to its first burst in every run. The tests do not cover
-an error together with a reset, or a read ahead given up by moving ``TAIL``
-back. The ring beside an error is checked against the model and for no
+before the response to its first burst in every run. A reset is tested
+after a data error and a failed descriptor read of the record ring and with
+a failed read ahead held on the export ring, not after an export data error
+or a failed write-back. A read ahead taken back by ``TAIL`` exists only on
+the export ring, because the record ring reads a descriptor only for a
+column that has started (description of the DMA and export unit, section
+3.1). The ring beside an error is checked against the model and for no
 drops, not against a second run without the error.
 
 3.4 Gate-level runs
@@ -1171,6 +1229,10 @@ Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_BASE`` written while a column drains    ``test_ring_moved_during_drain``
 ``EXP_RUN`` cleared with an export waiting    ``test_export_run_cleared_waiting``
 ``REC_TAIL`` written past ``REC_HEAD``        ``test_tail_past_head``
+``EXP_TAIL`` moved back over a read ahead     ``test_dma_error_tail_back_*``
+Reset with a halted ring in mid-burst         ``test_dma_error_reset_data``,
+                                              ``test_dma_error_reset_descriptor``
+Reset with a failed read ahead held           ``test_dma_error_reset_read_ahead``
 ============================================  ====================================
 
 4.5 Measured coverage
@@ -1634,6 +1696,25 @@ the rings start, and every later change is between nonzero values. All 18
 seeds then passed, and so did 12 more (700 to 711) with four echoes per
 channel, read latencies up to 600 cycles, response latencies up to 900
 cycles and backpressure 0.5 on every third seed.
+
+The three reset tests and the two ``EXP_TAIL`` tests of section 3.3 were
+added later and run at revision ``6afccf5`` with ``pytest
+dv/host/test_dma_errors.py -n 2`` (part of ``make test``) on a shared machine
+under a load average near 28, together with the 21 error tests above, and
+all 26 passed. The times of the five new tests, from the time
+log of ``BK_TIME_LOG``, are listed below. The rest of ``dv/host`` and the
+instrumented suite of ``make coverage`` were not run again.
+
+==========================================  ======  =====  =====
+Test                                        Result  Wall   CPU
+                                                    (s)    (s)
+==========================================  ======  =====  =====
+``test_dma_error_reset_data``               pass    47     39
+``test_dma_error_reset_descriptor``         pass    43     37
+``test_dma_error_reset_read_ahead``         pass    41     34
+``test_dma_error_tail_back_answered``       pass    27     24
+``test_dma_error_tail_back_on_bus``         pass    27     23
+==========================================  ======  =====  =====
 
 No failure is open in the design. ``test_stop_abort_reenable`` passes at
 both widths now that ``COL_DROPS`` counts the columns lost at an abort.

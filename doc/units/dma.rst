@@ -406,10 +406,12 @@ AXI4-Lite manager and an AXI4 memory model with random backpressure and
 injected error responses, and checks the landed columns and exports against
 the reference model. Its 26 tests of normal operation, races and single
 errors run at 8 channels with a memory model that answers within a few
-cycles, so they exercise the pipeline with few jobs in flight. Its 21 bus
+cycles, so they exercise the pipeline with few jobs in flight. Its 26 bus
 error tests (``test_dma_error_*``) hold the responses until four columns are
 in flight, counted at the ports, and then inject the error on a data burst,
-a status write or a descriptor read, on one ring or on both.
+a status write or a descriptor read, on one ring or on both. Three of them
+reset the block in mid-burst after the error, and two move ``EXP_TAIL`` back
+over a failed read ahead.
 
 Besides the halt, the registers and the memory of each case, the bus error
 tests check the rules of the interface specification, section 9.8, as
@@ -428,13 +430,16 @@ listed below.
    * - ``COL_DONE`` equals ``REC_DESCS`` plus ``REC_DROPS`` less the short columns
      - the end of every test
    * - A failed read ahead that no export uses does not halt the ring
-     - ``_unused_read_answered``, ``_unused_read_on_bus``
+     - ``_unused_read_answered``, ``_unused_read_on_bus``, ``_tail_back_answered``, ``_tail_back_on_bus``
+   * - A reset abandons the transfers in flight and clears the halt, the error fields and the read ahead (section 9.2)
+     - ``_reset_data``, ``_reset_descriptor``, ``_reset_read_ahead``
    * - An error leaves the other ring running and counting as usual
      - ``_export_sending``, ``_record_long``, ``_record_beside_export`` (no halt, no ``ERR`` or ``DROP`` event, no drop to the end), and the single-ring episodes of the random tests (no halt, ``ERR_SRC`` 0)
 
 The two read-ahead cases clear ``EXP_RUN`` once the failed read has been
-answered and while it is still on the bus. A ``TAIL`` write that takes such
-a descriptor back is not tested. The ring beside an error is checked against
+answered and while it is still on the bus, and the two ``_tail_back`` cases
+move ``EXP_TAIL`` back onto the descriptor at the same two points. The ring
+beside an error is checked against
 the model and for zero drops, not against a second run without the error.
 The memory's delay line applies a change between zero and a nonzero latency
 only once no burst of that direction is open.

@@ -290,9 +290,10 @@ review or reasoning.
     response of its own job, and that write-backs retire in order, are
     asserted in every simulation (`a_status_after_data`,
     `a_status_in_order`) but not proved. The DMA error tests
-    (`test_dma_error_*`) inject errors with up to four jobs in flight, but
-    not together with a reset, and a read ahead given up by moving `TAIL`
-    back is not tested (clearing `RUN` is). A descriptor ring that itself extends past
+    (`test_dma_error_*`) inject errors with up to four jobs in flight. A
+    reset after the error is tested for a record data error, a failed record
+    descriptor read and a failed export read ahead, not for an export data
+    error or a failed write-back. A descriptor ring that itself extends past
     2^32 wraps its descriptor addresses with no error (interface section
     9.5).
 15. The top-level checker still infers which events of a shot were kept by
