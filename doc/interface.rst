@@ -730,7 +730,10 @@ nothing is in progress every ``TAIL`` below ``SIZE`` is accepted, and a
 descriptor are dropped and counted (section 9.6).
 
 A descriptor read ahead for a column or export that has not started is
-dropped when it is no longer owned. A ``TAIL`` write in the cycle in which a
+dropped when it is no longer owned. An export whose beats wait in the buffer
+for that descriptor has not started, so a ``TAIL`` write that takes the
+descriptor back is accepted, and the export is drained and counted as in
+section 9.6. A ``TAIL`` write in the cycle in which a
 column or export is taken is checked against the columns and exports in
 progress before it. If that write takes back the descriptor the new one was
 to use, the new one is drained and dropped in the next cycle, and no
