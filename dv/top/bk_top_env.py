@@ -63,6 +63,13 @@ STATUS_CAL_BUSY   = 18
 NUM_CTX      = 4
 CLEAR_CYCLES = 512              # per channel of an engine
 
+# Adaptation batch at R = 32 and 32 MAC lanes, from the column end, and an
+# allowance for the stream from the bank reader to the canceller. The batch
+# holds the slot of its column, and the time it ends is given only as a
+# bound, so an idle commit inside the bound is not predicted.
+BATCH_CYCLES = {8: 840, 32: 1050}
+BATCH_STREAM = 256
+
 # counter registers in the order of the model's Counters fields
 COUNTER_REGS = (("offered", REG_CNT_OFFERED), ("accepted", REG_CNT_ACCEPT),
                 ("trunc", REG_CNT_TRUNC), ("notkept", REG_CNT_NOTKEPT),
@@ -203,6 +210,8 @@ class TopEnv:
         self.commits = []              # (cycle, applied) of every commit taken
         self.commit_from = None        # first cycle the pending commit can be taken
         self.commit_waits = []         # strobes at which the pending commit found no slot
+        self.halt_cycle = None         # last stop or abort write
+        self.status_busy_cycle = None  # last STATUS read that was not idle
         self.seq_state = SEQ_INIT
         self.clear_end = None          # first idle cycle after the initial clear
         self.enable_kept = False
@@ -388,6 +397,7 @@ class TopEnv:
             if status & 0x7 == SEQ_IDLE:
                 self.on_idle(status)
                 return status
+            self.status_seen(status)
             await self.clocks(64)
         raise AssertionError(f"sequencer not idle within {limit_cycles} cycles "
                              f"(STATUS {status:#010x})")
@@ -716,11 +726,18 @@ class TopEnv:
         if self.commit_pending:
             self._take_commit(self.clear_end)
 
+    def status_seen(self, status):
+        """A STATUS read: a sequencer not yet idle bounds when a later idle began."""
+        if status & 0x7 != SEQ_IDLE:
+            self.status_busy_cycle = self.cycle
+
     def on_idle(self, status=None):
         """STATUS read idle: a commit left pending by a stop or an abort is taken.
 
         The sequencer reaches idle at some cycle before the read, so the
-        commit cycle recorded here is the read's.
+        commit cycle recorded here is the read's. The first idle cycle lies
+        after the last STATUS read that was not idle and after the stop or
+        abort, which bounds the commit for the canceller's hold.
         """
         if self.seq_state == SEQ_INIT:
             self.sb.error(f"STATUS idle at cycle {self.cycle}, before the initial clear "
@@ -729,7 +746,10 @@ class TopEnv:
         self.seq_state = SEQ_IDLE
         self.stop_written = False
         if self.commit_pending:
-            self._take_commit(self.cycle)
+            earliest = max(cycle for cycle in (self.halt_cycle, self.status_busy_cycle,
+                                               self.commit_from - 1)
+                           if cycle is not None) + 1
+            self._take_commit(self.cycle, idle_from=earliest)
         if status is not None and status >> 12 & 3 != self.slot_current:
             self.sb.error(f"STATUS current context {status >> 12 & 3} at cycle {self.cycle}, "
                           f"model slot {self.slot_current}")
@@ -759,13 +779,41 @@ class TopEnv:
         self.strobe_slots[len(self.strobes)] = self.slot_current
         self.strobes.append((self.cycle, dict(self.current_regs)))
 
-    def _take_commit(self, cycle, live=()):
+    def canceller_hold(self, earliest, latest):
+        """Slot the canceller holds for a commit taken between two cycles, or None.
+
+        The slot of the last reference job stays held until the batch of its
+        column is done. Returns None when the batch is over by the earliest
+        cycle, the slot when it cannot have ended by the latest, and -1 when
+        the bound leaves it open.
+        """
+        hold = self.sb.xt_hold
+        if hold is None:
+            return None
+        if hold["end"] is None or latest <= hold["end"]:
+            return hold["ctx"]
+        if earliest > hold["end"] + BATCH_CYCLES[self.num_ch] + BATCH_STREAM:
+            return None
+        return -1
+
+    def _take_commit(self, cycle, live=(), idle_from=None):
         """Shadow set into the lowest free slot, or refused for a pass below PASS_MIN.
 
         Returns False, with the commit left pending, when no slot is free.
+        An idle commit (idle_from, the earliest cycle it can have been taken)
+        also avoids the slot of a canceller batch still running.
         """
         free = [slot for slot in range(NUM_CTX)
                 if slot != self.slot_current and slot not in live]
+        if idle_from is not None:
+            held = self.canceller_hold(idle_from, cycle)
+            if held is not None and held >= 0:
+                free = [slot for slot in free if slot != held]
+            elif held is not None and free and free[0] == self.sb.xt_hold["ctx"]:
+                self.sb.error(f"commit at idle between cycles {idle_from} and {cycle} into "
+                              f"slot {free[0]}, which the batch of column "
+                              f"{self.sb.xt_hold['seq']} may still hold, the slot cannot "
+                              "be predicted")
         if not free:
             return False
         self.commit_pending = False
@@ -791,7 +839,7 @@ class TopEnv:
                 self.commit_pending = True
                 self.commit_from = self.cycle + 1
                 if self.seq_state == SEQ_IDLE:
-                    self._take_commit(self.cycle + 1)
+                    self._take_commit(self.cycle + 1, idle_from=self.cycle + 1)
             halt = data & ((1 << CTRL_STOP) | (1 << CTRL_ABORT))
             if halt and self.enable_kept and self.seq_state == SEQ_INIT:
                 # a stop or abort cancels an enable kept through the clear
@@ -800,6 +848,8 @@ class TopEnv:
                 self.running = False
             elif halt and self.running:
                 self.stop_written = True
+            if halt:
+                self.halt_cycle = self.cycle
             if data >> CTRL_ENABLE & 1 and not self.running:
                 dither = self.live[REG_DITHER]
                 self.runs.append(Run(serial=len(self.runs), enable_cycle=self.cycle,

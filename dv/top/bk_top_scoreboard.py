@@ -105,6 +105,7 @@ class Scoreboard:
         self.ref_cycles = {}
         self.zoom_cycles = {}          # column -> cycle of its first zoom beat
         self.coarse_end_cycles = {}    # column -> cycle of its last coarse beat
+        self.xt_hold = None            # canceller's column: slot, sequence, last coarse beat
         self.models = {}
         self.accepted = {}             # (column, pass) -> per channel update count
         self.kept_rows = {}            # (column, pass) -> per shot kept and offered rows
@@ -158,10 +159,13 @@ class Scoreboard:
         key = (job["col_seq"], job["kind"], job["ch"])
         if job["kind"] == JOB_REF and job["col_seq"] not in self.ref_cycles:
             self.ref_cycles[job["col_seq"]] = cycle
+            self.xt_hold = {"ctx": job["ctx"], "seq": job["col_seq"], "end": None}
         if job["kind"] == JOB_ZOOM and job["col_seq"] not in self.zoom_cycles:
             self.zoom_cycles[job["col_seq"]] = cycle
         if job["kind"] == JOB_COARSE:
             self.coarse_end_cycles[job["col_seq"]] = cycle
+            if self.xt_hold is not None and self.xt_hold["seq"] == job["col_seq"]:
+                self.xt_hold["end"] = cycle
         read = self.jobs.get(key)
         if read is None:
             read = JobRead(job=job)
