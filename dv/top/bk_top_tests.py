@@ -18,13 +18,14 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_COL_DROPS, REG_COLUMNS, REG_CTRL, REG_DITHER,
                              REG_ID, REG_IRQ_RAW, REG_LASER_IDLE, REG_SHOTS,
                              REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
+                             REG_XT_WDATA, REG_XT_WSEL,
                              CTRL_COMMIT, IRQ_COMMIT, IRQ_COMMIT_ERR, IRQ_OVERRUN,
                              REG_IRQ_EN, REG_OVERRUNS, REG_PASS_MIN, REG_STATUS,
                              REG_AMBIENT, REG_PEAK, REG_TMPL_COARSE, TMPL_COARSE_RESET,
                              dsp_work, commit_accepted, pass_min, reg_tmpl, reg_walk,
                              tmpl_words)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
-from bk_top_env import ShotStim, TopEnv
+from bk_top_env import SEQ_IDLE, ShotStim, TopEnv
 from bk_top_fields import JOB_ZOOM, SEG_BINS
 from stim import photon_mc as mc
 from stim.photon_mc import PhotonMC, expected_bin, range_to_lsb
@@ -2541,6 +2542,171 @@ async def test_abort_zoom_sweep(dut):
                                         "delivered": sorted(env.sb.received),
                                         "col_drops": drops})
     env.check(len(outcomes) == runs, f"{len(outcomes)} of {runs} aborts made")
+    await conclude(env)
+
+
+SEED_ABORT_BATCH = 155
+
+# Abort points of the batch sweep, in cycles after the bank reader's last
+# coarse beat of the column. At 8 channels the batch ends within about 700
+# cycles of that beat, so the last point falls after it.
+BATCH_ABORT_POINTS = (0, 140, 280, 420, 560, 700)
+BATCH_XT_SETS      = ((32, 0x2000, 0x0100), (24, 0x3400, 0x0200), (28, 0x1400, 0x0080))
+BATCH_FETCH_DELAY  = 64          # XT_WSEL write after the last coarse beat, batch started
+BATCH_COLUMNS      = 3
+
+
+def batch_settings(index):
+    """Canceller fields of commit index, each differing from the one before."""
+    range_bins, mu, eps = BATCH_XT_SETS[index % len(BATCH_XT_SETS)]
+    return {REG_XT_CTRL: xt_ctrl(range_bins=range_bins), REG_XT_STEP: xt_step(mu=mu, eps=eps)}
+
+
+async def commit_at_strobe(env, limit_cycles):
+    """Wait for a pending commit to be taken at a boundary strobe."""
+    start_cycle = env.cycle
+    while env.commit_pending:
+        if env.cycle - start_cycle > limit_cycles:
+            raise AssertionError(f"commit not taken within {limit_cycles} cycles")
+        await env.clocks(16)
+
+
+async def watch_abort_drain(env, end):
+    """STATUS and a weight fetch, read in turn from the abort to idle.
+
+    The fetch is made only in a cycle in which no batch runs, so a fetch
+    written once the batch has started is done only after the batch, and
+    XT_WDATA bit 31 reading 0 shows the batch running up to two cycles
+    before the read. Returns the STATUS reads, the XT_WDATA reads and the
+    cycle of the XT_WSEL write.
+    """
+    statuses, fetches = [], []
+    fetch_write = None
+    idle = False
+    while not idle or not fetches or not fetches[-1][1]:
+        if fetch_write is None and (idle or env.cycle >= end + BATCH_FETCH_DELAY):
+            await env.write(REG_XT_WSEL, 0)
+            fetch_write = env.cycle
+        if not idle:
+            status = await env.read(REG_STATUS)
+            statuses.append((env.cycle, status))
+            if status & 0x7 == SEQ_IDLE:
+                idle = True
+                env.on_idle(await env.read(REG_STATUS))
+            else:
+                env.status_seen(status)
+        if fetch_write is not None and (not fetches or not fetches[-1][1]):
+            done = await env.read(REG_XT_WDATA) >> 31
+            fetches.append((env.cycle, done))
+    return statuses, fetches, fetch_write
+
+
+def held_in_batch(statuses, fetches, fetch_write, slot):
+    """STATUS reads made while the batch ran, and those without the slot in use."""
+    running, missing = [], []
+    for cycle, status in statuses:
+        later = next((done for read, done in fetches if read - 2 >= cycle), None)
+        if cycle > fetch_write + 1 and later == 0:
+            running.append(cycle)
+            if not status >> (8 + slot) & 1:
+                missing.append(cycle)
+    return running, missing
+
+
+@cocotb.test(timeout_time=900, timeout_unit="ms")
+async def test_abort_batch_slot(dut):
+    """Aborts in a stop's drain across the canceller's batch, then a commit at once."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    length = period_cycles(least)
+    runs = len(BATCH_ABORT_POINTS)
+    commits = 0
+    env = await start(dut, SEED_ABORT_BATCH,
+                      base_regs(shots=least, columns=4, extra=batch_settings(commits)),
+                      dither=False, limit_cycles=(runs + 1) * 6 * length + DRAIN_CYCLES)
+    env.sb.missing_allowed = True
+    await env.calibrate(2)
+    source = mc_source(env, scenes.glass_scene(num_ch, 0.25), SEED_ABORT_BATCH)
+
+    # Each run stops in the period of its third column, whose batch then
+    # runs in the first zoom-only period. Every column of a run takes a slot
+    # of its own, and a commit at the zoom-only strobe moves the current slot
+    # off the third column's, so after the abort that slot is held by the
+    # column's coarse period and then by its batch alone. A commit written
+    # after the abort is taken in the first idle cycle.
+    outcomes = []
+    for index, offset in enumerate(BATCH_ABORT_POINTS):
+        first = len(env.columns)
+        if index == 0:
+            await env.enable(source)
+        else:
+            await env.reenable()
+        for started in range(1, BATCH_COLUMNS):
+            await env.wait_columns_started(first + started, 3 * length)
+            commits += 1
+            await env.configure(batch_settings(commits))
+        await env.wait_columns_started(first + BATCH_COLUMNS, 3 * length)
+        last = first + BATCH_COLUMNS - 1
+        await env.stop()
+        commits += 1
+        await env.configure(batch_settings(commits))
+        await commit_at_strobe(env, 2 * length)
+        slots = [column.slot for column in env.columns[first:]]
+        moved = len(set(slots)) == len(slots) and env.slot_current not in slots
+        commits += 1
+        for address, value in batch_settings(commits).items():
+            await env.write(address, value)
+
+        while last not in env.sb.results:
+            await env.clocks(1)
+        end = env.sb.coarse_end_cycles[last]
+        await env.clocks(offset)
+        await env.abort()
+        abort_cycle = env.halt_cycle
+        await env.write(REG_CTRL, COMMIT_BIT)
+        statuses, fetches, fetch_write = await watch_abort_drain(env, end)
+        slot = env.columns[last].slot
+        running, missing = held_in_batch(statuses, fetches, fetch_write, slot)
+        fetch_done = fetches[-1][0]
+        idle_read, idle_status = statuses[-1]
+        in_use = [cycle for cycle, status in statuses if status >> (8 + slot) & 1]
+        outcomes.append({
+            "offset": offset, "column": last, "column_slot": slot, "slot_moved": moved,
+            "coarse_end": end, "abort": abort_cycle, "fetch_write": fetch_write,
+            "fetch_done": fetch_done, "batch_end": running[-1] if running else None,
+            "slot_last_in_use": max(in_use, default=None), "reads_in_batch": len(running),
+            "reads_without_slot": missing, "idle_read": idle_read,
+            "in_use_at_idle": idle_status >> 8 & 0xF, "current_at_idle": idle_status >> 12 & 3,
+            "slot_after_commit": env.slot_current})
+        await env.clocks(500)
+
+    # a last run on the set committed after the final abort
+    first = len(env.columns)
+    await env.reenable()
+    await env.run_columns(first + BATCH_COLUMNS, (BATCH_COLUMNS + 2) * length, DRAIN_CYCLES)
+    after = [seq for seq in range(first, len(env.columns)) if seq not in env.sb.received]
+
+    inside = [o["offset"] for o in outcomes
+              if o["batch_end"] is not None and o["abort"] < o["batch_end"]]
+    record_figures("abort_batch_slot", {"outcomes": outcomes, "aborts_inside_batch": inside,
+                                        "commits": env.commits,
+                                        "slots": [c.slot for c in env.columns]})
+    env.check(len(outcomes) == runs, f"{len(outcomes)} of {runs} aborts made")
+    env.check(all(o["slot_moved"] for o in outcomes),
+              f"columns of a run sharing a slot, or the current slot among them: {outcomes}")
+    env.check(len(inside) >= runs - 2, f"aborts while the batch ran at offsets {inside} only")
+    missing = {o["offset"]: (len(o["reads_without_slot"]), o["reads_without_slot"][0],
+                             o["reads_without_slot"][-1])
+               for o in outcomes if o["reads_without_slot"]}
+    env.check(not missing, f"STATUS without the batch's slot in use while the batch ran "
+                           f"(offset: reads, first and last cycle): {missing}")
+    still = [(o["offset"], o["in_use_at_idle"]) for o in outcomes
+             if o["fetch_done"] < o["idle_read"]
+             and o["in_use_at_idle"] != 1 << o["current_at_idle"]]
+    env.check(not still, f"slots other than the current one in use at idle after the batch "
+                         f"(offset, STATUS bits 11:8): {still}")
+    env.check(all(applied for _, applied in env.commits), f"commits refused: {env.commits}")
+    env.check(not after, f"columns {after} of the last run not delivered")
     await conclude(env)
 
 

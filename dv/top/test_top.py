@@ -152,6 +152,7 @@ TESTS_8CH = [
     "test_slot_reuse_dsp_tail",
     "test_abort_zoom_tail",
     "test_abort_zoom_sweep",
+    "test_abort_batch_slot",
 ]
 
 
