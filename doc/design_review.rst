@@ -912,8 +912,9 @@ examined by their designers. The faults found are listed below.
        canceller is busy and unchanged.
      - ``a_read_slot_busy`` and ``a_read_slot_kept`` in every top-level
        test, ``test_slot_reuse_dsp_tail``, ``ctx_held_to_close``
-       (``test_shot_seq``, unit). No test reaches the case in which the
-       canceller's hold alone keeps the slot (known issue 20).
+       (``test_shot_seq``, unit). ``test_abort_batch_slot`` (top level, 8
+       channels) reaches the case in which the canceller's hold alone keeps
+       the slot, in which no commit can be taken (known issue 20).
    * - 4
      - At 8 channels with both passes at ``PASS_MIN``, an abort one cycle
        after the first coarse beat of column 3, while the last zoom job of

@@ -206,7 +206,16 @@ commit while idle applies at once. The environment models the four context
 slots. An applied commit copies the shadow set into the lowest slot that is
 neither current nor held by the running coarse column, the running zoom
 column or the queued column, and the first shot of each pass must fire the
-slot of its column. A commit written during the initial clear stays pending
+slot of its column. A commit taken at idle also avoids the slot of the
+canceller's last reference job while that column's adaptation batch can still
+run. The canceller description gives the batch only as a bound (840 cycles
+at 8 channels and 1,050 at 32, from the column end), so the environment takes
+the batch as over 256 cycles beyond that bound after the bank reader's last
+coarse beat of the column. An idle commit inside that time whose lowest free
+slot would be the batch's slot is reported as an error, because its slot
+cannot be predicted. A commit left pending by a stop or an abort is taken in
+the first idle cycle, which lies after the last ``STATUS`` read that was not
+idle. A commit written during the initial clear stays pending
 and is taken in the first idle cycle, 256 x ``NUM_CH`` + 1 cycles after
 reset, with the shadow set of that cycle. A commit that finds no free slot
 at a strobe stays pending. Legal settings cannot produce this at the top
@@ -598,14 +607,40 @@ Test                                Stimulus and what it checks
                                     beat is read. Every delivered column matches
                                     the model, and ``COL_DROPS`` counts every
                                     other column.
+``test_abort_batch_slot``           8 channels only. Glass of 0.25 on every
+                                    channel, two calibration columns, both
+                                    passes at ``PASS_MIN``, dither off. Six
+                                    runs of three columns, each column with
+                                    its own slot and canceller fields (``R``,
+                                    ``mu``, ``eps``). Each run stops in the
+                                    period of its third column, a commit at
+                                    the first zoom-only strobe moves the
+                                    current slot off that column's slot, and
+                                    an abort follows 0 to 700 cycles after the
+                                    bank reader's last coarse beat of the
+                                    column, so the column is lost while its
+                                    batch runs. A commit written right after
+                                    the abort is taken in the first idle
+                                    cycle. ``STATUS`` and a weight fetch are
+                                    read in turn until idle. A fetch is done
+                                    only once no batch runs, so each
+                                    ``STATUS`` read followed by an
+                                    ``XT_WDATA`` read with bit 31 at 0 was
+                                    made during the batch and must show the
+                                    column's slot in use. At idle, after the
+                                    batch, only the current slot is in use.
+                                    At least four aborts fall inside the
+                                    batch. A last run on the set committed
+                                    at idle is delivered, and every record,
+                                    counter and weight matches the model.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the five marked for 8 channels
+``test_top`` runs every test above except the six marked for 8 channels
 only. ``test_top_8ch`` runs the configuration of two engines of four
 channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
 columns are short at 8 channels, with ``test_slot_reuse_dsp_tail``,
-``test_abort_zoom_tail`` and ``test_abort_zoom_sweep``, whose period at
-``PASS_MIN`` is shortest there,
+``test_abort_zoom_tail``, ``test_abort_zoom_sweep`` and
+``test_abort_batch_slot``, whose period at ``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs. The runs
 of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation

@@ -136,6 +136,7 @@ column with dither on.
 | RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,489 of 4,499), branches 97.2% (24,680 of 25,393); every unit at 92.8% of branches or more (lowest `seq`); 34 of 34 cover points hit | `make coverage` |
 | Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
 | Commit below `PASS_MIN` (idle, at a boundary, with a legal write in the strobe cycle) | refused each time, `COMMIT_ERR` set, no column took a refused count | `make test` (`test_commit_below_min`) |
+| Slot of the canceller's column after an abort in a stop's drain, 8 channels, six aborts 0 to 700 cycles after the column's last coarse beat at the bank reader | 5 of 6 aborts inside the batch, which ended about 520 to 690 cycles after that beat; the slot in use at each of 400 `STATUS` reads made during the batch; idle about 650 to 880 cycles after the batch ended, with only the current slot in use | `make test` (`test_abort_batch_slot`) |
 | Range bias and spread, 2 Mcps, 1 ns pulse, one signal photon per shot (target: bias within 2 cm, spread at most 3 cm) | 20 m: -0.2 mm, 11.0 mm (110 trials); 100 m: +1.6 mm, 10.7 mm (110); 180 m: +0.6 mm, 10.2 mm (100); no echo missed | `make test` (`test_target_range`) |
 | Corrected ambient and range at 20 Mcps, 100 m (target: ambient within 5% as a mean of 100 trials, bias within 5 cm) | ambient +2.15% over 128 trials (per-trial spread 9.33%), range bias +1.0 mm, spread 16 mm | `make test` (`test_target_flood`) |
 | Isolation: 24 channels that never offer more than G events, 8 others blinded against disabled | records of the 24 bit-identical (72 echo beats) | `make test` (`test_target_isolation`) |
@@ -281,9 +282,9 @@ review or reasoning.
     of revision `1c89985`, on which only the reset check was run.
 13. The 8-channel configuration runs only `test_xt_long_glass`,
     `test_xt_wide_object`, `test_apb_register_fields`,
-    `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail` and
-    `test_abort_zoom_sweep` at the top level; the other top-level tests run
-    at 32 channels.
+    `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail`,
+    `test_abort_zoom_sweep` and `test_abort_batch_slot` at the top level;
+    the other top-level tests run at 32 channels.
 14. The DMA proofs run one ring at a time with a response queue of 4
     entries (16 in the design), and both rings writing together are covered
     only by the held-request proof. That a status word follows every data
@@ -331,9 +332,19 @@ review or reasoning.
     the canceller is busy (`a_read_slot_busy` and `a_read_slot_kept`, in
     every simulation). In a run the sequencer also holds the canceller's
     column, so the canceller's hold decides alone only when an abort in the
-    zoom-only drain of a stop ends a column before its batch, and no test
-    forces that case. A copy whose hold always named slot 0 passed
-    `test_commit_every_boundary` for that reason. `test_slot_reuse_dsp_tail` (8 channels) commits at
+    zoom-only drain of a stop ends a column before its batch.
+    `test_abort_batch_slot` (8 channels) forces that case, and `STATUS`
+    shows the slot in use until the batch ends. A copy whose hold always
+    named slot 0 passed `test_commit_every_boundary` and fails
+    `test_abort_batch_slot` (`a_read_slot_busy`, and the test's own
+    `STATUS` check with assertions off). No commit met such a batch. A
+    commit is taken only at a strobe or at idle, and idle waits for the
+    bank read of the aborted zoom-only period, at least 817 cycles at 8
+    channels and 3,121 at 32 from the abort. At 8 channels idle came about
+    650 to 880 cycles after the batch ended, and at 32 channels the read
+    alone is longer than the batch (about 1,050 cycles). A test therefore
+    shows the slot held in `STATUS`, but not a commit kept from it.
+    `test_slot_reuse_dsp_tail` (8 channels) commits at
     every strobe and reuses every slot, but in a normal run the last record
     of a slot's previous column leaves at least 5,519 cycles before the
     rewrite, so only the sequencer unit test `ctx_held_to_close` holds a slot
@@ -353,11 +364,14 @@ review or reasoning.
     from a read of its channel only by the channel's pending bit. The
     assertions `channel_read_after_write` and `no_read_of_arriving_write`
     cover only the last register of the batch and the store's input.
-24. The top-level environment takes a commit at idle into the lowest slot
-    that is not current and does not model a slot still held by the
-    canceller after an abort in a stop's drain, and its scoreboard takes a
-    job's fields from the job's first beat, so a drop flag raised part-way
-    through a job is not seen by it.
+24. The top-level environment knows the end of the canceller's batch only
+    from the bound of the canceller description, so a commit taken at idle
+    within 1,096 cycles (8 channels) or 1,306 cycles (32 channels) of the
+    bank reader's last coarse beat of the canceller's column, whose lowest
+    free slot would be that column's, is reported as unpredictable rather
+    than checked. No test reaches such a commit (known issue 20). Its
+    scoreboard takes a job's fields from the job's first beat, so a drop
+    flag raised part-way through a job is not seen by it.
 25. `.ci/run` takes 35.0 minutes and 199.5 CPU-minutes on a clean clone of
     8 cores (targets 30 minutes and 180 CPU-minutes). The instrumented suite
     alone takes 148.0 CPU-minutes since the DMA error tests, the abort, slot
