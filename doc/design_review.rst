@@ -849,7 +849,10 @@ estimator, MAC array, DSP scheduler, record buffer and registers) was read
 against the unit descriptions and the interface specification, and cases
 were simulated where a fault seemed likely. The weight update of the
 canceller and the release of context slots were changed at the same time and
-examined by their designers. The faults found are listed below.
+examined by their designers. The host side, the DMA, the top levels and
+the common wrappers were later read once more, in full, against the
+interface specification, with a directed test for each fault that seemed
+likely. The faults found are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -935,3 +938,11 @@ examined by their designers. The faults found are listed below.
        detector reaches the range estimator dropped.
      - ``test_abort_zoom_tail``, ``test_abort_zoom_sweep`` (top level, 8
        channels)
+   * - 5
+     - The reset falls in the cycle after a trigger edge, as it does from a
+       reset synchronizer. The trigger flop has a synchronous reset, so
+       ``o_laser_trig`` stayed high for the first reset cycle, against
+       interface section 1.2, and the laser fired once in reset.
+     - Medium
+     - RTL. The trigger output is gated by the reset, as ``o_pready`` is.
+     - ``test_trigger_low_in_reset`` (top level, 8 channels)

@@ -5,8 +5,6 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 DV = Path(__file__).resolve().parents[1]
 for _path in (DV, DV / "common", DV / "top"):
     if str(_path) not in sys.path:
@@ -18,9 +16,6 @@ NUM_CH = 8
 
 
 # Runs on the 8-channel build of the top-level tests, so it adds no build.
-@pytest.mark.xfail(reason="the trigger flop has a synchronous reset and is not gated by "
-                          "the reset input, so it stays high in the first reset cycle",
-                   strict=False)
 def test_trigger_low_in_reset():
     run("tb_top", read_filelist("bk_dtof_sensor.f") + [DV / "tb" / "tb_top.sv"],
         "bk_top_reset_tests", f"top/ch{NUM_CH}", parameters={"NUM_CH": NUM_CH},

@@ -666,7 +666,9 @@ module bk_shot_seq
   end
 
   assign o_col_boundary = (launch_r == LAUNCH_STROBE);
-  assign o_laser_trig   = trig_r;
+  // A synchronous reset clears the trigger flop only at the next edge, so the
+  // output is also gated by the reset, to avoid a pulse in the first reset cycle.
+  assign o_laser_trig   = trig_r && i_rst_n;
   assign o_column       = column_r;
   assign o_shot_start   = shot_start_r;
   assign o_shot         = shot_r;

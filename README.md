@@ -386,7 +386,3 @@ review or reasoning.
     written while a refused column drains, the column that starts in the
     first idle cycle after the drain is dropped (interface specification,
     sections 9.8 and 9.9).
-28. `test_trigger_low_in_reset` (expected failure): `o_laser_trig` comes from
-    a flop with a synchronous reset and is not gated by `i_rst_n`, so a
-    trigger fires in the first reset cycle when the reset falls just after a
-    trigger edge (interface specification, section 1.2).
