@@ -255,7 +255,7 @@ The sequencer states in ``STATUS`` are 0 init clear, 1 idle, 2 running,
 3 stopping and 4 aborting. The per-channel counters are 32-bit saturating. A
 counter read taken two or more cycles after the cycle in which a
 ``CNT_SEL`` write is taken returns the newly selected channel, and a read
-taken in the cycle right after it may still return the previous one. An
+taken in the cycle right after it returns the previous one. An
 APB read cannot be taken that early. The
 reference lane has no admission, so with ``CNT_SEL`` at 32 only ``CNT_ORDER``
 and ``CNT_PORT`` count, and the other four read 0.
