@@ -23,8 +23,9 @@ from bk_model.config import (CTRL_ABORT, CTRL_CAL, CTRL_COMMIT, CTRL_ENABLE,
                              REG_CTRL, REG_DITHER, REG_IRQ_RAW, REG_LASER_IDLE,
                              REG_REC_ERRS, REG_STATUS, REG_XT_CAL, REG_XT_WDATA,
                              REG_XT_WSEL, SHADOW_RESET, commit_accepted)
-from bk_top_fields import (HUPD_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS,
-                           SHOT_FIELDS, col_info, unpack, width)
+from bk_top_fields import (HUPD_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS, REC_END,
+                           REC_END_DROP, REC_START, SHOT_FIELDS, col_info,
+                           unpack, width)
 from bk_top_scoreboard import Scoreboard
 from stim.photon_mc import arrival_offset
 
@@ -38,8 +39,6 @@ TAPS        = 16
 
 # live read-write registers the environment follows
 LIVE_RESET = {REG_DITHER: 0x00010000, REG_XT_CAL: 16, REG_CNT_SEL: 0}
-
-REC_START, REC_ECHO, REC_END, REC_END_DROP = range(4)
 
 # monitor log of the harness and its rare-tap word
 LOG_DEPTH   = 64
@@ -206,6 +205,8 @@ class TopEnv:
         self.cal_writes = []           # (cycle, XT_CAL value)
         self.counter_clears = []       # cycles of CNT_CLEAR writes
         self.record_marks = {}         # column sequence -> (first record cycle, end cycle)
+        self.record_ends = {}          # column sequence -> kind of its end record
+        self.abort_cycles = []         # access phases of CTRL.ABORT writes
         self.record_open = None
         self.commits = []              # (cycle, applied) of every commit taken
         self.commit_from = None        # first cycle the pending commit can be taken
@@ -694,6 +695,7 @@ class TopEnv:
                 self.sb.error(f"record end at cycle {self.cycle} without a start")
                 return
             self.record_marks[seq] = (self.record_marks[seq][0], self.cycle)
+            self.record_ends[seq] = kind
             self.record_open = None
 
     def _on_reset(self):
@@ -840,6 +842,8 @@ class TopEnv:
                 self.commit_from = self.cycle + 1
                 if self.seq_state == SEQ_IDLE:
                     self._take_commit(self.cycle + 1, idle_from=self.cycle + 1)
+            if data >> CTRL_ABORT & 1:
+                self.abort_cycles.append(self.cycle)
             halt = data & ((1 << CTRL_STOP) | (1 << CTRL_ABORT))
             if halt and self.enable_kept and self.seq_state == SEQ_INIT:
                 # a stop or abort cancels an enable kept through the clear

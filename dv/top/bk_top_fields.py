@@ -27,6 +27,11 @@ JOB_REF    = 0
 JOB_COARSE = 1
 JOB_ZOOM   = 2
 
+REC_START    = 0
+REC_ECHO     = 1
+REC_END      = 2
+REC_END_DROP = 3
+
 SEG_SPAN_ENTRY = 0
 SEG_GATE_ENTRY = 1
 SEG_BINS       = 2

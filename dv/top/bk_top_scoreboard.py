@@ -20,9 +20,9 @@ except ImportError as missing:      # the canceller model is required, see _chec
     CANCELLER_MISSING = str(missing)
 from bk_model.records import check_column, decode_echo, decode_header
 from bk_top_fields import (EV_ZOOM_BASE, JOB_COARSE, JOB_FIELDS, JOB_REF,
-                           JOB_ZOOM, SEG_BINS, SEG_GATE_ENTRY, SEG_SPAN_ENTRY,
-                           SEG_ZENTRY, TR_GATE_BASE, TR_SPAN_BASE,
-                           TR_ZENTRY_BASE, unpack)
+                           JOB_ZOOM, REC_END, SEG_BINS, SEG_GATE_ENTRY,
+                           SEG_SPAN_ENTRY, SEG_ZENTRY, TR_GATE_BASE,
+                           TR_SPAN_BASE, TR_ZENTRY_BASE, unpack)
 
 ERRORS_MAX = 200
 REF_LANE   = 32
@@ -51,6 +51,8 @@ class JobRead:
     zentry:  np.ndarray = field(default_factory=lambda: np.zeros(ZOOM_BINS, np.int64))
     beats:  dict = field(default_factory=lambda: defaultdict(list))
     segments: list = field(default_factory=list)
+    drop_cycle: int | None = None   # first beat that carried drop
+    drop_pair:  tuple | None = None
 
 
 @dataclass
@@ -69,6 +71,8 @@ class ColumnResult:
     zoom_offered: list = field(default_factory=list)
     zoom_info:    dict | None = None
     zoom_checked: bool = False
+    zoom_dropped: bool = False
+    marked:       tuple | None = None  # (ch, seg, pair, cycle) of the first beat marked late
 
 
 class Scoreboard:
@@ -91,6 +95,7 @@ class Scoreboard:
         self.compared = set()
         self.missing_allowed = False
         self.extra_checks = []
+        self.beat_watchers = []
         self.job_fields = {}
         self.reset_stream_state()
         self._reset_model_state()
@@ -171,6 +176,9 @@ class Scoreboard:
             read = JobRead(job=job)
             self.jobs[key] = read
         seg, pair = beat["seg"], beat["pair"]
+        self._beat_drop(read, job, seg, pair, cycle)
+        for watcher in self.beat_watchers:
+            watcher(job, seg, pair, cycle)
         read.beats[seg].append(pair)
         if not read.segments or read.segments[-1] != seg:
             read.segments.append(seg)
@@ -210,6 +218,48 @@ class Scoreboard:
         if beat["last"]:
             del self.jobs[key]
             self._job_done(job, read)
+
+    def _beat_drop(self, read, job, seg, pair, cycle):
+        """Drop flag of every beat of a job, not only of its first.
+
+        An abort marks the beats still in the scheduler's FIFO and every
+        later read, so the flag can rise part-way through a job and must
+        then stay up. Every other descriptor field stays that of the first
+        beat.
+        """
+        first = read.job
+        for name, value in job.items():
+            if name != "drop" and value != first[name]:
+                self.error(f"column {first['col_seq']} ch {first['ch']}: job {name} changes "
+                           f"from {first[name]} to {value} at seg {seg} pair {pair}")
+        if job["drop"] and read.drop_cycle is None:
+            read.drop_cycle = cycle
+            read.drop_pair = (seg, pair)
+        elif not job["drop"] and read.drop_cycle is not None:
+            self.error(f"column {first['col_seq']} ch {first['ch']}: drop falls at seg {seg} "
+                       f"pair {pair}, raised at seg {read.drop_pair[0]} pair "
+                       f"{read.drop_pair[1]}")
+
+    def _late_drops(self, seq, jobs, info, stage):
+        """Jobs that carry drop on some beat though the column-done strobe kept the pass.
+
+        Only an abort written before the beat can mark it (DSP scheduler
+        description, section 6). Returns the first such beat as
+        (ch, seg, pair, cycle), or None.
+        """
+        if info.get("drop"):
+            return None
+        first = None
+        for (kind, ch), read in sorted(jobs.items()):
+            if read.drop_cycle is None:
+                continue
+            if not any(cycle < read.drop_cycle for cycle in self.env.abort_cycles):
+                self.error(f"column {seq} ch {ch}: {stage} job kind {kind} carries drop from "
+                           f"seg {read.drop_pair[0]} pair {read.drop_pair[1]} at cycle "
+                           f"{read.drop_cycle}, with no abort before it")
+            if first is None or read.drop_cycle < first[3]:
+                first = (ch, *read.drop_pair, read.drop_cycle)
+        return first
 
     def _job_done(self, job, read):
         seq = job["col_seq"]
@@ -442,6 +492,7 @@ class Scoreboard:
                        f"{info}")
             info = {"addr": 0, "drop": 0, "overrun": 0}
         dropped = bool(info["drop"])
+        self._late_drops(seq, jobs, info, "coarse")
         kept, offered = self.kept_rows.get((seq, "coarse"), ([], []))
 
         # histogram sums and the bank read against the model
@@ -523,9 +574,14 @@ class Scoreboard:
         if info["addr"] != coarse_addr:
             self.error(f"column {seq}: zoom column address {info['addr']}, coarse pass had "
                        f"{coarse_addr}")
-        dropped = bool(info["drop"]) or result.dropped
+        # A beat marked by an abort puts the job's first item at the range
+        # estimator after the abort, so the column must end dropped
+        # (datapath specification, section 8.3).
+        marked = self._late_drops(seq, jobs, info, "zoom")
+        dropped = bool(info["drop"]) or result.dropped or marked is not None
         kept, offered = self.kept_rows.get((seq, "zoom"), ([], []))
         result.zoom_kept, result.zoom_offered, result.zoom_info = kept, offered, info
+        result.zoom_dropped, result.marked = dropped, marked
 
         hist = model.hist
         no_ref = None if dropped else self._model_call(f"column {seq} reference window",
@@ -539,12 +595,14 @@ class Scoreboard:
             job = read.job
             self._check_job(seq, ch, job, period.info, "zoom", no_ref,
                             per_last=ch == num_ch - 1 and not coarse_too)
-            for key in ("col_addr", "ctx", "drop"):
-                want = {"col_addr": info["addr"], "ctx": info.get("ctx", job["ctx"]),
-                        "drop": info["drop"]}[key]
+            for key in ("col_addr", "ctx"):
+                want = {"col_addr": info["addr"], "ctx": info.get("ctx", job["ctx"])}[key]
                 if job[key] != want:
                     self.error(f"column {seq} ch {ch}: zoom job {key} {job[key]}, column-done "
                                f"strobe has {want}")
+            if info["drop"] and not job["drop"]:
+                self.error(f"column {seq} ch {ch}: zoom job drop 0 on its first beat, "
+                           "column-done strobe has 1")
             self._sum_check(seq, ch, read.zevents,
                             self.accepted.get((seq, "zoom"), {}).get(ch, 0), "zoom")
             try:
@@ -705,13 +763,22 @@ class Scoreboard:
 
     def finish(self):
         self.env.bind_pending_seq()
+        ends = self.env.record_ends
         for seq, beats in self.received.items():
+            if ends.get(seq, REC_END) != REC_END:
+                self.error(f"column {seq} delivered, but the range estimator ended it dropped")
             if seq not in self.expected:
                 result = self.results.get(seq)
-                if result is not None and result.dropped:
-                    self.error(f"column {seq} was read with drop set but was delivered")
+                if result is not None and (result.dropped or result.zoom_dropped):
+                    self.error(f"column {seq} was read with drop set but was delivered"
+                               + (f" (first marked beat: ch, seg, pair, cycle {result.marked})"
+                                  if result.marked else ""))
                 elif result is None or not result.zoom_checked:
                     self.error(f"column {seq} delivered but its zoom read was not seen")
+        for seq, result in sorted(self.results.items()):
+            if result.zoom_checked and result.zoom_dropped and ends.get(seq) == REC_END:
+                self.error(f"column {seq}: zoom jobs read with drop, but the range estimator "
+                           "sent a kept end record")
         for seq in self.expected:
             if seq not in self.received and not self.missing_allowed:
                 self.error(f"column {seq} never delivered")

@@ -265,6 +265,12 @@ class Driver:
                "col_seq": serial, "no_ref": int(no_ref), "col_first": int(ch == 0),
                "col_last": int(ch == self.num_ch - 1), "per_last": int(per_last),
                "drop": int(self.dropped)}
+        late = self.corrupt.get("late_drop")
+        if late and kind == JOB_ZOOM and (serial, ch, seg) == (late[0], late[1], SEG_BINS) \
+                and pair >= late[2]:
+            if pair == late[2] and late[3]:
+                self.env.abort_cycles.append(self.cycle - 1)
+            job["drop"] = 1
         self.env.cycle = self.cycle
         self.env.sb.on_beat({"job": pack(job, JOB_FIELDS), "seg": seg, "pair": pair,
                              "hist0": int(hist[0]), "hist1": int(hist[1]),
@@ -348,6 +354,8 @@ def test_abort_drops_columns():
     ({"record": 2}, "column 2:"),
     ({"no_ref": 3}, "column 3 ch 0: zoom job no_ref"),
     ({"swap": 2}, "2 beats differ (beats 1, 2)"),
+    ({"late_drop": (2, 5, 20, True)}, "column 2 was read with drop set but was delivered"),
+    ({"late_drop": (2, 5, 20, False)}, "carries drop from seg 2 pair 20"),
 ])
 def test_fault_is_reported(corrupt, text):
     env, _ = run_board(corrupt=corrupt)
