@@ -19,14 +19,14 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_ID, REG_IRQ_RAW, REG_LASER_IDLE, REG_SHOTS,
                              REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
                              REG_XT_WDATA, REG_XT_WSEL,
-                             CTRL_COMMIT, IRQ_COMMIT, IRQ_COMMIT_ERR, IRQ_OVERRUN,
-                             REG_IRQ_EN, REG_OVERRUNS, REG_PASS_MIN, REG_STATUS,
+                             CTRL_ABORT, CTRL_COMMIT, IRQ_COMMIT, IRQ_COMMIT_ERR,
+                             IRQ_OVERRUN, REG_IRQ_EN, REG_OVERRUNS, REG_PASS_MIN, REG_STATUS,
                              REG_AMBIENT, REG_PEAK, REG_TMPL_COARSE, TMPL_COARSE_RESET,
                              dsp_work, commit_accepted, pass_min, reg_tmpl, reg_walk,
                              tmpl_words)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
-from bk_top_env import SEQ_IDLE, ShotStim, TopEnv
-from bk_top_fields import JOB_ZOOM, SEG_BINS
+from bk_top_env import SEQ_IDLE, SHOT_CYCLES, ShotStim, TopEnv
+from bk_top_fields import JOB_COARSE, JOB_ZOOM, REC_END_DROP, SEG_BINS
 from stim import photon_mc as mc
 from stim.photon_mc import PhotonMC, expected_bin, range_to_lsb
 from tests.cases import top_scenes as scenes
@@ -2708,6 +2708,150 @@ async def test_abort_batch_slot(dut):
     env.check(all(applied for _, applied in env.commits), f"commits refused: {env.commits}")
     env.check(not after, f"columns {after} of the last run not delivered")
     await conclude(env)
+
+
+SEED_ABORT_JOB_START = 160
+
+# Cycles from a bin pair leaving the DSP scheduler to the peak detector:
+# pile-up unit 25, canceller stream 7, matched filter 12.
+PEAK_LATENCY = 25 + 7 + 12
+
+# first pair of each job that reaches the peak detector, its range pair 0
+PEAK_FIRST_PAIR = {JOB_ZOOM: 0, JOB_COARSE: 32}
+START_SPREAD    = 8
+
+
+async def abort_job_start_sweep(dut, name, seed, kind, ch):
+    """One run per abort cycle, around the start of a job at the peak detector.
+
+    The DSP work of the third period of a run reads the zoom jobs of the
+    run's first column and then the coarse jobs of its third. Each run
+    aborts once, START_SPREAD cycles or fewer before or after the cycle in
+    which the first range pair of the target job is due at the peak
+    detector, taken from its cycle at the scheduler's output.
+    """
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    length = period_cycles(least)
+    ch %= num_ch
+    offsets = list(range(-START_SPREAD, START_SPREAD + 1))
+    env = await start(dut, seed, base_regs(shots=least, columns=4), dither=False,
+                      limit_cycles=len(offsets) * 6 * length + DRAIN_CYCLES)
+    env.sb.missing_allowed = True
+    source = mc_source(env, scenes.four_echo_scene(env.num_ch), seed)
+
+    anchor = {}
+
+    def watch(job, seg, pair, cycle):
+        key = (job["col_seq"], job["kind"], job["ch"])
+        if key == anchor.get("job") and seg == SEG_BINS and pair == anchor["pair"] \
+                and "cycle" not in anchor:
+            anchor["cycle"] = cycle
+
+    env.sb.beat_watchers.append(watch)
+    outcomes = []
+    drops_before = 0
+    for index, offset in enumerate(offsets):
+        first = len(env.columns)
+        target = first if kind == JOB_ZOOM else first + 2
+        anchor.clear()
+        anchor.update(job=(target, kind, ch), pair=PEAK_FIRST_PAIR[kind])
+        if index == 0:
+            await env.enable(source)
+        else:
+            await env.reenable()
+        run = env.runs[-1]
+        await env.wait_columns_started(first + 4, 5 * length)
+
+        # coarse steps while the job is not yet read, then fine ones
+        limit = env.cycle + 2 * length
+        while "cycle" not in anchor and env.cycle < limit:
+            await env.clocks(2 if anchor["job"] in env.sb.jobs else 16)
+        if "cycle" not in anchor:
+            env.check(False, f"run {run.serial}: first range pair of job {anchor['job']} "
+                             "never left the DSP scheduler")
+            break
+        due = anchor["cycle"] + PEAK_LATENCY
+        abort_cycle = due + offset
+        run.aborted = True
+        await env.write_at(abort_cycle, REG_CTRL, 1 << CTRL_ABORT)
+        await env.clocks(4)
+        env.check(env.abort_cycles and env.abort_cycles[-1] == abort_cycle,
+                  f"run {run.serial}: abort written at {env.abort_cycles[-1:]}, wanted "
+                  f"{abort_cycle}")
+        await env.wait_idle(DRAIN_CYCLES)
+        await env.clocks(2000)
+
+        # the laser fires on time up to the abort and never after it
+        interleaved = [shot.trig_cycle for period in env.periods
+                       if period.run == run.serial and period.index >= 2
+                       for shot in period.shots]
+        late = [(a, b) for a, b in zip(interleaved, interleaved[1:]) if b - a > SHOT_CYCLES]
+        after = [cycle for cycle, _ in run.triggers if cycle > abort_cycle + 2]
+        env.check(len(interleaved) > least, f"run {run.serial}: {len(interleaved)} shots "
+                  "fired in the interleaved periods before the abort")
+        env.check(not late, f"run {run.serial}: late triggers before the abort {late[:4]}")
+        env.check(not after, f"run {run.serial}: triggers after the abort at {after[:4]}")
+        last_trigger = run.triggers[-1][0] if run.triggers else None
+
+        # every column of the run delivered or counted in COL_DROPS
+        started = list(range(first, len(env.columns)))
+        delivered = [seq for seq in started if seq in env.sb.received]
+        drops = await env.read(REG_COL_DROPS)
+        env.check(drops - drops_before == len(started) - len(delivered),
+                  f"run {run.serial}: COL_DROPS rose by {drops - drops_before}, "
+                  f"{len(started)} columns started and {len(delivered)} delivered")
+        drops_before = drops
+
+        # A job that starts at the peak detector around the abort ends
+        # after it, so its zoom column is dropped (datapath section 8.3).
+        result = env.sb.results.get(first)
+        zoom_read = result is not None and result.zoom_checked
+        end_kind = env.record_ends.get(first)
+        env.check(zoom_read, f"run {run.serial}: zoom jobs of column {first} not read")
+        if kind == JOB_ZOOM:
+            env.check(first not in env.sb.received and end_kind == REC_END_DROP,
+                      f"run {run.serial}: column {first} delivered {first in env.sb.received}, "
+                      f"end record kind {end_kind}, after an abort at the start of its "
+                      f"zoom job of channel {ch}")
+        outcomes.append({"offset": offset, "peak_start": due, "abort_cycle": abort_cycle,
+                         "last_trigger": last_trigger, "zoom_column": first,
+                         "delivered": first in env.sb.received, "end_kind": end_kind,
+                         "marked": result.marked if result is not None else None,
+                         "started": len(started), "col_drops": drops})
+
+    record_figures(name, {"job": f"{'zoom' if kind == JOB_ZOOM else 'coarse'} ch {ch}",
+                          "outcomes": outcomes, "started": len(env.columns),
+                          "delivered": sorted(env.sb.received)})
+    env.check(len(outcomes) == len(offsets), f"{len(outcomes)} of {len(offsets)} aborts made")
+    await conclude(env)
+
+
+@cocotb.test(timeout_time=900, timeout_unit="ms")
+async def test_abort_first_zoom_job(dut):
+    """Aborts around the start of a column's first zoom job at the peak detector."""
+    await abort_job_start_sweep(dut, "abort_first_zoom_job", SEED_ABORT_JOB_START, JOB_ZOOM, 0)
+
+
+@cocotb.test(timeout_time=900, timeout_unit="ms")
+async def test_abort_last_zoom_job(dut):
+    """Aborts around the start of a column's last zoom job at the peak detector."""
+    await abort_job_start_sweep(dut, "abort_last_zoom_job", SEED_ABORT_JOB_START + 1,
+                                JOB_ZOOM, -1)
+
+
+@cocotb.test(timeout_time=900, timeout_unit="ms")
+async def test_abort_first_coarse_job(dut):
+    """Aborts around the start of the first coarse job, behind the last zoom job."""
+    await abort_job_start_sweep(dut, "abort_first_coarse_job", SEED_ABORT_JOB_START + 2,
+                                JOB_COARSE, 0)
+
+
+@cocotb.test(timeout_time=900, timeout_unit="ms")
+async def test_abort_last_coarse_job(dut):
+    """Aborts around the start of a column's last coarse job at the peak detector."""
+    await abort_job_start_sweep(dut, "abort_last_coarse_job", SEED_ABORT_JOB_START + 3,
+                                JOB_COARSE, -1)
 
 
 # =============================================================================

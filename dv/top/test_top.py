@@ -153,6 +153,10 @@ TESTS_8CH = [
     "test_abort_zoom_tail",
     "test_abort_zoom_sweep",
     "test_abort_batch_slot",
+    "test_abort_first_zoom_job",
+    "test_abort_last_zoom_job",
+    "test_abort_first_coarse_job",
+    "test_abort_last_coarse_job",
 ]
 
 
