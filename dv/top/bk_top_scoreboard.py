@@ -503,6 +503,9 @@ class Scoreboard:
                 continue
             self._check_job(seq, ch, read.job, period.info, "coarse", model.no_ref(),
                             per_last=ch == num_ch - 1)
+            if dropped and not read.job["drop"]:
+                self.error(f"column {seq} ch {ch}: coarse job drop 0 on its first beat, "
+                           "column-done strobe has 1")
             self._sum_check(seq, ch, read.events,
                             self.accepted.get((seq, "coarse"), {}).get(ch, 0), "coarse")
             for label, seen, want in (("events", read.events, model.hist.events[ch]),
