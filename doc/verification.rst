@@ -161,9 +161,14 @@ When the zoom jobs of column ``j`` have been read:
    counts (``SEG_BINS``, pairs 0 to 47) equal the model's ``zoom_entries``,
    ``zoom_events`` and ``zoom_trunc`` bin by bin. Both segments are read
    whole and in order, the entry segment carries no event counts, and the
-   job's column address, context and drop flag are those that the
-   column-done strobe of the period names for its zoom column, whose address
-   must equal the one the column had at its coarse pass.
+   job's column address and context are those that the column-done strobe
+   of the period names for its zoom column, whose address must equal the
+   one the column had at its coarse pass.
+   The drop flag is taken from every beat, not only the first. A job of a
+   pass that the strobe drops must carry it from its first beat. In a kept
+   pass the flag may rise part-way through a job, and only after a
+   ``CTRL.ABORT`` write, and it must not fall again within the job. Every
+   other field of the descriptor must stay that of the job's first beat.
    The descriptor of every coarse and zoom job also carries the bank and
    overrun flag of that strobe, the first and last flags on channels 0 and
    ``NUM_CH - 1``, and the period-last flag on the last job of the period's
@@ -177,7 +182,12 @@ When the zoom jobs of column ``j`` have been read:
    channel offers at most ``G`` events. The received column must equal the
    predicted beats exactly. Columns are split on ``tlast``, so a column that
    leaves in part, with a wrong count or without its header is an error. A
-   column whose zoom column is dropped must not be delivered.
+   column whose zoom column is dropped must not be delivered. A zoom column
+   of which any beat carries the drop flag is taken as dropped, because the
+   items of that job reach the range estimator after the abort (datapath
+   specification, section 8.3). Its end record from the range estimator
+   must then be the dropped one, and a delivered column must have ended
+   with the kept one.
 
 A model call that fails or does not exist is reported as an error, so a
 column is never passed without its prediction.
@@ -191,7 +201,9 @@ zoom-only periods of a stop, then with a stop in the first period and with
 an abort in the fourth period. Each run must pass with every delivered
 column compared and the dropped ones neither delivered nor expected. One
 wrong zoom bin, one wrong record beat and one wrong no-reference flag must
-each be reported. It also compares the monitor field lists with the shared
+each be reported, and so must a zoom job whose drop flag rises at pair 20
+of its bins, once with an abort before it and the column still delivered,
+and once with no abort at all. It also compares the monitor field lists with the shared
 package layouts.
 
 The harness asserts that ``tdata`` and ``tlast`` hold while ``tvalid`` is
@@ -633,14 +645,41 @@ Test                                Stimulus and what it checks
                                     batch. A last run on the set committed
                                     at idle is delivered, and every record,
                                     counter and weight matches the model.
+``test_abort_first_zoom_job``       8 channels only. Seventeen runs, each aborted
+                                    once by a write whose access phase is 8
+                                    cycles before to 8 cycles after the cycle in
+                                    which zoom pair 0 of channel 0's job of the
+                                    run's first column is due at the peak
+                                    detector. That cycle is taken as 44 cycles
+                                    (pile-up unit 25, canceller stream 7,
+                                    matched filter 12) after the pair leaves the
+                                    DSP scheduler. The column must end with a
+                                    dropped end record and not be delivered.
+                                    In every run the laser fires without a late
+                                    trigger from the third period to the abort
+                                    and not later than two cycles after it, and
+                                    ``COL_DROPS`` rises by the columns of the run
+                                    that were not delivered.
+``test_abort_last_zoom_job``        8 channels only. As
+                                    ``test_abort_first_zoom_job``, around the
+                                    zoom job of the last channel.
+``test_abort_first_coarse_job``     8 channels only. As
+                                    ``test_abort_first_zoom_job``, around range
+                                    pair 0 (bin pair 32) of channel 0's coarse
+                                    job of the run's third column, which follows
+                                    the last zoom job of the first. The first
+                                    column may be delivered whole or dropped.
+``test_abort_last_coarse_job``      8 channels only. As
+                                    ``test_abort_first_coarse_job``, around the
+                                    coarse job of the last channel.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the six marked for 8 channels
+``test_top`` runs every test above except the ten marked for 8 channels
 only. ``test_top_8ch`` runs the configuration of two engines of four
 channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
-columns are short at 8 channels, with ``test_slot_reuse_dsp_tail``,
-``test_abort_zoom_tail``, ``test_abort_zoom_sweep`` and
-``test_abort_batch_slot``, whose period at ``PASS_MIN`` is shortest there,
+columns are short at 8 channels, with ``test_slot_reuse_dsp_tail`` and the
+seven abort tests that follow it in the table above, whose period at
+``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs. The runs
 of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
@@ -1256,6 +1295,10 @@ Commit after the last zoom-only strobe        ``test_commit_every_boundary``
 Slot reused, a field of every DSP stage new   ``test_slot_reuse_dsp_tail``
 Abort with a zoom job in the DSP path         ``test_abort_zoom_tail``,
                                               ``test_abort_zoom_sweep``
+Abort at a job's start at the peak detector   ``test_abort_first_zoom_job``,
+                                              ``test_abort_last_zoom_job``,
+                                              ``test_abort_first_coarse_job``,
+                                              ``test_abort_last_coarse_job``
 Full export mask at 64 cycles of latency      ``test_latency_full_mask``
 Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
@@ -1593,7 +1636,10 @@ Test                                Result  Time   Figures from the log
 The runs at 8 channels are listed below. ``test_slot_reuse_dsp_tail`` and
 ``test_abort_zoom_tail`` were run alone, on one worker of a shared machine,
 on the build that added them. Their times include the start of the
-simulator. The time of ``test_abort_zoom_sweep`` was not taken.
+simulator. ``test_abort_zoom_sweep`` and the four job-start abort tests
+were run later, two at a time on a shared machine, and their times are
+those of the simulation alone. An earlier run of the four job-start tests
+took 69 to 79 seconds each.
 
 ==================================  ======  =====  ========================================
 Test                                Result  Time   Figures from the log
@@ -1635,11 +1681,27 @@ Test                                Result  Time   Figures from the log
                                                    column 1 at 28,776. Column 1 dropped
                                                    whole, columns 1 to 4 counted
                                                    (``COL_DROPS`` 4)
-``test_abort_zoom_sweep``           pass    n/a    Pairs 36 and 46 and 0, 30 and 60 cycles
+``test_abort_zoom_sweep``           pass    72     Pairs 36 and 46 and 0, 30 and 60 cycles
                                                    after the last zoom read drop the column,
                                                    90, 120, 160 and 240 cycles deliver it
                                                    whole. 45 columns started, 13
                                                    delivered, ``COL_DROPS`` 32
+``test_abort_first_zoom_job``       pass    94     17 aborts, column dropped whole each
+                                                   time with a dropped end record. Pairs
+                                                   38 to 47 of the job carried the drop
+                                                   flag at the scheduler for offsets -8
+                                                   to +1, and for +2 to +8 the next job
+                                                   from entry pair 0 to 6. 68 columns
+                                                   started, 0 delivered, ``COL_DROPS`` 68
+``test_abort_last_zoom_job``        pass    101    17 aborts, column dropped whole each
+                                                   time. Pairs 38 to 47 flagged for -8
+                                                   to +1, no zoom beat flagged from +2
+                                                   on. ``COL_DROPS`` 68 of 68
+``test_abort_first_coarse_job``     pass    102    17 aborts, the run's first column
+                                                   delivered whole and equal to the model
+                                                   each time. 68 columns started, 17
+                                                   delivered, ``COL_DROPS`` 51
+``test_abort_last_coarse_job``      pass    92     As ``test_abort_first_coarse_job``
 ==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
@@ -1835,6 +1897,16 @@ The items below are not checked by these tests.
   ``test_slot_reuse_dsp_tail``, where both passes are at ``PASS_MIN`` and
   dither is off. Only the unit test ``ctx_held_to_close`` of the sequencer
   holds a slot behind a late bank clear.
+* The cycle in which a job starts at the peak detector. The testbench has
+  no tap there, so the job-start abort tests take it as 44 cycles after the
+  job's first range pair leaves the DSP scheduler, and whether an abort cut
+  a job at the peak detector itself is not observed. Only the outcome of
+  each column and the drop flags at the scheduler's output are checked.
+* The canceller's column-end drop flag, which the canceller takes from the
+  last beat of the column's last coarse job. The model takes it from the
+  column-done strobe. Both give the same weights unless an abort marks that
+  beat while the canceller is calibrated or a calibration is pending, which
+  no test does.
 
 The kept events of a shot are found by splitting each channel's update
 stream, because an update carries no shot tag. When a later shot's first

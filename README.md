@@ -312,9 +312,14 @@ review or reasoning.
     while an aborted period is in flight, so such a column is dropped whole
     (`a_split_job_dropped`, `test_abort_zoom_tail`, `test_abort_zoom_sweep`),
     but the peak detector still builds partial lists and plans for it, which
-    are never used. A job cut by the DSP scheduler's own marking needs an
-    abort within about three cycles of the job's start at the peak detector,
-    and no test reproduces it.
+    are never used. Four tests abort one cycle at a time from 8 cycles
+    before to 8 cycles after the start of the first and the last zoom and
+    coarse job at the peak detector (`test_abort_first_zoom_job` and the
+    three beside it). Every column was delivered whole or dropped whole and
+    counted. The testbench has no tap at the peak detector, so the start is
+    taken as 44 cycles after the job's first range pair leaves the DSP
+    scheduler, and whether a run cut the job at the peak detector itself is
+    not observed.
 19. A commit that waits at a boundary strobe for a free context slot cannot
     be produced at the top level with legal settings, because a strobe needs
     its bank cleared, which frees that bank's columns. The top-level
@@ -370,8 +375,12 @@ review or reasoning.
     bank reader's last coarse beat of the canceller's column, whose lowest
     free slot would be that column's, is reported as unpredictable rather
     than checked. No test reaches such a commit (known issue 20). Its
-    scoreboard takes a job's fields from the job's first beat, so a drop
-    flag raised part-way through a job is not seen by it.
+    canceller model takes a column's drop flag from the column-done strobe,
+    while the canceller takes it from the last beat of the column's last
+    coarse job, which an abort during the coarse jobs marks. The two agree
+    on the weights and the calibration count unless such an abort comes
+    while the canceller is calibrated or a calibration is pending, which no
+    test does.
 25. `.ci/run` takes 35.0 minutes and 199.5 CPU-minutes on a clean clone of
     8 cores (targets 30 minutes and 180 CPU-minutes). The instrumented suite
     alone takes 148.0 CPU-minutes since the DMA error tests, the abort, slot
