@@ -1638,9 +1638,9 @@ The runs at 8 channels are listed below. ``test_slot_reuse_dsp_tail`` and
 on the build that added them. Their times include the start of the
 simulator. ``test_abort_zoom_sweep`` and the four job-start abort tests
 were run later, two at a time on a shared and loaded machine, and their
-times are those of the simulation alone. Two earlier runs of the four
-job-start tests, on seeds 155 to 158, took 69 to 102 seconds each and gave
-the same outcomes.
+times are those of the simulation alone. Three earlier runs of the four
+job-start tests, two of them on seeds 155 to 158, took 69 to 149 seconds
+each and gave the same outcomes.
 
 ==================================  ======  =====  ========================================
 Test                                Result  Time   Figures from the log
@@ -1687,22 +1687,22 @@ Test                                Result  Time   Figures from the log
                                                    90, 120, 160 and 240 cycles deliver it
                                                    whole. 45 columns started, 13
                                                    delivered, ``COL_DROPS`` 32
-``test_abort_first_zoom_job``       pass    149    17 aborts, column dropped whole each
+``test_abort_first_zoom_job``       pass    83     17 aborts, column dropped whole each
                                                    time with a dropped end record. Pairs
                                                    38 to 47 of the job carried the drop
                                                    flag at the scheduler for offsets -8
                                                    to +1, and for +2 to +8 the next job
                                                    from entry pair 0 to 6. 68 columns
                                                    started, 0 delivered, ``COL_DROPS`` 68
-``test_abort_last_zoom_job``        pass    125    17 aborts, column dropped whole each
+``test_abort_last_zoom_job``        pass    83     17 aborts, column dropped whole each
                                                    time. Pairs 38 to 47 flagged for -8
                                                    to +1, no zoom beat flagged from +2
                                                    on. ``COL_DROPS`` 68 of 68
-``test_abort_first_coarse_job``     pass    119    17 aborts, the run's first column
+``test_abort_first_coarse_job``     pass    86     17 aborts, the run's first column
                                                    delivered whole and equal to the model
                                                    each time. 68 columns started, 17
                                                    delivered, ``COL_DROPS`` 51
-``test_abort_last_coarse_job``      pass    111    As ``test_abort_first_coarse_job``
+``test_abort_last_coarse_job``      pass    92     As ``test_abort_first_coarse_job``
 ==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.

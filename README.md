@@ -315,11 +315,15 @@ review or reasoning.
     are never used. Four tests abort one cycle at a time from 8 cycles
     before to 8 cycles after the start of the first and the last zoom and
     coarse job at the peak detector (`test_abort_first_zoom_job` and the
-    three beside it). Every column was delivered whole or dropped whole and
-    counted. The testbench has no tap at the peak detector, so the start is
-    taken as 44 cycles after the job's first range pair leaves the DSP
-    scheduler, and whether a run cut the job at the peak detector itself is
-    not observed.
+    three beside it). For aborts from 8 cycles before to 1 cycle after the
+    start of a zoom job, the DSP scheduler marked the job's own later pairs,
+    from pair 38 at the earliest abort to pair 47 at the latest, and every
+    zoom column of these runs ended with a dropped end record and was
+    dropped whole and counted. In the coarse-job runs the zoom column read
+    just before was delivered whole each time. The testbench has no tap at the peak detector, so the
+    start is taken as 44 cycles after the job's first range pair leaves the
+    DSP scheduler, and whether a run cut the job at the peak detector itself
+    is not observed.
 19. A commit that waits at a boundary strobe for a free context slot cannot
     be produced at the top level with legal settings, because a strobe needs
     its bank cleared, which frees that bank's columns. The top-level
