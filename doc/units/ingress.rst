@@ -78,11 +78,21 @@ The marker (``i_shot_start`` with ``i_shot``) is registered together with the
 events of its cycle. In the following cycle those events are processed with
 the ending shot's state, and at the end of that cycle the current-shot
 registers (live, zoom, parity, bank) take the new shot and every lane loads
-its settings from ``i_ctx[shot.ctx]`` and ``i_chan_ctx[shot.ctx]``. A zoom
-shot also loads the windows of ``i_plan[shot.bank]`` and the reference window
-start ``i_ref_zs[shot.bank]``. The context, plan and window start are
-therefore selected once per shot, and events from the cycle after the trigger
-use the new shot.
+its settings. A zoom shot also loads the windows of ``i_plan[shot.bank]`` and
+the reference window start ``i_ref_zs[shot.bank]``. The context, plan and
+window start are therefore selected once per shot, and events from the cycle
+after the trigger use the new shot.
+
+The context fields ``i_ctx[shot.ctx]`` and ``i_chan_ctx[shot.ctx]`` are
+selected in the trigger cycle itself and registered, one cycle ahead of the
+lane settings, so that no context port reaches the limit sums of section 2.2.
+The slot of a live shot must therefore hold the same contents in the trigger
+cycle and in the cycle after it. The commit rule of the interface
+specification, section 7, guarantees this, because a commit writes only a
+slot that is neither current nor used by a live column. An assertion
+(``a_ctx_held``) checks at every live marker that the registered context
+equals the slot's contents in the marker cycle. A marker with ``live = 0``
+is exempt, since the settings it loads are never read.
 
 ``o_shot_start`` and ``o_shot`` are the marker delayed by 2 cycles, the
 latency of every lane. An offer or reference update in the cycle of
@@ -137,9 +147,11 @@ Region  Coarse shot                              Zoom shot
 The distance from the timestamp to region 0 gives the coarse bin, and the
 distance to each window start gives the window test (``0 <= d < 64``) and the
 zoom bin (``d >> 1``). The plan guarantees that valid windows never overlap,
-which an assertion checks in every zoom shot. The start and base of every
-region are one sum of context and plan fields each, so no limit is chained
-through another.
+which an assertion checks in every zoom shot. The start and base of a coarse
+region are one sum of registered context fields each. The plan still comes
+from the ports in the marker cycle, so a window start or base is a sum of the
+context fields, shared by the three windows, to which the plan start is added
+last.
 
 2.3 Entry records
 -----------------

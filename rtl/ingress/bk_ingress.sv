@@ -100,6 +100,22 @@ module bk_ingress
   assign o_shot       = out_shot_r;
 
   // ==========================================================================
+  // Shot context
+  // ==========================================================================
+
+  // The context is selected in the trigger cycle and registered, one cycle
+  // ahead of the lane settings, so that no port reaches the limit sums.
+  // This relies on the commit rule, which never writes the slot of a live
+  // column.
+  ingress_ctx_t               ctx_r;
+  ingress_chan_t [NUM_CH-1:0] chan_ctx_r;
+
+  always_ff @(posedge i_clk) begin
+    ctx_r      <= i_ctx[i_shot.ctx];
+    chan_ctx_r <= i_chan_ctx[i_shot.ctx];
+  end
+
+  // ==========================================================================
   // Lanes
   // ==========================================================================
 
@@ -124,10 +140,10 @@ module bk_ingress
         .i_bank       (bank_r),
         .i_marker     (marker_r),
         .i_marker_zoom(marker_shot_r.zoom),
-        .i_cfg        (i_chan_ctx[marker_shot_r.ctx][c]),
+        .i_cfg        (chan_ctx_r[c]),
         .i_plan       (i_plan[marker_shot_r.bank][c]),
-        .i_hist_start (i_ctx[marker_shot_r.ctx].hist_start),
-        .i_dead       (i_ctx[marker_shot_r.ctx].dead_time),
+        .i_hist_start (ctx_r.hist_start),
+        .i_dead       (ctx_r.dead_time),
         .o_offer_valid(o_offer_valid[c]),
         .o_offer      (o_offer[c]),
         .o_entry_valid(o_entry_valid[c]),
@@ -147,8 +163,8 @@ module bk_ingress
       .i_zoom     (zoom_r),
       .i_bank     (bank_r),
       .i_marker   (marker_r),
-      .i_enable   (i_ctx[marker_shot_r.ctx].ref_enable),
-      .i_ref_start(i_ctx[marker_shot_r.ctx].ref_start),
+      .i_enable   (ctx_r.ref_enable),
+      .i_ref_start(ctx_r.ref_start),
       .i_ref_zs   (ref_zs),
       .o_ref_valid(o_ref_valid),
       .o_ref_upd  (o_ref_upd),
@@ -267,6 +283,12 @@ module bk_ingress
   a_cnt_sel_none_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !sel_hit |=> (o_cnt_order == '0) && (o_cnt_port == '0));
+
+  // a marker without a live shot loads settings that nothing reads
+  a_ctx_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      marker_r && marker_shot_r.live |->
+      (i_ctx[marker_shot_r.ctx] == ctx_r) && (i_chan_ctx[marker_shot_r.ctx] == chan_ctx_r));
 
   a_port_err_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_port_err |-> $past(

@@ -86,9 +86,10 @@ module bk_ingress_lane
   // A coarse shot uses region 0 for the span and region 1 for the gate, a
   // zoom shot one region per window. Region starts are raw timestamps, and
   // region bases are start - D + 1, so that y = ts - base is t_last + D - R
-  // - 1 and the slot o - 1 is y >> 4 (coarse) or y >> 1 (zoom). Each limit
-  // is one sum of the context fields, not chained through another limit,
-  // so that it maps to one carry-save tree and one adder.
+  // - 1 and the slot o - 1 is y >> 4 (coarse) or y >> 1 (zoom). The
+  // context fields come from registers, but the plan comes from the ports
+  // in the marker cycle, so a window limit adds the plan start last, to a
+  // sum of the context fields that the three windows share.
   logic                           enable_r;
   logic  [REGIONS-1:0]            region_valid_r;
   logic  [REGIONS-1:0][LIM_W-1:0] region_lo_r;
@@ -100,18 +101,22 @@ module bk_ingress_lane
   logic  [REGIONS-1:0][LIM_W-1:0] region_lo_nxt;
   logic  [REGIONS-1:0][SUM_W-1:0] region_base_nxt;
   logic  [  LIM_W-1:0]            gate_hi_nxt;
+  logic  [  LIM_W-1:0]            window_lo;
+  logic  [  SUM_W-1:0]            window_base;
 
   always_comb begin
+    window_lo = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start) + PRE_SPAN_LSB;
+    window_base = SUM_W'(i_cfg.skew) + SUM_W'(i_hist_start) + SUM_W'(PRE_SPAN_LSB)
+        - SUM_W'(i_dead) + 1'b1;
+
     gate_hi_nxt = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start) + RANGE_BIN1_LSB
         + LIM_W'({i_cfg.gate_end, 4'd0});
 
     if (i_marker_zoom) begin
       for (int w = 0; w < REGIONS; w++) begin
         region_valid_nxt[w] = i_plan[w].valid;
-        region_lo_nxt[w] = LIM_W'(i_cfg.skew) + LIM_W'(i_hist_start) + PRE_SPAN_LSB
-            + LIM_W'({i_plan[w].start, 1'b0});
-        region_base_nxt[w] = SUM_W'(i_cfg.skew) + SUM_W'(i_hist_start) + SUM_W'(PRE_SPAN_LSB)
-            + SUM_W'({i_plan[w].start, 1'b0}) - SUM_W'(i_dead) + 1'b1;
+        region_lo_nxt[w] = window_lo + LIM_W'({i_plan[w].start, 1'b0});
+        region_base_nxt[w] = window_base + SUM_W'({i_plan[w].start, 1'b0});
       end
     end else begin
       region_valid_nxt[0] = 1'b1;
