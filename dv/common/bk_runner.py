@@ -26,12 +26,21 @@ COVERAGE_DIR = os.environ.get("BK_COVERAGE_DIR")
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER = REPO / "dv" / "cover"
 
-# Compiler cache for the C++ of every model. Builds of one testbench in
-# other folders, such as the mutant copies, then compile only the files
-# that changed, and every model shares the objects of the Verilator runtime.
+# Compiler cache for the C++ of every model. Every model shares the objects
+# of the Verilator runtime, and a model built again in another folder takes
+# its own from the cache. A mutant copy gains only the runtime, because the
+# generated C++ holds the absolute paths of its sources.
 if shutil.which("ccache"):
     os.environ.setdefault("OBJCACHE", "ccache")
     os.environ.setdefault("CCACHE_DIR", str(REPO / "build" / "ccache"))
+
+# The hot model files are compiled at -O1 in place of Verilator's -Os. The
+# top-level tests run as fast on it, and the large models compile in 51% to
+# 62% of the CPU time. The setting is appended to MAKEFLAGS, where make takes
+# it as a command-line variable that overrides the one in verilated.mk.
+OPT_FAST = "-O1"
+os.environ["MAKEFLAGS"] = " ".join(
+    part for part in (os.environ.get("MAKEFLAGS", ""), f"OPT_FAST={OPT_FAST}") if part)
 
 # Verilator options shared by every testbench
 BUILD_ARGS = [
