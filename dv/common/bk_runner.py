@@ -3,6 +3,7 @@
 # =============================================================================
 
 import fcntl
+import hashlib
 import inspect
 import os
 import re
@@ -81,8 +82,10 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
 
-    # parallel pytest workers share one model, so builds take turns
-    with open(build_dir / ".build.lock", "w") as lock:
+    # Parallel pytest workers share one model, so builds take turns. The lock
+    # is named by what is built, so that builds of the same model in other
+    # folders also take turns and the later ones find the C++ in the cache.
+    with open(_build_lock(toplevel, sources, parameters, defines, extra_args), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         _build(runner, toplevel, sources, parameters, defines, extra_args,
                build_dir)
@@ -126,6 +129,15 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     )
     _, failed = get_results(results)
     assert failed == 0, f"{failed} cocotb test(s) failed in {test_module}"
+
+
+def _build_lock(toplevel, sources, parameters, defines, extra_args):
+    """Lock file of one model, the same for every folder that builds it."""
+    text = repr((toplevel, [str(s) for s in sources], sorted((parameters or {}).items()),
+                 sorted((defines or {}).items()), list(extra_args or [])))
+    locks = BUILD / "locks"
+    locks.mkdir(parents=True, exist_ok=True)
+    return locks / f"{hashlib.sha1(text.encode()).hexdigest()[:16]}.lock"
 
 
 def _chosen(testcase):
