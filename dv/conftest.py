@@ -3,9 +3,12 @@
 # =============================================================================
 
 import os
+import sys
 import time
+from pathlib import Path
 
 import pytest
+from xdist import is_xdist_controller
 
 # The long top-level runs start first and the many short unit tests last,
 # so the workers of a parallel run finish together. Within a group the
@@ -27,6 +30,17 @@ def _rank(item):
 
 def pytest_collection_modifyitems(config, items):
     items.sort(key=_rank)
+
+
+# The workers of a parallel run start only once the compiler cache holds the
+# Verilator runtime, so that their first builds do not each compile it.
+def pytest_sessionstart(session):
+    if not is_xdist_controller(session):
+        return
+    sys.path.insert(0, str(Path(__file__).resolve().parent / "common"))
+    import bk_runner
+
+    bk_runner.warm_cache()
 
 
 def _cpu_seconds():

@@ -314,6 +314,19 @@ def test_outcomes(report):
     return counts
 
 
+def warm_cache():
+    """Compile the Verilator runtime into the compiler cache before the rows
+    start, since rows that build at once on an empty cache each compile it."""
+    env = {key: value for key, value in os.environ.items() if key != "BK_COVERAGE_DIR"}
+    env["PYTHONPATH"] = str(REPO / "dv" / "common")
+    result = subprocess.run([sys.executable, "-c", "import bk_runner; bk_runner.warm_cache()"],
+                            cwd=REPO, env=env, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        print(result.stdout)
+        raise SystemExit("mutants: the compiler cache could not be warmed")
+
+
 def run(args):
     rows = [row for row in read_table() if row["unit"] in ACTIVE
             and (not args.ids or row["id"] in args.ids.split(","))]
@@ -323,6 +336,9 @@ def run(args):
 
     if args.test:
         rows = [dict(row, test=args.test) for row in rows]
+
+    if not all(row["test"].endswith(".eqy") for row in rows):
+        warm_cache()
 
     # the costliest rows start first, so the workers finish together
     order = sorted(rows, key=row_cost, reverse=True)

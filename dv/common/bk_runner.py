@@ -2,6 +2,7 @@
 # bk_runner.py : builds a Verilator model and runs cocotb tests on it
 # =============================================================================
 
+import concurrent.futures
 import fcntl
 import hashlib
 import inspect
@@ -55,6 +56,46 @@ BUILD_ARGS = [
     "-j", "4",
     "--no-public-flat-rw",
 ]
+
+
+# Empty models, with and without timing, on which the compiler cache warms
+WARM_MODELS = {
+    "plain":  "module bk_warm;\nendmodule\n",
+    "timing": "module bk_warm;\n  initial #1;\nendmodule\n",
+}
+
+
+def warm_cache():
+    """Compile the Verilator runtime into the compiler cache, once for each
+    kind of model.
+
+    Builds that start together on an empty cache each compile the runtime,
+    about 40 CPU-seconds a time, so a parallel run calls this first.
+    """
+    if "OBJCACHE" not in os.environ:
+        return
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(WARM_MODELS)) as pool:
+        for future in [pool.submit(_warm_build, kind) for kind in WARM_MODELS]:
+            future.result()
+
+
+def _warm_build(kind):
+    extra_args = COVERAGE_ARGS if COVERAGE_DIR else []
+    build_dir = BUILD / "warm" / (f"{kind}_cov" if COVERAGE_DIR else kind)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    source = build_dir / "bk_warm.sv"
+    with open(build_dir / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not source.exists() or source.read_text() != WARM_MODELS[kind]:
+            source.write_text(WARM_MODELS[kind])
+        get_runner("verilator").build(
+            sources=[str(source)],
+            hdl_toplevel="bk_warm",
+            build_args=BUILD_ARGS + extra_args,
+            build_dir=build_dir,
+            timescale=("1ns", "1ps"),
+            always=False,
+        )
 
 
 def read_filelist(name):
