@@ -10,20 +10,42 @@ from pathlib import Path
 import pytest
 from xdist import is_xdist_controller
 
-# The long top-level runs start first and the many short unit tests last,
-# so the workers of a parallel run finish together. Within a group the
-# order of collection is kept.
-FIRST = (("test_top.py", "test_top_8ch"),
-         ("test_top.py", "test_top"),
-         ("test_host_variant.py", None))
+# The long runs start first and the many short unit tests last, so the
+# workers of a parallel run finish together. Each entry is the start of a
+# node id, and a test takes the rank of the first entry that it matches.
+# Within a rank the order of collection is kept.
+FIRST = (
+    "top/test_top.py::test_top_8ch[",
+    "top/test_top.py::test_top[",
+
+    # The first host test comes ahead of the long unit runs, so that the
+    # model it builds is ready when the other host tests reach it.
+    "host/test_host_variant.py::test_host_variant[test_error_data_write]",
+
+    # unit runs of a minute or more, longest first
+    "unit/xtalk/test_xtalk.py::test_xtalk[xtalk32-random_columns]",
+    "unit/xtalk/test_xtalk.py::test_xtalk[xtalk32-reset_batch]",
+    "unit/xtalk/test_xtalk.py::test_xtalk[xtalk8w-glass_scene]",
+    "unit/seq/test_shot_seq.py::test_shot_seq[sweep]",
+    "unit/xtalk/test_xtalk.py::test_xtalk[xtalk8-glass_scene]",
+    "unit/pileup/test_pileup.py::test_cordic_sweep",
+    "unit/seq/test_shot_seq.py::test_shot_seq[settings]",
+    "unit/xtalk/test_xtalk.py::test_xtalk[xtalk8-random_columns]",
+    "unit/xtalk/test_xtalk.py::test_xtalk[xtalk8w-random_columns]",
+    "unit/seq/test_shot_seq.py::test_shot_seq[default]",
+    "unit/xtalk/test_xtalk.py::test_xtalk[xtalk32-large_step]",
+
+    "host/test_host_variant.py::",
+    "host/test_dma_errors.py::",
+)
 
 # wall and CPU seconds of every test, simulator included, one line each
 TIME_LOG = os.environ.get("BK_TIME_LOG")
 
 
 def _rank(item):
-    for rank, (file_name, function) in enumerate(FIRST):
-        if item.path.name == file_name and function in (None, item.originalname):
+    for rank, start in enumerate(FIRST):
+        if item.nodeid.startswith(start):
             return rank
     return len(FIRST)
 
