@@ -75,6 +75,10 @@ NODE_COST = 30
 # takes longer than any test row, so it starts first and runs two at a time.
 EQY_JOBS = 2
 
+# A row that runs a whole test file spreads its tests over pytest workers,
+# or they would run one after another long after the other rows have ended
+FILE_WORKERS = 4
+
 # Units whose rows run in CI; a unit joins once its own tests pass
 ACTIVE = ["admit", "hist", "pileup", "ingress", "seq", "dsp", "peak", "host", "mac",
           "xtalk", "range"]
@@ -261,6 +265,8 @@ def apply_and_test(row, timeout):
     env["BK_TESTCASES"] = testcases
     command = [sys.executable, "-m", "pytest", *nodes.split(), "-x", "-q", "-rs",
                "-p", "no:cacheprovider", f"--junitxml={work / 'test.xml'}"]
+    if "::" not in nodes:
+        command += ["-n", str(FILE_WORKERS)]
     status, output = run_limited(command, REPO, env, timeout)
     (work / "test.log").write_text(output)
     if status is None:
