@@ -1472,9 +1472,14 @@ never counted as a kill. The rows run on ``JOBS`` workers, the equivalence
 proof first (with two eqy jobs), then the waived rows, then the rest.
 
 Every model is compiled through ccache when it is installed, with the
-cache in ``build/ccache``. A clean clone starts with an empty cache. The
-models of one unit then share the objects of every file that a fault does
-not change, and every model shares the Verilator runtime.
+cache in ``build/ccache``, and its hot files at ``-O1`` rather than
+Verilator's ``-Os``, which halves the compile time of the large models and
+leaves their run time unchanged. A clean clone starts with an empty cache,
+so a parallel run first builds two empty models, with and without timing,
+to put the Verilator runtime in the cache once. The generated C++ holds the
+absolute paths of the sources, so the models of a mutant copy share only
+the runtime with other builds. Identical models in different folders take
+turns to build, so the later ones come from the cache.
 
 4.7 CI flow
 -----------
@@ -1482,8 +1487,10 @@ not change, and every model shares the Verilator runtime.
 ``.ci/run`` installs ``lcov`` and ``ccache`` from Debian when they are
 missing and the Python packages into ``build/venv``, and then runs the
 stages of ``make ci``: ``lint`` first and alone, then ``coverage``, with
-``elab``, ``formal`` and ``mutants`` in turn beside it at lower priority. It prints the wall and CPU time of
-each stage and of the whole run, also when a stage fails. CI must finish
+``elab``, ``formal`` and ``mutants`` started together beside it at lower
+priority. The suite runs the top-level tests first and then the longest
+unit tests, so that no long test starts near the end. The run prints the
+wall and CPU time of each stage and of the whole run, also when a stage fails. CI must finish
 within 30 min of wall time on eight cores and 180 min of CPU time, so that
 a machine of two cores still completes the run within two hours.
 
