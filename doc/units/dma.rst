@@ -214,6 +214,12 @@ drop, including one whose status write failed, is counted once in
 The addresses that a ring may still present after an error are bounded in
 the interface specification, section 9.8.
 
+The stop flag that holds back new jobs and data bursts after an error clears
+once no job is in flight and the intake is idle or ends a drain. A
+``RESTART`` written while a refused job drains therefore takes effect for a
+job that starts in the first idle cycle after the drain, which uses the
+descriptor at ``HEAD`` (interface specification, sections 9.8 and 9.9).
+
 The two ring engines keep their own job, burst and response queues and their
 own halt. An error therefore halts only its own ring. The rings share the
 address arbiters and the write order queue of ``bk_dma_axi``, so the bursts

@@ -173,6 +173,7 @@ module bk_dma_ring
   logic                                            drain;
   logic                                            src_pop;
   logic                                            intake_end;
+  logic                                            clean;
   logic                                            err_data;
   logic                                            err_wback;
   logic                                            err_desc;
@@ -365,6 +366,7 @@ module bk_dma_ring
   assign o_src_ready = drain || ((wq_cnt_r != '0) && !wq_head.status && i_w_ready);
   assign src_pop = o_src_ready && i_src_valid;
   assign intake_end = ((state_r == ST_DATA) || (state_r == ST_DRAIN)) && (src_left_r == '0);
+  assign clean = (job_cnt_r == '0) && ((state_r == ST_IDLE) || intake_end);
 
   // ==========================================================================
   // Responses
@@ -505,15 +507,17 @@ module bk_dma_ring
       end
 
       // Errors stop new bursts at once. Jobs behind a failed one are
-      // dropped, and the ring is clean again once nothing is in flight.
+      // dropped, and the ring is clean again once nothing is in flight. The
+      // flags clear as a drain ends too, so that a job starting in the first
+      // idle cycle after a drain is taken once the ring has been restarted.
       if (err_data || err_wback || err_desc) begin
         stop_r <= 1'b1;
-      end else if ((job_cnt_r == '0) && (state_r == ST_IDLE)) begin
+      end else if (clean) begin
         stop_r <= 1'b0;
       end
       if (err_wback || (ret_drop && job_failed_r[ret])) begin
         drop_rest_r <= 1'b1;
-      end else if ((job_cnt_r == '0) && (state_r == ST_IDLE)) begin
+      end else if (clean) begin
         drop_rest_r <= 1'b0;
       end
     end
