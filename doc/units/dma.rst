@@ -362,9 +362,8 @@ a halt, a lost export or a wrong beat fails it. The results are listed below.
 ===================  ============  ============
 ``Lr`` = ``Lb``      Landed        Dropped
 ===================  ============  ============
-16 to 192            64            0
-224                  62            2
-256                  57            7
+16 to 224            64            0
+256                  58            6
 ===================  ============  ============
 
 6 Port arbiter
@@ -372,12 +371,18 @@ a halt, a lost export or a wrong beat fails it. The results are listed below.
 
 ``bk_dma_axi`` registers the read and write address channels. When both
 rings request an address in one cycle the ring that was not served last is
-served. Every write address pushes its ring into a four-entry queue, and the
-write data channel sends the beats of the head entry's ring. Each ring keeps
-its own queue of the bursts it has addressed and marks the last beat of a
-burst (``o_w_last``), so write data always follow the address order across
-rings. Read and write responses go to the ring named by
-their ID. ``bready`` and ``rready`` are high out of reset. The registered
+served. A write burst pushes its ring into a four-entry order queue in the
+cycle it enters the address register, and the write data channel sends the
+beats of the head entry's ring. The data of a burst are therefore offered
+without waiting for its address handshake, which AXI4 requires of a manager
+because a subordinate may hold ``awready`` low until it sees ``wvalid`` (AMBA
+AXI and ACE Protocol Specification, section A3.3.1). A burst is taken from a
+ring only while the order queue has room for it, so the queue holds at most
+four bursts, the one in the address register included unless its beats have
+all been sent. Each ring keeps its own queue of the bursts it has handed to
+the port and marks the last beat of a burst (``o_w_last``), so write data
+always follow the address order across rings. Read and write responses go
+to the ring named by their ID. ``bready`` and ``rready`` are high out of reset. The registered
 ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready`` are gated by
 ``i_rst_n``, because a synchronous reset would otherwise leave them high in
 its first cycle.
@@ -385,7 +390,9 @@ its first cycle.
 The write data channel takes its valid, data and last flag from the ring
 through a multiplexer, and ``i_axi_wready`` reaches only the pop logic of the
 ring's queue and source, so there is no combinational path from an input
-port to an output port.
+port to an output port. ``a_slice_data_queued`` checks that a write address
+waiting on the bus always has its burst in the order queue or its beats
+already sent, so ``wvalid`` never waits for ``awready``.
 
 7 Assertions
 ============
@@ -483,8 +490,9 @@ engine are covered by ``test_run_cleared_read_waiting``,
 Two SymbiYosys harnesses in ``formal/dma`` run in ``make formal``. Both start
 from one reset cycle. The subordinate is free in every ready and in the timing
 and code of every response, within the AXI4 rules: a write response only for
-a burst whose data are complete, read data only for an address taken, two
-beats per read. A source beat stays offered, unchanged, until it is taken,
+a burst whose address and last data beat have both been taken, read data
+only for an address taken, two beats per read. Write data may be taken ahead
+of their address. A source beat stays offered, unchanged, until it is taken,
 and a job has at least one beat. Whether a further job waits behind the
 current one is free.
 
@@ -508,7 +516,11 @@ The tasks are listed below. Every task is an unbounded proof except the
 times are wall times of each file run as ``make formal`` runs it (``sby -f``,
 with the tasks of a file side by side) on an 8-core machine shared with other
 jobs, under a load average near 28. A later run of both files under a lighter
-load took 21 s for ``dma_port`` and 39 s for ``dma_owner``.
+load took 21 s for ``dma_port`` and 39 s for ``dma_owner``. These times
+predate the harnesses' subordinate that may take write data ahead of their
+address. With it every DMA task has been run on its own with ``sby -f``, as
+``scripts/formal.sh`` calls it, and passed, but ``make formal`` as a whole has
+not been run again.
 
 =====================  =========================================  ============  =====
 Task                   Property                                   Proof         Time

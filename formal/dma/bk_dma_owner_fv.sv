@@ -321,8 +321,12 @@ module bk_dma_owner_fv
   // Subordinate bookkeeping
   // ==========================================================================
 
+  // Bursts addressed with their data incomplete, bursts whose data are
+  // complete ahead of their address, and complete bursts owed a response.
   logic [PEND_W-1:0] w_open_r;
+  logic [PEND_W-1:0] w_ahead_r;
   logic [PEND_W-1:0] b_owed_r;
+  logic              burst_done;
   logic [PEND_W-1:0] r_owed_r;
   logic              r_second_r;
   logic              aw_take;
@@ -331,24 +335,33 @@ module bk_dma_owner_fv
   logic              b_take;
   logic              r_take;
 
-  assign aw_take = awvalid && i_awready;
-  assign w_end   = wvalid && i_wready && wlast;
-  assign ar_take = arvalid && i_arready;
-  assign b_take  = i_bvalid && bready;
-  assign r_take  = i_rvalid && rready;
+  assign aw_take    = awvalid && i_awready;
+  assign w_end      = wvalid && i_wready && wlast;
+  assign ar_take    = arvalid && i_arready;
+  assign b_take     = i_bvalid && bready;
+  assign r_take     = i_rvalid && rready;
+  assign burst_done = (w_end && (w_open_r != '0)) || (aw_take && ((w_ahead_r != '0) || w_end));
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       w_open_r   <= '0;
+      w_ahead_r  <= '0;
       b_owed_r   <= '0;
       r_owed_r   <= '0;
       r_second_r <= 1'b0;
     end else begin
-      if (aw_take != w_end) begin
-        w_open_r <= aw_take ? w_open_r + 1'b1 : w_open_r - 1'b1;
+      if (aw_take && !w_end && (w_ahead_r == '0)) begin
+        w_open_r <= w_open_r + 1'b1;
+      end else if (w_end && !aw_take && (w_open_r != '0)) begin
+        w_open_r <= w_open_r - 1'b1;
       end
-      if (w_end != b_take) begin
-        b_owed_r <= w_end ? b_owed_r + 1'b1 : b_owed_r - 1'b1;
+      if (w_end && !aw_take && (w_open_r == '0)) begin
+        w_ahead_r <= w_ahead_r + 1'b1;
+      end else if (aw_take && !w_end && (w_ahead_r != '0)) begin
+        w_ahead_r <= w_ahead_r - 1'b1;
+      end
+      if (burst_done != b_take) begin
+        b_owed_r <= burst_done ? b_owed_r + 1'b1 : b_owed_r - 1'b1;
       end
       if (ar_take != (r_take && i_rlast)) begin
         r_owed_r <= ar_take ? r_owed_r + 1'b1 : r_owed_r - 1'b1;
@@ -647,6 +660,8 @@ module bk_dma_owner_fv
   logic [           1:0]              job_span;
   logic [           1:0]              port_span;
   logic [  OQ_PTR_W-1:0]              oq_newest;
+  logic [ JOB_PTR_W-1:0]              slice_job;
+  logic [    SLOT_W-1:0]              slice_slot;
 
   assign head        = u_regs.head_r[RING];
   assign tail_slot   = sw_tail_r;
@@ -662,6 +677,7 @@ module bk_dma_owner_fv
   assign job_span    = u_ring.job_wr_r - u_ring.job_rd_r;
   assign port_span   = u_axi.wq_wr_r - u_axi.wq_rd_r;
   assign oq_newest   = u_ring.oq_wr_r - 1'b1;
+  assign slice_job   = u_ring.oq_r[oq_newest].slot;
 
   // a descriptor k places after another, modulo SIZE
   function automatic logic [SLOT_W-1:0] after(input logic [SLOT_W-1:0] from, input int k);
@@ -708,6 +724,7 @@ module bk_dma_owner_fv
   end
 
   assign data_slot   = job_slot[data_job];
+  assign slice_slot  = job_slot[slice_job];
   assign data_first  = {1'b0, desc_buf_r[data_slot]};
   assign data_limit  = {1'b0, desc_buf_r[data_slot]} + {1'b0, desc_len_r[data_slot]};
 
@@ -775,8 +792,12 @@ module bk_dma_owner_fv
       // port
       assert (u_axi.wq_cnt_r <= 3'(WQ_DEPTH));
       assert (port_span == u_axi.wq_cnt_r[1:0]);
-      assert (w_open_r == PEND_W'(u_axi.wq_cnt_r));
-      assert ((4'(u_axi.wq_cnt_r) + 4'(u_axi.aw_valid_r)) <= 4'(WQ_DEPTH));
+      assert (w_open_r + PEND_W'(u_axi.aw_valid_r && (w_ahead_r == '0)) == PEND_W'(u_axi.wq_cnt_r));
+      assert (w_open_r <= PEND_W'(WQ_DEPTH));
+      assert (w_ahead_r <= PEND_W'(1));
+      if (w_ahead_r != '0) begin
+        assert (u_axi.aw_valid_r && (u_axi.wq_cnt_r == '0));
+      end
       assert (!u_axi.aw_valid_r || (u_axi.aw_id_r == RING_ID));
       assert (!u_axi.ar_valid_r || (u_axi.ar_id_r == RING_ID));
       for (int k = 0; k < WQ_DEPTH; k++) begin
@@ -788,10 +809,11 @@ module bk_dma_owner_fv
       // ring queues
       assert (u_ring.wq_cnt_r <= 3'(WQ_DEPTH));
       assert (wq_span == u_ring.wq_cnt_r[1:0]);
-      assert (u_ring.wq_cnt_r == u_axi.wq_cnt_r + 3'(u_axi.aw_valid_r));
+      assert (u_ring.wq_cnt_r == u_axi.wq_cnt_r);
       assert (u_ring.oq_cnt_r <= OQ_CNT_W'(OQ_DEPTH));
       assert (oq_span == u_ring.oq_cnt_r[OQ_PTR_W-1:0]);
-      assert (TOTAL_W'(u_ring.oq_cnt_r) == TOTAL_W'(u_ring.wq_cnt_r) + TOTAL_W'(b_owed_r));
+      assert (TOTAL_W'(u_ring.oq_cnt_r) ==
+              TOTAL_W'(u_ring.wq_cnt_r) + TOTAL_W'(b_owed_r) + TOTAL_W'(w_ahead_r));
       if (u_ring.wq_cnt_r == '0) begin
         assert (u_ring.w_beat_r == '0);
       end else begin
@@ -919,7 +941,9 @@ module bk_dma_owner_fv
                 !(u_ring.next_rerr_r || u_ring.next_used_r || u_ring.next_top_r));
       end
 
-      // the burst in the address slice
+      // The burst in the address slice is the newest. A data burst can outlast
+      // the intake of its job, because its beats can all be sent before the
+      // address is taken.
       if (u_axi.aw_valid_r) begin
         assert (u_ring.oq_cnt_r != '0);
         assert (u_axi.aw_len_r == u_ring.oq_r[oq_newest].len);
@@ -927,10 +951,13 @@ module bk_dma_owner_fv
           assert (jobs != '0 && u_ring.job_wb_r[first_job]);
           assert (u_axi.aw_addr_r == u_ring.job_desc_r[first_job] + STATUS_OFS);
         end else begin
-          assert (state == RING_DATA && u_ring.oq_r[oq_newest].slot == data_job);
+          assert (3'(JOB_PTR_W'(slice_job - first_job)) < jobs);
           assert (u_axi.aw_addr_r[BEAT_SHIFT-1:0] == '0);
-          assert (slice_first >= data_first);
-          assert (slice_end <= issued_end);
+          assert (slice_first >= {1'b0, desc_buf_r[slice_slot]});
+          assert (slice_end <= {1'b0, desc_buf_r[slice_slot]} + {1'b0, desc_len_r[slice_slot]});
+          if ((state == RING_DATA) && (slice_job == data_job)) begin
+            assert (slice_end <= issued_end);
+          end
         end
       end
     end

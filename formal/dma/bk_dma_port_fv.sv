@@ -233,12 +233,19 @@ module bk_dma_port_fv
   // Subordinate bookkeeping
   // ==========================================================================
 
-  // IDs of the accepted write bursts in data order, and per ID the bursts
-  // whose data are complete and the reads still owed.
+  // IDs of the accepted write bursts whose data are not complete, in data
+  // order, the bursts whose data are complete before their address, and per
+  // ID the complete bursts owed a response and the reads still owed. Write
+  // data may come ahead of their address.
   logic [ORDER_DEPTH-1:0][AXI_ID_W-1:0] order_r;
   logic [ORDER_PTR_W-1:0]               order_wr_r;
   logic [ORDER_PTR_W-1:0]               order_rd_r;
   logic [ORDER_CNT_W-1:0]               order_cnt_r;
+  logic [ORDER_CNT_W-1:0]               ahead_r;
+  logic                                 order_push;
+  logic                                 order_pop;
+  logic                                 burst_done;
+  logic [   AXI_ID_W-1:0]               done_id;
   logic [  NUM_RINGS-1:0][  PEND_W-1:0] b_owed_r;
   logic [  NUM_RINGS-1:0][  PEND_W-1:0] r_owed_r;
   logic [  NUM_RINGS-1:0]               r_second_r;
@@ -256,29 +263,41 @@ module bk_dma_port_fv
   assign b_take  = i_bvalid && bready;
   assign r_take  = i_rvalid && rready;
 
+  // A burst is complete once both its address and its last beat are taken.
+  // An address taken while data wait ahead belongs to the oldest of them.
+  assign order_pop  = w_end && (order_cnt_r != '0);
+  assign order_push = aw_take && (ahead_r == '0) && ((order_cnt_r != '0) || !w_end);
+  assign burst_done = order_pop || (aw_take && ((ahead_r != '0) || w_end));
+  assign done_id    = order_pop ? order_r[order_rd_r] : awid;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       order_wr_r  <= '0;
       order_rd_r  <= '0;
       order_cnt_r <= '0;
+      ahead_r     <= '0;
       b_owed_r    <= '0;
       r_owed_r    <= '0;
       r_second_r  <= '0;
     end else begin
-      if (aw_take) begin
+      if (order_push) begin
         order_r[order_wr_r] <= awid;
         order_wr_r          <= order_wr_r + 1'b1;
       end
-      if (w_end) begin
+      if (order_pop) begin
         order_rd_r <= order_rd_r + 1'b1;
       end
-      if (aw_take != w_end) begin
-        order_cnt_r <= aw_take ? order_cnt_r + 1'b1 : order_cnt_r - 1'b1;
+      if (order_push != order_pop) begin
+        order_cnt_r <= order_push ? order_cnt_r + 1'b1 : order_cnt_r - 1'b1;
+      end
+      if (w_end && !aw_take && (order_cnt_r == '0)) begin
+        ahead_r <= ahead_r + 1'b1;
+      end else if (aw_take && !w_end && (ahead_r != '0)) begin
+        ahead_r <= ahead_r - 1'b1;
       end
 
       for (int r = 0; r < NUM_RINGS; r++) begin
-        if ((w_end && order_r[order_rd_r] == AXI_ID_W'(r)) != (b_take && i_bid == AXI_ID_W'(r)))
-        begin
+        if ((burst_done && done_id == AXI_ID_W'(r)) != (b_take && i_bid == AXI_ID_W'(r))) begin
           b_owed_r[r] <= (b_take && i_bid == AXI_ID_W'(r)) ? b_owed_r[r] - 1'b1
                                                            : b_owed_r[r] + 1'b1;
         end
@@ -418,11 +437,13 @@ module bk_dma_port_fv
   // Lemmas for the induction
   // ==========================================================================
 
-  // The arbiter's order queue holds the bursts of the harness's order list.
-  // Each ring's own burst queue holds its burst in the address slice and
-  // its bursts in the order queue, its response queue adds the bursts that
-  // wait for a response, and the source owes exactly the data beats of its
-  // queued bursts. At most one status write of a ring is in flight.
+  // The arbiter's order queue holds the bursts of the harness's order list
+  // and, unless its data are complete, the burst in the address slice, which
+  // alone can have its data ahead of its address. Each ring's own burst
+  // queue holds its bursts in the order queue, its response queue adds the
+  // bursts that wait for a response or for their address, and the source
+  // owes exactly the data beats of its queued bursts. At most one status
+  // write of a ring is in flight.
   localparam int TOTAL_W = 6;
 
   // intake states, as encoded in bk_dma_ring
@@ -431,10 +452,12 @@ module bk_dma_port_fv
   localparam int BEATS_W = JOB_BEATS_W + 2;
 
   logic [NUM_RINGS-1:0][TOTAL_W-1:0] queued;
-  logic [NUM_RINGS-1:0]              in_slice;
+  logic [NUM_RINGS-1:0]              slice_ahead;
+  logic                              slice_queued;
   logic [          1:0]              port_span;
 
-  assign port_span = u_axi.wq_wr_r - u_axi.wq_rd_r;
+  assign port_span    = u_axi.wq_wr_r - u_axi.wq_rd_r;
+  assign slice_queued = u_axi.aw_valid_r && (ahead_r == '0);
 
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
@@ -445,7 +468,7 @@ module bk_dma_port_fv
           queued[r] = queued[r] + 1'b1;
         end
       end
-      in_slice[r] = u_axi.aw_valid_r && (u_axi.aw_id_r == AXI_ID_W'(r));
+      slice_ahead[r] = (ahead_r != '0) && (u_axi.aw_id_r == AXI_ID_W'(r));
     end
   end
 
@@ -453,11 +476,18 @@ module bk_dma_port_fv
     if (rst_n) begin
       assert (u_axi.wq_cnt_r <= 3'(WQ_DEPTH));
       assert (port_span == u_axi.wq_cnt_r[1:0]);
-      assert (order_cnt_r == 4'(u_axi.wq_cnt_r));
+      assert (order_cnt_r + 4'(slice_queued) == 4'(u_axi.wq_cnt_r));
       assert ((order_wr_r - order_rd_r) == order_cnt_r[ORDER_PTR_W-1:0]);
-      assert ((4'(u_axi.wq_cnt_r) + 4'(u_axi.aw_valid_r)) <= 4'(WQ_DEPTH));
+      assert (order_cnt_r <= 4'(WQ_DEPTH));
+      assert (ahead_r <= 4'd1);
+      if (ahead_r != '0) begin
+        assert (u_axi.aw_valid_r && (u_axi.wq_cnt_r == '0));
+      end
+      if (slice_queued) begin
+        assert (u_axi.wq_r[u_axi.wq_wr_r-1'b1].id == u_axi.aw_id_r);
+      end
       for (int k = 0; k < WQ_DEPTH; k++) begin
-        if (3'(unsigned'(k)) < u_axi.wq_cnt_r) begin
+        if (4'(unsigned'(k)) < order_cnt_r) begin
           assert (order_r[order_rd_r+3'(unsigned'(k))] ==
                   u_axi.wq_r[u_axi.wq_rd_r+2'(unsigned'(k))].id);
         end
@@ -522,11 +552,12 @@ module bk_dma_port_fv
         // queues against the arbiter and the subordinate
         assert (g_ring[r].u_ring.wq_cnt_r <= 3'(WQ_DEPTH));
         assert (wq_span == g_ring[r].u_ring.wq_cnt_r[1:0]);
-        assert (TOTAL_W'(g_ring[r].u_ring.wq_cnt_r) == queued[r] + TOTAL_W'(in_slice[r]));
+        assert (TOTAL_W'(g_ring[r].u_ring.wq_cnt_r) == queued[r]);
         assert (g_ring[r].u_ring.oq_cnt_r <= OQ_CNT_W'(OQ_DEPTH));
         assert (oq_span == g_ring[r].u_ring.oq_cnt_r[OQ_PTR_W-1:0]);
         assert (TOTAL_W'(g_ring[r].u_ring.oq_cnt_r) ==
-                TOTAL_W'(g_ring[r].u_ring.wq_cnt_r) + TOTAL_W'(b_owed_r[r]));
+                TOTAL_W'(g_ring[r].u_ring.wq_cnt_r) + TOTAL_W'(b_owed_r[r]) +
+                TOTAL_W'(slice_ahead[r]));
         if (g_ring[r].u_ring.wq_cnt_r == '0) begin
           assert (g_ring[r].u_ring.w_beat_r == '0);
         end else begin

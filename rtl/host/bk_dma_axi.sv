@@ -156,9 +156,10 @@ module bk_dma_axi
   // Write address slice
   // ==========================================================================
 
-  // A burst is taken only while the order queue can hold it and the one
-  // already in the slice.
-  assign aw_load    = (!aw_valid_r || i_awready) && (wq_cnt_r < WQ_CNT_W'(WQ_DEPTH - 1));
+  // A burst enters the order queue as it enters the slice, so its data can be
+  // offered before its address is taken. AXI4 lets a subordinate wait for
+  // WVALID before it raises AWREADY.
+  assign aw_load    = (!aw_valid_r || i_awready) && (wq_cnt_r != WQ_CNT_W'(WQ_DEPTH));
   assign aw_grant   = pick(i_aw_valid, aw_last_r);
   assign o_aw_ready = aw_load ? aw_grant : '0;
 
@@ -198,7 +199,7 @@ module bk_dma_axi
   // Write order queue and write data
   // ==========================================================================
 
-  assign wq_push   = aw_valid_r && i_awready;
+  assign wq_push   = aw_load && |i_aw_valid;
   assign wq_head   = wq_r[wq_rd_r];
 
   assign o_wvalid  = (wq_cnt_r != '0) && i_w_valid[wq_head.id] && i_rst_n;
@@ -233,7 +234,7 @@ module bk_dma_axi
 
   always_ff @(posedge i_clk) begin
     if (wq_push) begin
-      wq_r[wq_wr_r] <= '{id: aw_id_r};
+      wq_r[wq_wr_r] <= '{id: aw_grant[1]};
     end
   end
 
@@ -287,6 +288,22 @@ module bk_dma_axi
   a_wvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wvalid && !i_wready |=> o_wvalid && $stable(o_wdata) && $stable(o_wstrb) && $stable(o_wlast));
+
+  // The burst in the address slice has its data queued or already sent, so
+  // WVALID never waits for AWREADY.
+  logic slice_sent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || aw_load) begin
+      slice_sent_r <= 1'b0;
+    end else if (wq_pop && (wq_cnt_r == WQ_CNT_W'(1))) begin
+      slice_sent_r <= 1'b1;
+    end
+  end
+
+  a_slice_data_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_awvalid |-> wq_cnt_r != '0 || slice_sent_r);
 
   a_wq_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

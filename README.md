@@ -145,7 +145,7 @@ column with dither on.
 | Records against the bit-exact model | exact in every top-level test of both variants | `make test` (`dv/top`, `dv/host`) |
 | Histogram export, host-attached top at 8 channels, full mask with the record ring running, read data and write responses 64 cycles late, 5 columns | 40 of 40 exports and every column written, `EXP_DROPS` and `REC_DROPS` 0, histograms and records equal to the model | `make test` (`test_latency_full_mask`) |
 | Export path at 32 channels, full mask, channel jobs back to back, 64-cycle read and write-response latency | 64 of 64 jobs exported, every beat as expected | `make test` (`test_export_no_drop`) |
-| Largest equal read and write-response latency at which the full mask at 32 channels keeps up | 192 cycles (clean at 16 to 192; 2 of 64 dropped at 224, 7 at 256) | `make test` (`test_export_latency_sweep`) |
+| Largest equal read and write-response latency at which the full mask at 32 channels keeps up | 224 cycles (clean at 16 to 224; 6 of 64 dropped at 256) | `make test` (`test_export_latency_sweep`) |
 | Descriptor buffer past the top of the 32-bit address space, both rings | ring halts with `ERR_SRC` 5, nothing written, column or export counted as dropped; a buffer ending exactly at 2^32 is used; restart after rewrite | `make test` (`test_top_of_space_record`, `test_top_of_space_export`) |
 | Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
 | Kept events per channel and shot, all 32 channels flooded (nominal 7) | 7.00 | `make test` (`test_flood_all`) |
@@ -242,7 +242,7 @@ review or reasoning.
 9. After calibration, a step change of the crosstalk above the detection
    threshold freezes the channel, with the double-talk flag set in every
    column, until the host calibrates again.
-10. The full export mask at 32 channels keeps up to 192 cycles of equal
+10. The full export mask at 32 channels keeps up to 224 cycles of equal
     read and write-response latency, and to 400 cycles of read latency at a
     write-response latency of 64, or 208 cycles of write-response latency at
     a read latency of 4 (`make test`, `test_export_latency_sweep` and
