@@ -946,3 +946,29 @@ likely. The faults found are listed below.
      - Medium
      - RTL. The trigger output is gated by the reset, as ``o_pready`` is.
      - ``test_trigger_low_in_reset`` (top level, 8 channels)
+   * - 6
+     - A subordinate that holds ``awready`` low until it sees ``wvalid``,
+       which AXI4 allows (AMBA AXI and ACE Protocol Specification, section
+       A3.3.1). ``bk_dma_axi`` queued a burst for the write data channel only
+       at its address handshake, so ``wvalid`` waited for ``awready`` and the
+       port deadlocked at the first column.
+     - High
+     - RTL. A burst enters the write order queue in the cycle it enters the
+       address register, so its beats are offered before the address is
+       taken, still in address order. ``a_slice_data_queued`` asserts that a
+       waiting write address has its burst queued or its beats sent. The
+       proof harnesses let write data come ahead of their address.
+     - ``test_dma_port[awready_after_wvalid]`` (unit), ``dma_port`` and
+       ``dma_owner`` proofs
+   * - 7
+     - A record column refused while the ring is halted drains, and
+       ``RESTART`` is written during the drain, which interface sections 9.8
+       and 9.9 treat as a restart of an idle ring. The ring's stop flag
+       cleared only in an idle cycle, so the next column, starting in the
+       first idle cycle after the drain, was refused and counted in
+       ``REC_DROPS`` instead of being written at ``HEAD``.
+     - Medium
+     - RTL. The stop flag, and the flag that drops the jobs behind a failed
+       one, also clear as a drain ends with no job in flight.
+     - ``test_dma_port[restart_during_refused_drain]``,
+       ``test_dma_port[restart_then_late_column]`` (unit)

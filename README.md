@@ -390,12 +390,3 @@ review or reasoning.
     alone takes 148.0 CPU-minutes since the DMA error tests, the abort, slot
     and canceller reset tests were added, and the mutants and proofs finish
     after it.
-26. `test_dma_port[awready_after_wvalid]` (expected failure): the AXI4 write
-    data channel of `bk_dma_axi` raises `wvalid` only after the burst's
-    address handshake, so a subordinate that waits for `wvalid` before
-    `awready`, which AXI4 allows, deadlocks the port.
-27. `test_dma_port[restart_during_refused_drain]` (expected failure): a
-    ring's stop flag clears only in an idle cycle, so after a `RESTART`
-    written while a refused column drains, the column that starts in the
-    first idle cycle after the drain is dropped (interface specification,
-    sections 9.8 and 9.9).
