@@ -531,8 +531,10 @@ Task                   Property                                   Proof         
 ``dma_port ar``        the same for ``arvalid``                   abc pdr        7 s
 ``dma_port w``         ``wvalid`` not taken stays high with       k-induction,  27 s
                        data, strobes and ``wlast`` unchanged      depth 1
-``dma_port reach``     all three channels waiting at once, and    cover, 24     19 s
-                       record and export bursts queued together   steps
+``dma_port reach``     all three channels waiting at once,        cover, 24     19 s
+                       record and export bursts queued together,  steps
+                       and a burst's data complete ahead of its
+                       address
 ``dma_owner``          a descriptor is read only inside the       k-induction,  104 s
 ``rec_read``,          ring bounds and only while the ring owns   depth 1       100 s
 ``exp_read``           it

@@ -422,11 +422,13 @@ module bk_dma_port_fv
     end
   end
 
-  // a waiting request of each kind, and a record and an export burst waiting
-  // for their data together
+  // a waiting request of each kind, a record and an export burst waiting for
+  // their data together, and a burst whose data are complete ahead of its
+  // address
   always_comb begin
     if (rst_n) begin
       cover (aw_wait_r && ar_wait_r && w_wait_r);
+      cover (ahead_r != '0);
       cover (w_wait_r && (u_axi.wq_cnt_r == 3'd2) && (u_axi.wq_r[u_axi.wq_rd_r].id !=
                                                       u_axi.wq_r[u_axi.wq_rd_r+1'b1].id));
     end
