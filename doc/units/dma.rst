@@ -382,10 +382,10 @@ four bursts, the one in the address register included unless its beats have
 all been sent. Each ring keeps its own queue of the bursts it has handed to
 the port and marks the last beat of a burst (``o_w_last``), so write data
 always follow the address order across rings. Read and write responses go
-to the ring named by their ID. ``bready`` and ``rready`` are high out of reset. The registered
-``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and ``rready`` are gated by
-``i_rst_n``, because a synchronous reset would otherwise leave them high in
-its first cycle.
+to the ring named by their ID. ``bready`` and ``rready`` are high out of
+reset. The registered ``awvalid``, ``wvalid``, ``arvalid``, ``bready`` and
+``rready`` are gated by ``i_rst_n``, because a synchronous reset would
+otherwise leave them high in its first cycle.
 
 The write data channel takes its valid, data and last flag from the ring
 through a multiplexer, and ``i_axi_wready`` reaches only the pop logic of the
