@@ -18,11 +18,10 @@ from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, HANG_CYCL
                            LFSR_SEED, REC_BUF_BASE, REC_BUF_BYTES, REC_PAGE_OFFSETS,
                            REC_RING_BASE, RESET_VALUES, RING_FIELDS,
                            ExportTracker, buffer_index, check_error_fields,
-                           check_export_accounting, exp_buffers, landed_count, mc_source,
-                           race_regs, rec_buffers, restart, ring_idle, start, untouched,
-                           wait_dma_idle, wait_for, wait_halted)
+                           check_export_accounting, exp_buffers, export_starts, landed_count,
+                           mc_source, race_regs, rec_buffers, restart, ring_idle, start,
+                           untouched, wait_dma_idle, wait_for, wait_halted)
 from bk_model.config import REG_COL_DONE, REG_DITHER
-from bk_top_fields import JOB_COARSE, JOB_FIELDS, unpack
 from bk_top_scoreboard import Scoreboard
 from tests.cases import top_scenes as scenes
 
@@ -1001,6 +1000,35 @@ UNUSED_READ_LATENCY = 300         # a read ahead answers while the export before
 UNUSED_DESCRIPTOR   = 7           # last export of the first column, read furthest ahead
 
 
+async def check_waiting_drained(env, watch, exp, injection, shift, fields, drops_before,
+                                sending, waiting, where):
+    """The export being sent lands and the waiting one is drained and counted,
+    with no halt and no error. The drain does not set the busy bit, and its
+    drop is counted at its end."""
+    if not await ring_idle(env, shift, HANG_CYCLES, where):
+        env.finish()
+    drops = drops_before
+    start_cycle = env.now()
+    while drops == drops_before and env.now() - start_cycle < 2 * EXP_BEATS:
+        await env.clocks(32)
+        drops = await env.read(REG_EXP_DROPS)
+    env.check(drops > drops_before, f"{where}: EXP_DROPS {drops_before} to {drops}")
+    env.check(bool(injection.hits) and bool(watch.read_errors[RING_EXP]),
+              f"{where}: the error response did not reach the ring")
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status >> shift & STATUS_ERR_BITS == 0, f"{where}: DMA_STATUS {status:#x}, "
+              f"expected the export ring running with no error")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(not raw >> fields["err"] & 1, f"{where}: EXP_ERR raised ({raw:#x})")
+    env.check(raw >> fields["drop"] & 1, f"{where}: EXP_DROP not raised ({raw:#x})")
+    await exp.poll()
+    head = await exp.head_register()
+    env.check(head == waiting, f"{where}: EXP_HEAD {head}, expected {waiting}")
+    env.check(exp.landed and exp.landed[-1].index == sending,
+              f"{where}: last export returned in descriptor "
+              f"{exp.landed[-1].index if exp.landed else None}")
+
+
 async def unused_read_run(dut, seed, on_bus):
     """EXP_RUN cleared while the failed read ahead of a waiting export is held or on the bus.
 
@@ -1054,31 +1082,8 @@ async def unused_read_run(dut, seed, on_bus):
     env.check(tracker.sending == sending, f"{where}: the waiting export started before the "
               f"write")
 
-    # the export being sent lands, the waiting one is drained, no halt
-    if not await ring_idle(env, shift, HANG_CYCLES, where):
-        env.finish()
-
-    # the drain does not set the busy bit, and its drop is counted at its end
-    drops = drops_before
-    start_cycle = env.now()
-    while drops == drops_before and env.now() - start_cycle < 2 * EXP_BEATS:
-        await env.clocks(32)
-        drops = await env.read(REG_EXP_DROPS)
-    env.check(drops > drops_before, f"{where}: EXP_DROPS {drops_before} to {drops}")
-    env.check(bool(injection.hits) and bool(watch.read_errors[RING_EXP]),
-              f"{where}: the error response did not reach the ring")
-    status = await env.read(REG_DMA_STATUS)
-    env.check(status >> shift & STATUS_ERR_BITS == 0, f"{where}: DMA_STATUS {status:#x}, "
-              f"expected the export ring running with no error")
-    raw = await env.read(REG_DMA_IRQ_RAW)
-    env.check(not raw >> fields["err"] & 1, f"{where}: EXP_ERR raised ({raw:#x})")
-    env.check(raw >> fields["drop"] & 1, f"{where}: EXP_DROP not raised ({raw:#x})")
-    await exp.poll()
-    head = await exp.head_register()
-    env.check(head == waiting, f"{where}: EXP_HEAD {head}, expected {waiting}")
-    env.check(exp.landed and exp.landed[-1].index == sending,
-              f"{where}: last export returned in descriptor "
-              f"{exp.landed[-1].index if exp.landed else None}")
+    await check_waiting_drained(env, watch, exp, injection, shift, fields, drops_before,
+                                sending, waiting, where)
     env.check(untouched(env, exp, waiting), f"{where}: descriptor {waiting} or its buffer "
               f"written")
 
@@ -1494,21 +1499,6 @@ async def test_dma_error_random_both_1(dut):
 PAUSE_SETTLE = 64                 # a poll that had started has written TAIL by then
 
 
-def export_starts(env):
-    """Cycle, column and channel of the first beat of every coarse job on the tap."""
-    starts = []
-    on_beat = env.sb.on_beat
-
-    def tap(beat, cycle=None, *more):
-        job = unpack(beat["job"], JOB_FIELDS)
-        if job["kind"] == JOB_COARSE and beat["seg"] == 0 and beat["pair"] == 0 \
-                and not job["drop"]:
-            starts.append((env.now() if cycle is None else cycle, job["col_seq"], job["ch"]))
-        on_beat(beat, cycle, *more)
-    env.sb.on_beat = tap
-    return starts
-
-
 async def wait_read_ahead(env, watch, exp, waiting, on_bus, where):
     """Wait until the read ahead of descriptor waiting is answered, or on the bus,
     while the export before it is sent, and return the export tracker.
@@ -1591,29 +1581,8 @@ async def tail_back_read_run(dut, seed, on_bus):
     env.check(tail == waiting, f"{where}: EXP_TAIL {tail}, expected the write performed "
               f"({waiting})")
 
-    # the export being sent lands, the waiting one is drained, no halt
-    if not await ring_idle(env, shift, HANG_CYCLES, where):
-        env.finish()
-    drops = drops_before
-    start_cycle = env.now()
-    while drops == drops_before and env.now() - start_cycle < 2 * EXP_BEATS:
-        await env.clocks(32)
-        drops = await env.read(REG_EXP_DROPS)
-    env.check(drops > drops_before, f"{where}: EXP_DROPS {drops_before} to {drops}")
-    env.check(bool(injection.hits) and bool(watch.read_errors[RING_EXP]),
-              f"{where}: the error response did not reach the ring")
-    status = await env.read(REG_DMA_STATUS)
-    env.check(status >> shift & STATUS_ERR_BITS == 0, f"{where}: DMA_STATUS {status:#x}, "
-              f"expected the export ring running with no error")
-    raw = await env.read(REG_DMA_IRQ_RAW)
-    env.check(not raw >> fields["err"] & 1, f"{where}: EXP_ERR raised ({raw:#x})")
-    env.check(raw >> fields["drop"] & 1, f"{where}: EXP_DROP not raised ({raw:#x})")
-    await exp.poll()
-    head = await exp.head_register()
-    env.check(head == waiting, f"{where}: EXP_HEAD {head}, expected {waiting}")
-    env.check(exp.landed and exp.landed[-1].index == sending,
-              f"{where}: last export returned in descriptor "
-              f"{exp.landed[-1].index if exp.landed else None}")
+    await check_waiting_drained(env, watch, exp, injection, shift, fields, drops_before,
+                                sending, waiting, where)
 
     # Later channels are refused while the ring owns nothing. One or two
     # exports can have been taken before the write, and both are drained.

@@ -119,6 +119,21 @@ async def wait_dma_idle(env, limit_cycles=DRAIN_CYCLES):
         await env.clocks(64)
 
 
+def export_starts(env):
+    """Cycle, column and channel of the first beat of every coarse job on the tap."""
+    starts = []
+    on_beat = env.sb.on_beat
+
+    def tap(beat, cycle=None, *more):
+        job = unpack(beat["job"], JOB_FIELDS)
+        if job["kind"] == JOB_COARSE and beat["seg"] == 0 and beat["pair"] == 0 \
+                and not job["drop"]:
+            starts.append((env.now() if cycle is None else cycle, job["col_seq"], job["ch"]))
+        on_beat(beat, cycle, *more)
+    env.sb.on_beat = tap
+    return starts
+
+
 # =============================================================================
 # 1 Records land in order
 # =============================================================================
@@ -1865,17 +1880,7 @@ async def test_export_run_cleared_waiting(dut):
     env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
     exp = env.add_ring(RING_EXP, EXP_RING_BASE, 8, exp_buffers(8))
 
-    # first beat of every coarse job, as in the mask test
-    starts = []
-    on_beat = env.sb.on_beat
-
-    def tap(beat, cycle=None, *more):
-        job = unpack(beat["job"], JOB_FIELDS)
-        if job["kind"] == JOB_COARSE and beat["seg"] == 0 and beat["pair"] == 0 \
-                and not job["drop"]:
-            starts.append((env.now() if cycle is None else cycle, job["col_seq"], job["ch"]))
-        on_beat(beat, cycle, *more)
-    env.sb.on_beat = tap
+    starts = export_starts(env)
 
     await env.start_dma(mask=mask)
     await env.enable(mc_source(env, scene, seed))
