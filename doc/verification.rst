@@ -1487,8 +1487,9 @@ turns to build, so the later ones come from the cache.
 ``.ci/run`` installs ``lcov`` and ``ccache`` from Debian when they are
 missing and the Python packages into ``build/venv``, and then runs the
 stages of ``make ci``: ``lint`` first and alone, then ``coverage``, with
-``elab``, ``formal`` and ``mutants`` started together beside it at lower
-priority. The suite runs the top-level tests first and then the longest
+``elab``, ``formal`` and ``mutants`` in turn beside it at lower priority.
+Started together, the mutants were held back by the suite for so long that
+the two longest rows reached their time-out of 1,800 s, so they run last. The suite runs the top-level tests first and then the longest
 unit tests, so that no long test starts near the end. The run prints the
 wall and CPU time of each stage and of the whole run, also when a stage fails. CI must finish
 within 30 min of wall time on eight cores and 180 min of CPU time, so that
