@@ -560,8 +560,40 @@ macros of the record buffer placed by the flow) stopped in global routing
 with 10,623 overflowed tracks (Metal2 2,196, Metal3 1,432, Metal4 5,366,
 Metal5 1,629) at an average usage of 24 %, so the overflow is local. Where
 it lies was not examined. Like ``range``, the block carries thousands of
-context port bits and two macros, so its second attempt would stack the
-macros at the core centre as ``range`` does. That attempt was not run.
+context port bits and two macros, so its second attempt stacks the macros
+at the core centre as ``range`` does (``syn/blocks.txt``).
+
+A further round ran at revision ``223dc77`` with ``NUM_CORES=2``, twelve
+blocks side by side at ``nice -n 5`` to ``nice -n 19``, on a machine that
+also ran test runs, a 32-channel synthesis and a gate-level build (load
+average 25 to 60). The run of ``ingress`` at that revision was stopped in
+global placement and the block started again at revision ``7fe8978``, in
+which its lanes take the context from registers. Every run was stopped
+before it finished, after about 2 h 40 min. The furthest step of each block
+and the worst setup slack that the flow reported after its last finished
+step are listed below, in ns.
+
+================  ========================  ==============================
+Block             Furthest step             Worst setup slack
+================  ========================  ==============================
+``xtalk_batch``   detailed routing          +0.08 after global routing
+``xtalk_wstore``  detailed routing          +3.79 after global routing
+``pileup_live``   detailed routing          +0.15 after global routing
+``dma``           detailed routing          -0.03 after global routing
+``range``         global routing            +0.22 after clock tree
+``xtalk_stream``  global routing            +2.00 after clock tree
+``peak_keep``     global routing            +0.38 after clock tree
+``peak_echo``     global routing            +3.45 after clock tree
+``mfilt``         global routing            +0.31 after clock tree
+``xtalk_issue``   clock tree synthesis      none
+``host``          global placement          none
+``ingress``       global placement          none
+``ref_hist``      synthesis                 none
+================  ========================  ==============================
+
+``admit``, ``mac`` and ``cordic`` were queued behind these and not started.
+The ``dma`` run predates the fixes of its write port and stop flag
+(``doc/design_review.rst``, section 10, rows 6 and 7).
 
 The attempts are listed below. The revisions marked as not recorded were
 runs of the branch that made the change, before it was merged.
@@ -614,6 +646,26 @@ Block             Attempt  Revision     Change                  Result
 ``host``          1        ``59f5737``  none                    global routing ended
                                                                 with 10,623 overflowed
                                                                 tracks, flow stopped
+``host``          2        ``223dc77``  macros stacked at the   stopped in global
+                                        core centre             placement
+``xtalk_batch``   5        ``223dc77``  none                    setup +0.08 ns after
+                                                                global routing, stopped
+                                                                in detailed routing
+``xtalk_wstore``  4        ``223dc77``  none                    setup +3.79 ns after
+                                                                global routing, stopped
+                                                                in detailed routing
+``range``         3        ``223dc77``  none                    setup +0.22 ns after
+                                                                clock tree synthesis,
+                                                                stopped in global
+                                                                routing
+``ingress``       1        ``59f5737``  none                    setup -0.06 ns after
+                                                                global routing, from
+                                                                ``i_chan_ctx`` to
+                                                                ``region_base_r``,
+                                                                stopped in detailed
+                                                                routing
+``ingress``       2        ``7fe8978``  context registered      stopped in global
+                                        in the trigger cycle    placement
 ================  =======  ===========  ======================  ==========================
 
 6 Gate-level runs
@@ -722,12 +774,13 @@ A second run that reused the converted netlist and the Verilator model took
 The following checks have not been run or do not yet pass.
 
 * The gate-level top-level test covers ``test_quiet_scene`` only, on the
-  netlist of revision ``59f5737`` (section 6.1).
+  netlist of revision ``59f5737`` (section 6.1). The present RTL, with the
+  registered ingress context and the reset gate of the laser trigger, has
+  not been synthesized at 32 channels or simulated at gate level.
 * Seven blocks pass layout (``apb``, ``xtalk_norm``, ``peak_nms``, ``dsp``,
-  ``seq``, ``axil`` and ``hist``), five of them at earlier revisions. The
-  first run of ``host`` failed global routing, seven blocks were in global
-  or detailed routing when the runs ended, and eight were not run at a
-  recent revision (section 5.5).
+  ``seq``, ``axil`` and ``hist``), five of them at earlier revisions. No
+  run of the other sixteen has finished, and section 5.5 gives the furthest
+  step and the best slack of each.
 * The MAC array holds about 5,900 cells per lane, which is the main reason
   the 8-channel netlist is far above 40,000 cells and why its block runs at
   4 lanes.

@@ -168,20 +168,21 @@ column with dither on.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 35.0 min wall and 199.5 CPU-min on an otherwise idle machine, both above the target (known issue 25): lint 0.8 min, the instrumented suite 25.0 min and 148.0 CPU-min, and beside it at lower priority elab 2.6 min, formal 15.6 min (12.8 CPU-min) and mutants 15.5 min (35.4 CPU-min) | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the later revisions add an abort rule of four flops to the core glue) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
+| Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 26) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
-| Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the RTL of the present revision) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 23 blocks of at most 39,382 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170 (all three at revision `804df9c`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162 (both at `4566c6a`); `axil` 956 cells, setup +3.633 / +5.025, hold +0.555 / +0.199; `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (both at `59f5737`); each with 0 DRC violations and 0 unrouted nets. The other 16 blocks have not finished at a recent revision (known issue 11) | `make -C syn pnr BLOCK=name` |
-| Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` (the present RTL) from unknown state, Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
+| Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the present RTL adds 283 flops of registered ingress context and the trigger gate) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
+| Layout at 8 channels, 23 blocks of at most 39,382 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170 (all three at revision `804df9c`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162 (both at `4566c6a`); `axil` 956 cells, setup +3.633 / +5.025, hold +0.555 / +0.199; `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (both at `59f5737`); each with 0 DRC violations and 0 unrouted nets. The other 16 blocks have not finished a run; their furthest steps and best figures are in known issue 11 | `make -C syn pnr BLOCK=name` |
+| Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 12), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
 ## Release
 
 Release 1.0 is not made. Its gate needs every block of `make pnr` routed
 with no DRC violation and no negative slack at both corners, and 16 of the
-23 blocks have not finished a layout at a recent revision (known issue 11).
-The state of each check is listed below.
+23 blocks have not finished a layout (known issue 11). The present RTL has
+also not been synthesized at 32 channels or simulated at gate level (known
+issues 12 and 26). The state of each check is listed below.
 
 | Check | State | Make target |
 |---|---|---|
@@ -191,9 +192,9 @@ The state of each check is listed below.
 | Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
 | Proofs | passed | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Synthesis at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also on the present RTL, setup met at both corners; the present RTL not synthesized at 32 channels | `make synth`, `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, block by block | 7 of 23 blocks routed clean (5 at earlier revisions), 1 failed its first run (`host`), 7 in routing when the runs ended, 8 not run at a recent revision | `make pnr` |
-| Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`; the reset check also on the present RTL | `make gls` |
+| Synthesis at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
+| Layout at 8 channels, block by block | 7 of 23 blocks routed clean (5 at earlier revisions); the 16 others stopped before they finished, with their best figures in known issue 11 | `make pnr` |
+| Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
 ## Known issues
 
@@ -254,37 +255,48 @@ review or reasoning.
     `doc/synthesis.rst`). Routed with no DRC violation and positive setup
     and hold at both corners: `apb`, `xtalk_norm`, `peak_nms`, `dsp` and
     `seq` at earlier revisions, and `axil` and `hist` at revision `59f5737`.
-    `xtalk_batch` missed setup by 0.217 ns (slow) in two attempts at its
-    first RTL, on a port-to-port weight update path, which the RTL then
-    moved behind registers into the weight store. At the new RTL its first
-    run stopped at the resizer's hold buffer limit, and its second (limit
-    100%) reached global routing with +0.08 ns of setup slack. `xtalk_wstore`
-    failed twice at its first RTL (buffer limit; 3,342 router violations left
-    at pass 4) and reached global routing at the new RTL with no failure.
-    `range` failed global routing once (8,838 overflowed tracks) and, with
-    its macros at the core centre, reached global routing with -0.00 ns.
-    These three, `xtalk_stream`, `ingress` (-0.06 ns of setup slack at the
-    slow corner after global routing, on a context input) and `peak_keep`
-    were in detailed routing, and `dma` in global routing, when the runs
-    ended. The first run of `host` (5,821 port bits, 40%) failed global
-    routing with 10,623 overflowed tracks. `ref_hist`, `admit`, `mac`, `cordic`, `pileup_live`,
-    `mfilt`, `xtalk_issue` and `peak_echo` were not run at a recent
-    revision. The split leaves the paths, clock skew and hold between
-    blocks untimed (each side is held to its own port budget), and the own
-    logic of `bk_xtalk` (7,124 cells), `bk_peak` (2,131), `bk_pileup`
-    (3,232) and the core glue (275) is in no block. `bk_mac_arb` holds
-    190,743 cells at 32 lanes, so its block runs at 4 lanes. The 0 ns
-    minimum delay on `i_rst_n` makes hold repair buffer the reset of every
-    block.
-12. The gate-level top-level test runs only `test_quiet_scene` (3 columns,
-    24 beats) at zero delay, on the netlist of revision `59f5737`. The later
-    abort rule of `bk_dtof_core` (four flops of core glue) is in the netlist
-    of revision `1c89985`, on which only the reset check was run.
+    No other block has finished a run. Every run of them was stopped before
+    it finished, because a block of 15,000 to 40,000 cells needs longer than
+    the runs had on a machine shared with tests and syntheses. The furthest step of each block and the worst
+    setup slack that the flow reported there, at revision `223dc77`:
+    `xtalk_batch` (5th run) and `xtalk_wstore` (4th) in detailed routing,
+    +0.08 ns and +3.79 ns after global routing; `pileup_live` in detailed
+    routing, +0.15 ns; `dma` in detailed routing, -0.03 ns after global
+    routing, with the write port before its fix (`doc/design_review.rst`,
+    section 10, row 6); `range` (3rd), +0.22 ns,
+    `xtalk_stream` +2.00 ns, `peak_keep` +0.38 ns, `peak_echo` +3.45 ns and
+    `mfilt` +0.31 ns in global routing, after clock tree synthesis;
+    `xtalk_issue` in clock tree synthesis; `host` (2nd, macros at the core
+    centre) in global placement; `ref_hist` in synthesis; `admit`, `mac`
+    and `cordic` were not started in that round. `xtalk_batch` missed setup by 0.217 ns in two
+    runs at its first RTL, which then moved the failing path behind
+    registers. `range` failed global routing once (8,838 overflowed tracks)
+    and `host` once (10,623) before their macros were stacked at the core
+    centre. `ingress` reached global routing at revision `59f5737` with
+    -0.06 ns on the path from its context inputs to the region bases, which
+    the RTL now starts from registers (`doc/units/ingress.rst`, section 2),
+    and the run of the new RTL (revision `7fe8978`) was in global placement
+    when it was stopped. The split leaves the paths, clock skew and hold
+    between blocks untimed (each side is held to its own port budget), and
+    the own logic of `bk_xtalk` (7,124 cells), `bk_peak` (2,131),
+    `bk_pileup` (3,232) and the core glue (275) is in no block.
+    `bk_mac_arb` holds 190,743 cells at 32 lanes, so its block runs at 4
+    lanes. The 0 ns minimum delay on `i_rst_n` makes hold repair buffer the
+    reset of every block.
+12. The gate-level runs are of earlier netlists. The top-level test runs
+    only `test_quiet_scene` (3 columns, 24 beats) at zero delay, on the
+    netlist of revision `59f5737`, and the reset check also ran on the
+    netlist of `1c89985`. The present RTL adds the registered ingress
+    context (283 flops at 8 channels) and the reset gate of the laser
+    trigger, and its netlist has not been simulated. A run of `make gls` on
+    revision `223dc77` was stopped in synthesis before it finished.
 13. The 8-channel configuration runs only `test_xt_long_glass`,
     `test_xt_wide_object`, `test_apb_register_fields`,
     `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail`,
-    `test_abort_zoom_sweep` and `test_abort_batch_slot` at the top level;
-    the other top-level tests run at 32 channels.
+    `test_abort_zoom_sweep`, `test_abort_batch_slot`, the four job-start
+    abort sweeps (`test_abort_first_zoom_job` and the three beside it) and
+    `test_trigger_low_in_reset` at the top level; the other top-level tests
+    run at 32 channels.
 14. The DMA proofs run one ring at a time with a response queue of 4
     entries (16 in the design), and both rings writing together are covered
     only by the held-request proof. That a status word follows every data
@@ -390,3 +402,10 @@ review or reasoning.
     alone takes 148.0 CPU-minutes since the DMA error tests, the abort, slot
     and canceller reset tests were added, and the mutants and proofs finish
     after it.
+26. The present RTL has not been synthesized at 32 channels. The figures of
+    `make synth` are of revision `59f5737`, and a run of revision `223dc77`
+    was stopped in logic mapping before it finished. The later RTL adds
+    1,027 flops of registered ingress context at 32 channels, four flops of
+    core glue and the reset gate of the laser trigger, and moves the worst
+    ingress path of the 8-channel layout from the context inputs to
+    registers.
