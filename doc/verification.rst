@@ -680,7 +680,11 @@ channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
 columns are short at 8 channels, with ``test_slot_reuse_dsp_tail`` and the
 seven abort tests that follow it in the table above, whose period at
 ``PASS_MIN`` is shortest there,
-and with ``test_apb_register_fields``, whose channel range differs. The runs
+and with ``test_apb_register_fields``, whose channel range differs.
+``test_top_reset`` runs ``test_trigger_low_in_reset`` on the 8-channel
+model. It enables the sequencer, lowers the reset just after a trigger edge
+and checks that ``o_laser_trig``, ``o_pready`` and the stream's valid are
+low in that first reset cycle. The runs
 of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
@@ -2065,6 +2069,16 @@ Suite                  Unit                    Checks
                                                columns beside the exports with
                                                a short buffer and two columns
                                                past the owned descriptors
+``dv/unit/dma``        ``bk_dma``, 8           Write data offered while a
+                       channels                subordinate holds ``awready``
+                                               low until it sees ``wvalid``,
+                                               against one that does not
+                                               wait, and a ``RESTART`` written
+                                               while a refused record column
+                                               drains, with the next column
+                                               arriving in the first idle
+                                               cycle after the drain and one
+                                               cycle later
 ``dv/host``            ``bk_dtof_host``, 8     Records landing in order,
                        channels                histogram export with mask
                                                changes and drops, ring stalls,
