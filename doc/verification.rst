@@ -1321,114 +1321,56 @@ Reset with a failed read ahead held           ``test_dma_error_reset_read_ahead`
 ---------------------
 
 The figures below come from the data of ``make coverage`` inside one run of
-``.ci/run`` on a clean clone at revision ``0245511``, in which the whole
-suite ran once instrumented: 477 tests passed and the 6 expected failures
-failed as expected. The tests added since then (``test_common``,
-``low_clamps``, the host unit tests repeated at 8 channels,
-``test_axil_register_fields``, ``test_apb_register_fields`` at 32 and 8
-channels, ``test_export_with_records`` and the 18 DMA error tests of
-section 3.3) were run instrumented on their own, as ``make coverage`` runs
-them. Their 43 data files were copied into one folder with the merged data
-of that run and merged by ``scripts/coverage.py``. The RTL of those runs
-was that of ``0245511``. Of the other tests only the export testbench had
-changed, by the record stream that ``test_export_with_records`` drives and
-the others leave idle, so the whole suite was not run again. The 21
-exclusions then in force were applied, and every one of the 34 cover points
-was hit. The figures per unit are listed below.
-
-The RTL has changed since these runs, by the split weight update of the
-canceller and its hold on the context slot, and by the fixes of the review
-of section 10 of the design review record (the added resets and the
-reference-lane counters at ``CNT_SEL`` 32). The arm exclusion of port B
-reads in the canceller's d store was then removed, because the adaptation
-batch now reads that port, which leaves the 20 exclusions of section 4.2.
-The figures below were not measured again on the present RTL.
-
-.. code-block:: sh
-
-   BK_COVERAGE_DIR=$PWD/build/cov_new/data python -m pytest dv/unit/common \
-     dv/unit/host dv/unit/export dv/host/test_host_variant.py dv/top/test_top.py \
-     -n 3 -k "test_common or low_clamps or test_host_8ch or register_fields \
-     or with_records"
-   BK_COVERAGE_DIR=$PWD/build/cov_new/data python -m pytest \
-     dv/host/test_dma_errors.py -n 3
-   python scripts/coverage.py build/cov_all build/cov_all_report
+``.ci/run`` on a clean clone at revision ``6da2187``, in which the whole
+suite ran once instrumented: 541 tests passed and the 6 expected failures
+failed as expected. The 20 exclusions of section 4.2 were applied, and
+every one of the 34 cover points was hit. The figures per unit are listed
+below.
 
 =========  ========================  ==========================
 Unit       Lines                     Branches
 =========  ========================  ==========================
 admit      373 of 374 (99.7%)        2,033 of 2,100 (96.8%)
-common     55 of 55 (100%)           648 of 650 (99.7%)
-dsp        265 of 267 (99.3%)        1,373 of 1,418 (96.8%)
+common     55 of 55 (100%)           668 of 670 (99.7%)
+dsp        265 of 267 (99.3%)        1,379 of 1,418 (97.2%)
 hist       132 of 132 (100%)         1,071 of 1,083 (98.9%)
-host       897 of 898 (99.9%)        3,790 of 3,936 (96.3%)
-ingress    251 of 251 (100%)         961 of 979 (98.2%)
+host       897 of 898 (99.9%)        4,443 of 4,849 (91.6%)
+ingress    266 of 266 (100%)         1,017 of 1,038 (98.0%)
 mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
-peak       592 of 593 (99.8%)        2,885 of 2,941 (98.1%)
-pileup     290 of 290 (100%)         1,966 of 1,982 (99.2%)
-range      285 of 286 (99.7%)        1,612 of 1,664 (96.9%)
-seq        293 of 296 (99.0%)        1,712 of 1,845 (92.8%)
-top        51 of 51 (100%)           172 of 184 (93.5%)
-xtalk      620 of 621 (99.8%)        3,807 of 3,963 (96.1%)
-Total      4,402 of 4,412 (99.8%)    24,149 of 24,893 (97.0%)
+peak       596 of 597 (99.8%)        2,920 of 2,961 (98.6%)
+pileup     293 of 293 (100%)         1,980 of 1,996 (99.2%)
+range      292 of 293 (99.7%)        1,660 of 1,699 (97.7%)
+seq        293 of 296 (99.0%)        1,714 of 1,845 (92.9%)
+top        82 of 82 (100%)           289 of 295 (98.0%)
+xtalk      651 of 652 (99.8%)        4,061 of 4,229 (96.0%)
+Total      4,493 of 4,503 (99.8%)    25,354 of 26,331 (96.3%)
 =========  ========================  ==========================
 
 Every measured line of ``rtl/pkg`` is excluded, so the unit has no row.
-The files of ``common`` and ``host`` are listed below, before (the run at
-``0245511`` with the 10 exclusions of that revision) and after the arm
-exclusions and tests above. ``--only common,host`` gives these rows.
+The files of ``common`` and ``host`` are listed below, from the same data
+(``scripts/coverage.py`` with ``--only common,host``). The DMA ring and the
+export engine have the lowest branch figures. Which of their arms no test
+takes has not been examined.
 
-=============================  ==================  ==================  ==================
-File                           Branches before     Branches after      Lines after
-=============================  ==================  ==================  ==================
-``common/bk_div.sv``           248 of 248          248 of 248          26 of 26
-``common/bk_ram_1p.sv``        35 of 35            42 of 42            5 of 5
-``common/bk_ram_2p.sv``        218 of 294 (74.1%)  232 of 234 (99.1%)  10 of 10
-``common/bk_skid.sv``          108 of 108          126 of 126          14 of 14
-``host/bk_apb_slave.sv``       8 of 8              8 of 8              2 of 2
-``host/bk_axil_slave.sv``      33 of 33            33 of 33            47 of 47
-``host/bk_dma.sv``             8 of 8              8 of 8              4 of 4
-``host/bk_dma_axi.sv``         152 of 160 (95.0%)  155 of 160 (96.9%)  56 of 57
-``host/bk_dma_regs.sv``        300 of 326 (92.0%)  304 of 324 (93.8%)  126 of 126
-``host/bk_dma_ring.sv``        920 of 1,124        1,046 of 1,124      217 of 217
-                               (81.9%)             (93.1%)
-``host/bk_export.sv``          210 of 210          210 of 210          81 of 81
-``host/bk_host_regs.sv``       1,560 of 1,760      1,732 of 1,760      282 of 282
-                               (88.6%)             (98.4%)
-``host/bk_rec_buf.sv``         294 of 318 (92.5%)  294 of 309 (95.1%)  82 of 82
-=============================  ==================  ==================  ==================
-
-The test of the wrappers adds its own instances of ``bk_ram_1p``,
-``bk_ram_2p`` and ``bk_skid``, 39 branches that are all hit. Without it
-``common`` stands at 609 of 611 (99.7%). The two branches left are the
-read of port A of the canceller's d store in the host-attached top, which
-happens only in an adaptation batch after a calibration, and no test of
-that variant calibrates.
-
-``host`` is at 96.3% of branches. The DMA error tests add one branch to
-what the rest of the suite reaches, so they alone leave ``host`` at 88.6%
-(3,486 of 3,936). Its 146 missed branches fall into the groups below.
-
-* 93 in the export testbench: the error paths of both rings, a ring
-  stopped or out of descriptors while a job waits, the interrupt registers
-  and the write-address slice holding a burst while the write order queue
-  is full (``bk_dma_axi.sv`` line 174), which needs the W channel stalled
-  behind accepted bursts.
-* 10 in the DMA of the host-attached top: error paths, the same
-  write-address case and the saturation of the drop counters.
-* 28 in the register file: the ``OVERRUNS``, ``COL_DROPS`` and ``REC_ERRS``
-  events in the top-level builds whose tests do not raise them, and the
-  saturation of ``OVERRUNS``, ``COL_DONE``, ``REC_ERRS`` and ``COL_DROPS``
-  at 2^32 - 1, which no simulation reaches.
-* 15 in the record buffer of the top-level builds, its protocol-error
-  paths, which the core never produces.
-
-Instrumentation costs little in simulation. Run alone after its build, the
-admission unit test at 4 channels took 10.3 s of CPU time plain and 11.1 s
-instrumented, and the canceller's glass scene at 8 channels 100.5 s and
-99.4 s. Each instrumented model is built once more in its own folder, and
-its build took about 20% more CPU time than the plain one for the
-canceller.
+=============================  ==================  ==================
+File                           Branches            Lines
+=============================  ==================  ==================
+``common/bk_div.sv``           248 of 248          26 of 26
+``common/bk_ram_1p.sv``        42 of 42            5 of 5
+``common/bk_ram_2p.sv``        252 of 254 (99.2%)  10 of 10
+``common/bk_skid.sv``          126 of 126          14 of 14
+``host/bk_apb_slave.sv``       8 of 8              2 of 2
+``host/bk_axil_slave.sv``      33 of 33            47 of 47
+``host/bk_dma.sv``             12 of 12            4 of 4
+``host/bk_dma_axi.sv``         226 of 240 (94.2%)  56 of 57
+``host/bk_dma_regs.sv``        452 of 486 (93.0%)  126 of 126
+``host/bk_dma_ring.sv``        1,412 of 1,686      217 of 217
+                               (83.7%)
+``host/bk_export.sv``          270 of 315 (85.7%)  81 of 81
+``host/bk_host_regs.sv``       1,735 of 1,760      282 of 282
+                               (98.6%)
+``host/bk_rec_buf.sv``         295 of 309 (95.5%)  82 of 82
+=============================  ==================  ==================
 
 4.6 Mutants
 -----------
