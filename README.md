@@ -166,7 +166,7 @@ column with dither on.
 | Each DMA ring reads and writes only descriptors it owns, read with the done flag clear, and only their buffers, never a buffer ending above 2^32, ring of up to 4, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas), each ring alone | `make formal` (`dma_owner.sby`) |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 35.0 min wall and 199.5 CPU-min on an otherwise idle machine, both above the target (known issue 25): lint 0.8 min, the instrumented suite 25.0 min and 148.0 CPU-min, and beside it at lower priority elab 2.6 min, formal 15.6 min (12.8 CPU-min) and mutants 15.5 min (35.4 CPU-min) | `.ci/run` |
+| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 31.2 min wall and 218.3 CPU-min, both above the target (known issue 25): lint 0.7 min, the instrumented suite 24.3 min and 160.0 CPU-min, and beside it at lower priority elab 3.2 min, formal 20.1 min (15.6 CPU-min) and then mutants 6.8 min (39.9 CPU-min), with the layout runs of the machine paused | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
 | Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 26) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
@@ -397,11 +397,14 @@ review or reasoning.
     on the weights and the calibration count unless such an abort comes
     while the canceller is calibrated or a calibration is pending, which no
     test does.
-25. `.ci/run` takes 35.0 minutes and 199.5 CPU-minutes on a clean clone of
+25. `.ci/run` takes 31.2 minutes and 218.3 CPU-minutes on a clean clone of
     8 cores (targets 30 minutes and 180 CPU-minutes). The instrumented suite
-    alone takes 148.0 CPU-minutes since the DMA error tests, the abort, slot
-    and canceller reset tests were added, and the mutants and proofs finish
-    after it.
+    alone takes 160.0 CPU-minutes with the tests added since the last
+    measurement (DMA reset and read-ahead, job-start aborts, canceller slot
+    hold), although the models now compile their hot files at `-O1`. The
+    mutants take 39.9 CPU-minutes and run after the proofs, because when
+    they started together beside the suite two rows were held back past
+    their time-out of 1,800 s.
 26. The present RTL has not been synthesized at 32 channels. The figures of
     `make synth` are of revision `59f5737`, and a run of revision `223dc77`
     was stopped in logic mapping before it finished. The later RTL adds
