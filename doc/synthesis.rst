@@ -566,12 +566,12 @@ at the core centre as ``range`` does (``syn/blocks.txt``).
 A further round ran at revision ``223dc77`` with ``NUM_CORES=2``, twelve
 blocks side by side at ``nice -n 5`` to ``nice -n 19``, on a machine that
 also ran test runs, a 32-channel synthesis and a gate-level build (load
-average 25 to 60). The run of ``ingress`` at that revision was stopped in
-global placement and the block started again at revision ``7fe8978``, in
-which its lanes take the context from registers. Every run was stopped
-before it finished, after about 2 h 40 min. The furthest step of each block
-and the worst setup slack that the flow reported after its last finished
-step are listed below, in ns.
+average 25 to 60), and alone for its last 20 minutes. The run of
+``ingress`` at that revision was stopped in global placement and the block
+started again at revision ``7fe8978``, in which its lanes take the context
+from registers. Every run was stopped before it finished, after about
+3 h 35 min. The furthest step of each block and the worst setup slack that
+the flow reported after its last finished step are listed below, in ns.
 
 ================  ========================  ==============================
 Block             Furthest step             Worst setup slack
@@ -579,16 +579,16 @@ Block             Furthest step             Worst setup slack
 ``xtalk_batch``   detailed routing          +0.08 after global routing
 ``xtalk_wstore``  detailed routing          +3.79 after global routing
 ``pileup_live``   detailed routing          +0.15 after global routing
+``peak_keep``     detailed routing          +0.02 after global routing
 ``dma``           detailed routing          -0.03 after global routing
 ``range``         global routing            +0.22 after clock tree
 ``xtalk_stream``  global routing            +2.00 after clock tree
-``peak_keep``     global routing            +0.38 after clock tree
 ``peak_echo``     global routing            +3.45 after clock tree
 ``mfilt``         global routing            +0.31 after clock tree
-``xtalk_issue``   clock tree synthesis      none
+``xtalk_issue``   global routing            +0.04 after clock tree
+``ingress``       global routing            +0.65 after clock tree
+``ref_hist``      global routing            +2.59 after clock tree
 ``host``          global placement          none
-``ingress``       global placement          none
-``ref_hist``      synthesis                 none
 ================  ========================  ==============================
 
 ``admit``, ``mac`` and ``cordic`` were queued behind these and not started.
@@ -664,8 +664,10 @@ Block             Attempt  Revision     Change                  Result
                                                                 ``region_base_r``,
                                                                 stopped in detailed
                                                                 routing
-``ingress``       2        ``7fe8978``  context registered      stopped in global
-                                        in the trigger cycle    placement
+``ingress``       2        ``7fe8978``  context registered      setup +0.65 ns after
+                                        in the trigger cycle    clock tree synthesis,
+                                                                stopped in global
+                                                                routing
 ================  =======  ===========  ======================  ==========================
 
 6 Gate-level runs

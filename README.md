@@ -260,23 +260,23 @@ review or reasoning.
     the runs had on a machine shared with tests and syntheses. The furthest step of each block and the worst
     setup slack that the flow reported there, at revision `223dc77`:
     `xtalk_batch` (5th run) and `xtalk_wstore` (4th) in detailed routing,
-    +0.08 ns and +3.79 ns after global routing; `pileup_live` in detailed
-    routing, +0.15 ns; `dma` in detailed routing, -0.03 ns after global
-    routing, with the write port before its fix (`doc/design_review.rst`,
-    section 10, row 6); `range` (3rd), +0.22 ns,
-    `xtalk_stream` +2.00 ns, `peak_keep` +0.38 ns, `peak_echo` +3.45 ns and
-    `mfilt` +0.31 ns in global routing, after clock tree synthesis;
-    `xtalk_issue` in clock tree synthesis; `host` (2nd, macros at the core
-    centre) in global placement; `ref_hist` in synthesis; `admit`, `mac`
-    and `cordic` were not started in that round. `xtalk_batch` missed setup by 0.217 ns in two
-    runs at its first RTL, which then moved the failing path behind
+    +0.08 ns and +3.79 ns after global routing; `pileup_live` +0.15 ns and
+    `peak_keep` +0.02 ns in detailed routing; `dma` in detailed routing,
+    -0.03 ns after global routing, with the write port before its fix
+    (`doc/design_review.rst`, section 10, row 6); `range` (3rd), +0.22 ns,
+    `xtalk_stream` +2.00 ns, `peak_echo` +3.45 ns, `mfilt` +0.31 ns,
+    `xtalk_issue` +0.04 ns and `ref_hist` +2.59 ns in global routing, after
+    clock tree synthesis; `host` (2nd, macros at the core centre) in global
+    placement; `admit`, `mac` and `cordic` were not started in that round.
+    `xtalk_batch` missed setup by 0.217 ns in two runs at its first RTL,
+    which then moved the failing path behind
     registers. `range` failed global routing once (8,838 overflowed tracks)
     and `host` once (10,623) before their macros were stacked at the core
     centre. `ingress` reached global routing at revision `59f5737` with
     -0.06 ns on the path from its context inputs to the region bases, which
     the RTL now starts from registers (`doc/units/ingress.rst`, section 2),
-    and the run of the new RTL (revision `7fe8978`) was in global placement
-    when it was stopped. The split leaves the paths, clock skew and hold
+    and the run of the new RTL (revision `7fe8978`) reached global routing
+    with +0.65 ns after clock tree synthesis before it was stopped. The split leaves the paths, clock skew and hold
     between blocks untimed (each side is held to its own port budget), and
     the own logic of `bk_xtalk` (7,124 cells), `bk_peak` (2,131),
     `bk_pileup` (3,232) and the core glue (275) is in no block.
