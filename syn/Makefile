@@ -45,7 +45,7 @@ reports = $(BUILD_DIR)/reports/$(PLATFORM)/$(DESIGN)/$(1)
 BLOCK  ?=
 BLOCKS := $(shell awk '!/^\#/ && NF { print $$1 }' $(SYN_DIR)/blocks.txt)
 
-.PHONY: synth sta report pnr pnr-report clean check-flow
+.PHONY: synth sta report pnr pnr-report block-diff clean check-flow
 
 check-flow:
 	@test -n "$(FLOW_HOME)" || { echo "syn: FLOW_HOME is not set"; exit 1; }
@@ -86,6 +86,32 @@ endif
 
 pnr-report:
 	$(PYTHON) $(SYN_DIR)/report.py layout $(BUILD_DIR) $(or $(BLOCK),$(BLOCKS))
+
+# -----------------------------------------------------------------------------
+# Changes to a block since a layout run
+# -----------------------------------------------------------------------------
+
+# slang lists every file that the block's top module reads, packages
+# included, and git compares them and the flow settings with revision REV. A
+# run stands for a later revision only while this prints no change.
+BLOCK_TOP    = $(shell awk '$$1 == "$(BLOCK)" { print $$2 }' $(SYN_DIR)/blocks.txt)
+BLOCK_PARAMS = $(shell awk '$$1 == "$(BLOCK)" && $$3 != "-" { print $$3 }' $(SYN_DIR)/blocks.txt)
+BLOCK_DEPS   = $(BUILD_DIR)/block_$(BLOCK).files
+FLOW_FILES   = syn/config.mk syn/constraint.sdc syn/pdn.tcl syn/repair_limits.tcl syn/sta.tcl
+
+block-diff:
+	@test -n "$(BLOCK_TOP)" || { echo "syn: block-diff needs BLOCK, a row of blocks.txt"; exit 1; }
+	@test -n "$(REV)" || { echo "syn: block-diff needs REV, the revision of the run"; exit 1; }
+	@mkdir -p $(BUILD_DIR)
+	cd $(ROOT_DIR)/rtl && slang --quiet -f $(FILELIST) --top $(BLOCK_TOP) \
+	  $(addprefix -G ,$(subst $(COMMA), ,$(BLOCK_PARAMS))) -D BK_SG13G2_MACROS --ignore-unknown-modules \
+	  --depfile-trim --Mall $(BLOCK_DEPS)
+	@echo "syn: $(BLOCK) reads $$(wc -l < $(BLOCK_DEPS)) files, changes since $(REV):"
+	@cd $(ROOT_DIR) && git diff --stat $(REV) HEAD -- $$(sed 's|^|rtl/|' $(BLOCK_DEPS)) $(FLOW_FILES) \
+	  $$(awk '$$1 == "$(BLOCK)"' $(SYN_DIR)/blocks.txt | grep -o '[a-z_]*\.tcl' | sed 's|^|syn/|')
+	@cd $(ROOT_DIR) && awk '$$1 == "$(BLOCK)"' syn/blocks.txt > $(BUILD_DIR)/block_$(BLOCK).row && \
+	  git show $(REV):syn/blocks.txt | awk '$$1 == "$(BLOCK)"' | diff - $(BUILD_DIR)/block_$(BLOCK).row \
+	  > /dev/null || echo "syn: the row of $(BLOCK) in blocks.txt changed since $(REV)"
 
 clean:
 	rm -rf $(BUILD_DIR)
