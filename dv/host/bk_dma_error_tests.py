@@ -11,9 +11,10 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from bk_host_env import (CTRL_EXP_RUN, CTRL_REC_RUN, ERR_DATA, ERR_DESC, ERR_WBACK, EXP_BEATS,
                          FILL_BYTE, IRQ_EXP_DONE, IRQ_REC_DONE, REG_DMA_CTRL, REG_DMA_IRQ_RAW,
                          REG_DMA_STATUS, REG_EXP_BASE, REG_EXP_DESCS, REG_EXP_DROPS,
-                         REG_EXP_TAIL, REG_REC_BASE, REG_REC_DESCS, REG_REC_DROPS,
-                         RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
-                         STATUS_ERR_BITS, STATUS_ERR_SRC, STATUS_HALTED, export_beats)
+                         REG_EXP_HEAD, REG_EXP_TAIL, REG_REC_BASE, REG_REC_DESCS,
+                         REG_REC_DROPS, REG_REC_HEAD, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
+                         RING_EXP, RING_REC, STATUS_ERR_BITS, STATUS_ERR_SRC, STATUS_HALTED,
+                         decode_status, export_beats)
 from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, HANG_CYCLES,
                            LFSR_SEED, REC_BUF_BASE, REC_BUF_BYTES, REC_PAGE_OFFSETS,
                            REC_RING_BASE, RESET_VALUES, RING_FIELDS,
@@ -1643,6 +1644,7 @@ RESET_LENGTH     = 6
 RESET_RING_BASE  = 0x0004_0000    # the moved ring, above every old descriptor and buffer
 RESET_BUF_BASE   = 0x0005_0000
 QUIET_CYCLES     = 200
+EXPORT_LATENCY   = 64             # an export still sending when its error returns
 
 # outputs that interface section 9.2 and section 1.2 hold low during reset
 RESET_LOW = ("dut_awready", "dut_wready", "dut_arready", "dut_bvalid", "dut_rvalid",
@@ -1924,6 +1926,252 @@ async def reset_read_ahead_run(dut, seed):
                             where)
 
 
+def written_back(watch, software):
+    """Descriptors whose status write was answered OKAY, in answer order."""
+    responses = watch.responses[software.ring]
+    return [(address - 8 - software.base) // 16
+            for number, (_, address, _, phase) in enumerate(watch.writes[software.ring])
+            if phase == ERR_WBACK and number < len(responses)
+            and responses[number][1] == RESP_OKAY]
+
+
+async def reset_export_data_run(dut, seed):
+    """An export data error, every response then held so that the halted ring
+    keeps writes open, and a reset in mid-burst of a record column.
+
+    The export ring is seen halted and busy with its error fields, HEAD and
+    counters before the reset. EXP_BASE is moved in the first cycle after it.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, EXPORT_LATENCY)
+    watch = BusWatch(env)
+    bursts = BurstWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_EXP]
+    shift = fields["shift"]
+    failing = 1
+    where = f"reset after an export data error on burst 10 of export descriptor {failing}"
+    injection = env.memory.inject(ERR_DATA, RING_EXP, RESP_SLVERR, skip=9,
+                                  span=fault_span(exp, ERR_DATA, failing))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    # Burst 10 is addressed after the status write of export 0, so that write
+    # is answered first, which is checked below. Every later response is held,
+    # so the registers read below describe one state and the halted ring keeps
+    # its writes open.
+    await wait_for(env, lambda: watch.first_error(RING_EXP) is not None, 4 * CYCLES_COLUMN,
+                   f"{where}: error response", step=1)
+    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+    env.polling_paused = True
+    error_cycle = watch.first_error(RING_EXP)
+    await env.clocks(PAUSE_SETTLE)
+    env.check(bool(injection.hits), f"{where}: failing burst not addressed")
+    returned = written_back(watch, exp)
+    env.log.info("%s: error response at cycle %d, export descriptors %s written back, "
+                 "%d export and %d record writes without a response", where, error_cycle,
+                 returned, watch.outstanding(RING_EXP), watch.outstanding(RING_REC))
+    env.check(returned == list(range(failing)), f"{where}: export descriptors {returned} "
+              f"written back by the error, the test needs {list(range(failing))}")
+
+    # registers of the halted ring
+    state = await status_fields(env, shift)
+    check_error_fields(env, state["raw"], shift, ERR_DATA, RESP_SLVERR, where)
+    env.check(state["halted"] and state["busy"],
+              f"{where}: DMA_STATUS {state['raw']:#x} with export writes open, expected "
+              f"halted and busy")
+    rec_state = await status_fields(env, RING_FIELDS[RING_REC]["shift"])
+    env.check(not rec_state["halted"] and not rec_state["src"],
+              f"{where}: the record ring stopped too (DMA_STATUS {rec_state['raw']:#x})")
+    head = await env.read(REG_EXP_HEAD)
+    descs = await env.read(REG_EXP_DESCS)
+    drops = await env.read(REG_EXP_DROPS)
+    rec_drops = await env.read(REG_REC_DROPS)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.log.info("%s: EXP_HEAD %d, EXP_DESCS %d, EXP_DROPS %d, DMA_IRQ_RAW %#x before the "
+                 "reset", where, head, descs, drops, raw)
+    env.check(head == failing and descs == failing,
+              f"{where}: EXP_HEAD {head} and EXP_DESCS {descs}, expected {failing}")
+    env.check(raw >> fields["err"] & 1, f"{where}: EXP_ERR not raised ({raw:#x})")
+    env.check(raw >> IRQ_EXP_DONE & 1, f"{where}: EXP_DONE not raised with export "
+              f"descriptor 0 written back ({raw:#x})")
+    env.check(not drops or raw >> fields["drop"] & 1,
+              f"{where}: EXP_DROPS {drops} without EXP_DROP ({raw:#x})")
+    env.check(not raw >> RING_FIELDS[RING_REC]["err"] & 1
+              and not raw >> RING_FIELDS[RING_REC]["drop"] & 1 and rec_drops == 0,
+              f"{where}: REC_ERR or REC_DROP raised ({raw:#x}), REC_DROPS {rec_drops}")
+    env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
+
+    # memory and bus of the halted ring
+    late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: export bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    check_no_late_read(env, watch, exp, where, error_cycle)
+    await exp.poll()
+    env.check([d.index for d in exp.landed] == list(range(failing)),
+              f"{where}: exports returned {[d.index for d in exp.landed]}")
+    if exp.landed:
+        key = next_export(mask, (exp.landed[0].status.sequence, exp.landed[0].status.channel))
+    else:
+        key = next_export(mask, (0, (mask & -mask).bit_length() - 1))
+    written = await check_partial_export(env, watch, exp, failing, 0, key, where)
+    env.log.info("%s: %d of %d beats of export descriptor %d addressed", where, written,
+                 EXP_BEATS, failing)
+    env.check(0 < written < EXP_BEATS, f"{where}: export descriptor {failing} has "
+              f"{written} beats addressed, so the export was not cut short")
+    for index in range(failing, RING_SIZE):
+        count = len(watch.status_writes(exp, index))
+        word = env.memory.read_word(exp.descriptor(index) + 8)
+        env.check(count == 0 and word == exp.buffers[index][1],
+                  f"{where}: export descriptor {index}: {count} status writes, word 1 "
+                  f"{word:#x}")
+        if index > failing:
+            env.check(env.memory.ram.read(exp.buffers[index][0] & ~7, 8)
+                      == bytes([FILL_BYTE]) * 8,
+                      f"{where}: export descriptor {index} buffer written")
+    env.check(env.check_exports() == failing, f"{where}: {len(env.exports)} exports "
+              f"compared with the model before the reset")
+
+    # reset in mid-burst of a record column, export writes still open
+    await wait_for(env, bursts.mid_burst, 3 * CYCLES_COLUMN,
+                   f"{where}: a burst in mid-flight", step=1)
+    state = await status_fields(env, shift)
+    env.log.info("%s: reset with %d export and %d record writes without a response, beat "
+                 "%d of a burst", where, watch.outstanding(RING_EXP),
+                 watch.outstanding(RING_REC), bursts.in_burst)
+    env.check(state["halted"] and state["busy"] and watch.outstanding(RING_EXP) > 0,
+              f"{where}: DMA_STATUS {state['raw']:#x} with "
+              f"{watch.outstanding(RING_EXP)} export writes open at the reset")
+
+    # reset, with DMA_STATUS read and EXP_BASE written in its first cycle
+    await reset_and_restart(env, watch, scene, seed, mask, REG_DMA_STATUS, REG_EXP_BASE,
+                            where)
+
+
+async def reset_writeback_run(dut, seed):
+    """A failed record write-back with four columns in flight, the ring seen
+    halted with HEAD past the older column, then a reset in mid-burst of an
+    export.
+
+    REC_HEAD, which stood at the failed descriptor, is read and REC_BASE moved
+    in the first cycle after the reset.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+    watch = BusWatch(env)
+    bursts = BurstWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_REC]
+    shift = fields["shift"]
+    failing = 1
+    where = (f"reset after a failed write-back of column {failing}, whose status word "
+             f"lands, with four columns in flight")
+    injection = env.memory.inject(ERR_WBACK, RING_REC, RESP_DECERR, land=True,
+                                  span=fault_span(rec, ERR_WBACK, failing))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    # columns pile up behind the held responses
+    await wait_for(env, lambda: len(watch.jobs(rec)) >= QUEUE_JOBS, 8 * CYCLES_COLUMN,
+                   f"{where}: {QUEUE_JOBS} columns in flight")
+    in_flight = watch.jobs(rec)
+    env.log.info("%s: columns in flight on descriptors %s, %d record and %d export writes "
+                 "without a response", where, in_flight, watch.outstanding(RING_REC),
+                 watch.outstanding(RING_EXP))
+    env.check(in_flight == list(range(QUEUE_JOBS)), f"{where}: in flight on descriptors "
+              f"{in_flight}")
+
+    # responses released slowly, the status write of the column fails
+    env.memory.latency(READ_LATENCY, SLOW_LATENCY)
+    await wait_for(env, lambda: watch.first_error(RING_REC) is not None, 4 * CYCLES_COLUMN,
+                   f"{where}: error response", step=1)
+    error_cycle = watch.first_error(RING_REC)
+    env.check(bool(injection.hits), f"{where}: failing status write not presented")
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    env.log.info("%s: error response at cycle %d, ring halted and idle", where, error_cycle)
+
+    # registers of the halted ring
+    check_error_fields(env, status, shift, ERR_WBACK, RESP_DECERR, where)
+    head = await env.read(REG_REC_HEAD)
+    descs = await env.read(REG_REC_DESCS)
+    drops = await env.read(REG_REC_DROPS)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.log.info("%s: REC_HEAD %d, REC_DESCS %d, REC_DROPS %d, DMA_IRQ_RAW %#x", where, head,
+                 descs, drops, raw)
+    env.check(head == failing, f"{where}: REC_HEAD {head}, expected {failing}")
+    env.check(descs == failing, f"{where}: REC_DESCS {descs}, expected {failing}, "
+              f"because the failed write-back is not counted")
+    env.check(drops >= QUEUE_JOBS - failing, f"{where}: REC_DROPS {drops} with columns "
+              f"{failing} to {QUEUE_JOBS - 1} dropped")
+    env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1
+              and raw >> IRQ_REC_DONE & 1,
+              f"{where}: DMA_IRQ_RAW {raw:#x}, expected REC_ERR, REC_DROP and REC_DONE")
+    exp_state = await status_fields(env, RING_FIELDS[RING_EXP]["shift"])
+    env.check(not exp_state["halted"] and not exp_state["src"]
+              and not raw >> RING_FIELDS[RING_EXP]["err"] & 1,
+              f"{where}: export ring DMA_STATUS {exp_state['raw']:#x}, DMA_IRQ_RAW "
+              f"{raw:#x}")
+    env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
+
+    # memory and bus of the halted ring
+    await rec.poll()
+    returned = [d.index for d in rec.landed]
+    env.check(returned == list(range(failing)), f"{where}: descriptors returned {returned}")
+    late = watch.data_after(RING_REC, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: data bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    check_no_late_read(env, watch, rec, where, error_cycle)
+    for job in range(QUEUE_JOBS):
+        count = len(watch.status_writes(rec, job))
+        want = 1 if job <= failing else 0
+        env.check(count == want, f"{where}: descriptor {job}: {count} status writes, "
+                  f"expected {want}")
+    for job in range(failing, QUEUE_JOBS):
+        sequence = await check_partial_record(env, watch, rec, job, 0, where,
+                                              whole=job == failing)
+        word = env.memory.read_word(rec.descriptor(job) + 8)
+        if job > failing:
+            env.check(word == rec.buffers[job][1], f"{where}: descriptor {job} word 1 is "
+                      f"{word:#x}")
+            continue
+
+        # the status word that landed with the error response
+        want = env.sb.expected.get(sequence, []) if sequence is not None else []
+        landed = decode_status(word)
+        env.check(landed.done and not landed.short and landed.kind == RING_REC
+                  and landed.sequence == sequence and landed.beats == len(want),
+                  f"{where}: descriptor {job} word 1 {word:#x}, expected the status of "
+                  f"column {sequence} with {len(want)} beats")
+    await check_halted_quiet(env, rec, where)
+
+    # reset in mid-burst of an export, the register bus left to the probe
+    env.polling_paused = True
+    await env.clocks(PAUSE_SETTLE)
+    await wait_for(env, bursts.mid_burst, 3 * CYCLES_COLUMN,
+                   f"{where}: a burst in mid-flight", step=1)
+    open_writes = watch.outstanding(RING_REC) + watch.outstanding(RING_EXP)
+    env.log.info("%s: reset with %d record and %d export writes without a response, beat "
+                 "%d of a burst", where, watch.outstanding(RING_REC),
+                 watch.outstanding(RING_EXP), bursts.in_burst)
+    env.check(open_writes > 0, f"{where}: no write open at the reset")
+
+    # reset, with REC_HEAD read and REC_BASE written in its first cycle
+    await reset_and_restart(env, watch, scene, seed, mask, REG_REC_HEAD, REG_REC_BASE,
+                            where)
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_dma_error_reset_data(dut):
     await reset_in_flight(dut, SEED_RESET, ERR_DATA)
@@ -1937,3 +2185,13 @@ async def test_dma_error_reset_descriptor(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_dma_error_reset_read_ahead(dut):
     await reset_read_ahead_run(dut, SEED_RESET + 2)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_export_data(dut):
+    await reset_export_data_run(dut, SEED_RESET + 3)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_writeback(dut):
+    await reset_writeback_run(dut, SEED_RESET + 4)

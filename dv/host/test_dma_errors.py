@@ -37,6 +37,8 @@ TESTS = [
     "test_dma_error_reset_data",
     "test_dma_error_reset_descriptor",
     "test_dma_error_reset_read_ahead",
+    "test_dma_error_reset_export_data",
+    "test_dma_error_reset_writeback",
     "test_dma_error_tail_back_answered",
     "test_dma_error_tail_back_on_bus",
 ]
