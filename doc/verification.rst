@@ -962,6 +962,31 @@ Test                                       Stimulus and what it checks
                                            moved in the first cycle after it, and
                                            the export ring starts at descriptor 0
                                            of the new base with no halt.
+``test_dma_error_reset_export_data``       Response latency 64, ``SLVERR`` on the
+                                           tenth burst of export 1 after export 0
+                                           has been written back, then every
+                                           response held. The export ring reads
+                                           halted and busy with ``ERR_SRC`` 2,
+                                           ``HEAD`` and ``DESCS`` at 1, ``EXP_ERR``
+                                           and ``EXP_DONE`` raised, export 0 equal
+                                           to the model and export 1 a prefix of
+                                           it. The reset comes in mid-burst of a
+                                           record column with export writes open,
+                                           and ``DMA_STATUS`` is read and
+                                           ``EXP_BASE`` moved in the first cycle
+                                           after it.
+``test_dma_error_reset_writeback``         Four columns in flight, ``DECERR`` on
+                                           the status write of column 1, whose
+                                           status word lands, responses at 600
+                                           cycles. The record ring halts with
+                                           ``ERR_SRC`` 3, ``HEAD`` and ``DESCS`` at
+                                           1, ``REC_DROPS`` at 3 or more and
+                                           ``REC_ERR``, ``REC_DROP`` and
+                                           ``REC_DONE`` raised, and stays quiet
+                                           for two columns. The reset comes in
+                                           mid-burst of an export, and
+                                           ``REC_HEAD`` is read and ``REC_BASE``
+                                           moved in the first cycle after it.
 ``test_dma_error_random_0`` to ``_2``      Seeds 351 to 353, backpressure 0, 0 and
                                            0.3, five errors each on a random ring,
                                            transfer, response and descriptor (0 to
@@ -978,12 +1003,16 @@ Test                                       Stimulus and what it checks
                                            restarted ring by ring.
 =========================================  ==========================================
 
-The three reset tests check the rules of the interface specification,
+The five reset tests check the rules of the interface specification,
 sections 1.2 and 9.2. Before the reset the ring reads halted, or busy and
-not halted while the failed read ahead is held. In every reset cycle,
-including the first, the AXI4-Lite ready and response valid outputs, the
-manager's valid, ``bready`` and ``rready`` outputs and ``o_laser_trig`` are
-low, so no beat is taken on any channel. In the first cycle after the reset
+not halted while the failed read ahead is held. After the failed
+write-back the halted record ring has no transfer open at the reset,
+because the columns behind the failed one had all their data answered
+before its status write, and the reset falls in an export burst. In the
+other four tests the ring that holds the error still has writes open. In
+every reset cycle, including the first, the AXI4-Lite ready and response
+valid outputs, the manager's valid, ``bready`` and ``rready`` outputs and
+``o_laser_trig`` are low, so no beat is taken on any channel. In the first cycle after the reset
 the three AXI4-Lite ready outputs are high, a read and a write presented in
 that cycle are taken and answered ``OKAY``, the read with the reset value,
 and ``bready`` and ``rready`` are low in that cycle and high in the next.
@@ -1001,12 +1030,14 @@ The drain of a column that is still being sent when its error response
 arrives is reached only on the export ring. At 8 channels a column has at
 most 33 beats in three bursts, and every burst of a column was addressed
 before the response to its first burst in every run. A reset is tested
-after a data error and a failed descriptor read of the record ring and with
-a failed read ahead held on the export ring, not after an export data error
-or a failed write-back. A read ahead taken back by ``TAIL`` exists only on
-the export ring, because the record ring reads a descriptor only for a
-column that has started (description of the DMA and export unit, section
-3.1). The ring beside an error is checked against the model and for no
+after a data error, a failed descriptor read and a failed write-back of the
+record ring, after a data error of the export ring and with a failed read
+ahead held on the export ring. It is not tested after a failed write-back
+of the export ring, a failed descriptor read that an export has taken, or a
+failed descriptor check (``ERR_SRC`` 4 or 5) on either ring. A read ahead
+taken back by ``TAIL`` exists only on the export ring, because the record
+ring reads a descriptor only for a column that has started (description of
+the DMA and export unit, section 3.1). The ring beside an error is checked against the model and for no
 drops, not against a second run without the error.
 
 3.4 Gate-level runs
@@ -1313,7 +1344,9 @@ Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_TAIL`` written past ``REC_HEAD``        ``test_tail_past_head``
 ``EXP_TAIL`` moved back over a read ahead     ``test_dma_error_tail_back_*``
 Reset with a halted ring in mid-burst         ``test_dma_error_reset_data``,
-                                              ``test_dma_error_reset_descriptor``
+                                              ``test_dma_error_reset_descriptor``,
+                                              ``test_dma_error_reset_export_data``,
+                                              ``test_dma_error_reset_writeback``
 Reset with a failed read ahead held           ``test_dma_error_reset_read_ahead``
 ============================================  ====================================
 
@@ -1766,6 +1799,25 @@ Test                                        Result  Wall   CPU
 ``test_dma_error_reset_read_ahead``         pass    41     34
 ``test_dma_error_tail_back_answered``       pass    27     24
 ``test_dma_error_tail_back_on_bus``         pass    27     23
+==========================================  ======  =====  =====
+
+The reset tests after an export data error and after a failed record
+write-back were added later and run at revision ``c0a2132`` with ``pytest
+dv/host/test_dma_errors.py -k reset -n 2`` on a shared machine under a load
+average near 17, together with the three reset tests above, and all five
+passed. Their times, from the time log of ``BK_TIME_LOG``, are listed below.
+The other 23 tests of the file, the rest of ``dv/host`` and the instrumented
+suite of ``make coverage`` were not run again.
+
+==========================================  ======  =====  =====
+Test                                        Result  Wall   CPU
+                                                    (s)    (s)
+==========================================  ======  =====  =====
+``test_dma_error_reset_data``               pass    24     11
+``test_dma_error_reset_descriptor``         pass    23     11
+``test_dma_error_reset_read_ahead``         pass    20     9
+``test_dma_error_reset_export_data``        pass    21     10
+``test_dma_error_reset_writeback``          pass    17     14
 ==========================================  ======  =====  =====
 
 No failure is open in the design. ``test_stop_abort_reenable`` passes at
