@@ -53,4 +53,7 @@ range/bk_range.sv
 host/bk_host_regs.sv
 host/bk_rec_buf.sv
 host/bk_host.sv
+top/bk_period_track.sv
+top/bk_abort_drop.sv
+top/bk_host_taps.sv
 top/bk_dtof_core.sv

@@ -292,6 +292,8 @@ module bk_dtof_core
   logic   [ NUM_ENG-1:0][        1:0] eng_released;
   logic   [ NUM_ENG-1:0][        1:0] eng_cleared;
   logic   [ NUM_ENG-1:0]              eng_init_done;
+  logic   [ NUM_ENG-1:0][        1:0] eng_admit_pending;
+  logic   [ NUM_ENG-1:0][        1:0] eng_pending;
   logic   [ NUM_ENG-1:0][CNT32_W-1:0] eng_cnt_offered;
   logic   [ NUM_ENG-1:0][CNT32_W-1:0] eng_cnt_accepted;
   logic   [ NUM_ENG-1:0][CNT32_W-1:0] eng_cnt_trunc;
@@ -311,7 +313,6 @@ module bk_dtof_core
     hupd_t       upd;
     logic        tr_valid;
     hupd_t       tr;
-    logic  [1:0] admit_pending;
 
     bk_admit #(
         .ENG_CH (ENG_CH),
@@ -330,7 +331,7 @@ module bk_dtof_core
         .o_upd         (upd),
         .o_tr_valid    (tr_valid),
         .o_tr          (tr),
-        .o_pending     (admit_pending),
+        .o_pending     (eng_admit_pending[e]),
         .i_cnt_sel     (cnt_sel),
         .i_cnt_clear   (cnt_clear),
         .o_cnt_offered (eng_cnt_offered[e]),
@@ -349,7 +350,7 @@ module bk_dtof_core
         .i_upd      (upd),
         .i_tr_valid (tr_valid),
         .i_tr       (tr),
-        .i_pending  (admit_pending | ing_pending),
+        .i_pending  (eng_pending[e]),
         .o_released (eng_released[e]),
         .i_bank_done(bank_done),
         .o_cleared  (eng_cleared[e]),
@@ -364,18 +365,13 @@ module bk_dtof_core
     );
   end
 
-  // counters of the unselected engine read as zero
-  assign cnt_offered  = eng_cnt_offered[0] | eng_cnt_offered[1];
-  assign cnt_accepted = eng_cnt_accepted[0] | eng_cnt_accepted[1];
-  assign cnt_trunc    = eng_cnt_trunc[0] | eng_cnt_trunc[1];
-  assign cnt_notkept  = eng_cnt_notkept[0] | eng_cnt_notkept[1];
-
   // ==========================================================================
   // Reference histogram
   // ==========================================================================
 
   logic   [           1:0] ref_released;
   logic   [           1:0] ref_cleared;
+  logic   [           1:0] released;
   logic                    ref_rd_req;
   logic                    ref_rd_bank;
   logic   [REF_PAIR_W-1:0] ref_rd_pair;
@@ -398,12 +394,6 @@ module bk_dtof_core
       .o_rd_valid (ref_rd_valid),
       .o_rd_hist  (ref_rd_hist)
   );
-
-  // bank state over both engines and the reference
-  logic [1:0] released;
-
-  assign released  = eng_released[0] & eng_released[1] & ref_released;
-  assign init_done = &eng_init_done;
 
   // ==========================================================================
   // DSP path
@@ -451,9 +441,21 @@ module bk_dtof_core
       .o_t0          (t0_stats)
   );
 
-  // beats taken by the pile-up unit
-  assign o_tap_valid = rd_beat_valid & rd_beat_ready;
-  assign o_tap_beat  = rd_beat;
+  bk_host_taps u_taps (
+      .i_eng_offered (eng_cnt_offered),
+      .i_eng_accepted(eng_cnt_accepted),
+      .i_eng_trunc   (eng_cnt_trunc),
+      .i_eng_notkept (eng_cnt_notkept),
+      .o_offered     (cnt_offered),
+      .o_accepted    (cnt_accepted),
+      .o_trunc       (cnt_trunc),
+      .o_notkept     (cnt_notkept),
+      .i_rd_valid    (rd_beat_valid),
+      .i_rd_ready    (rd_beat_ready),
+      .o_tap_valid   (o_tap_valid)
+  );
+
+  assign o_tap_beat = rd_beat;
 
   bk_pileup #(
       .NUM_CH(NUM_CH)
@@ -568,127 +570,80 @@ module bk_dtof_core
   );
 
   // ==========================================================================
-  // Columns in the DSP path
+  // Periods in flight and drops after an abort
   // ==========================================================================
 
-  // A period stays in flight from its col_done until the range estimator
-  // closes it. Until then the contexts of its columns are busy and its bank
-  // does not count as cleared, because the scheduler frees the bank at its
-  // last read while the period's beats are still in the pipelines. At most
-  // two periods are in flight: the next boundary waits for the older one.
-  localparam int FLIGHT = 2;
+  logic flight_close;
+  logic flight_abort;
+  logic peak_drop;
 
-  logic      [ FLIGHT-1:0]            flight_valid_r;
-  col_info_t [ FLIGHT-1:0]            flight_info_r;
-  logic                               flight_abort_r;
-  logic                               flight_close;
-  logic      [        1:0]            flight_banks;
-  logic      [NUM_CTX-1:0]            flight_ctxs;
-  mf_beat_t                           peak_beat;
+  bk_period_track u_period (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_col_done     (dsp_col_done),
+      .i_col_info     (col_info),
+      .i_per_done     (flight_close),
+      .i_abort        (seq_abort),
+      .o_flight_abort (flight_abort),
+      .i_lam_valid    (lam_valid),
+      .i_lam_ready    (lam_ready),
+      .i_lam_kind     (lam_beat.job.kind),
+      .i_lam_ctx      (lam_beat.job.ctx),
+      .i_xt_busy      (xt_busy),
+      .i_seq_ctx_busy (seq_ctx_busy),
+      .o_ctx_busy     (ctx_busy),
+      .i_eng_released (eng_released),
+      .i_ref_released (ref_released),
+      .i_eng_cleared  (eng_cleared),
+      .i_ref_cleared  (ref_cleared),
+      .i_eng_init_done(eng_init_done),
+      .i_admit_pending(eng_admit_pending),
+      .i_ing_pending  (ing_pending),
+      .o_eng_pending  (eng_pending),
+      .o_released     (released),
+      .o_bank_clear   (bank_clear),
+      .o_init_done    (init_done)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flight_valid_r <= '0;
-      flight_info_r  <= '0;
-      flight_abort_r <= 1'b0;
-    end else begin
-      // pop the oldest, then push behind what is left
-      if (flight_close) begin
-        flight_valid_r[0] <= flight_valid_r[1];
-        flight_info_r[0]  <= flight_info_r[1];
-        flight_valid_r[1] <= 1'b0;
-      end
+  logic     item_valid;
+  logic     item_ready;
+  pk_item_t item;
+  logic     item_drop;
+  logic     item_double_talk;
 
-      if (dsp_col_done) begin
-        if (flight_close ? !flight_valid_r[1] : !flight_valid_r[0]) begin
-          flight_valid_r[0] <= 1'b1;
-          flight_info_r[0]  <= col_info;
-        end else begin
-          flight_valid_r[1] <= 1'b1;
-          flight_info_r[1]  <= col_info;
-        end
-      end
+  bk_abort_drop u_abort_drop (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flight_abort    (flight_abort),
+      .i_beat_valid      (mf_valid),
+      .i_beat_ready      (mf_ready),
+      .i_beat_drop       (mf_beat.job.drop),
+      .i_beat_last       (mf_beat.last),
+      .o_beat_drop       (peak_drop),
+      .i_item_valid      (item_valid),
+      .i_item_ready      (item_ready),
+      .i_item_kind       (item.kind),
+      .i_item_drop       (item.job.drop),
+      .i_item_double_talk(item.double_talk),
+      .o_item_drop       (item_drop),
+      .o_item_double_talk(item_double_talk)
+  );
 
-      // an abort drops every period in flight, also beats past the scheduler
-      if (seq_abort && (|flight_valid_r || dsp_col_done)) begin
-        flight_abort_r <= 1'b1;
-      end else if (flight_valid_r == '0 && !dsp_col_done) begin
-        flight_abort_r <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    flight_banks = '0;
-    flight_ctxs  = '0;
-    for (int f = 0; f < FLIGHT; f++) begin
-      if (flight_valid_r[f]) begin
-        flight_banks[flight_info_r[f].bank] = 1'b1;
-        if (flight_info_r[f].coarse.valid) begin
-          flight_ctxs[flight_info_r[f].coarse.ctx] = 1'b1;
-        end
-        if (flight_info_r[f].zoom.valid) begin
-          flight_ctxs[flight_info_r[f].zoom.ctx] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // The canceller reads its column's fields from the slot of the reference
-  // job until the adaptation batch is done, which can be after the period
-  // has left the range estimator. That slot is held while it is busy.
-  logic [  CTX_W-1:0] xt_ctx_r;
-  logic [NUM_CTX-1:0] xt_ctxs;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      xt_ctx_r <= '0;
-    end else if (lam_valid && lam_ready && lam_beat.job.kind == JOB_REF) begin
-      xt_ctx_r <= lam_beat.job.ctx;
-    end
-  end
+  // the beat and item with the drop flags of the abort
+  mf_beat_t peak_beat;
+  pk_item_t range_item;
 
   always_comb begin
-    xt_ctxs = '0;
-    if (xt_busy) begin
-      xt_ctxs[xt_ctx_r] = 1'b1;
-    end
-  end
-
-  assign ctx_busy   = seq_ctx_busy | flight_ctxs | xt_ctxs;
-  assign bank_clear = eng_cleared[0] & eng_cleared[1] & ref_cleared & ~flight_banks;
-
-  // A beat held at the peak detector keeps the drop it was first offered
-  // with, so the abort never changes a beat in mid-handshake.
-  logic peak_held_r;
-  logic peak_abort_r;
-  logic peak_abort;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      peak_held_r  <= 1'b0;
-      peak_abort_r <= 1'b0;
-    end else begin
-      peak_held_r  <= mf_valid && !mf_ready;
-      peak_abort_r <= peak_abort;
-    end
-  end
-
-  assign peak_abort = peak_held_r ? peak_abort_r : flight_abort_r;
-
-  always_comb begin
-    peak_beat = mf_beat;
-    peak_beat.job.drop = mf_beat.job.drop | peak_abort;
+    peak_beat              = mf_beat;
+    peak_beat.job.drop     = peak_drop;
+    range_item             = item;
+    range_item.job.drop    = item_drop;
+    range_item.double_talk = item_double_talk;
   end
 
   // ==========================================================================
   // Peak detector, zoom planner and range estimator
   // ==========================================================================
-
-  logic     item_valid;
-  logic     item_ready;
-  pk_item_t item;
-  pk_item_t range_item;
 
   bk_peak #(
       .NUM_CH(NUM_CH)
@@ -704,35 +659,6 @@ module bk_dtof_core
       .i_item_ready(item_ready),
       .o_item      (item)
   );
-
-  // The peak detector keeps the drop flag of a job's first beat and skips
-  // the bins of its later dropped beats, so a job that is open there at an
-  // abort arrives with part of its bins and drop clear. Every job whose
-  // first item is offered after the abort is therefore dropped here, and
-  // the flag is held until its job end is taken.
-  logic item_open_r;
-  logic item_abort_r;
-  logic item_abort;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      item_open_r  <= 1'b0;
-      item_abort_r <= 1'b0;
-    end else if (item_valid && item_ready && (item.kind == ITEM_JOB_END)) begin
-      item_open_r <= 1'b0;
-    end else if (item_valid && !item_open_r) begin
-      item_open_r  <= 1'b1;
-      item_abort_r <= flight_abort_r;
-    end
-  end
-
-  assign item_abort = item_open_r ? item_abort_r : flight_abort_r;
-
-  always_comb begin
-    range_item             = item;
-    range_item.job.drop    = item.job.drop | item_abort;
-    range_item.double_talk = item.double_talk && !item_abort;
-  end
 
   bk_range #(
       .NUM_CH(NUM_CH)
@@ -770,15 +696,6 @@ module bk_dtof_core
   a_read_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) |rd_req_valid |-> released[rd_bank]);
 
-  // in-flight periods never exceed two
-  a_flight_depth :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dsp_col_done && !flight_close |-> !flight_valid_r[1]);
-
-  // every closed period was in flight
-  a_flight_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_close |-> flight_valid_r[0]);
-
   // A slot named by a beat or item between the bank reader and the range
   // estimator, by a period in flight or by the canceller's batch is busy,
   // and no commit rewrites it, also after the bank of its period is cleared.
@@ -787,7 +704,7 @@ module bk_dtof_core
   logic [NUM_CTX-1:0] check_read;
 
   always_comb begin
-    check_read = flight_ctxs | xt_ctxs;
+    check_read = u_period.flight_ctxs | u_period.xt_ctxs;
     if (xt_busy || u_xtalk.col_open_r) begin
       check_read[u_xtalk.col_ctx_r] = 1'b1;
     end
@@ -819,57 +736,6 @@ module bk_dtof_core
         chan_ctx[s]
     ));
   end
-
-  // A job whose beats reach the peak detector partly dropped, because the
-  // abort came while it was open, reaches the range estimator dropped. Its
-  // column then ends with a dropped end record rather than with part of its
-  // bins. The flag of each job is queued from its last beat to its job end.
-  logic peak_take;
-  logic peak_open_r;
-  logic peak_first_drop_r;
-  logic peak_mixed_r;
-  logic peak_mixed;
-  logic item_end_take;
-  logic item_end_mixed;
-  bit   mixed_queue   [$];
-
-  assign peak_take     = mf_valid && mf_ready;
-  assign peak_mixed    = peak_mixed_r || (peak_open_r && (peak_beat.job.drop != peak_first_drop_r));
-  assign item_end_take = item_valid && item_ready && (item.kind == ITEM_JOB_END);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      peak_open_r  <= 1'b0;
-      peak_mixed_r <= 1'b0;
-      mixed_queue.delete();
-    end else begin
-      if (peak_take) begin
-        if (!peak_open_r) begin
-          peak_first_drop_r <= peak_beat.job.drop;
-        end
-        peak_open_r  <= !peak_beat.last;
-        peak_mixed_r <= !peak_beat.last && peak_mixed;
-        if (peak_beat.last) begin
-          mixed_queue.push_back(peak_mixed);
-        end
-      end
-      if (item_end_take && (mixed_queue.size() != 0)) begin
-        void'(mixed_queue.pop_front());
-      end
-    end
-  end
-
-  always_comb begin
-    item_end_mixed = (mixed_queue.size() != 0) && mixed_queue[0];
-  end
-
-  a_split_job_dropped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    item_end_take && item_end_mixed |-> range_item.job.drop);
-
-  a_job_end_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    item_end_take |-> mixed_queue.size() != 0);
 
   // no trigger before the init clear is done
   a_trigger_after_init :
