@@ -10,4 +10,5 @@ host/bk_dma_ring.sv
 host/bk_dma_axi.sv
 host/bk_export.sv
 host/bk_dma.sv
+top/bk_dma_join.sv
 top/bk_dtof_host.sv

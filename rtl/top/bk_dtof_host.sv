@@ -94,9 +94,10 @@ module bk_dtof_host
   logic     [           3:0] reg_strb;
   logic     [          31:0] reg_rdata;
   logic                      reg_err;
-  logic                      dma_sel;
+  logic                      core_req;
   logic     [          31:0] core_rdata;
   logic                      core_err;
+  logic                      dma_req;
   logic     [          31:0] dma_rdata;
   logic                      dma_err;
 
@@ -145,10 +146,21 @@ module bk_dtof_host
       .i_reg_err  (reg_err)
   );
 
-  // DMA page at 0x300..0x3FF, the core below it
-  assign dma_sel   = (reg_addr[11:8] == DMA_PAGE);
-  assign reg_rdata = dma_sel ? dma_rdata : core_rdata;
-  assign reg_err   = dma_sel ? dma_err : core_err;
+  bk_dma_join u_join (
+      .i_reg_req   (reg_req),
+      .i_reg_page  (reg_addr[11:8]),
+      .o_reg_rdata (reg_rdata),
+      .o_reg_err   (reg_err),
+      .o_core_req  (core_req),
+      .i_core_rdata(core_rdata),
+      .i_core_err  (core_err),
+      .o_dma_req   (dma_req),
+      .i_dma_rdata (dma_rdata),
+      .i_dma_err   (dma_err),
+      .i_core_irq  (core_irq),
+      .i_dma_irq   (dma_irq),
+      .o_irq       (o_irq)
+  );
 
   // ==========================================================================
   // Core
@@ -165,7 +177,7 @@ module bk_dtof_host
       .i_ref_time  (i_ref_time),
       .o_laser_trig(o_laser_trig),
       .o_column    (o_column),
-      .i_reg_req   (reg_req & ~dma_sel),
+      .i_reg_req   (core_req),
       .i_reg_write (reg_write),
       .i_reg_addr  (reg_addr),
       .i_reg_wdata (reg_wdata),
@@ -190,7 +202,7 @@ module bk_dtof_host
   ) u_dma (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_reg_req    (reg_req & dma_sel),
+      .i_reg_req    (dma_req),
       .i_reg_write  (reg_write),
       .i_reg_addr   (reg_addr),
       .i_reg_wdata  (reg_wdata),
@@ -240,8 +252,6 @@ module bk_dtof_host
       .o_axi_rready (o_axi_rready),
       .o_irq        (dma_irq)
   );
-
-  assign o_irq = core_irq | dma_irq;
 
   // ==========================================================================
   // Assertions
