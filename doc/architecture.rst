@@ -112,11 +112,29 @@ matched filter to the peak detector. Coarse jobs end in the zoom planner,
 whose plans steer the ingress in the column's zoom pass two periods later.
 Zoom jobs end in the range estimator, which writes the column's records.
 
-The host-attached top ``bk_dtof_host`` joins three blocks: the AXI4-Lite
-slave, the core and the DMA subsystem ``bk_dma``. The register bus is split
-by address between the core and ``bk_dma``, which takes the core's record
-stream and bank-read tap and owns the AXI4 manager port. The two interrupt
-outputs are ORed.
+Besides the units, the core ``bk_dtof_core`` holds three small modules of
+its own, and it only instantiates and connects. They are listed below.
+
+=====================  ======================================================
+Module                 Contents
+=====================  ======================================================
+``bk_period_track``    periods in flight from ``col_done`` to ``o_per_done``
+                       of the range estimator, abort of those periods,
+                       context slot held for the canceller, busy slots and
+                       bank state of both engines and the reference
+                       histogram
+``bk_abort_drop``      drop flags that an abort adds to beats at the peak
+                       detector and to items at the range estimator
+``bk_host_taps``       counters of both engines joined for the register
+                       read, and the bank-read tap for the histogram export
+=====================  ======================================================
+
+The host-attached top ``bk_dtof_host`` joins four blocks: the AXI4-Lite
+slave, the core, ``bk_dma_join`` and the DMA subsystem ``bk_dma``.
+``bk_dma_join`` splits the register bus by address between the core and
+``bk_dma`` and ORs the two interrupt outputs. ``bk_dma`` takes the core's
+record stream and bank-read tap and owns the AXI4 manager port. The
+sensor-die top ``bk_dtof_sensor`` joins the APB4 slave and the core.
 
 3 Column pipeline
 =================

@@ -21,9 +21,10 @@ The unit is built from the modules below.
 ==================  ==========================================================
 Module              Contents
 ==================  ==========================================================
-``bk_dtof_host``    top level, AXI4-Lite slave, core and ``bk_dma``,
-                    address split between core and DMA registers,
-                    interrupt OR
+``bk_dtof_host``    top level, AXI4-Lite slave, core, ``bk_dma_join`` and
+                    ``bk_dma``
+``bk_dma_join``     address split between core and DMA registers, read
+                    data select, interrupt OR
 ``bk_dma``          DMA subsystem: registers, export unit, both ring
                     engines and the AXI4 manager port, with the record
                     ring's job length taken from the column header
