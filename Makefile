@@ -55,11 +55,30 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr
 
-# gate-level runs of the 8-channel netlist, outside CI
+# -----------------------------------------------------------------------------
+# Gate-level runs of the 8-channel netlist, outside CI
+# -----------------------------------------------------------------------------
+
+BUILD ?= build
+
+GLS_RESULTS := $(BUILD)/syn/results/ihp-sg13g2/bk_dtof_sensor/ch8
+GLS_NETLIST := $(GLS_RESULTS)/1_2_yosys.v
+
+# an rtl/ file list, then its entries and those of the lists it includes
+rtl_list = rtl/$(1) $(foreach entry,$(shell sed -e 's|//.*||' -e 's|^ *-f  *|-f:|' rtl/$(1)),\
+  $(if $(filter -f:%,$(entry)),$(call rtl_list,$(patsubst -f:%,%,$(entry))),\
+  $(if $(filter +% -%,$(entry)),,rtl/$(entry))))
+
+# The flow rebuilds its netlist only for newer RTL or SDC files, so the old
+# results of the synthesis step are removed to make it run again.
+$(GLS_NETLIST): $(call rtl_list,bk_dtof_sensor.f) syn/config.mk syn/constraint.sdc
+	rm -f $(GLS_RESULTS)/1_*
+	$(MAKE) -C syn synth NUM_CH=8 BUILD_DIR=$(abspath $(BUILD))/syn
+
 .PHONY: gls
-gls:
-	test -f build/syn/results/ihp-sg13g2/bk_dtof_sensor/ch8/1_2_yosys.v || $(MAKE) -C syn synth NUM_CH=8
-	PYTHON=$(PYTHON) bash dv/gls/gls.sh
+gls: $(GLS_NETLIST)
+	GLS_NETLIST=$(abspath $(GLS_NETLIST)) BK_BUILD_ROOT=$(abspath $(BUILD)) \
+	  PYTHON=$(PYTHON) bash dv/gls/gls.sh
 
 clean:
 	rm -rf build

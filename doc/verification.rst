@@ -1012,12 +1012,30 @@ drops, not against a second run without the error.
 3.4 Gate-level runs
 -------------------
 
-``make gls`` runs outside CI on the 8-channel netlist, which it builds with
-``make -C syn synth NUM_CH=8`` when it is missing. It checks the reset from
-unknown state in Icarus (``dv/gls/tb_gls_reset.sv``) and runs
+``make gls`` runs outside CI on the 8-channel netlist
+(``build/syn/results/ihp-sg13g2/bk_dtof_sensor/ch8/1_2_yosys.v``). It checks
+the reset from unknown state in Icarus (``dv/gls/tb_gls_reset.sv``) and runs
 ``test_quiet_scene`` of the top level on the netlist
 (``dv/gls/bk_gls_tests.py``). The runs and their results are described in
 the synthesis document, section 6.
+
+The netlist is synthesized again with ``make -C syn synth NUM_CH=8`` when it
+is missing or older than any of the files below. The results of the earlier
+synthesis step are removed first, because the flow itself rebuilds only for
+newer RTL or SDC files.
+
+* ``rtl/bk_dtof_sensor.f`` and the lists it includes with ``-f``,
+* every source file named in those lists,
+* ``syn/config.mk`` and ``syn/constraint.sdc``.
+
+The ``synth`` target of ``syn/Makefile`` writes the revision it started from
+to ``revision.txt`` next to the netlist, once the netlist is made. It is the
+short commit hash, with ``+dirty`` added when ``git status --porcelain rtl
+syn`` lists any change. ``dv/gls/gls.sh`` prints that revision before the
+runs and again at the end, and keeps its whole output in
+``build/gls/gls.log``. A netlist without the file, or newer than it, is
+reported as of revision ``unknown``. The make variable ``BUILD`` (default
+``build``) moves the netlist and the gate-level build to another folder.
 
 4 Coverage
 ==========

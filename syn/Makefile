@@ -56,8 +56,18 @@ check-flow:
 # Synthesis and timing at NUM_CH channels
 # -----------------------------------------------------------------------------
 
+# The revision of the RTL, with +dirty for changes in rtl/ or syn/, is
+# written next to the netlist once the flow has made it. Make expands the
+# recipe before its first line runs, so the revision is the one the flow
+# started from, and a failed run leaves no revision behind.
+REVISION = $(or $(shell cd $(ROOT_DIR) && git rev-parse --short HEAD 2>/dev/null),unknown)$(if \
+  $(shell cd $(ROOT_DIR) && git status --porcelain rtl syn 2>/dev/null),+dirty)
+revision_file = $(BUILD_DIR)/results/$(PLATFORM)/$(DESIGN)/ch$(NUM_CH)/revision.txt
+
 synth: check-flow
+	rm -f $(revision_file)
 	$(call flow,NUM_CH=$(NUM_CH),synth)
+	echo $(REVISION) > $(revision_file)
 	$(MAKE) --no-print-directory sta report NUM_CH=$(NUM_CH)
 
 sta: check-flow

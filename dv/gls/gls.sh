@@ -27,6 +27,19 @@ for file in "$NETLIST" "${CELL_MODELS[@]}" "$CELL_LIB"; do
   fi
 done
 mkdir -p "$BUILD"
+exec > >(tee "$BUILD/gls.log") 2>&1
+
+# The synthesis writes the revision of its RTL next to the netlist once the
+# netlist is made. A netlist without that file, or newer than it, was made
+# some other way and is reported as of unknown revision.
+REVISION_FILE=$(dirname "$NETLIST")/revision.txt
+REVISION=
+if [ -f "$REVISION_FILE" ] && [ ! "$NETLIST" -nt "$REVISION_FILE" ]; then
+  REVISION=$(cat "$REVISION_FILE")
+fi
+REVISION=${REVISION:-unknown}
+echo "gls: netlist $NETLIST"
+echo "gls: synthesized from revision $REVISION"
 
 # The kit's SRAM models in their functional form, for the macros of the
 # netlist. The timing form takes its delayed inputs from specify blocks,
@@ -103,3 +116,4 @@ prlimit --as=$((GLS_MEM_GB << 30)) \
   "${PYTHON:-python3}" -m pytest "$GLS_DIR/gls_top.py" -q -p no:cacheprovider -k "$TESTS"
 echo "gls: top-level build and test took $SECONDS s"
 cat "$BUILD"/figures/gls_*.json
+echo "gls: passed on the netlist of revision $REVISION"
