@@ -115,19 +115,26 @@ Call                                                Effect and result
                                                     (0 counts as 1, 16 when omitted as at
                                                     reset), latched in ``cal_pending``
 ``reference(ctx, ref_lambda, ref_nodata, ...)``     reference job, with the keywords ``drop``
-                                                    and ``no_ref``. A column that is not
-                                                    dropped takes a pending command and
-                                                    clears every weight. Returns the
+                                                    (the flag of its first beat) and
+                                                    ``no_ref``. A job without ``drop``
+                                                    takes a pending command and clears
+                                                    every weight. Returns the
                                                     ``ColumnResult`` being filled.
-``coarse(ch, pileup_out, amb_sum)``                 coarse job of one channel, returns its
+``coarse(ch, pileup_out, amb_sum, drop=None)``      coarse job of one channel, returns its
                                                     ``Residual`` with the prediction
-                                                    subtracted and ``double_talk`` set
-``batch()``                                         adaptation batch, hold-over update and
+                                                    subtracted and ``double_talk`` set.
+                                                    ``drop`` defaults to the reference
+                                                    job's.
+``batch(drop=None)``                                adaptation batch, hold-over update and
                                                     calibration count, returns the
-                                                    ``ColumnResult``
+                                                    ``ColumnResult``. ``drop``, the flag
+                                                    of the column's last coarse beat,
+                                                    defaults to the reference job's, and
+                                                    with it the column changes no state.
 ``column(ctx, ref_lambda, ref_nodata, channels)``   all of the above, ``channels`` mapping
                                                     channel to ``(PileupOut, A_sum)``, with
-                                                    the keywords ``drop`` and ``no_ref``
+                                                    the keywords ``drop``, ``no_ref`` and
+                                                    ``marks``
 ``weight(ch, tap)``                                 the 16-bit value ``XT_WDATA`` returns
 ==================================================  ==========================================
 
@@ -136,12 +143,28 @@ A ``ColumnResult`` holds the ``Regressor`` (``x[-15..31]``, ``x_max``,
 channel, the detector results ``fired[ch] = (double_talk, residual)``, the
 adapting channels, the ambient-removed rates ``d_{c,i}`` of the batch, the
 flags ``calibrating``, ``cal_start`` and ``cal_done``, and the weights after
-the batch. The attributes ``calibrated``, ``calibrating`` and ``cal_pending``
+the batch. Its flag ``dropped`` is set when the column ended with ``drop``.
+The attributes ``calibrated``, ``calibrating`` and ``cal_pending``
 give the ``STATUS`` bits 17 and 18 and the ``CTRL.CAL`` read value.
+
+``DropMarks(reference, channels, end)`` gives the drop flags of a column's
+beats as an abort left them: the flag of the reference job's first beat,
+the set of coarse jobs with a marked beat, and the flag of the last beat of
+the last channel's coarse job. An abort marks every beat from some point
+on, so ``column()`` raises ``ValueError`` for marks that do not run to the
+column end. Without ``marks``, ``drop`` marks every beat or none. An abort
+during the coarse jobs therefore leaves a command taken by the clean
+reference job, with the weights cleared and the calibration running, while
+the column adapts nothing, keeps the hold-over counts and is not counted. A
+coarse job marked part-way is taken as dropped whole. Its first residuals
+then differ from the unit's, but the column ends dropped and has no
+records, so they are never used.
 ``corrected_ref(ctx, ref_counts)`` and ``ref_beats(ctx, ref_counts)`` give
 the corrected reference bins and the ``JOB_REF`` beats of the pile-up unit.
-``ColumnModel.cancel(canceller, drop=False)`` runs a modelled column through
-a canceller, and its echoes then carry the residuals and double-talk flags.
+``ColumnModel.cancel(canceller, drop=False, marks=None)`` runs a modelled
+column through a canceller, and its echoes then carry the residuals and
+double-talk flags. ``drop`` alone makes the column's plans and records empty,
+and ``marks`` is passed to the canceller.
 
 ``FloatNLMS(num_ch).follow(ctx, result)`` repeats the prediction and the
 batch of a ``ColumnResult`` in float64 with the same inputs, the same
@@ -543,6 +566,12 @@ Hold-over, no reference or calibration     Updated as in any processed
 Dropped column in the canceller            Predicts zero, sets no detector,
                                            takes no command and changes no
                                            state.
+Abort after the reference job              The canceller takes the drop
+                                           flags of the beats. A clean
+                                           reference job takes a pending
+                                           command, and a marked last coarse
+                                           beat ends the column without
+                                           batch, hold-over update or count.
 ``STATUS.XT_CALIBRATED``                   Cleared by reset only, not by a
                                            new command.
 Second command before the first is taken   It replaces the count.
@@ -627,7 +656,8 @@ residual stream, the matched filter against a direct sum, the threshold and
 confidence against their Poisson and float forms, suppression ties, the
 canceller's regressor, step terms, rounding, a hand-worked update, freezes,
 hold-over, the Geigel test on the residual, calibration with no-reference
-columns, the step clamp against the normalized step bound, saturation at a
+columns, an abort after the reference job with a command pending and with
+the canceller calibrated, the step clamp against the normalized step bound, saturation at a
 step near 2, convergence against float64 with the same decisions, the
 glass-scene bounds, the counting shortcut and its detection generator
 against the photon Monte Carlo with a short false-echo count, shot

@@ -959,6 +959,50 @@ def test_adaptation_gates():
     assert canceller.hold == [0, 0]
 
 
+def test_abort_during_coarse_jobs():
+    # An abort after the reference job marks the later beats: the command the
+    # reference job took stays taken, and the column changes nothing else.
+    ctx = adapt_ctx()
+    lam, missing = ref_pulse([2048, 1024])
+    glass = {0: channel_out([600, 300]), 1: channel_out([200, 100])}
+    late = bk.DropMarks(channels=frozenset({1}), end=True)
+
+    canceller = bk.Canceller(2)
+    canceller.calibrate(2)
+    canceller.column(ctx, lam, missing, glass)
+    canceller.column(ctx, lam, missing, glass)
+    assert canceller.calibrated and canceller.weights.any()
+    learned, hold = canceller.weights.copy(), list(canceller.hold)
+
+    # calibrated: no batch and no hold-over update
+    result = canceller.column(ctx, lam, missing, glass, marks=late)
+    assert result.dropped and result.adapting == [] and not result.calibrating
+    assert (canceller.weights == learned).all() and canceller.hold == hold
+
+    # command pending: weights cleared, calibration running, column not counted
+    canceller.calibrate(2)
+    result = canceller.column(ctx, lam, missing, glass, marks=late)
+    assert result.cal_start and result.dropped and not result.cal_done
+    assert canceller.cal_pending is None and canceller.calibrating
+    assert canceller.cal_left == 2 and not canceller.weights.any()
+    assert canceller.calibrated and canceller.cal_done_count == 1
+
+    # the next two clean columns finish it
+    results = [canceller.column(ctx, lam, missing, glass) for _ in range(2)]
+    assert [r.calibrating for r in results] == [True, True]
+    assert results[1].cal_done and canceller.cal_done_count == 2
+
+    # a marked reference job takes no command, and marks end at the column end
+    canceller.calibrate(1)
+    whole = bk.DropMarks.whole(True, 2)
+    canceller.column(ctx, lam, missing, glass, marks=whole)
+    assert canceller.cal_pending == 1
+    for marks in (bk.DropMarks(channels=frozenset({0})), bk.DropMarks(reference=True, end=True),
+                  bk.DropMarks(channels=frozenset({0}), end=True)):
+        with pytest.raises(ValueError):
+            canceller.column(ctx, lam, missing, glass, marks=marks)
+
+
 def test_batch_order_and_weights_persist():
     # two channels adapting in one batch give the same weights as each alone
     ctx = adapt_ctx(xt_range=8, xt_dt_gain=0, k=0)

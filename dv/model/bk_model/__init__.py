@@ -17,7 +17,7 @@ from .peak import (Filtered, PeakEcho, confidence, correlate, detect, detect_fil
 from .pileup import (PileupOut, ambient_gate, ambient_sum, corrected, corrected_from_counts,
                      corrected_ref, lam_beats, ref_beats)
 from .stream import Residual, ambient, residual, sat16
-from .xtalk import Canceller, ColumnResult, Regressor, reference_job
+from .xtalk import Canceller, ColumnResult, DropMarks, Regressor, reference_job
 from .records import (Echo, Header, check_column, column_beats, decode_echo,
                       decode_header, encode_echo, encode_header, split_columns)
 from .zoom import (Candidate, RefStats, ZoomPlan, interpolate, plan_channel, reference_time,

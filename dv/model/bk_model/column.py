@@ -190,10 +190,13 @@ class ColumnModel:
         """Coarse reference result: largest count below ref_min, or reference disabled."""
         return (not self.ctx.ref_enable) or self.ref_max() < self.ctx.ref_min
 
-    def cancel(self, canceller, drop=False):
+    def cancel(self, canceller, drop=False, marks=None):
         """Run the column through a Canceller; later echoes use its residuals.
 
         drop marks the column dropped: it gets empty plans and no records.
+        marks, a DropMarks, gives the drop flags of the beats the canceller
+        took when an abort marked only part of the column, and drop alone
+        stands for every beat otherwise.
         """
         ref_out = corrected_ref(self.ctx, self.hist.ref)
         channels = {}
@@ -201,7 +204,7 @@ class ColumnModel:
             pileup_out = corrected(self.ctx, ch, self.hist)
             channels[ch] = (pileup_out, ambient_sum(self.ctx, pileup_out))
         result = canceller.column(self.ctx, ref_out.lambda_q, ref_out.nodata, channels,
-                                  drop=drop, no_ref=self.no_ref())
+                                  drop=drop, no_ref=self.no_ref(), marks=marks)
         self.residuals = result.residuals
         self.dropped = bool(drop)
         self._streams.clear()

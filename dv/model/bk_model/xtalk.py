@@ -163,6 +163,8 @@ class ColumnResult:
     calibrating  the column is a calibration column
     cal_start    the reference job took a calibration command (weights zeroed)
     cal_done     the column is the last calibration column (CAL_DONE)
+    dropped      the column ended with drop and changed no state after its
+                 reference job
     weights      weights after the batch, array [channel, tap]
     """
     regressor:   Regressor
@@ -174,7 +176,43 @@ class ColumnResult:
     calibrating: bool = False
     cal_start:   bool = False
     cal_done:    bool = False
+    dropped:     bool = False
     weights:     np.ndarray = None
+
+
+@dataclass(frozen=True)
+class DropMarks:
+    """Drop flags of one column's beats as they reach the canceller.
+
+    An abort marks the beats from some point of the column on, so the
+    reference job can be clean while the coarse jobs after it are marked.
+
+    reference  the first beat of the reference job carries drop, so the job
+               takes no calibration command
+    channels   coarse jobs that carry drop on any beat
+    end        the last beat of the last channel's coarse job carries drop,
+               so the column ends without batch, hold-over update or
+               calibration count
+    """
+    reference: bool = False
+    channels:  frozenset = frozenset()
+    end:       bool = False
+
+    @classmethod
+    def whole(cls, drop, num_ch):
+        """Every beat of the column marked, or none."""
+        if not drop:
+            return cls()
+        return cls(True, frozenset(range(num_ch)), True)
+
+    def check(self, num_ch):
+        """Raise ValueError unless the marks run from one point to the column end."""
+        marked = [ch in self.channels for ch in range(num_ch)]
+        order = [self.reference] + marked + [self.end]
+        if any(first and not later for first, later in zip(order, order[1:])):
+            raise ValueError(f"drop marks do not run to the column end: reference "
+                             f"{int(self.reference)}, channels {sorted(self.channels)}, "
+                             f"end {int(self.end)}")
 
 
 class Canceller:
@@ -210,7 +248,10 @@ class Canceller:
 
     # -------------------------------------------------------------------------
     def reference(self, ctx, ref_lambda, ref_nodata, drop=False, no_ref=False):
-        """Reference job of a column; starts it and takes a pending calibration."""
+        """Reference job of a column; starts it and takes a pending calibration.
+
+        drop is the flag of the job's first beat.
+        """
         regressor = reference_job(ctx, ref_lambda, ref_nodata)
         result = ColumnResult(regressor)
         self.current = (ctx, result, drop, no_ref)
@@ -225,12 +266,18 @@ class Canceller:
         result.calibrating = self.cal_left > 0 and not no_ref
         return result
 
-    def coarse(self, ch, pileup_out, amb_sum):
+    def coarse(self, ch, pileup_out, amb_sum, drop=None):
         """Coarse job of one channel; returns its Residual (range bins).
 
-        A dropped job predicts zero and sets no detector.
+        A dropped job predicts zero and sets no detector. drop defaults to
+        that of the reference job. A job that an abort marks part-way is
+        taken as dropped whole, which differs from the unit only in the
+        residuals of its first beats, and those are never used because the
+        column then ends dropped.
         """
-        ctx, result, drop, no_ref = self.current
+        ctx, result, ref_drop, no_ref = self.current
+        if drop is None:
+            drop = ref_drop
         if drop:
             stream = residual(ctx, pileup_out, amb_sum)
             result.residuals[ch] = stream
@@ -261,11 +308,23 @@ class Canceller:
             result.adapting.append(ch)
         return stream
 
-    def batch(self):
-        """Adaptation batch and the end-of-column state; returns the ColumnResult."""
-        ctx, result, drop, _ = self.current
+    def batch(self, drop=None):
+        """Adaptation batch and the end-of-column state; returns the ColumnResult.
+
+        drop is the flag of the column's last coarse beat, by default that of
+        the reference job. With it the column changes no state, but a
+        calibration command its reference job took stays taken.
+        """
+        ctx, result, ref_drop, _ = self.current
         self.current = None
+        if drop is None:
+            drop = ref_drop
+        if ref_drop and not drop:
+            raise ValueError("column ends without drop after a reference job with drop")
         if drop:
+            result.dropped = True
+            result.calibrating = False
+            result.adapting = []
             result.weights = self.weights.copy()
             return result
 
@@ -297,13 +356,19 @@ class Canceller:
         return result
 
     # -------------------------------------------------------------------------
-    def column(self, ctx, ref_lambda, ref_nodata, channels, drop=False, no_ref=False):
+    def column(self, ctx, ref_lambda, ref_nodata, channels, drop=False, no_ref=False,
+               marks=None):
         """One column: reference job, coarse jobs in channel order, batch.
 
-        channels maps channel to (PileupOut of 768 bins, A_sum).
+        channels maps channel to (PileupOut of 768 bins, A_sum). marks, a
+        DropMarks, gives the drop flags the beats carried, and without it
+        drop marks every beat or none.
         """
-        self.reference(ctx, ref_lambda, ref_nodata, drop, no_ref)
+        if marks is None:
+            marks = DropMarks.whole(drop, self.num_ch)
+        marks.check(self.num_ch)
+        self.reference(ctx, ref_lambda, ref_nodata, marks.reference, no_ref)
         for ch in sorted(channels):
             pileup_out, amb_sum = channels[ch]
-            self.coarse(ch, pileup_out, amb_sum)
-        return self.batch()
+            self.coarse(ch, pileup_out, amb_sum, drop=ch in marks.channels)
+        return self.batch(marks.end)
