@@ -152,8 +152,16 @@ When the coarse jobs of column ``j`` have been read:
 6. The model's crosstalk canceller is chained over the columns in the order
    they are read (``ColumnModel.cancel``). A calibration command is taken by
    the first column whose reference job is read after the ``CTRL.CAL``
-   write. The zoom plan of the column (``zoom_plan``) is then formed, and
-   every zoom shot of the column two periods later is offered through it.
+   write. The canceller is given the drop flags of the beats as the bank
+   reader sent them, because the pile-up unit copies each bin beat's
+   descriptor. The first beat of the reference job decides whether the job
+   takes a pending command, and the last beat of the last channel's coarse
+   job whether the column runs its batch, updates the hold-over counts and
+   counts as a calibration column. An abort during the coarse jobs marks
+   only the beats from that point on, while the column-done strobe, sent
+   before, keeps the column. The zoom plan of the column (``zoom_plan``) is
+   then formed, and every zoom shot of the column two periods later is
+   offered through it.
 
 When the zoom jobs of column ``j`` have been read:
 
@@ -203,8 +211,12 @@ column compared and the dropped ones neither delivered nor expected. One
 wrong zoom bin, one wrong record beat and one wrong no-reference flag must
 each be reported, and so must a zoom job whose drop flag rises at pair 20
 of its bins, once with an abort before it and the column still delivered,
-and once with no abort at all. It also compares the monitor field lists with the shared
-package layouts.
+and once with no abort at all. A run aborted in the coarse jobs of column 2
+from bin pair 100 of channel 3 on, after a calibration of two columns, must
+leave the model's weights of column 1 and no calibration running, and with
+a command written before column 2 it must leave the command taken, every
+weight zero and the calibration running. It also compares the monitor field
+lists with the shared package layouts.
 
 The harness asserts that ``tdata`` and ``tlast`` hold while ``tvalid`` is
 high and ``tready`` low, that ``pready`` is high in every access phase, that

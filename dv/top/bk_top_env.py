@@ -1029,35 +1029,48 @@ class TopEnv:
                                       f"model {getattr(want, name)}")
             figures["counters_checked"] = self.num_ch + 1
 
+        await self.check_canceller(weights, figures)
+        return figures
+
+    async def check_canceller(self, weights=True, figures=None, label=""):
+        """Calibration status, CTRL.CAL, CAL_DONE and every weight against the model.
+
+        Called with the sequencer idle and every read column checked.
+        Returns the number of mismatches found.
+        """
+        figures = figures if figures is not None else {}
         canceller = self.sb.canceller
-        if canceller is not None:
-            pending = self.sb.cal_taken < len(self.cal_writes) or canceller.cal_pending is not None
-            status = await self.read(REG_STATUS)
-            ctrl = await self.read(REG_CTRL)
-            raw = await self.read(REG_IRQ_RAW)
-            self.check(bool(status >> STATUS_CALIBRATED & 1) == canceller.calibrated,
-                       f"STATUS.XT_CALIBRATED {status >> STATUS_CALIBRATED & 1}, model "
-                       f"{int(canceller.calibrated)}")
-            self.check(bool(status >> STATUS_CAL_BUSY & 1) == canceller.calibrating,
-                       f"STATUS calibration running {status >> STATUS_CAL_BUSY & 1}, model "
-                       f"{int(canceller.calibrating)}")
-            self.check(bool(ctrl >> CTRL_CAL & 1) == pending,
-                       f"CTRL.CAL reads {ctrl >> CTRL_CAL & 1}, command pending {pending}")
-            if not self.irq_cleared & (1 << IRQ_CAL_DONE):
-                self.check(bool(raw >> IRQ_CAL_DONE & 1) == (canceller.cal_done_count > 0),
-                           f"IRQ_RAW.CAL_DONE {raw >> IRQ_CAL_DONE & 1}, model "
-                           f"{canceller.cal_done_count} calibration(s) done")
-        if weights and canceller is not None:
+        if canceller is None:
+            return 0
+        errors = len(self.sb.errors)
+        where = f"{label}: " if label else ""
+        pending = self.sb.cal_taken < len(self.cal_writes) or canceller.cal_pending is not None
+        status = await self.read(REG_STATUS)
+        ctrl = await self.read(REG_CTRL)
+        raw = await self.read(REG_IRQ_RAW)
+        self.check(bool(status >> STATUS_CALIBRATED & 1) == canceller.calibrated,
+                   f"{where}STATUS.XT_CALIBRATED {status >> STATUS_CALIBRATED & 1}, model "
+                   f"{int(canceller.calibrated)}")
+        self.check(bool(status >> STATUS_CAL_BUSY & 1) == canceller.calibrating,
+                   f"{where}STATUS calibration running {status >> STATUS_CAL_BUSY & 1}, model "
+                   f"{int(canceller.calibrating)}")
+        self.check(bool(ctrl >> CTRL_CAL & 1) == pending,
+                   f"{where}CTRL.CAL reads {ctrl >> CTRL_CAL & 1}, command pending {pending}")
+        if not self.irq_cleared & (1 << IRQ_CAL_DONE):
+            self.check(bool(raw >> IRQ_CAL_DONE & 1) == (canceller.cal_done_count > 0),
+                       f"{where}IRQ_RAW.CAL_DONE {raw >> IRQ_CAL_DONE & 1}, model "
+                       f"{canceller.cal_done_count} calibration(s) done")
+        if weights:
             seen = await self.read_weights()
             worst = 0
             for ch, taps in seen.items():
                 want = [int(w) for w in canceller.weights[ch]]
                 if taps != want:
-                    self.sb.error(f"ch {ch} weights {taps}, model {want}")
+                    self.sb.error(f"{where}ch {ch} weights {taps}, model {want}")
                 worst = max(worst, max(abs(w) for w in taps))
             figures["weight_max"] = worst
             self.weights = seen
-        return figures
+        return len(self.sb.errors) - errors
 
     def coarse_trigger_cycles(self):
         """Trigger cycles of shots in periods that have a coarse pass."""

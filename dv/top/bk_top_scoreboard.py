@@ -14,9 +14,9 @@ from bk_model.config import CAP, COARSE_BINS, COUNT_MAX, ENTRY_SLOTS, REF_BINS
 from bk_model.ingress import REGION_SPAN, REGION_GATE, ingress_shot, ref_shot
 
 try:
-    from bk_model.xtalk import Canceller
+    from bk_model.xtalk import Canceller, DropMarks
 except ImportError as missing:      # the canceller model is required, see _check_coarse
-    Canceller = None
+    Canceller = DropMarks = None
     CANCELLER_MISSING = str(missing)
 from bk_model.records import check_column, decode_echo, decode_header
 from bk_top_fields import (EV_ZOOM_BASE, JOB_COARSE, JOB_FIELDS, JOB_REF,
@@ -66,6 +66,7 @@ class ColumnResult:
     dropped:  bool
     expected: list | None
     xtalk:    object = None     # canceller result of the column
+    marks:    object = None     # drop flags of the beats the canceller took
     plan:     object = None     # zoom plan of the coarse jobs
     zoom_kept:    list = field(default_factory=list)
     zoom_offered: list = field(default_factory=list)
@@ -521,7 +522,7 @@ class Scoreboard:
             self.error(f"column {seq}: no reference job streamed before its coarse jobs")
 
         # canceller, chained over the columns in read order, then the plan
-        xtalk = None
+        xtalk = marks = None
         if self.canceller is None:
             self.error(f"column {seq}: the model has no canceller ({CANCELLER_MISSING}), "
                        "so records cannot be predicted")
@@ -532,15 +533,36 @@ class Scoreboard:
                                                     or writes[self.cal_taken][0] < start):
                 self.canceller.calibrate(writes[self.cal_taken][1])
                 self.cal_taken += 1
+            marks = self._drop_marks(jobs, dropped)
             xtalk = self._model_call(f"column {seq} canceller", model.cancel, self.canceller,
-                                     drop=dropped)
+                                     drop=dropped, marks=marks)
         plan = self._model_call(f"column {seq} zoom plan", model.zoom_plan)
 
         self.env.log.info("column %d coarse pass checked: %d shots, %d error(s) so far", seq,
                           len(kept), len(self.errors))
         self.results[seq] = ColumnResult(serial=seq, ctx=ctx, kept=kept, offered=offered,
                                          model=model, dropped=dropped, expected=None,
-                                         xtalk=xtalk, plan=plan)
+                                         xtalk=xtalk, marks=marks, plan=plan)
+
+    def _drop_marks(self, jobs, dropped):
+        """Drop flags of the column's beats as the canceller takes them.
+
+        The pile-up unit copies each bin beat's descriptor, so the canceller
+        sees the flags of the scheduler's beats. The reference job's first
+        beat decides whether it takes a pending calibration, and the last
+        beat of the last channel's coarse job whether the column counts
+        (crosstalk canceller description, sections 2.4 and 2.6). An abort
+        during the coarse jobs marks only the later beats, while the
+        column-done strobe of the period, sent before the abort, keeps the
+        column.
+        """
+        ref = jobs.get((JOB_REF, 0))
+        last = jobs.get((JOB_COARSE, self.env.num_ch - 1))
+        channels = frozenset(ch for (kind, ch), read in jobs.items()
+                             if kind == JOB_COARSE and read.drop_cycle is not None)
+        return DropMarks(reference=bool(ref.job["drop"]) if ref is not None else dropped,
+                         channels=channels,
+                         end=last.drop_cycle is not None if last is not None else dropped)
 
     # =========================================================================
     # Zoom check of a column

@@ -92,8 +92,10 @@ def scene(num_ch=NUM_CH):
 class Driver:
     """Fires periods into the environment and feeds the taps the model's results."""
 
-    def __init__(self, env, columns=COLUMNS, shots=SHOTS, corrupt=None):
+    def __init__(self, env, columns=COLUMNS, shots=SHOTS, corrupt=None, cal=None):
         self.env = env
+        self.cal = cal or {}
+        self.weights_before = {}
         self.num_ch = env.num_ch
         self.columns = columns
         self.corrupt = corrupt or {}
@@ -120,11 +122,12 @@ class Driver:
         started) is skipped, as the sequencer does. With abort, the run ends
         after ABORT_SHOTS shots of that period, both of its columns dropped.
         """
+        late = self.corrupt.get("late_coarse")
         for period in range(started + 2):
             coarse = period if period < started else None
             zoom = period - 2 if period >= 2 else None
             self.period(period, coarse, zoom, period == abort)
-            if period == abort:
+            if period == abort or (late and period == late[0]):
                 self.env.runs[-1].aborted = True
                 break
         self.env.running = False
@@ -166,8 +169,12 @@ class Driver:
         env._on_col_done({"bank": bank, "coarse": ref(coarse), "zoom": ref(zoom)})
 
         # DSP work: reference job, zoom jobs, coarse jobs
+        if index in self.cal:
+            env.cal_writes.append((self.cycle - 1, self.cal[index]))
+            self.canceller.calibrate(self.cal[index])
         if coarse is not None:
             model = self.truth[coarse]
+            self.weights_before[coarse] = self.canceller.weights.copy()
             model.cancel(self.canceller, drop=dropped)
             model.zoom_plan()
             ref_counts = model.hist.ref
@@ -271,6 +278,14 @@ class Driver:
             if pair == late[2] and late[3]:
                 self.env.abort_cycles.append(self.cycle - 1)
             job["drop"] = 1
+
+        # an abort during the coarse jobs, after the column-done strobe
+        late = self.corrupt.get("late_coarse")
+        if late and kind == JOB_COARSE and serial == late[0] \
+                and (ch, seg == SEG_BINS and pair >= late[2]) >= (late[1], True):
+            if (ch, seg, pair) == (late[1], SEG_BINS, late[2]):
+                self.env.abort_cycles.append(self.cycle - 1)
+            job["drop"] = 1
         self.env.cycle = self.cycle
         self.env.sb.on_beat({"job": pack(job, JOB_FIELDS), "seg": seg, "pair": pair,
                              "hist0": int(hist[0]), "hist1": int(hist[1]),
@@ -279,9 +294,9 @@ class Driver:
         self.cycle += 1
 
 
-def run_board(started=COLUMNS, corrupt=None, abort=None):
+def run_board(started=COLUMNS, corrupt=None, abort=None, cal=None):
     env = make_env()
-    driver = Driver(env, corrupt=corrupt)
+    driver = Driver(env, corrupt=corrupt, cal=cal)
     driver.run(started, abort)
     return env, driver
 
@@ -347,6 +362,33 @@ def test_abort_drops_columns():
     assert 2 in board.results and not board.results[2].zoom_checked
     assert sorted(driver.records) == [0]
     assert env.sequence_errors() == []
+
+
+@pytest.mark.parametrize("pending", [False, True])
+def test_abort_in_coarse_jobs_canceller(pending):
+    """An abort during column 2's coarse jobs, after its column-done strobe kept it.
+
+    Its reference job is clean, so a pending command is taken (weights
+    cleared, calibration running), and its last coarse beat is marked, so
+    the column adapts nothing and counts for no calibration.
+    """
+    cal = {0: 2, 2: 3} if pending else {0: 2}
+    env, driver = run_board(corrupt={"late_coarse": (2, 3, 100)}, cal=cal)
+    board = env.sb
+    board.finish()
+    assert board.errors == []
+    assert 2 in board.results and not board.results[2].dropped
+    result = board.results[2].xtalk
+    assert result.dropped and result.adapting == [] and result.cal_start == pending
+    canceller = board.canceller
+    assert canceller.calibrated and canceller.cal_done_count == 1
+    assert canceller.cal_pending is None and canceller.calibrating == pending
+    if pending:
+        assert canceller.cal_left == 3 and not canceller.weights.any()
+    else:
+        learned = driver.weights_before[2]
+        assert learned.any() and (canceller.weights == learned).all()
+        assert (driver.canceller.weights != learned).any()
 
 
 @pytest.mark.parametrize("corrupt, text", [
