@@ -684,13 +684,36 @@ Test                                Stimulus and what it checks
 ``test_abort_last_coarse_job``      8 channels only. As
                                     ``test_abort_first_coarse_job``, around the
                                     coarse job of the last channel.
+``test_abort_xt_calibration``       8 channels only. Glass of 0.25 and one
+                                    target per channel between 40 and 82 m,
+                                    ``mu`` of 1.0, both passes at
+                                    ``PASS_MIN``, dither off. A run of three
+                                    columns calibrates over three. A second
+                                    command of two columns is then written,
+                                    and the next run is aborted three cycles
+                                    after bin pair 200 of channel 3's coarse
+                                    job of its first column leaves the bank
+                                    reader. The following run finishes the
+                                    calibration in its first two columns and
+                                    is aborted in the same way in its fourth.
+                                    Each time the column's reference job must
+                                    be read without drop and its coarse jobs
+                                    with drop from channel 3 on, and at idle
+                                    ``STATUS``, ``CTRL.CAL``, ``CAL_DONE`` and
+                                    every weight must equal the model. The
+                                    model of the second abort is also run as
+                                    if the column had ended clean, and that
+                                    run must move some weight. A last run of
+                                    three columns is delivered, and every
+                                    record, counter and weight matches the
+                                    model.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the ten marked for 8 channels
+``test_top`` runs every test above except the eleven marked for 8 channels
 only. ``test_top_8ch`` runs the configuration of two engines of four
 channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
 columns are short at 8 channels, with ``test_slot_reuse_dsp_tail`` and the
-seven abort tests that follow it in the table above, whose period at
+eight abort tests that follow it in the table above, whose period at
 ``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs.
 ``test_top_reset`` runs ``test_trigger_low_in_reset`` on the 8-channel
@@ -1315,6 +1338,8 @@ Abort at a job's start at the peak detector   ``test_abort_first_zoom_job``,
                                               ``test_abort_last_zoom_job``,
                                               ``test_abort_first_coarse_job``,
                                               ``test_abort_last_coarse_job``
+Abort in coarse jobs, command pending         ``test_abort_xt_calibration``
+Abort in coarse jobs, canceller calibrated    ``test_abort_xt_calibration``
 Full export mask at 64 cycles of latency      ``test_latency_full_mask``
 Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
@@ -1606,7 +1631,9 @@ simulator. ``test_abort_zoom_sweep`` and the four job-start abort tests
 were run later, two at a time on a shared and loaded machine, and their
 times are those of the simulation alone. Three earlier runs of the four
 job-start tests, two of them on seeds 155 to 158, took 69 to 149 seconds
-each and gave the same outcomes.
+each and gave the same outcomes. ``test_abort_xt_calibration`` was run with
+the other 8-channel tests, two at a time, and its time is that of the
+simulation alone.
 
 ==================================  ======  =====  ========================================
 Test                                Result  Time   Figures from the log
@@ -1669,6 +1696,14 @@ Test                                Result  Time   Figures from the log
                                                    each time. 68 columns started, 17
                                                    delivered, ``COL_DROPS`` 51
 ``test_abort_last_coarse_job``      pass    92     As ``test_abort_first_coarse_job``
+``test_abort_xt_calibration``       pass    5      Both aborts 3 cycles after bin pair 200
+                                                   of channel 3, drop from that job on.
+                                                   Pending: command taken by column 3,
+                                                   weights zero, calibration running.
+                                                   Calibrated: column 8 left the weights
+                                                   of column 7, a clean end would have
+                                                   moved all 8 channels. 8 columns
+                                                   delivered, ``COL_DROPS`` 5
 ==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
@@ -1869,11 +1904,6 @@ The items below are not checked by these tests.
   job's first range pair leaves the DSP scheduler, and whether an abort cut
   a job at the peak detector itself is not observed. Only the outcome of
   each column and the drop flags at the scheduler's output are checked.
-* The canceller's column-end drop flag, which the canceller takes from the
-  last beat of the column's last coarse job. The model takes it from the
-  column-done strobe. Both give the same weights unless an abort marks that
-  beat while the canceller is calibrated or a calibration is pending, which
-  no test does.
 
 The kept events of a shot are found by splitting each channel's update
 stream, because an update carries no shot tag. When a later shot's first

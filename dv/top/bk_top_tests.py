@@ -2,6 +2,7 @@
 # bk_top_tests.py : sensor-die top-level cocotb tests
 # =============================================================================
 
+import copy
 import json
 import math
 import os
@@ -26,7 +27,7 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              tmpl_words)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import SEQ_IDLE, SHOT_CYCLES, ShotStim, TopEnv
-from bk_top_fields import JOB_COARSE, JOB_ZOOM, REC_END_DROP, SEG_BINS
+from bk_top_fields import JOB_COARSE, JOB_REF, JOB_ZOOM, REC_END_DROP, SEG_BINS
 from stim import photon_mc as mc
 from stim.photon_mc import PhotonMC, expected_bin, range_to_lsb
 from tests.cases import top_scenes as scenes
@@ -2852,6 +2853,161 @@ async def test_abort_last_coarse_job(dut):
     """Aborts around the start of a column's last coarse job at the peak detector."""
     await abort_job_start_sweep(dut, "abort_last_coarse_job", SEED_ABORT_JOB_START + 3,
                                 JOB_COARSE, -1)
+
+
+SEED_ABORT_XT_CAL = 170
+
+# The abort follows this bin pair of the chosen channel's coarse job at the
+# bank reader, so it marks the rest of that job and the later ones while
+# the column's reference job has passed clean.
+XT_ABORT_CH     = 3
+XT_ABORT_PAIR   = 200
+XT_ABORT_MU     = 0x8000        # one calibration column learns most of the glass
+XT_CAL_FIRST    = 3
+XT_CAL_AGAIN    = 2
+XT_CAL_COLUMNS  = 3
+
+
+async def abort_in_coarse_job(env, seq, ch, limit_cycles):
+    """Abort once the bank reader has sent pair XT_ABORT_PAIR of a coarse job.
+
+    Returns the cycle of that pair and a copy of the canceller model taken at
+    the column's first reference beat, which holds the state after the
+    batch of the column before.
+    """
+    target = (seq, JOB_COARSE, ch)
+    seen = {}
+
+    def watch(job, seg, pair, cycle):
+        key = (job["col_seq"], job["kind"], job["ch"])
+        if key == (seq, JOB_REF, 0) and "before" not in seen:
+            seen["before"] = copy.deepcopy(env.sb.canceller)
+        if key == target and seg == SEG_BINS and pair == XT_ABORT_PAIR:
+            seen.setdefault("cycle", cycle)
+
+    env.sb.beat_watchers.append(watch)
+    limit = env.cycle + limit_cycles
+    while "cycle" not in seen and env.cycle < limit:
+        await env.clocks(2)
+    env.sb.beat_watchers.remove(watch)
+    if "cycle" not in seen:
+        raise AssertionError(f"pair {XT_ABORT_PAIR} of coarse job {target} not read within "
+                             f"{limit_cycles} cycles")
+    await env.abort()
+    return seen["cycle"], seen.get("before")
+
+
+def abort_landing(env, seq, ch):
+    """Where the abort met column seq at the canceller, and what is wrong with it."""
+    result = env.sb.results.get(seq)
+    if result is None or result.marks is None:
+        return None, [f"column {seq}: coarse pass not checked"]
+    marks = result.marks
+    problems = []
+    if result.dropped:
+        problems.append(f"column {seq}: column-done strobe already had drop")
+    if marks.reference:
+        problems.append(f"column {seq}: reference job marked")
+    if not marks.end or min(marks.channels, default=None) != ch:
+        problems.append(f"column {seq}: first marked coarse job "
+                        f"{min(marks.channels, default=None)}, end marked {marks.end}, "
+                        f"abort meant for channel {ch}")
+    landing = {"reference": marks.reference, "channels": sorted(marks.channels),
+               "end": marks.end, "cal_start": bool(result.xtalk and result.xtalk.cal_start),
+               "ended_dropped": bool(result.xtalk and result.xtalk.dropped)}
+    return landing, problems
+
+
+async def settle_abort(env, seq, limit_cycles):
+    """After an abort: idle, and the aborted column's bank read checked."""
+    await env.wait_idle(limit_cycles)
+    start_cycle = env.cycle
+    while seq not in env.sb.results:
+        if env.cycle - start_cycle > limit_cycles:
+            raise AssertionError(f"coarse jobs of column {seq} not read after the abort")
+        await env.clocks(64)
+    await env.clocks(200)
+
+
+@cocotb.test(timeout_time=900, timeout_unit="ms")
+async def test_abort_xt_calibration(dut):
+    """Aborts in the coarse jobs of a column with a calibration pending and when calibrated."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    length = period_cycles(least)
+    regs = base_regs(shots=least, columns=4,
+                     extra={REG_XT_CTRL: xt_ctrl(), REG_XT_STEP: xt_step(mu=XT_ABORT_MU)})
+    env = await start(dut, SEED_ABORT_XT_CAL, regs, dither=False,
+                      limit_cycles=24 * length + 4 * DRAIN_CYCLES)
+    env.sb.missing_allowed = True
+    targets = {ch: [mc.Target(40.0 + 6.0 * ch, photons=0.6)] for ch in range(num_ch)}
+    scene = scenes.glass_scene(num_ch, 0.25, targets=targets)
+    ch = XT_ABORT_CH % num_ch
+    figures = {}
+
+    # calibration over whole columns, the weights learned
+    await env.calibrate(XT_CAL_FIRST)
+    await env.enable(mc_source(env, scene, SEED_ABORT_XT_CAL))
+    await env.run_columns(XT_CAL_COLUMNS, (XT_CAL_COLUMNS + 2) * length, DRAIN_CYCLES)
+    await env.check_canceller(label="after the first calibration")
+    learned = {c: list(taps) for c, taps in env.weights.items()}
+    env.check(any(any(taps) for taps in learned.values()), "no weight learned by calibration")
+
+    # A command pending, abort in the coarse jobs of the column whose clean
+    # reference job takes it: the weights are cleared, the calibration runs
+    # and the column does not count (crosstalk canceller description 2.4, 2.6).
+    await env.calibrate(XT_CAL_AGAIN)
+    pending_col = len(env.columns)
+    await env.reenable()
+    pair_cycle, _ = await abort_in_coarse_job(env, pending_col, ch, 3 * length)
+    await settle_abort(env, pending_col, DRAIN_CYCLES)
+    landing, problems = abort_landing(env, pending_col, ch)
+    for text in problems:
+        env.check(False, f"abort with a command pending: {text}")
+    mismatches = await env.check_canceller(label="abort with a command pending")
+    figures["pending"] = {"column": pending_col, "pair_cycle": pair_cycle,
+                          "abort_cycle": env.abort_cycles[-1], "landing": landing,
+                          "model_mismatches": mismatches,
+                          "weights_cleared": not any(any(t) for t in env.weights.values())}
+
+    # The calibration finishes in the next run, then an abort in the coarse
+    # jobs of a column of the calibrated canceller leaves the weights of the
+    # batch before it.
+    first = len(env.columns)
+    calibrated_col = first + XT_CAL_AGAIN + 1
+    await env.reenable()
+    pair_cycle, before = await abort_in_coarse_job(env, calibrated_col, ch,
+                                                   (XT_CAL_AGAIN + 4) * length)
+    await settle_abort(env, calibrated_col, DRAIN_CYCLES)
+    landing, problems = abort_landing(env, calibrated_col, ch)
+    for text in problems:
+        env.check(False, f"abort with the canceller calibrated: {text}")
+    mismatches = await env.check_canceller(label="abort with the canceller calibrated")
+
+    # what the column would have done had its last beat been clean, which
+    # the test must tell apart from the aborted outcome
+    moved = None
+    result = env.sb.results.get(calibrated_col)
+    if before is not None and result is not None:
+        whole = copy.deepcopy(result.model).cancel(before)
+        moved = sorted(c for c in range(num_ch)
+                       if [int(w) for w in whole.weights[c]] != env.weights.get(c))
+    figures["calibrated"] = {"column": calibrated_col, "pair_cycle": pair_cycle,
+                             "abort_cycle": env.abort_cycles[-1], "landing": landing,
+                             "model_mismatches": mismatches,
+                             "channels_a_clean_end_would_move": moved}
+    env.check(bool(moved), f"a clean end of column {calibrated_col} would move no weight, so "
+                           "the abort is not told apart")
+
+    # a last run on the weights left by the abort, delivered and compared
+    first = len(env.columns)
+    await env.reenable()
+    await env.run_columns(first + XT_CAL_COLUMNS, (XT_CAL_COLUMNS + 2) * length, DRAIN_CYCLES)
+    after = [seq for seq in range(first, len(env.columns)) if seq not in env.sb.received]
+    figures["last_run"] = {"columns": list(range(first, len(env.columns))),
+                           "undelivered": after}
+    env.check(not after, f"columns {after} of the last run not delivered")
+    await conclude(env, "abort_xt_calibration", figures)
 
 
 # =============================================================================

@@ -157,6 +157,7 @@ TESTS_8CH = [
     "test_abort_last_zoom_job",
     "test_abort_first_coarse_job",
     "test_abort_last_coarse_job",
+    "test_abort_xt_calibration",
 ]
 
 
