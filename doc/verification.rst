@@ -152,8 +152,16 @@ When the coarse jobs of column ``j`` have been read:
 6. The model's crosstalk canceller is chained over the columns in the order
    they are read (``ColumnModel.cancel``). A calibration command is taken by
    the first column whose reference job is read after the ``CTRL.CAL``
-   write. The zoom plan of the column (``zoom_plan``) is then formed, and
-   every zoom shot of the column two periods later is offered through it.
+   write. The canceller is given the drop flags of the beats as the bank
+   reader sent them, because the pile-up unit copies each bin beat's
+   descriptor. The first beat of the reference job decides whether the job
+   takes a pending command, and the last beat of the last channel's coarse
+   job whether the column runs its batch, updates the hold-over counts and
+   counts as a calibration column. An abort during the coarse jobs marks
+   only the beats from that point on, while the column-done strobe, sent
+   before, keeps the column. The zoom plan of the column (``zoom_plan``) is
+   then formed, and every zoom shot of the column two periods later is
+   offered through it.
 
 When the zoom jobs of column ``j`` have been read:
 
@@ -203,8 +211,12 @@ column compared and the dropped ones neither delivered nor expected. One
 wrong zoom bin, one wrong record beat and one wrong no-reference flag must
 each be reported, and so must a zoom job whose drop flag rises at pair 20
 of its bins, once with an abort before it and the column still delivered,
-and once with no abort at all. It also compares the monitor field lists with the shared
-package layouts.
+and once with no abort at all. A run aborted in the coarse jobs of column 2
+from bin pair 100 of channel 3 on, after a calibration of two columns, must
+leave the model's weights of column 1 and no calibration running, and with
+a command written before column 2 it must leave the command taken, every
+weight zero and the calibration running. It also compares the monitor field
+lists with the shared package layouts.
 
 The harness asserts that ``tdata`` and ``tlast`` hold while ``tvalid`` is
 high and ``tready`` low, that ``pready`` is high in every access phase, that
@@ -672,13 +684,36 @@ Test                                Stimulus and what it checks
 ``test_abort_last_coarse_job``      8 channels only. As
                                     ``test_abort_first_coarse_job``, around the
                                     coarse job of the last channel.
+``test_abort_xt_calibration``       8 channels only. Glass of 0.25 and one
+                                    target per channel between 40 and 82 m,
+                                    ``mu`` of 1.0, both passes at
+                                    ``PASS_MIN``, dither off. A run of three
+                                    columns calibrates over three. A second
+                                    command of two columns is then written,
+                                    and the next run is aborted three cycles
+                                    after bin pair 200 of channel 3's coarse
+                                    job of its first column leaves the bank
+                                    reader. The following run finishes the
+                                    calibration in its first two columns and
+                                    is aborted in the same way in its fourth.
+                                    Each time the column's reference job must
+                                    be read without drop and its coarse jobs
+                                    with drop from channel 3 on, and at idle
+                                    ``STATUS``, ``CTRL.CAL``, ``CAL_DONE`` and
+                                    every weight must equal the model. The
+                                    model of the second abort is also run as
+                                    if the column had ended clean, and that
+                                    run must move some weight. A last run of
+                                    three columns is delivered, and every
+                                    record, counter and weight matches the
+                                    model.
 ==================================  ==============================================
 
-``test_top`` runs every test above except the ten marked for 8 channels
+``test_top`` runs every test above except the eleven marked for 8 channels
 only. ``test_top_8ch`` runs the configuration of two engines of four
 channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
 columns are short at 8 channels, with ``test_slot_reuse_dsp_tail`` and the
-seven abort tests that follow it in the table above, whose period at
+eight abort tests that follow it in the table above, whose period at
 ``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs.
 ``test_top_reset`` runs ``test_trigger_low_in_reset`` on the 8-channel
@@ -1352,6 +1387,8 @@ Abort at a job's start at the peak detector   ``test_abort_first_zoom_job``,
                                               ``test_abort_last_zoom_job``,
                                               ``test_abort_first_coarse_job``,
                                               ``test_abort_last_coarse_job``
+Abort in coarse jobs, command pending         ``test_abort_xt_calibration``
+Abort in coarse jobs, canceller calibrated    ``test_abort_xt_calibration``
 Full export mask at 64 cycles of latency      ``test_latency_full_mask``
 Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
@@ -1645,7 +1682,9 @@ simulator. ``test_abort_zoom_sweep`` and the four job-start abort tests
 were run later, two at a time on a shared and loaded machine, and their
 times are those of the simulation alone. Three earlier runs of the four
 job-start tests, two of them on seeds 155 to 158, took 69 to 149 seconds
-each and gave the same outcomes.
+each and gave the same outcomes. ``test_abort_xt_calibration`` was run with
+the other 8-channel tests, two at a time, and its time is that of the
+simulation alone.
 
 ==================================  ======  =====  ========================================
 Test                                Result  Time   Figures from the log
@@ -1708,6 +1747,14 @@ Test                                Result  Time   Figures from the log
                                                    each time. 68 columns started, 17
                                                    delivered, ``COL_DROPS`` 51
 ``test_abort_last_coarse_job``      pass    92     As ``test_abort_first_coarse_job``
+``test_abort_xt_calibration``       pass    5      Both aborts 3 cycles after bin pair 200
+                                                   of channel 3, drop from that job on.
+                                                   Pending: command taken by column 3,
+                                                   weights zero, calibration running.
+                                                   Calibrated: column 8 left the weights
+                                                   of column 7, a clean end would have
+                                                   moved all 8 channels. 8 columns
+                                                   delivered, ``COL_DROPS`` 5
 ==================================  ======  =====  ========================================
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
@@ -1927,11 +1974,6 @@ The items below are not checked by these tests.
   job's first range pair leaves the DSP scheduler, and whether an abort cut
   a job at the peak detector itself is not observed. Only the outcome of
   each column and the drop flags at the scheduler's output are checked.
-* The canceller's column-end drop flag, which the canceller takes from the
-  last beat of the column's last coarse job. The model takes it from the
-  column-done strobe. Both give the same weights unless an abort marks that
-  beat while the canceller is calibrated or a calibration is pending, which
-  no test does.
 
 The kept events of a shot are found by splitting each channel's update
 stream, because an update carries no shot tag. When a later shot's first
