@@ -547,10 +547,11 @@ predict well does not freeze its channel either.
 
 Weights are learned from zero only under the calibration command. Writing 1
 to ``CTRL.CAL`` latches the command with the column count in ``XT_CAL``
-(0 counts as 1, reset value 16). The reference job of the next column that
-is not dropped sets every weight to zero, and that column and the following
-``XT_CAL - 1`` columns that are neither dropped nor flagged no-reference are
-calibration columns, during which every channel adapts and neither detector
+(0 counts as 1, reset value 16). The next reference job that is not dropped
+takes the command and sets every weight to zero, even when an abort later
+drops its column during the coarse jobs. From that column on, the columns
+that end neither dropped nor flagged no-reference are calibration columns,
+``XT_CAL`` of them, during which every channel adapts and neither detector
 freezes it. A column flagged no-reference during calibration does not adapt
 and does not count, because its regressor carries no reference light. One
 calibration column moves the weights only part of the way (about 25% at the
