@@ -47,6 +47,7 @@ peak/bk_peak_mul.sv
 peak/bk_peak_keep.sv
 peak/bk_peak_plan.sv
 peak/bk_peak_echo.sv
+peak/bk_peak_intake.sv
 peak/bk_peak.sv
 range/bk_range_emit.sv
 range/bk_range.sv

@@ -18,20 +18,26 @@ job and computes their intensity, confidence and interpolation terms
 writes the channel's zoom plan. The echoes leave as items to the range
 estimator, which builds every record.
 
-The unit has six modules, listed below.
+The unit has seven modules and a package, listed below. ``bk_peak`` only
+connects its submodules. ``bk_peak_intake``, ``bk_peak_nms``,
+``bk_peak_keep`` and ``bk_peak_echo`` are each laid out as a block of their
+own (synthesis document, section 5.1).
 
-=================  ==========================================================
-Module             Content
-=================  ==========================================================
-``bk_peak``        input stages, job table, plan read of zoom jobs
-``bk_peak_nms``    suppression window and interpolation neighbours
-``bk_peak_keep``   threshold pipeline, ``p`` and ``q``, the four strongest
-``bk_peak_echo``   order by bin, sub-bin offsets on two ``bk_div``
-                   dividers, confidence, intensity and the item output
-``bk_peak_plan``   zoom planner and plan store
-``bk_peak_mul``    two-stage multiplier, used three times in the threshold
-``bk_peak_pkg``    widths and types
-=================  ==========================================================
+===================  ========================================================
+Module               Content
+===================  ========================================================
+``bk_peak``          instances and their connections
+``bk_peak_intake``   input handshake, job table, plan read of zoom jobs and
+                     the two input stages of the window
+``bk_peak_nms``      suppression window and interpolation neighbours
+``bk_peak_keep``     threshold pipeline, ``p`` and ``q``, the four strongest
+``bk_peak_echo``     order by bin, sub-bin offsets on two ``bk_div``
+                     dividers, confidence, intensity and the item output
+``bk_peak_plan``     zoom planner and plan store, inside ``bk_peak_echo``
+``bk_peak_mul``      two-stage multiplier, used three times in
+                     ``bk_peak_keep``
+``bk_peak_pkg``      widths and types
+===================  ========================================================
 
 1.1 Ports
 ---------

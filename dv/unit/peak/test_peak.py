@@ -21,6 +21,7 @@ SOURCES = [
     RTL / "peak" / "bk_peak_keep.sv",
     RTL / "peak" / "bk_peak_plan.sv",
     RTL / "peak" / "bk_peak_echo.sv",
+    RTL / "peak" / "bk_peak_intake.sv",
     RTL / "peak" / "bk_peak.sv",
 ]
 
