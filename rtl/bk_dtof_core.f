@@ -32,6 +32,7 @@ dsp/bk_dsp_reader.sv
 dsp/bk_dsp_sched.sv
 pileup/bk_cordic_ln.sv
 pileup/bk_pileup_live.sv
+pileup/bk_pileup_ambient.sv
 pileup/bk_pileup.sv
 mac/bk_mac_array.sv
 mac/bk_mac_arb.sv

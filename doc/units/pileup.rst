@@ -21,6 +21,24 @@ specification, sections 6.2, 6.3 and 8.3. The logarithm ``ln(L / M)`` with
 for the odd bin of each pair, and each lane accepts one operand pair per
 cycle.
 
+The unit has four modules and a package, listed below. ``bk_pileup`` only
+connects its submodules and checks its input beats by assertions. Each
+submodule is laid out as a block of its own, the odd log lane as a copy of
+the even one (synthesis document, section 5.1).
+
+=====================  ======================================================
+Module                 Content
+=====================  ======================================================
+``bk_pileup``          instances and their connections, input assertions
+``bk_pileup_live``     stages 1 to 4 of section 4, from the context lookup
+                       to the lane operands
+``bk_cordic_ln``       one log lane, stages 5 to 24, instantiated twice
+``bk_pileup_ambient``  common pipeline enable, ambient sum, stored ambient
+                       sums, output beat and the ``bk_skid`` buffer
+                       (stage 25)
+``bk_pileup_pkg``      widths, types and the CORDIC constants
+=====================  ======================================================
+
 1.1 Ports
 ---------
 

@@ -17,6 +17,7 @@ SOURCES = [
     RTL / "common" / "bk_skid.sv",
     RTL / "pileup" / "bk_cordic_ln.sv",
     RTL / "pileup" / "bk_pileup_live.sv",
+    RTL / "pileup" / "bk_pileup_ambient.sv",
     RTL / "pileup" / "bk_pileup.sv",
 ]
 
