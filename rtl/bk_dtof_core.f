@@ -32,6 +32,7 @@ dsp/bk_dsp_reader.sv
 dsp/bk_dsp_sched.sv
 pileup/bk_cordic_ln.sv
 pileup/bk_pileup_live.sv
+pileup/bk_pileup_ambient.sv
 pileup/bk_pileup.sv
 mac/bk_mac_array.sv
 mac/bk_mac_arb.sv
@@ -47,6 +48,7 @@ peak/bk_peak_mul.sv
 peak/bk_peak_keep.sv
 peak/bk_peak_plan.sv
 peak/bk_peak_echo.sv
+peak/bk_peak_intake.sv
 peak/bk_peak.sv
 range/bk_range_emit.sv
 range/bk_range.sv
