@@ -120,7 +120,7 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 | `make ci` | lint, coverage (which runs the test suite once), elab, formal and mutants; `.ci/run` prints its wall and CPU time at the end |
 | `make synth` | synthesis and static timing at the slow and fast corners, outside CI (needs OpenROAD-flow-scripts in `$FLOW_HOME` and the IHP SG13G2 PDK in `$PDK_ROOT`) |
 | `make pnr` | layout at 8 channels, block by block (`syn/blocks.txt`, one block with `make -C syn pnr BLOCK=name`), from the same configuration and SDC, outside CI |
-| `make gls` | gate-level runs of the synthesized 8-channel netlist, outside CI: reset from unknown state in Icarus, and one top-level test |
+| `make gls` | gate-level runs of the 8-channel netlist, outside CI: reset from unknown state in Icarus, and one top-level test. The netlist is synthesized again when it is missing or older than a source or file list of the sensor-die build, `syn/config.mk` or `syn/constraint.sdc`, and the runs print the revision it was synthesized from (`unknown` when that record is missing) |
 
 `.ci/run` installs lcov and ccache from Debian when they are missing.
 
@@ -390,13 +390,10 @@ review or reasoning.
     within 1,096 cycles (8 channels) or 1,306 cycles (32 channels) of the
     bank reader's last coarse beat of the canceller's column, whose lowest
     free slot would be that column's, is reported as unpredictable rather
-    than checked. No test reaches such a commit (known issue 20). Its
-    canceller model takes a column's drop flag from the column-done strobe,
-    while the canceller takes it from the last beat of the column's last
-    coarse job, which an abort during the coarse jobs marks. The two agree
-    on the weights and the calibration count unless such an abort comes
-    while the canceller is calibrated or a calibration is pending, which no
-    test does.
+    than checked. No test reaches such a commit (known issue 20). The
+    environment also holds that slot until the same bound when the column
+    ended dropped and has no batch, and no test commits at idle right after
+    such an abort.
 25. `.ci/run` takes 31.2 minutes and 218.3 CPU-minutes on a clean clone of
     8 cores (targets 30 minutes and 180 CPU-minutes). The instrumented suite
     alone takes 160.0 CPU-minutes with the tests added since the last
