@@ -1033,7 +1033,7 @@ and a random suffix, into ``build/coverage/data``.
 figures per unit (the folders of ``rtl/``) and for the whole RTL, and
 writes the HTML report with ``genhtml`` to ``build/coverage/html``. CI runs
 ``make coverage`` in place of ``make test``, so the suite runs once per
-landing (section 4.7). A failed test still gets its report, and the target
+landing (section 4.8). A failed test still gets its report, and the target
 then fails.
 
 The target fails when any of the following holds:
@@ -1427,7 +1427,47 @@ absolute paths of the sources, so the models of a mutant copy share only
 the runtime with other builds. Identical models in different folders take
 turns to build, so the later ones come from the cache.
 
-4.7 CI flow
+4.7 Planted test bugs
+---------------------
+
+``dv/mutants/planted.tsv`` holds faults planted by hand to show that a
+check can fail. They are deliberate test bugs, not drawn mutants, and
+``make mutants`` does not run them. The table has the columns of the mutant
+table, and ``python scripts/mutants.py run --table dv/mutants/planted.tsv``
+applies each row to its own copy of ``rtl/`` under ``build/mutants/planted``
+and gives it a verdict as in section 4.6. It runs outside CI.
+
+Both rows move the clear of the pending bit in ``bk_xtalk_batch`` earlier
+and run ``test_xtalk[xtalk8w-one_channel]``, in which a single adapting
+channel reads each pair right behind the last update of the pair before.
+The simulation stops at the first failed assertion, so the other checks
+that fail on each copy were found in two further runs of the same copies
+outside the make targets: one with Verilator's error limit raised, so that
+the run went on past failed assertions, and one built with
+``--no-assert``, which leaves only the test's own checks. The results are
+listed below.
+
+======  ============================  =================================  ==========================================
+Row     Pending bit clears            Verdict, first failure             Other checks that fail
+======  ============================  =================================  ==========================================
+``p1``  when the result of the last   killed,                            in the same cycle
+        update group leaves the MAC   ``no_read_of_channel_in_flight``   ``channel_read_after_write``,
+        array, one stage before the   at 31,360 ns                       ``write_has_pending_pair`` and the store's
+        write register                                                   ``no_read_of_arriving_write``; without
+                                                                         assertions the output beats and weights
+                                                                         of column 1 differ from the model
+``p2``  when the last update beat of  killed,                            ``write_has_pending_pair`` from
+        the pair enters the MAC       ``no_read_of_channel_in_flight``   35,390 ns; ``channel_read_after_write``
+        array                         at 31,300 ns                       and ``no_read_of_arriving_write`` never;
+                                                                         without assertions the output beats and
+                                                                         weights of column 1 differ from the model
+======  ============================  =================================  ==========================================
+
+``write_has_pending_pair`` fails on both copies because the write register
+then holds an update of a channel whose pending bit is already clear, unless
+a new read of that channel has set it again.
+
+4.8 CI flow
 -----------
 
 ``.ci/run`` installs ``lcov`` and ``ccache`` from Debian when they are

@@ -10,6 +10,10 @@ or an eqy configuration.
 
   draw  adds rows up to each unit's share (lines drawn with shuf)
   run   applies every active row to a copy and reports killed or survived
+
+run --table runs another table of the same columns, such as the planted
+test bugs of dv/mutants/planted.tsv, whose copies go to a folder of their own.
+Lines of such a table that start with # are comments.
 """
 
 import argparse
@@ -110,11 +114,12 @@ OPERATORS = [
 ]
 
 
-def read_table():
-    if not TABLE.exists():
+def read_table(table=TABLE):
+    if not table.exists():
         return []
-    with TABLE.open() as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+    with table.open() as handle:
+        lines = [line for line in handle if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
 
 
 def write_table(rows):
@@ -218,14 +223,14 @@ def draw(_args):
     print(f"mutants: {len(rows)} rows in {TABLE.relative_to(REPO)}")
 
 
-def run_one(row, timeout):
+def run_one(row, timeout, work_root):
     start = time.monotonic()
-    row, verdict = apply_and_test(row, timeout)
+    row, verdict = apply_and_test(row, timeout, work_root)
     return row, verdict, time.monotonic() - start
 
 
-def apply_and_test(row, timeout):
-    work = WORK / f"m{row['id']}"
+def apply_and_test(row, timeout, work_root):
+    work = work_root / f"m{row['id']}"
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(REPO / "rtl", work / "rtl")
 
@@ -334,7 +339,11 @@ def warm_cache():
 
 
 def run(args):
-    rows = [row for row in read_table() if row["unit"] in ACTIVE
+    table = (REPO / args.table).resolve() if args.table else TABLE
+    if not table.exists():
+        raise SystemExit(f"mutants: no table {table}")
+    work_root = WORK if table == TABLE else WORK / table.stem
+    rows = [row for row in read_table(table) if row["unit"] in ACTIVE
             and (not args.ids or row["id"] in args.ids.split(","))]
     if not rows:
         print("mutants: no active rows")
@@ -350,7 +359,7 @@ def run(args):
     order = sorted(rows, key=row_cost, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = {row["id"]: (verdict, seconds) for row, verdict, seconds
-                    in pool.map(lambda row: run_one(row, args.timeout), order)}
+                    in pool.map(lambda row: run_one(row, args.timeout, work_root), order)}
     results = []
     for row in rows:
         verdict, seconds = outcomes[row["id"]]
@@ -384,6 +393,8 @@ def main():
     run_parser.add_argument("--ids", default="", help="comma-separated rows, all when empty")
     run_parser.add_argument("--test", default="",
                             help="pytest node ids to run in place of each row's own")
+    run_parser.add_argument("--table", default="",
+                            help="table to run in place of dv/mutants/mutants.tsv")
     run_parser.add_argument("--timeout", type=float, default=1800,
                             help="seconds of one row before it counts as not run")
     args = parser.parse_args()

@@ -400,12 +400,35 @@ the new word to its read register when the read channel is the one being
 updated. At fewer than 32 lanes the update groups of one pair follow each
 other at most one per cycle and touch different taps. Each reads the word in
 the cycle it is applied, after the group before it has been written, so they
-need no forwarding. The assertions ``channel_read_after_write`` in the batch and
-``no_read_of_arriving_write`` in the store check that no read is issued while
-an update of its channel is in the batch's write register or arriving at the
-store. An update still in the earlier stages of the batch is kept from a read
-only by the channel's pending bit, which no assertion checks. With the
-forwarding the loop of section 3.3 keeps its 26 cycles.
+need no forwarding. With the forwarding the loop of section 3.3 keeps its 26
+cycles.
+
+The pending bit of a channel is set by the filter read of a pair and cleared
+by the last group of its update in the write register, and it is the only
+logic that keeps a pair of the channel out of the earlier stages of the
+batch. The assertions of the batch and the store that state the rule are
+listed below.
+
+=================================  ===========================================
+Assertion                          No filter read while a pair of the channel
+                                   read is
+=================================  ===========================================
+``no_read_of_channel_in_flight``   in the filter slot, among the filter beats
+(batch)                            in the MAC array, in the error, step,
+                                   product or rounding stage, in the step
+                                   queue, among the update beats in the MAC
+                                   array or in the write register
+``channel_read_after_write``       in the write register
+(batch)
+``no_read_of_arriving_write``      arriving at the store's input register
+(store)
+=================================  ===========================================
+
+The store's input register is the one stage that may hold a pair of the
+channel read, because the store forwards it. Copies of the batch whose
+pending bit clears one stage early, or as the last update beat enters the
+MAC array, fail ``no_read_of_channel_in_flight`` in the unit test
+(verification document, section 4.7).
 
 The batch asks for a filter read with ``o_rd_req`` and ``bk_xtalk`` issues it
 when the filter slot is empty or taken in the same cycle. The pairs whose

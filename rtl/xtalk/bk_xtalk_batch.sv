@@ -495,6 +495,53 @@ module bk_xtalk_batch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r)
   else $error("batch restarted while running");
 
+  // Channels of the pairs in every stage from the filter slot to the write
+  // register, with the filter and update beats in the MAC array. The store
+  // forwards the update in its own input register, so that stage is left out.
+  localparam int CH_IDX_W = $clog2(NUM_CH);
+
+  logic [NUM_CH-1:0] stage_ch;
+
+  always_comb begin
+    stage_ch = '0;
+
+    // filter slot and filter beats
+    if (filt_valid_r) stage_ch[filt_ch_r[CH_IDX_W-1:0]] = 1'b1;
+    for (int n = 0; n < META_DEPTH; n++) begin
+      if ((META_W + 1)'(n) < flight_count_r) begin
+        stage_ch[flight_ch_r[META_W'(int'(flight_rd_r) + n)][CH_IDX_W-1:0]] = 1'b1;
+      end
+    end
+
+    // error, step, product and rounding
+    if (err_valid_r) stage_ch[err_ch_r[CH_IDX_W-1:0]] = 1'b1;
+    if (step_valid_r) stage_ch[step_ch_r[CH_IDX_W-1:0]] = 1'b1;
+    if (prod_valid_r) stage_ch[prod_ch_r[CH_IDX_W-1:0]] = 1'b1;
+    if (round_valid_r) stage_ch[round_ch_r[CH_IDX_W-1:0]] = 1'b1;
+
+    // step queue and update beats
+    for (int n = 0; n < QUEUE_DEPTH; n++) begin
+      if ((QUEUE_W + 1)'(n) < queue_count_r) begin
+        stage_ch[queue_ch_r[QUEUE_W'(int'(queue_rd_r) + n)][CH_IDX_W-1:0]] = 1'b1;
+      end
+    end
+    for (int n = 0; n < META_DEPTH; n++) begin
+      if ((META_W + 1)'(n) < meta_count_r) begin
+        stage_ch[meta_ch_r[META_W'(int'(meta_rd_r) + n)][CH_IDX_W-1:0]] = 1'b1;
+      end
+    end
+
+    // write register
+    if (write_valid_r) stage_ch[write_ch_r[CH_IDX_W-1:0]] = 1'b1;
+  end
+
+  // The filter read of pair (c, i) sees every update of (c, i - 1), so no
+  // stage may hold a pair of the channel that is read.
+  no_read_of_channel_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    load |-> !stage_ch[order_ch_r[CH_IDX_W-1:0]])
+  else $error("filter read of a channel with a pair still in the batch");
+
 `endif
   // verilog_format: on
 
