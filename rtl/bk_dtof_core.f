@@ -41,6 +41,7 @@ xtalk/bk_xtalk_norm.sv
 xtalk/bk_xtalk_issue.sv
 xtalk/bk_xtalk_batch.sv
 xtalk/bk_xtalk_wstore.sv
+xtalk/bk_xtalk_control.sv
 xtalk/bk_xtalk.sv
 peak/bk_peak_nms.sv
 peak/bk_peak_mul.sv

@@ -75,7 +75,7 @@ UNITS = {
 EQY_COST = 400
 NODE_COST = 30
 
-# The proof of the canceller's range clamp has about 250 partitions and
+# The proof of the canceller's range clamp has about 1,200 partitions and
 # takes longer than any test row, so it starts first and runs two at a time.
 EQY_JOBS = 2
 

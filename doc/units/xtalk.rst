@@ -24,9 +24,11 @@ local widths, the weight word type and the MAC tag layout.
 ======================  ======================================================
 Module                  Contents
 ======================  ======================================================
-``bk_xtalk``            regressor capture, column control, calibration and
-                        hold-over state, weight read register, the ``d``
-                        store
+``bk_xtalk``            instances of the modules below and of the ``d``
+                        store, and their wiring
+``bk_xtalk_control``    regressor capture, column control, calibration and
+                        hold-over state, weight read register, port select
+                        of the ``d`` store
 ``bk_xtalk_stream``     residual stream pipeline and both freeze detectors
 ``bk_xtalk_issue``      MAC beats of the energies, the prediction and the
                         batch, energy and prediction results
@@ -430,9 +432,9 @@ pending bit clears one stage early, or as the last update beat enters the
 MAC array, fail ``no_read_of_channel_in_flight`` in the unit test
 (verification document, section 4.7).
 
-The batch asks for a filter read with ``o_rd_req`` and ``bk_xtalk`` issues it
-when the filter slot is empty or taken in the same cycle. The pairs whose
-filter beats are in the array wait in a queue in order. Both ports of the
+The batch asks for a filter read with ``o_rd_req`` and ``bk_xtalk_control``
+issues it when the filter slot is empty or taken in the same cycle. The pairs
+whose filter beats are in the array wait in a queue in order. Both ports of the
 ``d`` store read the values of the two oldest pairs in every cycle, and a
 filter result takes port 1 when a result arrived in the cycle before it and
 port 0 otherwise, so the ``d`` value is ready in the cycle of its result.
@@ -457,24 +459,52 @@ reset is taken.
 4 Implementation
 ================
 
+``bk_xtalk`` contains only instances and the nets between them, so every
+module of the unit can be laid out as a block of its own. Its hierarchy is
+listed below.
+
+=================================  ==========================================
+Instance                           Module
+=================================  ==========================================
+``u_control``                      ``bk_xtalk_control``
+``u_stream``                       ``bk_xtalk_stream``
+``u_issue``                        ``bk_xtalk_issue``
+``u_norm``                         ``bk_xtalk_norm``
+``u_batch``                        ``bk_xtalk_batch``
+``u_d_ram``                        ``bk_ram_2p`` (``d`` store)
+``u_wstore``                       ``bk_xtalk_wstore``
+=================================  ==========================================
+
+The column register of ``bk_xtalk_control`` leaves it on ``o_col_open`` and
+``o_col_ctx``, which drive the nets ``col_open_r`` and ``col_ctx_r`` of
+``bk_xtalk``. The core's check of busy context slots reads these two nets by
+hierarchical reference, so they keep the names of the registers.
+
+``bk_xtalk_control`` has 1,859 port bits at 8 channels and 1,919 at 32, as
+counted by Yosys (``read_slang`` of the module with the packages, then
+``stat``). The regressor (752), the weight word read from the store (256)
+and the four canceller contexts (272) make up most of them.
+Its layout block is ``xtalk_control`` in ``syn/blocks.txt``.
+
 The unit was synthesized alone at 32 channels and 32 lanes with the flow of
 the synthesis document, and its timing was checked before placement. The
 figures below were taken before zoom jobs passed the stream and have not
-been measured again since. The
-cells per module are listed below, with areas from the typical Liberty
-files.
+been measured again since. The cells per module are listed below, with areas
+from the typical Liberty files. The row of ``bk_xtalk_control`` is the own
+logic that ``bk_xtalk`` held at that time and that has since moved unchanged
+into ``bk_xtalk_control``.
 
-===================  =======  ======  ===============
-Module               Cells    Flops   Cell area (um2)
-===================  =======  ======  ===============
-``bk_xtalk_wstore``  84,382   8,480   1,255,898
-``bk_xtalk_stream``  36,669   1,705   438,613
-``bk_xtalk_issue``   24,440   2,733   414,700
-``bk_xtalk_batch``   10,339   1,099   158,099
-``bk_xtalk``         8,103    1,032   119,464
-``bk_xtalk_norm``    4,486    839     85,573
-Total                168,419  15,888  2,472,347
-===================  =======  ======  ===============
+======================  =======  ======  ===============
+Module                  Cells    Flops   Cell area (um2)
+======================  =======  ======  ===============
+``bk_xtalk_wstore``     84,382   8,480   1,255,898
+``bk_xtalk_stream``     36,669   1,705   438,613
+``bk_xtalk_issue``      24,440   2,733   414,700
+``bk_xtalk_batch``      10,339   1,099   158,099
+``bk_xtalk_control``    8,103    1,032   119,464
+``bk_xtalk_norm``       4,486    839     85,573
+Total                   168,419  15,888  2,472,347
+======================  =======  ======  ===============
 
 The ``d`` store adds one ``RM_IHPSG13_2P_1024x32`` macro. The worst setup
 slack is 2.31 ns at the slow corner, on the path from the ``d`` macro
@@ -484,4 +514,5 @@ slack before the clock tree is negative, as for the whole block.
 The weight update sum has since moved from ``bk_xtalk_batch`` into
 ``bk_xtalk_wstore`` (section 3.4), which adds an update register of about
 300 flops to the store and a queue of 16 filter pairs to the batch. The
-32-channel synthesis above was not repeated for that change.
+32-channel synthesis above was not repeated for that change or for the move
+into ``bk_xtalk_control``.

@@ -49,82 +49,151 @@ module bk_xtalk
 );
 
   localparam int D_ADDR_W = $clog2(NUM_CH * SAMPLES);
-  localparam logic [XT_R_W-1:0] R_MAX = XT_R_W'(unsigned'(XT_R_MAX));
-  localparam logic [PAIR_W-1:0] REF_LAST = PAIR_W'(unsigned'(REF_PAIR_LAST));
 
   // ==========================================================================
-  // Column context
+  // Column control
   // ==========================================================================
 
-  // The slot of the reference job holds for the whole column and its batch,
-  // so the fields below are registered from it every cycle.
-  logic        [ CTX_W-1:0] col_ctx_r;
-  // xt_align is read from the reference job's slot only
-  /* verilator lint_off UNUSEDSIGNAL */
-  xtalk_ctx_t               col_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ KQ2_W-1:0] kq2;
-  logic        [XT_R_W-1:0] range_r;
-  logic        [       2:0] col_pre_r;
-  logic        [       2:0] zoom_pre_r;
-  logic                     zoom_beat_r;
-  logic        [       2:0] beat_pre;
-  logic        [       2:0] pre_log2;
-  logic        [   KQ2_W:0] kq2_twice_r;
-  logic        [ KQ2_W+2:0] kq2_eight_r;
-  logic                     dt_on_r;
-  logic signed [      24:0] dt_thr_r;
-  xval_t                    x_max_r;
+  // The core's check of busy context slots reads the canceller's column
+  // register by hierarchical reference as u_xtalk.col_open_r and
+  // u_xtalk.col_ctx_r, so these two nets keep the register names.
+  logic                                     col_open_r;
+  logic        [   CTX_W-1:0]               col_ctx_r;
+  logic        [  XT_R_W-1:0]               col_range;
+  logic        [         2:0]               pre_log2;
+  logic        [     KQ2_W:0]               kq2_twice;
+  logic        [   KQ2_W+2:0]               kq2_eight;
+  logic                                     dt_on;
+  logic signed [        24:0]               dt_thr;
+  logic                                     ref_ok;
+  logic                                     ref_take;
+  logic                                     col_end;
+  logic                                     col_drop;
+  logic                                     col_no_ref;
+  logic        [  NUM_CH-1:0]               fired;
+  xval_t                                    x            [XT_X_LEN];
+  logic                                     energy_start;
+  logic                                     energy_busy;
+  logic                                     pred_busy;
+  logic        [    MU_W-1:0]               mu;
+  logic        [   EPS_W-1:0]               eps;
+  logic                                     norm_busy;
+  logic                                     batch_start;
+  logic        [  NUM_CH-1:0]               adapt;
+  logic                                     batch_active;
+  logic                                     batch_done;
+  logic                                     batch_rd_req;
+  logic        [    CH_W-1:0]               batch_rd_ch;
+  logic                                     batch_rd_en;
+  logic                                     filt_valid;
+  logic                                     filt_take;
+  logic        [         1:0]               d_wr_en;
+  logic        [         1:0][D_ADDR_W-1:0] d_wr_addr;
+  logic        [         1:0][     D_W-1:0] d_wr_data;
+  logic        [         1:0]               d_rd_en;
+  logic        [         1:0][D_ADDR_W-1:0] d_rd_addr;
+  logic        [         1:0][     D_W-1:0] d_rd_data;
+  logic                                     a_en;
+  logic                                     a_we;
+  logic        [D_ADDR_W-1:0]               a_addr;
+  logic        [     D_W-1:0]               a_wdata;
+  logic        [     D_W-1:0]               a_rdata;
+  logic                                     b_en;
+  logic                                     b_we;
+  logic        [D_ADDR_W-1:0]               b_addr;
+  logic        [     D_W-1:0]               b_wdata;
+  logic        [     D_W-1:0]               b_rdata;
+  logic                                     issue_rd_en;
+  logic        [    CH_W-1:0]               issue_rd_ch;
+  logic                                     wstore_clear;
+  logic                                     rd_en;
+  logic        [    CH_W-1:0]               rd_ch;
+  wword_t                                   rd_word;
 
-  assign col_ctx = i_ctx[col_ctx_r];
-  assign kq2     = KQ2_W'(col_ctx.k) * KQ2_W'(col_ctx.k);
-
-  always_ff @(posedge i_clk) begin
-    range_r     <= (col_ctx.xt_range > R_MAX) ? R_MAX : col_ctx.xt_range;
-    col_pre_r   <= (col_ctx.pre_len_log2 > 3'd6) ? 3'd6 : col_ctx.pre_len_log2;
-    kq2_twice_r <= {kq2, 1'b0};
-    kq2_eight_r <= {kq2, 3'b0};
-    dt_on_r     <= (col_ctx.xt_dt_gain != '0) && (x_max_r > 0);
-    dt_thr_r    <= $signed({1'b0, col_ctx.xt_dt_gain}) * x_max_r;
-  end
-
-  // ==========================================================================
-  // Ambient length of the beat in stage 0
-  // ==========================================================================
-
-  // A zoom job belongs to another column than the reference job, so its
-  // pre-pulse length comes from its own context. The stream registers a
-  // taken beat into its stage 0 in the same cycle as these two flops.
-  assign beat_pre = i_ctx[i_beat.job.ctx].pre_len_log2;
-  assign pre_log2 = zoom_beat_r ? zoom_pre_r : col_pre_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      zoom_beat_r <= 1'b0;
-      zoom_pre_r  <= '0;
-    end else if (i_valid && o_ready) begin
-      zoom_beat_r <= (i_beat.job.kind == JOB_ZOOM);
-      zoom_pre_r  <= (beat_pre > 3'd6) ? 3'd6 : beat_pre;
-    end
-  end
+  bk_xtalk_control #(
+      .NUM_CH  (NUM_CH),
+      .D_ADDR_W(D_ADDR_W)
+  ) u_control (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctx           (i_ctx),
+      .i_beat_valid    (i_valid),
+      .i_beat_ready    (o_ready),
+      .i_beat          (i_beat),
+      .o_range         (col_range),
+      .o_pre_log2      (pre_log2),
+      .o_kq2_twice     (kq2_twice),
+      .o_kq2_eight     (kq2_eight),
+      .o_dt_on         (dt_on),
+      .o_dt_thr        (dt_thr),
+      .o_ref_ok        (ref_ok),
+      .i_ref_take      (ref_take),
+      .i_col_end       (col_end),
+      .i_col_drop      (col_drop),
+      .i_col_no_ref    (col_no_ref),
+      .i_fired         (fired),
+      .o_x             (x),
+      .o_energy_start  (energy_start),
+      .i_energy_busy   (energy_busy),
+      .i_pred_busy     (pred_busy),
+      .o_mu            (mu),
+      .o_eps           (eps),
+      .i_norm_busy     (norm_busy),
+      .o_batch_start   (batch_start),
+      .o_adapt         (adapt),
+      .i_batch_active  (batch_active),
+      .i_batch_done    (batch_done),
+      .i_batch_rd_req  (batch_rd_req),
+      .i_batch_rd_ch   (batch_rd_ch),
+      .o_batch_rd_en   (batch_rd_en),
+      .i_filt_valid    (filt_valid),
+      .i_filt_take     (filt_take),
+      .i_d_wr_en       (d_wr_en),
+      .i_d_wr_addr     (d_wr_addr),
+      .i_d_wr_data     (d_wr_data),
+      .i_d_rd_en       (d_rd_en),
+      .i_d_rd_addr     (d_rd_addr),
+      .o_d_rd_data     (d_rd_data),
+      .o_ram_a_en      (a_en),
+      .o_ram_a_we      (a_we),
+      .o_ram_a_addr    (a_addr),
+      .o_ram_a_wdata   (a_wdata),
+      .i_ram_a_rdata   (a_rdata),
+      .o_ram_b_en      (b_en),
+      .o_ram_b_we      (b_we),
+      .o_ram_b_addr    (b_addr),
+      .o_ram_b_wdata   (b_wdata),
+      .i_ram_b_rdata   (b_rdata),
+      .i_issue_rd_en   (issue_rd_en),
+      .i_issue_rd_ch   (issue_rd_ch),
+      .o_wstore_clear  (wstore_clear),
+      .o_wstore_rd_en  (rd_en),
+      .o_wstore_rd_ch  (rd_ch),
+      .i_wstore_rd_word(rd_word),
+      .i_cal           (i_cal),
+      .i_cal_cols      (i_cal_cols),
+      .o_cal_pending   (o_cal_pending),
+      .o_calibrated    (o_calibrated),
+      .o_cal_busy      (o_cal_busy),
+      .o_cal_done      (o_cal_done),
+      .i_wsel_write    (i_wsel_write),
+      .i_wsel_ch       (i_wsel_ch),
+      .i_wsel_tap      (i_wsel_tap),
+      .o_wdata         (o_wdata),
+      .o_wdata_valid   (o_wdata_valid),
+      .o_busy          (o_busy),
+      .o_col_open      (col_open_r),
+      .o_col_ctx       (col_ctx_r)
+  );
 
   // ==========================================================================
   // Stream
   // ==========================================================================
 
-  logic                               ref_ok;
-  logic                               ref_take;
-  logic                               pred_start;
-  logic    [  CH_W-1:0]               pred_ch;
-  logic                               y_ready;
-  lambda_t                            y          [SAMPLES];
-  logic    [       1:0]               d_wr_en;
-  logic    [       1:0][D_ADDR_W-1:0] d_wr_addr;
-  logic    [       1:0][     D_W-1:0] d_wr_data;
-  logic                               col_end;
-  logic                               col_drop;
-  logic                               col_no_ref;
-  logic    [NUM_CH-1:0]               fired;
+  logic               pred_start;
+  logic    [CH_W-1:0] pred_ch;
+  logic               y_ready;
+  lambda_t            y          [SAMPLES];
 
   bk_xtalk_stream #(
       .NUM_CH  (NUM_CH),
@@ -132,12 +201,12 @@ module bk_xtalk
   ) u_stream (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_range     (range_r),
+      .i_range     (col_range),
       .i_pre_log2  (pre_log2),
-      .i_kq2_twice (kq2_twice_r),
-      .i_kq2_eight (kq2_eight_r),
-      .i_dt_on     (dt_on_r),
-      .i_dt_thr    (dt_thr_r),
+      .i_kq2_twice (kq2_twice),
+      .i_kq2_eight (kq2_eight),
+      .i_dt_on     (dt_on),
+      .i_dt_thr    (dt_thr),
       .i_ref_ok    (ref_ok),
       .i_valid     (i_valid),
       .o_ready     (o_ready),
@@ -160,93 +229,13 @@ module bk_xtalk
   );
 
   // ==========================================================================
-  // Regressor
-  // ==========================================================================
-
-  localparam int IDX_W = 8;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  xtalk_ctx_t               ref_ctx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                     ref_capture;
-  logic                     ref_first;
-  logic        [XT_R_W-1:0] ref_range;
-  logic signed [ IDX_W-1:0] ref_index   [       2];
-  logic        [       1:0] ref_in_x;
-  logic        [       1:0] ref_in_max;
-  xval_t                    ref_value   [       2];
-  xval_t                    x_r         [XT_X_LEN];
-  xval_t                    x_max_base;
-  xval_t                    x_max_next;
-
-  assign ref_ctx     = i_ctx[i_beat.job.ctx];
-  assign ref_capture = ref_take && !i_beat.job.drop;
-  assign ref_first   = (i_beat.pair == '0);
-  assign ref_range   = (ref_ctx.xt_range > R_MAX) ? R_MAX : ref_ctx.xt_range;
-
-  // entry of x for reference bin j is j - xt_align + 15
-  always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      ref_index[h] = IDX_W'($signed({1'b0, i_beat.pair[SAMPLE_W-1:0], 1'(h)})) -
-          IDX_W'($signed({1'b0, ref_ctx.xt_align})) + IDX_W'(X_OFS);
-      ref_in_x[h] = (ref_index[h] >= 0) && (ref_index[h] < IDX_W'(XT_X_LEN));
-      ref_in_max[h] = (ref_index[h] >= 0) &&
-          (ref_index[h] < $signed({2'b0, ref_range}) + IDX_W'(X_OFS));
-      ref_value[h] = i_beat.nodata[h] ? '0 : i_beat.lambda[h];
-    end
-  end
-
-  // Window entries that fall outside the reference bins count as zero.
-  always_comb begin
-    if (!ref_first) begin
-      x_max_base = x_max_r;
-    end else if (int'(ref_ctx.xt_align) < X_OFS
-                 || int'(ref_ctx.xt_align) + int'(ref_range) > REF_COARSE_BINS) begin
-      x_max_base = '0;
-    end else begin
-      x_max_base = xval_t'(16'h8000);
-    end
-    x_max_next = x_max_base;
-    for (int h = 0; h < 2; h++) begin
-      if (ref_in_max[h] && ref_value[h] > x_max_next) x_max_next = ref_value[h];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int e = 0; e < XT_X_LEN; e++) x_r[e] <= '0;
-      x_max_r <= '0;
-    end else if (ref_capture) begin
-      for (int e = 0; e < XT_X_LEN; e++) begin
-        if (ref_in_x[0] && ref_index[0] == IDX_W'(e)) begin
-          x_r[e] <= ref_value[0];
-        end else if (ref_in_x[1] && ref_index[1] == IDX_W'(e)) begin
-          x_r[e] <= ref_value[1];
-        end else if (ref_first) begin
-          x_r[e] <= '0;
-        end
-      end
-      x_max_r <= x_max_next;
-    end
-  end
-
-  // ==========================================================================
   // MAC beats
   // ==========================================================================
 
-  logic                   energy_start;
-  logic                   energy_busy;
   logic                   energy_done;
-  logic    [ENERGY_W-1:0] energy       [SAMPLES];
-  logic                   pred_busy;
-  logic                   issue_rd_en;
-  logic    [    CH_W-1:0] issue_rd_ch;
-  wword_t                 rd_word;
-  logic                   batch_active;
-  logic                   filt_valid;
-  logic    [    CH_W-1:0] filt_ch;
+  logic    [ENERGY_W-1:0] energy      [SAMPLES];
   sample_t                filt_sample;
-  logic                   filt_take;
+  logic    [    CH_W-1:0] filt_ch;
   logic                   upd_valid;
   sample_t                upd_sample;
   weight_t                upd_step;
@@ -254,15 +243,13 @@ module bk_xtalk
   group_t                 upd_group;
   logic                   upd_take;
 
-  assign energy_start = ref_capture && i_beat.pair == REF_LAST;
-
   bk_xtalk_issue #(
       .LANES(LANES)
   ) u_issue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_range       (range_r),
-      .i_x           (x_r),
+      .i_range       (col_range),
+      .i_x           (x),
       .i_energy_start(energy_start),
       .o_energy_busy (energy_busy),
       .o_energy_done (energy_done),
@@ -300,17 +287,16 @@ module bk_xtalk
   // Normalization
   // ==========================================================================
 
-  logic           norm_busy;
-  logic [Q_W-1:0] quot      [SAMPLES];
-  logic [Z_W-1:0] shift     [SAMPLES];
+  logic [Q_W-1:0] quot [SAMPLES];
+  logic [Z_W-1:0] shift[SAMPLES];
 
   bk_xtalk_norm u_norm (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_start (energy_done),
-      .i_range (range_r),
-      .i_mu    (col_ctx.xt_mu),
-      .i_eps   (col_ctx.xt_eps),
+      .i_range (col_range),
+      .i_mu    (mu),
+      .i_eps   (eps),
       .i_energy(energy),
       .o_busy  (norm_busy),
       .o_quot  (quot),
@@ -318,130 +304,13 @@ module bk_xtalk
   );
 
   // ==========================================================================
-  // Column control, hold-over and calibration
-  // ==========================================================================
-
-  logic              col_open_r;
-  logic              col_cal_r;
-  logic              batch_pending_r;
-  logic              batch_start;
-  logic              batch_done;
-  logic [NUM_CH-1:0] adapt_r;
-  logic [HOLD_W-1:0] hold_r          [NUM_CH];
-  logic              cal_pending_r;
-  logic [ CAL_W-1:0] cal_cols_r;
-  logic [ CAL_W-1:0] cal_left_r;
-  logic              cal_busy_r;
-  logic              cal_last_r;
-  logic              calibrated_r;
-  logic              cal_done_r;
-  logic              cal_take;
-  logic              col_keep;
-  logic              col_cal;
-
-  assign ref_ok      = !col_open_r && !batch_pending_r && !batch_active && !norm_busy
-                       && !energy_busy && !pred_busy;
-  assign cal_take = ref_capture && ref_first && cal_pending_r;
-  assign col_keep = col_end && !col_drop;
-  assign col_cal = col_cal_r && !col_no_ref;
-  assign batch_start = batch_pending_r && !norm_busy && !energy_busy && !batch_active;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_ctx_r       <= '0;
-      col_open_r      <= 1'b0;
-      col_cal_r       <= 1'b0;
-      batch_pending_r <= 1'b0;
-      adapt_r         <= '0;
-      for (int c = 0; c < NUM_CH; c++) hold_r[c] <= '0;
-      cal_pending_r <= 1'b0;
-      cal_cols_r    <= '0;
-      cal_left_r    <= '0;
-      cal_busy_r    <= 1'b0;
-      cal_last_r    <= 1'b0;
-      calibrated_r  <= 1'b0;
-      cal_done_r    <= 1'b0;
-    end else begin
-      cal_done_r <= 1'b0;
-
-      // column start
-      if (ref_take && ref_first) begin
-        col_ctx_r  <= i_beat.job.ctx;
-        col_open_r <= 1'b1;
-      end
-      if (ref_capture && ref_first) begin
-        col_cal_r <= cal_pending_r || (cal_left_r != '0);
-      end
-
-      // calibration command
-      if (i_cal) begin
-        cal_pending_r <= 1'b1;
-        cal_cols_r    <= i_cal_cols;
-      end else if (cal_take) begin
-        cal_pending_r <= 1'b0;
-      end
-      if (cal_take) begin
-        cal_left_r <= (cal_cols_r == '0) ? CAL_W'(1) : cal_cols_r;
-        cal_busy_r <= 1'b1;
-        cal_last_r <= 1'b0;
-      end
-
-      // column end
-      if (col_end) begin
-        col_open_r <= 1'b0;
-      end
-      if (col_keep) begin
-        batch_pending_r <= 1'b1;
-        for (int c = 0; c < NUM_CH; c++) begin
-          adapt_r[c] <= col_cal || (!col_no_ref && calibrated_r && col_ctx.xt_adapt
-                                    && !fired[c] && hold_r[c] == '0);
-          if (col_cal) begin
-            hold_r[c] <= '0;
-          end else if (fired[c]) begin
-            hold_r[c] <= col_ctx.xt_hold;
-          end else if (hold_r[c] != '0) begin
-            hold_r[c] <= hold_r[c] - 1'b1;
-          end
-        end
-        if (col_cal) begin
-          cal_left_r <= cal_left_r - 1'b1;
-          cal_last_r <= (cal_left_r == CAL_W'(1));
-        end
-      end
-
-      // batch
-      if (batch_start) begin
-        batch_pending_r <= 1'b0;
-      end
-      if (batch_done && cal_last_r) begin
-        cal_last_r   <= 1'b0;
-        cal_busy_r   <= 1'b0;
-        calibrated_r <= 1'b1;
-        cal_done_r   <= 1'b1;
-      end
-    end
-  end
-
-  assign o_cal_pending = cal_pending_r;
-  assign o_calibrated  = calibrated_r;
-  assign o_cal_busy    = cal_busy_r;
-  assign o_cal_done    = cal_done_r;
-  assign o_busy        = energy_busy || norm_busy || batch_pending_r || batch_active;
-
-  // ==========================================================================
   // Adaptation batch
   // ==========================================================================
 
-  logic                                    batch_rd_req;
-  logic                                    batch_rd_en;
-  logic        [   CH_W-1:0]               batch_rd_ch;
-  logic                                    wr_en;
-  logic        [   CH_W-1:0]               wr_ch;
-  group_t                                  wr_group;
-  logic signed [LANES/2-1:0][ DELTA_W-1:0] wr_delta;
-  logic        [        1:0]               d_rd_en;
-  logic        [        1:0][D_ADDR_W-1:0] d_rd_addr;
-  logic        [        1:0][     D_W-1:0] d_rd_data;
+  logic                                   wr_en;
+  logic        [   CH_W-1:0]              wr_ch;
+  group_t                                 wr_group;
+  logic signed [LANES/2-1:0][DELTA_W-1:0] wr_delta;
 
   bk_xtalk_batch #(
       .NUM_CH  (NUM_CH),
@@ -452,8 +321,8 @@ module bk_xtalk
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_start      (batch_start),
-      .i_adapt      (adapt_r),
-      .i_range      (range_r),
+      .i_adapt      (adapt),
+      .i_range      (col_range),
       .o_active     (batch_active),
       .o_done       (batch_done),
       .o_rd_req     (batch_rd_req),
@@ -484,32 +353,9 @@ module bk_xtalk
       .i_mac_sum0   (i_mac_sum[0])
   );
 
-  // filter slot handshake of the batch read
-  assign batch_rd_en = batch_rd_req && (!filt_valid || filt_take);
-
   // ==========================================================================
   // Stored d values
   // ==========================================================================
-
-  // The stream writes on both ports and the batch reads on both.
-  logic                a_en;
-  logic                a_we;
-  logic [D_ADDR_W-1:0] a_addr;
-  logic [     D_W-1:0] a_wdata;
-  logic [     D_W-1:0] a_rdata;
-  logic                b_en;
-  logic                b_we;
-  logic [D_ADDR_W-1:0] b_addr;
-  logic [     D_W-1:0] b_rdata;
-
-  assign a_en      = batch_active ? d_rd_en[0] : d_wr_en[0];
-  assign a_we      = !batch_active;
-  assign a_addr    = batch_active ? d_rd_addr[0] : d_wr_addr[0];
-  assign a_wdata   = d_wr_data[0];
-  assign b_en      = batch_active ? d_rd_en[1] : d_wr_en[1];
-  assign b_we      = !batch_active;
-  assign b_addr    = batch_active ? d_rd_addr[1] : d_wr_addr[1];
-  assign d_rd_data = {b_rdata, a_rdata};
 
   bk_ram_2p #(
       .DEPTH(NUM_CH * SAMPLES),
@@ -524,25 +370,13 @@ module bk_xtalk
       .i_b_en   (b_en),
       .i_b_we   (b_we),
       .i_b_addr (b_addr),
-      .i_b_wdata(d_wr_data[1]),
+      .i_b_wdata(b_wdata),
       .o_b_rdata(b_rdata)
   );
 
   // ==========================================================================
-  // Weight store and weight read register
+  // Weight store
   // ==========================================================================
-
-  logic            fetch_pending_r;
-  logic            fetch_wait_r;
-  logic [CH_W-1:0] fetch_ch_r;
-  logic [     3:0] fetch_tap_r;
-  logic            host_rd;
-  logic            rd_en;
-  logic [CH_W-1:0] rd_ch;
-
-  assign host_rd = fetch_pending_r && !batch_active && !pred_busy && !issue_rd_en;
-  assign rd_en   = issue_rd_en || batch_rd_en || host_rd;
-  assign rd_ch   = issue_rd_en ? issue_rd_ch : (batch_rd_en ? batch_rd_ch : fetch_ch_r);
 
   bk_xtalk_wstore #(
       .NUM_CH(NUM_CH),
@@ -550,7 +384,7 @@ module bk_xtalk
   ) u_wstore (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_clear   (cal_take),
+      .i_clear   (wstore_clear),
       .i_rd_en   (rd_en),
       .i_rd_ch   (rd_ch),
       .o_rd_word (rd_word),
@@ -559,95 +393,5 @@ module bk_xtalk
       .i_wr_group(wr_group),
       .i_wr_delta(wr_delta)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fetch_pending_r <= 1'b0;
-      fetch_wait_r    <= 1'b0;
-      fetch_ch_r      <= '0;
-      fetch_tap_r     <= '0;
-      o_wdata         <= '0;
-      o_wdata_valid   <= 1'b0;
-    end else if (i_wsel_write) begin
-      fetch_pending_r <= 1'b1;
-      fetch_wait_r    <= 1'b0;
-      fetch_ch_r      <= i_wsel_ch;
-      fetch_tap_r     <= i_wsel_tap;
-      o_wdata_valid   <= 1'b0;
-    end else begin
-      if (host_rd) begin
-        fetch_pending_r <= 1'b0;
-      end
-      fetch_wait_r <= host_rd;
-      if (fetch_wait_r) begin
-        o_wdata       <= (int'(fetch_ch_r) < NUM_CH) ? rd_word[fetch_tap_r] : '0;
-        o_wdata_valid <= 1'b1;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Assertions
-  // ==========================================================================
-
-  // verilog_format: off
-`ifndef SYNTHESIS
-  one_weight_reader :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({issue_rd_en, batch_rd_en, host_rd}))
-  else $error("two readers on the weight store port");
-
-  batch_never_with_reference :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ref_take |-> !batch_active && !batch_pending_r)
-  else $error("reference job accepted while the batch runs");
-
-  d_ram_one_user :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    batch_active |-> d_wr_en == '0)
-  else $error("stream wrote d while the batch reads it");
-
-  batch_after_normalization :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    batch_start |-> !norm_busy && !energy_busy)
-  else $error("batch started before the normalization");
-
-  column_end_inside_column :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_end |-> col_open_r)
-  else $error("column end without a reference job");
-
-  // d written in this column before the batch reads it
-  logic [NUM_CH*SAMPLES-1:0] d_written_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || (ref_take && ref_first)) begin
-      d_written_r <= '0;
-    end else begin
-      for (int h = 0; h < 2; h++) begin
-        if (d_wr_en[h]) d_written_r[d_wr_addr[h]] <= 1'b1;
-      end
-    end
-  end
-
-  for (genvar h = 0; h < 2; h++) begin : g_d_checks
-    d_written_before_read :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      batch_active && d_rd_en[h] |-> d_written_r[d_rd_addr[h]])
-    else $error("batch read a d value not written in this column");
-  end
-
-  weight_select_clears_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wsel_write |=> !o_wdata_valid)
-  else $error("XT_WDATA valid across a new selection");
-
-  calibration_command_latched :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cal |=> o_cal_pending)
-  else $error("calibration command lost");
-
-  calibration_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cal_done |=> !o_cal_done)
-  else $error("CAL_DONE longer than one cycle");
-`endif
-  // verilog_format: on
 
 endmodule

@@ -30,6 +30,7 @@ SOURCES = [
     RTL / "xtalk" / "bk_xtalk_batch.sv",
     RTL / "xtalk" / "bk_xtalk_issue.sv",
     RTL / "xtalk" / "bk_xtalk_stream.sv",
+    RTL / "xtalk" / "bk_xtalk_control.sv",
     RTL / "xtalk" / "bk_xtalk.sv",
     HERE / "bk_xtalk_tb.sv",
 ]
