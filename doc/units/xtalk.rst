@@ -480,6 +480,12 @@ The column register of ``bk_xtalk_control`` leaves it on ``o_col_open`` and
 ``bk_xtalk``. The core's check of busy context slots reads these two nets by
 hierarchical reference, so they keep the names of the registers.
 
+The move was checked by an eqy run outside the make targets, at
+``NUM_CH = 8`` and ``LANES = 32``, with the other modules of the unit and
+the ``d`` store read as black boxes. ``bk_xtalk`` with ``bk_xtalk_control``
+flattened into it was proved equivalent to the ``bk_xtalk`` that held the
+logic itself, in all 159 partitions (SAT induction of depth 3).
+
 ``bk_xtalk_control`` has 1,859 port bits at 8 channels and 1,919 at 32, as
 counted by Yosys (``read_slang`` of the module with the packages, then
 ``stat``). The regressor (752), the weight word read from the store (256)
