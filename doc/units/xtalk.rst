@@ -475,18 +475,16 @@ Instance                           Module
 ``u_wstore``                       ``bk_xtalk_wstore``
 =================================  ==========================================
 
-The column register of ``bk_xtalk_control`` leaves it on ``o_col_open`` and
-``o_col_ctx``, which drive the nets ``col_open_r`` and ``col_ctx_r`` of
-``bk_xtalk``. The core's check of busy context slots reads these two nets by
-hierarchical reference, so they keep the names of the registers.
-
 The move was checked by an eqy run outside the make targets, at
 ``NUM_CH = 8`` and ``LANES = 32``, with the other modules of the unit and
 the ``d`` store read as black boxes. ``bk_xtalk`` with ``bk_xtalk_control``
 flattened into it was proved equivalent to the ``bk_xtalk`` that held the
-logic itself, in all 159 partitions (SAT induction of depth 3).
+logic itself, in all 159 partitions (SAT induction of depth 3). The run was made while
+``bk_xtalk_control`` still had two outputs for the column register, which
+only an assertion of the core read. They were removed afterwards, and that
+assertion now reads the register inside ``u_control``.
 
-``bk_xtalk_control`` has 1,859 port bits at 8 channels and 1,919 at 32, as
+``bk_xtalk_control`` has 1,856 port bits at 8 channels and 1,916 at 32, as
 counted by Yosys (``read_slang`` of the module with the packages, then
 ``stat``). The regressor (752), the weight word read from the store (256)
 and the four canceller contexts (272) make up most of them.

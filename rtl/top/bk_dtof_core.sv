@@ -705,8 +705,8 @@ module bk_dtof_core
 
   always_comb begin
     check_read = u_period.flight_ctxs | u_period.xt_ctxs;
-    if (xt_busy || u_xtalk.col_open_r) begin
-      check_read[u_xtalk.col_ctx_r] = 1'b1;
+    if (xt_busy || u_xtalk.u_control.col_open_r) begin
+      check_read[u_xtalk.u_control.col_ctx_r] = 1'b1;
     end
     if (rd_beat_valid) begin
       check_read[rd_beat.job.ctx] = 1'b1;

@@ -54,11 +54,6 @@ module bk_xtalk
   // Column control
   // ==========================================================================
 
-  // The core's check of busy context slots reads the canceller's column
-  // register by hierarchical reference as u_xtalk.col_open_r and
-  // u_xtalk.col_ctx_r, so these two nets keep the register names.
-  logic                                     col_open_r;
-  logic        [   CTX_W-1:0]               col_ctx_r;
   logic        [  XT_R_W-1:0]               col_range;
   logic        [         2:0]               pre_log2;
   logic        [     KQ2_W:0]               kq2_twice;
@@ -181,9 +176,7 @@ module bk_xtalk
       .i_wsel_tap      (i_wsel_tap),
       .o_wdata         (o_wdata),
       .o_wdata_valid   (o_wdata_valid),
-      .o_busy          (o_busy),
-      .o_col_open      (col_open_r),
-      .o_col_ctx       (col_ctx_r)
+      .o_busy          (o_busy)
   );
 
   // ==========================================================================

@@ -95,11 +95,7 @@ module bk_xtalk_control
     input  logic        [      3:0] i_wsel_tap,
     output logic signed [  W_W-1:0] o_wdata,
     output logic                    o_wdata_valid,
-    output logic                    o_busy,
-
-    // column register
-    output logic             o_col_open,
-    output logic [CTX_W-1:0] o_col_ctx
+    output logic                    o_busy
 );
 
   localparam logic [XT_R_W-1:0] R_MAX = XT_R_W'(unsigned'(XT_R_MAX));
@@ -346,8 +342,6 @@ module bk_xtalk_control
     end
   end
 
-  assign o_col_open    = col_open_r;
-  assign o_col_ctx     = col_ctx_r;
   assign o_batch_start = batch_start;
   assign o_adapt       = adapt_r;
   assign o_cal_pending = cal_pending_r;
