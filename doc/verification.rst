@@ -1019,6 +1019,35 @@ unknown state in Icarus (``dv/gls/tb_gls_reset.sv``) and runs
 (``dv/gls/bk_gls_tests.py``). The runs and their results are described in
 the synthesis document, section 6.
 
+3.5 Formal proofs
+-----------------
+
+``make formal`` runs ``scripts/formal.sh``, which calls SymbiYosys once for
+every task of every ``.sby`` file in the folders under ``formal``, four tasks
+at a time and each with a limit of 1,200 s. A task passes only when
+SymbiYosys ends it with ``PASS``. A time-out, an error or any other result
+fails the target. The harnesses, their sizes and their properties are
+described with their units, as listed below.
+
+=============================================  =====  ==========================
+Files                                          Tasks  Description
+=============================================  =====  ==========================
+``formal/admit/admit.sby``                     7      admission arbiter unit,
+                                                      section 7
+``formal/hist/hist.sby``, ``hist_bmc.sby``     2      histogram engines and
+                                                      reference histogram,
+                                                      section 10
+``formal/recbuf/recbuf.sby``                   2      host unit, section 9
+``formal/dma/dma_port.sby``,                   12     DMA and export unit,
+``dma_owner.sby``, ``dma_wback.sby``                  section 8.1
+=============================================  =====  ==========================
+
+The DMA proofs include the order of the status write-backs of both rings and
+their place after the data responses of their own jobs (``dma_wback.sby``).
+At revision ``3d5cdf3`` all 23 tasks passed in 2 min 58 s of wall time and
+7.3 CPU-min, four at a time on a machine shared with layout runs, under a
+load average near 8.
+
 4 Coverage
 ==========
 

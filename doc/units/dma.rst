@@ -409,7 +409,7 @@ word is written only into a descriptor read with ``OKAY``, its done flag
 clear and its buffer not past the top of memory. ``a_status_after_data``
 checks that the status word of a job is written only once all its data have
 been sent and answered, and ``a_status_in_order`` that write-back responses
-retire the oldest job.
+retire the oldest job. Section 8.1 gives the proofs of these properties.
 
 8 Verification status
 =====================
@@ -487,40 +487,56 @@ engine are covered by ``test_run_cleared_read_waiting``,
 8.1 Formal proofs
 -----------------
 
-Two SymbiYosys harnesses in ``formal/dma`` run in ``make formal``. Both start
+Three SymbiYosys harnesses in ``formal/dma`` run in ``make formal``. All start
 from one reset cycle. The subordinate is free in every ready and in the timing
-and code of every response, within the AXI4 rules: a write response only for
-a burst whose address and last data beat have both been taken, read data
-only for an address taken, two beats per read. Write data may be taken ahead
-of their address. A source beat stays offered, unchanged, until it is taken,
-and a job has at least one beat. Whether a further job waits behind the
-current one is free.
+and code of every response, within the AXI4 rules: a write response only for a
+burst whose address and last data beat have both been taken, read data only
+for an address taken, two beats per read. Write data may be taken ahead of
+their address. A source beat stays offered, unchanged, until it is taken, and
+a job has at least one beat. Whether a further job waits behind the current
+one is free.
 
-The ring engines in both harnesses have a response queue of 4 entries
+The ring engines in all three harnesses have a response queue of 4 entries
 (``OUT_DEPTH``) in place of 16, which keeps the induction small. Every other
 size is that of the product, including the job queue of four entries.
 ``bk_dma_port_fv`` holds both ring engines and ``bk_dma_axi``, with free ring
-control inputs and descriptor contents. ``bk_dma_owner_fv`` holds
-``bk_dma_regs``, one ring engine and ``bk_dma_axi``, with the other ring idle,
-and runs once for each ring. Software there is a free sequence of register
-writes with every strobe set and a ring of at most four descriptors. The
-harness keeps its own record of which descriptors the ring owns (handed over
-when ``TAIL`` moves over them, returned when a write-back response advances
-``HEAD``), of the done flag of each descriptor in memory (set when the status
-word lands, cleared when software rewrites word 1), and of each descriptor as
-last read. The buffer address and length are free at every read, including
-buffers that end above 2\ :sup:`32`.
+control inputs and descriptor contents. ``bk_dma_wback_fv`` holds the same
+design under the same subordinate, so both rings write at once.
+``bk_dma_owner_fv`` holds ``bk_dma_regs``, one ring engine and ``bk_dma_axi``,
+with the other ring idle, and runs once for each ring. Software there is a
+free sequence of register writes with every strobe set and a ring of at most
+four descriptors. The harness keeps its own record of which descriptors the
+ring owns (handed over when ``TAIL`` moves over them, returned when a
+write-back response advances ``HEAD``), of the done flag of each descriptor in
+memory (set when the status word lands, cleared when software rewrites word
+1), and of each descriptor as last read. The buffer address and length are
+free at every read, including buffers that end above 2\ :sup:`32`.
+
+``bk_dma_wback_fv`` keeps its own record of each ring's jobs, from the cycle
+in which a job takes its descriptor to the cycle in which it retires. For
+each job it holds the descriptor address, the beats not yet addressed in a
+data burst, the data bursts still owed a response, whether a data response
+was an error, and whether the status word has been addressed. A data burst
+is counted against the newest job and a status write against the oldest,
+and the assertions check both. The harness also keeps each ring's writes
+awaiting a response in address order, so that every response is matched to
+its burst. The harness takes four things from the ring itself: the cycle in
+which a job takes its descriptor, whether the job's buffer is short, the
+cycle in which a job is dropped, and which burst is a status write. The
+content of the status word is not checked here.
 
 The tasks are listed below. Every task is an unbounded proof except the
 ``reach`` tasks, which show that the harness reaches the checked cases. The
-times are wall times of each file run as ``make formal`` runs it (``sby -f``,
-with the tasks of a file side by side) on an 8-core machine shared with other
-jobs, under a load average near 28. A later run of both files under a lighter
-load took 21 s for ``dma_port`` and 39 s for ``dma_owner``. These times
-predate the harnesses' subordinate that may take write data ahead of their
-address. With it every DMA task has been run on its own with ``sby -f``, as
-``scripts/formal.sh`` calls it, and passed, but ``make formal`` as a whole has
-not been run again.
+times of ``dma_port`` and ``dma_owner`` are wall times of each file run as
+``make formal`` runs it (``sby -f``, with the tasks of a file side by side) on
+an 8-core machine shared with other jobs, under a load average near 28. A
+later run of both files under a lighter load took 21 s for ``dma_port`` and
+39 s for ``dma_owner``. These times predate the harnesses' subordinate that
+may take write data ahead of their address. With it every DMA task has been
+run on its own with ``sby -f``, as ``scripts/formal.sh`` calls it, and passed.
+The ``dma_wback`` times are from a run of the whole of ``make formal`` at
+revision ``3d5cdf3``, four tasks at a time under a load average near 8, in
+which all 23 tasks passed.
 
 =====================  =========================================  ============  =====
 Task                   Property                                   Proof         Time
@@ -549,31 +565,60 @@ Task                   Property                                   Proof         
                        done, a buffer past the top of memory, a
                        write-back during the next job's data
                        (record ring)
+``dma_wback data``     a status write goes to the descriptor of   k-induction,  42 s
+                       the oldest job, once, and only after       depth 1
+                       every data burst of that job has been
+                       addressed with all its beats and answered
+                       ``OKAY``, a data burst stays within the
+                       beats of the newest job, and
+                       ``a_status_after_data``, both rings
+``dma_wback order``    a status response retires the oldest job,  k-induction,  34 s
+                       whose status write it answers, only an     depth 1
+                       ``OKAY`` one advances ``HEAD``, a job is
+                       dropped only with no data response owed
+                       and no status write, and
+                       ``a_status_in_order``, both rings
+``dma_wback reach``    a status write during the next job's       cover, 30     41 s
+                       data, status writes of both rings          steps
+                       awaiting their responses, a status
+                       response while the next job owes data
+                       responses, an error response to a status
+                       write, a job dropped after an error on
+                       its own data
 =====================  =========================================  ============  =====
 
-Because ownership returns only with ``HEAD`` and comes back only with a
-later ``TAIL`` write, and the status word sets the done flag, the write tasks
-also show that no descriptor is written again before software has rewritten
-word 1 and moved ``TAIL`` over it, and that no buffer past the top of memory
-is written at all. The proofs close with lemmas in the harnesses. They tie
-the ring's burst queue, response queue and job queue to the arbiter and to
-the subordinate's bookkeeping, the beats that the source still owes to the
-queued data bursts, the descriptor read ahead to ``HEAD`` plus the jobs in
-flight, and every queued job to the descriptor it was read from.
+The ``data`` and ``order`` tasks of ``dma_wback`` were also run once with the
+product's response queue of 16 entries, by adding ``-G OQ_DEPTH=16`` to their
+``read_slang`` lines. Both passed, ``data`` in 13 min 25 s and ``order`` in
+32 min 45 s, each on its own under a load average between 7 and 12. These runs are
+kept out of ``make formal`` because of their run time.
+
+Because ownership returns only with ``HEAD`` and comes back only with a later
+``TAIL`` write, and the status word sets the done flag, the write tasks of
+``dma_owner`` also show that no descriptor is written again before software
+has rewritten word 1 and moved ``TAIL`` over it, and that no buffer past the
+top of memory is written at all. The proofs close with lemmas in the
+harnesses. They tie the ring's burst queue, response queue and job queue to
+the arbiter and to the subordinate's bookkeeping, the beats that the source
+still owes to the queued data bursts, the descriptor read ahead to ``HEAD``
+plus the jobs in flight, and every queued job to the descriptor it was read
+from. The write-back harness adds lemmas that tie its job record and its list
+of writes to the ring's job and response queues. Beats of a job that were
+never addressed are beats drained after an error, and a lemma keeps them to
+the newest job of a stopped ring, which also holds a failed job or is dropping
+the rest, so that job is never written back.
 
 The same properties run in every simulation as concurrent assertions:
 ``a_awvalid_held``, ``a_arvalid_held`` and ``a_wvalid_held`` in
 ``bk_dma_axi``, ``a_read_owned``, ``a_data_in_buffer`` and
-``a_status_after_read`` in ``bk_dma_ring``, and ``a_head_owned`` and
-``a_indices_in_ring`` in ``bk_dma_regs`` for the descriptor at ``HEAD``.
+``a_status_after_read``, ``a_status_after_data`` and ``a_status_in_order`` in
+``bk_dma_ring``, and ``a_head_owned`` and ``a_indices_in_ring`` in
+``bk_dma_regs`` for the descriptor at ``HEAD``.
 ``a_read_owned`` leaves out the read for a job that has already started,
 whose ownership was checked when the read was issued, because a ``TAIL``
 write in the job's first cycle can still take the descriptor back (section
 9.5 of the interface specification). The job is then drained and the read,
 if it is on the bus, is discarded.
-The order of write-backs and
-their place after the data responses (``a_status_after_data``,
-``a_status_in_order``) are checked in simulation only.
 
 The harness treats the cases that the interface leaves to software as
 follows.
@@ -597,3 +642,25 @@ and a descriptor read ahead without checking that the ring owns it. A bounded
 run of the record ring's harness without lemmas caught each, the first two
 with the write property at step 11 and the third with the read property at
 step 4.
+
+Five further faults were planted for the write-back properties. They are
+deliberate test bugs, each applied to a copy of ``bk_dma_ring`` and run for
+20 steps in ``bk_dma_wback_fv`` without lemmas, and none is in the product.
+The table below lists them with the assertion that failed first.
+
+==============================================  =========  =================  ====
+Planted fault                                   Task       Failed assertion   Step
+==============================================  =========  =================  ====
+A job retires with data responses still owed    ``data``   status after data  7
+(``job_pend_r`` left out of ``ret_ready``)
+The same fault                                  ``order``  drop only when     11
+                                                           quiet
+A job marked as sent when it takes its          ``data``   status after data  10
+descriptor
+Status word addressed to the newest job's       ``data``   status after data  13
+descriptor
+``HEAD`` advanced by an error response to a     ``order``  ``HEAD`` advance   9
+status write
+A response to a one-beat data burst taken as    ``order``  ``HEAD`` advance   9
+a status response
+==============================================  =========  =================  ====
