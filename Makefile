@@ -7,7 +7,7 @@ JOBS   ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
-.PHONY: all ci lint test elab formal mutants mutants-draw stats synth pnr clean
+.PHONY: all ci lint test elab formal mutants mutants-draw planted stats synth pnr clean
 
 all: lint test elab
 
@@ -43,6 +43,10 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw
+
+# deliberate test bugs of dv/mutants/planted.tsv, outside CI
+planted:
+	$(PYTHON) scripts/mutants.py run --table dv/mutants/planted.tsv --jobs $(JOBS)
 
 # long model-only counts of false echoes and the target study, outside CI
 stats:

@@ -1547,11 +1547,11 @@ turns to build, so the later ones come from the cache.
 4.7 Planted test bugs
 ---------------------
 
-``dv/mutants/planted.tsv`` holds faults planted by hand to show that a
-check can fail. They are deliberate test bugs, not drawn mutants, and
-``make mutants`` does not run them. The table has the columns of the mutant
-table, and ``python scripts/mutants.py run --table dv/mutants/planted.tsv``
-applies each row to its own copy of ``rtl/`` under ``build/mutants/planted``
+``dv/mutants/planted.tsv`` holds faults planted in a copy of the RTL to
+show that a check can fail. They are deliberate test bugs, not drawn
+mutants, and ``make mutants`` does not run them. The table has the columns
+of the mutant table, and ``make planted``
+(``scripts/mutants.py run --table dv/mutants/planted.tsv``) applies each row to its own copy of ``rtl/`` under ``build/mutants/planted``
 and gives it a verdict as in section 4.6. It runs outside CI.
 
 Both rows move the clear of the pending bit in ``bk_xtalk_batch`` earlier
