@@ -283,35 +283,47 @@ belong to the host-attached variant and are laid out from its file list.
 
 The blocks are listed below with the cell count of their module in the
 8-channel synthesis of revision ``59f5737`` and the number of port bits of
-the block.
+the block. The last seven rows hold logic that sat in the unit tops and the
+variant tops at that revision and has since moved into modules of its own,
+which no synthesis of the flow has counted yet. Their counts are marked (a)
+for an estimate from a generic Yosys mapping to the typical Liberty file,
+and (b) for the own logic of the old unit top in the synthesis of
+``59f5737``, which moved unchanged.
 
-================  ===================  ====================  ===========  =======  ======  =========
-Block             Top module           Parameters            Core         Cells    Macros  Port bits
-================  ===================  ====================  ===========  =======  ======  =========
-``apb``           ``bk_apb_slave``     none                  5 %          126      0       173
-``axil``          ``bk_axil_slave``    none                  5 %          329      0       197
-``xtalk_norm``    ``bk_xtalk_norm``    none                  400 um       4,493    0       1,930
-``dsp``           ``bk_dsp_sched``     NUM_CH 8              600 um       5,685    0       437
-``peak_nms``      ``bk_peak_nms``      none                  600 um       6,377    0       245
-``xtalk_batch``   ``bk_xtalk_batch``   NUM_CH 8, LANES 32    600 um       8,366    0       2,376
-``seq``           ``bk_shot_seq``      none                  600 um       10,593   0       268
-``xtalk_wstore``  ``bk_xtalk_wstore``  NUM_CH 8              45 %         17,220   0       563
-``admit``         ``bk_admit``         ENG_CH 4, CH_BASE 0   45 %         13,014   0       343
-``ref_hist``      ``bk_ref_hist``      none                  45 %         14,531   0       53
-``hist``          ``bk_hist``          ENG_CH 4              57 %         1,963    8       108
-``mac``           ``bk_mac_arb``       LANES 4               45 %         14,529   0       546
-``cordic``        ``bk_cordic_ln``     TAG_W 63              45 %         14,376   0       172
-``pileup_live``   ``bk_pileup_live``   NUM_CH 8              45 %         17,004   0       1,091
-``range``         ``bk_range``         NUM_CH 8              40 %         17,689   2       1,912
-``mfilt``         ``bk_mfilt``         LANES 32              45 %         18,127   0       3,533
-``xtalk_issue``   ``bk_xtalk_issue``   LANES 32              45 %         18,599   0       3,882
-``peak_echo``     ``bk_peak_echo``     NUM_CH 8              45 %         31,428   0       1,731
-``peak_keep``     ``bk_peak_keep``     none                  45 %         35,848   0       1,026
-``host``          ``bk_host``          NUM_CH 8              40 %         36,338   2       5,821
-``xtalk_stream``  ``bk_xtalk_stream``  NUM_CH 8              45 %         35,618   0       946
-``ingress``       ``bk_ingress``       NUM_CH 8              45 %         39,382   0       2,350
-``dma``           ``bk_dma``           NUM_CH 8              45 %         14,236   2       514
-================  ===================  ====================  ===========  =======  ======  =========
+==================  =====================  ===================  ======  =========  ======  =========
+Block               Top module             Parameters           Core    Cells      Macros  Port bits
+==================  =====================  ===================  ======  =========  ======  =========
+``apb``             ``bk_apb_slave``       none                 5 %     126        0       173
+``axil``            ``bk_axil_slave``      none                 5 %     329        0       197
+``xtalk_norm``      ``bk_xtalk_norm``      none                 400 um  4,493      0       1,930
+``dsp``             ``bk_dsp_sched``       NUM_CH 8             600 um  5,685      0       437
+``peak_nms``        ``bk_peak_nms``        none                 600 um  6,377      0       245
+``xtalk_batch``     ``bk_xtalk_batch``     NUM_CH 8, LANES 32   600 um  8,366      0       2,376
+``seq``             ``bk_shot_seq``        none                 600 um  10,593     0       268
+``xtalk_wstore``    ``bk_xtalk_wstore``    NUM_CH 8             45 %    17,220     0       563
+``admit``           ``bk_admit``           ENG_CH 4, CH_BASE 0  45 %    13,014     0       343
+``ref_hist``        ``bk_ref_hist``        none                 45 %    14,531     0       53
+``hist``            ``bk_hist``            ENG_CH 4             57 %    1,963      8       108
+``mac``             ``bk_mac_arb``         LANES 4              45 %    14,529     0       546
+``cordic``          ``bk_cordic_ln``       TAG_W 63             45 %    14,376     0       172
+``pileup_live``     ``bk_pileup_live``     NUM_CH 8             45 %    17,004     0       1,091
+``range``           ``bk_range``           NUM_CH 8             40 %    17,689     2       1,912
+``mfilt``           ``bk_mfilt``           LANES 32             45 %    18,127     0       3,533
+``xtalk_issue``     ``bk_xtalk_issue``     LANES 32             45 %    18,599     0       3,882
+``peak_echo``       ``bk_peak_echo``       NUM_CH 8             45 %    31,428     0       1,731
+``peak_keep``       ``bk_peak_keep``       none                 45 %    35,848     0       1,026
+``host``            ``bk_host``            NUM_CH 8             40 %    36,338     2       5,821
+``xtalk_stream``    ``bk_xtalk_stream``    NUM_CH 8             45 %    35,618     0       946
+``ingress``         ``bk_ingress``         NUM_CH 8             45 %    39,382     0       2,350
+``dma``             ``bk_dma``             NUM_CH 8             45 %    14,236     2       514
+``abort_drop``      ``bk_abort_drop``      none                 100 um  24 (a)     0       16
+``dma_join``        ``bk_dma_join``        none                 100 um  39 (a)     0       109
+``host_taps``       ``bk_host_taps``       none                 5 %     129 (a)    0       387
+``period_track``    ``bk_period_track``    none                 5 %     133 (a)    0       105
+``peak_intake``     ``bk_peak_intake``     NUM_CH 8             400 um  2,131 (b)  0       1,391
+``pileup_ambient``  ``bk_pileup_ambient``  NUM_CH 8             45 %    3,232 (b)  0       247
+``xtalk_control``   ``bk_xtalk_control``   NUM_CH 8             45 %    7,124 (b)  0       1,856
+==================  =====================  ===================  ======  =========  ======  =========
 
 The port bits were counted by Yosys on the RTL of revision ``59f5737`` at
 the parameters of each row (``read_slang`` of the file list with the row's
@@ -325,20 +337,52 @@ different channel bases, so one of each is laid out. ``cordic`` is the even
 lane of the pile-up unit, whose tag is the wider of the two. ``host`` still
 drives every context as outputs (5,821 port bits).
 
-The blocks leave the following logic out.
+The unit tops ``bk_xtalk``, ``bk_peak`` and ``bk_pileup`` and the tops
+``bk_dtof_core``, ``bk_dtof_sensor`` and ``bk_dtof_host`` now only
+instantiate and connect, so every cell of either variant lies in a block or
+in an identical copy of one. The copies that are not laid out are listed
+below with the block that covers their logic.
 
-* The MAC array runs at 4 lanes rather than 32 (``bk_mac_arb``, 14,529
-  cells against 190,743). Its lanes are identical, so the layout covers one
-  lane's logic and a smaller sum tree.
-* The own logic of three units whose submodules are laid out separately is
-  in no block: ``bk_xtalk`` (7,124 cells of hold-over, weight fetch and
-  column control), ``bk_peak`` (2,131 cells) and ``bk_pileup`` (3,232 cells
-  around its two log lanes, with its output skid buffer).
-* The odd log lane of the pile-up unit (11,899 cells), the second admission
-  engine and the second histogram engine are copies of laid-out blocks.
-* ``bk_dtof_core`` glue (275 cells, 19 flops), ``bk_dtof_sensor``, which
-  only joins the APB slave to the core, and ``bk_dtof_host`` outside its
-  AXI4-Lite slave and DMA.
+===================================================  ============  ============================
+Logic not laid out                                   Cells (8 ch)  Covered by block
+===================================================  ============  ============================
+Second admission engine (``CH_BASE`` 16)             12,700        ``admit`` (``CH_BASE`` 0)
+Second histogram engine                              1,963         ``hist``
+Odd log lane of the pile-up unit                     11,899        ``cordic`` (even lane)
+MAC lanes 5 to 32, the difference of the two sizes   176,214       ``mac`` (4 lanes)
+===================================================  ============  ============================
+
+The sum of the blocks and their copies against the 8-channel netlist of
+``59f5737`` is given below, with the unit figures of section 4.1. The MAC
+array is counted at its 32 lanes, which the ``mac`` block and the copies
+above make up. The own logic of the old tops (7,124, 2,131, 3,232 and 275
+cells) is counted in the rows that now hold it.
+
+=========================================  =======
+Part                                       Cells
+=========================================  =======
+Canceller blocks (``xtalk_*``)             91,420
+Peak detector blocks (``peak_*``)          75,784
+Pile-up blocks and the odd lane            46,511
+MAC array, 32 lanes                        190,743
+``ingress``                                39,382
+``host``                                   36,338
+``admit`` and the second engine            25,714
+``mfilt``                                  18,127
+``range``                                  17,689
+``ref_hist``                               14,531
+``seq``                                    10,593
+``dsp``                                    5,685
+``hist`` and the second engine             3,926
+Core glue blocks                           275
+``apb``                                    126
+Sum                                        576,844
+8-channel netlist, section 4.1             576,844
+=========================================  =======
+
+The present RTL has not been synthesized with the flow since these modules
+were split off, so the sum for the present revision is still to be
+measured.
 
 5.2 Paths left untimed by the split
 -----------------------------------
