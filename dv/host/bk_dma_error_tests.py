@@ -8,20 +8,21 @@ from dataclasses import dataclass
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from bk_host_env import (CTRL_EXP_RUN, CTRL_REC_RUN, ERR_DATA, ERR_DESC, ERR_WBACK, EXP_BEATS,
-                         FILL_BYTE, IRQ_EXP_DONE, IRQ_REC_DONE, REG_DMA_CTRL, REG_DMA_IRQ_RAW,
-                         REG_DMA_STATUS, REG_EXP_BASE, REG_EXP_DESCS, REG_EXP_DROPS,
-                         REG_EXP_HEAD, REG_EXP_TAIL, REG_REC_BASE, REG_REC_DESCS,
-                         REG_REC_DROPS, REG_REC_HEAD, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
-                         RING_EXP, RING_REC, STATUS_ERR_BITS, STATUS_ERR_SRC, STATUS_HALTED,
-                         decode_status, export_beats)
-from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, EXP_RING_BASE, HANG_CYCLES,
+from bk_host_env import (CTRL_EXP_RUN, CTRL_REC_RUN, ERR_DATA, ERR_DESC, ERR_USED, ERR_WBACK,
+                         EXP_BEATS, FILL_BYTE, IRQ_EXP_DONE, IRQ_REC_DONE, REG_DMA_CTRL,
+                         REG_DMA_IRQ_RAW, REG_DMA_STATUS, REG_EXP_BASE, REG_EXP_DESCS,
+                         REG_EXP_DROPS, REG_EXP_HEAD, REG_EXP_TAIL, REG_REC_BASE,
+                         REG_REC_DESCS, REG_REC_DROPS, REG_REC_HEAD, RESP_DECERR, RESP_OKAY,
+                         RESP_SLVERR, RING_EXP, RING_REC, STATUS_ERR_BITS, STATUS_ERR_SRC,
+                         STATUS_HALTED, decode_status, export_beats)
+from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, ERR_TOP, EXP_RING_BASE, HANG_CYCLES,
                            LFSR_SEED, REC_BUF_BASE, REC_BUF_BYTES, REC_PAGE_OFFSETS,
-                           REC_RING_BASE, RESET_VALUES, RING_FIELDS,
+                           REC_RING_BASE, RESET_VALUES, RING_FIELDS, TOP,
                            ExportTracker, buffer_index, check_error_fields,
-                           check_export_accounting, exp_buffers, export_starts, landed_count,
-                           mc_source, race_regs, rec_buffers, restart, ring_idle, start,
-                           untouched, wait_dma_idle, wait_for, wait_halted)
+                           check_export_accounting, exp_buffers, export_starts, guard_fill,
+                           guard_intact, landed_count, mc_source, put_buffer, race_regs,
+                           rec_buffers, restart, ring_idle, start, untouched, wait_dma_idle,
+                           wait_for, wait_halted)
 from bk_model.config import REG_COL_DONE, REG_DITHER
 from bk_top_scoreboard import Scoreboard
 from tests.cases import top_scenes as scenes
@@ -2172,6 +2173,328 @@ async def reset_writeback_run(dut, seed):
                             where)
 
 
+async def compare_exports(env, where):
+    """Landed exports against the model, once the coarse pass of each column is checked."""
+    await wait_for(env, lambda: all(key[0] in env.sb.results for key in env.exports),
+                   2 * CYCLES_COLUMN, f"{where}: model results of the exported columns")
+    return env.check_exports()
+
+
+async def reset_export_writeback_run(dut, seed):
+    """A failed export write-back whose status word lands while the next export
+    is sent, every response then held so that the halted ring keeps writes
+    open, and a reset in mid-burst of a record column.
+
+    EXP_DESCS, which stood at 1, is read and EXP_BASE moved in the first cycle
+    after the reset.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, EXPORT_LATENCY)
+    watch = BusWatch(env)
+    bursts = BurstWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    fields = RING_FIELDS[RING_EXP]
+    shift = fields["shift"]
+    failing = 1
+    where = (f"reset after a failed write-back of export descriptor {failing}, whose "
+             f"status word lands, while descriptor {failing + 1} is sent")
+    injection = env.memory.inject(ERR_WBACK, RING_EXP, RESP_DECERR, land=True,
+                                  span=fault_span(exp, ERR_WBACK, failing))
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, seed))
+
+    # Responses come in order, so export 0 is written back before the error.
+    # Every later response is held, so the registers read below describe one
+    # state and the halted ring keeps the bursts of the next export open.
+    await wait_for(env, lambda: watch.first_error(RING_EXP) is not None, 4 * CYCLES_COLUMN,
+                   f"{where}: error response", step=1)
+    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+    env.polling_paused = True
+    error_cycle = watch.first_error(RING_EXP)
+    await env.clocks(PAUSE_SETTLE)
+    env.check(bool(injection.hits), f"{where}: failing status write not presented")
+    returned = written_back(watch, exp)
+    env.log.info("%s: error response at cycle %d, export descriptors %s written back, "
+                 "%d export and %d record writes without a response", where, error_cycle,
+                 returned, watch.outstanding(RING_EXP), watch.outstanding(RING_REC))
+    env.check(returned == list(range(failing)), f"{where}: export descriptors {returned} "
+              f"written back by the error, expected {list(range(failing))}")
+
+    # registers of the halted ring
+    state = await status_fields(env, shift)
+    check_error_fields(env, state["raw"], shift, ERR_WBACK, RESP_DECERR, where)
+    env.check(state["halted"] and state["busy"],
+              f"{where}: DMA_STATUS {state['raw']:#x} with the next export's writes open, "
+              f"expected halted and busy")
+    rec_state = await status_fields(env, RING_FIELDS[RING_REC]["shift"])
+    env.check(not rec_state["halted"] and not rec_state["src"],
+              f"{where}: the record ring stopped too (DMA_STATUS {rec_state['raw']:#x})")
+    head = await env.read(REG_EXP_HEAD)
+    descs = await env.read(REG_EXP_DESCS)
+    drops = await env.read(REG_EXP_DROPS)
+    rec_drops = await env.read(REG_REC_DROPS)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.log.info("%s: EXP_HEAD %d, EXP_DESCS %d, EXP_DROPS %d, DMA_IRQ_RAW %#x before the "
+                 "reset", where, head, descs, drops, raw)
+    env.check(head == failing and descs == failing,
+              f"{where}: EXP_HEAD {head} and EXP_DESCS {descs}, expected {failing}, "
+              f"because the failed write-back is not counted")
+    env.check(drops >= 1 and raw >> fields["drop"] & 1,
+              f"{where}: EXP_DROPS {drops}, DMA_IRQ_RAW {raw:#x}, expected the failed "
+              f"export dropped and EXP_DROP raised")
+    env.check(raw >> fields["err"] & 1 and raw >> IRQ_EXP_DONE & 1,
+              f"{where}: DMA_IRQ_RAW {raw:#x}, expected EXP_ERR and EXP_DONE")
+    env.check(not raw >> RING_FIELDS[RING_REC]["err"] & 1
+              and not raw >> RING_FIELDS[RING_REC]["drop"] & 1 and rec_drops == 0,
+              f"{where}: REC_ERR or REC_DROP raised ({raw:#x}), REC_DROPS {rec_drops}")
+    env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
+
+    # memory and bus of the halted ring
+    late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
+    env.check(not late, f"{where}: export bursts addressed after the error at cycle "
+              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
+    check_no_late_read(env, watch, exp, where, error_cycle)
+    await exp.poll()
+    env.check([d.index for d in exp.landed] == list(range(failing)),
+              f"{where}: exports returned {[d.index for d in exp.landed]}")
+    compared = await compare_exports(env, where)
+    env.check(compared == failing, f"{where}: {compared} exports compared with the model "
+              f"before the reset")
+
+    # the failed export whole in its buffer, its status word landed
+    word = env.memory.read_word(exp.descriptor(failing) + 8)
+    landed = decode_status(word)
+    key = (landed.sequence, landed.channel)
+    env.check(landed.done and not landed.short and landed.kind == RING_EXP
+              and landed.beats == EXP_BEATS and len(watch.status_writes(exp, failing)) == 1,
+              f"{where}: descriptor {failing} word 1 {word:#x} after "
+              f"{len(watch.status_writes(exp, failing))} status writes, expected the status "
+              f"of a whole export")
+    written = await check_partial_export(env, watch, exp, failing, 0, key, where)
+    env.check(written == EXP_BEATS, f"{where}: export descriptor {failing} holds {written} "
+              f"beats")
+
+    # the next export cut short, the rest untouched
+    written = await check_partial_export(env, watch, exp, failing + 1, 0,
+                                         next_export(mask, key), where)
+    env.log.info("%s: %d of %d beats of export descriptor %d addressed", where, written,
+                 EXP_BEATS, failing + 1)
+    env.check(0 < written < EXP_BEATS, f"{where}: export descriptor {failing + 1} has "
+              f"{written} beats addressed, so the test did not reach the drain of an "
+              f"export being sent")
+    for index in range(failing + 1, RING_SIZE):
+        count = len(watch.status_writes(exp, index))
+        word = env.memory.read_word(exp.descriptor(index) + 8)
+        env.check(count == 0 and word == exp.buffers[index][1],
+                  f"{where}: export descriptor {index}: {count} status writes, word 1 "
+                  f"{word:#x}")
+        if index > failing + 1:
+            env.check(untouched(env, exp, index),
+                      f"{where}: export descriptor {index} or its buffer written")
+
+    # reset in mid-burst of a record column, export writes still open
+    await wait_for(env, bursts.mid_burst, 3 * CYCLES_COLUMN,
+                   f"{where}: a burst in mid-flight", step=1)
+    state = await status_fields(env, shift)
+    env.log.info("%s: reset with %d export and %d record writes without a response, beat "
+                 "%d of a burst", where, watch.outstanding(RING_EXP),
+                 watch.outstanding(RING_REC), bursts.in_burst)
+    env.check(state["halted"] and state["busy"] and watch.outstanding(RING_EXP) > 0,
+              f"{where}: DMA_STATUS {state['raw']:#x} with "
+              f"{watch.outstanding(RING_EXP)} export writes open at the reset")
+
+    # reset, with EXP_DESCS read and EXP_BASE written in its first cycle
+    await reset_and_restart(env, watch, scene, seed, mask, REG_EXP_DESCS, REG_EXP_BASE,
+                            where)
+
+
+CHECK_NAMES = {ERR_DESC: "its read answered SLVERR", ERR_USED: "word 1 still done",
+               ERR_TOP: "its buffer one beat past 2^32"}
+
+
+async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_address):
+    """A descriptor that fails when its job takes it into use, with the jobs
+    before it held in flight, then a reset in mid-burst of the other ring.
+
+    cause is ERR_DESC (a failed read ahead), ERR_USED or ERR_TOP. The ring
+    halts while busy, the older jobs are written back once the responses are
+    released, and nothing is written for the failing descriptor.
+    """
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=LIMIT_CYCLES)
+    env.memory.latency(READ_LATENCY, HOLD_LATENCY if ring == RING_REC else EXPORT_LATENCY)
+    watch = BusWatch(env)
+    bursts = BurstWatch(env)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    guard_fill(env)
+    mask = 0x0F & ((1 << env.num_ch) - 1)
+    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    software = env.rings[ring]
+    other = RING_EXP if ring == RING_REC else RING_REC
+    fields = RING_FIELDS[ring]
+    other_fields = RING_FIELDS[other]
+    shift = fields["shift"]
+    name = fields["name"]
+    done_event = IRQ_REC_DONE if ring == RING_REC else IRQ_EXP_DONE
+    resp = RESP_SLVERR if cause == ERR_DESC else 0
+    descriptor = software.descriptor(failing)
+    where = (f"reset after {name} descriptor {failing} failed with {CHECK_NAMES[cause]} "
+             f"with the jobs before it in flight")
+    if cause == ERR_DESC:
+        injection = env.memory.inject(ERR_DESC, ring, RESP_SLVERR,
+                                      span=fault_span(software, ERR_DESC, failing))
+    await env.start_dma(mask=mask)
+
+    # The program has armed every descriptor and RUN is set, but no job has
+    # started yet, so the failing descriptor is changed before its read.
+    if cause == ERR_USED:
+        put_buffer(software, failing, *software.buffers[failing], done=True)
+    elif cause == ERR_TOP:
+        size = software.buffers[failing][1]
+        put_buffer(software, failing, TOP - size + 8, size)
+    word1 = env.memory.read_word(descriptor + 8)
+    address = software.buffers[failing][0]
+    await env.enable(mc_source(env, scene, seed))
+
+    # The ring can hold only a few bursts without a response, fewer than an
+    # export has, so the export before the failing one is held only once its
+    # last burst is addressed.
+    if ring == RING_EXP:
+        older, length = software.buffers[failing - 1]
+        end = (older & ~7) + (length & ~7)
+
+        def last_addressed():
+            return any(phase == ERR_DATA and burst + 8 * (beats + 1) == end
+                       for _, burst, beats, phase in watch.writes[ring])
+        await wait_for(env, last_addressed, 4 * CYCLES_COLUMN,
+                       f"{where}: last burst of descriptor {failing - 1}", step=1)
+        env.memory.latency(READ_LATENCY, HOLD_LATENCY)
+
+    # the ring halts at the check, still busy with the jobs before it
+    start_cycle = env.now()
+    while True:
+        state = await status_fields(env, shift)
+        if state["halted"] or env.now() - start_cycle > 5 * CYCLES_COLUMN:
+            break
+        await env.clocks(32)
+    halt_cycle = env.now()
+    in_flight = watch.jobs(software)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    head = await software.head_register()
+    env.log.info("%s: halted by cycle %d with jobs in flight on descriptors %s, "
+                 "DMA_STATUS %#x, DMA_IRQ_RAW %#x", where, halt_cycle, in_flight,
+                 state["raw"], raw)
+    env.check(state["halted"] and state["busy"],
+              f"{where}: DMA_STATUS {state['raw']:#x} with older jobs held, expected "
+              f"halted and busy")
+    if not state["halted"]:
+        env.finish()
+    check_error_fields(env, state["raw"], shift, cause, resp, where)
+    env.check(in_flight == list(range(failing)), f"{where}: in flight on descriptors "
+              f"{in_flight}, expected {list(range(failing))}")
+    env.check(raw >> fields["err"] & 1 and not raw >> done_event & 1,
+              f"{where}: DMA_IRQ_RAW {raw:#x} with no write-back answered, expected ERR "
+              f"and no DONE")
+    env.check(head == 0, f"{where}: HEAD {head} with every write-back held")
+    if cause == ERR_DESC:
+        env.check(bool(injection.hits), f"{where}: failing read not presented")
+    await env.write(REG_DMA_CTRL, env.dma_run | (1 << fields["restart"]))
+    await env.clocks(4)
+    state = await status_fields(env, shift)
+    env.check(state["halted"] and state["src"] == cause,
+              f"{where}: RESTART while busy was performed (DMA_STATUS {state['raw']:#x})")
+
+    # responses released, the older jobs written back
+    env.memory.latency(READ_LATENCY, RUN_LATENCY)
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    check_error_fields(env, status, shift, cause, resp, where)
+    await software.poll()
+    head = await software.head_register()
+    descs = await env.read(DESCS_REGS[ring])
+    drops = await env.read(fields["drops"])
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.log.info("%s: HEAD %d, DESCS %d, DROPS %d, DMA_IRQ_RAW %#x once idle", where, head,
+                 descs, drops, raw)
+    returned = [d.index for d in software.landed]
+    env.check(head == failing and descs == failing and returned == list(range(failing)),
+              f"{where}: HEAD {head}, DESCS {descs}, descriptors returned {returned}, "
+              f"expected {failing} and {list(range(failing))}")
+    env.check(drops >= 1, f"{where}: DROPS {drops} with descriptor {failing} failed")
+    env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1 and raw >> done_event & 1,
+              f"{where}: DMA_IRQ_RAW {raw:#x}, expected ERR, DROP and DONE")
+    other_state = await status_fields(env, other_fields["shift"])
+    env.check(not other_state["halted"] and not other_state["src"]
+              and not raw >> other_fields["err"] & 1,
+              f"{where}: {other_fields['name']} ring DMA_STATUS {other_state['raw']:#x}, "
+              f"DMA_IRQ_RAW {raw:#x}")
+    if ring == RING_EXP:
+        rec_drops = await env.read(REG_REC_DROPS)
+        env.check(rec_drops == 0 and not raw >> other_fields["drop"] & 1,
+                  f"{where}: REC_DROPS {rec_drops}, DMA_IRQ_RAW {raw:#x} beside the export "
+                  f"error")
+        compared = await compare_exports(env, where)
+        env.check(compared == failing, f"{where}: {compared} exports compared with the "
+                  f"model before the reset")
+    else:
+        for landed in software.landed:
+            want = await model_beats(env, landed.status.sequence, where)
+            env.check(landed.beats == want, f"{where}: descriptor {landed.index} holds "
+                      f"column {landed.status.sequence} unlike the model")
+    env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
+
+    # nothing written for the failing descriptor or after it, and no read after the halt
+    def from_failing(write_address):
+        index = buffer_index(software, write_address)
+        return index is None or index >= failing
+
+    bursts_after = [(hex(a), n) for _, a, n, phase in watch.writes[ring]
+                    if phase == ERR_DATA and from_failing(a)]
+    env.check(not bursts_after, f"{where}: data bursts into descriptors {failing} on "
+              f"{bursts_after[:4]}")
+    status_after = [index for index in range(failing, RING_SIZE)
+                    if watch.status_writes(software, index)]
+    env.check(not status_after, f"{where}: status writes to descriptors {status_after}")
+    word = env.memory.read_word(descriptor + 8)
+    env.check(word == word1 and env.memory.ram.read(address & ~7, 8)
+              == bytes([FILL_BYTE]) * 8, f"{where}: descriptor {failing} word 1 {word:#x}, "
+              f"armed {word1:#x}, or its buffer written")
+    for index in range(failing + 1, RING_SIZE):
+        env.check(untouched(env, software, index),
+                  f"{where}: descriptor {index} or its buffer written")
+    env.check(guard_intact(env), f"{where}: low memory written")
+    reads = [cycle for cycle, read in watch.read_addresses[ring] if read == descriptor]
+    env.check(len(reads) == 1, f"{where}: descriptor {failing} read {len(reads)} times")
+    if cause == ERR_DESC:
+        check_no_late_read(env, watch, software, where, None, failed=failing)
+
+    # reset in mid-burst of the other ring, the register bus left to the probe
+    env.polling_paused = True
+    await env.clocks(PAUSE_SETTLE)
+    await wait_for(env, bursts.mid_burst, 3 * CYCLES_COLUMN,
+                   f"{where}: a burst in mid-flight", step=1)
+    late = watch.reads_after(ring, halt_cycle)
+    env.check(not late, f"{where}: descriptor reads presented after the halt was seen at "
+              f"cycle {halt_cycle}: {[(c, hex(a)) for c, a in late[:4]]}")
+    env.log.info("%s: reset with %d record and %d export writes without a response, beat "
+                 "%d of a burst", where, watch.outstanding(RING_REC),
+                 watch.outstanding(RING_EXP), bursts.in_burst)
+    env.check(watch.outstanding(other) > 0, f"{where}: no {other_fields['name']} write "
+              f"open at the reset")
+
+    # reset, with one register read and one BASE written in its first cycle
+    await reset_and_restart(env, watch, scene, seed, mask, read_address, write_address,
+                            where)
+
+
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_dma_error_reset_data(dut):
     await reset_in_flight(dut, SEED_RESET, ERR_DATA)
@@ -2195,3 +2518,26 @@ async def test_dma_error_reset_export_data(dut):
 @cocotb.test(timeout_time=200, timeout_unit="ms")
 async def test_dma_error_reset_writeback(dut):
     await reset_writeback_run(dut, SEED_RESET + 4)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_export_writeback(dut):
+    await reset_export_writeback_run(dut, SEED_RESET + 5)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_export_descriptor(dut):
+    await reset_check_run(dut, SEED_RESET + 6, RING_EXP, ERR_DESC, 1, REG_EXP_HEAD,
+                          REG_EXP_BASE)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_record_used(dut):
+    await reset_check_run(dut, SEED_RESET + 7, RING_REC, ERR_USED, 2, REG_REC_DESCS,
+                          REG_REC_BASE)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_export_top(dut):
+    await reset_check_run(dut, SEED_RESET + 8, RING_EXP, ERR_TOP, 1, REG_DMA_STATUS,
+                          REG_EXP_BASE)

@@ -39,6 +39,10 @@ TESTS = [
     "test_dma_error_reset_read_ahead",
     "test_dma_error_reset_export_data",
     "test_dma_error_reset_writeback",
+    "test_dma_error_reset_export_writeback",
+    "test_dma_error_reset_export_descriptor",
+    "test_dma_error_reset_record_used",
+    "test_dma_error_reset_export_top",
     "test_dma_error_tail_back_answered",
     "test_dma_error_tail_back_on_bus",
 ]
