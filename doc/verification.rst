@@ -882,169 +882,221 @@ The tests check the following against the interface specification, section
 
 The tests are listed below. Jobs and descriptors are counted from 0.
 
-=========================================  ==========================================
-Test                                       Stimulus and what it checks
-=========================================  ==========================================
-``test_dma_error_data_first``              Four columns in flight, ``SLVERR`` on the
-                                           data of column 0. Nothing is returned,
-                                           all four are dropped and ``HEAD`` stays
-                                           at 0.
-``test_dma_error_data_middle``             As above with ``DECERR`` on column 2.
-                                           Columns 0 and 1 are written back and
-                                           ``HEAD`` stops at 2.
-``test_dma_error_data_last``               ``EXOKAY`` on column 3, so ``ERR_RESP``
-                                           reads 1. Three columns are written back.
-``test_dma_error_status_middle``           ``SLVERR`` on the status write of
-                                           column 1, whose status word lands. Its
-                                           buffer holds the whole column, the
-                                           younger columns are dropped, and word 1
-                                           is written again before ``RESTART``.
-``test_dma_error_descriptor_in_flight``    ``DECERR`` on the read of descriptor 3
-                                           with three columns in flight. The ring
-                                           halts at once while still busy, a
-                                           ``RESTART`` then is ignored, the three
-                                           columns are written back and ``HEAD``
-                                           stops at 3 with nothing written there.
-``test_dma_error_second_error``            ``SLVERR`` on the data of column 2 and
-                                           ``DECERR`` on the status write of column
-                                           1, responses at 600 cycles. ``ERR``,
-                                           cleared after the first error, is not
-                                           raised by the second, ``ERR_SRC`` keeps
-                                           2 with ``SLVERR`` and ``HEAD`` stops at 1.
-``test_dma_error_descriptor_then_status``  ``SLVERR`` on the read of descriptor 3
-                                           with three columns in flight, then
-                                           ``DECERR`` on the status write of column
-                                           1, whose status word lands. ``ERR`` is
-                                           not raised again, ``ERR_SRC`` keeps 1,
-                                           and ``HEAD`` stops at 1 ahead of the
-                                           descriptor that ``ERR_SRC`` names.
-``test_dma_error_descriptor_waiting``      Read latency 3,000 cycles. A data error
-                                           on column 0 arrives while the read of
-                                           descriptor 1 is on the bus. The ring
-                                           stays halted and busy until the read
-                                           returns, ignores ``RESTART`` meanwhile,
-                                           and drains column 1 without a write.
-``test_dma_error_record_long``             Four echoes per channel, every channel
-                                           exported, response latency 2,
-                                           ``SLVERR`` on the first burst of column
-                                           1. The ring halts with ``HEAD`` at 1 and
-                                           the exports run on.
-``test_dma_error_record_beside_export``    ``SLVERR`` on the data of column 2
-                                           while four channels are exported, with
-                                           the delay line switched on and off while
-                                           write responses are open. The export
-                                           ring runs on with its exports and
-                                           counters whole.
-``test_dma_error_unused_read_answered``    ``EXP_RUN`` cleared while the failed
-                                           read ahead of a waiting export is held.
-                                           The export is drained, the ring does
-                                           not halt, ``ERR_SRC``, ``ERR_RESP`` and
-                                           ``ERR`` are unchanged, and the
-                                           descriptor is read again.
-``test_dma_error_unused_read_on_bus``      As above with the failed read still on
-                                           the bus when ``EXP_RUN`` is cleared.
-``test_dma_error_export_sending``          Response latency 64, ``SLVERR`` on the
-                                           sixth burst of export 1. The export
-                                           stops part-way, export 2 is not written,
-                                           and the record ring runs on without a
-                                           drop.
-``test_dma_error_export_status_sending``   ``DECERR`` on the status write of export
-                                           0, which lands, while export 1 is sent.
-                                           Export 1 stops part-way.
-``test_dma_error_descriptor_beats``        Descriptor reads answered ``OKAY`` then
-                                           ``DECERR``, ``SLVERR`` then ``DECERR``,
-                                           and ``EXOKAY`` then ``OKAY``, each with a
-                                           column in flight. ``ERR_RESP`` reads 3,
-                                           2 and 1.
-``test_dma_error_both_rings``              Four record columns and 16 export writes
-                                           held, ``DECERR`` on the data of column 1
-                                           and ``SLVERR`` on the third burst of
-                                           export 0. Each ring halts with its own
-                                           fields and ``HEAD`` (1 and 0), and both
-                                           run on after their restarts.
-``test_dma_error_tail_back_answered``      Read latency 300 and response latency 2.
-                                           ``EXP_TAIL`` is moved back onto
-                                           descriptor 7 while its failed read ahead
-                                           is held and descriptor 6 is sent. The
-                                           write is performed, export 6 lands, the
-                                           waiting export is drained, and it and
-                                           every channel started since the write
-                                           are counted in ``EXP_DROPS``. The ring
-                                           makes no read, does not halt and leaves
-                                           ``ERR_SRC``, ``ERR_RESP`` and ``EXP_ERR``
-                                           as they were, and descriptor 7 is not
-                                           written. Once ``TAIL`` is moved forward
-                                           again, descriptor 7 is read exactly once
-                                           more and the next export lands in it.
-``test_dma_error_tail_back_on_bus``        As above with the failed read still on
-                                           the bus when ``EXP_TAIL`` is written.
-``test_dma_error_reset_data``              Four columns in flight, ``SLVERR`` on the
-                                           data of column 1, then responses at 600
-                                           cycles. With the ring halted and busy
-                                           and the status write of column 0 open,
-                                           the block is reset in mid-burst, and
-                                           ``DMA_STATUS`` is read and ``REC_BASE``
-                                           written in the first cycle after it.
-``test_dma_error_reset_descriptor``        ``DECERR`` on the read of descriptor 3
-                                           with three columns in flight. The reset
-                                           comes in mid-burst with the ring halted
-                                           and four record writes open.
-``test_dma_error_reset_read_ahead``        Read latency 300. The failed read ahead
-                                           of export descriptor 7 is held, with no
-                                           halt, while descriptor 6 is sent, and
-                                           the reset comes in mid-burst.
-                                           ``DMA_IRQ_RAW`` is read and ``EXP_BASE``
-                                           moved in the first cycle after it, and
-                                           the export ring starts at descriptor 0
-                                           of the new base with no halt.
-``test_dma_error_reset_export_data``       Response latency 64, ``SLVERR`` on the
-                                           tenth burst of export 1 after export 0
-                                           has been written back, then every
-                                           response held. The export ring reads
-                                           halted and busy with ``ERR_SRC`` 2,
-                                           ``HEAD`` and ``DESCS`` at 1, ``EXP_ERR``
-                                           and ``EXP_DONE`` raised, export 0 equal
-                                           to the model and export 1 a prefix of
-                                           it. The reset comes in mid-burst of a
-                                           record column with export writes open,
-                                           and ``DMA_STATUS`` is read and
-                                           ``EXP_BASE`` moved in the first cycle
-                                           after it.
-``test_dma_error_reset_writeback``         Four columns in flight, ``DECERR`` on
-                                           the status write of column 1, whose
-                                           status word lands, responses at 600
-                                           cycles. The record ring halts with
-                                           ``ERR_SRC`` 3, ``HEAD`` and ``DESCS`` at
-                                           1, ``REC_DROPS`` at 3 or more and
-                                           ``REC_ERR``, ``REC_DROP`` and
-                                           ``REC_DONE`` raised, and stays quiet
-                                           for two columns. The reset comes in
-                                           mid-burst of an export, and
-                                           ``REC_HEAD`` is read and ``REC_BASE``
-                                           moved in the first cycle after it.
-``test_dma_error_random_0`` to ``_2``      Seeds 351 to 353, backpressure 0, 0 and
-                                           0.3, five errors each on a random ring,
-                                           transfer, response and descriptor (0 to
-                                           3 past ``HEAD`` on the record ring, with
-                                           the responses held until the columns
-                                           ahead of it are in flight, 0 or 1 on the
-                                           export ring), read latency 4, 16 or 200
-                                           and response latency 8, 64 or 300. The
-                                           4-cycle address check is left out at
-                                           backpressure 0.3.
-``test_dma_error_random_both_0`` and       Seeds 361 and 362, backpressure 0 and
-``_1``                                     0.3, four episodes each with one drawn
-                                           error on each ring at once, checked and
-                                           restarted ring by ring.
-=========================================  ==========================================
+==========================================  ==========================================
+Test                                        Stimulus and what it checks
+==========================================  ==========================================
+``test_dma_error_data_first``               Four columns in flight, ``SLVERR`` on the
+                                            data of column 0. Nothing is returned,
+                                            all four are dropped and ``HEAD`` stays
+                                            at 0.
+``test_dma_error_data_middle``              As above with ``DECERR`` on column 2.
+                                            Columns 0 and 1 are written back and
+                                            ``HEAD`` stops at 2.
+``test_dma_error_data_last``                ``EXOKAY`` on column 3, so ``ERR_RESP``
+                                            reads 1. Three columns are written back.
+``test_dma_error_status_middle``            ``SLVERR`` on the status write of
+                                            column 1, whose status word lands. Its
+                                            buffer holds the whole column, the
+                                            younger columns are dropped, and word 1
+                                            is written again before ``RESTART``.
+``test_dma_error_descriptor_in_flight``     ``DECERR`` on the read of descriptor 3
+                                            with three columns in flight. The ring
+                                            halts at once while still busy, a
+                                            ``RESTART`` then is ignored, the three
+                                            columns are written back and ``HEAD``
+                                            stops at 3 with nothing written there.
+``test_dma_error_second_error``             ``SLVERR`` on the data of column 2 and
+                                            ``DECERR`` on the status write of column
+                                            1, responses at 600 cycles. ``ERR``,
+                                            cleared after the first error, is not
+                                            raised by the second, ``ERR_SRC`` keeps
+                                            2 with ``SLVERR`` and ``HEAD`` stops at 1.
+``test_dma_error_descriptor_then_status``   ``SLVERR`` on the read of descriptor 3
+                                            with three columns in flight, then
+                                            ``DECERR`` on the status write of column
+                                            1, whose status word lands. ``ERR`` is
+                                            not raised again, ``ERR_SRC`` keeps 1,
+                                            and ``HEAD`` stops at 1 ahead of the
+                                            descriptor that ``ERR_SRC`` names.
+``test_dma_error_descriptor_waiting``       Read latency 3,000 cycles. A data error
+                                            on column 0 arrives while the read of
+                                            descriptor 1 is on the bus. The ring
+                                            stays halted and busy until the read
+                                            returns, ignores ``RESTART`` meanwhile,
+                                            and drains column 1 without a write.
+``test_dma_error_record_long``              Four echoes per channel, every channel
+                                            exported, response latency 2,
+                                            ``SLVERR`` on the first burst of column
+                                            1. The ring halts with ``HEAD`` at 1 and
+                                            the exports run on.
+``test_dma_error_record_beside_export``     ``SLVERR`` on the data of column 2
+                                            while four channels are exported, with
+                                            the delay line switched on and off while
+                                            write responses are open. The export
+                                            ring runs on with its exports and
+                                            counters whole.
+``test_dma_error_unused_read_answered``     ``EXP_RUN`` cleared while the failed
+                                            read ahead of a waiting export is held.
+                                            The export is drained, the ring does
+                                            not halt, ``ERR_SRC``, ``ERR_RESP`` and
+                                            ``ERR`` are unchanged, and the
+                                            descriptor is read again.
+``test_dma_error_unused_read_on_bus``       As above with the failed read still on
+                                            the bus when ``EXP_RUN`` is cleared.
+``test_dma_error_export_sending``           Response latency 64, ``SLVERR`` on the
+                                            sixth burst of export 1. The export
+                                            stops part-way, export 2 is not written,
+                                            and the record ring runs on without a
+                                            drop.
+``test_dma_error_export_status_sending``    ``DECERR`` on the status write of export
+                                            0, which lands, while export 1 is sent.
+                                            Export 1 stops part-way.
+``test_dma_error_descriptor_beats``         Descriptor reads answered ``OKAY`` then
+                                            ``DECERR``, ``SLVERR`` then ``DECERR``,
+                                            and ``EXOKAY`` then ``OKAY``, each with a
+                                            column in flight. ``ERR_RESP`` reads 3,
+                                            2 and 1.
+``test_dma_error_both_rings``               Four record columns and 16 export writes
+                                            held, ``DECERR`` on the data of column 1
+                                            and ``SLVERR`` on the third burst of
+                                            export 0. Each ring halts with its own
+                                            fields and ``HEAD`` (1 and 0), and both
+                                            run on after their restarts.
+``test_dma_error_tail_back_answered``       Read latency 300 and response latency 2.
+                                            ``EXP_TAIL`` is moved back onto
+                                            descriptor 7 while its failed read ahead
+                                            is held and descriptor 6 is sent. The
+                                            write is performed, export 6 lands, the
+                                            waiting export is drained, and it and
+                                            every channel started since the write
+                                            are counted in ``EXP_DROPS``. The ring
+                                            makes no read, does not halt and leaves
+                                            ``ERR_SRC``, ``ERR_RESP`` and ``EXP_ERR``
+                                            as they were, and descriptor 7 is not
+                                            written. Once ``TAIL`` is moved forward
+                                            again, descriptor 7 is read exactly once
+                                            more and the next export lands in it.
+``test_dma_error_tail_back_on_bus``         As above with the failed read still on
+                                            the bus when ``EXP_TAIL`` is written.
+``test_dma_error_reset_data``               Four columns in flight, ``SLVERR`` on the
+                                            data of column 1, then responses at 600
+                                            cycles. With the ring halted and busy
+                                            and the status write of column 0 open,
+                                            the block is reset in mid-burst, and
+                                            ``DMA_STATUS`` is read and ``REC_BASE``
+                                            written in the first cycle after it.
+``test_dma_error_reset_descriptor``         ``DECERR`` on the read of descriptor 3
+                                            with three columns in flight. The reset
+                                            comes in mid-burst with the ring halted
+                                            and four record writes open.
+``test_dma_error_reset_read_ahead``         Read latency 300. The failed read ahead
+                                            of export descriptor 7 is held, with no
+                                            halt, while descriptor 6 is sent, and
+                                            the reset comes in mid-burst.
+                                            ``DMA_IRQ_RAW`` is read and ``EXP_BASE``
+                                            moved in the first cycle after it, and
+                                            the export ring starts at descriptor 0
+                                            of the new base with no halt.
+``test_dma_error_reset_export_data``        Response latency 64, ``SLVERR`` on the
+                                            tenth burst of export 1 after export 0
+                                            has been written back, then every
+                                            response held. The export ring reads
+                                            halted and busy with ``ERR_SRC`` 2,
+                                            ``HEAD`` and ``DESCS`` at 1, ``EXP_ERR``
+                                            and ``EXP_DONE`` raised, export 0 equal
+                                            to the model and export 1 a prefix of
+                                            it. The reset comes in mid-burst of a
+                                            record column with export writes open,
+                                            and ``DMA_STATUS`` is read and
+                                            ``EXP_BASE`` moved in the first cycle
+                                            after it.
+``test_dma_error_reset_writeback``          Four columns in flight, ``DECERR`` on
+                                            the status write of column 1, whose
+                                            status word lands, responses at 600
+                                            cycles. The record ring halts with
+                                            ``ERR_SRC`` 3, ``HEAD`` and ``DESCS`` at
+                                            1, ``REC_DROPS`` at 3 or more and
+                                            ``REC_ERR``, ``REC_DROP`` and
+                                            ``REC_DONE`` raised, and stays quiet
+                                            for two columns. The reset comes in
+                                            mid-burst of an export, and
+                                            ``REC_HEAD`` is read and ``REC_BASE``
+                                            moved in the first cycle after it.
+``test_dma_error_reset_export_writeback``   Response latency 64, ``DECERR`` on the
+                                            status write of export 1, whose status
+                                            word lands, then every response held.
+                                            The export ring reads halted and busy
+                                            with ``ERR_SRC`` 3, ``HEAD`` and
+                                            ``DESCS`` at 1, ``EXP_DROPS`` at 1 or
+                                            more and ``EXP_ERR``, ``EXP_DROP`` and
+                                            ``EXP_DONE`` raised. Export 0 and the
+                                            buffer of export 1 equal the model, and
+                                            export 2 holds a prefix of its model
+                                            export. The reset comes in mid-burst of
+                                            a record column with export writes
+                                            open, and ``EXP_DESCS`` is read and
+                                            ``EXP_BASE`` moved in the first cycle
+                                            after it.
+``test_dma_error_reset_export_descriptor``  ``SLVERR`` on the read ahead of export
+                                            descriptor 1, response latency 64 and
+                                            responses held from the last burst of
+                                            export 0. Export 1 takes the failed
+                                            copy and the ring halts while busy with
+                                            ``ERR_SRC`` 1 and ``DONE`` still low,
+                                            and ignores ``RESTART``. Once the
+                                            responses are released, export 0 is
+                                            written back, ``HEAD`` and ``DESCS``
+                                            stop at 1, descriptor 1 is read once
+                                            and nothing is written for it or later.
+                                            The reset comes in mid-burst of a record
+                                            column, and ``EXP_HEAD`` is read and
+                                            ``EXP_BASE`` moved in the first cycle
+                                            after it.
+``test_dma_error_reset_record_used``        Record descriptor 2 armed with its done
+                                            bit set, every response held. Column 2
+                                            halts the ring with ``ERR_SRC`` 4 and
+                                            ``ERR_RESP`` 0 while columns 0 and 1 are
+                                            in flight. The checks are those of the
+                                            test above, with ``HEAD`` at 2 and word
+                                            1 of descriptor 2 left as armed. The
+                                            reset comes in mid-burst of an export,
+                                            and ``REC_DESCS`` is read and
+                                            ``REC_BASE`` moved in the first cycle
+                                            after it.
+``test_dma_error_reset_export_top``         As ``_reset_export_descriptor``, with
+                                            the buffer of export descriptor 1 ending
+                                            one beat above 2^32 in place of the
+                                            read error. The ring halts with
+                                            ``ERR_SRC`` 5 and ``ERR_RESP`` 0, and
+                                            neither the buffer nor low memory is
+                                            written. ``DMA_STATUS`` is read in the
+                                            first cycle after the reset.
+``test_dma_error_random_0`` to ``_2``       Seeds 351 to 353, backpressure 0, 0 and
+                                            0.3, five errors each on a random ring,
+                                            transfer, response and descriptor (0 to
+                                            3 past ``HEAD`` on the record ring, with
+                                            the responses held until the columns
+                                            ahead of it are in flight, 0 or 1 on the
+                                            export ring), read latency 4, 16 or 200
+                                            and response latency 8, 64 or 300. The
+                                            4-cycle address check is left out at
+                                            backpressure 0.3.
+``test_dma_error_random_both_0`` and        Seeds 361 and 362, backpressure 0 and
+``_1``                                      0.3, four episodes each with one drawn
+                                            error on each ring at once, checked and
+                                            restarted ring by ring.
+==========================================  ==========================================
 
-The five reset tests check the rules of the interface specification,
+The nine reset tests check the rules of the interface specification,
 sections 1.2 and 9.2. Before the reset the ring reads halted, or busy and
-not halted while the failed read ahead is held. After the failed
-write-back the halted record ring has no transfer open at the reset,
-because the columns behind the failed one had all their data answered
-before its status write, and the reset falls in an export burst. In the
-other four tests the ring that holds the error still has writes open. In
+not halted while the failed read ahead is held. After the failed record
+write-back the halted ring has no transfer open at the reset, because the
+columns behind the failed one had all their data answered before its
+status write. In the three tests that halt at a descriptor check, the
+responses are released so that the jobs before the failing one are written
+back, and the halted ring is idle at the reset. In these four tests the
+reset falls in a burst of the other ring. In the other five tests the ring
+that holds the error still has writes open. In
 every reset cycle, including the first, the AXI4-Lite ready and response
 valid outputs, the manager's valid, ``bready`` and ``rready`` outputs and
 ``o_laser_trig`` are low, so no beat is taken on any channel. In the first cycle after the reset
@@ -1065,11 +1117,13 @@ The drain of a column that is still being sent when its error response
 arrives is reached only on the export ring. At 8 channels a column has at
 most 33 beats in three bursts, and every burst of a column was addressed
 before the response to its first burst in every run. A reset is tested
-after a data error, a failed descriptor read and a failed write-back of the
-record ring, after a data error of the export ring and with a failed read
-ahead held on the export ring. It is not tested after a failed write-back
-of the export ring, a failed descriptor read that an export has taken, or a
-failed descriptor check (``ERR_SRC`` 4 or 5) on either ring. A read ahead
+after a data error, a failed descriptor read, a failed write-back and a
+descriptor still marked done (``ERR_SRC`` 4) on the record ring, and after
+a data error, a failed write-back, a failed descriptor read that an export
+has taken and a buffer past the top of the address space (``ERR_SRC`` 5) on
+the export ring, as well as with a failed read ahead held on the export
+ring. It is not tested after ``ERR_SRC`` 5 on the record ring or
+``ERR_SRC`` 4 on the export ring. A read ahead
 taken back by ``TAIL`` exists only on the export ring, because the record
 ring reads a descriptor only for a column that has started (description of
 the DMA and export unit, section 3.1). The ring beside an error is checked against the model and for no
