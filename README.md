@@ -164,11 +164,13 @@ column with dither on.
 | Record buffer releases a column whole or not at all, 3 echoes per column, any record stream and backpressure | proved, unbounded (k-induction, depth 4) | `make formal` (`recbuf.sby`) |
 | DMA requests held until taken (AW, AR, W), both rings, any subordinate, pipelined ring engine | proved, unbounded (abc pdr for AW and AR, k-induction depth 1 with lemmas for W) | `make formal` (`dma_port.sby`) |
 | Each DMA ring reads and writes only descriptors it owns, read with the done flag clear, and only their buffers, never a buffer ending above 2^32, ring of up to 4, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas), each ring alone | `make formal` (`dma_owner.sby`) |
+| DMA status write-back only after every data burst of its job is addressed and answered OKAY, to the oldest job's descriptor, and status responses retiring jobs in order (HEAD only on OKAY, drops only when quiet), both rings, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas); both tasks also passed once at the design's 16 entries outside CI | `make formal` (`dma_wback.sby`) |
+| Canceller hazard assertion for every batch stage (`no_read_of_channel_in_flight`) against two deliberate test bugs that clear the pending bit one and two stages early | both caught by that assertion first | `make planted` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 31.2 min wall and 218.3 CPU-min, both above the target (known issue 25): lint 0.7 min, the instrumented suite 24.3 min and 160.0 CPU-min, and beside it at lower priority elab 3.2 min, formal 20.1 min (15.6 CPU-min) and then mutants 6.8 min (39.9 CPU-min), with the layout runs of the machine paused | `.ci/run` |
+| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 31.2 min wall and 218.3 CPU-min, both above the target (known issue 24): lint 0.7 min, the instrumented suite 24.3 min and 160.0 CPU-min, and beside it at lower priority elab 3.2 min, formal 20.1 min (15.6 CPU-min) and then mutants 6.8 min (39.9 CPU-min), with the layout runs of the machine paused | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 26) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
+| Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 25) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the present RTL adds 283 flops of registered ingress context and the trigger gate) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
@@ -297,18 +299,22 @@ review or reasoning.
     abort sweeps (`test_abort_first_zoom_job` and the three beside it) and
     `test_trigger_low_in_reset` at the top level; the other top-level tests
     run at 32 channels.
-14. The DMA proofs run one ring at a time with a response queue of 4
-    entries (16 in the design), and both rings writing together are covered
-    only by the held-request proof. That a status word follows every data
-    response of its own job, and that write-backs retire in order, are
-    asserted in every simulation (`a_status_after_data`,
-    `a_status_in_order`) but not proved. The DMA error tests
-    (`test_dma_error_*`) inject errors with up to four jobs in flight. A
-    reset after the error is tested for a record data error, a failed record
-    descriptor read and a failed export read ahead, not for an export data
-    error or a failed write-back. A descriptor ring that itself extends past
-    2^32 wraps its descriptor addresses with no error (interface section
-    9.5).
+14. The DMA proofs run with a response queue of 4 entries (16 in the
+    design). The ownership proof runs one ring at a time, and the
+    held-request and write-back proofs run both rings together. The
+    write-back proof takes from the ring itself which burst is a status
+    write, and the content of the status word is not part of it. Its two
+    tasks also passed once at the design's 16 entries outside `make formal`
+    (13 and 33 minutes). The DMA error tests (`test_dma_error_*`) inject
+    errors with up to four jobs in flight. A reset after the error is tested
+    for a record data error, a failed record descriptor read, a failed
+    record write-back, a record descriptor still marked done (`ERR_SRC` 4),
+    an export data error, a failed export write-back, a failed export
+    descriptor read that an export has taken, an export buffer past the top
+    of the address space (`ERR_SRC` 5) and a failed export read ahead, not
+    for `ERR_SRC` 5 on the record ring or `ERR_SRC` 4 on the export ring. A
+    descriptor ring that itself extends past 2^32 wraps its descriptor
+    addresses with no error (interface section 9.5).
 15. The top-level checker still infers which events of a shot were kept by
     splitting each channel's update stream, backed by the prefix assertion
     in the admission lane.
@@ -381,11 +387,7 @@ review or reasoning.
     address valid for one cycle unless a Python coroutine awaited every
     rising edge, so the testbench keeps one. The cause was not isolated, and
     the host-attached environment has not shown it.
-23. In the canceller, an update still in the batch's early stages is kept
-    from a read of its channel only by the channel's pending bit. The
-    assertions `channel_read_after_write` and `no_read_of_arriving_write`
-    cover only the last register of the batch and the store's input.
-24. The top-level environment knows the end of the canceller's batch only
+23. The top-level environment knows the end of the canceller's batch only
     from the bound of the canceller description, so a commit taken at idle
     within 1,096 cycles (8 channels) or 1,306 cycles (32 channels) of the
     bank reader's last coarse beat of the canceller's column, whose lowest
@@ -394,7 +396,7 @@ review or reasoning.
     environment also holds that slot until the same bound when the column
     ended dropped and has no batch, and no test commits at idle right after
     such an abort.
-25. `.ci/run` takes 31.2 minutes and 218.3 CPU-minutes on a clean clone of
+24. `.ci/run` takes 31.2 minutes and 218.3 CPU-minutes on a clean clone of
     8 cores (targets 30 minutes and 180 CPU-minutes). The instrumented suite
     alone takes 160.0 CPU-minutes with the tests added since the last
     measurement (DMA reset and read-ahead, job-start aborts, canceller slot
@@ -402,7 +404,7 @@ review or reasoning.
     mutants take 39.9 CPU-minutes and run after the proofs, because when
     they started together beside the suite two rows were held back past
     their time-out of 1,800 s.
-26. The present RTL has not been synthesized at 32 channels. The figures of
+25. The present RTL has not been synthesized at 32 channels. The figures of
     `make synth` are of revision `59f5737`, and a run of revision `223dc77`
     was stopped in logic mapping before it finished. The later RTL adds
     1,027 flops of registered ingress context at 32 channels, four flops of
