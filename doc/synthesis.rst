@@ -480,7 +480,7 @@ measured by ``/usr/bin/time -v`` around ``make -C syn pnr BLOCK=<name>``,
 and the peak memory is that of the largest single process of the run, which
 was the detailed router in every block.
 
-The blocks were run in three groups, each on a clean clone of its revision.
+The blocks were run in four groups, each on a clean clone of its revision.
 
 * ``apb``, ``xtalk_norm`` and ``peak_nms`` at revision ``804df9c`` with
   ``NUM_CORES=3``, three blocks at a time, and ``apb`` alone with
@@ -493,6 +493,12 @@ The blocks were run in three groups, each on a clean clone of its revision.
   gate-level run and test runs (load average 22 to 34). Runs of these blocks
   started at revision ``5d5f2cc`` were stopped before they finished, apart
   from the first attempts at ``hist`` and ``range`` of section 5.5.
+* ``peak_keep`` at revision ``2fddd17``, and ``abort_drop``, ``dma_join``
+  and ``period_track`` at ``b2e97cb``, three blocks at a time with
+  ``NUM_CORES`` of 3, 2 and 2, on a machine that otherwise ran only lint,
+  elaboration, unit tests and single top-level tests under ``nice -n 10``
+  (load average 6 to 17). No synthesis, full test run or gate-level build
+  ran beside them.
 
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
@@ -507,6 +513,10 @@ Block             Revision     Cells   Cell um2  Slow setup  Slow hold  Fast set
 ``seq``           ``4566c6a``  12,693  183,986   +0.493      +0.481     +6.637      +0.162     0    0         1:29  1:29  1,045
 ``axil``          ``59f5737``  956     15,578    +3.633      +0.555     +5.025      +0.199     0    0         0:46  0:27  739
 ``hist``          ``59f5737``  5,241   61,768    +2.232      +0.002     +4.442      +0.053     0    0         2:17  1:25  1,278
+``peak_keep``     ``2fddd17``  39,329  496,881   +0.446      +0.422     +6.574      +0.138     0    0         1:34  2:45  1,964
+``abort_drop``    ``b2e97cb``  54      742       +4.714      +0.544     +5.473      +0.196     0    0         0:08  0:08  591
+``dma_join``      ``b2e97cb``  223     2,629     +3.165      +0.596     +4.839      +0.210     0    0         0:09  0:09  604
+``period_track``  ``b2e97cb``  273     3,623     +4.015      +0.577     +5.181      +0.206     0    0         0:01  0:02  625
 ================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
