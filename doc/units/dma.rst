@@ -501,9 +501,13 @@ one is free.
 The ring engines in all three harnesses have a response queue of 4 entries
 (``OUT_DEPTH``) in place of 16, which keeps the induction small. Every other
 size is that of the product, including the job queue of four entries.
-``bk_dma_port_fv`` holds both ring engines and ``bk_dma_axi``, with free ring
-control inputs and descriptor contents. ``bk_dma_wback_fv`` holds the same
-design under the same subordinate, so both rings write at once.
+``bk_dma_port_fv`` and ``bk_dma_wback_fv`` share one environment,
+``bk_dma_pair_fv``, which holds both ring engines and ``bk_dma_axi`` with free
+ring control inputs and descriptor contents, the subordinate with its
+bookkeeping and assumptions, and the lemmas on the queues of the rings and the
+port. Both rings can therefore write at once in either harness. The free
+inputs are typed in ``bk_dma_fv_pkg``, and every harness takes its reset cycle
+from ``bk_dma_reset_fv``.
 ``bk_dma_owner_fv`` holds ``bk_dma_regs``, one ring engine and ``bk_dma_axi``,
 with the other ring idle, and runs once for each ring. Software there is a
 free sequence of register writes with every strobe set and a ring of at most

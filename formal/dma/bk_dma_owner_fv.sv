@@ -5,6 +5,7 @@
 module bk_dma_owner_fv
   import bk_pkg::*;
   import bk_dma_pkg::*;
+  import bk_dma_fv_pkg::*;
 #(
     parameter int RING_MAX = 4,
     parameter int RING = RING_REC
@@ -56,20 +57,12 @@ module bk_dma_owner_fv
   // Reset
   // ==========================================================================
 
-  // The proof starts from this initial value, which only the formal tools see.
-
-  /* verilator lint_off PROCASSINIT */
-
-  logic init_r = 1'b1;
-
-  /* verilator lint_on PROCASSINIT */
   logic rst_n;
 
-  assign rst_n = !init_r;
-
-  always_ff @(posedge i_clk) begin
-    init_r <= 1'b0;
-  end
+  bk_dma_reset_fv u_reset (
+      .i_clk  (i_clk),
+      .o_rst_n(rst_n)
+  );
 
   // ==========================================================================
   // Design, the other ring idle
@@ -624,12 +617,6 @@ module bk_dma_owner_fv
   // and each job against the descriptor it was read from.
   localparam int TOTAL_W = 6;
   localparam int BEATS_W = JOB_BEATS_W + 2;
-  localparam logic [1:0] RING_DESC = 2'd1;
-  localparam logic [1:0] RING_DATA = 2'd2;
-  localparam logic [1:0] NEXT_EMPTY = 2'd0;
-  localparam logic [1:0] NEXT_AR = 2'd1;
-  localparam logic [1:0] NEXT_R = 2'd2;
-  localparam logic [1:0] NEXT_FULL = 2'd3;
 
   logic [RING_IDX_W-1:0]              head;
   logic [    SLOT_W-1:0]              tail_slot;

@@ -21,11 +21,11 @@ reach: depth 20
 smtbmc bitwuzla
 
 [script]
-rec_read: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_WRITE -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
-rec_write: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
-exp_read: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_WRITE -G RING=1 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
-exp_write: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -G RING=1 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
-reach: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -DDMA_NO_WRITE -DDMA_NO_LEMMAS -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+rec_read: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_WRITE -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_fv_pkg.sv bk_dma_reset_fv.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+rec_write: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_fv_pkg.sv bk_dma_reset_fv.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+exp_read: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_WRITE -G RING=1 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_fv_pkg.sv bk_dma_reset_fv.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+exp_write: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -G RING=1 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_fv_pkg.sv bk_dma_reset_fv.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
+reach: read_slang -DFORMAL -DSYNTHESIS -DDMA_NO_READ -DDMA_NO_WRITE -DDMA_NO_LEMMAS -G RING=0 bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_dma_ring.sv bk_dma_axi.sv bk_dma_fv_pkg.sv bk_dma_reset_fv.sv bk_dma_owner_fv.sv --top bk_dma_owner_fv
 prep -top bk_dma_owner_fv
 
 [files]
@@ -34,4 +34,6 @@ rtl/host/bk_dma_pkg.sv
 rtl/host/bk_dma_regs.sv
 rtl/host/bk_dma_ring.sv
 rtl/host/bk_dma_axi.sv
+formal/dma/bk_dma_fv_pkg.sv
+formal/dma/bk_dma_reset_fv.sv
 formal/dma/bk_dma_owner_fv.sv
