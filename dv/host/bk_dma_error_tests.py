@@ -1766,166 +1766,186 @@ def fresh_scoreboard(env):
     env.rings = {}
 
 
-async def reset_in_flight(dut, seed, phase):
-    """A record ring error with columns in flight, then a reset in mid-burst.
+@dataclass
+class ResetBench:
+    """Both rings on the race settings, the bus watched, ready for an error and a reset."""
+    env:    object
+    watch:  BusWatch
+    bursts: BurstWatch
+    scene:  object
+    seed:   int
+    mask:   int
 
-    The ring is seen halted with its error fields before the reset. After it
-    every register reads its reset value, the rings restart from a fresh
-    program and both run with no drop, their landings equal to the model.
-    """
-    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=LIMIT_CYCLES)
-    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
-    watch = BusWatch(env)
-    bursts = BurstWatch(env)
-    scene = scenes.quiet_scene(env.num_ch)
-    env.sb.missing_allowed = True
-    mask = 0x0F & ((1 << env.num_ch) - 1)
-    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
-    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
-    fields = RING_FIELDS[RING_REC]
-    shift = fields["shift"]
-    if phase == ERR_DATA:
-        job, resp, queued = 1, RESP_SLVERR, QUEUE_JOBS
-        where = f"reset after a data error on column {job} with four columns in flight"
-    else:
-        job, resp, queued = 3, RESP_DECERR, 3
-        where = f"reset after a failed read of descriptor {job} with three columns in flight"
-    injection = env.memory.inject(phase, RING_REC, resp, span=fault_span(rec, phase, job))
-    await env.start_dma(mask=mask)
-    await env.enable(mc_source(env, scene, seed))
+    def inject(self, phase, ring, resp, index, **options):
+        """An error response on the transfer of descriptor index that phase names."""
+        software = self.env.rings[ring]
+        return self.env.memory.inject(phase, ring, resp,
+                                      span=fault_span(software, phase, index), **options)
 
-    # columns pile up behind the held responses
-    await wait_for(env, lambda: len(watch.jobs(rec)) >= queued and
-                   (phase == ERR_DATA or injection.hits), 8 * CYCLES_COLUMN,
-                   f"{where}: {queued} columns in flight")
-    in_flight = watch.jobs(rec)
-    env.log.info("%s: columns in flight on descriptors %s, %d record and %d export writes "
-                 "without a response", where, in_flight, watch.outstanding(RING_REC),
-                 watch.outstanding(RING_EXP))
-    env.check(in_flight == list(range(queued)), f"{where}: in flight on descriptors "
-              f"{in_flight}")
-    env.check(bool(injection.hits), f"{where}: failing transfer not presented in flight")
+    async def run_dma(self):
+        await self.env.start_dma(mask=self.mask)
 
-    # The agent leaves the register bus to the probe from here on. Responses
-    # then come slowly, so the halted ring still has writes open at the reset.
-    env.polling_paused = True
-    await env.clocks(PAUSE_SETTLE)
-    if phase == ERR_DATA:
-        env.memory.latency(READ_LATENCY, SLOW_LATENCY)
-        await wait_for(env, lambda: watch.first_error(RING_REC) is not None,
+    async def enable(self):
+        await self.env.enable(mc_source(self.env, self.scene, self.seed))
+
+    async def start(self):
+        await self.run_dma()
+        await self.enable()
+
+    async def pause_polling(self):
+        """The agent leaves the register bus to the probe from here on."""
+        self.env.polling_paused = True
+        await self.env.clocks(PAUSE_SETTLE)
+
+    async def wait_error(self, ring, where):
+        """Cycle of the first error response on the ring."""
+        await wait_for(self.env, lambda: self.watch.first_error(ring) is not None,
                        4 * CYCLES_COLUMN, f"{where}: error response", step=1)
-    state = await status_fields(env, shift)
-    env.check(state["halted"] and state["busy"] and state["src"] == phase,
-              f"{where}: DMA_STATUS {state['raw']:#x} before the reset, expected halted and "
-              f"busy with ERR_SRC {phase}")
-    raw = await env.read(REG_DMA_IRQ_RAW)
-    env.check(raw >> fields["err"] & 1, f"{where}: REC_ERR not raised before the reset "
-              f"({raw:#x})")
-    if phase == ERR_DESC:
-        env.memory.latency(READ_LATENCY, SLOW_LATENCY)
-    await wait_for(env, bursts.mid_burst, 2 * CYCLES_COLUMN,
-                   f"{where}: a burst in mid-flight", step=1)
-    open_writes = watch.outstanding(RING_REC)
-    env.log.info("%s: reset with %d record and %d export writes without a response, "
-                 "beat %d of a burst", where, open_writes, watch.outstanding(RING_EXP),
-                 bursts.in_burst)
-    env.check(open_writes > 0, f"{where}: no record write open at the reset")
+        return self.watch.first_error(ring)
 
-    # reset, with DMA_STATUS read and REC_BASE written in its first cycle
-    await reset_and_restart(env, watch, scene, seed, mask, REG_DMA_STATUS, REG_REC_BASE,
-                            where)
+    async def hold_columns(self, software, queued, where, ready=lambda: True):
+        """Columns pile up behind the held responses on descriptors 0 to queued - 1."""
+        env, watch = self.env, self.watch
+        await wait_for(env, lambda: len(watch.jobs(software)) >= queued and ready(),
+                       8 * CYCLES_COLUMN, f"{where}: {queued} columns in flight")
+        in_flight = watch.jobs(software)
+        env.log.info("%s: columns in flight on descriptors %s, %d record and %d export writes "
+                     "without a response", where, in_flight, watch.outstanding(RING_REC),
+                     watch.outstanding(RING_EXP))
+        env.check(in_flight == list(range(queued)), f"{where}: in flight on descriptors "
+                  f"{in_flight}")
+
+    async def wait_mid_burst(self, columns, where):
+        await wait_for(self.env, self.bursts.mid_burst, columns * CYCLES_COLUMN,
+                       f"{where}: a burst in mid-flight", step=1)
+
+    def check_open(self, rings, where):
+        """Some write of the given rings still without a response at the reset."""
+        env, watch = self.env, self.watch
+        env.log.info("%s: reset with %d record and %d export writes without a response, beat "
+                     "%d of a burst", where, watch.outstanding(RING_REC),
+                     watch.outstanding(RING_EXP), self.bursts.in_burst)
+        names = " or ".join(RING_FIELDS[ring]["name"] for ring in rings)
+        env.check(sum(watch.outstanding(ring) for ring in rings) > 0,
+                  f"{where}: no {names} write open at the reset")
+
+    async def reset_and_restart(self, read_address, write_address, where):
+        """Reset with a first-cycle access, the reset values, then both rings
+        programmed again, the written one at a new base, and run with no drop."""
+        env, watch = self.env, self.watch
+        bases = {REG_REC_BASE: RESET_RING_BASE, REG_EXP_BASE: RESET_RING_BASE}
+        value = await reset_with_probe(env, read_address, write_address,
+                                       bases[write_address], where)
+        env.check(value == RESET_VALUES[read_address], f"{where}: {read_address:#05x} read "
+                  f"{value:#x} in the first cycle after reset")
+        marks = [len(watch.writes[RING_REC]) + len(watch.writes[RING_EXP]),
+                 len(watch.read_addresses[RING_REC]) + len(watch.read_addresses[RING_EXP])]
+        await check_reset_values(env, watch, marks, {write_address: bases[write_address]},
+                                 where)
+
+        # a fresh program, the written ring at its new base
+        fresh_scoreboard(env)
+        env.memory.latency(READ_LATENCY, RUN_LATENCY)
+        if write_address == REG_REC_BASE:
+            buffers = [(RESET_BUF_BASE + 0x2000 * n + REC_PAGE_OFFSETS[n], REC_BUF_BYTES)
+                       for n in range(RING_SIZE)]
+            rec = env.add_ring(RING_REC, RESET_RING_BASE, RING_SIZE, buffers)
+            exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+        else:
+            buffers = [(RESET_BUF_BASE + 0x2000 * n + 0x400 + 0x48 * n, EXP_BEATS * 8)
+                       for n in range(RING_SIZE)]
+            rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
+            exp = env.add_ring(RING_EXP, RESET_RING_BASE, RING_SIZE, buffers)
+        await env.configure(race_regs())
+        await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)
+        env.polling_paused = False
+        await env.start_dma(mask=self.mask)
+        await env.enable(mc_source(env, self.scene, self.seed + 1000))
+
+        # both rings from descriptor 0 and sequence 0
+        await wait_for(env, lambda: rec.landed and exp.landed, 4 * CYCLES_COLUMN,
+                       f"{where}: landing on both rings after the reset")
+        first_record, first_export = rec.landed[0], exp.landed[0]
+        env.check(first_record.index == 0 and first_record.status.sequence == 0,
+                  f"{where}: first column after the reset in descriptor "
+                  f"{first_record.index} with sequence {first_record.status.sequence}")
+        env.check(first_export.index == 0 and first_export.status.sequence == 0,
+                  f"{where}: first export after the reset in descriptor "
+                  f"{first_export.index} of column {first_export.status.sequence}")
+        await finish_errors(env, self.mask, quiet=(RING_REC, RING_EXP))
 
 
-async def reset_and_restart(env, watch, scene, seed, mask, read_address, write_address,
-                            where):
-    """Reset with a first-cycle access, the reset values, then both rings
-    programmed again, the written one at a new base, and run with no drop."""
-    bases = {REG_REC_BASE: RESET_RING_BASE, REG_EXP_BASE: RESET_RING_BASE}
-    value = await reset_with_probe(env, read_address, write_address, bases[write_address],
-                                   where)
-    env.check(value == RESET_VALUES[read_address], f"{where}: {read_address:#05x} read "
-              f"{value:#x} in the first cycle after reset")
-    marks = [len(watch.writes[RING_REC]) + len(watch.writes[RING_EXP]),
-             len(watch.read_addresses[RING_REC]) + len(watch.read_addresses[RING_EXP])]
-    await check_reset_values(env, watch, marks, {write_address: bases[write_address]},
-                             where)
-
-    fresh_scoreboard(env)
-    env.memory.latency(READ_LATENCY, RUN_LATENCY)
-    if write_address == REG_REC_BASE:
-        buffers = [(RESET_BUF_BASE + 0x2000 * n + REC_PAGE_OFFSETS[n], REC_BUF_BYTES)
-                   for n in range(RING_SIZE)]
-        rec = env.add_ring(RING_REC, RESET_RING_BASE, RING_SIZE, buffers)
-        exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
-    else:
-        buffers = [(RESET_BUF_BASE + 0x2000 * n + 0x400 + 0x48 * n, EXP_BEATS * 8)
-                   for n in range(RING_SIZE)]
-        rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
-        exp = env.add_ring(RING_EXP, RESET_RING_BASE, RING_SIZE, buffers)
-    await env.configure(race_regs())
-    await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)
-    env.polling_paused = False
-    await env.start_dma(mask=mask)
-    await env.enable(mc_source(env, scene, seed + 1000))
-    await wait_for(env, lambda: rec.landed and exp.landed, 4 * CYCLES_COLUMN,
-                   f"{where}: landing on both rings after the reset")
-    first_record, first_export = rec.landed[0], exp.landed[0]
-    env.check(first_record.index == 0 and first_record.status.sequence == 0,
-              f"{where}: first column after the reset in descriptor {first_record.index} "
-              f"with sequence {first_record.status.sequence}")
-    env.check(first_export.index == 0 and first_export.status.sequence == 0,
-              f"{where}: first export after the reset in descriptor {first_export.index} "
-              f"of column {first_export.status.sequence}")
-    await finish_errors(env, mask, quiet=(RING_REC, RING_EXP))
-
-
-async def reset_read_ahead_run(dut, seed):
-    """A failed export read ahead held, not yet taken by an export, then a reset
-    in mid-burst of the export before it.
-
-    The copy must not outlive the reset: the export ring, moved to a new base
-    in the first cycle after the reset, starts at descriptor 0 with no halt.
-    """
+async def reset_bench(dut, seed, read_latency, write_latency, mask=0x0F, guard=False):
+    """Both rings programmed with nothing started, mask cut to the channels built."""
     env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
                       limit_cycles=LIMIT_CYCLES)
-    env.memory.latency(UNUSED_READ_LATENCY, 2)
+    env.memory.latency(read_latency, write_latency)
     watch = BusWatch(env)
     bursts = BurstWatch(env)
     scene = scenes.quiet_scene(env.num_ch)
     env.sb.missing_allowed = True
-    mask = (1 << env.num_ch) - 1
+    if guard:
+        guard_fill(env)
     env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
-    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
-    shift = RING_FIELDS[RING_EXP]["shift"]
-    waiting = UNUSED_DESCRIPTOR
-    where = (f"reset with the failed read ahead of export descriptor {waiting} held "
-             f"while descriptor {waiting - 1} is sent")
-    injection = env.memory.inject(ERR_DESC, RING_EXP, RESP_SLVERR,
-                                  span=fault_span(exp, ERR_DESC, waiting))
-    await env.start_dma(mask=mask)
-    await env.enable(mc_source(env, scene, seed))
-    await wait_for(env, lambda: exp.landed, 4 * CYCLES_COLUMN, "first export")
+    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    return ResetBench(env, watch, bursts, scene, seed, mask & ((1 << env.num_ch) - 1))
 
-    tracker = await wait_read_ahead(env, watch, exp, waiting, False, where)
-    env.check(bool(injection.hits) and bool(watch.read_errors[RING_EXP]),
-              f"{where}: the error response did not reach the ring")
-    state = await status_fields(env, shift)
-    env.check(state["busy"] and not state["halted"] and not state["src"],
-              f"{where}: DMA_STATUS {state['raw']:#x} before the reset, expected busy "
-              f"with no halt")
-    await wait_for(env, bursts.mid_burst, CYCLES_COLUMN, f"{where}: a burst in mid-flight",
-                   step=1)
-    tracker.update()
-    env.log.info("%s: reset in beat %d of a burst, %d beats of descriptor %s addressed",
-                 where, bursts.in_burst, tracker.addressed, tracker.sending)
-    env.check(tracker.sending == waiting - 1, f"{where}: export on descriptor "
-              f"{tracker.sending} at the reset")
 
-    # reset, with DMA_IRQ_RAW read and EXP_BASE written in its first cycle
-    await reset_and_restart(env, watch, scene, seed, mask, REG_DMA_IRQ_RAW, REG_EXP_BASE,
-                            where)
+# registers of the halted ring
 
+HEAD_REGS = {RING_REC: REG_REC_HEAD, RING_EXP: REG_EXP_HEAD}
+
+
+@dataclass
+class RingCounters:
+    head:      int
+    descs:     int
+    drops:     int
+    raw:       int
+    rec_drops: int = None
+
+
+async def halted_idle(env, shift, cause, resp, where):
+    """Wait for the ring halted and idle, then check its error fields."""
+    status = await wait_halted(env, shift, where)
+    if status is None:
+        env.finish()
+    check_error_fields(env, status, shift, cause, resp, where)
+
+
+async def ring_counters(env, software, where, head_register=False, rec_drops=False):
+    """HEAD, DESCS, DROPS, REC_DROPS when asked, and DMA_IRQ_RAW, read in that order.
+
+    With head_register HEAD is read the way the agent polls it, so a read
+    flushed by a reset gives the last HEAD seen.
+    """
+    fields = RING_FIELDS[software.ring]
+    if head_register:
+        head = await software.head_register()
+    else:
+        head = await env.read(HEAD_REGS[software.ring])
+    descs = await env.read(DESCS_REGS[software.ring])
+    drops = await env.read(fields["drops"])
+    record_drops = await env.read(REG_REC_DROPS) if rec_drops else None
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.log.info("%s: %s HEAD %d, DESCS %d, DROPS %d, DMA_IRQ_RAW %#x", where, fields["name"],
+                 head, descs, drops, raw)
+    return RingCounters(head, descs, drops, raw, record_drops)
+
+
+async def check_running(env, ring, where, raw=None):
+    """The ring beside the error neither halted nor with an error source, and
+    with ERR clear in DMA_IRQ_RAW when raw is given."""
+    fields = RING_FIELDS[ring]
+    state = await status_fields(env, fields["shift"])
+    irq_text = "" if raw is None else f", DMA_IRQ_RAW {raw:#x}"
+    env.check(not state["halted"] and not state["src"]
+              and (raw is None or not raw >> fields["err"] & 1),
+              f"{where}: {fields['name']} ring beside the error with DMA_STATUS "
+              f"{state['raw']:#x}{irq_text}")
+
+
+# exports before and after an export error
 
 def written_back(watch, software):
     """Descriptors whose status write was answered OKAY, in answer order."""
@@ -1936,76 +1956,75 @@ def written_back(watch, software):
             and responses[number][1] == RESP_OKAY]
 
 
-async def reset_export_data_run(dut, seed):
-    """An export data error, every response then held so that the halted ring
-    keeps writes open, and a reset in mid-burst of a record column.
+async def compare_exports(env, where):
+    """Landed exports against the model, once the coarse pass of each column is checked."""
+    await wait_for(env, lambda: all(key[0] in env.sb.results for key in env.exports),
+                   2 * CYCLES_COLUMN, f"{where}: model results of the exported columns")
+    return env.check_exports()
 
-    The export ring is seen halted and busy with its error fields, HEAD and
-    counters before the reset. EXP_BASE is moved in the first cycle after it.
+
+async def check_compared(env, count, where):
+    compared = await compare_exports(env, where)
+    env.check(compared == count, f"{where}: {compared} exports compared with the model "
+              f"before the reset")
+
+
+def check_unsent_exports(env, watch, exp, first, where):
+    """From export descriptor first on, no status write and word 1 as armed,
+    and past first the buffer unwritten too."""
+    for index in range(first, RING_SIZE):
+        count = len(watch.status_writes(exp, index))
+        word = env.memory.read_word(exp.descriptor(index) + 8)
+        env.check(count == 0 and word == exp.buffers[index][1],
+                  f"{where}: export descriptor {index}: {count} status writes, word 1 "
+                  f"{word:#x}")
+        if index > first:
+            env.check(untouched(env, exp, index),
+                      f"{where}: export descriptor {index} or its buffer written")
+
+
+async def hold_export_error(bench, injection, failing, phase, resp, what, where):
+    """The first export error response, then every response held.
+
+    The halted export ring keeps its writes open, so the registers read here
+    describe one state. They must show the error fields, HEAD and DESCS at
+    failing, EXP_ERR and EXP_DONE, and the record ring running with nothing
+    dropped. No export transfer may follow the error, and the exports before
+    failing are returned. Returns the counters of the export ring.
     """
-    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=LIMIT_CYCLES)
-    env.memory.latency(READ_LATENCY, EXPORT_LATENCY)
-    watch = BusWatch(env)
-    bursts = BurstWatch(env)
-    scene = scenes.quiet_scene(env.num_ch)
-    env.sb.missing_allowed = True
-    mask = 0x0F & ((1 << env.num_ch) - 1)
-    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
-    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    env, watch = bench.env, bench.watch
+    exp = env.rings[RING_EXP]
     fields = RING_FIELDS[RING_EXP]
+    rec_fields = RING_FIELDS[RING_REC]
     shift = fields["shift"]
-    failing = 1
-    where = f"reset after an export data error on burst 10 of export descriptor {failing}"
-    injection = env.memory.inject(ERR_DATA, RING_EXP, RESP_SLVERR, skip=9,
-                                  span=fault_span(exp, ERR_DATA, failing))
-    await env.start_dma(mask=mask)
-    await env.enable(mc_source(env, scene, seed))
-
-    # Burst 10 is addressed after the status write of export 0, so that write
-    # is answered first, which is checked below. Every later response is held,
-    # so the registers read below describe one state and the halted ring keeps
-    # its writes open.
-    await wait_for(env, lambda: watch.first_error(RING_EXP) is not None, 4 * CYCLES_COLUMN,
-                   f"{where}: error response", step=1)
+    error_cycle = await bench.wait_error(RING_EXP, where)
     env.memory.latency(READ_LATENCY, HOLD_LATENCY)
-    env.polling_paused = True
-    error_cycle = watch.first_error(RING_EXP)
-    await env.clocks(PAUSE_SETTLE)
-    env.check(bool(injection.hits), f"{where}: failing burst not addressed")
+    await bench.pause_polling()
+    env.check(bool(injection.hits), f"{where}: failing {what} not presented")
     returned = written_back(watch, exp)
     env.log.info("%s: error response at cycle %d, export descriptors %s written back, "
                  "%d export and %d record writes without a response", where, error_cycle,
                  returned, watch.outstanding(RING_EXP), watch.outstanding(RING_REC))
     env.check(returned == list(range(failing)), f"{where}: export descriptors {returned} "
-              f"written back by the error, the test needs {list(range(failing))}")
+              f"written back by the error, expected {list(range(failing))}")
 
     # registers of the halted ring
     state = await status_fields(env, shift)
-    check_error_fields(env, state["raw"], shift, ERR_DATA, RESP_SLVERR, where)
+    check_error_fields(env, state["raw"], shift, phase, resp, where)
     env.check(state["halted"] and state["busy"],
               f"{where}: DMA_STATUS {state['raw']:#x} with export writes open, expected "
               f"halted and busy")
-    rec_state = await status_fields(env, RING_FIELDS[RING_REC]["shift"])
-    env.check(not rec_state["halted"] and not rec_state["src"],
-              f"{where}: the record ring stopped too (DMA_STATUS {rec_state['raw']:#x})")
-    head = await env.read(REG_EXP_HEAD)
-    descs = await env.read(REG_EXP_DESCS)
-    drops = await env.read(REG_EXP_DROPS)
-    rec_drops = await env.read(REG_REC_DROPS)
-    raw = await env.read(REG_DMA_IRQ_RAW)
-    env.log.info("%s: EXP_HEAD %d, EXP_DESCS %d, EXP_DROPS %d, DMA_IRQ_RAW %#x before the "
-                 "reset", where, head, descs, drops, raw)
-    env.check(head == failing and descs == failing,
-              f"{where}: EXP_HEAD {head} and EXP_DESCS {descs}, expected {failing}")
-    env.check(raw >> fields["err"] & 1, f"{where}: EXP_ERR not raised ({raw:#x})")
-    env.check(raw >> IRQ_EXP_DONE & 1, f"{where}: EXP_DONE not raised with export "
-              f"descriptor 0 written back ({raw:#x})")
-    env.check(not drops or raw >> fields["drop"] & 1,
-              f"{where}: EXP_DROPS {drops} without EXP_DROP ({raw:#x})")
-    env.check(not raw >> RING_FIELDS[RING_REC]["err"] & 1
-              and not raw >> RING_FIELDS[RING_REC]["drop"] & 1 and rec_drops == 0,
-              f"{where}: REC_ERR or REC_DROP raised ({raw:#x}), REC_DROPS {rec_drops}")
+    await check_running(env, RING_REC, where)
+    counters = await ring_counters(env, exp, where, rec_drops=True)
+    raw = counters.raw
+    env.check(counters.head == failing and counters.descs == failing,
+              f"{where}: EXP_HEAD {counters.head} and EXP_DESCS {counters.descs}, expected "
+              f"{failing}")
+    env.check(raw >> fields["err"] & 1 and raw >> IRQ_EXP_DONE & 1,
+              f"{where}: DMA_IRQ_RAW {raw:#x}, expected EXP_ERR and EXP_DONE")
+    env.check(not raw >> rec_fields["err"] & 1 and not raw >> rec_fields["drop"] & 1
+              and counters.rec_drops == 0, f"{where}: REC_ERR or REC_DROP raised "
+              f"({raw:#x}), REC_DROPS {counters.rec_drops}")
     env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
 
     # memory and bus of the halted ring
@@ -2016,6 +2035,130 @@ async def reset_export_data_run(dut, seed):
     await exp.poll()
     env.check([d.index for d in exp.landed] == list(range(failing)),
               f"{where}: exports returned {[d.index for d in exp.landed]}")
+    return counters
+
+
+async def reset_export_open(bench, read_address, where):
+    """Reset in mid-burst of a record column, the export ring halted with writes
+    open, and EXP_BASE written in the first cycle after it."""
+    env = bench.env
+    await bench.wait_mid_burst(3, where)
+    state = await status_fields(env, RING_FIELDS[RING_EXP]["shift"])
+    env.check(state["halted"] and state["busy"], f"{where}: DMA_STATUS {state['raw']:#x} "
+              f"at the reset, expected halted and busy")
+    bench.check_open((RING_EXP,), where)
+    await bench.reset_and_restart(read_address, REG_EXP_BASE, where)
+
+
+# the tests
+
+async def reset_in_flight(dut, seed, phase):
+    """A record ring error with columns in flight, then a reset in mid-burst.
+
+    The ring is seen halted with its error fields before the reset. After it
+    every register reads its reset value, the rings restart from a fresh
+    program and both run with no drop, their landings equal to the model.
+    """
+    bench = await reset_bench(dut, seed, READ_LATENCY, HOLD_LATENCY)
+    env = bench.env
+    rec = env.rings[RING_REC]
+    fields = RING_FIELDS[RING_REC]
+    shift = fields["shift"]
+    if phase == ERR_DATA:
+        job, resp, queued = 1, RESP_SLVERR, QUEUE_JOBS
+        where = f"reset after a data error on column {job} with four columns in flight"
+    else:
+        job, resp, queued = 3, RESP_DECERR, 3
+        where = f"reset after a failed read of descriptor {job} with three columns in flight"
+    injection = bench.inject(phase, RING_REC, resp, job)
+    await bench.start()
+
+    # columns pile up behind the held responses
+    await bench.hold_columns(rec, queued, where,
+                             ready=lambda: phase == ERR_DATA or injection.hits)
+    env.check(bool(injection.hits), f"{where}: failing transfer not presented in flight")
+
+    # Responses come slowly from here on, so the halted ring still has writes
+    # open at the reset.
+    await bench.pause_polling()
+    if phase == ERR_DATA:
+        env.memory.latency(READ_LATENCY, SLOW_LATENCY)
+        await bench.wait_error(RING_REC, where)
+    state = await status_fields(env, shift)
+    env.check(state["halted"] and state["busy"] and state["src"] == phase,
+              f"{where}: DMA_STATUS {state['raw']:#x} before the reset, expected halted and "
+              f"busy with ERR_SRC {phase}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(raw >> fields["err"] & 1, f"{where}: REC_ERR not raised before the reset "
+              f"({raw:#x})")
+    if phase == ERR_DESC:
+        env.memory.latency(READ_LATENCY, SLOW_LATENCY)
+    await bench.wait_mid_burst(2, where)
+    bench.check_open((RING_REC,), where)
+
+    # reset, with DMA_STATUS read and REC_BASE written in its first cycle
+    await bench.reset_and_restart(REG_DMA_STATUS, REG_REC_BASE, where)
+
+
+async def reset_read_ahead_run(dut, seed):
+    """A failed export read ahead held, not yet taken by an export, then a reset
+    in mid-burst of the export before it.
+
+    The copy must not outlive the reset: the export ring, moved to a new base
+    in the first cycle after the reset, starts at descriptor 0 with no halt.
+    """
+    bench = await reset_bench(dut, seed, UNUSED_READ_LATENCY, 2, mask=~0)
+    env, watch = bench.env, bench.watch
+    exp = env.rings[RING_EXP]
+    shift = RING_FIELDS[RING_EXP]["shift"]
+    waiting = UNUSED_DESCRIPTOR
+    where = (f"reset with the failed read ahead of export descriptor {waiting} held "
+             f"while descriptor {waiting - 1} is sent")
+    injection = bench.inject(ERR_DESC, RING_EXP, RESP_SLVERR, waiting)
+    await bench.start()
+    await wait_for(env, lambda: exp.landed, 4 * CYCLES_COLUMN, "first export")
+
+    tracker = await wait_read_ahead(env, watch, exp, waiting, False, where)
+    env.check(bool(injection.hits) and bool(watch.read_errors[RING_EXP]),
+              f"{where}: the error response did not reach the ring")
+    state = await status_fields(env, shift)
+    env.check(state["busy"] and not state["halted"] and not state["src"],
+              f"{where}: DMA_STATUS {state['raw']:#x} before the reset, expected busy "
+              f"with no halt")
+    await bench.wait_mid_burst(1, where)
+    tracker.update()
+    env.log.info("%s: reset in beat %d of a burst, %d beats of descriptor %s addressed",
+                 where, bench.bursts.in_burst, tracker.addressed, tracker.sending)
+    env.check(tracker.sending == waiting - 1, f"{where}: export on descriptor "
+              f"{tracker.sending} at the reset")
+
+    # reset, with DMA_IRQ_RAW read and EXP_BASE written in its first cycle
+    await bench.reset_and_restart(REG_DMA_IRQ_RAW, REG_EXP_BASE, where)
+
+
+async def reset_export_data_run(dut, seed):
+    """An export data error, every response then held so that the halted ring
+    keeps writes open, and a reset in mid-burst of a record column.
+
+    The export ring is seen halted and busy with its error fields, HEAD and
+    counters before the reset. EXP_BASE is moved in the first cycle after it.
+    """
+    bench = await reset_bench(dut, seed, READ_LATENCY, EXPORT_LATENCY)
+    env, watch, mask = bench.env, bench.watch, bench.mask
+    exp = env.rings[RING_EXP]
+    failing = 1
+    where = f"reset after an export data error on burst 10 of export descriptor {failing}"
+    injection = bench.inject(ERR_DATA, RING_EXP, RESP_SLVERR, failing, skip=9)
+    await bench.start()
+
+    # Burst 10 is addressed after the status write of export 0, so that write
+    # is answered before the error.
+    counters = await hold_export_error(bench, injection, failing, ERR_DATA, RESP_SLVERR,
+                                       "burst", where)
+    env.check(not counters.drops or counters.raw >> RING_FIELDS[RING_EXP]["drop"] & 1,
+              f"{where}: EXP_DROPS {counters.drops} without EXP_DROP ({counters.raw:#x})")
+
+    # the failed export cut short, the rest untouched
     if exp.landed:
         key = next_export(mask, (exp.landed[0].status.sequence, exp.landed[0].status.channel))
     else:
@@ -2025,33 +2168,12 @@ async def reset_export_data_run(dut, seed):
                  EXP_BEATS, failing)
     env.check(0 < written < EXP_BEATS, f"{where}: export descriptor {failing} has "
               f"{written} beats addressed, so the export was not cut short")
-    for index in range(failing, RING_SIZE):
-        count = len(watch.status_writes(exp, index))
-        word = env.memory.read_word(exp.descriptor(index) + 8)
-        env.check(count == 0 and word == exp.buffers[index][1],
-                  f"{where}: export descriptor {index}: {count} status writes, word 1 "
-                  f"{word:#x}")
-        if index > failing:
-            env.check(env.memory.ram.read(exp.buffers[index][0] & ~7, 8)
-                      == bytes([FILL_BYTE]) * 8,
-                      f"{where}: export descriptor {index} buffer written")
+    check_unsent_exports(env, watch, exp, failing, where)
     env.check(env.check_exports() == failing, f"{where}: {len(env.exports)} exports "
               f"compared with the model before the reset")
 
-    # reset in mid-burst of a record column, export writes still open
-    await wait_for(env, bursts.mid_burst, 3 * CYCLES_COLUMN,
-                   f"{where}: a burst in mid-flight", step=1)
-    state = await status_fields(env, shift)
-    env.log.info("%s: reset with %d export and %d record writes without a response, beat "
-                 "%d of a burst", where, watch.outstanding(RING_EXP),
-                 watch.outstanding(RING_REC), bursts.in_burst)
-    env.check(state["halted"] and state["busy"] and watch.outstanding(RING_EXP) > 0,
-              f"{where}: DMA_STATUS {state['raw']:#x} with "
-              f"{watch.outstanding(RING_EXP)} export writes open at the reset")
-
     # reset, with DMA_STATUS read and EXP_BASE written in its first cycle
-    await reset_and_restart(env, watch, scene, seed, mask, REG_DMA_STATUS, REG_EXP_BASE,
-                            where)
+    await reset_export_open(bench, REG_DMA_STATUS, where)
 
 
 async def reset_writeback_run(dut, seed):
@@ -2062,68 +2184,40 @@ async def reset_writeback_run(dut, seed):
     REC_HEAD, which stood at the failed descriptor, is read and REC_BASE moved
     in the first cycle after the reset.
     """
-    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=LIMIT_CYCLES)
-    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
-    watch = BusWatch(env)
-    bursts = BurstWatch(env)
-    scene = scenes.quiet_scene(env.num_ch)
-    env.sb.missing_allowed = True
-    mask = 0x0F & ((1 << env.num_ch) - 1)
-    rec = env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
-    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    bench = await reset_bench(dut, seed, READ_LATENCY, HOLD_LATENCY)
+    env, watch = bench.env, bench.watch
+    rec = env.rings[RING_REC]
     fields = RING_FIELDS[RING_REC]
     shift = fields["shift"]
     failing = 1
     where = (f"reset after a failed write-back of column {failing}, whose status word "
              f"lands, with four columns in flight")
-    injection = env.memory.inject(ERR_WBACK, RING_REC, RESP_DECERR, land=True,
-                                  span=fault_span(rec, ERR_WBACK, failing))
-    await env.start_dma(mask=mask)
-    await env.enable(mc_source(env, scene, seed))
+    injection = bench.inject(ERR_WBACK, RING_REC, RESP_DECERR, failing, land=True)
+    await bench.start()
 
     # columns pile up behind the held responses
-    await wait_for(env, lambda: len(watch.jobs(rec)) >= QUEUE_JOBS, 8 * CYCLES_COLUMN,
-                   f"{where}: {QUEUE_JOBS} columns in flight")
-    in_flight = watch.jobs(rec)
-    env.log.info("%s: columns in flight on descriptors %s, %d record and %d export writes "
-                 "without a response", where, in_flight, watch.outstanding(RING_REC),
-                 watch.outstanding(RING_EXP))
-    env.check(in_flight == list(range(QUEUE_JOBS)), f"{where}: in flight on descriptors "
-              f"{in_flight}")
+    await bench.hold_columns(rec, QUEUE_JOBS, where)
 
     # responses released slowly, the status write of the column fails
     env.memory.latency(READ_LATENCY, SLOW_LATENCY)
-    await wait_for(env, lambda: watch.first_error(RING_REC) is not None, 4 * CYCLES_COLUMN,
-                   f"{where}: error response", step=1)
-    error_cycle = watch.first_error(RING_REC)
+    error_cycle = await bench.wait_error(RING_REC, where)
     env.check(bool(injection.hits), f"{where}: failing status write not presented")
-    status = await wait_halted(env, shift, where)
-    if status is None:
-        env.finish()
+    await halted_idle(env, shift, ERR_WBACK, RESP_DECERR, where)
     env.log.info("%s: error response at cycle %d, ring halted and idle", where, error_cycle)
 
     # registers of the halted ring
-    check_error_fields(env, status, shift, ERR_WBACK, RESP_DECERR, where)
-    head = await env.read(REG_REC_HEAD)
-    descs = await env.read(REG_REC_DESCS)
-    drops = await env.read(REG_REC_DROPS)
-    raw = await env.read(REG_DMA_IRQ_RAW)
-    env.log.info("%s: REC_HEAD %d, REC_DESCS %d, REC_DROPS %d, DMA_IRQ_RAW %#x", where, head,
-                 descs, drops, raw)
-    env.check(head == failing, f"{where}: REC_HEAD {head}, expected {failing}")
-    env.check(descs == failing, f"{where}: REC_DESCS {descs}, expected {failing}, "
-              f"because the failed write-back is not counted")
-    env.check(drops >= QUEUE_JOBS - failing, f"{where}: REC_DROPS {drops} with columns "
-              f"{failing} to {QUEUE_JOBS - 1} dropped")
+    counters = await ring_counters(env, rec, where)
+    raw = counters.raw
+    env.check(counters.head == failing, f"{where}: REC_HEAD {counters.head}, expected "
+              f"{failing}")
+    env.check(counters.descs == failing, f"{where}: REC_DESCS {counters.descs}, expected "
+              f"{failing}, because the failed write-back is not counted")
+    env.check(counters.drops >= QUEUE_JOBS - failing, f"{where}: REC_DROPS "
+              f"{counters.drops} with columns {failing} to {QUEUE_JOBS - 1} dropped")
     env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1
               and raw >> IRQ_REC_DONE & 1,
               f"{where}: DMA_IRQ_RAW {raw:#x}, expected REC_ERR, REC_DROP and REC_DONE")
-    exp_state = await status_fields(env, RING_FIELDS[RING_EXP]["shift"])
-    env.check(not exp_state["halted"] and not exp_state["src"]
-              and not raw >> RING_FIELDS[RING_EXP]["err"] & 1,
-              f"{where}: export ring DMA_STATUS {exp_state['raw']:#x}, DMA_IRQ_RAW "
-              f"{raw:#x}")
+    await check_running(env, RING_EXP, where, raw)
     env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
 
     # memory and bus of the halted ring
@@ -2157,27 +2251,12 @@ async def reset_writeback_run(dut, seed):
                   f"column {sequence} with {len(want)} beats")
     await check_halted_quiet(env, rec, where)
 
-    # reset in mid-burst of an export, the register bus left to the probe
-    env.polling_paused = True
-    await env.clocks(PAUSE_SETTLE)
-    await wait_for(env, bursts.mid_burst, 3 * CYCLES_COLUMN,
-                   f"{where}: a burst in mid-flight", step=1)
-    open_writes = watch.outstanding(RING_REC) + watch.outstanding(RING_EXP)
-    env.log.info("%s: reset with %d record and %d export writes without a response, beat "
-                 "%d of a burst", where, watch.outstanding(RING_REC),
-                 watch.outstanding(RING_EXP), bursts.in_burst)
-    env.check(open_writes > 0, f"{where}: no write open at the reset")
-
-    # reset, with REC_HEAD read and REC_BASE written in its first cycle
-    await reset_and_restart(env, watch, scene, seed, mask, REG_REC_HEAD, REG_REC_BASE,
-                            where)
-
-
-async def compare_exports(env, where):
-    """Landed exports against the model, once the coarse pass of each column is checked."""
-    await wait_for(env, lambda: all(key[0] in env.sb.results for key in env.exports),
-                   2 * CYCLES_COLUMN, f"{where}: model results of the exported columns")
-    return env.check_exports()
+    # reset in mid-burst of an export, with REC_HEAD read and REC_BASE written
+    # in its first cycle
+    await bench.pause_polling()
+    await bench.wait_mid_burst(3, where)
+    bench.check_open((RING_REC, RING_EXP), where)
+    await bench.reset_and_restart(REG_REC_HEAD, REG_REC_BASE, where)
 
 
 async def reset_export_writeback_run(dut, seed):
@@ -2188,83 +2267,23 @@ async def reset_export_writeback_run(dut, seed):
     EXP_DESCS, which stood at 1, is read and EXP_BASE moved in the first cycle
     after the reset.
     """
-    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=LIMIT_CYCLES)
-    env.memory.latency(READ_LATENCY, EXPORT_LATENCY)
-    watch = BusWatch(env)
-    bursts = BurstWatch(env)
-    scene = scenes.quiet_scene(env.num_ch)
-    env.sb.missing_allowed = True
-    mask = 0x0F & ((1 << env.num_ch) - 1)
-    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
-    exp = env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
-    fields = RING_FIELDS[RING_EXP]
-    shift = fields["shift"]
+    bench = await reset_bench(dut, seed, READ_LATENCY, EXPORT_LATENCY)
+    env, watch, mask = bench.env, bench.watch, bench.mask
+    exp = env.rings[RING_EXP]
     failing = 1
     where = (f"reset after a failed write-back of export descriptor {failing}, whose "
              f"status word lands, while descriptor {failing + 1} is sent")
-    injection = env.memory.inject(ERR_WBACK, RING_EXP, RESP_DECERR, land=True,
-                                  span=fault_span(exp, ERR_WBACK, failing))
-    await env.start_dma(mask=mask)
-    await env.enable(mc_source(env, scene, seed))
+    injection = bench.inject(ERR_WBACK, RING_EXP, RESP_DECERR, failing, land=True)
+    await bench.start()
 
     # Responses come in order, so export 0 is written back before the error.
-    # Every later response is held, so the registers read below describe one
-    # state and the halted ring keeps the bursts of the next export open.
-    await wait_for(env, lambda: watch.first_error(RING_EXP) is not None, 4 * CYCLES_COLUMN,
-                   f"{where}: error response", step=1)
-    env.memory.latency(READ_LATENCY, HOLD_LATENCY)
-    env.polling_paused = True
-    error_cycle = watch.first_error(RING_EXP)
-    await env.clocks(PAUSE_SETTLE)
-    env.check(bool(injection.hits), f"{where}: failing status write not presented")
-    returned = written_back(watch, exp)
-    env.log.info("%s: error response at cycle %d, export descriptors %s written back, "
-                 "%d export and %d record writes without a response", where, error_cycle,
-                 returned, watch.outstanding(RING_EXP), watch.outstanding(RING_REC))
-    env.check(returned == list(range(failing)), f"{where}: export descriptors {returned} "
-              f"written back by the error, expected {list(range(failing))}")
-
-    # registers of the halted ring
-    state = await status_fields(env, shift)
-    check_error_fields(env, state["raw"], shift, ERR_WBACK, RESP_DECERR, where)
-    env.check(state["halted"] and state["busy"],
-              f"{where}: DMA_STATUS {state['raw']:#x} with the next export's writes open, "
-              f"expected halted and busy")
-    rec_state = await status_fields(env, RING_FIELDS[RING_REC]["shift"])
-    env.check(not rec_state["halted"] and not rec_state["src"],
-              f"{where}: the record ring stopped too (DMA_STATUS {rec_state['raw']:#x})")
-    head = await env.read(REG_EXP_HEAD)
-    descs = await env.read(REG_EXP_DESCS)
-    drops = await env.read(REG_EXP_DROPS)
-    rec_drops = await env.read(REG_REC_DROPS)
-    raw = await env.read(REG_DMA_IRQ_RAW)
-    env.log.info("%s: EXP_HEAD %d, EXP_DESCS %d, EXP_DROPS %d, DMA_IRQ_RAW %#x before the "
-                 "reset", where, head, descs, drops, raw)
-    env.check(head == failing and descs == failing,
-              f"{where}: EXP_HEAD {head} and EXP_DESCS {descs}, expected {failing}, "
-              f"because the failed write-back is not counted")
-    env.check(drops >= 1 and raw >> fields["drop"] & 1,
-              f"{where}: EXP_DROPS {drops}, DMA_IRQ_RAW {raw:#x}, expected the failed "
-              f"export dropped and EXP_DROP raised")
-    env.check(raw >> fields["err"] & 1 and raw >> IRQ_EXP_DONE & 1,
-              f"{where}: DMA_IRQ_RAW {raw:#x}, expected EXP_ERR and EXP_DONE")
-    env.check(not raw >> RING_FIELDS[RING_REC]["err"] & 1
-              and not raw >> RING_FIELDS[RING_REC]["drop"] & 1 and rec_drops == 0,
-              f"{where}: REC_ERR or REC_DROP raised ({raw:#x}), REC_DROPS {rec_drops}")
-    env.check(int(env.dut.irq.value) == 1, f"{where}: o_irq low")
-
-    # memory and bus of the halted ring
-    late = watch.data_after(RING_EXP, error_cycle + LATE_ADDRESS)
-    env.check(not late, f"{where}: export bursts addressed after the error at cycle "
-              f"{error_cycle}: {[(c, hex(a)) for c, a, _, _ in late[:4]]}")
-    check_no_late_read(env, watch, exp, where, error_cycle)
-    await exp.poll()
-    env.check([d.index for d in exp.landed] == list(range(failing)),
-              f"{where}: exports returned {[d.index for d in exp.landed]}")
-    compared = await compare_exports(env, where)
-    env.check(compared == failing, f"{where}: {compared} exports compared with the model "
-              f"before the reset")
+    # The failed write-back is not counted in EXP_DESCS but drops the export.
+    counters = await hold_export_error(bench, injection, failing, ERR_WBACK, RESP_DECERR,
+                                       "status write", where)
+    env.check(counters.drops >= 1 and counters.raw >> RING_FIELDS[RING_EXP]["drop"] & 1,
+              f"{where}: EXP_DROPS {counters.drops}, DMA_IRQ_RAW {counters.raw:#x}, "
+              f"expected the failed export dropped and EXP_DROP raised")
+    await check_compared(env, failing, where)
 
     # the failed export whole in its buffer, its status word landed
     word = env.memory.read_word(exp.descriptor(failing) + 8)
@@ -2287,30 +2306,10 @@ async def reset_export_writeback_run(dut, seed):
     env.check(0 < written < EXP_BEATS, f"{where}: export descriptor {failing + 1} has "
               f"{written} beats addressed, so the test did not reach the drain of an "
               f"export being sent")
-    for index in range(failing + 1, RING_SIZE):
-        count = len(watch.status_writes(exp, index))
-        word = env.memory.read_word(exp.descriptor(index) + 8)
-        env.check(count == 0 and word == exp.buffers[index][1],
-                  f"{where}: export descriptor {index}: {count} status writes, word 1 "
-                  f"{word:#x}")
-        if index > failing + 1:
-            env.check(untouched(env, exp, index),
-                      f"{where}: export descriptor {index} or its buffer written")
-
-    # reset in mid-burst of a record column, export writes still open
-    await wait_for(env, bursts.mid_burst, 3 * CYCLES_COLUMN,
-                   f"{where}: a burst in mid-flight", step=1)
-    state = await status_fields(env, shift)
-    env.log.info("%s: reset with %d export and %d record writes without a response, beat "
-                 "%d of a burst", where, watch.outstanding(RING_EXP),
-                 watch.outstanding(RING_REC), bursts.in_burst)
-    env.check(state["halted"] and state["busy"] and watch.outstanding(RING_EXP) > 0,
-              f"{where}: DMA_STATUS {state['raw']:#x} with "
-              f"{watch.outstanding(RING_EXP)} export writes open at the reset")
+    check_unsent_exports(env, watch, exp, failing + 1, where)
 
     # reset, with EXP_DESCS read and EXP_BASE written in its first cycle
-    await reset_and_restart(env, watch, scene, seed, mask, REG_EXP_DESCS, REG_EXP_BASE,
-                            where)
+    await reset_export_open(bench, REG_EXP_DESCS, where)
 
 
 CHECK_NAMES = {ERR_DESC: "its read answered SLVERR", ERR_USED: "word 1 still done",
@@ -2325,17 +2324,10 @@ async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_a
     halts while busy, the older jobs are written back once the responses are
     released, and nothing is written for the failing descriptor.
     """
-    env = await start(dut, seed, regs=race_regs(), backpressure=0.0,
-                      limit_cycles=LIMIT_CYCLES)
-    env.memory.latency(READ_LATENCY, HOLD_LATENCY if ring == RING_REC else EXPORT_LATENCY)
-    watch = BusWatch(env)
-    bursts = BurstWatch(env)
-    scene = scenes.quiet_scene(env.num_ch)
-    env.sb.missing_allowed = True
-    guard_fill(env)
-    mask = 0x0F & ((1 << env.num_ch) - 1)
-    env.add_ring(RING_REC, REC_RING_BASE, RING_SIZE, rec_buffers(RING_SIZE))
-    env.add_ring(RING_EXP, EXP_RING_BASE, RING_SIZE, exp_buffers(RING_SIZE))
+    bench = await reset_bench(dut, seed, READ_LATENCY,
+                              HOLD_LATENCY if ring == RING_REC else EXPORT_LATENCY,
+                              guard=True)
+    env, watch = bench.env, bench.watch
     software = env.rings[ring]
     other = RING_EXP if ring == RING_REC else RING_REC
     fields = RING_FIELDS[ring]
@@ -2348,9 +2340,8 @@ async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_a
     where = (f"reset after {name} descriptor {failing} failed with {CHECK_NAMES[cause]} "
              f"with the jobs before it in flight")
     if cause == ERR_DESC:
-        injection = env.memory.inject(ERR_DESC, ring, RESP_SLVERR,
-                                      span=fault_span(software, ERR_DESC, failing))
-    await env.start_dma(mask=mask)
+        injection = bench.inject(ERR_DESC, ring, RESP_SLVERR, failing)
+    await bench.run_dma()
 
     # The program has armed every descriptor and RUN is set, but no job has
     # started yet, so the failing descriptor is changed before its read.
@@ -2361,7 +2352,7 @@ async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_a
         put_buffer(software, failing, TOP - size + 8, size)
     word1 = env.memory.read_word(descriptor + 8)
     address = software.buffers[failing][0]
-    await env.enable(mc_source(env, scene, seed))
+    await bench.enable()
 
     # The ring can hold only a few bursts without a response, fewer than an
     # export has, so the export before the failing one is held only once its
@@ -2413,37 +2404,26 @@ async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_a
 
     # responses released, the older jobs written back
     env.memory.latency(READ_LATENCY, RUN_LATENCY)
-    status = await wait_halted(env, shift, where)
-    if status is None:
-        env.finish()
-    check_error_fields(env, status, shift, cause, resp, where)
+    await halted_idle(env, shift, cause, resp, where)
     await software.poll()
-    head = await software.head_register()
-    descs = await env.read(DESCS_REGS[ring])
-    drops = await env.read(fields["drops"])
-    raw = await env.read(REG_DMA_IRQ_RAW)
-    env.log.info("%s: HEAD %d, DESCS %d, DROPS %d, DMA_IRQ_RAW %#x once idle", where, head,
-                 descs, drops, raw)
+    counters = await ring_counters(env, software, where, head_register=True)
+    raw = counters.raw
     returned = [d.index for d in software.landed]
-    env.check(head == failing and descs == failing and returned == list(range(failing)),
-              f"{where}: HEAD {head}, DESCS {descs}, descriptors returned {returned}, "
-              f"expected {failing} and {list(range(failing))}")
-    env.check(drops >= 1, f"{where}: DROPS {drops} with descriptor {failing} failed")
+    env.check(counters.head == failing and counters.descs == failing
+              and returned == list(range(failing)),
+              f"{where}: HEAD {counters.head}, DESCS {counters.descs}, descriptors returned "
+              f"{returned}, expected {failing} and {list(range(failing))}")
+    env.check(counters.drops >= 1, f"{where}: DROPS {counters.drops} with descriptor "
+              f"{failing} failed")
     env.check(raw >> fields["err"] & 1 and raw >> fields["drop"] & 1 and raw >> done_event & 1,
               f"{where}: DMA_IRQ_RAW {raw:#x}, expected ERR, DROP and DONE")
-    other_state = await status_fields(env, other_fields["shift"])
-    env.check(not other_state["halted"] and not other_state["src"]
-              and not raw >> other_fields["err"] & 1,
-              f"{where}: {other_fields['name']} ring DMA_STATUS {other_state['raw']:#x}, "
-              f"DMA_IRQ_RAW {raw:#x}")
+    await check_running(env, other, where, raw)
     if ring == RING_EXP:
         rec_drops = await env.read(REG_REC_DROPS)
         env.check(rec_drops == 0 and not raw >> other_fields["drop"] & 1,
                   f"{where}: REC_DROPS {rec_drops}, DMA_IRQ_RAW {raw:#x} beside the export "
                   f"error")
-        compared = await compare_exports(env, where)
-        env.check(compared == failing, f"{where}: {compared} exports compared with the "
-                  f"model before the reset")
+        await check_compared(env, failing, where)
     else:
         for landed in software.landed:
             want = await model_beats(env, landed.status.sequence, where)
@@ -2477,22 +2457,15 @@ async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_a
         check_no_late_read(env, watch, software, where, None, failed=failing)
 
     # reset in mid-burst of the other ring, the register bus left to the probe
-    env.polling_paused = True
-    await env.clocks(PAUSE_SETTLE)
-    await wait_for(env, bursts.mid_burst, 3 * CYCLES_COLUMN,
-                   f"{where}: a burst in mid-flight", step=1)
+    await bench.pause_polling()
+    await bench.wait_mid_burst(3, where)
     late = watch.reads_after(ring, halt_cycle)
     env.check(not late, f"{where}: descriptor reads presented after the halt was seen at "
               f"cycle {halt_cycle}: {[(c, hex(a)) for c, a in late[:4]]}")
-    env.log.info("%s: reset with %d record and %d export writes without a response, beat "
-                 "%d of a burst", where, watch.outstanding(RING_REC),
-                 watch.outstanding(RING_EXP), bursts.in_burst)
-    env.check(watch.outstanding(other) > 0, f"{where}: no {other_fields['name']} write "
-              f"open at the reset")
+    bench.check_open((other,), where)
 
     # reset, with one register read and one BASE written in its first cycle
-    await reset_and_restart(env, watch, scene, seed, mask, read_address, write_address,
-                            where)
+    await bench.reset_and_restart(read_address, write_address, where)
 
 
 @cocotb.test(timeout_time=200, timeout_unit="ms")
