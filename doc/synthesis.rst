@@ -493,8 +493,9 @@ The blocks were run in four groups, each on a clean clone of its revision.
   gate-level run and test runs (load average 22 to 34). Runs of these blocks
   started at revision ``5d5f2cc`` were stopped before they finished, apart
   from the first attempts at ``hist`` and ``range`` of section 5.5.
-* ``peak_keep`` at revision ``2fddd17``, and ``abort_drop``, ``dma_join``
-  and ``period_track`` at ``b2e97cb``, three blocks at a time with
+* ``peak_keep`` and ``xtalk_stream`` at revision ``2fddd17``,
+  ``abort_drop``, ``dma_join`` and ``period_track`` at ``b2e97cb``, and
+  ``host_taps`` at ``243c5ec``, three blocks at a time with
   ``NUM_CORES`` of 3, 2 and 2, on a machine that otherwise ran only lint,
   elaboration, unit tests and single top-level tests under ``nice -n 10``
   (load average 6 to 17). No synthesis, full test run or gate-level build
@@ -517,6 +518,8 @@ Block             Revision     Cells   Cell um2  Slow setup  Slow hold  Fast set
 ``abort_drop``    ``b2e97cb``  54      742       +4.714      +0.544     +5.473      +0.196     0    0         0:08  0:08  591
 ``dma_join``      ``b2e97cb``  223     2,629     +3.165      +0.596     +4.839      +0.210     0    0         0:09  0:09  604
 ``period_track``  ``b2e97cb``  273     3,623     +4.015      +0.577     +5.181      +0.206     0    0         0:01  0:02  625
+``xtalk_stream``  ``2fddd17``  32,862  417,945   +1.371      +0.480     +4.214      +0.160     0    0         1:24  2:32  1,760
+``host_taps``     ``243c5ec``  774     8,192     +4.157      +0.872     +5.241      +0.343     0    0         0:01  0:02  649
 ================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -616,6 +619,42 @@ Metal5 1,629) at an average usage of 24 %, so the overflow is local. Where
 it lies was not examined. Like ``range``, the block carries thousands of
 context port bits and two macros, so its second attempt stacks the macros
 at the core centre as ``range`` does (``syn/blocks.txt``).
+
+Three more runs of ``host`` followed at revision ``2fddd17`` and later, in
+the round of section 5.4 that ran three blocks at a time, each with
+``NUM_CORES=2``.
+
+* With the macros stacked at the centre and 40 % utilisation, global
+  routing ended with 158 overflowed tracks (Metal2 1, Metal3 21, Metal4
+  47, Metal5 89). The overflow lay over the two ends of the macro stack,
+  where the port nets of the left and right halves of the core cross the
+  macros and only Metal5 is free.
+* At 30 % the overflow grew to 2,085 tracks (Metal4 902, Metal5 846), in
+  the same place, because the longer edges put more port nets across the
+  stack.
+* With the macros side by side along the bottom of the core, pins up
+  (``syn/edge_macros.tcl``), and no block pin on the bottom edge
+  (``syn/pins_off_bottom.tcl``), global routing ended with no overflow, but
+  the worst setup slack after its timing repair was -1.084 ns at the slow
+  corner, from ``i_reg_addr[10]`` to ``o_reg_rdata[14]``. The register read
+  is a path from port to port with 40 % of the period under the port
+  budgets, and the pin placer now put the address and read-data pins far
+  apart, so the read mux drove long wires through weak cells (slews of
+  2.3 ns). The run was stopped in detailed routing, because detailed
+  routing does not repair setup.
+
+Filling the unit views inside the host, so that only the context fields that
+the units read leave it, would not remove pins. Every field of ``ctx_t``
+and ``chan_cfg_t`` is read by at least one unit, and several are read by
+more than one, so the views add up to 1,047 bits per context and 67 per
+channel against 947 and 47. At 8 channels the context ports would grow from
+5,292 to 6,332 bits. The next attempt keeps the macros along the bottom and
+places the register bus pins together.
+
+The first run of ``host_taps``, which holds only gates from port to port,
+stopped in clock tree synthesis at the resizer's buffer limit after 104 hold
+buffers. Its row now raises the limit to 100 %. A first try with 300 % was
+refused by the resizer, whose limit is 100 %.
 
 A further round ran at revision ``223dc77`` with ``NUM_CORES=2``, twelve
 blocks side by side at ``nice -n 5`` to ``nice -n 19``, on a machine that
