@@ -495,7 +495,7 @@ The blocks were run in four groups, each on a clean clone of its revision.
   from the first attempts at ``hist`` and ``range`` of section 5.5.
 * ``peak_keep`` and ``xtalk_stream`` at revision ``2fddd17``,
   ``abort_drop``, ``dma_join`` and ``period_track`` at ``b2e97cb``, and
-  ``host_taps`` at ``243c5ec``, three blocks at a time with
+  ``host_taps`` and ``apb`` at ``243c5ec``, three blocks at a time with
   ``NUM_CORES`` of 3, 2 and 2, on a machine that otherwise ran only lint,
   elaboration, unit tests and single top-level tests under ``nice -n 10``
   (load average 6 to 17). No synthesis, full test run or gate-level build
@@ -520,6 +520,7 @@ Block             Revision     Cells   Cell um2  Slow setup  Slow hold  Fast set
 ``period_track``  ``b2e97cb``  273     3,623     +4.015      +0.577     +5.181      +0.206     0    0         0:01  0:02  625
 ``xtalk_stream``  ``2fddd17``  32,862  417,945   +1.371      +0.480     +4.214      +0.160     0    0         1:24  2:32  1,760
 ``host_taps``     ``243c5ec``  774     8,192     +4.157      +0.872     +5.241      +0.343     0    0         0:01  0:02  649
+``apb``           ``243c5ec``  245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:01  0:01  610
 ================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
