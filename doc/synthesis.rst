@@ -424,7 +424,8 @@ Pin spacing             one routing track, because several blocks carry
                         2,000 to 6,000 port bits (5.1)
 Hold repair margin      0.2 ns
 Hold buffer limit       the resizer's 20 % of the block's instances, 100 %
-                        in ``axil`` and ``xtalk_batch``
+                        in ``axil``, ``xtalk_batch``, ``host_taps``,
+                        ``pileup_ambient`` and ``peak_intake``
                         (``syn/repair_limits.tcl``)
 Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
                         because the decap cells break rule M1.b of the
@@ -432,17 +433,19 @@ Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
 ======================  ===================================================
 
 A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
-fifth field, and ``syn/config.mk`` applies them after its own. Five blocks
+fifth field, and ``syn/config.mk`` applies them after its own. Ten blocks
 have one.
 
-* ``axil`` and ``dma`` (``FILELIST=bk_dtof_host.f``). They belong to the
-  host-attached variant, so they read its file list.
-* ``axil`` and ``xtalk_batch`` (``MAX_BUFFER_PERCENT=100``). Their inputs
-  reach flops through little logic (the AXI4-Lite slave registers its
-  channels directly, and the batch registers the RAM word and the weights of
-  each update), so each input bit needs several hold buffers. With the
-  resizer's default limit of 20 % of the instances, clock tree synthesis
-  stopped at that limit in both (section 5.5). ``syn/repair_limits.tcl``
+* ``axil``, ``dma`` and ``dma_join`` (``FILELIST=bk_dtof_host.f``). They
+  belong to the host-attached variant, so they read its file list.
+* ``axil``, ``xtalk_batch``, ``host_taps``, ``pileup_ambient`` and
+  ``peak_intake`` (``MAX_BUFFER_PERCENT=100``). Their inputs reach flops or
+  outputs through little logic (the AXI4-Lite slave registers its channels
+  directly, the batch registers the RAM word and the weights of each update,
+  and ``host_taps`` is gates from port to port), so each input bit needs
+  several hold buffers. With the resizer's default limit of 20 % of the
+  instances, clock tree synthesis stopped at that limit in each of them
+  (section 5.5). ``syn/repair_limits.tcl``
   passes the row's limit to the hold repair before clock tree synthesis and
   before global routing. The sign-off check is still a hold slack of 0 ns or
   more.
@@ -461,6 +464,11 @@ have one.
   pins down and the upper half with their pins up. Every die edge is then
   free for block pins, with at least 100 um of cells between the edge and
   the macros (section 5.5).
+* ``host`` (``MACRO_PLACEMENT_TCL`` and ``PRE_IO_PLACEMENT_TCL``).
+  ``syn/edge_macros.tcl`` sets the macros side by side along the bottom of
+  the core, 10 um above it and 20 um apart, with their pins up, and
+  ``syn/pins_off_bottom.tcl`` keeps the block pins off the bottom edge, so
+  no port net crosses a macro (section 5.5).
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
@@ -652,10 +660,11 @@ channel against 947 and 47. At 8 channels the context ports would grow from
 5,292 to 6,332 bits. The next attempt keeps the macros along the bottom and
 places the register bus pins together.
 
-The first run of ``host_taps``, which holds only gates from port to port,
-stopped in clock tree synthesis at the resizer's buffer limit after 104 hold
-buffers. Its row now raises the limit to 100 %. A first try with 300 % was
-refused by the resizer, whose limit is 100 %.
+The first runs of ``host_taps``, which holds only gates from port to port,
+``pileup_ambient`` and ``peak_intake`` stopped in clock tree synthesis at
+the resizer's buffer limit, after 104, 778 and 846 hold buffers. Their rows
+now raise the limit to 100 % (section 5.3), and ``host_taps`` then closed.
+A try with 300 % was refused by the resizer, whose limit is 100 %.
 
 A further round ran at revision ``223dc77`` with ``NUM_CORES=2``, twelve
 blocks side by side at ``nice -n 5`` to ``nice -n 19``, on a machine that
