@@ -288,42 +288,44 @@ variant tops at that revision and has since moved into modules of its own,
 which no synthesis of the flow has counted yet. Their counts are marked (a)
 for an estimate from a generic Yosys mapping to the typical Liberty file,
 and (b) for the own logic of the old unit top in the synthesis of
-``59f5737``, which moved unchanged.
+``59f5737``, which moved unchanged. ``ingress`` (c) is laid out at 4
+channels since its run at 8 passed three hours (section 5.5), and its count
+is that of the 8-channel module.
 
-==================  =====================  ===================  ======  =========  ======  =========
-Block               Top module             Parameters           Core    Cells      Macros  Port bits
-==================  =====================  ===================  ======  =========  ======  =========
-``apb``             ``bk_apb_slave``       none                 5 %     126        0       173
-``axil``            ``bk_axil_slave``      none                 5 %     329        0       197
-``xtalk_norm``      ``bk_xtalk_norm``      none                 400 um  4,493      0       1,930
-``dsp``             ``bk_dsp_sched``       NUM_CH 8             600 um  5,685      0       437
-``peak_nms``        ``bk_peak_nms``        none                 600 um  6,377      0       245
-``xtalk_batch``     ``bk_xtalk_batch``     NUM_CH 8, LANES 32   600 um  8,366      0       2,376
-``seq``             ``bk_shot_seq``        none                 600 um  10,593     0       268
-``xtalk_wstore``    ``bk_xtalk_wstore``    NUM_CH 8             45 %    17,220     0       563
-``admit``           ``bk_admit``           ENG_CH 4, CH_BASE 0  45 %    13,014     0       343
-``ref_hist``        ``bk_ref_hist``        none                 45 %    14,531     0       53
-``hist``            ``bk_hist``            ENG_CH 4             57 %    1,963      8       108
-``mac``             ``bk_mac_arb``         LANES 4              45 %    14,529     0       546
-``cordic``          ``bk_cordic_ln``       TAG_W 63             45 %    14,376     0       172
-``pileup_live``     ``bk_pileup_live``     NUM_CH 8             45 %    17,004     0       1,091
-``range``           ``bk_range``           NUM_CH 8             40 %    17,689     2       1,912
-``mfilt``           ``bk_mfilt``           LANES 32             45 %    18,127     0       3,533
-``xtalk_issue``     ``bk_xtalk_issue``     LANES 32             45 %    18,599     0       3,882
-``peak_echo``       ``bk_peak_echo``       NUM_CH 8             45 %    31,428     0       1,731
-``peak_keep``       ``bk_peak_keep``       none                 45 %    35,848     0       1,026
-``host``            ``bk_host``            NUM_CH 8             40 %    36,338     2       5,821
-``xtalk_stream``    ``bk_xtalk_stream``    NUM_CH 8             45 %    35,618     0       946
-``ingress``         ``bk_ingress``         NUM_CH 8             45 %    39,382     0       2,350
-``dma``             ``bk_dma``             NUM_CH 8             45 %    14,236     2       514
-``abort_drop``      ``bk_abort_drop``      none                 100 um  24 (a)     0       16
-``dma_join``        ``bk_dma_join``        none                 100 um  39 (a)     0       109
-``host_taps``       ``bk_host_taps``       none                 5 %     129 (a)    0       387
-``period_track``    ``bk_period_track``    none                 5 %     133 (a)    0       105
-``peak_intake``     ``bk_peak_intake``     NUM_CH 8             400 um  2,131 (b)  0       1,391
-``pileup_ambient``  ``bk_pileup_ambient``  NUM_CH 8             45 %    3,232 (b)  0       247
-``xtalk_control``   ``bk_xtalk_control``   NUM_CH 8             45 %    7,124 (b)  0       1,856
-==================  =====================  ===================  ======  =========  ======  =========
+==================  =====================  ===================  ======  ==========  ======  =========
+Block               Top module             Parameters           Core    Cells       Macros  Port bits
+==================  =====================  ===================  ======  ==========  ======  =========
+``apb``             ``bk_apb_slave``       none                 5 %     126         0       173
+``axil``            ``bk_axil_slave``      none                 5 %     329         0       197
+``xtalk_norm``      ``bk_xtalk_norm``      none                 400 um  4,493       0       1,930
+``dsp``             ``bk_dsp_sched``       NUM_CH 8             600 um  5,685       0       437
+``peak_nms``        ``bk_peak_nms``        none                 600 um  6,377       0       245
+``xtalk_batch``     ``bk_xtalk_batch``     NUM_CH 8, LANES 32   600 um  8,366       0       2,376
+``seq``             ``bk_shot_seq``        none                 600 um  10,593      0       268
+``xtalk_wstore``    ``bk_xtalk_wstore``    NUM_CH 8             45 %    17,220      0       563
+``admit``           ``bk_admit``           ENG_CH 4, CH_BASE 0  45 %    13,014      0       343
+``ref_hist``        ``bk_ref_hist``        none                 45 %    14,531      0       53
+``hist``            ``bk_hist``            ENG_CH 4             57 %    1,963       8       108
+``mac``             ``bk_mac_arb``         LANES 4              45 %    14,529      0       546
+``cordic``          ``bk_cordic_ln``       TAG_W 63             45 %    14,376      0       172
+``pileup_live``     ``bk_pileup_live``     NUM_CH 8             45 %    17,004      0       1,091
+``range``           ``bk_range``           NUM_CH 8             40 %    17,689      2       1,912
+``mfilt``           ``bk_mfilt``           LANES 32             45 %    18,127      0       3,533
+``xtalk_issue``     ``bk_xtalk_issue``     LANES 32             45 %    18,599      0       3,882
+``peak_echo``       ``bk_peak_echo``       NUM_CH 8             45 %    31,428      0       1,731
+``peak_keep``       ``bk_peak_keep``       none                 45 %    35,848      0       1,026
+``host``            ``bk_host``            NUM_CH 8             40 %    36,338      2       5,821
+``xtalk_stream``    ``bk_xtalk_stream``    NUM_CH 8             45 %    35,618      0       946
+``ingress``         ``bk_ingress``         NUM_CH 4             45 %    39,382 (c)  0       1,314
+``dma``             ``bk_dma``             NUM_CH 8             45 %    14,236      2       514
+``abort_drop``      ``bk_abort_drop``      none                 100 um  24 (a)      0       16
+``dma_join``        ``bk_dma_join``        none                 100 um  39 (a)      0       109
+``host_taps``       ``bk_host_taps``       none                 5 %     129 (a)     0       387
+``period_track``    ``bk_period_track``    none                 5 %     133 (a)     0       105
+``peak_intake``     ``bk_peak_intake``     NUM_CH 8             400 um  2,131 (b)   0       1,391
+``pileup_ambient``  ``bk_pileup_ambient``  NUM_CH 8             45 %    3,232 (b)   0       247
+``xtalk_control``   ``bk_xtalk_control``   NUM_CH 8             45 %    7,124 (b)   0       1,856
+==================  =====================  ===================  ======  ==========  ======  =========
 
 The port bits were counted by Yosys on the RTL of revision ``59f5737`` at
 the parameters of each row (``read_slang`` of the file list with the row's
@@ -503,7 +505,8 @@ The blocks were run in four groups, each on a clean clone of its revision.
   from the first attempts at ``hist`` and ``range`` of section 5.5.
 * ``peak_keep`` and ``xtalk_stream`` at revision ``2fddd17``,
   ``abort_drop``, ``dma_join`` and ``period_track`` at ``b2e97cb``, and
-  ``host_taps`` and ``apb`` at ``243c5ec``, three blocks at a time with
+  ``host_taps`` and ``apb`` at ``243c5ec``, and ``pileup_ambient`` at
+  ``0c66a71``, three blocks at a time with
   ``NUM_CORES`` of 3, 2 and 2, on a machine that otherwise ran only lint,
   elaboration, unit tests and single top-level tests under ``nice -n 10``
   (load average 6 to 17). No synthesis, full test run or gate-level build
@@ -512,24 +515,25 @@ The blocks were run in four groups, each on a clean clone of its revision.
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
 
-================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
-Block             Revision     Cells   Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
-================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
-``apb``           ``804df9c``  245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
-``xtalk_norm``    ``804df9c``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         1:53  1:12  1,099
-``peak_nms``      ``804df9c``  8,952   151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
-``dsp``           ``4566c6a``  7,974   120,525   +2.252      +0.422     +7.391      +0.161     0    0         1:08  1:02  964
-``seq``           ``4566c6a``  12,693  183,986   +0.493      +0.481     +6.637      +0.162     0    0         1:29  1:29  1,045
-``axil``          ``59f5737``  956     15,578    +3.633      +0.555     +5.025      +0.199     0    0         0:46  0:27  739
-``hist``          ``59f5737``  5,241   61,768    +2.232      +0.002     +4.442      +0.053     0    0         2:17  1:25  1,278
-``peak_keep``     ``2fddd17``  39,329  496,881   +0.446      +0.422     +6.574      +0.138     0    0         1:34  2:45  1,964
-``abort_drop``    ``b2e97cb``  54      742       +4.714      +0.544     +5.473      +0.196     0    0         0:08  0:08  591
-``dma_join``      ``b2e97cb``  223     2,629     +3.165      +0.596     +4.839      +0.210     0    0         0:09  0:09  604
-``period_track``  ``b2e97cb``  273     3,623     +4.015      +0.577     +5.181      +0.206     0    0         0:01  0:02  625
-``xtalk_stream``  ``2fddd17``  32,862  417,945   +1.371      +0.480     +4.214      +0.160     0    0         1:24  2:32  1,760
-``host_taps``     ``243c5ec``  774     8,192     +4.157      +0.872     +5.241      +0.343     0    0         0:01  0:02  649
-``apb``           ``243c5ec``  245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:01  0:01  610
-================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast setup  Fast hold  DRC  Unrouted  Wall  CPU   Memory
+==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+``apb``             ``804df9c``  245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:02  0:01  591
+``xtalk_norm``      ``804df9c``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         1:53  1:12  1,099
+``peak_nms``        ``804df9c``  8,952   151,688   +5.244      +0.452     +8.500      +0.170     0    0         1:45  1:05  1,146
+``dsp``             ``4566c6a``  7,974   120,525   +2.252      +0.422     +7.391      +0.161     0    0         1:08  1:02  964
+``seq``             ``4566c6a``  12,693  183,986   +0.493      +0.481     +6.637      +0.162     0    0         1:29  1:29  1,045
+``axil``            ``59f5737``  956     15,578    +3.633      +0.555     +5.025      +0.199     0    0         0:46  0:27  739
+``hist``            ``59f5737``  5,241   61,768    +2.232      +0.002     +4.442      +0.053     0    0         2:17  1:25  1,278
+``peak_keep``       ``2fddd17``  39,329  496,881   +0.446      +0.422     +6.574      +0.138     0    0         1:34  2:45  1,964
+``abort_drop``      ``b2e97cb``  54      742       +4.714      +0.544     +5.473      +0.196     0    0         0:08  0:08  591
+``dma_join``        ``b2e97cb``  223     2,629     +3.165      +0.596     +4.839      +0.210     0    0         0:09  0:09  604
+``period_track``    ``b2e97cb``  273     3,623     +4.015      +0.577     +5.181      +0.206     0    0         0:01  0:02  625
+``xtalk_stream``    ``2fddd17``  32,862  417,945   +1.371      +0.480     +4.214      +0.160     0    0         1:24  2:32  1,760
+``host_taps``       ``243c5ec``  774     8,192     +4.157      +0.872     +5.241      +0.343     0    0         0:01  0:02  649
+``apb``             ``243c5ec``  245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:01  0:01  610
+``pileup_ambient``  ``0c66a71``  4,740   81,748    +3.869      +0.551     +5.121      +0.191     0    0         0:11  0:21  808
+==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
 ``dsp`` no longer fill the edges of its 640 um die, and it routed with no
@@ -701,77 +705,170 @@ The ``dma`` run predates the fixes of its write port and stop flag
 The attempts are listed below. The revisions marked as not recorded were
 runs of the branch that made the change, before it was merged.
 
-================  =======  ===========  ======================  ==========================
-Block             Attempt  Revision     Change                  Result
-================  =======  ===========  ======================  ==========================
-``xtalk_batch``   1        ``804df9c``  none                    slow setup -0.217 ns
-                                                                after global routing,
-                                                                stopped in detailed
-                                                                routing
-``xtalk_batch``   2        ``1c059e6``  port buffers left out   slow setup -0.547 ns
-                                                                after global routing,
-                                                                stopped
-``xtalk_batch``   3        not          update registered,      flow stopped in clock
-                           recorded     sum in the store        tree synthesis at the
-                                                                buffer limit
-``xtalk_batch``   4        ``59f5737``  buffer limit 100 %      setup +0.08 ns after
-                                                                global routing, in
-                                                                detailed routing when
-                                                                the runs ended
-``xtalk_wstore``  1        ``804df9c``  none                    flow stopped in clock
-                                                                tree synthesis
-``xtalk_wstore``  2        ``f1316b1``  hold margin 0.1 ns      no setup or hold failure
-                                                                after global routing,
-                                                                run ended in detailed
-                                                                routing with 3,342
-                                                                violations at pass 4
-``xtalk_wstore``  3        ``59f5737``  update registered,      no setup or hold failure
-                                        sum in the store,       after global routing,
-                                        margin 0.2 ns           in detailed routing when
-                                                                the runs ended
-``hist``          1        not          none                    global routing did not
-                           recorded                             converge, stopped
-``hist``          2        ``59f5737``  macros in two rows      closed
-                                        facing one channel,
-                                        57 %, aspect 0.39
-``range``         1        ``5d5f2cc``  none                    global routing ended
-                                                                with 8,838 overflowed
-                                                                tracks, flow stopped
-``range``         2        ``59f5737``  macros stacked at the   no overflow, setup
-                                        core centre             -0.00 ns after global
-                                                                routing, in detailed
-                                                                routing when the runs
-                                                                ended
-``axil``          1        not          none                    flow stopped in clock
-                           recorded                             tree synthesis at the
-                                                                buffer limit
-``axil``          2        ``59f5737``  buffer limit 100 %      closed
-``host``          1        ``59f5737``  none                    global routing ended
-                                                                with 10,623 overflowed
-                                                                tracks, flow stopped
-``host``          2        ``223dc77``  macros stacked at the   stopped in global
-                                        core centre             placement
-``xtalk_batch``   5        ``223dc77``  none                    setup +0.08 ns after
-                                                                global routing, stopped
-                                                                in detailed routing
-``xtalk_wstore``  4        ``223dc77``  none                    setup +3.79 ns after
-                                                                global routing, stopped
-                                                                in detailed routing
-``range``         3        ``223dc77``  none                    setup +0.22 ns after
-                                                                clock tree synthesis,
-                                                                stopped in global
-                                                                routing
-``ingress``       1        ``59f5737``  none                    setup -0.06 ns after
-                                                                global routing, from
-                                                                ``i_chan_ctx`` to
-                                                                ``region_base_r``,
-                                                                stopped in detailed
-                                                                routing
-``ingress``       2        ``7fe8978``  context registered      setup +0.65 ns after
-                                        in the trigger cycle    clock tree synthesis,
-                                                                stopped in global
-                                                                routing
-================  =======  ===========  ======================  ==========================
+==================  =======  ===========  ======================  ==========================
+Block               Attempt  Revision     Change                  Result
+==================  =======  ===========  ======================  ==========================
+``xtalk_batch``     1        ``804df9c``  none                    slow setup -0.217 ns
+                                                                  after global routing,
+                                                                  stopped in detailed
+                                                                  routing
+``xtalk_batch``     2        ``1c059e6``  port buffers left out   slow setup -0.547 ns
+                                                                  after global routing,
+                                                                  stopped
+``xtalk_batch``     3        not          update registered,      flow stopped in clock
+                             recorded     sum in the store        tree synthesis at the
+                                                                  buffer limit
+``xtalk_batch``     4        ``59f5737``  buffer limit 100 %      setup +0.08 ns after
+                                                                  global routing, in
+                                                                  detailed routing when
+                                                                  the runs ended
+``xtalk_wstore``    1        ``804df9c``  none                    flow stopped in clock
+                                                                  tree synthesis
+``xtalk_wstore``    2        ``f1316b1``  hold margin 0.1 ns      no setup or hold failure
+                                                                  after global routing,
+                                                                  run ended in detailed
+                                                                  routing with 3,342
+                                                                  violations at pass 4
+``xtalk_wstore``    3        ``59f5737``  update registered,      no setup or hold failure
+                                          sum in the store,       after global routing,
+                                          margin 0.2 ns           in detailed routing when
+                                                                  the runs ended
+``hist``            1        not          none                    global routing did not
+                             recorded                             converge, stopped
+``hist``            2        ``59f5737``  macros in two rows      closed
+                                          facing one channel,
+                                          57 %, aspect 0.39
+``range``           1        ``5d5f2cc``  none                    global routing ended
+                                                                  with 8,838 overflowed
+                                                                  tracks, flow stopped
+``range``           2        ``59f5737``  macros stacked at the   no overflow, setup
+                                          core centre             -0.00 ns after global
+                                                                  routing, in detailed
+                                                                  routing when the runs
+                                                                  ended
+``axil``            1        not          none                    flow stopped in clock
+                             recorded                             tree synthesis at the
+                                                                  buffer limit
+``axil``            2        ``59f5737``  buffer limit 100 %      closed
+``host``            1        ``59f5737``  none                    global routing ended
+                                                                  with 10,623 overflowed
+                                                                  tracks, flow stopped
+``host``            2        ``223dc77``  macros stacked at the   stopped in global
+                                          core centre             placement
+``xtalk_batch``     5        ``223dc77``  none                    setup +0.08 ns after
+                                                                  global routing, stopped
+                                                                  in detailed routing
+``xtalk_wstore``    4        ``223dc77``  none                    setup +3.79 ns after
+                                                                  global routing, stopped
+                                                                  in detailed routing
+``range``           3        ``223dc77``  none                    setup +0.22 ns after
+                                                                  clock tree synthesis,
+                                                                  stopped in global
+                                                                  routing
+``ingress``         1        ``59f5737``  none                    setup -0.06 ns after
+                                                                  global routing, from
+                                                                  ``i_chan_ctx`` to
+                                                                  ``region_base_r``,
+                                                                  stopped in detailed
+                                                                  routing
+``ingress``         2        ``7fe8978``  context registered      setup +0.65 ns after
+                                          in the trigger cycle    clock tree synthesis,
+                                                                  stopped in global
+                                                                  routing
+``ingress``         3        ``2fddd17``  none                    setup +0.08 ns after
+                                                                  global routing, 8,543
+                                                                  violations after 5
+                                                                  detailed routing
+                                                                  passes, stopped after
+                                                                  3 h 25 min
+``host``            3        ``2fddd17``  none                    global routing ended
+                                                                  with 158 overflowed
+                                                                  tracks, flow stopped
+``host``            4        ``67090e2``  30 %                    global routing ended
+                                                                  with 2,085 overflowed
+                                                                  tracks, flow stopped
+``host``            5        ``660efbb``  macros along the        no overflow, setup
+                                          bottom, no pins on      -1.084 ns after global
+                                          that edge, 40 %         routing, stopped
+``host_taps``       1        ``b2e97cb``  none                    flow stopped in clock
+                                                                  tree synthesis at the
+                                                                  buffer limit
+``host_taps``       2        ``243c5ec``  buffer limit 100 %      closed
+``pileup_ambient``  1        ``243c5ec``  none                    flow stopped in clock
+                                                                  tree synthesis at the
+                                                                  buffer limit
+``pileup_ambient``  2        ``0c66a71``  buffer limit 100 %      closed
+``peak_intake``     1        ``243c5ec``  none                    flow stopped in clock
+                                                                  tree synthesis at the
+                                                                  buffer limit
+``xtalk_control``   1        ``149c415``  none                    setup +0.28 ns after
+                                                                  global routing, 78
+                                                                  violations after 23
+                                                                  detailed routing
+                                                                  passes, stopped
+==================  =======  ===========  ======================  ==========================
+
+5.6 State of every block
+------------------------
+
+A run counts for a later revision only while the files that the block reads
+are unchanged. ``make -C syn block-diff BLOCK=<name> REV=<revision>`` lists
+those files with slang (the top module of the row and everything it reads,
+packages included) and prints ``git diff --stat`` of them, of the flow files
+and of any script the row names, between the revision of the run and the
+present one, and it says so when the row itself has changed. The state of
+every block at revision ``c277a92`` is listed below, from that target.
+
+==================  ===========  ==========================================  ==============================
+Block               Run          Changes since the run                       State
+==================  ===========  ==========================================  ==============================
+``axil``            ``59f5737``  none                                        routed clean
+``hist``            ``59f5737``  none                                        routed clean
+``peak_keep``       ``2fddd17``  none                                        routed clean
+``xtalk_stream``    ``2fddd17``  none                                        routed clean
+``abort_drop``      ``b2e97cb``  none                                        routed clean
+``dma_join``        ``b2e97cb``  none                                        routed clean
+``period_track``    ``b2e97cb``  none                                        routed clean
+``host_taps``       ``243c5ec``  none                                        routed clean
+``apb``             ``243c5ec``  none                                        routed clean
+``pileup_ambient``  ``0c66a71``  none                                        routed clean
+``dsp``             ``4566c6a``  ``syn/config.mk`` (the fifth field of a     routed clean
+                                 row) and ``syn/repair_limits.tcl`` (new),
+                                 neither of which applies to a row without
+                                 a fifth field
+``xtalk_norm``      ``804df9c``  ``rtl/pkg/bk_pkg.sv``, 193 lines added       to be run again
+                                 (context views), and the flow files above
+``peak_nms``        ``804df9c``  the same as ``xtalk_norm``                  to be run again
+``seq``             ``4566c6a``  ``rtl/seq/bk_shot_seq.sv``, 4 lines (reset   to be run again
+                                 gate of the laser trigger), and the flow
+                                 files above
+``xtalk_control``   none         new module                                  first run stopped in detailed
+                                                                             routing (section 5.5)
+``ingress``         none         row now at 4 channels                       8-channel run stopped after
+                                                                             3 h 25 min (section 5.5)
+``host``            none         none since attempt 5                        attempt 5 failed setup
+                                                                             (section 5.5)
+``peak_intake``     none         row now with the buffer limit               first run stopped in clock
+                                                                             tree synthesis
+``xtalk_batch``     none                                                     not finished (section 5.5)
+``xtalk_wstore``    none                                                     not finished (section 5.5)
+``pileup_live``     none                                                     not finished (section 5.5)
+``dma``             none                                                     not finished (section 5.5)
+``range``           none                                                     not finished (section 5.5)
+``peak_echo``       none                                                     not finished (section 5.5)
+``mfilt``           none                                                     not finished (section 5.5)
+``xtalk_issue``     none                                                     not finished (section 5.5)
+``ref_hist``        none                                                     not finished (section 5.5)
+``admit``           none                                                     no recorded run
+``mac``             none                                                     no recorded run
+``cordic``          none                                                     no recorded run
+==================  ===========  ==========================================  ==============================
+
+Eleven of the 30 blocks have a clean run that counts for the present
+revision. The ``bk_xtalk_batch`` file gained the assertion
+``no_read_of_channel_in_flight`` and its tracking since its last run, both
+inside the ``ifndef SYNTHESIS`` section, so its next run is of the same
+logic.
 
 6 Gate-level runs
 =================
