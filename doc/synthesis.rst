@@ -817,7 +817,7 @@ those files with slang (the top module of the row and everything it reads,
 packages included) and prints ``git diff --stat`` of them, of the flow files
 and of any script the row names, between the revision of the run and the
 present one, and it says so when the row itself has changed. The state of
-every block at revision ``c277a92`` is listed below, from that target.
+every block at revision ``7123f50`` is listed below, from that target.
 
 ==================  ===========  ==========================================  ==============================
 Block               Run          Changes since the run                       State
