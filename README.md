@@ -174,17 +174,18 @@ column with dither on.
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the present RTL adds 283 flops of registered ingress context and the trigger gate) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 23 blocks of at most 39,382 cells (`syn/blocks.txt`), slack in ns (slow / fast) | `apb` 245 cells, setup +3.520 / +5.000, hold +0.566 / +0.207; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170 (all three at revision `804df9c`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161; `seq` 12,693 cells, setup +0.493 / +6.637, hold +0.481 / +0.162 (both at `4566c6a`); `axil` 956 cells, setup +3.633 / +5.025, hold +0.555 / +0.199; `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (both at `59f5737`); each with 0 DRC violations and 0 unrouted nets. The other 16 blocks have not finished a run; their furthest steps and best figures are in known issue 11 | `make -C syn pnr BLOCK=name` |
+| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), runs whose block files are unchanged at the present revision, slack in ns (slow / fast) | `axil` 956 cells, setup +3.633 / +5.025, hold +0.555 / +0.199; `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (both at `59f5737`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161 (`4566c6a`); `peak_keep` 39,329 cells, setup +0.446 / +6.574, hold +0.422 / +0.138, 1 h 35 min on 2 cores; `xtalk_stream` 32,862 cells, setup +1.371 / +4.214, hold +0.480 / +0.160, 1 h 25 min on 2 cores (both at `2fddd17`); `abort_drop` 54 cells, `dma_join` 223, `period_track` 273, `host_taps` 774, `apb` 245 and `pileup_ambient` 4,740, each with at least +3.1 ns setup and +0.19 ns hold at both corners (section 5.4 of `doc/synthesis.rst`); each with 0 DRC violations and 0 unrouted nets. The other 19 blocks are in known issue 11 | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
 | Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 12), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
 ## Release
 
 Release 1.0 is not made. Its gate needs every block of `make pnr` routed
-with no DRC violation and no negative slack at both corners, and 16 of the
-23 blocks have not finished a layout (known issue 11). The present RTL has
-also not been synthesized at 32 channels or simulated at gate level (known
-issues 12 and 26). The state of each check is listed below.
+with no DRC violation and no negative slack at both corners, and 19 of the
+30 blocks have no such run on their present files (known issue 11). The
+present RTL has also not been synthesized at 32 or 8 channels or simulated
+at gate level (known issues 12 and 25). The state of each check is listed
+below.
 
 | Check | State | Make target |
 |---|---|---|
@@ -195,7 +196,7 @@ issues 12 and 26). The state of each check is listed below.
 | Proofs | passed | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, block by block | 7 of 23 blocks routed clean (5 at earlier revisions); the 16 others stopped before they finished, with their best figures in known issue 11 | `make pnr` |
+| Layout at 8 channels, block by block | 11 of 30 blocks routed clean with their files unchanged since, 3 routed clean at earlier files, 16 without a finished run, `host` a miss after five attempts (known issue 11) | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
 ## Known issues
@@ -253,35 +254,32 @@ review or reasoning.
     then (counted). With a zoom column of the record ring on the bus in the
     same period the read-latency limit is about 280 cycles, derived and not
     measured.
-11. Layout is not complete (`make -C syn pnr BLOCK=name`, section 5 of
-    `doc/synthesis.rst`). Routed with no DRC violation and positive setup
-    and hold at both corners: `apb`, `xtalk_norm`, `peak_nms`, `dsp` and
-    `seq` at earlier revisions, and `axil` and `hist` at revision `59f5737`.
-    No other block has finished a run. Every run of them was stopped before
-    it finished, because a block of 15,000 to 40,000 cells needs longer than
-    the runs had on a machine shared with tests and syntheses. The furthest step of each block and the worst
-    setup slack that the flow reported there, at revision `223dc77`:
-    `xtalk_batch` (5th run) and `xtalk_wstore` (4th) in detailed routing,
-    +0.08 ns and +3.79 ns after global routing; `pileup_live` +0.15 ns and
-    `peak_keep` +0.02 ns in detailed routing; `dma` in detailed routing,
-    -0.03 ns after global routing, with the write port before its fix
-    (`doc/design_review.rst`, section 10, row 6); `range` (3rd), +0.22 ns,
-    `xtalk_stream` +2.00 ns, `peak_echo` +3.45 ns, `mfilt` +0.31 ns,
-    `xtalk_issue` +0.04 ns and `ref_hist` +2.59 ns in global routing, after
-    clock tree synthesis; `host` (2nd, macros at the core centre) in global
-    placement; `admit`, `mac` and `cordic` were not started in that round.
-    `xtalk_batch` missed setup by 0.217 ns in two runs at its first RTL,
-    which then moved the failing path behind
-    registers. `range` failed global routing once (8,838 overflowed tracks)
-    and `host` once (10,623) before their macros were stacked at the core
-    centre. `ingress` reached global routing at revision `59f5737` with
-    -0.06 ns on the path from its context inputs to the region bases, which
-    the RTL now starts from registers (`doc/units/ingress.rst`, section 2),
-    and the run of the new RTL (revision `7fe8978`) reached global routing
-    with +0.65 ns after clock tree synthesis before it was stopped. The split leaves the paths, clock skew and hold
-    between blocks untimed (each side is held to its own port budget), and
-    the own logic of `bk_xtalk` (7,124 cells), `bk_peak` (2,131),
-    `bk_pileup` (3,232) and the core glue (275) is in no block.
+11. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
+    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 11 have a run with every
+    net routed, no DRC violation and positive setup and hold at both
+    corners whose files are unchanged since (`make -C syn block-diff`):
+    `axil`, `hist`, `dsp`, `peak_keep`, `xtalk_stream`, `abort_drop`,
+    `dma_join`, `period_track`, `host_taps`, `apb` and `pileup_ambient`.
+    `xtalk_norm`, `peak_nms` and `seq` routed clean at earlier revisions
+    whose files differ (the context views added to the package, the reset
+    gate of the laser trigger) and must run again. The other 16 have no
+    finished run. `host` has failed in five attempts, the last with its
+    macros along the core bottom, no overflow and -1.084 ns of setup slack
+    after global routing on the register read path (`i_reg_addr` to
+    `o_reg_rdata`, a path from port to port with 40 % of the period), so it
+    is a listed miss at its best figure: 158 overflowed tracks with the
+    macros at the centre (attempt 3), or routable with that setup miss
+    (attempt 5). `ingress` was still in detailed routing after 3 h 25 min
+    at 8 channels (8,543 violations, +0.08 ns after global routing), so it
+    is now laid out at reduced size, 4 channels, and that run has not been
+    made. `xtalk_control` (new) was stopped in detailed routing with 78
+    violations (+0.28 ns after global routing), and `peak_intake` (new)
+    stopped in clock tree synthesis at the buffer limit, which its row now
+    raises. `xtalk_batch`, `xtalk_wstore`, `pileup_live`, `dma`, `range`,
+    `peak_echo`, `mfilt`, `xtalk_issue` and `ref_hist` keep the best figures
+    of their earlier runs (section 5.5), and `admit`, `mac` and `cordic`
+    have no recorded run. The split leaves the paths, clock skew and hold
+    between blocks untimed (each side is held to its own port budget).
     `bk_mac_arb` holds 190,743 cells at 32 lanes, so its block runs at 4
     lanes. The 0 ns minimum delay on `i_rst_n` makes hold repair buffer the
     reset of every block.
@@ -290,8 +288,10 @@ review or reasoning.
     netlist of revision `59f5737`, and the reset check also ran on the
     netlist of `1c89985`. The present RTL adds the registered ingress
     context (283 flops at 8 channels) and the reset gate of the laser
-    trigger, and its netlist has not been simulated. A run of `make gls` on
-    revision `223dc77` was stopped in synthesis before it finished.
+    trigger, and moves the own logic of the unit and variant tops into
+    modules of their own, and its netlist has not been simulated. `make
+    gls` now synthesizes again when the netlist is older than its sources,
+    and it has not been run since that change.
 13. The 8-channel configuration runs only `test_xt_long_glass`,
     `test_xt_wide_object`, `test_apb_register_fields`,
     `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail`,
@@ -404,10 +404,13 @@ review or reasoning.
     mutants take 39.9 CPU-minutes and run after the proofs, because when
     they started together beside the suite two rows were held back past
     their time-out of 1,800 s.
-25. The present RTL has not been synthesized at 32 channels. The figures of
+25. The present RTL has not been synthesized. The figures of
     `make synth` are of revision `59f5737`, and a run of revision `223dc77`
     was stopped in logic mapping before it finished. The later RTL adds
     1,027 flops of registered ingress context at 32 channels, four flops of
-    core glue and the reset gate of the laser trigger, and moves the worst
+    core glue and the reset gate of the laser trigger, moves the worst
     ingress path of the 8-channel layout from the context inputs to
-    registers.
+    registers, and moves the own logic of the unit and variant tops into
+    modules of their own. The last 8-channel netlist is of `1c89985`, and
+    the cell sum of the layout blocks is given against
+    the netlist of `59f5737` (section 5.1 of `doc/synthesis.rst`).
