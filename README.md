@@ -117,9 +117,11 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs of admission (prefix, guarantee, progress), histogram forwarding, the record buffer and the DMA rings |
 | `make mutants` | the 30 rows of the mutant table against their tests |
+| `make planted` | the deliberate test bugs of `dv/mutants/planted.tsv`, each on a copy of `rtl/` against its test, outside CI |
 | `make ci` | lint, coverage (which runs the test suite once), elab, formal and mutants; `.ci/run` prints its wall and CPU time at the end |
 | `make synth` | synthesis and static timing at the slow and fast corners, outside CI (needs OpenROAD-flow-scripts in `$FLOW_HOME` and the IHP SG13G2 PDK in `$PDK_ROOT`) |
 | `make pnr` | layout at 8 channels, block by block (`syn/blocks.txt`, one block with `make -C syn pnr BLOCK=name`), from the same configuration and SDC, outside CI |
+| `make -C syn block-diff BLOCK=name REV=rev` | the files that a layout block reads and their changes since revision `rev`, to show that a run still stands |
 | `make gls` | gate-level runs of the 8-channel netlist, outside CI: reset from unknown state in Icarus, and one top-level test. The netlist is synthesized again when it is missing or older than a source or file list of the sensor-die build, `syn/config.mk` or `syn/constraint.sdc`, and the runs print the revision it was synthesized from (`unknown` when that record is missing) |
 
 `.ci/run` installs lcov and ccache from Debian when they are missing.
