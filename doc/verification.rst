@@ -1665,21 +1665,22 @@ A test that waits for a model that another worker is building is charged
 the wall time of the wait but not its CPU time.
 
 The stage times below come from the run of ``.ci/run`` on a clean clone at
-revision ``0245511``, on eight cores that layout runs kept loaded to a load
-average of 15 to 22. ``elab``, ``formal`` and ``mutants`` run one after the
-other beside ``coverage``, at lower priority.
+revision ``c277a92``, with an empty ``HOME``, on a machine of eight cores
+that ran nothing else. ``elab``, ``formal`` and ``mutants`` run one after
+the other beside ``coverage``, at lower priority.
 
 =========  ==========  ===========  =============================================
 Stage      Wall (min)  CPU (min)    Result
 =========  ==========  ===========  =============================================
-lint       0.7         0.5          passed
-coverage   16.7        69.3         477 passed, 6 expected failures, lines
-                                    99.7%, branches 95.3%, 34 cover points hit
-elab       9.0         1.1          passed
-formal     8.9         6.9          20 tasks passed, four at a time
-mutants    4.0         17.9         27 killed, 1 proved equivalent, 2 waived
-Total      23.1        96.0         passed
+lint       0.5         0.5          passed
+coverage   11.4        67.9         551 passed, 6 expected failures, lines
+                                    99.8%, branches 96.3%, 34 cover points hit
+elab       2.6         0.9          passed
+formal     6.9         6.7          23 tasks passed, four at a time
+mutants    2.8         15.5         27 killed, 1 proved equivalent, 2 waived
+Total      13.2        91.9         passed
 =========  ==========  ===========  =============================================
+
 
 5 Results
 =========

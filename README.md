@@ -134,8 +134,8 @@ column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 channels (and twelve tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 541 passed and 6 expected failures (known issues 3 to 8), 24 min 18 s on a clean clone of 8 cores | `make coverage` |
-| RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,493 of 4,503), branches 96.3% (25,354 of 26,331); every unit at 91.6% of branches or more (lowest `host`); 34 of 34 cover points hit | `make coverage` |
+| Test suite: unit, top-level at 32 channels (and thirteen tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 551 passed and 6 expected failures (known issues 3 to 8), 11 min 12 s on a clean clone of 8 cores | `make coverage` |
+| RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,492 of 4,502), branches 96.3% (25,152 of 26,128); every unit at 91.6% of branches or more (lowest `host`); 34 of 34 cover points hit | `make coverage` |
 | Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
 | Commit below `PASS_MIN` (idle, at a boundary, with a legal write in the strobe cycle) | refused each time, `COMMIT_ERR` set, no column took a refused count | `make test` (`test_commit_below_min`) |
 | Slot of the canceller's column after an abort in a stop's drain, 8 channels, six aborts 0 to 700 cycles after the column's last coarse beat at the bank reader | 5 of 6 aborts inside the batch, which ended about 520 to 690 cycles after that beat; the slot in use at each of 400 `STATUS` reads made during the batch; idle about 650 to 880 cycles after the batch ended, with only the current slot in use | `make test` (`test_abort_batch_slot`) |
@@ -170,9 +170,9 @@ column with dither on.
 | Canceller hazard assertion for every batch stage (`no_read_of_channel_in_flight`) against two deliberate test bugs that clear the pending bit one and two stages early | both caught by that assertion first | `make planted` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 31.2 min wall and 218.3 CPU-min, both above the target (known issue 24): lint 0.7 min, the instrumented suite 24.3 min and 160.0 CPU-min, and beside it at lower priority elab 3.2 min, formal 20.1 min (15.6 CPU-min) and then mutants 6.8 min (39.9 CPU-min), with the layout runs of the machine paused | `.ci/run` |
+| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 13.2 min wall and 91.9 CPU-min on an otherwise idle machine of 8 cores, after the layout runs had ended: lint 0.5 min, the instrumented suite 11.4 min and 67.9 CPU-min, and beside it at lower priority elab 2.6 min, formal 6.9 min (6.7 CPU-min, 23 tasks) and then mutants 2.8 min (15.5 CPU-min) | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 25) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
+| Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 24) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the present RTL adds 283 flops of registered ingress context and the trigger gate) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
@@ -186,7 +186,7 @@ Release 1.0 is not made. Its gate needs every block of `make pnr` routed
 with no DRC violation and no negative slack at both corners, and 19 of the
 30 blocks have no such run on their present files (known issue 11). The
 present RTL has also not been synthesized at 32 or 8 channels or simulated
-at gate level (known issues 12 and 25). The state of each check is listed
+at gate level (known issues 12 and 24). The state of each check is listed
 below.
 
 | Check | State | Make target |
@@ -299,7 +299,8 @@ review or reasoning.
     `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail`,
     `test_abort_zoom_sweep`, `test_abort_batch_slot`, the four job-start
     abort sweeps (`test_abort_first_zoom_job` and the three beside it) and
-    `test_trigger_low_in_reset` at the top level; the other top-level tests
+    `test_trigger_low_in_reset` and `test_abort_xt_calibration` at the top
+    level; the other top-level tests
     run at 32 channels.
 14. The DMA proofs run with a response queue of 4 entries (16 in the
     design). The ownership proof runs one ring at a time, and the
@@ -398,15 +399,7 @@ review or reasoning.
     environment also holds that slot until the same bound when the column
     ended dropped and has no batch, and no test commits at idle right after
     such an abort.
-24. `.ci/run` takes 31.2 minutes and 218.3 CPU-minutes on a clean clone of
-    8 cores (targets 30 minutes and 180 CPU-minutes). The instrumented suite
-    alone takes 160.0 CPU-minutes with the tests added since the last
-    measurement (DMA reset and read-ahead, job-start aborts, canceller slot
-    hold), although the models now compile their hot files at `-O1`. The
-    mutants take 39.9 CPU-minutes and run after the proofs, because when
-    they started together beside the suite two rows were held back past
-    their time-out of 1,800 s.
-25. The present RTL has not been synthesized. The figures of
+24. The present RTL has not been synthesized. The figures of
     `make synth` are of revision `59f5737`, and a run of revision `223dc77`
     was stopped in logic mapping before it finished. The later RTL adds
     1,027 flops of registered ingress context at 32 channels, four flops of
