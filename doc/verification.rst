@@ -1071,6 +1071,28 @@ Test                                        Stimulus and what it checks
                                             neither the buffer nor low memory is
                                             written. ``DMA_STATUS`` is read in the
                                             first cycle after the reset.
+``test_dma_error_reset_record_top``         As ``_reset_record_used``, with the
+                                            buffer of record descriptor 2 ending
+                                            one beat above 2^32 in place of the
+                                            done bit. The ring halts with
+                                            ``ERR_SRC`` 5 and ``ERR_RESP`` 0, and
+                                            neither the buffer nor low memory is
+                                            written. The run is then stopped and
+                                            counted as described below the table
+                                            and started again. The reset comes in
+                                            mid-burst of an export, and
+                                            ``REC_DROPS`` is read and ``REC_BASE``
+                                            moved in the first cycle after it.
+``test_dma_error_reset_export_used``        As ``_reset_export_descriptor``, with
+                                            export descriptor 1 armed with its
+                                            done bit set in place of the read
+                                            error. The ring halts with ``ERR_SRC``
+                                            4 and ``ERR_RESP`` 0, and word 1 of
+                                            descriptor 1 is left as armed. The run
+                                            is stopped, counted and started again
+                                            as above. ``EXP_TAIL`` is read and
+                                            ``EXP_BASE`` moved in the first cycle
+                                            after the reset.
 ``test_dma_error_random_0`` to ``_2``       Seeds 351 to 353, backpressure 0, 0 and
                                             0.3, five errors each on a random ring,
                                             transfer, response and descriptor (0 to
@@ -1087,16 +1109,31 @@ Test                                        Stimulus and what it checks
                                             restarted ring by ring.
 ==========================================  ==========================================
 
-The nine reset tests check the rules of the interface specification,
+The eleven reset tests check the rules of the interface specification,
 sections 1.2 and 9.2. Before the reset the ring reads halted, or busy and
 not halted while the failed read ahead is held. After the failed record
 write-back the halted ring has no transfer open at the reset, because the
 columns behind the failed one had all their data answered before its
-status write. In the three tests that halt at a descriptor check, the
+status write. In the five tests that halt at a descriptor check, the
 responses are released so that the jobs before the failing one are written
-back, and the halted ring is idle at the reset. In these four tests the
+back, and the halted ring is idle at the reset. In these six tests the
 reset falls in a burst of the other ring. In the other five tests the ring
-that holds the error still has writes open. In
+that holds the error still has writes open.
+
+In ``_reset_record_top`` and ``_reset_export_used`` the run is stopped
+after the halt and the counts are read with the sequencer idle. The halted
+ring still reads halted and idle with its error fields, ``HEAD`` and
+``DESCS`` equal to the failing descriptor and ``TAIL`` as software last
+wrote it. Every column has either landed or is counted once in
+``REC_DROPS``, ``COL_DONE`` equals ``REC_DESCS`` plus ``REC_DROPS``, and
+every selected channel job has either landed as an export equal to the
+model or is counted once in ``EXP_DROPS``. After the record error exactly
+the columns before the failing descriptor have landed, and after the export
+error exactly the export before it, with no column dropped. The other ring
+is not halted, with ``ERR_SRC`` 0 and its ``ERR`` event clear. A new run is
+then started, and the reset comes in its traffic.
+
+In
 every reset cycle, including the first, the AXI4-Lite ready and response
 valid outputs, the manager's valid, ``bready`` and ``rready`` outputs and
 ``o_laser_trig`` are low, so no beat is taken on any channel. In the first cycle after the reset
@@ -1117,13 +1154,11 @@ The drain of a column that is still being sent when its error response
 arrives is reached only on the export ring. At 8 channels a column has at
 most 33 beats in three bursts, and every burst of a column was addressed
 before the response to its first burst in every run. A reset is tested
-after a data error, a failed descriptor read, a failed write-back and a
-descriptor still marked done (``ERR_SRC`` 4) on the record ring, and after
-a data error, a failed write-back, a failed descriptor read that an export
-has taken and a buffer past the top of the address space (``ERR_SRC`` 5) on
-the export ring, as well as with a failed read ahead held on the export
-ring. It is not tested after ``ERR_SRC`` 5 on the record ring or
-``ERR_SRC`` 4 on the export ring. A read ahead
+after a data error, a failed descriptor read and a failed write-back on
+each ring, the failed read on the export ring being one that an export has
+taken, after a descriptor still marked done (``ERR_SRC`` 4) and a buffer
+past the top of the address space (``ERR_SRC`` 5) on each ring, and with a
+failed read ahead held on the export ring. A read ahead
 taken back by ``TAIL`` exists only on the export ring, because the record
 ring reads a descriptor only for a column that has started (description of
 the DMA and export unit, section 3.1). The ring beside an error is checked against the model and for no
@@ -2007,6 +2042,22 @@ Test                                        Result  Wall   CPU
 ``test_dma_error_reset_read_ahead``         pass    20     9
 ``test_dma_error_reset_export_data``        pass    21     10
 ``test_dma_error_reset_writeback``          pass    17     14
+==========================================  ======  =====  =====
+
+``test_dma_error_reset_record_top`` and ``test_dma_error_reset_export_used``
+were added later and run with ``pytest dv/host/test_dma_errors.py -n 2``
+on a shared machine under a load average near 9, together with the other
+32 tests of the file, and all 34 passed. The times of the two new tests,
+from the time log of ``BK_TIME_LOG`` in a second run of the two alone, are
+listed below. The rest of ``dv/host`` and the instrumented suite of ``make
+coverage`` were not run again.
+
+==========================================  ======  =====  =====
+Test                                        Result  Wall   CPU
+                                                    (s)    (s)
+==========================================  ======  =====  =====
+``test_dma_error_reset_record_top``         pass    19     17
+``test_dma_error_reset_export_used``        pass    14     12
 ==========================================  ======  =====  =====
 
 No failure is open in the design. ``test_stop_abort_reenable`` passes at

@@ -420,13 +420,13 @@ AXI4-Lite manager and an AXI4 memory model with random backpressure and
 injected error responses, and checks the landed columns and exports against
 the reference model. Its 26 tests of normal operation, races and single
 errors run at 8 channels with a memory model that answers within a few
-cycles, so they exercise the pipeline with few jobs in flight. Its 32 bus
+cycles, so they exercise the pipeline with few jobs in flight. Its 34 bus
 error tests (``test_dma_error_*``) hold the responses until four columns are
 in flight, counted at the ports, and then inject the error on a data burst,
-a status write or a descriptor read, on one ring or on both. Nine of them
-reset the block in mid-burst after the error, two of these after a
-descriptor that fails its check (a done bit still set, a buffer past the
-top), and two move ``EXP_TAIL`` back over a failed read ahead.
+a status write or a descriptor read, on one ring or on both. Eleven of them
+reset the block in mid-burst after the error, four of these after a
+descriptor that fails its check (a done bit still set or a buffer past the
+top, on each ring), and two move ``EXP_TAIL`` back over a failed read ahead.
 
 Besides the halt, the registers and the memory of each case, the bus error
 tests check the rules of the interface specification, section 9.8, as
@@ -441,15 +441,15 @@ listed below.
    * - No data write or descriptor read address after cycle 4 of a write error, and no descriptor read behind a failed one
      - the seven record cases with four columns in flight, ``_both_rings``, ``_record_long``, ``_record_beside_export``, the two export cases, ``_reset_export_data``, ``_reset_writeback``, ``_reset_export_writeback``, ``_reset_export_descriptor`` and the random tests without backpressure (``_random_0``, ``_random_1``, ``_random_both_0``)
    * - ``DESCS`` and ``DONE`` count only write-backs answered ``OKAY``
-     - the seven record cases at the halt, ``_export_status_sending``, ``_reset_writeback`` and ``_reset_export_writeback`` (a failed write-back whose status word landed), ``_reset_export_data``, ``_reset_export_descriptor``, ``_reset_record_used`` and ``_reset_export_top`` (no ``DONE`` while the older write-backs are held), and the end of every test
+     - the seven record cases at the halt, ``_export_status_sending``, ``_reset_writeback`` and ``_reset_export_writeback`` (a failed write-back whose status word landed), ``_reset_export_data``, ``_reset_export_descriptor``, ``_reset_record_used``, ``_reset_export_top``, ``_reset_record_top`` and ``_reset_export_used`` (no ``DONE`` while the older write-backs are held), and the end of every test
    * - ``COL_DONE`` equals ``REC_DESCS`` plus ``REC_DROPS`` less the short columns
-     - the end of every test
+     - the end of every test, and the stop with a ring halted in ``_reset_record_top`` and ``_reset_export_used``
    * - A failed read ahead that no export uses does not halt the ring
      - ``_unused_read_answered``, ``_unused_read_on_bus``, ``_tail_back_answered``, ``_tail_back_on_bus``
    * - A reset abandons the transfers in flight and clears the halt, the error fields and the read ahead (section 9.2)
-     - ``_reset_data``, ``_reset_descriptor``, ``_reset_read_ahead``, ``_reset_export_data``, ``_reset_writeback``, ``_reset_export_writeback``, ``_reset_export_descriptor``, ``_reset_record_used``, ``_reset_export_top``
+     - ``_reset_data``, ``_reset_descriptor``, ``_reset_read_ahead``, ``_reset_export_data``, ``_reset_writeback``, ``_reset_export_writeback``, ``_reset_export_descriptor``, ``_reset_record_used``, ``_reset_export_top``, ``_reset_record_top``, ``_reset_export_used``
    * - An error leaves the other ring running and counting as usual
-     - ``_export_sending``, ``_record_long``, ``_record_beside_export`` (no halt, no ``ERR`` or ``DROP`` event, no drop to the end), and the single-ring episodes of the random tests (no halt, ``ERR_SRC`` 0)
+     - ``_export_sending``, ``_record_long``, ``_record_beside_export`` (no halt, no ``ERR`` or ``DROP`` event, no drop to the end), ``_reset_record_top`` and ``_reset_export_used`` (no halt, ``ERR_SRC`` 0 and no ``ERR`` event, every job landed or counted once at the stop), and the single-ring episodes of the random tests (no halt, ``ERR_SRC`` 0)
 
 The two read-ahead cases clear ``EXP_RUN`` once the failed read has been
 answered and while it is still on the bus, and the two ``_tail_back`` cases

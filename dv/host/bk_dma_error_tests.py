@@ -2316,13 +2316,81 @@ CHECK_NAMES = {ERR_DESC: "its read answered SLVERR", ERR_USED: "word 1 still don
                ERR_TOP: "its buffer one beat past 2^32"}
 
 
-async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_address):
+async def account_halted(bench, software, failing, cause, where):
+    """Stop and drain with the ring halted, check the counts, then run again.
+
+    With the sequencer idle, the job on the failing descriptor and every later
+    one of the ring are counted once in DROPS, the jobs before it are counted
+    in DESCS, and the other ring has lost nothing to the error. HEAD and TAIL
+    stay where the halt left them. A new run then gives the traffic in which
+    the block is reset.
+    """
+    env = bench.env
+    ring = software.ring
+    fields = RING_FIELDS[ring]
+    other = RING_EXP if ring == RING_REC else RING_REC
+    rec = env.rings[RING_REC]
+    await env.run_columns(len(env.columns) + 1, 3 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for each in env.rings.values():
+        await each.poll()
+
+    # the halted ring as the error left it
+    state = await status_fields(env, fields["shift"])
+    check_error_fields(env, state["raw"], fields["shift"], cause, 0, where)
+    env.check(state["halted"] and not state["busy"], f"{where}: DMA_STATUS "
+              f"{state['raw']:#x} after the stop, expected halted and idle")
+    head = await env.read(HEAD_REGS[ring])
+    tail = await env.read(software.regs[3])
+    descs = await env.read(DESCS_REGS[ring])
+    env.check(head == failing and descs == failing and tail == software.tail,
+              f"{where}: HEAD {head}, TAIL {tail}, DESCS {descs} after the stop, expected "
+              f"{failing}, {software.tail} and {failing}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    await check_running(env, other, where, raw)
+
+    # every column either landed or counted once in REC_DROPS
+    rec_drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    landed = [d.status.sequence for d in rec.landed if not d.status.short]
+    env.log.info("%s: after the stop columns %s landed, %s not landed, REC_DROPS %d",
+                 where, landed, missing, rec_drops)
+    env.check(rec_drops == len(missing), f"{where}: REC_DROPS {rec_drops} after the stop, "
+              f"columns not landed {missing}")
+    offered = await env.read(REG_COL_DONE)
+    rec_descs = await env.read(REG_REC_DESCS)
+    shorts = len(rec.landed) - len(landed)
+    env.check(offered == rec_descs - shorts + rec_drops, f"{where}: COL_DONE {offered}, "
+              f"REC_DESCS {rec_descs} with {shorts} short and REC_DROPS {rec_drops}")
+    if ring == RING_REC:
+        env.check(len(landed) == failing and missing
+                  and all(sequence < min(missing) for sequence in landed),
+                  f"{where}: columns {landed} landed and {missing} dropped, expected the "
+                  f"first {failing} landed and every later one dropped")
+    else:
+        env.check(not missing, f"{where}: columns {missing} lost beside the export error")
+
+    # every selected channel job either exported or counted once in EXP_DROPS
+    compared, exp_drops = await check_export_accounting(env, bench.mask)
+    if ring == RING_EXP:
+        env.check(compared == failing and exp_drops > 0,
+                  f"{where}: {compared} exports landed and EXP_DROPS {exp_drops} after the "
+                  f"stop, expected {failing} landed and the rest dropped")
+
+    await env.reenable()
+
+
+async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_address,
+                          account=False):
     """A descriptor that fails when its job takes it into use, with the jobs
     before it held in flight, then a reset in mid-burst of the other ring.
 
     cause is ERR_DESC (a failed read ahead), ERR_USED or ERR_TOP. The ring
     halts while busy, the older jobs are written back once the responses are
-    released, and nothing is written for the failing descriptor.
+    released, and nothing is written for the failing descriptor. With account
+    the run is stopped before the reset to check the drop counts, and started
+    again.
     """
     bench = await reset_bench(dut, seed, READ_LATENCY,
                               HOLD_LATENCY if ring == RING_REC else EXPORT_LATENCY,
@@ -2456,9 +2524,12 @@ async def reset_check_run(dut, seed, ring, cause, failing, read_address, write_a
     if cause == ERR_DESC:
         check_no_late_read(env, watch, software, where, None, failed=failing)
 
+    if account:
+        await account_halted(bench, software, failing, cause, where)
+
     # reset in mid-burst of the other ring, the register bus left to the probe
     await bench.pause_polling()
-    await bench.wait_mid_burst(3, where)
+    await bench.wait_mid_burst(6 if account else 3, where)
     late = watch.reads_after(ring, halt_cycle)
     env.check(not late, f"{where}: descriptor reads presented after the halt was seen at "
               f"cycle {halt_cycle}: {[(c, hex(a)) for c, a in late[:4]]}")
@@ -2514,3 +2585,15 @@ async def test_dma_error_reset_record_used(dut):
 async def test_dma_error_reset_export_top(dut):
     await reset_check_run(dut, SEED_RESET + 8, RING_EXP, ERR_TOP, 1, REG_DMA_STATUS,
                           REG_EXP_BASE)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_record_top(dut):
+    await reset_check_run(dut, SEED_RESET + 9, RING_REC, ERR_TOP, 2, REG_REC_DROPS,
+                          REG_REC_BASE, account=True)
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_dma_error_reset_export_used(dut):
+    await reset_check_run(dut, SEED_RESET + 10, RING_EXP, ERR_USED, 1, REG_EXP_TAIL,
+                          REG_EXP_BASE, account=True)

@@ -43,6 +43,8 @@ TESTS = [
     "test_dma_error_reset_export_descriptor",
     "test_dma_error_reset_record_used",
     "test_dma_error_reset_export_top",
+    "test_dma_error_reset_record_top",
+    "test_dma_error_reset_export_used",
     "test_dma_error_tail_back_answered",
     "test_dma_error_tail_back_on_bus",
 ]

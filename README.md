@@ -311,13 +311,15 @@ review or reasoning.
     (13 and 33 minutes). The DMA error tests (`test_dma_error_*`) inject
     errors with up to four jobs in flight. A reset after the error is tested
     for a record data error, a failed record descriptor read, a failed
-    record write-back, a record descriptor still marked done (`ERR_SRC` 4),
-    an export data error, a failed export write-back, a failed export
-    descriptor read that an export has taken, an export buffer past the top
-    of the address space (`ERR_SRC` 5) and a failed export read ahead, not
-    for `ERR_SRC` 5 on the record ring or `ERR_SRC` 4 on the export ring. A
-    descriptor ring that itself extends past 2^32 wraps its descriptor
-    addresses with no error (interface section 9.5).
+    record write-back, an export data error, a failed export write-back, a
+    failed export descriptor read that an export has taken and a failed
+    export read ahead, and on both rings for a descriptor still marked done
+    (`ERR_SRC` 4) and a buffer past the top of the address space
+    (`ERR_SRC` 5). `ERR_SRC` 5 on the record ring is tested by
+    `test_dma_error_reset_record_top` and `ERR_SRC` 4 on the export ring by
+    `test_dma_error_reset_export_used`. A descriptor ring that itself
+    extends past 2^32 wraps its descriptor addresses with no error
+    (interface section 9.5).
 15. The top-level checker still infers which events of a shot were kept by
     splitting each channel's update stream, backed by the prefix assertion
     in the admission lane.
