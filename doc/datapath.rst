@@ -151,9 +151,12 @@ shot in which the event arrived.
 3. A timestamp that is not strictly greater than the previous accepted port
    timestamp of the same channel and shot is dropped and counted as an order
    error. Dropped events do not update the dead-time tracking.
-4. An event that arrives fewer than four cycles after the previous event of
-   the channel (in any shot) is processed normally and counted as a
-   port-contract error.
+4. An event that passes steps 1 and 3 and arrives fewer than four cycles
+   after the previous event of the channel that passed them, in the same
+   shot or an earlier one, is processed normally and counted as a
+   port-contract error. Events dropped by step 1 or 3, and events that
+   arrive while no shot is running, are not checked and do not move the
+   cycle that the check counts from.
 5. In a coarse shot the event is offered if its coarse bin ``b`` is a pre-pulse bin
    (``0 <= b < 64``) or a range bin inside the channel's range gate
    (``64 + gate_start <= b <= 64 + gate_end``). An empty gate

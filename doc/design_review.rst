@@ -9,8 +9,8 @@ Design review record
 1 First review
 ==============
 
-The plan was reviewed before design by reviewers who had only the
-requirements and the plan. Each fault below was shown with a concrete case.
+The plan was reviewed before design from the requirements and the plan
+alone. Each fault below was shown with a concrete case.
 The table gives the case, its severity, the fix now in the specification and
 the test or run that covers it.
 
@@ -221,8 +221,8 @@ issues and synthesis figures) found the faults below.
 
 The specification of the canceller, the matched filter and detection, the
 interleave and rate limit, the record-stream recovery and the host-attached
-variant was reviewed by a reader who had only the requirements and the
-documents. The faults found are listed below.
+variant was reviewed from the requirements and the documents alone. The
+faults found are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -306,9 +306,8 @@ documents. The faults found are listed below.
 ========================================
 
 The specification of the zoom pass, the zoom planner, the zoom jobs, the
-reference time and the range estimator (datapath section 8) was reviewed by a
-reader who had only the requirements and the documents. The faults found are
-listed below.
+reference time and the range estimator (datapath section 8) was reviewed from
+the requirements and the documents alone. The faults found are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +375,8 @@ listed below.
        (datapath sections 5.3 and 8.3).
      - ``test_target_latency``
 
-The reviewer also recomputed and found closing: the double buffering of plans,
+The following were also recomputed from the documents, outside the tests
+and make targets, and found to close: the double buffering of plans,
 echo lists, stored ambients and reference window starts by bank, the stop and
 abort sequences, commits of shot counts, column counts, ``R`` and templates
 with columns in flight, the zoom entry offsets and the truncation rule across
@@ -458,8 +458,8 @@ listed below.
 ===================================
 
 The minimum pass length of section 6, finding 1, changes the architecture,
-so its specification was reviewed by a reader who had only the requirements
-and the documents. The faults found are listed below.
+so its specification was reviewed from the requirements and the documents
+alone. The faults found are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -517,7 +517,8 @@ and the documents. The faults found are listed below.
        refused.
      - ``test_axil_register_map``
 
-The reviewer also recomputed and found closing: ``W`` and ``PASS_MIN`` at 32
+The following were also recomputed from the documents, outside the tests
+and make targets, and found to close: ``W`` and ``PASS_MIN`` at 32
 and 8 channels, the read table of the scheduler, the canceller batch at 32
 and 8 channels, periods whose passes come from contexts committed at
 different times, dither at 0 and 7, one or two columns under the rate limit,
@@ -601,8 +602,8 @@ below.
 The pipelined ring engine changes the architecture of the host-attached
 variant, so the interface specification, section 9, the description of the
 DMA and export unit and the datapath specification, section 6.1, were
-reviewed by a reader who had only the requirements and the documents. The
-faults found are listed below.
+reviewed from the requirements and the documents alone. The faults found
+are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -810,7 +811,8 @@ faults found are listed below.
        (section 9.8).
      - ``test_error_status_writeback``, ``test_error_export_writeback``
 
-The reviewer also recomputed the following and found them closing.
+The following were also recomputed from the documents, outside the tests
+and make targets, and found to close.
 
 * 422 cycles per export (416 data beats, one status beat and five intake
   cycles) and the lag ``Lr + 12 + 6 k`` at channel ``k``. This gives ``Lr``
@@ -846,13 +848,15 @@ The reviewer also recomputed the following and found them closing.
 Before the sign-off runs the RTL of the units not changed since their last
 review (admission, ingress, histogram engines, pile-up, peak detector, range
 estimator, MAC array, DSP scheduler, record buffer and registers) was read
-against the unit descriptions and the interface specification, and cases
-were simulated where a fault seemed likely. The weight update of the
-canceller and the release of context slots were changed at the same time and
-examined by their designers. The host side, the DMA, the top levels and
-the common wrappers were later read once more, in full, against the
-interface specification, with a directed test for each fault that seemed
-likely. The faults found are listed below.
+against the unit descriptions and the interface specification. The host
+side, the DMA, the top levels and the common wrappers were later read once
+more, in full, against the interface specification. These readings are a
+manual check with no test or make target of their own. The weight update of
+the canceller and the release of context slots were changed at the same time
+and were not read again in this way. They rest on the unit test of the
+canceller (``test_xtalk``) with the assertions of its weight update, and on
+the tests and assertions of finding 3. The faults found are listed below
+with their covering tests.
 
 .. list-table::
    :header-rows: 1

@@ -14,7 +14,13 @@ synchronous active-low reset, and contains the core ``bk_dtof_core``, an APB4
 slave for configuration and a 64-bit AXI4-Stream output for point records.
 The parameter ``NUM_CH`` sets the channel count (32, or 8 for the layout
 configuration). Each of the two histogram engines serves ``NUM_CH / 2``
-channels.
+channels. The parameter ``MAC_LANES`` sets the lanes of the MAC array that
+the canceller and the matched filter share. It defaults to 32 and must be a
+power of two no greater than 32 and no less than ``NUM_CH``. Only simulation
+checks the lower bound, so synthesis accepts a smaller value. The work ``W``
+and ``PASS_MIN`` of section 7.1 assume 32 lanes. With fewer lanes the DSP
+work of a period can exceed ``W``, and a pass of ``PASS_MIN`` shots is then
+not known to cover it.
 
 1.1 Ports
 ---------
@@ -76,13 +82,15 @@ first column of the run is bound.
 2 TDC ports
 ===========
 
-A channel may present at most one event every four cycles. Events closer than
-that are processed and counted as port-contract errors. An event belongs to
-the shot whose trigger came before its arrival cycle (see the datapath
-specification, section 2.1). An event in the trigger cycle belongs to the
-ending shot. Every event of a shot must arrive before the next trigger,
-which limits ``HIST_START`` plus the TDC latency to 1,712 LSB. There is no
-backpressure toward the TDC.
+A channel may present at most one event every four cycles. An event of a
+running shot that passes the enable and order checks, and arrives fewer than
+four cycles after the previous such event of its channel, is processed and
+counted as a port-contract error (datapath specification, section 3.1). An
+event belongs to the shot whose trigger came before its arrival cycle (see
+the datapath specification, section 2.1). An event in the trigger cycle
+belongs to the ending shot. Every event of a shot must arrive before the
+next trigger, which limits ``HIST_START`` plus the TDC latency to 1,712 LSB.
+There is no backpressure toward the TDC.
 
 3 Laser trigger and column
 ==========================
@@ -153,7 +161,8 @@ Bits       Field        Description
 61:56      column       emitter column address
 55:48      count        number of echo beats that follow, 0 to 128
 47:32      sequence     column sequence number, counted from 0 after reset,
-                        one per started column, dropped columns included
+                        one per started column, dropped columns included,
+                        modulo 2\ :sup:`16`
 31:2       reserved     zero
 1          overrun      a boundary of this column's coarse or zoom pass
                         was held
@@ -509,8 +518,9 @@ two descriptor rings in host memory: the record ring takes every column of
 point records, and the export ring takes the raw coarse and truncation
 histograms of the channels selected in ``EXP_MASK``. The TDC, laser and
 interrupt ports, the clock, the reset and the ``NUM_CH`` parameter are those
-of section 1. ``o_irq`` is high while the core interrupt of section 6.3 or the
-DMA interrupt of section 9.7 is high.
+of section 1. ``bk_dtof_host`` has no ``MAC_LANES`` parameter, and its MAC
+array always has 32 lanes. ``o_irq`` is high while the core interrupt of
+section 6.3 or the DMA interrupt of section 9.7 is high.
 
 9.1 Ports
 ---------
@@ -696,10 +706,12 @@ restarted, even when a later error concerns an older column or export
 
 A write to a ring's ``BASE`` or ``SIZE`` is performed only while that ring's
 ``RUN`` bit is 0 and its busy bit is clear, and it sets the ring's ``HEAD``
-and ``TAIL`` to 0. At other times it is ignored. A write to ``TAIL`` is
-ignored when its value is not below ``SIZE``, and also when it would take
-back a descriptor held by a column or export in progress (section 9.5).
-Every ignored write is answered with ``OKAY``.
+and ``TAIL`` to 0. At other times it is ignored. The value of a ``TAIL``
+write is the whole 32-bit word, with the bytes whose strobe is clear taken
+from the current ``TAIL``. The write is ignored when that value is not below
+``SIZE``, which includes every write that sets one of bits 31:16, and also
+when it would take back a descriptor held by a column or export in progress
+(section 9.5). Every ignored write is answered with ``OKAY``.
 
 9.5 Descriptor rings
 --------------------
@@ -787,7 +799,7 @@ Bits     Field        Description
 44:40    channel      exported channel, zero in the record ring
 39:38    reserved     zero
 37:32    column       emitter column address
-31:16    sequence     column sequence number (section 5.1)
+31:16    sequence     16-bit column sequence number (section 5.1)
 15:0     beats        64-bit beats written, or needed when ``short`` is set
 =======  ===========  =======================================================
 
@@ -838,17 +850,35 @@ export buffer when ``EXP_RUN`` is 1, the ring is not halted, the buffer has
 room for 416 beats and the ring owns more descriptors than there are exports
 taken and not yet written back or dropped. Otherwise it is dropped whole for
 that channel and column, counted in ``EXP_DROPS``, and ``EXP_DROP`` is
-raised. The buffer holds 1,024 beats. Jobs of aborted columns and channels
-not in the mask are not exported and not counted. The bank-read
-stream is never stalled. A taken export waits in the buffer until the ring
-has sent the export before it and starts it. At its start it is written to
-the next export descriptor like a column, and ``EXP_DONE`` is raised. If
+raised. The buffer holds 1,024 beats. Channels not in the mask are not
+exported and not counted. The bank-read stream is never stalled. A taken
+export waits in the buffer until the ring has sent the export before it and
+starts it. At its start it is written to the next export descriptor like a
+column, and ``EXP_DONE`` is raised. If
 ``EXP_RUN`` is 0 or the ring is halted when it starts, or the ring then owns
 no descriptor beyond those in progress, it is drained from the buffer
 instead, counted in ``EXP_DROPS``, and ``EXP_DROP`` is raised. Whether every
 selected channel is taken depends on the mask and on the latency of the
 subordinate, as given in the description of the DMA and export unit,
 section 5.
+
+An abort reaches the export ring through the drop flag of the bank-read
+stream, and only the flag of a job's first beat counts. Take cycle 0 as the
+cycle in which the ``CTRL.ABORT`` write is performed. Every beat of a column
+started before the abort that the stream first offers in cycle 2 or later
+carries the flag, and a beat first offered earlier keeps its clear flag
+while it waits to be taken. The coarse job of a channel set in ``EXP_MASK``
+is then treated as follows.
+
+* Its first beat was offered before cycle 2. The job is taken or refused at
+  that beat by the rules above, as if there were no abort. A taken job is
+  exported whole with the counts read from its bank, although its later
+  beats carry the flag, and it is written back, counted in ``EXP_DESCS``
+  and raises ``EXP_DONE`` like any other. A refused job is counted in
+  ``EXP_DROPS`` and raises ``EXP_DROP``.
+* Its first beat was offered in cycle 2 or later. The job is not exported
+  and not counted. It takes no descriptor, and neither ``EXP_DONE`` nor
+  ``EXP_DROP`` is raised for it.
 
 An export beat is laid out as follows. In the two entry segments the
 histogram fields are zero.

@@ -199,6 +199,8 @@ Wrapper          Macro choice
                  RM_IHPSG13_1P_1024x32
 ===============  ====================================================
 
+The histogram banks and the record buffer map to macros as listed below.
+
 ========================  ============  =======================  ======
 Use                       Geometry      Macros                   Count
 ========================  ============  =======================  ======

@@ -128,8 +128,7 @@ Offer (zoom)           The event is offered with bin
 =====================  ======================================================
 
 An event dropped for order neither moves the previous-event cycle of the
-port-contract check nor updates the dead-time tracking. Both readings follow
-the reference model.
+port-contract check nor updates the dead-time tracking.
 
 The lane compares the raw timestamp with limits computed once per shot, so
 the per-event path is a few subtractions in parallel followed by a bin select.

@@ -1,7 +1,6 @@
-# Equivalence of mutant row 30 of dv/mutants/mutants.tsv: the clamp of the
-# crosstalk range reads "> R_MAX" or ">= R_MAX", which select the same value.
-# scripts/mutants.py fills in the original and the mutated rtl/ folders.
-# The line sits in the canceller's column control, which is proved alone.
+# =============================================================================
+# m30.eqy : equivalence of mutant 30 on the crosstalk range clamp
+# =============================================================================
 
 [gold]
 read_slang -D SYNTHESIS @GOLD@/pkg/bk_pkg.sv @GOLD@/xtalk/bk_xtalk_pkg.sv @GOLD@/xtalk/bk_xtalk_control.sv --top bk_xtalk_control
