@@ -832,6 +832,25 @@ Test                                  Stimulus and what it checks
                                       ``TAIL`` both read 3, descriptors 0 to 2
                                       are returned and the others are never
                                       written.
+``test_export_abort_sweep``           Channels 0, 2, 3 and 6 exported, read data
+                                      and write responses 64 cycles late. One
+                                      run per abort cycle, from 6 cycles before
+                                      to 3 after the first tap beat of the
+                                      coarse job of channel 3 in the run's
+                                      second column, so a job taken before the
+                                      abort waits behind channel 2. A job whose
+                                      first beat is taken before cycle 2 after
+                                      the ``CTRL.ABORT`` write lands whole and
+                                      equal to the model, is counted in
+                                      ``EXP_DESCS`` and raises ``EXP_DONE``. A
+                                      later one writes no buffer, uses no
+                                      descriptor and is not counted. Both
+                                      outcomes must occur for channel 3.
+                                      ``EXP_DROPS`` stays 0. No coarse beat
+                                      taken before cycle 2 carries the drop
+                                      flag, and every beat offered from cycle 2
+                                      on carries it. A run without an abort
+                                      then exports every job of three columns.
 ====================================  ==============================================
 
 3.3 DMA error tests
@@ -1514,6 +1533,7 @@ Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_TAIL`` moved back as a column is taken  ``test_tail_back_take_cycle``
 ``REC_BASE`` written while a column drains    ``test_ring_moved_during_drain``
 ``EXP_RUN`` cleared with an export waiting    ``test_export_run_cleared_waiting``
+Abort with exports taken and waiting         ``test_export_abort_sweep``
 ``REC_TAIL`` written past ``REC_HEAD``        ``test_tail_past_head``
 ``EXP_TAIL`` moved back over a read ahead     ``test_dma_error_tail_back_*``
 Reset with a halted ring in mid-burst         ``test_dma_error_reset_data``,

@@ -17,7 +17,7 @@ from bk_host_env import (CTRL_EXP_RESTART, CTRL_EXP_RUN, CTRL_REC_RESTART, CTRL_
                          REG_REC_DROPS, REG_REC_HEAD, REG_REC_SIZE, REG_REC_TAIL,
                          RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
                          STATUS_ERR_BITS, STATUS_ERR_RESP, STATUS_ERR_SRC, STATUS_HALTED,
-                         HostEnv, decode_status)
+                         HostEnv, decode_export, decode_status, export_beats)
 from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS,
                              REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_PASS_MIN,
                              REG_SHOTS, REG_TIMING, commit_accepted, pass_min)
@@ -1988,3 +1988,318 @@ async def test_tail_past_head(dut):
     env.check([d.index for d in rec.landed] == list(range(given)),
               f"{where}: descriptors returned {[d.index for d in rec.landed]}")
     await finish_race(env)
+
+
+# =============================================================================
+# 10 Export across an abort
+# =============================================================================
+
+SEED_EXPORT_ABORT = 220
+ABORT_WINDOW      = range(-6, 4)   # abort cycle less the first tap beat of the target job
+ABORT_RUNS_SPARE  = 4
+ABORT_LAG         = 2              # cycles from the write call to its access, measured again per run
+ABORT_FLAG_CYCLE  = 2              # first cycle after the abort whose new beats carry drop
+LATE_IRQ_CYCLES   = 1000
+IRQ_EXP_BITS      = (1 << IRQ_EXP_DONE) | (1 << IRQ_EXP_DROP) | (1 << IRQ_EXP_ERR)
+
+
+class CoarseStarts:
+    """Tap cycles of the coarse jobs, each with the cycle of the tap beat before it."""
+
+    def __init__(self, env):
+        self.first = {}                # (column, channel) -> first beat
+        self.clean = {}                # (column, channel) -> last beat without drop
+        self.flagged = {}              # (column, channel) -> cycle of the first beat with drop
+        self.previous = None
+        env.sb.beat_watchers.append(self.watch)
+
+    def watch(self, job, seg, pair, cycle):
+        key = (job["col_seq"], job["ch"])
+        if job["kind"] == JOB_COARSE:
+            self.first.setdefault(key, (cycle, self.previous))
+            if job["drop"]:
+                self.flagged.setdefault(key, cycle)
+            else:
+                self.clean[key] = (cycle, self.previous)
+        self.previous = cycle
+
+    def check_flags(self, env, columns, abort_cycle, where):
+        """Drop flags of the coarse beats around the abort."""
+        flagged = abort_cycle + ABORT_FLAG_CYCLE
+        for seq in columns:
+            for ch in range(env.num_ch):
+                key = (seq, ch)
+                if key in self.flagged:
+                    env.check(self.flagged[key] >= flagged,
+                              f"{where}: column {seq} ch {ch} beat taken at cycle "
+                              f"{self.flagged[key]} carries drop, before cycle "
+                              f"{ABORT_FLAG_CYCLE} after the abort")
+                if key in self.clean:
+                    cycle, previous = self.clean[key]
+                    env.check(previous is None or previous + 1 < flagged,
+                              f"{where}: column {seq} ch {ch} beat taken at cycle {cycle} "
+                              f"after a beat at {previous} carries no drop")
+
+
+def abort_outcome(first, previous, abort_cycle):
+    """What the abort rule leaves a job: kept as without an abort, gone, or either.
+
+    The tap shows a beat in the cycle it is taken. A job first taken from
+    cycle 2 on may have been offered earlier and waited, but no earlier than
+    the cycle after the beat before it was taken.
+    """
+    flagged = abort_cycle + ABORT_FLAG_CYCLE
+    if first < flagged:
+        return "kept"
+    if previous is not None and previous + 1 >= flagged:
+        return "gone"
+    return "either"
+
+
+async def until_cycle(env, cycle):
+    """Return at the falling edge of the given monitor cycle; False if it has passed."""
+    if env.now() < cycle - 1:
+        await env.clocks(cycle - 1 - env.now())
+    while env.now() < cycle:
+        await FallingEdge(env.dut.clk)
+    return env.now() == cycle
+
+
+def export_matches(env, key, where):
+    """A landed export against the model's histograms of its column."""
+    sequence, ch = key
+    result = env.sb.results.get(sequence)
+    if result is None:
+        env.sb.error(f"{where}: export of column {sequence} ch {ch} landed, column not checked")
+        return False
+    beats, want = env.exports[key], export_beats(ch, result.model.hist)
+    if beats == want:
+        return True
+    index = next((n for n, (a, b) in enumerate(zip(beats, want)) if a != b),
+                 min(len(beats), len(want)))
+    seen = decode_export(beats[index]) if index < len(beats) else None
+    model = decode_export(want[index]) if index < len(want) else None
+    env.sb.error(f"{where}: export of column {sequence} ch {ch}, {len(beats)} beats, beat "
+                 f"{index} landed {seen}, model {model}")
+    return False
+
+
+class RunMarks:
+    """Counters and logs at the start of one run."""
+
+    async def take(self, env, software):
+        self.descs = await env.read(REG_EXP_DESCS)
+        self.drops = await env.read(REG_EXP_DROPS)
+        self.landed = len(software.landed)
+        self.aw = len(env.memory.aw_log)
+        self.order = len(env.export_order)
+        return self
+
+
+async def check_export_run(env, software, marks, rules, where):
+    """Exports of one run: whole or absent, counted, written back and matching the model.
+
+    rules gives every selected job of the run as (outcome, text), with the
+    outcomes of abort_outcome.
+    """
+    landed = software.landed[marks.landed:]
+    exported = {(d.status.sequence, d.status.channel) for d in landed}
+    first_column = min(seq for seq, _ in rules)
+    stray = sorted(key for key in env.exports if key[0] >= first_column and key not in rules)
+    env.check(not stray, f"{where}: exports of jobs outside the mask {stray}")
+
+    # each job by the rule, data as the model gives them
+    for key, (outcome, text) in rules.items():
+        if outcome == "kept":
+            env.check(key in exported, f"{where}: column {key[0]} ch {key[1]} {text}, "
+                      "expected exported whole, not exported")
+        elif outcome == "gone":
+            env.check(key not in exported, f"{where}: column {key[0]} ch {key[1]} {text}, "
+                      "expected not exported, exported")
+        if key in exported:
+            export_matches(env, key, where)
+    for descriptor in landed:
+        status = descriptor.status
+        column = env.columns[status.sequence] if status.sequence < len(env.columns) else None
+        address = column.shots[0].column if column is not None and column.shots else None
+        env.check(status.column == address, f"{where}: export of column {status.sequence} "
+                  f"ch {status.channel} with column address {status.column}, expected "
+                  f"{address}")
+    for seq in sorted({seq for seq, _ in rules}):
+        order = [ch for column, ch in env.export_order[marks.order:] if column == seq]
+        env.check(order == sorted(order), f"{where}: column {seq} exported in order {order}")
+
+    # counts and interrupts
+    descs = await env.read(REG_EXP_DESCS) - marks.descs
+    drops = await env.read(REG_EXP_DROPS) - marks.drops
+    counted = sum(1 for key, (outcome, _) in rules.items()
+                  if outcome == "kept" or (outcome == "either" and key in exported))
+    env.check(descs == len(landed), f"{where}: EXP_DESCS rose by {descs}, {len(landed)} "
+              f"descriptors returned")
+    env.check(descs + drops == counted, f"{where}: EXP_DESCS and EXP_DROPS rose by {descs} "
+              f"and {drops}, {counted} jobs offered before the abort took effect")
+    env.check(drops == 0, f"{where}: EXP_DROPS rose by {drops} with descriptors and buffer "
+              f"room for every job")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(bool(raw >> IRQ_EXP_DONE & 1) == bool(landed),
+              f"{where}: EXP_DONE {raw >> IRQ_EXP_DONE & 1} with {len(landed)} exports")
+    env.check(not raw & ((1 << IRQ_EXP_DROP) | (1 << IRQ_EXP_ERR)),
+              f"{where}: DMA_IRQ_RAW {raw:#x}, EXP_DROP or EXP_ERR raised")
+    status = await env.read(REG_DMA_STATUS)
+    env.check(not status >> 8 & 0x7F, f"{where}: DMA_STATUS {status:#x}, export ring busy "
+              f"or halted")
+
+    # bus writes only into the buffers and descriptors of landed exports
+    used = {d.index for d in landed}
+    writes = [entry for entry in env.memory.aw_log[marks.aw:] if entry[1] == RING_EXP]
+    data = [entry for entry in writes if entry[4] == ERR_DATA]
+    outside = [hex(entry[2]) for entry in data if buffer_index(software, entry[2]) not in used]
+    beats = sum(entry[3] + 1 for entry in data)
+    wbacks = [entry for entry in writes if entry[4] == ERR_WBACK]
+    env.check(not outside, f"{where}: export data written at {outside[:4]}, outside the "
+              f"buffers of the exports that landed")
+    env.check(beats == EXP_BEATS * len(landed), f"{where}: {beats} export beats written for "
+              f"{len(landed)} exports")
+    env.check(len(wbacks) == len(landed), f"{where}: {len(wbacks)} export write-backs for "
+              f"{len(landed)} exports")
+    head = await env.read(REG_EXP_HEAD)
+    env.check(head == software.head, f"{where}: EXP_HEAD {head}, software head "
+              f"{software.head}")
+    owned = [(software.head + n) % software.size for n in range(software.owned())]
+    written = [index for index in owned if not untouched(env, software, index)]
+    env.check(not written, f"{where}: owned export descriptors {written} written")
+
+    # nothing late
+    await env.write(REG_DMA_IRQ_RAW, IRQ_EXP_BITS)
+    await env.clocks(LATE_IRQ_CYCLES)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    env.check(not raw & IRQ_EXP_BITS, f"{where}: DMA_IRQ_RAW {raw:#x} "
+              f"{LATE_IRQ_CYCLES} cycles after the ring went idle")
+    return exported
+
+
+@cocotb.test(timeout_time=30, timeout_unit="ms")
+async def test_export_abort_sweep(dut):
+    seed = SEED_EXPORT_ABORT
+    runs = len(ABORT_WINDOW) + ABORT_RUNS_SPARE
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.2,
+                      limit_cycles=(runs + 6) * 2 * CYCLES_COLUMN)
+    env.memory.latency(LATENCY_CYCLES, LATENCY_CYCLES)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    target = env.num_ch // 2 - 1
+    channels = (0, target - 1, target, env.num_ch - 2)
+    mask = sum(1 << ch for ch in channels)
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    exp = env.add_ring(RING_EXP, EXP_RING_BASE, 8, exp_buffers(8))
+    starts = CoarseStarts(env)
+    await env.start_dma(mask=mask)
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+
+    # One run per abort cycle. Column 0 of a run is exported whole, and the
+    # abort falls around the first beat of the target channel's coarse job
+    # of column 1, predicted from the job of the channel before it. That
+    # channel is exported too, so a target taken before the abort waits in
+    # the buffer behind it.
+    left = list(ABORT_WINDOW)
+    lag, spacing = ABORT_LAG, EXP_BEATS
+    outcomes = []
+    while left and len(outcomes) < runs:
+        first = len(env.columns)
+        column = first + 1
+        marks = await RunMarks().take(env, exp)
+        if outcomes:
+            await env.reenable()
+        else:
+            await env.enable(mc_source(env, scene, seed))
+        anchor_key = (column, target - 1)
+        await wait_for(env, lambda: anchor_key in starts.first, 4 * CYCLES_COLUMN,
+                       f"coarse job of column {column} ch {target - 1}", step=16)
+
+        # the register bus stays quiet up to the abort, so its delay holds
+        env.polling_paused = True
+        anchor = starts.first[anchor_key][0]
+        wanted = anchor + spacing + left[0]
+        if not await until_cycle(env, wanted - lag):
+            env.sb.error(f"abort for offset {left[0]} due at cycle {wanted - lag}, "
+                         f"now {env.now()}")
+        issued = env.now()
+        await env.abort()
+        abort_cycle = env.abort_cycles[-1]
+        lag = abort_cycle - issued
+        env.polling_paused = False
+
+        await env.wait_idle(DRAIN_CYCLES)
+        await wait_for(env, lambda: all(seq in env.sb.results
+                                        for seq in range(first, len(env.columns))),
+                       2 * CYCLES_COLUMN, "coarse jobs of every aborted column")
+        await wait_dma_idle(env)
+        await env.clocks(100)
+        for software in env.rings.values():
+            await software.poll()
+
+        target_first = starts.first.get((column, target))
+        if target_first is None:
+            env.sb.error(f"run {len(outcomes)}: coarse job of column {column} ch {target} "
+                         "never read")
+            break
+        offset = abort_cycle - target_first[0]
+        spacing = target_first[0] - anchor
+        where = f"abort at cycle {abort_cycle}, offset {offset}"
+        rules = {}
+        for seq in range(first, len(env.columns)):
+            for ch in channels:
+                seen = starts.first.get((seq, ch))
+                rules[(seq, ch)] = ("gone", "never read") if seen is None else (
+                    abort_outcome(*seen, abort_cycle),
+                    f"first tap beat at cycle {seen[0]}, beat before at {seen[1]}")
+        starts.check_flags(env, range(first, len(env.columns)), abort_cycle, where)
+        exported = await check_export_run(env, exp, marks, rules, where)
+        rule = rules[(column, target)][0]
+        outcomes.append({"offset": offset, "rule": rule,
+                         "exported": (column, target) in exported})
+
+        # the bus view: first data burst of each export against the abort
+        bursts = {}
+        for descriptor in exp.landed[marks.landed:]:
+            cycles = [entry[0] for entry in env.memory.aw_log[marks.aw:]
+                      if entry[1] == RING_EXP and entry[4] == ERR_DATA
+                      and buffer_index(exp, entry[2]) == descriptor.index]
+            key = (descriptor.status.sequence, descriptor.status.channel)
+            bursts[key] = cycles[0] - abort_cycle if cycles else None
+        env.log.info("abort offset %d (write delay %d, job spacing %d): column %d ch %d %s "
+                     "by the rule, %s; jobs (key, rule, first data burst after the abort) %s",
+                     offset, lag, spacing, column, target, rule,
+                     "exported" if (column, target) in exported else "not exported",
+                     [(key, outcome, bursts.get(key)) for key, (outcome, _) in rules.items()])
+        if offset in left:
+            left.remove(offset)
+
+    # both outcomes across the window
+    env.log.info("abort sweep: %s", [(o["offset"], o["rule"], o["exported"])
+                                     for o in outcomes])
+    env.check(not left, f"offsets {left} of the window not reached in {len(outcomes)} runs")
+    seen = {o["exported"] for o in outcomes}
+    env.check(seen == {True, False}, f"the target job was only ever "
+              f"{'exported' if True in seen else 'left out'} over offsets "
+              f"{sorted(o['offset'] for o in outcomes)}")
+
+    # a run without an abort exports every job of every column
+    first = len(env.columns)
+    marks = await RunMarks().take(env, exp)
+    await env.reenable()
+    await env.run_columns(first + 3, 5 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for software in env.rings.values():
+        await software.poll()
+    rules = {(seq, ch): ("kept", "in a run without an abort")
+             for seq in range(first, len(env.columns)) for ch in channels}
+    await check_export_run(env, exp, marks, rules, "run after the sweep")
+    late = [seq for seq in env.sb.expected if seq >= first]
+    env.check(late and all(seq in env.sb.received for seq in late),
+              f"columns {late} of the run after the sweep did not all land")
+    drops = await env.read(REG_REC_DROPS)
+    missing = env.sb.missing_columns()
+    env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    await env.finish_host()

@@ -29,6 +29,7 @@ TESTS = [
     "test_error_status_writeback",
     "test_error_descriptor_read",
     "test_error_used_descriptor",
+    "test_export_abort_sweep",
     "test_error_export_used",
     "test_tail_past_head",
     "test_run_cleared_read_waiting",
