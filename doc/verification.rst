@@ -1533,7 +1533,7 @@ Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_TAIL`` moved back as a column is taken  ``test_tail_back_take_cycle``
 ``REC_BASE`` written while a column drains    ``test_ring_moved_during_drain``
 ``EXP_RUN`` cleared with an export waiting    ``test_export_run_cleared_waiting``
-Abort with exports taken and waiting         ``test_export_abort_sweep``
+Abort with exports taken and waiting          ``test_export_abort_sweep``
 ``REC_TAIL`` written past ``REC_HEAD``        ``test_tail_past_head``
 ``EXP_TAIL`` moved back over a read ahead     ``test_dma_error_tail_back_*``
 Reset with a halted ring in mid-burst         ``test_dma_error_reset_data``,
