@@ -28,18 +28,22 @@ module bk_apb_slave
     input  logic                  i_reg_err
 );
 
+  logic setup;
   logic access;
 
   // ==========================================================================
-  // Access phase
+  // Register request
   // ==========================================================================
 
-  // No wait states, so the register bus sees exactly the access phase. Ready
-  // follows the reset input directly so that it is low in every reset cycle
-  // and high again in the first cycle after reset.
+  // The register files return read data from flops one cycle after the
+  // request, so a read is requested in its setup phase and answered in its
+  // access phase, with no wait states. A write is requested in its access
+  // phase. Ready follows the reset input directly so that it is low in every
+  // reset cycle and high again in the first cycle after reset.
+  assign setup       = i_psel & ~i_penable & i_rst_n;
   assign access      = i_psel & i_penable & i_rst_n;
 
-  assign o_reg_req   = access;
+  assign o_reg_req   = i_pwrite ? access : setup;
   assign o_reg_write = i_pwrite;
   assign o_reg_addr  = i_paddr;
   assign o_reg_wdata = i_pwdata;
@@ -86,6 +90,21 @@ module bk_apb_slave
 
   a_known_controls :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_psel, i_penable}));
+
+  a_known_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel |-> !$isunknown(i_pwrite));
+
+  // one register request per transfer, a read in its setup phase
+  a_read_in_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_reg_req && !o_reg_write |-> setup ##1 access && !i_pwrite && !o_reg_req);
+
+  a_write_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_reg_req && o_reg_write |-> access);
+
+  a_no_request_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_reg_req);
 `else
   logic unused_prot;
   assign unused_prot = ^{i_clk, i_pprot};

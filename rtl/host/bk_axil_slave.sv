@@ -50,6 +50,7 @@ module bk_axil_slave
   logic [REG_ADDR_W-1:0] ar_addr_r;
 
   // responses
+  logic                  r_flight_r;
   logic                  b_valid_r;
   logic [           1:0] b_resp_r;
   logic                  r_valid_r;
@@ -76,9 +77,11 @@ module bk_axil_slave
   assign w_take    = i_wvalid & o_wready;
   assign ar_take   = i_arvalid & o_arready;
 
-  // read first, a held write goes in the next cycle
-  assign do_read   = ar_full_r & ~r_valid_r;
-  assign do_write  = aw_full_r & w_full_r & ~b_valid_r & ~do_read;
+  // Read first. A read in flight counts as a waiting response, and no write
+  // is performed while it returns, because the read error and the write
+  // error share one line of the register bus.
+  assign do_read   = ar_full_r & ~r_flight_r & ~r_valid_r;
+  assign do_write  = aw_full_r & w_full_r & ~b_valid_r & ~do_read & ~r_flight_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,12 +138,15 @@ module bk_axil_slave
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      b_valid_r <= 1'b0;
-      b_resp_r  <= RESP_OKAY;
-      r_valid_r <= 1'b0;
-      r_data_r  <= '0;
-      r_resp_r  <= RESP_OKAY;
+      b_valid_r  <= 1'b0;
+      b_resp_r   <= RESP_OKAY;
+      r_flight_r <= 1'b0;
+      r_valid_r  <= 1'b0;
+      r_data_r   <= '0;
+      r_resp_r   <= RESP_OKAY;
     end else begin
+      r_flight_r <= do_read;
+
       if (do_write) begin
         b_valid_r <= 1'b1;
         b_resp_r  <= i_reg_err ? RESP_SLVERR : RESP_OKAY;
@@ -148,7 +154,8 @@ module bk_axil_slave
         b_valid_r <= 1'b0;
       end
 
-      if (do_read) begin
+      // read data arrive in the cycle after the read is performed
+      if (r_flight_r) begin
         r_valid_r <= 1'b1;
         r_data_r  <= i_reg_err ? 32'd0 : i_reg_rdata;
         r_resp_r  <= i_reg_err ? RESP_SLVERR : RESP_OKAY;
@@ -201,6 +208,14 @@ module bk_axil_slave
 
   a_read_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) do_read |=> !do_read);
+
+  // the cycle a read returns is its own on the register bus
+  a_flight_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_flight_r |-> !r_valid_r && !do_read && !do_write);
+
+  a_flight_then_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_flight_r |=> r_valid_r);
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

@@ -65,9 +65,13 @@ module bk_dma_regs
   logic                                     ring_sel;
   logic     [          3:0]                 ring_ofs;
   logic                                     mapped;
+  logic                                     wr;
+  logic                                     rd;
   logic                                     wr_ok;
   logic     [         31:0]                 lanes;
   logic     [         31:0]                 rdata;
+  logic     [         31:0]                 read_data_r;
+  logic                                     read_err_r;
   logic     [NUM_RINGS-1:0]                 ring_idle;
   logic     [NUM_RINGS-1:0]                 ring_wr;
   logic     [NUM_RINGS-1:0]                 restart;
@@ -96,8 +100,9 @@ module bk_dma_regs
     endcase
   end
 
-  assign o_reg_err = i_reg_req & ~mapped;
-  assign wr_ok     = i_reg_req & i_reg_write & mapped;
+  assign wr    = i_reg_req & i_reg_write;
+  assign rd    = i_reg_req & ~i_reg_write;
+  assign wr_ok = wr & mapped;
 
   for (genvar b = 0; b < 4; b++) begin : g_lanes
     assign lanes[8*b+:8] = {8{i_reg_strb[b]}};
@@ -155,7 +160,19 @@ module bk_dma_regs
     end
   end
 
-  assign o_reg_rdata = (i_reg_req && !i_reg_write && mapped) ? rdata : 32'd0;
+  // read data and error from flops in the cycle after the request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_data_r <= '0;
+      read_err_r  <= 1'b0;
+    end else if (rd) begin
+      read_data_r <= mapped ? rdata : '0;
+      read_err_r  <= ~mapped;
+    end
+  end
+
+  assign o_reg_rdata = read_data_r;
+  assign o_reg_err = wr ? ~mapped : read_err_r;
 
   // ==========================================================================
   // Control, halt and error capture

@@ -182,8 +182,16 @@ module bk_host
   a_stream_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rec_tvalid);
 
-  a_reg_err_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_err |-> i_reg_req);
+  // read data and read errors change only after a read request
+  a_read_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_reg_req && !i_reg_write) |=> $stable(
+      o_reg_rdata
+  ));
+
+  a_read_err_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_reg_req ##1 !i_reg_req |-> $stable(
+      o_reg_err
+  ));
 `endif
 
 endmodule

@@ -304,6 +304,7 @@ module bk_host_regs
 
   // decode
   logic                                   wr;
+  logic                                   rd;
   logic                                   wr_ok;
   logic                                   ctrl_wr;
   logic                                   mapped;
@@ -315,6 +316,11 @@ module bk_host_regs
   logic                                   is_tmpl_zoom;
   logic                                   is_walk;
   logic      [           2:0]             tmpl_index;
+
+  // read data
+  logic      [          31:0]             rdata;
+  logic      [          31:0]             read_data_r;
+  logic                                   read_err_r;
 
   // commit
   ctx_t                                   shadow_ctx;
@@ -341,6 +347,7 @@ module bk_host_regs
   // ==========================================================================
 
   assign wr             = i_reg_req & i_reg_write;
+  assign rd             = i_reg_req & ~i_reg_write;
   assign is_chan        = (i_reg_addr[11:9] == 3'b001) & (i_reg_addr[1:0] == 2'b00);
   assign chan_index     = i_reg_addr[8:3];
   assign chan_gate      = i_reg_addr[2];
@@ -364,9 +371,8 @@ module bk_host_regs
     endcase
   end
 
-  assign o_reg_err = i_reg_req & ~mapped;
-  assign wr_ok     = wr & mapped;
-  assign ctrl_wr   = wr_ok && (i_reg_addr == REG_CTRL) && i_reg_strb[0];
+  assign wr_ok   = wr & mapped;
+  assign ctrl_wr = wr_ok && (i_reg_addr == REG_CTRL) && i_reg_strb[0];
 
   // ==========================================================================
   // Read data
@@ -382,66 +388,82 @@ module bk_host_regs
   end
 
   always_comb begin
-    o_reg_rdata = '0;
+    rdata = '0;
     case (i_reg_addr)
-      REG_ID:          o_reg_rdata = ID_VALUE;
+      REG_ID:          rdata = ID_VALUE;
       REG_CTRL: begin
-        o_reg_rdata[CTRL_COMMIT] = commit_pend_r;
-        o_reg_rdata[CTRL_CAL]    = cal_r | i_cal_pending;
+        rdata[CTRL_COMMIT] = commit_pend_r;
+        rdata[CTRL_CAL]    = cal_r | i_cal_pending;
       end
       REG_STATUS: begin
-        o_reg_rdata[2:0]   = i_seq_state;
-        o_reg_rdata[5:4]   = i_bank_clear;
-        o_reg_rdata[11:8]  = ctx_in_use;
-        o_reg_rdata[13:12] = ctx_cur_r;
-        o_reg_rdata[16]    = (i_seq_state != SEQ_INIT);
-        o_reg_rdata[17]    = i_calibrated;
-        o_reg_rdata[18]    = i_cal_busy;
+        rdata[2:0]   = i_seq_state;
+        rdata[5:4]   = i_bank_clear;
+        rdata[11:8]  = ctx_in_use;
+        rdata[13:12] = ctx_cur_r;
+        rdata[16]    = (i_seq_state != SEQ_INIT);
+        rdata[17]    = i_calibrated;
+        rdata[18]    = i_cal_busy;
       end
-      REG_IRQ_RAW:     o_reg_rdata[IRQ_W-1:0] = irq_raw_r;
-      REG_IRQ_EN:      o_reg_rdata[IRQ_W-1:0] = irq_en_r;
-      REG_IRQ_STATUS:  o_reg_rdata[IRQ_W-1:0] = irq_raw_r & irq_en_r;
-      REG_DITHER:      o_reg_rdata = dither_r;
-      REG_LASER_IDLE:  o_reg_rdata = i_idle_cycles;
-      REG_OVERRUNS:    o_reg_rdata = overruns_r;
-      REG_COL_DROPS:   o_reg_rdata = col_drops_r;
-      REG_COL_DONE:    o_reg_rdata = col_done_r;
-      REG_CNT_SEL:     o_reg_rdata[5:0] = cnt_sel_r;
-      REG_CNT_OFFERED: o_reg_rdata = i_cnt_offered;
-      REG_CNT_ACCEPT:  o_reg_rdata = i_cnt_accepted;
-      REG_CNT_TRUNC:   o_reg_rdata = i_cnt_trunc;
-      REG_CNT_NOTKEPT: o_reg_rdata = i_cnt_notkept;
-      REG_CNT_ORDER:   o_reg_rdata = i_cnt_order;
-      REG_CNT_PORT:    o_reg_rdata = i_cnt_port;
-      REG_XT_CAL:      o_reg_rdata[CAL_W-1:0] = xt_cal_r;
-      REG_XT_WSEL:     o_reg_rdata = wsel_r;
-      REG_XT_WDATA:    o_reg_rdata = {i_wdata_valid, 15'd0, i_wdata};
-      REG_REC_ERRS:    o_reg_rdata = rec_errs_r;
-      REG_PASS_MIN:    o_reg_rdata[SHOTS_W-1:0] = PASS_MIN;
-      REG_SHOTS:       o_reg_rdata = shots_r;
-      REG_COLUMNS:     o_reg_rdata = columns_r;
-      REG_ADMIT:       o_reg_rdata = admit_r;
-      REG_TIMING:      o_reg_rdata = timing_r;
-      REG_REF:         o_reg_rdata = ref_r;
-      REG_AMBIENT:     o_reg_rdata = ambient_r;
-      REG_PEAK:        o_reg_rdata = peak_r;
-      REG_CHAN_EN:     o_reg_rdata = chan_en_r;
-      REG_XT_CTRL:     o_reg_rdata = xt_ctrl_r;
-      REG_XT_STEP:     o_reg_rdata = xt_step_r;
-      REG_XT_ALIGN:    o_reg_rdata = xt_align_r;
+      REG_IRQ_RAW:     rdata[IRQ_W-1:0] = irq_raw_r;
+      REG_IRQ_EN:      rdata[IRQ_W-1:0] = irq_en_r;
+      REG_IRQ_STATUS:  rdata[IRQ_W-1:0] = irq_raw_r & irq_en_r;
+      REG_DITHER:      rdata = dither_r;
+      REG_LASER_IDLE:  rdata = i_idle_cycles;
+      REG_OVERRUNS:    rdata = overruns_r;
+      REG_COL_DROPS:   rdata = col_drops_r;
+      REG_COL_DONE:    rdata = col_done_r;
+      REG_CNT_SEL:     rdata[5:0] = cnt_sel_r;
+      REG_CNT_OFFERED: rdata = i_cnt_offered;
+      REG_CNT_ACCEPT:  rdata = i_cnt_accepted;
+      REG_CNT_TRUNC:   rdata = i_cnt_trunc;
+      REG_CNT_NOTKEPT: rdata = i_cnt_notkept;
+      REG_CNT_ORDER:   rdata = i_cnt_order;
+      REG_CNT_PORT:    rdata = i_cnt_port;
+      REG_XT_CAL:      rdata[CAL_W-1:0] = xt_cal_r;
+      REG_XT_WSEL:     rdata = wsel_r;
+      REG_XT_WDATA:    rdata = {i_wdata_valid & ~wsel_write_r, 15'd0, i_wdata};
+      REG_REC_ERRS:    rdata = rec_errs_r;
+      REG_PASS_MIN:    rdata[SHOTS_W-1:0] = PASS_MIN;
+      REG_SHOTS:       rdata = shots_r;
+      REG_COLUMNS:     rdata = columns_r;
+      REG_ADMIT:       rdata = admit_r;
+      REG_TIMING:      rdata = timing_r;
+      REG_REF:         rdata = ref_r;
+      REG_AMBIENT:     rdata = ambient_r;
+      REG_PEAK:        rdata = peak_r;
+      REG_CHAN_EN:     rdata = chan_en_r;
+      REG_XT_CTRL:     rdata = xt_ctrl_r;
+      REG_XT_STEP:     rdata = xt_step_r;
+      REG_XT_ALIGN:    rdata = xt_align_r;
       default: begin
         if (is_tmpl_coarse) begin
-          o_reg_rdata = tmpl_coarse_r[tmpl_index];
+          rdata = tmpl_coarse_r[tmpl_index];
         end else if (is_tmpl_zoom) begin
-          o_reg_rdata = tmpl_zoom_r[tmpl_index];
+          rdata = tmpl_zoom_r[tmpl_index];
         end else if (is_walk) begin
-          o_reg_rdata = walk_r[tmpl_index];
+          rdata = walk_r[tmpl_index];
         end else if (is_chan && mapped) begin
-          o_reg_rdata = chan_rdata;
+          rdata = chan_rdata;
         end
       end
     endcase
   end
+
+  // A read returns from flops in the cycle after its request, so that no path
+  // runs from the bus address to the read data. The data and error hold until
+  // the next read, and the error of a write is given in its own cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_data_r <= '0;
+      read_err_r  <= 1'b0;
+    end else if (rd) begin
+      read_data_r <= mapped ? rdata : '0;
+      read_err_r  <= ~mapped;
+    end
+  end
+
+  assign o_reg_rdata = read_data_r;
+  assign o_reg_err   = wr ? ~mapped : read_err_r;
 
   // ==========================================================================
   // Shadow set
@@ -594,8 +616,9 @@ module bk_host_regs
   // ==========================================================================
 
   // XT_WDATA shows the weight register of the canceller as it stands. Its
-  // valid level falls two cycles after the XT_WSEL write, so a read in the
-  // cycle right after the write can still see the previous answer.
+  // valid level falls two cycles after the XT_WSEL write, so the done bit is
+  // masked in the cycle right after it, where an APB read set up directly
+  // after the write would otherwise report the previous fetch as done.
   assign wsel_set = wr_ok && (i_reg_addr == REG_XT_WSEL);
   assign wsel_new = merge_strobes(wsel_r, i_reg_wdata, i_reg_strb, MASK_XT_WSEL);
 

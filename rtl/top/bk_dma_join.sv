@@ -5,8 +5,12 @@
 module bk_dma_join
   import bk_dma_pkg::*;
 (
+    input logic i_clk,
+    input logic i_rst_n,
+
     // register bus from the AXI4-Lite slave, address bits 11:8 as the page
     input  logic        i_reg_req,
+    input  logic        i_reg_write,
     input  logic [ 3:0] i_reg_page,
     output logic [31:0] o_reg_rdata,
     output logic        o_reg_err,
@@ -28,14 +32,43 @@ module bk_dma_join
 );
 
   logic dma_sel;
+  logic dma_read_r;
+  logic err_from_dma;
 
   // DMA page at 0x300..0x3FF, the core below it
-  assign dma_sel     = (i_reg_page == DMA_PAGE);
-  assign o_core_req  = i_reg_req & ~dma_sel;
-  assign o_dma_req   = i_reg_req & dma_sel;
-  assign o_reg_rdata = dma_sel ? i_dma_rdata : i_core_rdata;
-  assign o_reg_err   = dma_sel ? i_dma_err : i_core_err;
+  assign dma_sel    = (i_reg_page == DMA_PAGE);
+  assign o_core_req = i_reg_req & ~dma_sel;
+  assign o_dma_req  = i_reg_req & dma_sel;
 
-  assign o_irq       = i_core_irq | i_dma_irq;
+  // Read data and read errors arrive in the cycle after the request, so they
+  // follow the page of the last read. A write error comes in its own cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_read_r <= 1'b0;
+    end else if (i_reg_req && !i_reg_write) begin
+      dma_read_r <= dma_sel;
+    end
+  end
+
+  assign err_from_dma = (i_reg_req && i_reg_write) ? dma_sel : dma_read_r;
+  assign o_reg_rdata  = dma_read_r ? i_dma_rdata : i_core_rdata;
+  assign o_reg_err    = err_from_dma ? i_dma_err : i_core_err;
+
+  assign o_irq        = i_core_irq | i_dma_irq;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  a_req_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_reg_req));
+
+  a_bus_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_reg_req |-> !$isunknown({i_reg_write, i_reg_page}));
+`endif
+// verilog_format: on
 
 endmodule

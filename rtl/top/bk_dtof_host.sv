@@ -147,7 +147,10 @@ module bk_dtof_host
   );
 
   bk_dma_join u_join (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
       .i_reg_req   (reg_req),
+      .i_reg_write (reg_write),
       .i_reg_page  (reg_addr[11:8]),
       .o_reg_rdata (reg_rdata),
       .o_reg_err   (reg_err),
