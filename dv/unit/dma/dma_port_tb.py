@@ -82,11 +82,11 @@ class Tb:
         d.i_reg_req.value = 1
         d.i_reg_write.value = 0
         d.i_reg_addr.value = addr
-        await ReadOnly()
-        value = int(d.o_reg_rdata.value)
         await RisingEdge(d.i_clk)
         d.i_reg_req.value = 0
-        return value
+        # the data come from flops in the cycle after the request
+        await Timer(1, "ns")
+        return int(d.o_reg_rdata.value)
 
     async def read_port(self):
         """Two-beat descriptor reads from the memory, always OKAY."""

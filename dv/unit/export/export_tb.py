@@ -194,17 +194,17 @@ class ExportEnv:
         dut.reg_write.value = 0
 
     async def read_reg(self, address):
-        """One read on the register bus; the data are valid in the request cycle."""
+        """One read on the register bus; the data are valid in the next cycle."""
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.reg_addr.value = address
         dut.reg_write.value = 0
         dut.reg_req.value = 1
+        await FallingEdge(dut.clk)
+        dut.reg_req.value = 0
         await Timer(self.period_ps // 4, "ps")
         value = int(dut.reg_rdata.value)
         error = int(dut.reg_err.value)
-        await FallingEdge(dut.clk)
-        dut.reg_req.value = 0
         self.check(not error, f"register {address:#05x}: error response")
         return value
 

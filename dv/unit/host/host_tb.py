@@ -1616,8 +1616,9 @@ async def reset_midstream(dut):
     sender.cancel()
     assert int(dut.m_axis_tvalid.value) or tb.stream.beat_cycles
 
-    for first_access in ("write", "read"):
-        # reset with an APB setup phase in its last cycle
+    for first_access in ("write", "read_from_reset", "read"):
+        # reset with an APB setup phase in its last cycle, or for the last
+        # variant in the first cycle after it
         dut.i_rst_n.value = 0
         dut.i_rec_valid.value = 0
         for _ in range(3):
@@ -1629,9 +1630,14 @@ async def reset_midstream(dut):
         if first_access == "write":
             rdata, err, ready = await tb.manual(REG_IRQ_EN, True, 0x2A,
                                                 hook=lambda: setattr(dut.i_rst_n, "value", 1))
-        else:
+        elif first_access == "read_from_reset":
+            # a read set up in reset is not performed and returns 0
             rdata, err, ready = await tb.manual(REG_ID, False,
                                                 hook=lambda: setattr(dut.i_rst_n, "value", 1))
+            assert rdata == 0
+        else:
+            dut.i_rst_n.value = 1
+            rdata, err, ready = await tb.manual(REG_ID, False)
             assert rdata == ID_VALUE
         assert ready == 1 and err == 0
         tb.sink.clear()
@@ -1666,3 +1672,90 @@ async def first_cycle_write(dut):
                                         hook=lambda: setattr(dut.i_rst_n, "value", 1))
     assert ready == 1 and err == 0
     assert await tb.read(REG_IRQ_EN) == 0x2A
+
+
+@cocotb.test()
+async def first_cycle_read(dut):
+    """A read set up in the first cycle after reset returns the register."""
+    tb = await start(dut)
+    await tb.write(REG_IRQ_EN, 0x1F)
+    dut.i_rst_n.value = 0
+    await tb.cycles(3)
+    dut.i_rst_n.value = 1
+    rdata, err, ready = await tb.manual(REG_IRQ_EN, False)
+    assert (rdata, err, ready) == (0, 0, 1)
+    rdata, err, ready = await tb.manual(REG_ID, False)
+    assert (rdata, err, ready) == (ID_VALUE, 0, 1)
+
+    # and one set up in the last reset cycle is not performed
+    dut.i_rst_n.value = 0
+    await tb.cycles(3)
+    rdata, err, ready = await tb.manual(REG_ID, False,
+                                        hook=lambda: setattr(dut.i_rst_n, "value", 1))
+    assert (rdata, err, ready) == (0, 0, 1)
+    rdata, err, ready = await tb.manual(REG_ID, False)
+    assert (rdata, err, ready) == (ID_VALUE, 0, 1)
+
+
+# =============================================================================
+# Read timing
+# =============================================================================
+
+@cocotb.test()
+async def read_after_write(dut):
+    """A read set up right after the access phase of a write sees the write."""
+    tb = await start(dut)
+    # values inside the field masks, so they read back as written
+    cases = [(REG_IRQ_EN, 0x155, 0x0AA), (REG_DITHER, 0xBEEF0001, 0x12340000),
+             (REG_SHOTS, 0x01230456, 0x0FFF0FFF), (0x204, 0x01550066, 0x00AA0099),
+             (REG_WALK + 4, 0xCAFE1234, 0x00005678)]
+    for off, first, second in cases:
+        await tb.manual(off, True, first)
+        rdata, err, ready = await tb.manual(off, False)
+        assert (rdata, err, ready) == (first, 0, 1), hex(off)
+
+        # two writes in a row, then the read, sees the later one
+        await tb.manual(off, True, second)
+        await tb.manual(off, True, first)
+        await tb.manual(off, True, second)
+        rdata, err, ready = await tb.manual(off, False)
+        assert (rdata, err, ready) == (second, 0, 1), hex(off)
+
+    # reads in a row, each of its own register
+    for off, _, second in cases:
+        rdata, err, _ = await tb.manual(off, False)
+        assert (rdata, err) == (second, 0), hex(off)
+
+
+@cocotb.test()
+async def unmapped_read_error(dut):
+    """An unmapped read gives PSLVERR and data 0 in its access phase."""
+    tb = await start(dut)
+    await tb.manual(REG_DITHER, True, 0xBEEF0001)
+    d = dut
+    for off in (0x01C, 0x3FC, 0x002, 0x200 + 8 * tb.num_ch):
+        # mapped read before, so stale data would show
+        rdata, err, _ = await tb.manual(REG_DITHER, False)
+        assert (rdata, err) == (0xBEEF0001, 0)
+
+        d.s_apb_psel.value = 1
+        d.s_apb_penable.value = 0
+        d.s_apb_pwrite.value = 0
+        d.s_apb_paddr.value = off
+        d.s_apb_pstrb.value = 0
+        await ReadOnly()
+        assert int(d.s_apb_pslverr.value) == 0, "PSLVERR in the setup phase"
+        await RisingEdge(d.i_clk)
+        d.s_apb_penable.value = 1
+        await ReadOnly()
+        assert int(d.s_apb_pready.value) == 1
+        assert int(d.s_apb_pslverr.value) == 1, hex(off)
+        assert int(d.s_apb_prdata.value) == 0, hex(off)
+        await RisingEdge(d.i_clk)
+        d.s_apb_psel.value = 0
+        d.s_apb_penable.value = 0
+        d.s_apb_paddr.value = 0
+
+        # the next read, set up right away, answers without an error
+        rdata, err, ready = await tb.manual(REG_ID, False)
+        assert (rdata, err, ready) == (ID_VALUE, 0, 1)

@@ -51,6 +51,9 @@ TESTS = [
     "weight_readback",
     "reset_midstream",
     "first_cycle_write",
+    "first_cycle_read",
+    "read_after_write",
+    "unmapped_read_error",
 ]
 
 
@@ -72,6 +75,8 @@ TESTS_8CH = [
     "zoom_fields",
     "cal_handshake",
     "weight_readback",
+    "read_after_write",
+    "unmapped_read_error",
 ]
 
 
