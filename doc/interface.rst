@@ -57,9 +57,11 @@ Port                   Dir    Width            Description
 
 While ``i_rst_n`` is low every control register returns to its reset value,
 ``o_pready`` and ``o_axis_tvalid`` are low, ``o_laser_trig`` is low and TDC
-events are ignored. In the first cycle after ``i_rst_n`` rises, an APB access
-completes normally and a TDC event is accepted (and ignored, because no shot
-is running). After reset the engines clear every histogram word, which takes
+events are ignored. In the first cycle after ``i_rst_n`` rises, an APB
+transfer can begin its setup phase and a TDC event is accepted (and ignored,
+because no shot is running). A write whose access phase is that cycle takes
+effect. A read whose setup phase is a reset cycle is not performed, and its
+access phase returns 0 without an error. After reset the engines clear every histogram word, which takes
 8,192 cycles at 32 channels and 2,048 at 8. Counting the first cycle with
 ``i_rst_n`` high as cycle 0, ``STATUS`` reads the init-clear state up to cycle
 ``256 NUM_CH`` and the idle state from cycle ``256 NUM_CH + 1`` (8,193 at 32
@@ -96,11 +98,29 @@ per-column rate limit holds. ``o_column`` changes only in a trigger cycle.
 ============
 
 The slave has no wait states: ``o_pready`` is high in every access phase
-while the block is out of reset. ``o_pslverr`` is raised in the access phase
-for an address that is not in the register map, and a write to it has no
-effect. Writes to read-only registers are ignored without an error. Byte
-strobes apply to read-write registers. A write takes effect at the end of its
-access phase.
+while the block is out of reset. A read returns the value that the register
+holds in its setup phase, which is the value at the clock edge that ends the
+setup phase, and its data are driven in the access phase. A write takes
+effect at the end of its access phase, so a read whose setup phase directly
+follows that access phase returns the written value. ``o_prdata`` is 0
+outside the access phase of a read.
+
+``o_pslverr`` is raised in the access phase for an address that is not in
+the register map. A read of such an address returns 0, and a write to it has
+no effect. Writes to read-only registers are ignored without an error. Byte
+strobes apply to read-write registers.
+
+The following table gives a write followed at once by a read of the same
+register, with the first setup phase in cycle 0.
+
+=====  ==============  ==============================================
+Cycle  Phase           Register and outputs
+=====  ==============  ==============================================
+0      write setup     register holds the old value
+1      write access    ``o_pready`` high, new value stored at the end
+2      read setup      register holds the new value
+3      read access     ``o_prdata`` is the new value, ``o_pready`` high
+=====  ==============  ==============================================
 
 5 Record stream
 ===============
@@ -242,8 +262,8 @@ Offset   Name             Type  Reset       Description
                                             weight to read, a write starts the fetch
 0x058    XT_WDATA         RO    0           bits 15:0 the selected weight (Q1.14), a
                                             channel at or above ``NUM_CH`` reads 0.
-                                            Bit 31 reads 0 from the second cycle after
-                                            an XT_WSEL write until the fetch is done,
+                                            Bit 31 reads 0 from the cycle after an
+                                            XT_WSEL write until the fetch is done,
                                             and 1 from then on
 0x05C    REC_ERRS         RO    0           record-stream protocol errors, saturating
 0x060    PASS_MIN         RO    84          bits 11:0 the least shot count of a pass
@@ -253,11 +273,14 @@ Offset   Name             Type  Reset       Description
 
 The sequencer states in ``STATUS`` are 0 init clear, 1 idle, 2 running,
 3 stopping and 4 aborting. The per-channel counters are 32-bit saturating. A
-counter read taken two or more cycles after the cycle in which a
-``CNT_SEL`` write is taken returns the newly selected channel, and a read
-taken in the cycle right after it returns the previous one. An
-APB read cannot be taken that early. The
-reference lane has no admission, so with ``CNT_SEL`` at 32 only ``CNT_ORDER``
+read is taken in the cycle in which it samples the register, which is the
+setup phase of an APB read and the cycle in which an AXI4-Lite read is
+performed (section 9.3). A counter read taken two or more cycles after the
+cycle in which a ``CNT_SEL`` write is taken returns the newly selected
+channel, and a read taken in the cycle right after it returns the previous
+one. An APB read whose setup phase directly follows the access phase of the
+``CNT_SEL`` write is taken that early, so one idle cycle must separate the
+two transfers. The reference lane has no admission, so with ``CNT_SEL`` at 32 only ``CNT_ORDER``
 and ``CNT_PORT`` count, and the other four read 0.
 
 6.2 Shadow registers
@@ -493,7 +516,7 @@ resource is listed below.
    * - 129th echo record of a column
      - The column is dropped whole like at a start inside it, and later echoes are ignored uncounted.
    * - ``XT_WDATA`` read in the cycle after an ``XT_WSEL`` write
-     - Bit 31 and the weight can still be those of the previous fetch.
+     - Bit 31 reads 0, and the weight can still be that of the previous fetch.
    * - ``XT_WSEL`` written while an earlier fetch is not done
      - The fetch restarts with the new selection, and bit 31 stays 0 until it is done.
    * - ``CTRL.CAL`` read in the cycles after the write
@@ -618,22 +641,42 @@ A write is performed once both its address and its data have been taken,
 which may happen in either order or in one cycle. A read is performed once
 its address has been taken. The slave holds one write address, one write
 datum and one read address until they are performed, and each ready output
-is low while its request is held. A read is performed only while no read
-response waits, and a write only while no write response waits. While
-``o_axil_rvalid`` waits for ``i_axil_rready``, the slave therefore takes
-exactly one further read address, and while ``o_axil_bvalid`` waits it takes
-one further write address and one further write datum. These are performed
-at the earliest in the cycle after the waiting response has been accepted.
-For example, with ``i_axil_rready`` low, a read address taken in cycle 0 is
-performed in cycle 1, ``o_axil_arready`` is high again in cycle 2, and after
-a second address has been taken it stays low until the cycle after the
-second read is performed.
+is low while its request is held. A read is in flight in the cycle after it
+is performed, and ``o_axil_rvalid`` rises in the cycle after that. A read is
+performed only while no read is in flight and no read response waits. A
+write is performed only while no write response waits and no read is in
+flight. While a read is in flight or ``o_axil_rvalid`` waits for
+``i_axil_rready``, the slave therefore takes exactly one further read
+address, and while ``o_axil_bvalid`` waits it takes one further write
+address and one further write datum. These are performed at the earliest in
+the cycle after the waiting response has been accepted.
 
-A write takes effect at the end of the cycle in which it is performed,
-``o_axil_bvalid`` rises in the next cycle, and a read returns the value of
-the register in the cycle in which it is performed. When a read and a write
-can both be performed in one cycle, the read is performed first and the
-write one cycle later (section 9.9).
+The following table gives two reads with ``i_axil_arvalid`` high from
+cycle 0 and ``i_axil_rready`` low until cycle 10.
+
+=====  =====================================================================
+Cycle  Slave
+=====  =====================================================================
+0      first read address taken, ``o_axil_arready`` high
+1      first read performed, ``o_axil_arready`` low
+2      first read in flight, ``o_axil_arready`` high, second address taken
+3      ``o_axil_rvalid`` high with the first response, ``o_axil_arready``
+       low from here
+10     first response accepted (``i_axil_rready`` high)
+11     second read performed, ``o_axil_rvalid`` low
+12     second read in flight, ``o_axil_arready`` high
+13     ``o_axil_rvalid`` high with the second response
+=====  =====================================================================
+
+A write takes effect at the end of the cycle in which it is performed, and
+``o_axil_bvalid`` rises in the next cycle. A read returns the value that the
+register holds in the cycle in which the read is performed. When a read and
+a write can both be performed in one cycle, the read is performed first and
+the write two cycles later, after the read's cycle in flight (section 9.9).
+For example, a read address, a write address and write data all taken in
+cycle 0 give a read performed in cycle 1, ``o_axil_rvalid`` and the write
+performed in cycle 3, and ``o_axil_bvalid`` in cycle 4. The read returns the
+value before the write.
 
 9.4 DMA registers
 -----------------
@@ -1002,7 +1045,7 @@ the core.
    * - Case
      - Outcome
    * - AXI4-Lite read and write ready to be performed in one cycle, any addresses
-     - The read is performed first and returns the value before the write. The write is performed in the next cycle.
+     - The read is performed first and returns the value before the write. The write is performed two cycles later.
    * - AXI4-Lite write address taken without write data, or data without address
      - Held until the other arrives, no register access meanwhile.
    * - DMA event and W1C of the same ``DMA_IRQ_RAW`` bit in one cycle

@@ -99,8 +99,8 @@ Output load                   10 fF                every output
 The TDC die, the APB master and the stream sink are each assumed to launch
 and capture on flops clocked by ``i_clk`` and to use at most 70 % of the
 period on their own side, which leaves 30 % outside the block at each port.
-A port-to-port path, such as APB read data that depends on the address in
-the same cycle, therefore has 40 % of the period inside the block. The
+A port-to-port path, such as the APB read data gated by ``i_penable`` and
+``i_pwrite``, therefore has 40 % of the period inside the block. The
 minimum delays of 0 ns stand for a neighbouring flop that changes right
 after the clock edge, so every port is also a hold check. The setup
 uncertainty covers clock jitter and the skew that is unknown before the

@@ -384,8 +384,8 @@ Test                                Stimulus and what it checks
                                     mid-column drops the columns in flight whole
                                     and counts them. Re-enable runs normally.
 ``test_reset_mid_traffic``          Reset in mid-column, an APB read of ``ID``
-                                    and a TDC event in the first cycle after
-                                    reset, then a normal run.
+                                    set up and a TDC event in the first cycle
+                                    after reset, then a normal run.
 ``test_pre_gate_ambient``           20 Mcps on every fourth channel with
                                     ``HIST_START`` = 1,023, two columns.
                                     Pre-pulse ambient within 5% of truth on
@@ -751,7 +751,10 @@ did not land. The other host-attached tests cover records landing in order
 or used descriptor on each ring (the eight ``test_error_*`` tests), the
 AXI4-Lite register map, every register field and the handshakes
 (``test_axil_register_map``, ``test_axil_register_fields`` and
-``test_axil_handshakes``), and a reset in mid-burst
+``test_axil_handshakes``), the read timing cycle by cycle with back-to-back
+reads and ``rready`` low and with a read and a write ready in one cycle
+(``test_axil_read_in_flight`` and ``test_axil_read_write_cycles``), and a
+reset in mid-burst
 (``test_reset_mid_burst``).
 
 ====================================  ==============================================

@@ -12,7 +12,8 @@ Host unit (bk_host)
 ``bk_host`` is the software side of the core. It holds the register file with
 the shadow set and the four column contexts, raises the interrupt, counts
 columns, and buffers point records until the stream can take them. It is
-reached through a register bus that answers in the request cycle, and
+reached through a register bus that answers a read in the cycle after the
+request, and
 ``bk_apb_slave`` maps APB4 onto that bus in the sensor-die variant. The
 register map, the record layouts and the rules for requests that meet are
 those of the interface specification, sections 4 to 8. This document gives
@@ -51,8 +52,10 @@ Port                 Dir    Type                  Description
 ``i_reg_addr``       in     logic [11:0]          byte address
 ``i_reg_wdata``      in     logic [31:0]          write data
 ``i_reg_strb``       in     logic [3:0]           byte strobes of a write
-``o_reg_rdata``      out    logic [31:0]          read data, same cycle
-``o_reg_err``        out    logic                 address not mapped, same cycle
+``o_reg_rdata``      out    logic [31:0]          read data, cycle after a read
+``o_reg_err``        out    logic                 address not mapped, in the
+                                                  cycle of a write or after a
+                                                  read
 ``o_rec_tvalid``     out    logic                 record beat valid
 ``i_rec_tready``     in     logic                 record beat taken
 ``o_rec_tdata``      out    logic [63:0]          record beat
@@ -109,16 +112,28 @@ the opposite direction. ``i_pprot`` is not used.
 2 Register bus
 ==============
 
-An access is one cycle long. ``o_reg_rdata`` and ``o_reg_err`` are
-combinational from the registers and the address, and a write is applied at
-the clock edge that ends the cycle. ``bk_apb_slave`` raises ``o_reg_req`` for
-``psel & penable`` while ``i_rst_n`` is high, so the register bus sees exactly
-one request per APB transfer and none during reset. ``o_pready`` follows
+A request is one cycle long. A write is applied at the clock edge that ends
+its cycle, and its error is given combinationally in that cycle. A read
+samples the registers in its request cycle, and its data and error are held
+in flops from the next cycle until the next read request, so no path runs
+from ``i_reg_addr`` to ``o_reg_rdata``. An unmapped read returns 0 with the
+error. Reads have no side effects.
+
+``bk_apb_slave`` raises ``o_reg_req`` for a read in its setup phase
+(``psel & ~penable``) and for a write in its access phase
+(``psel & penable``), both only while ``i_rst_n`` is high. The register bus
+therefore sees exactly one request per APB transfer and none during reset,
+and the answer to a read is ready in its access phase without a wait state.
+A read whose setup phase is a reset cycle is not requested, and its access
+phase returns the reset value 0 of the read flops. ``o_pready`` follows
 ``i_rst_n`` combinationally. It is therefore low in every reset cycle and high
-in the first cycle after reset, in which an access completes normally.
-``o_pslverr`` is ``o_reg_err`` during the access phase. Read data is driven
-only in the access phase of a read, and write strobes are forced to zero for
-reads.
+in the first cycle after reset. ``o_pslverr`` is ``o_reg_err`` during the
+access phase. Read data is driven only in the access phase of a read, and
+write strobes are forced to zero for reads.
+
+The done bit of ``XT_WDATA`` is masked in the cycle after an ``XT_WSEL``
+write, because the canceller drops its valid level only a cycle later and an
+APB read set up right after the write samples that cycle.
 
 3 Registers
 ===========
@@ -472,9 +487,16 @@ cal_handshake (8)           XT_CAL, CTRL.CAL pulse, read without a gap while
 weight_readback (8)         fetch for random channels and taps, bit 31 clear on
                             the first read after a write, strobes, absent
                             channels, a second write restarting the fetch
-reset_midstream             reset under traffic, access in the first cycle after
-                            reset, then clean columns
+reset_midstream             reset under traffic, a write and a read whose setup
+                            phase is the last reset cycle, a read set up in the
+                            first cycle after reset, then clean columns
 first_cycle_write           write in the first cycle after reset
+first_cycle_read            read set up in the first cycle after reset returns
+                            the register, one set up in reset returns 0
+read_after_write (8)        read set up right after a write's access phase
+                            returns the written value, reads in a row
+unmapped_read_error (8)     PSLVERR and data 0 in the access phase of an
+                            unmapped read only, next read without error
 ==========================  ====================================================
 
 The saturation of the 32-bit counters is not simulated, because it needs
