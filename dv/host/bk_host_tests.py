@@ -18,7 +18,7 @@ from bk_host_env import (CTRL_EXP_RESTART, CTRL_EXP_RUN, CTRL_REC_RESTART, CTRL_
                          RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
                          STATUS_ERR_BITS, STATUS_ERR_RESP, STATUS_ERR_SRC, STATUS_HALTED,
                          HostEnv, decode_status)
-from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS,
+from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS, REG_ID,
                              REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_PASS_MIN,
                              REG_SHOTS, REG_TIMING, commit_accepted, pass_min)
 from bk_top_env import ShotStim
@@ -966,6 +966,135 @@ async def test_axil_handshakes(dut):
         new = await env.read(write_address)
         env.check(new == data, f"{write_address:#05x} reads {new:#x} after the same-cycle "
                   f"write of {data:#x}")
+    await env.finish_host()
+
+
+async def axil_cycles(env, count, drive):
+    """Drive the slave directly for count cycles; drive(cycle, seen) sets the
+    inputs of each cycle. Returns the outputs seen in every cycle."""
+    dut = env.dut
+    seen = []
+    await FallingEdge(dut.clk)
+    dut.drv_select.value = 1
+    for cycle in range(count):
+        drive(cycle, seen)
+        await Timer(1, "ns")
+        seen.append({name: int(getattr(dut, "dut_" + name).value)
+                     for name in ("arready", "awready", "wready", "rvalid", "rdata", "rresp",
+                                  "bvalid", "bresp")})
+        await FallingEdge(dut.clk)
+    for name in ("arvalid", "awvalid", "wvalid"):
+        getattr(dut, "drv_" + name).value = 0
+    dut.drv_rready.value = 1
+    dut.drv_bready.value = 1
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    dut.drv_select.value = 0
+    return seen
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_axil_read_in_flight(dut):
+    """Back-to-back reads with rready low: one read in flight or waiting at a time."""
+    env = HostEnv(dut, seed=9, backpressure=0.0)
+    env.watchdog(20000)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    await env.write(REG_DITHER, 0x55AA0001)
+    release = 10
+
+    dut = env.dut
+    state = {"taken": 0}
+
+    def drive(cycle, seen):
+        # two addresses, each held until taken
+        if cycle > 0 and dut.drv_arvalid.value and seen[-1]["arready"]:
+            state["taken"] += 1
+        dut.drv_araddr.value = REG_ID if state["taken"] == 0 else REG_DITHER
+        dut.drv_arvalid.value = int(state["taken"] < 2)
+        dut.drv_rready.value = int(cycle >= release)
+
+    seen = await axil_cycles(env, 24, drive)
+    arready = [c["arready"] for c in seen]
+    rvalid = [c["rvalid"] for c in seen]
+    env.log.info("arready %s", arready)
+    env.log.info("rvalid  %s", rvalid)
+
+    # address taken in cycle 0, performed in 1, rvalid from cycle 3
+    env.check(arready[:3] == [1, 0, 1], f"arready {arready[:3]} in cycles 0 to 2, "
+              f"[1, 0, 1] expected")
+    env.check(rvalid[:4] == [0, 0, 0, 1], f"rvalid {rvalid[:4]} in cycles 0 to 3, "
+              f"[0, 0, 0, 1] expected")
+    env.check(seen[3]["rdata"] == ID_VALUE and seen[3]["rresp"] == RESP_OKAY,
+              f"first read data {seen[3]['rdata']:#x}")
+
+    # second address taken in cycle 2, held while the response waits
+    env.check(all(a == 0 for a in arready[3:release + 2]),
+              f"arready {arready[3:release + 2]} in cycles 3 to {release + 1}, low expected")
+    env.check(all(v == 1 for v in rvalid[3:release + 1]) and
+              all(c["rdata"] == ID_VALUE for c in seen[3:release + 1]),
+              "first response not held until rready")
+
+    # first response accepted in the release cycle, second read performed in
+    # the next, its response two cycles later
+    env.check(rvalid[release + 1:release + 4] == [0, 0, 1],
+              f"rvalid {rvalid[release + 1:release + 4]} in cycles {release + 1} to "
+              f"{release + 3}, [0, 0, 1] expected")
+    env.check(arready[release + 2] == 1, f"arready low in cycle {release + 2}")
+    env.check(seen[release + 3]["rdata"] == 0x55AA0001 and
+              seen[release + 3]["rresp"] == RESP_OKAY,
+              f"second read data {seen[release + 3]['rdata']:#x}, DITHER expected")
+    env.check(rvalid[release + 4:] == [0] * len(rvalid[release + 4:]),
+              "a third response appeared")
+    await env.finish_host()
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def test_axil_read_write_cycles(dut):
+    """A read and a write ready in one cycle: read first, the write two cycles later."""
+    env = HostEnv(dut, seed=10, backpressure=0.0)
+    env.watchdog(20000)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    dut = env.dut
+    for read_address, write_address, old, new in (
+            (REG_DITHER, REG_DITHER, 0x12340001, 0x43210000),
+            (REG_EXP_BASE, REG_DITHER, None, 0x0F0F0001),
+            (0x3FC, REG_EXP_BASE, None, 0x00002000)):
+        if old is not None:
+            await env.write(write_address, old)
+        before = await env.read(read_address, error=read_address == 0x3FC)
+
+        def drive(cycle, seen):
+            dut.drv_araddr.value = read_address
+            dut.drv_awaddr.value = write_address
+            dut.drv_wdata.value = new
+            dut.drv_wstrb.value = 0xF
+            for name in ("arvalid", "awvalid", "wvalid"):
+                getattr(dut, "drv_" + name).value = int(cycle == 0)
+            dut.drv_rready.value = 1
+            dut.drv_bready.value = 1
+
+        seen = await axil_cycles(env, 8, drive)
+        rvalid = [c["rvalid"] for c in seen]
+        bvalid = [c["bvalid"] for c in seen]
+        where = f"read {read_address:#05x} with write {write_address:#05x}"
+        env.log.info("%s: rvalid %s bvalid %s", where, rvalid, bvalid)
+
+        # all taken in cycle 0, read performed in 1, write in 3
+        env.check(rvalid == [0, 0, 0, 1, 0, 0, 0, 0], f"{where}: rvalid {rvalid}")
+        env.check(bvalid == [0, 0, 0, 0, 1, 0, 0, 0], f"{where}: bvalid {bvalid}")
+        if read_address == 0x3FC:
+            env.check(seen[3]["rresp"] == RESP_SLVERR and seen[3]["rdata"] == 0,
+                      f"{where}: response {seen[3]['rresp']} data {seen[3]['rdata']:#x}")
+        else:
+            env.check(seen[3]["rresp"] == RESP_OKAY and seen[3]["rdata"] == before,
+                      f"{where}: read {seen[3]['rdata']:#x}, value before the write "
+                      f"{before:#x}")
+        env.check(seen[4]["bresp"] == RESP_OKAY, f"{where}: write response {seen[4]['bresp']}")
+        value = await env.read(write_address)
+        env.check(value == new, f"{where}: {write_address:#05x} reads {value:#x}, {new:#x} "
+                  f"expected")
     await env.finish_host()
 
 

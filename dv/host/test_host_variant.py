@@ -49,6 +49,8 @@ TESTS = [
     "test_axil_register_map",
     "test_axil_register_fields",
     "test_axil_handshakes",
+    "test_axil_read_in_flight",
+    "test_axil_read_write_cycles",
 ]
 
 
