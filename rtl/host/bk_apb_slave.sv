@@ -30,6 +30,8 @@ module bk_apb_slave
 
   logic setup;
   logic access;
+  logic read_due_r;
+  logic late_read;
 
   // ==========================================================================
   // Register request
@@ -38,20 +40,32 @@ module bk_apb_slave
   // The register files return read data from flops one cycle after the
   // request, so a read is requested in its setup phase and answered in its
   // access phase, with no wait states. A write is requested in its access
-  // phase. Ready follows the reset input directly so that it is low in every
-  // reset cycle and high again in the first cycle after reset.
-  assign setup       = i_psel & ~i_penable & i_rst_n;
-  assign access      = i_psel & i_penable & i_rst_n;
+  // phase. Ready is low in every reset cycle.
+  assign setup     = i_psel & ~i_penable & i_rst_n;
+  assign access    = i_psel & i_penable & i_rst_n;
 
-  assign o_reg_req   = i_pwrite ? access : setup;
+  // A read whose setup phase fell in reset was not requested, and its access
+  // phase, held by the low ready, reaches the first cycle after reset. It is
+  // requested there and gets one wait state, so it still returns the register.
+  assign late_read = access & ~i_pwrite & ~read_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_due_r <= 1'b0;
+    end else begin
+      read_due_r <= o_reg_req & ~o_reg_write;
+    end
+  end
+
+  assign o_reg_req   = i_pwrite ? access : (setup | late_read);
   assign o_reg_write = i_pwrite;
   assign o_reg_addr  = i_paddr;
   assign o_reg_wdata = i_pwdata;
   assign o_reg_strb  = i_pwrite ? i_pstrb : 4'b0000;
 
-  assign o_prdata    = (access & ~i_pwrite) ? i_reg_rdata : 32'd0;
-  assign o_pready    = i_rst_n;
-  assign o_pslverr   = access & i_reg_err;
+  assign o_prdata    = (access & ~i_pwrite & read_due_r) ? i_reg_rdata : 32'd0;
+  assign o_pready    = i_rst_n & ~late_read;
+  assign o_pslverr   = access & (i_pwrite | read_due_r) & i_reg_err;
 
   // ==========================================================================
   // Assertions
@@ -80,7 +94,11 @@ module bk_apb_slave
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_r |-> i_psel & i_penable);
 
   a_access_then_idle_or_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) access |=> ~i_penable);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) access && o_pready |=> ~i_penable);
+
+  a_wait_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access && !o_pready |=> access && $stable(i_paddr) && $stable(i_pwrite));
 
   a_stable_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) setup_r |-> $stable(i_paddr) && $stable(i_pwrite));
@@ -97,7 +115,14 @@ module bk_apb_slave
   // one register request per transfer, a read in its setup phase
   a_read_in_setup :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_reg_req && !o_reg_write |-> setup ##1 access && !i_pwrite && !o_reg_req);
+    o_reg_req && !o_reg_write |-> (setup || late_read) ##1 access && !i_pwrite && !o_reg_req);
+
+  // the only wait state is that of a read set up in reset
+  a_wait_after_reset :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_read |-> !$past(i_rst_n));
+
+  a_read_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_read |=> o_pready);
 
   a_write_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

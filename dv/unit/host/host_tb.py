@@ -299,7 +299,8 @@ class Tb:
         cocotb.start_soon(drop())
 
     async def manual(self, addr, write, data=0, strb=0xF, hook=None):
-        """One APB transfer driven cycle by cycle; hook runs in the access phase."""
+        """One APB transfer driven cycle by cycle; hook runs in the first cycle
+        of the access phase, and self.waits counts its wait states."""
         d = self.dut
         d.s_apb_psel.value = 1
         d.s_apb_penable.value = 0
@@ -312,6 +313,11 @@ class Tb:
         if hook:
             hook()
         await ReadOnly()
+        self.waits = 0
+        while not int(d.s_apb_pready.value) and self.waits < 8:
+            await RisingEdge(d.i_clk)
+            await ReadOnly()
+            self.waits += 1
         result = (int(d.s_apb_prdata.value), int(d.s_apb_pslverr.value),
                   int(d.s_apb_pready.value))
         await RisingEdge(d.i_clk)
@@ -1631,10 +1637,10 @@ async def reset_midstream(dut):
             rdata, err, ready = await tb.manual(REG_IRQ_EN, True, 0x2A,
                                                 hook=lambda: setattr(dut.i_rst_n, "value", 1))
         elif first_access == "read_from_reset":
-            # a read set up in reset is not performed and returns 0
+            # a read set up in reset gets one wait state
             rdata, err, ready = await tb.manual(REG_ID, False,
                                                 hook=lambda: setattr(dut.i_rst_n, "value", 1))
-            assert rdata == 0
+            assert rdata == ID_VALUE and tb.waits == 1
         else:
             dut.i_rst_n.value = 1
             rdata, err, ready = await tb.manual(REG_ID, False)
@@ -1687,14 +1693,28 @@ async def first_cycle_read(dut):
     rdata, err, ready = await tb.manual(REG_ID, False)
     assert (rdata, err, ready) == (ID_VALUE, 0, 1)
 
-    # and one set up in the last reset cycle is not performed
+    assert tb.waits == 0
+
+    # one set up in the last reset cycle gets a wait state in the first cycle
+    # after it, and one whose access phase is held through a reset as well
+    await tb.write(REG_IRQ_EN, 0x1F)
     dut.i_rst_n.value = 0
     await tb.cycles(3)
-    rdata, err, ready = await tb.manual(REG_ID, False,
+    rdata, err, ready = await tb.manual(REG_IRQ_EN, False,
                                         hook=lambda: setattr(dut.i_rst_n, "value", 1))
-    assert (rdata, err, ready) == (0, 0, 1)
+    assert (rdata, err, ready, tb.waits) == (0, 0, 1, 1)
+
+    async def release():
+        await tb.cycles(4)
+        dut.i_rst_n.value = 1
+
+    await tb.write(REG_DITHER, 0xBEEF0001)
+    rdata, err, ready = await tb.manual(
+        REG_DITHER, False, hook=lambda: (setattr(dut.i_rst_n, "value", 0),
+                                         cocotb.start_soon(release())))
+    assert (rdata, err, ready) == (0x00010000, 0, 1) and tb.waits == 5, tb.waits
     rdata, err, ready = await tb.manual(REG_ID, False)
-    assert (rdata, err, ready) == (ID_VALUE, 0, 1)
+    assert (rdata, err, ready, tb.waits) == (ID_VALUE, 0, 1, 0)
 
 
 # =============================================================================
