@@ -124,11 +124,14 @@ error. Reads have no side effects.
 (``psel & penable``), both only while ``i_rst_n`` is high. The register bus
 therefore sees exactly one request per APB transfer and none during reset,
 and the answer to a read is ready in its access phase without a wait state.
-A read whose setup phase is a reset cycle is not requested, and its access
-phase returns the reset value 0 of the read flops. ``o_pready`` follows
-``i_rst_n`` combinationally. It is therefore low in every reset cycle and high
-in the first cycle after reset. ``o_pslverr`` is ``o_reg_err`` during the
-access phase. Read data is driven only in the access phase of a read, and
+``o_pready`` is low in every reset cycle. A read whose setup phase is a reset
+cycle is not requested then, and its access phase, held by the low ready,
+reaches the first cycle after reset. The slave requests the read in that
+cycle and holds ``o_pready`` low for it (``late_read``), so the access phase
+completes one cycle later with the register value. A flop records that the
+previous cycle requested a read, which is what tells the two cases apart.
+Every other access phase has ``o_pready`` high. ``o_pslverr`` is
+``o_reg_err`` during the access phase. Read data is driven only in the access phase of a read, and
 write strobes are forced to zero for reads.
 
 The done bit of ``XT_WDATA`` is masked in the cycle after an ``XT_WSEL``
@@ -488,11 +491,13 @@ weight_readback (8)         fetch for random channels and taps, bit 31 clear on
                             the first read after a write, strobes, absent
                             channels, a second write restarting the fetch
 reset_midstream             reset under traffic, a write and a read whose setup
-                            phase is the last reset cycle, a read set up in the
-                            first cycle after reset, then clean columns
+                            phase is the last reset cycle (one wait state), a
+                            read set up in the first cycle after reset, then
+                            clean columns
 first_cycle_write           write in the first cycle after reset
 first_cycle_read            read set up in the first cycle after reset returns
-                            the register, one set up in reset returns 0
+                            the register without a wait state, one set up in
+                            reset or held through a reset after one wait state
 read_after_write (8)        read set up right after a write's access phase
                             returns the written value, reads in a row
 unmapped_read_error (8)     PSLVERR and data 0 in the access phase of an
