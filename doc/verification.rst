@@ -219,9 +219,10 @@ weight zero and the calibration running. It also compares the monitor field
 lists with the shared package layouts.
 
 The harness asserts that ``tdata`` and ``tlast`` hold while ``tvalid`` is
-high and ``tready`` low, that ``pready`` is high in every access phase, that
-the trigger is a one-cycle pulse, that the column address moves only with a
-trigger, and that the outputs are quiet in reset.
+high and ``tready`` low, that ``pready`` is high in every access phase except
+the one wait state of a read held through reset, that the trigger is a
+one-cycle pulse, that the column address moves only with a trigger, and that
+the outputs are quiet in reset.
 
 The context of each column is tracked from the APB writes and the boundary
 strobe. A commit pending before the strobe cycle applies at the strobe, a

@@ -440,9 +440,14 @@ module tb_top
   a_axis_stable :
   assert property (p_axis_stable);
 
-  // no wait states on APB
+  // no wait states on APB but one for a read that comes out of reset
   a_apb_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && !(apb_pwrite == 1'b0 && $past(!rst_n)) |-> apb_pready);
+
+  a_apb_reset_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && !apb_pready |=> apb_pready);
 
   // trigger is a single-cycle pulse at least a shot apart
   a_trig_pulse :

@@ -359,7 +359,9 @@ class TopEnv:
     async def read_counters(self, lane):
         """The six event counters of a lane (CNT_SEL 32 is the reference lane)."""
         await self.write(REG_CNT_SEL, lane)
-        await self.clocks(1)
+        # An APB read is taken in its setup phase, and a counter read must be
+        # taken two cycles after the CNT_SEL write.
+        await self.clocks(2)
         values = {}
         for name, address in COUNTER_REGS:
             values[name] = await self.read(address)

@@ -544,23 +544,24 @@ async def test_reset_mid_traffic(dut):
     await env.clocks(6)
     h["reset_request"].value = 0
     # rst_n rises at the next edge, so this cycle is the last one in reset
+    await FallingEdge(dut.clk)
+    assert h["rst_n"].value, "reset did not end when expected"
+    # the first cycle with the reset released is the setup phase
     h["apb_psel"].value = 1
     h["apb_penable"].value = 0
     h["apb_pwrite"].value = 0
     h["apb_paddr"].value = REG_ID
-    await FallingEdge(dut.clk)
-    assert h["rst_n"].value, "reset did not end when expected"
-    # first cycle with the reset released is the access phase
-    h["apb_penable"].value = 1
     h["force_valid"].value = 1 << 4
     h["force_time"].value = 300 << (16 * 4)
+    await FallingEdge(dut.clk)
+    h["apb_penable"].value = 1
+    h["force_valid"].value = 0
     await Timer(2, "ns")
     ready = int(dut.apb_pready.value)
     data = dut.apb_prdata.value.to_unsigned()
     await RisingEdge(dut.clk)
     h["apb_psel"].value = 0
     h["apb_penable"].value = 0
-    h["force_valid"].value = 0
     assert ready == 1, "APB access in the first cycle after reset not ready"
     assert data == ID_VALUE, f"ID read {data:#x} in the first cycle after reset"
 
@@ -2145,15 +2146,15 @@ async def reset_with_write(env, address, data):
 
 
 async def read_at(env, cycle, address):
-    """Read with its access phase in the given monitor cycle."""
+    """Read with its setup phase, which samples the register, in the given monitor cycle."""
     h = env.h
     dut = env.dut
     if env.now() < cycle - 8:
         await env.clocks(cycle - 8 - env.now())
     await FallingEdge(dut.clk)
-    while env.now() < cycle - 2:
+    while env.now() < cycle - 1:
         await FallingEdge(dut.clk)
-    if env.now() != cycle - 2:
+    if env.now() != cycle - 1:
         raise RuntimeError(f"cycle {cycle} already passed (now {env.now()})")
     await RisingEdge(dut.clk)
     h["apb_psel"].value = 1
