@@ -59,10 +59,10 @@ While ``i_rst_n`` is low every control register returns to its reset value,
 ``o_pready`` and ``o_axis_tvalid`` are low, ``o_laser_trig`` is low and TDC
 events are ignored. In the first cycle after ``i_rst_n`` rises, an APB
 access completes normally and a TDC event is accepted (and ignored, because
-no shot is running). A read whose setup phase or earlier access cycles fell
-in reset is the one exception. Its access phase gets one wait state in the
-first cycle after reset and completes in the second with the register value
-of the first. After reset the engines clear every histogram word, which takes
+no shot is running). The one exception is a read whose setup phase, or part
+of whose access phase, fell in reset. Its access phase gets one wait state in
+the first cycle after reset and completes in the second with the value that
+the register held in the first. After reset the engines clear every histogram word, which takes
 8,192 cycles at 32 channels and 2,048 at 8. Counting the first cycle with
 ``i_rst_n`` high as cycle 0, ``STATUS`` reads the init-clear state up to cycle
 ``256 NUM_CH`` and the idle state from cycle ``256 NUM_CH + 1`` (8,193 at 32
@@ -102,10 +102,10 @@ The slave has no wait states outside reset: ``o_pready`` is high in every
 access phase while the block is out of reset, except after a reset as given
 in section 1.2. A read returns the value that the register holds in its
 setup phase, which is the value at the clock edge that ends the setup phase,
-and its data are driven in the access phase. A write takes
-effect at the end of its access phase, so a read whose setup phase directly
-follows that access phase returns the written value. ``o_prdata`` is 0
-outside the access phase of a read.
+and its data are driven in the access phase. A write takes effect at the end
+of its access phase, so a read whose setup phase directly follows that access
+phase returns the written value. ``o_prdata`` is 0 outside the access phase of
+a read and during its wait state.
 
 ``o_pslverr`` is raised in the access phase for an address that is not in
 the register map. A read of such an address returns 0, and a write to it has
