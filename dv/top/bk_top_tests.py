@@ -2580,7 +2580,8 @@ async def watch_abort_drain(env, end):
     written once the batch has started is done only after the batch, and
     XT_WDATA bit 31 reading 0 shows the batch running up to two cycles
     before the read. Returns the STATUS reads, the XT_WDATA reads and the
-    cycle of the XT_WSEL write.
+    cycle of the XT_WSEL write. A read is listed at the cycle it samples, its
+    setup phase, which is the cycle before the one it returns in.
     """
     statuses, fetches = [], []
     fetch_write = None
@@ -2591,7 +2592,7 @@ async def watch_abort_drain(env, end):
             fetch_write = env.cycle
         if not idle:
             status = await env.read(REG_STATUS)
-            statuses.append((env.cycle, status))
+            statuses.append((env.cycle - 1, status))
             if status & 0x7 == SEQ_IDLE:
                 idle = True
                 env.on_idle(await env.read(REG_STATUS))
@@ -2599,7 +2600,7 @@ async def watch_abort_drain(env, end):
                 env.status_seen(status)
         if fetch_write is not None and (not fetches or not fetches[-1][1]):
             done = await env.read(REG_XT_WDATA) >> 31
-            fetches.append((env.cycle, done))
+            fetches.append((env.cycle - 1, done))
     return statuses, fetches, fetch_write
 
 
