@@ -102,7 +102,8 @@ The slave has no wait states outside reset: ``o_pready`` is high in every
 access phase while the block is out of reset, except after a reset as given
 in section 1.2. A read returns the value that the register holds in its
 setup phase, which is the value at the clock edge that ends the setup phase,
-and its data are driven in the access phase. A write takes effect at the end
+and its data are driven in the access phase. The six counter registers are
+the exception and are sampled in the access phase (section 6.1). A write takes effect at the end
 of its access phase, so a read whose setup phase directly follows that access
 phase returns the written value. ``o_prdata`` is 0 outside the access phase of
 a read and during its wait state.
@@ -275,15 +276,15 @@ Offset   Name             Type  Reset       Description
 
 The sequencer states in ``STATUS`` are 0 init clear, 1 idle, 2 running,
 3 stopping and 4 aborting. The per-channel counters are 32-bit saturating. A
-read is taken in the cycle in which it samples the register, which is the
-setup phase of an APB read and the cycle in which an AXI4-Lite read is
-performed (section 9.3). A counter read taken two or more cycles after the
-cycle in which a ``CNT_SEL`` write is taken returns the newly selected
-channel, and a read taken in the cycle right after it returns the previous
-one. An APB read whose setup phase directly follows the access phase of the
-``CNT_SEL`` write is taken that early, so one idle cycle must separate the
-two transfers. The reference lane has no admission, so with ``CNT_SEL`` at 32 only ``CNT_ORDER``
-and ``CNT_PORT`` count, and the other four read 0.
+read samples the register in the cycle in which it is taken (the setup phase of an
+APB read, the cycle in which an AXI4-Lite read is performed, section 9.3), except
+that the six counter registers are sampled in the cycle after it. The counters
+of a newly selected channel are ready two cycles after the cycle in which the
+``CNT_SEL`` write is taken, and no read can be taken in that same cycle on
+either bus, so a counter read always returns the channel of the last
+``CNT_SEL`` write taken before it. The reference lane has no admission, so
+with ``CNT_SEL`` at 32 only ``CNT_ORDER`` and ``CNT_PORT`` count, and the
+other four read 0.
 
 6.2 Shadow registers
 --------------------

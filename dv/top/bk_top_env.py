@@ -358,10 +358,8 @@ class TopEnv:
 
     async def read_counters(self, lane):
         """The six event counters of a lane (CNT_SEL 32 is the reference lane)."""
+        # no idle cycle: the counters of the new lane are sampled in the access phase
         await self.write(REG_CNT_SEL, lane)
-        # An APB read is taken in its setup phase, and a counter read must be
-        # taken two cycles after the CNT_SEL write.
-        await self.clocks(2)
         values = {}
         for name, address in COUNTER_REGS:
             values[name] = await self.read(address)

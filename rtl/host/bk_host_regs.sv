@@ -321,6 +321,10 @@ module bk_host_regs
   logic      [          31:0]             rdata;
   logic      [          31:0]             read_data_r;
   logic                                   read_err_r;
+  logic                                   cnt_read;
+  logic                                   cnt_read_r;
+  logic      [          11:0]             cnt_addr_r;
+  logic      [          31:0]             cnt_rdata;
 
   // commit
   ctx_t                                   shadow_ctx;
@@ -390,7 +394,7 @@ module bk_host_regs
   always_comb begin
     rdata = '0;
     case (i_reg_addr)
-      REG_ID:          rdata = ID_VALUE;
+      REG_ID:         rdata = ID_VALUE;
       REG_CTRL: begin
         rdata[CTRL_COMMIT] = commit_pend_r;
         rdata[CTRL_CAL]    = cal_r | i_cal_pending;
@@ -404,37 +408,31 @@ module bk_host_regs
         rdata[17]    = i_calibrated;
         rdata[18]    = i_cal_busy;
       end
-      REG_IRQ_RAW:     rdata[IRQ_W-1:0] = irq_raw_r;
-      REG_IRQ_EN:      rdata[IRQ_W-1:0] = irq_en_r;
-      REG_IRQ_STATUS:  rdata[IRQ_W-1:0] = irq_raw_r & irq_en_r;
-      REG_DITHER:      rdata = dither_r;
-      REG_LASER_IDLE:  rdata = i_idle_cycles;
-      REG_OVERRUNS:    rdata = overruns_r;
-      REG_COL_DROPS:   rdata = col_drops_r;
-      REG_COL_DONE:    rdata = col_done_r;
-      REG_CNT_SEL:     rdata[5:0] = cnt_sel_r;
-      REG_CNT_OFFERED: rdata = i_cnt_offered;
-      REG_CNT_ACCEPT:  rdata = i_cnt_accepted;
-      REG_CNT_TRUNC:   rdata = i_cnt_trunc;
-      REG_CNT_NOTKEPT: rdata = i_cnt_notkept;
-      REG_CNT_ORDER:   rdata = i_cnt_order;
-      REG_CNT_PORT:    rdata = i_cnt_port;
-      REG_XT_CAL:      rdata[CAL_W-1:0] = xt_cal_r;
-      REG_XT_WSEL:     rdata = wsel_r;
-      REG_XT_WDATA:    rdata = {i_wdata_valid & ~wsel_write_r, 15'd0, i_wdata};
-      REG_REC_ERRS:    rdata = rec_errs_r;
-      REG_PASS_MIN:    rdata[SHOTS_W-1:0] = PASS_MIN;
-      REG_SHOTS:       rdata = shots_r;
-      REG_COLUMNS:     rdata = columns_r;
-      REG_ADMIT:       rdata = admit_r;
-      REG_TIMING:      rdata = timing_r;
-      REG_REF:         rdata = ref_r;
-      REG_AMBIENT:     rdata = ambient_r;
-      REG_PEAK:        rdata = peak_r;
-      REG_CHAN_EN:     rdata = chan_en_r;
-      REG_XT_CTRL:     rdata = xt_ctrl_r;
-      REG_XT_STEP:     rdata = xt_step_r;
-      REG_XT_ALIGN:    rdata = xt_align_r;
+      REG_IRQ_RAW:    rdata[IRQ_W-1:0] = irq_raw_r;
+      REG_IRQ_EN:     rdata[IRQ_W-1:0] = irq_en_r;
+      REG_IRQ_STATUS: rdata[IRQ_W-1:0] = irq_raw_r & irq_en_r;
+      REG_DITHER:     rdata = dither_r;
+      REG_LASER_IDLE: rdata = i_idle_cycles;
+      REG_OVERRUNS:   rdata = overruns_r;
+      REG_COL_DROPS:  rdata = col_drops_r;
+      REG_COL_DONE:   rdata = col_done_r;
+      REG_CNT_SEL:    rdata[5:0] = cnt_sel_r;
+      REG_XT_CAL:     rdata[CAL_W-1:0] = xt_cal_r;
+      REG_XT_WSEL:    rdata = wsel_r;
+      REG_XT_WDATA:   rdata = {i_wdata_valid & ~wsel_write_r, 15'd0, i_wdata};
+      REG_REC_ERRS:   rdata = rec_errs_r;
+      REG_PASS_MIN:   rdata[SHOTS_W-1:0] = PASS_MIN;
+      REG_SHOTS:      rdata = shots_r;
+      REG_COLUMNS:    rdata = columns_r;
+      REG_ADMIT:      rdata = admit_r;
+      REG_TIMING:     rdata = timing_r;
+      REG_REF:        rdata = ref_r;
+      REG_AMBIENT:    rdata = ambient_r;
+      REG_PEAK:       rdata = peak_r;
+      REG_CHAN_EN:    rdata = chan_en_r;
+      REG_XT_CTRL:    rdata = xt_ctrl_r;
+      REG_XT_STEP:    rdata = xt_step_r;
+      REG_XT_ALIGN:   rdata = xt_align_r;
       default: begin
         if (is_tmpl_coarse) begin
           rdata = tmpl_coarse_r[tmpl_index];
@@ -450,8 +448,8 @@ module bk_host_regs
   end
 
   // A read returns from flops in the cycle after its request, so that no path
-  // runs from the bus address to the read data. The data and error hold until
-  // the next read, and the error of a write is given in its own cycle.
+  // runs from the bus address to the read data. The error of a write is given
+  // in its own cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_data_r <= '0;
@@ -462,7 +460,35 @@ module bk_host_regs
     end
   end
 
-  assign o_reg_rdata = read_data_r;
+  // The event counters reach this file one cycle after CNT_SEL changes, so a
+  // counter read samples them in the cycle after its request, as its data
+  // leaves. A read set up right after a CNT_SEL write then sees the new lane.
+  assign cnt_read = (i_reg_addr == REG_CNT_OFFERED) || (i_reg_addr == REG_CNT_ACCEPT) ||
+      (i_reg_addr == REG_CNT_TRUNC) || (i_reg_addr == REG_CNT_NOTKEPT) ||
+      (i_reg_addr == REG_CNT_ORDER) || (i_reg_addr == REG_CNT_PORT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_read_r <= 1'b0;
+      cnt_addr_r <= '0;
+    end else if (rd) begin
+      cnt_read_r <= cnt_read;
+      cnt_addr_r <= i_reg_addr;
+    end
+  end
+
+  always_comb begin
+    case (cnt_addr_r)
+      REG_CNT_OFFERED: cnt_rdata = i_cnt_offered;
+      REG_CNT_ACCEPT:  cnt_rdata = i_cnt_accepted;
+      REG_CNT_TRUNC:   cnt_rdata = i_cnt_trunc;
+      REG_CNT_NOTKEPT: cnt_rdata = i_cnt_notkept;
+      REG_CNT_ORDER:   cnt_rdata = i_cnt_order;
+      default:         cnt_rdata = i_cnt_port;
+    endcase
+  end
+
+  assign o_reg_rdata = cnt_read_r ? cnt_rdata : read_data_r;
   assign o_reg_err   = wr ? ~mapped : read_err_r;
 
   // ==========================================================================
