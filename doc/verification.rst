@@ -219,9 +219,10 @@ weight zero and the calibration running. It also compares the monitor field
 lists with the shared package layouts.
 
 The harness asserts that ``tdata`` and ``tlast`` hold while ``tvalid`` is
-high and ``tready`` low, that ``pready`` is high in every access phase, that
-the trigger is a one-cycle pulse, that the column address moves only with a
-trigger, and that the outputs are quiet in reset.
+high and ``tready`` low, that ``pready`` is high in every access phase except
+the one wait state of a read held through reset, that the trigger is a
+one-cycle pulse, that the column address moves only with a trigger, and that
+the outputs are quiet in reset.
 
 The context of each column is tracked from the APB writes and the boundary
 strobe. A commit pending before the strobe cycle applies at the strobe, a
@@ -384,8 +385,8 @@ Test                                Stimulus and what it checks
                                     mid-column drops the columns in flight whole
                                     and counts them. Re-enable runs normally.
 ``test_reset_mid_traffic``          Reset in mid-column, an APB read of ``ID``
-                                    and a TDC event in the first cycle after
-                                    reset, then a normal run.
+                                    set up and a TDC event in the first cycle
+                                    after reset, then a normal run.
 ``test_pre_gate_ambient``           20 Mcps on every fourth channel with
                                     ``HIST_START`` = 1,023, two columns.
                                     Pre-pulse ambient within 5% of truth on
@@ -751,7 +752,10 @@ did not land. The other host-attached tests cover records landing in order
 or used descriptor on each ring (the eight ``test_error_*`` tests), the
 AXI4-Lite register map, every register field and the handshakes
 (``test_axil_register_map``, ``test_axil_register_fields`` and
-``test_axil_handshakes``), and a reset in mid-burst
+``test_axil_handshakes``), the read timing cycle by cycle with back-to-back
+reads and ``rready`` low and with a read and a write ready in one cycle
+(``test_axil_read_in_flight`` and ``test_axil_read_write_cycles``), and a
+reset in mid-burst
 (``test_reset_mid_burst``).
 
 ====================================  ==============================================

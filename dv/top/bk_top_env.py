@@ -358,8 +358,8 @@ class TopEnv:
 
     async def read_counters(self, lane):
         """The six event counters of a lane (CNT_SEL 32 is the reference lane)."""
+        # no idle cycle: the counters of the new lane are sampled in the access phase
         await self.write(REG_CNT_SEL, lane)
-        await self.clocks(1)
         values = {}
         for name, address in COUNTER_REGS:
             values[name] = await self.read(address)

@@ -544,23 +544,24 @@ async def test_reset_mid_traffic(dut):
     await env.clocks(6)
     h["reset_request"].value = 0
     # rst_n rises at the next edge, so this cycle is the last one in reset
+    await FallingEdge(dut.clk)
+    assert h["rst_n"].value, "reset did not end when expected"
+    # the first cycle with the reset released is the setup phase
     h["apb_psel"].value = 1
     h["apb_penable"].value = 0
     h["apb_pwrite"].value = 0
     h["apb_paddr"].value = REG_ID
-    await FallingEdge(dut.clk)
-    assert h["rst_n"].value, "reset did not end when expected"
-    # first cycle with the reset released is the access phase
-    h["apb_penable"].value = 1
     h["force_valid"].value = 1 << 4
     h["force_time"].value = 300 << (16 * 4)
+    await FallingEdge(dut.clk)
+    h["apb_penable"].value = 1
+    h["force_valid"].value = 0
     await Timer(2, "ns")
     ready = int(dut.apb_pready.value)
     data = dut.apb_prdata.value.to_unsigned()
     await RisingEdge(dut.clk)
     h["apb_psel"].value = 0
     h["apb_penable"].value = 0
-    h["force_valid"].value = 0
     assert ready == 1, "APB access in the first cycle after reset not ready"
     assert data == ID_VALUE, f"ID read {data:#x} in the first cycle after reset"
 
@@ -2145,15 +2146,15 @@ async def reset_with_write(env, address, data):
 
 
 async def read_at(env, cycle, address):
-    """Read with its access phase in the given monitor cycle."""
+    """Read with its setup phase, which samples the register, in the given monitor cycle."""
     h = env.h
     dut = env.dut
     if env.now() < cycle - 8:
         await env.clocks(cycle - 8 - env.now())
     await FallingEdge(dut.clk)
-    while env.now() < cycle - 2:
+    while env.now() < cycle - 1:
         await FallingEdge(dut.clk)
-    if env.now() != cycle - 2:
+    if env.now() != cycle - 1:
         raise RuntimeError(f"cycle {cycle} already passed (now {env.now()})")
     await RisingEdge(dut.clk)
     h["apb_psel"].value = 1
@@ -2579,7 +2580,8 @@ async def watch_abort_drain(env, end):
     written once the batch has started is done only after the batch, and
     XT_WDATA bit 31 reading 0 shows the batch running up to two cycles
     before the read. Returns the STATUS reads, the XT_WDATA reads and the
-    cycle of the XT_WSEL write.
+    cycle of the XT_WSEL write. A read is listed at the cycle it samples, its
+    setup phase, which is the cycle before the one it returns in.
     """
     statuses, fetches = [], []
     fetch_write = None
@@ -2590,7 +2592,7 @@ async def watch_abort_drain(env, end):
             fetch_write = env.cycle
         if not idle:
             status = await env.read(REG_STATUS)
-            statuses.append((env.cycle, status))
+            statuses.append((env.cycle - 1, status))
             if status & 0x7 == SEQ_IDLE:
                 idle = True
                 env.on_idle(await env.read(REG_STATUS))
@@ -2598,7 +2600,7 @@ async def watch_abort_drain(env, end):
                 env.status_seen(status)
         if fetch_write is not None and (not fetches or not fetches[-1][1]):
             done = await env.read(REG_XT_WDATA) >> 31
-            fetches.append((env.cycle, done))
+            fetches.append((env.cycle - 1, done))
     return statuses, fetches, fetch_write
 
 
