@@ -132,7 +132,7 @@ module bk_apb_slave
   assert property (@(posedge i_clk) !i_rst_n |-> !o_reg_req);
 `else
   logic unused_prot;
-  assign unused_prot = ^{i_clk, i_pprot};
+  assign unused_prot = ^i_pprot;
 `endif
 // verilog_format: on
 

@@ -222,7 +222,7 @@ module bk_axil_slave
     !i_rst_n |-> !o_awready && !o_wready && !o_arready && !o_bvalid && !o_rvalid);
 `else
   logic unused_prot;
-  assign unused_prot = ^{i_clk, i_awprot, i_arprot};
+  assign unused_prot = ^{i_awprot, i_arprot};
 `endif
 // verilog_format: on
 
