@@ -511,6 +511,12 @@ The blocks were run in four groups, each on a clean clone of its revision.
   elaboration, unit tests and single top-level tests under ``nice -n 10``
   (load average 6 to 17). No synthesis, full test run or gate-level build
   ran beside them.
+* ``ingress`` (at 4 channels) and the other blocks of this group at revision
+  ``d4342aa``, and the blocks whose files changed after it at the revision
+  named in their row, in the same way: three blocks at a time with
+  ``NUM_CORES`` of 3, 2 and 2, each on a clean clone of its revision, beside
+  only lint, elaboration, unit tests and single top-level test files under
+  ``nice -n 10`` (load average 7 to 11).
 
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
@@ -533,6 +539,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``host_taps``       ``243c5ec``  774     8,192     +4.157      +0.872     +5.241      +0.343     0    0         0:01  0:02  649
 ``apb``             ``243c5ec``  245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:01  0:01  610
 ``pileup_ambient``  ``0c66a71``  4,740   81,748    +3.869      +0.551     +5.121      +0.191     0    0         0:11  0:21  808
+``ingress``         ``d4342aa``  23,382  322,282   +1.981      +0.535     +7.156      +0.186     0    0         1:10  2:37  1,654
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -781,6 +788,7 @@ Block               Attempt  Revision     Change                  Result
                                                                   detailed routing
                                                                   passes, stopped after
                                                                   3 h 25 min
+``ingress``         4        ``d4342aa``  4 channels              closed
 ``host``            3        ``2fddd17``  none                    global routing ended
                                                                   with 158 overflowed
                                                                   tracks, flow stopped
@@ -844,8 +852,7 @@ Block               Run          Changes since the run                       Sta
                                  files above
 ``xtalk_control``   none         new module                                  first run stopped in detailed
                                                                              routing (section 5.5)
-``ingress``         none         row now at 4 channels                       8-channel run stopped after
-                                                                             3 h 25 min (section 5.5)
+``ingress``         ``d4342aa``  none                                        routed clean at 4 channels
 ``host``            none         none since attempt 5                        attempt 5 failed setup
                                                                              (section 5.5)
 ``peak_intake``     none         row now with the buffer limit               first run stopped in clock

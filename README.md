@@ -257,7 +257,7 @@ review or reasoning.
     same period the read-latency limit is about 280 cycles, derived and not
     measured.
 11. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
-    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 11 have a run with every
+    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 12 have a run with every
     net routed, no DRC violation and positive setup and hold at both
     corners whose files are unchanged since (`make -C syn block-diff`):
     `axil`, `hist`, `dsp`, `peak_keep`, `xtalk_stream`, `abort_drop`,
