@@ -176,7 +176,7 @@ column with dither on.
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the present RTL adds 283 flops of registered ingress context and the trigger gate) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), runs whose block files are unchanged at the present revision, slack in ns (slow / fast) | `axil` 956 cells, setup +3.633 / +5.025, hold +0.555 / +0.199; `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (both at `59f5737`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161 (`4566c6a`); `peak_keep` 39,329 cells, setup +0.446 / +6.574, hold +0.422 / +0.138, 1 h 35 min on 2 cores; `xtalk_stream` 32,862 cells, setup +1.371 / +4.214, hold +0.480 / +0.160, 1 h 25 min on 2 cores (both at `2fddd17`); `abort_drop` 54 cells, `dma_join` 223, `period_track` 273, `host_taps` 774, `apb` 245 and `pileup_ambient` 4,740, each with at least +3.1 ns setup and +0.19 ns hold at both corners (section 5.4 of `doc/synthesis.rst`); each with 0 DRC violations and 0 unrouted nets. The other 19 blocks are in known issue 11 | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
+| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), runs whose block files are unchanged at the present revision, slack in ns (slow / fast) | `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (`59f5737`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161 (`4566c6a`); `peak_keep` 39,329 cells, setup +0.446 / +6.574, hold +0.422 / +0.138, 1 h 35 min on 2 cores; `xtalk_stream` 32,862 cells, setup +1.371 / +4.214, hold +0.480 / +0.160, 1 h 25 min on 2 cores (both at `2fddd17`); `abort_drop` 54 cells, `period_track` 273, `host_taps` 774 and `pileup_ambient` 4,740, each with at least +3.1 ns setup and +0.19 ns hold at both corners (section 5.4 of `doc/synthesis.rst`); `ingress` at 4 channels 23,382 cells, setup +1.981 / +7.156, hold +0.535 / +0.186, 1 h 10 min on 3 cores (`d4342aa`); each with 0 DRC violations and 0 unrouted nets. Runs whose files have changed since and the blocks without a finished run are in known issue 11 | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
 | Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 12), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
@@ -198,7 +198,7 @@ below.
 | Proofs | passed | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, block by block | 11 of 30 blocks routed clean with their files unchanged since, 3 routed clean at earlier files, 16 without a finished run, `host` a miss after five attempts (known issue 11) | `make pnr` |
+| Layout at 8 channels, block by block | 9 of 30 blocks routed clean with their files unchanged since, 8 routed clean or ended at earlier files (`host` with a setup miss), 13 without a finished run (known issue 11) | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
 ## Known issues
@@ -257,30 +257,25 @@ review or reasoning.
     same period the read-latency limit is about 280 cycles, derived and not
     measured.
 11. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
-    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 12 have a run with every
+    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 9 have a run with every
     net routed, no DRC violation and positive setup and hold at both
     corners whose files are unchanged since (`make -C syn block-diff`):
-    `axil`, `hist`, `dsp`, `peak_keep`, `xtalk_stream`, `abort_drop`,
-    `dma_join`, `period_track`, `host_taps`, `apb` and `pileup_ambient`.
-    `xtalk_norm`, `peak_nms` and `seq` routed clean at earlier revisions
-    whose files differ (the context views added to the package, the reset
-    gate of the laser trigger) and must run again. The other 16 have no
-    finished run. `host` has failed in five attempts, the last with its
-    macros along the core bottom, no overflow and -1.084 ns of setup slack
-    after global routing on the register read path (`i_reg_addr` to
-    `o_reg_rdata`, a path from port to port with 40 % of the period), so it
-    is a listed miss at its best figure: 158 overflowed tracks with the
-    macros at the centre (attempt 3), or routable with that setup miss
-    (attempt 5). `ingress` was still in detailed routing after 3 h 25 min
-    at 8 channels (8,543 violations, +0.08 ns after global routing), so it
-    is now laid out at reduced size, 4 channels, and that run has not been
-    made. `xtalk_control` (new) was stopped in detailed routing with 78
-    violations (+0.28 ns after global routing), and `peak_intake` (new)
-    stopped in clock tree synthesis at the buffer limit, which its row now
-    raises. `xtalk_batch`, `xtalk_wstore`, `pileup_live`, `dma`, `range`,
-    `peak_echo`, `mfilt`, `xtalk_issue` and `ref_hist` keep the best figures
-    of their earlier runs (section 5.5), and `admit`, `mac` and `cordic`
-    have no recorded run. The split leaves the paths, clock skew and hold
+    `hist`, `dsp`, `peak_keep`, `xtalk_stream`, `abort_drop`,
+    `period_track`, `host_taps`, `pileup_ambient` and `ingress` (at 4
+    channels, since its run at 8 was still in detailed routing after
+    3 h 25 min). `host` failed in five attempts, the last with no overflow
+    but -1.084 ns of setup slack after global routing on the register read,
+    a path from port to port (`i_reg_addr` to `o_reg_rdata`) with 40 % of
+    the period. The register files now return read data from flops in the
+    cycle after the request (interface sections 4 and 9.3), which changed
+    the files of `host`, `dma`, `axil`, `apb` and `dma_join`, so all five
+    must run again. `xtalk_norm`, `peak_nms` and `seq` routed clean at
+    earlier revisions whose files differ (the context views added to the
+    package, the reset gate of the laser trigger) and must run again.
+    `xtalk_control`, `peak_intake`, `xtalk_batch`, `xtalk_wstore`,
+    `pileup_live`, `range`, `peak_echo`, `mfilt`, `xtalk_issue`,
+    `ref_hist`, `admit`, `mac` and `cordic` have no finished run (section
+    5.5 gives the furthest step of each earlier run). The split leaves the paths, clock skew and hold
     between blocks untimed (each side is held to its own port budget).
     `bk_mac_arb` holds 190,743 cells at 32 lanes, so its block runs at 4
     lanes. The 0 ns minimum delay on `i_rst_n` makes hold repair buffer the
