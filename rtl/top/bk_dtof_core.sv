@@ -50,52 +50,52 @@ module bk_dtof_core
   // Host side
   // ==========================================================================
 
-  ctx_t       [NUM_CTX-1:0]             ctx;
-  chan_cfg_t  [NUM_CTX-1:0][NUM_CH-1:0] chan_ctx;
-  logic       [  CTX_W-1:0] ctx_cur;
-  logic       [NUM_CTX-1:0] ctx_busy;
-  logic       [NUM_CTX-1:0] seq_ctx_busy;
-  logic                     col_boundary;
+  ctx_t        [NUM_CTX-1:0]             ctx;
+  chan_cfg_t   [NUM_CTX-1:0][NUM_CH-1:0] chan_ctx;
+  logic        [  CTX_W-1:0]             ctx_cur;
+  logic        [NUM_CTX-1:0]             ctx_busy;
+  logic        [NUM_CTX-1:0]             seq_ctx_busy;
+  logic                                  col_boundary;
 
-  logic                     seq_enable;
-  logic                     seq_stop;
-  logic                     seq_abort;
-  logic                     dither_en;
-  logic       [       15:0] dither_seed;
-  seq_state_e               seq_state;
-  logic       [CNT32_W-1:0] idle_cycles;
-  logic                     overrun;
-  logic                     stopped;
-  logic                     port_err;
-  logic                     lost_valid;
-  logic       [        1:0] lost_count;
+  logic                                  seq_enable;
+  logic                                  seq_stop;
+  logic                                  seq_abort;
+  logic                                  dither_en;
+  logic        [       15:0]             dither_seed;
+  seq_state_e                            seq_state;
+  logic        [CNT32_W-1:0]             idle_cycles;
+  logic                                  overrun;
+  logic                                  stopped;
+  logic                                  port_err;
+  logic                                  lost_valid;
+  logic        [        1:0]             lost_count;
 
-  logic                     rec_valid;
-  rec_kind_e                rec_kind;
-  logic       [       63:0] rec_data;
+  logic                                  rec_valid;
+  rec_kind_e                             rec_kind;
+  logic        [       63:0]             rec_data;
 
-  logic       [        5:0] cnt_sel;
-  logic                     cnt_clear;
-  logic       [CNT32_W-1:0] cnt_order;
-  logic       [CNT32_W-1:0] cnt_port;
-  logic       [CNT32_W-1:0] cnt_offered;
-  logic       [CNT32_W-1:0] cnt_accepted;
-  logic       [CNT32_W-1:0] cnt_trunc;
-  logic       [CNT32_W-1:0] cnt_notkept;
+  logic        [        5:0]             cnt_sel;
+  logic                                  cnt_clear;
+  logic        [CNT32_W-1:0]             cnt_order;
+  logic        [CNT32_W-1:0]             cnt_port;
+  logic        [CNT32_W-1:0]             cnt_offered;
+  logic        [CNT32_W-1:0]             cnt_accepted;
+  logic        [CNT32_W-1:0]             cnt_trunc;
+  logic        [CNT32_W-1:0]             cnt_notkept;
 
-  logic       [        1:0] bank_clear;
+  logic        [        1:0]             bank_clear;
 
-  logic                     xt_cal;
-  logic       [  CAL_W-1:0] xt_cal_cols;
-  logic                     xt_cal_pending;
-  logic                     xt_calibrated;
-  logic                     xt_cal_busy;
-  logic                     xt_cal_done;
-  logic                     xt_wsel_write;
-  logic       [   CH_W-1:0] xt_wsel_ch;
-  logic       [        3:0] xt_wsel_tap;
-  logic signed [   W_W-1:0] xt_wdata;
-  logic                     xt_wdata_valid;
+  logic                                  xt_cal;
+  logic        [  CAL_W-1:0]             xt_cal_cols;
+  logic                                  xt_cal_pending;
+  logic                                  xt_calibrated;
+  logic                                  xt_cal_busy;
+  logic                                  xt_cal_done;
+  logic                                  xt_wsel_write;
+  logic        [   CH_W-1:0]             xt_wsel_ch;
+  logic        [        3:0]             xt_wsel_tap;
+  logic signed [    W_W-1:0]             xt_wdata;
+  logic                                  xt_wdata_valid;
 
   bk_host #(
       .NUM_CH(NUM_CH)
@@ -237,22 +237,22 @@ module bk_dtof_core
   assign dsp_col_done = col_done;
 
   // zoom plans and reference windows, per bank
-  zplan_t [           1:0][NUM_CH-1:0] zoom_plan;
-  logic   [           1:0][REF_ZS_W-1:0] ref_zs;
+  zplan_t   [       1:0][  NUM_CH-1:0] zoom_plan;
+  logic     [       1:0][REF_ZS_W-1:0] ref_zs;
 
   // ==========================================================================
   // Ingress
   // ==========================================================================
 
-  logic                  ing_shot_start;
-  shot_t                 ing_shot;
-  logic     [NUM_CH-1:0] offer_valid;
-  offer_t   [NUM_CH-1:0] offer;
-  logic     [NUM_CH-1:0] entry_valid;
-  entry_t   [NUM_CH-1:0] entry;
-  logic                  ref_upd_valid;
-  ref_upd_t              ref_upd;
-  logic     [       1:0] ing_pending;
+  logic                                ing_shot_start;
+  shot_t                               ing_shot;
+  logic     [NUM_CH-1:0]               offer_valid;
+  offer_t   [NUM_CH-1:0]               offer;
+  logic     [NUM_CH-1:0]               entry_valid;
+  entry_t   [NUM_CH-1:0]               entry;
+  logic                                ref_upd_valid;
+  ref_upd_t                            ref_upd;
+  logic     [       1:0]               ing_pending;
 
   bk_ingress #(
       .NUM_CH(NUM_CH)
@@ -309,10 +309,10 @@ module bk_dtof_core
   logic   [         1:0]              bank_done;
 
   for (genvar e = 0; e < NUM_ENG; e++) begin : g_engine
-    logic        upd_valid;
-    hupd_t       upd;
-    logic        tr_valid;
-    hupd_t       tr;
+    logic  upd_valid;
+    hupd_t upd;
+    logic  tr_valid;
+    hupd_t tr;
 
     bk_admit #(
         .ENG_CH (ENG_CH),
@@ -476,59 +476,59 @@ module bk_dtof_core
   // Crosstalk canceller, matched filter and MAC array
   // ==========================================================================
 
-  logic                                            xt_valid;
-  logic                                            xt_ready;
-  xt_beat_t                                        xt_beat;
-  logic                                            xt_busy;
-  logic                                            mf_valid;
-  logic                                            mf_ready;
-  mf_beat_t                                        mf_beat;
+  logic                                                    xt_valid;
+  logic                                                    xt_ready;
+  xt_beat_t                                                xt_beat;
+  logic                                                    xt_busy;
+  logic                                                    mf_valid;
+  logic                                                    mf_ready;
+  mf_beat_t                                                mf_beat;
 
-  logic            [                        1:0]   mac_req_valid;
-  logic            [                        1:0]   mac_req_ready;
-  mac_ctl_t        [                        1:0]   mac_req_ctl;
-  logic signed     [1:0][MAC_LANES-1:0][MAC_A_W-1:0] mac_req_a;
-  logic signed     [1:0][MAC_LANES-1:0][MAC_A_W-1:0] mac_req_b;
-  logic            [1:0][                    1:0]   mac_res_valid;
-  logic            [                MAC_TAG_W-1:0] mac_res_tag;
-  logic signed     [MAC_LANES-1:0][MAC_ACC_W-1:0]  mac_res_lane;
-  logic signed     [1:0][            MAC_SUM_W-1:0] mac_res_sum;
+  logic        [          1:0]                             mac_req_valid;
+  logic        [          1:0]                             mac_req_ready;
+  mac_ctl_t    [          1:0]                             mac_req_ctl;
+  logic signed [          1:0][MAC_LANES-1:0][MAC_A_W-1:0] mac_req_a;
+  logic signed [          1:0][MAC_LANES-1:0][MAC_A_W-1:0] mac_req_b;
+  logic        [          1:0][          1:0]              mac_res_valid;
+  logic        [MAC_TAG_W-1:0]                             mac_res_tag;
+  logic signed [MAC_LANES-1:0][MAC_ACC_W-1:0]              mac_res_lane;
+  logic signed [          1:0][MAC_SUM_W-1:0]              mac_res_sum;
 
   bk_xtalk #(
       .NUM_CH (NUM_CH),
       .LANES  (MAC_LANES),
       .MAC_LAT(MAC_LAT)
   ) u_xtalk (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_ctx          (xtalk_ctx),
-      .i_valid        (lam_valid),
-      .o_ready        (lam_ready),
-      .i_beat         (lam_beat),
-      .o_valid        (xt_valid),
-      .i_ready        (xt_ready),
-      .o_beat         (xt_beat),
-      .o_mac_valid    (mac_req_valid[1]),
-      .i_mac_ready    (mac_req_ready[1]),
-      .o_mac_ctl      (mac_req_ctl[1]),
-      .o_mac_a        (mac_req_a[1]),
-      .o_mac_b        (mac_req_b[1]),
-      .i_mac_valid    (mac_res_valid[1]),
-      .i_mac_tag      (mac_res_tag),
-      .i_mac_lane     (mac_res_lane),
-      .i_mac_sum      (mac_res_sum),
-      .i_cal          (xt_cal),
-      .i_cal_cols     (xt_cal_cols),
-      .o_cal_pending  (xt_cal_pending),
-      .o_calibrated   (xt_calibrated),
-      .o_cal_busy     (xt_cal_busy),
-      .o_cal_done     (xt_cal_done),
-      .i_wsel_write   (xt_wsel_write),
-      .i_wsel_ch      (xt_wsel_ch),
-      .i_wsel_tap     (xt_wsel_tap),
-      .o_wdata        (xt_wdata),
-      .o_wdata_valid  (xt_wdata_valid),
-      .o_busy         (xt_busy)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctx        (xtalk_ctx),
+      .i_valid      (lam_valid),
+      .o_ready      (lam_ready),
+      .i_beat       (lam_beat),
+      .o_valid      (xt_valid),
+      .i_ready      (xt_ready),
+      .o_beat       (xt_beat),
+      .o_mac_valid  (mac_req_valid[1]),
+      .i_mac_ready  (mac_req_ready[1]),
+      .o_mac_ctl    (mac_req_ctl[1]),
+      .o_mac_a      (mac_req_a[1]),
+      .o_mac_b      (mac_req_b[1]),
+      .i_mac_valid  (mac_res_valid[1]),
+      .i_mac_tag    (mac_res_tag),
+      .i_mac_lane   (mac_res_lane),
+      .i_mac_sum    (mac_res_sum),
+      .i_cal        (xt_cal),
+      .i_cal_cols   (xt_cal_cols),
+      .o_cal_pending(xt_cal_pending),
+      .o_calibrated (xt_calibrated),
+      .o_cal_busy   (xt_cal_busy),
+      .o_cal_done   (xt_cal_done),
+      .i_wsel_write (xt_wsel_write),
+      .i_wsel_ch    (xt_wsel_ch),
+      .i_wsel_tap   (xt_wsel_tap),
+      .o_wdata      (xt_wdata),
+      .o_wdata_valid(xt_wdata_valid),
+      .o_busy       (xt_busy)
   );
 
   bk_mfilt #(
@@ -556,17 +556,17 @@ module bk_dtof_core
   bk_mac_arb #(
       .LANES(MAC_LANES)
   ) u_mac (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (mac_req_valid),
-      .o_ready  (mac_req_ready),
-      .i_ctl    (mac_req_ctl),
-      .i_a      (mac_req_a),
-      .i_b      (mac_req_b),
-      .o_valid  (mac_res_valid),
-      .o_tag    (mac_res_tag),
-      .o_lane   (mac_res_lane),
-      .o_sum    (mac_res_sum)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mac_req_valid),
+      .o_ready(mac_req_ready),
+      .i_ctl  (mac_req_ctl),
+      .i_a    (mac_req_a),
+      .i_b    (mac_req_b),
+      .o_valid(mac_res_valid),
+      .o_tag  (mac_res_tag),
+      .o_lane (mac_res_lane),
+      .o_sum  (mac_res_sum)
   );
 
   // ==========================================================================
