@@ -182,9 +182,21 @@ module bk_host
   a_stream_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rec_tvalid);
 
+  // the counters are sampled as their data leave, so only other reads hold
+  logic counter_read_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_read_r <= 1'b0;
+    end else if (i_reg_req && !i_reg_write) begin
+      counter_read_r <= (i_reg_addr >= REG_CNT_OFFERED) && (i_reg_addr <= REG_CNT_PORT);
+    end
+  end
+
   // read data and read errors change only after a read request
   a_read_data_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_reg_req && !i_reg_write) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_reg_req && !i_reg_write) && !counter_read_r |=> $stable(
       o_reg_rdata
   ));
 
