@@ -77,3 +77,17 @@ def run_host(module, testcase):
 @pytest.mark.parametrize("testcase", TESTS)
 def test_host_variant(testcase):
     run_host("bk_host_tests", testcase)
+
+
+# AXI4-Lite timing at the pins, each cycle driven by the tests' own master
+BUS_TESTS = [
+    "test_axil_random_cycles",
+    "test_axil_same_register",
+    "test_axil_read_hold",
+    "test_axil_page_switch",
+]
+
+
+@pytest.mark.parametrize("testcase", BUS_TESTS)
+def test_host_bus(testcase):
+    run_host("bk_host_bus_tests", testcase)

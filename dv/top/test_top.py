@@ -87,11 +87,11 @@ def _sources():
     return read_filelist("bk_dtof_sensor.f") + [TB]
 
 
-def _run(testcase, num_ch=NUM_CH, **options):
+def _run(testcase, num_ch=NUM_CH, module="bk_top_tests", **options):
     build_name = f"top/ch{num_ch}"
     test_dir = BUILD / build_name / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
-    run("tb_top", _sources(), "bk_top_tests", build_name,
+    run("tb_top", _sources(), module, build_name,
         parameters={"NUM_CH": num_ch}, testcase=testcase,
         extra_env=_environment(testcase, num_ch), test_dir=test_dir, **options)
 
@@ -122,6 +122,12 @@ KNOWN_FAILING = {
     "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
                            "found on 2 to 6 of 8 channels per column at 128 shots, not on "
                            "all (the model agrees)",
+    "test_apb_counter_switch": "a counter read followed by a change of that counter's value "
+                               "without a read at once stops the simulation on the "
+                               "assertion a_read_data_held of bk_host",
+    "test_apb_counter_settled": "a counter read followed by a CNT_SEL write to a lane with "
+                                "another value stops the simulation on the assertion "
+                                "a_read_data_held of bk_host",
 }
 
 
@@ -164,3 +170,18 @@ TESTS_8CH = [
 @pytest.mark.parametrize("testcase", list(_params(TESTS_8CH)))
 def test_top_8ch(testcase):
     _run(testcase, num_ch=8)
+
+
+# APB4 timing at the pins, each cycle driven by the tests' own master
+BUS_TESTS = [
+    "test_apb_counter_switch",
+    "test_apb_counter_settled",
+    "test_apb_weight_fetch",
+    "test_apb_reset_edges",
+    "test_apb_write_read",
+]
+
+
+@pytest.mark.parametrize("testcase", list(_params(BUS_TESTS)))
+def test_top_bus(testcase):
+    _run(testcase, module="bk_top_bus_tests")

@@ -1,0 +1,822 @@
+# =============================================================================
+# bk_top_bus_tests.py : APB4 read and write timing at the sensor-die pins
+# =============================================================================
+
+import os
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from bk_model.config import (CTRL_COMMIT, ID_VALUE, REG_CNT_SEL, REG_COLUMNS,
+                             REG_CTRL, REG_DITHER, REG_ID, REG_IRQ_EN,
+                             REG_PASS_MIN, REG_SHOTS, REG_STATUS, REG_XT_CAL,
+                             REG_XT_WDATA, REG_XT_WSEL, SHADOW_RESET,
+                             commit_accepted, pass_min)
+from bk_top_env import COUNTER_REGS, REF_LANE, ShotStim, TopEnv
+from stim.photon_mc import PhotonMC
+from tests.cases import top_scenes as scenes
+
+# =============================================================================
+# Settings
+# =============================================================================
+
+SEED_WRITE_READ     = 201
+SEED_RESET_EDGES    = 202
+SEED_COUNTER_SWITCH = 203
+SEED_WEIGHT_FETCH   = 204
+
+NUM_CH          = int(os.environ.get("BK_NUM_CH", "32"))
+SHOTS           = pass_min(32)
+CYCLES_COLUMN   = 30000
+DRAIN_CYCLES    = 80000
+CLEAR_PER_CH    = 256           # init-clear cycles per channel
+STATUS_STATE    = 0x7
+STATE_CLEAR     = 0
+STATE_IDLE      = 1
+WEIGHT_MASK     = 0xFFFF
+RESET_LENGTH    = 6
+
+# read-write registers with their field bits and reset values
+RW_FIELDS = {
+    REG_IRQ_EN:  (0x000001FF, 0),
+    REG_DITHER:  (0xFFFF0001, 0x00010000),
+    REG_CNT_SEL: (0x0000003F, 0),
+    REG_XT_CAL:  (0x000000FF, 16),
+    REG_SHOTS:   (0x0FFF0FFF, SHADOW_RESET[REG_SHOTS]),
+    REG_COLUMNS: (0x0000007F, SHADOW_RESET[REG_COLUMNS]),
+    0x11C:       (0xFFFFFFFF, 0xFFFFFFFF),
+    0x124:       (0xFFFFFFFF, 0x01002000),
+    0x140:       (0xFFFFFFFF, 0),
+    0x200:       (0xFFFF03FF, 0),
+}
+
+# addresses outside the register map of the sensor die, two of them not word aligned
+UNMAPPED = (0x01C, 0x064, 0x0FC, 0x12C, 0x1FC, 0x300, 0x31C, 0xFFC, 0x019, 0x002)
+
+
+# =============================================================================
+# APB4 master at the pins
+# =============================================================================
+
+@dataclass
+class Access:
+    """One APB4 transfer and what the slave answered."""
+    write:   bool
+    address: int
+    data:    int = 0
+    strobe:  int = 0xF
+    idle:    int = 0             # idle cycles before the setup phase
+    setup:   int | None = None   # cycle of the setup phase
+    done:    int | None = None   # cycle of the access phase with o_pready high
+    rdata:   int | None = None
+    error:   int | None = None
+    waits:   list = field(default_factory=list)
+
+
+def write(address, data, strobe=0xF, idle=0):
+    return Access(True, address, data, strobe, idle)
+
+
+def read(address, idle=0):
+    return Access(False, address, idle=idle)
+
+
+class ApbPins:
+    """APB4 master that drives one phase per cycle.
+
+    The inputs change just after the rising edge, as a registered master
+    drives them, and the outputs are sampled at the falling edge, where
+    they have settled for the edge that ends the cycle.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+
+    def _drive(self, access, enable):
+        h = self.env.h
+        if access is None:
+            for name in ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr",
+                         "apb_pwdata", "apb_pstrb"):
+                h[name].value = 0
+            return
+        h["apb_psel"].value = 1
+        h["apb_penable"].value = int(enable)
+        h["apb_pwrite"].value = int(access.write)
+        h["apb_paddr"].value = access.address
+        h["apb_pwdata"].value = access.data if access.write else 0
+        h["apb_pstrb"].value = access.strobe if access.write else 0
+
+    async def run(self, accesses, start=None, on_cycle=None, limit=4000):
+        """Run the transfers back to back and return the trace, one row a cycle.
+
+        start is the cycle of the first setup phase. on_cycle(index) is
+        called as each cycle's inputs are driven.
+        """
+        dut = self.dut
+        h = self.env.h
+
+        # Wait two edges first, because the agent of the environment lowers
+        # its select at the edge after its last transfer.
+        await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        if start is not None:
+            now = h["cycle_count_r"].value.to_unsigned()
+            if now >= start:
+                raise RuntimeError(f"setup cycle {start} already passed (now {now})")
+            if start - now > 16:
+                await self.env.clocks(start - now - 8)
+            while h["cycle_count_r"].value.to_unsigned() < start - 1:
+                await FallingEdge(dut.clk)
+
+        queue = list(accesses)
+        trace = []
+        current = None
+        phase = None
+        gap = 0
+        while queue or current is not None:
+            await RisingEdge(dut.clk)
+            if current is None:
+                current = queue.pop(0)
+                gap = current.idle
+                phase = None
+            if gap:
+                gap -= 1
+                self._drive(None, False)
+                shown = "idle"
+            elif phase in ("setup", "access"):
+                self._drive(current, True)
+                phase = shown = "access"
+            else:
+                self._drive(current, False)
+                phase = shown = "setup"
+            if on_cycle is not None:
+                on_cycle(len(trace))
+
+            await FallingEdge(dut.clk)
+            row = {"cycle":  h["cycle_count_r"].value.to_unsigned(),
+                   "rst_n":  int(h["rst_n"].value),
+                   "phase":  shown,
+                   "write":  current.write,
+                   "pready": int(dut.apb_pready.value),
+                   "prdata": dut.apb_prdata.value.to_unsigned(),
+                   "pslverr": int(dut.apb_pslverr.value)}
+            trace.append(row)
+            if shown == "setup":
+                current.setup = row["cycle"]
+            elif shown == "access":
+                if row["pready"]:
+                    current.done = row["cycle"]
+                    current.rdata = row["prdata"]
+                    current.error = row["pslverr"]
+                    current = None
+                else:
+                    current.waits.append(row["cycle"])
+            if len(trace) > limit:
+                raise AssertionError(f"APB transfers not done within {limit} cycles")
+
+        await RisingEdge(dut.clk)
+        self._drive(None, False)
+        await FallingEdge(dut.clk)
+        self.env.sample()
+        return trace
+
+
+# =============================================================================
+# Checks of a trace
+# =============================================================================
+
+def check_no_waits(env, accesses, where):
+    """Every transfer completes in the cycle after its setup phase."""
+    for access in accesses:
+        env.check(access.done is not None and access.done == access.setup + 1,
+                  f"{where}: {describe(access)} set up in cycle {access.setup}, "
+                  f"done in {access.done}, waits {access.waits}")
+
+
+def check_quiet_prdata(env, trace, where):
+    """PRDATA is 0 in every cycle out of reset but the last access cycle of a read."""
+    for row in trace:
+        reading = row["phase"] == "access" and not row["write"] and row["pready"]
+        if row["rst_n"] and not reading:
+            env.check(row["prdata"] == 0,
+                      f"{where}: PRDATA {row['prdata']:#x} in cycle {row['cycle']} "
+                      f"({row['phase']}, {'write' if row['write'] else 'read'})")
+
+
+def check_reads(env, accesses, expected, where):
+    """Read data and PSLVERR of every read against a value by access index."""
+    for index, access in enumerate(accesses):
+        if access.write or index not in expected:
+            continue
+        want, error = expected[index]
+        env.check(access.rdata == want and access.error == error,
+                  f"{where}: {describe(access)} in cycle {access.done} read "
+                  f"{access.rdata:#010x} PSLVERR {access.error}, expected {want:#010x} "
+                  f"PSLVERR {error}")
+
+
+def check_writes(env, accesses, where, error=0):
+    for access in accesses:
+        if access.write:
+            env.check(access.error == error,
+                      f"{where}: {describe(access)} in cycle {access.done} PSLVERR "
+                      f"{access.error}, expected {error}")
+
+
+def describe(access):
+    if access.write:
+        return f"write {access.address:#05x} = {access.data:#010x}/{access.strobe:x}"
+    return f"read {access.address:#05x}"
+
+
+def merged(old, data, strobe, mask):
+    lanes = 0
+    for byte in range(4):
+        if strobe >> byte & 1:
+            lanes |= 0xFF << (8 * byte)
+    return ((old & ~lanes) | (data & lanes)) & mask
+
+
+class RegisterImage:
+    """Values the read-write registers must hold, from the register tables."""
+
+    def __init__(self):
+        self.values = {address: reset for address, (_, reset) in RW_FIELDS.items()}
+
+    def write(self, address, data, strobe=0xF):
+        mask = RW_FIELDS[address][0]
+        self.values[address] = merged(self.values[address], data, strobe, mask)
+        return self.values[address]
+
+
+# =============================================================================
+# 1 Write, read and error cycles
+# =============================================================================
+
+@cocotb.test(timeout_time=60, timeout_unit="ms")
+async def test_apb_write_read(dut):
+    """Writes followed at once by reads, read-only and unmapped addresses, cycle by cycle."""
+    env = TopEnv(dut, seed=SEED_WRITE_READ, backpressure=0.0)
+    env.watchdog(40000)
+    # rst_n can read high before the power-on reset starts
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(4)
+    pins = ApbPins(env)
+    image = RegisterImage()
+
+    # write then read of the same register, the table of section 4
+    patterns = (0xA5C3965A, 0x5A3C69A5, 0xFFFFFFFF, 0x00000000)
+    for pattern in patterns:
+        accesses, expected = [], {}
+        for address in sorted(RW_FIELDS):
+            data = (pattern ^ (address * 0x01010101)) & 0xFFFFFFFF
+            accesses.append(write(address, data))
+            expected[len(accesses)] = (image.write(address, data), 0)
+            accesses.append(read(address))
+        trace = await pins.run(accesses)
+        where = f"write then read, pattern {pattern:#010x}"
+        check_no_waits(env, accesses, where)
+        check_writes(env, accesses, where)
+        check_reads(env, accesses, expected, where)
+        check_quiet_prdata(env, trace, where)
+        first = trace[:4]
+        env.check([row["phase"] for row in first] == ["setup", "access", "setup", "access"]
+                  and [row["pready"] for row in first[1::2]] == [1, 1],
+                  f"{where}: first four cycles {first}")
+
+    # one byte lane at a time, each read at once
+    accesses, expected = [], {}
+    for address in (REG_DITHER, REG_SHOTS, 0x200):
+        for lane in range(4):
+            data = 0x11223344 * (lane + 1) & 0xFFFFFFFF
+            accesses.append(write(address, data, strobe=1 << lane))
+            expected[len(accesses)] = (image.write(address, data, 1 << lane), 0)
+            accesses.append(read(address))
+    trace = await pins.run(accesses)
+    check_no_waits(env, accesses, "byte lanes")
+    check_reads(env, accesses, expected, "byte lanes")
+    check_quiet_prdata(env, trace, "byte lanes")
+
+    # a read takes the value before a write that follows it at once
+    accesses, expected = [], {}
+    for address in (REG_DITHER, REG_CNT_SEL, 0x124):
+        expected[len(accesses)] = (image.values[address], 0)
+        accesses.append(read(address))
+        data = (image.values[address] + 0x00030001) & 0xFFFFFFFF
+        accesses.append(write(address, data))
+        expected[len(accesses)] = (image.write(address, data), 0)
+        accesses.append(read(address))
+    trace = await pins.run(accesses)
+    check_no_waits(env, accesses, "read then write")
+    check_reads(env, accesses, expected, "read then write")
+    check_quiet_prdata(env, trace, "read then write")
+
+    # read-only registers ignore writes without an error
+    accesses = [write(REG_ID, 0x12345678), read(REG_ID),
+                write(REG_PASS_MIN, 0xFFF), read(REG_PASS_MIN), read(REG_ID)]
+    expected = {1: (ID_VALUE, 0), 3: (pass_min(env.num_ch), 0), 4: (ID_VALUE, 0)}
+    trace = await pins.run(accesses)
+    check_no_waits(env, accesses, "read-only")
+    check_writes(env, accesses, "read-only")
+    check_reads(env, accesses, expected, "read-only")
+    check_quiet_prdata(env, trace, "read-only")
+
+    # unmapped addresses answer PSLVERR, read 0 and keep the mapped registers
+    unmapped = list(UNMAPPED)
+    if env.num_ch < 32:
+        unmapped.append(0x200 + 8 * env.num_ch)
+    accesses, expected = [], {}
+    for address in unmapped:
+        accesses.append(write(address, 0xFFFFFFFF))
+        expected[len(accesses)] = (0, 1)
+        accesses.append(read(address))
+        expected[len(accesses)] = (image.values[REG_DITHER], 0)
+        accesses.append(read(REG_DITHER))
+    trace = await pins.run(accesses)
+    check_no_waits(env, accesses, "unmapped")
+    check_writes(env, accesses, "unmapped", error=1)
+    check_reads(env, accesses, expected, "unmapped")
+    check_quiet_prdata(env, trace, "unmapped")
+    accesses = [read(address) for address in sorted(RW_FIELDS)]
+    await pins.run(accesses)
+    check_reads(env, accesses, {index: (image.values[access.address], 0)
+                                for index, access in enumerate(accesses)},
+                "after the unmapped writes")
+
+    # weight fetches with the sequencer idle
+    await env.wait_idle(CLEAR_PER_CH * env.num_ch + 4000)
+    weights = env.sb.canceller.weights
+    await fetch_weight(env, pins, [(0, 3)], weights, "first fetch")
+    await fetch_weight(env, pins, [(env.num_ch - 1, 15)], weights, "after a done fetch")
+    await fetch_weight(env, pins, [(2, 1), (5, 9)], weights, "restarted fetch")
+    if env.num_ch < 32:
+        await fetch_weight(env, pins, [(31, 0)], weights, "channel past the last")
+
+    # back to the reset values
+    for address, (_, reset) in RW_FIELDS.items():
+        await env.write(address, reset)
+    env.finish()
+
+
+async def fetch_weight(env, pins, selections, weights, where, limit=100, check_data=True):
+    """XT_WSEL writes back to back, then XT_WDATA reads until the fetch is done.
+
+    The first read is set up in the cycle after the last write and must
+    show bit 31 low. Once bit 31 reads high it stays high.
+    """
+    accesses = [write(REG_XT_WSEL, (tap << 8) | ch) for ch, tap in selections]
+    accesses += [read(REG_XT_WDATA) for _ in range(limit)]
+    trace = await pins.run(accesses)
+    check_no_waits(env, accesses, where)
+    check_quiet_prdata(env, trace, where)
+    reads = [access.rdata for access in accesses if not access.write]
+    flags = [value >> 31 for value in reads]
+    env.check(flags[0] == 0, f"{where}: XT_WDATA {reads[0]:#010x} in the cycle after the "
+              "XT_WSEL write, bit 31 low expected")
+    done = flags.index(1) if 1 in flags else None
+    env.check(done is not None, f"{where}: fetch not done within {limit} reads")
+    if done is None:
+        return None
+    env.check(all(flags[done:]), f"{where}: bit 31 fell again after the fetch, {flags}")
+    ch, tap = selections[-1]
+    if check_data:
+        want = int(weights[ch][tap]) & WEIGHT_MASK if ch < env.num_ch else 0
+        env.check(all(value & WEIGHT_MASK == want for value in reads[done:]),
+                  f"{where}: channel {ch} tap {tap} reads {reads[done]:#010x}, "
+                  f"weight {want:#06x} expected")
+    env.log.info("%s: fetch done at read %d, XT_WDATA %#010x", where, done, reads[done])
+    return reads[done]
+
+
+# =============================================================================
+# 2 Accesses at the end of a reset
+# =============================================================================
+
+async def reset_case(env, pins, accesses, setup_index, label):
+    """A reset released so that the setup phase of accesses[0] falls where asked.
+
+    setup_index counts from that setup phase: 0 sets it up in the last reset
+    cycle, negative values earlier, 1 in the first cycle after reset.
+    DITHER and CNT_SEL are written before the reset, so a value kept
+    through it shows.
+    Returns the trace and the index of the first cycle after reset.
+    """
+    await env.write(REG_DITHER, 0x5A5A0001)
+    await env.write(REG_CNT_SEL, 0x15)
+    h = env.h
+    h["reset_request"].value = 1
+    await env.clocks(RESET_LENGTH)
+    lead = 4
+    accesses[0].idle = lead + setup_index
+    release = lead
+
+    def on_cycle(index):
+        if index == release:
+            h["reset_request"].value = 0
+
+    trace = await pins.run(accesses, on_cycle=on_cycle)
+    first = release + 1
+    env.check(trace[release]["rst_n"] == 0 and trace[first]["rst_n"] == 1,
+              f"{label}: reset released at the wrong cycle, rst_n "
+              f"{[row['rst_n'] for row in trace[:first + 2]]}")
+    for row in trace[:first]:
+        env.check(row["pready"] == 0, f"{label}: PREADY high in reset, cycle {row['cycle']}")
+    check_quiet_prdata(env, trace, label)
+    return trace, first
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_apb_reset_edges(dut):
+    """Reads and writes set up in the last reset cycle, or earlier, and in the first after it."""
+    env = TopEnv(dut, seed=SEED_RESET_EDGES, backpressure=0.0)
+    env.watchdog(12 * (CLEAR_PER_CH * NUM_CH + 2000))
+    # rst_n can read high before the power-on reset starts
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(4)
+    pins = ApbPins(env)
+    dither_reset = RW_FIELDS[REG_DITHER][1]
+    new_value = 0x12340001
+
+    # read set up in the last reset cycle
+    accesses = [read(REG_DITHER), write(REG_DITHER, new_value), read(REG_DITHER),
+                read(REG_CNT_SEL)]
+    trace, first = await reset_case(env, pins, accesses, 0, "read set up in reset")
+    wait = trace[first]
+    env.check(wait["phase"] == "access" and wait["pready"] == 0 and wait["prdata"] == 0,
+              f"read set up in reset: first cycle after reset {wait}, one wait state "
+              "with PRDATA 0 expected")
+    env.check(accesses[0].done == wait["cycle"] + 1, f"read set up in reset done in cycle "
+              f"{accesses[0].done}, the second after reset ({wait['cycle'] + 1}) expected")
+    check_reads(env, accesses, {0: (dither_reset, 0), 2: (new_value, 0), 3: (0, 0)},
+                "read set up in reset")
+    check_no_waits(env, accesses[1:], "after the read set up in reset")
+    await status_around_clear(env, pins, wait["cycle"], (-2, 0, 2), "clear end, even")
+
+    # read whose access phase spans the last reset cycles
+    accesses = [read(REG_DITHER), read(REG_ID)]
+    trace, first = await reset_case(env, pins, accesses, -3, "access phase in reset")
+    env.check([row["phase"] for row in trace[first - 4:first + 2]] ==
+              ["setup", "access", "access", "access", "access", "access"],
+              f"access phase in reset: phases {[row['phase'] for row in trace[:first + 2]]}")
+    env.check(trace[first]["pready"] == 0 and accesses[0].done == trace[first]["cycle"] + 1,
+              f"access phase in reset: PREADY {trace[first]['pready']} in the first cycle "
+              f"after reset, done in cycle {accesses[0].done}")
+    check_reads(env, accesses, {0: (dither_reset, 0), 1: (ID_VALUE, 0)},
+                "access phase in reset")
+    check_no_waits(env, accesses[1:], "after the access phase in reset")
+    await status_around_clear(env, pins, trace[first]["cycle"], (-3, -1, 1),
+                              "clear end, odd")
+
+    # write set up in the last reset cycle completes in the first cycle after it
+    accesses = [write(REG_DITHER, new_value), read(REG_DITHER), read(REG_CNT_SEL)]
+    trace, first = await reset_case(env, pins, accesses, 0, "write set up in reset")
+    env.check(accesses[0].done == trace[first]["cycle"] and accesses[0].error == 0,
+              f"write set up in reset done in cycle {accesses[0].done}, the first after "
+              f"reset ({trace[first]['cycle']}) expected")
+    check_reads(env, accesses, {1: (new_value, 0), 2: (0, 0)}, "write set up in reset")
+    check_no_waits(env, accesses[1:], "after the write set up in reset")
+
+    # write whose access phase starts in the last reset cycle
+    accesses = [write(REG_DITHER, new_value), read(REG_DITHER)]
+    trace, first = await reset_case(env, pins, accesses, -1, "write access in reset")
+    env.check(trace[first - 1]["phase"] == "access" and trace[first - 1]["pready"] == 0
+              and accesses[0].done == trace[first]["cycle"],
+              f"write access in reset: done in cycle {accesses[0].done}, the first after "
+              f"reset ({trace[first]['cycle']}) expected")
+    check_reads(env, accesses, {1: (new_value, 0)}, "write access in reset")
+
+    # read set up in the first cycle after reset has no wait state
+    accesses = [read(REG_DITHER), read(REG_ID), write(REG_DITHER, new_value),
+                read(REG_DITHER)]
+    trace, first = await reset_case(env, pins, accesses, 1, "read set up after reset")
+    env.check(accesses[0].setup == trace[first]["cycle"],
+              f"read set up after reset: setup in cycle {accesses[0].setup}, "
+              f"{trace[first]['cycle']} expected")
+    check_no_waits(env, accesses, "read set up after reset")
+    check_reads(env, accesses, {0: (dither_reset, 0), 1: (ID_VALUE, 0), 3: (new_value, 0)},
+                "read set up after reset")
+    await status_around_clear(env, pins, trace[first]["cycle"], (-1, 1, 3),
+                              "clear end, after a first-cycle read")
+
+    # unmapped read set up in the last reset cycle
+    accesses = [read(0x01C), read(REG_DITHER)]
+    trace, first = await reset_case(env, pins, accesses, 0, "unmapped read set up in reset")
+    env.check(trace[first]["pready"] == 0 and accesses[0].done == trace[first]["cycle"] + 1,
+              f"unmapped read set up in reset: done in cycle {accesses[0].done}")
+    check_reads(env, accesses, {0: (0, 1), 1: (dither_reset, 0)},
+                "unmapped read set up in reset")
+
+    # the block still runs from here: a commit into the lowest free slot
+    before = await env.read(REG_STATUS) >> 12 & 3
+    await env.write(REG_COLUMNS, 2)
+    await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+    env.check(commit_accepted(env.shadow, env.num_ch), "commit of the reset shadow set refused")
+
+    # A STATUS read set up in the first idle cycle shows the slot from before
+    # the commit taken in that cycle, so the poll starts after it.
+    await env.clocks(env.clear_end + 4 - env.now())
+    status = await env.wait_idle(4000)
+    slot = min(slot for slot in range(4) if slot != before)
+    env.check(status >> 12 & 3 == slot, f"STATUS {status:#x} after the commit from context "
+              f"{before}, context {slot} expected")
+    value = await env.read(REG_COLUMNS)
+    env.check(value == 2, f"COLUMNS reads {value} after the commit")
+    env.finish()
+
+
+async def status_around_clear(env, pins, first_cycle, offsets, where):
+    """STATUS reads set up back to back around the first idle cycle after a reset.
+
+    Counting the first cycle after reset as 0, the sequencer is in the init
+    clear up to cycle 256 NUM_CH and idle from the next one. A read returns
+    the state of the cycle of its setup phase, so the offsets (from the first
+    idle cycle) must be two apart for reads set up back to back.
+    """
+    idle = first_cycle + CLEAR_PER_CH * env.num_ch + 1
+    accesses = [read(REG_STATUS) for _ in offsets]
+    await pins.run(accesses, start=idle + offsets[0])
+    check_no_waits(env, accesses, where)
+    for offset, access in zip(offsets, accesses):
+        state = access.rdata & STATUS_STATE
+        want = STATE_IDLE if offset >= 0 else STATE_CLEAR
+        env.check(access.setup == idle + offset and state == want,
+                  f"{where}: STATUS set up in cycle {access.setup} ({offset:+d} from the "
+                  f"first idle cycle {idle}) reads state {state}, {want} expected")
+
+
+# =============================================================================
+# 3 Counter lane switch under traffic
+# =============================================================================
+
+# Target lanes carry events only in the first shots of the run, so their
+# counters are settled when they are read. Busy lanes carry events in
+# every shot, so their counters move while they are read.
+TARGET_SHOTS = 30
+
+
+def lane_choice(num_ch):
+    """Target and busy lanes. Lane 0, which CNT_SEL selects after reset, is a target."""
+    targets = [0, num_ch // 2 - 2, num_ch - 3]
+    busy = [1, num_ch // 2 + 1, num_ch - 1]
+    return targets, busy
+
+
+def pattern(index, count, port_every, order_every):
+    """Stamps of one synthetic lane: count events 520 LSB apart, a port-contract
+    error after the first every port_every shots, and an order error at the
+    next trigger every order_every shots."""
+    stamps = [2300 + 520 * event for event in range(count)]
+    if index % port_every == 0:
+        stamps.append(2300 + 260)
+    carry = 2000 if index % order_every == 0 else None
+    return sorted(stamps), carry
+
+
+def counter_source(env, seed):
+    """Glass and quiet ambient on most channels, synthetic patterns on the others."""
+    targets, busy = lane_choice(env.num_ch)
+    scene = scenes.glass_scene(env.num_ch, 0.25)
+    for ch in targets + busy:
+        scene.channels.pop(ch, None)
+    photons = PhotonMC(scene, seed)
+
+    def source(index, position):
+        stim = ShotStim(lanes=photons.shot(env.num_ch))
+        if index < TARGET_SHOTS:
+            for rank, ch in enumerate(targets):
+                count = (5, 14, 18)[rank] + index % (4 - rank)
+                stamps, carry = pattern(index, count, rank + 2, (5, 7, 3)[rank])
+                stim.lanes[ch] = stamps
+                if carry is not None:
+                    stim.carry[ch] = carry
+
+            # reference lane: two late events two cycles apart, and an order error
+            reference = stim.lanes.get(env.num_ch, [])
+            if index % 2 == 0:
+                reference = reference + [1900, 2150]
+            stim.lanes[env.num_ch] = reference
+            if index % 4 == 1:
+                stim.carry[env.num_ch] = 1000
+        for rank, ch in enumerate(busy):
+            count = 10 + (index + ch) % (9 - rank)
+            stamps, carry = pattern(index, count, 2, 3 + rank)
+            stim.lanes[ch] = stamps
+            if carry is not None:
+                stim.carry[ch] = carry
+        return stim
+    return source
+
+
+async def switch_reads(env, pins, lanes, start, gap=0):
+    """CNT_SEL written with each of lanes back to back, then the six counters read.
+
+    The first read follows the last write after gap idle cycles, at once by
+    default. start is the counter read first. Returns the values by name.
+    """
+    order = [COUNTER_REGS[(start + step) % len(COUNTER_REGS)] for step in range(6)]
+    accesses = [write(REG_CNT_SEL, lane) for lane in lanes]
+    reads = [read(address) for _, address in order]
+    reads[0].idle = gap
+    trace = await pins.run(accesses + reads)
+    where = f"CNT_SEL {lanes}"
+    check_no_waits(env, accesses + reads[1:], where)
+    check_writes(env, accesses, where)
+    check_quiet_prdata(env, trace, where)
+    for access in reads:
+        env.check(access.error == 0, f"{where}: {describe(access)} PSLVERR {access.error}")
+    return {name: access.rdata for (name, _), access in zip(order, reads)}
+
+
+async def alternating_reads(env, pins, lanes):
+    """One counter read right after each of a chain of CNT_SEL writes."""
+    accesses, picks = [], []
+    for step, lane in enumerate(lanes):
+        name, address = COUNTER_REGS[step % len(COUNTER_REGS)]
+        if lane == REF_LANE:
+            name, address = COUNTER_REGS[4 + step % 2]
+        accesses += [write(REG_CNT_SEL, lane), read(address)]
+        picks.append((lane, name))
+    trace = await pins.run(accesses)
+    check_no_waits(env, accesses, "alternating lanes")
+    check_quiet_prdata(env, trace, "alternating lanes")
+    return [(lane, name, access.rdata) for (lane, name), access in zip(picks, accesses[1::2])]
+
+
+async def counter_run(dut, name, busy_selects):
+    """Counter reads right after CNT_SEL writes in mid-run, checked against the model.
+
+    With busy_selects the writes also select lanes whose counters move, and
+    the reads of those lanes are bracketed by reads before and after.
+    Without it CNT_SEL only ever selects settled lanes, and a busy lane
+    only makes the traffic.
+    """
+    env = TopEnv(dut, seed=SEED_COUNTER_SWITCH)
+    env.watchdog(8 * CYCLES_COLUMN + 2 * DRAIN_CYCLES)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    regs = {REG_SHOTS: (SHOTS << 16) | SHOTS, REG_COLUMNS: 4}
+    await env.configure(regs)
+    pins = ApbPins(env)
+    targets, busy = lane_choice(env.num_ch)
+    settled = targets + [REF_LANE]
+    await env.enable(counter_source(env, SEED_COUNTER_SWITCH))
+    await env.wait_columns_started(2, 3 * CYCLES_COLUMN)
+
+    # three rounds spread over the run
+    target_reads = []               # (lane, counters read)
+    busy_reads = {lane: [] for lane in busy}
+    chains = []
+    others = busy if busy_selects else settled
+    for round_index in range(3):
+        for rank, lane in enumerate(settled):
+            for start in range(len(COUNTER_REGS)):
+                pool = [other for other in others if other != lane]
+                first = pool[(rank + start + round_index) % len(pool)]
+                seen = await switch_reads(env, pins, [first, lane], start)
+                target_reads.append((lane, seen))
+
+        # a busy lane read settled before and after the switch brackets it
+        if busy_selects:
+            for rank, lane in enumerate(busy):
+                first = settled[(rank + round_index) % len(settled)]
+                before = await switch_reads(env, pins, [lane], rank, gap=4)
+                during = await switch_reads(env, pins, [first, lane], rank)
+                after = await switch_reads(env, pins, [], rank)
+                busy_reads[lane].append((before, during, after))
+        chain = settled + busy + settled[::-1] if busy_selects else settled + settled[::-1]
+        chains += await alternating_reads(env, pins, chain)
+
+        await env.clocks(2500 + 977 * round_index)
+
+    await env.run_columns(4, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
+
+    # the reads against the model once every period is run
+    model = env.sb.final_counters()
+    for lane, seen in target_reads:
+        want = model[lane]
+        for counter, _ in COUNTER_REGS:
+            if seen[counter] != getattr(want, counter):
+                env.sb.error(f"lane {lane} {counter} read {seen[counter]} right after the "
+                             f"CNT_SEL write, model {getattr(want, counter)}")
+    for lane, rounds in busy_reads.items():
+        for counter, _ in COUNTER_REGS if rounds else ():
+            values = [seen[counter] for triple in rounds for seen in triple]
+            final = getattr(model[lane], counter)
+            env.check(values == sorted(values) and values[-1] <= final,
+                      f"busy lane {lane} {counter} read before, right after and after the "
+                      f"switch {values}, final {final}")
+    for lane, counter, value in chains:
+        want = getattr(model[lane], counter)
+        if lane in settled:
+            env.check(value == want, f"lane {lane} {counter} read {value} in a chain of "
+                      f"CNT_SEL writes, model {want}")
+        else:
+            env.check(value <= want, f"busy lane {lane} {counter} read {value} in a chain, "
+                      f"above the final {want}")
+
+    # the stimulus must tell the lanes apart
+    for lane in targets:
+        counters = model[lane]
+        env.check(counters.offered and counters.order and counters.port,
+                  f"target lane {lane} counters {counters} leave a counter at 0")
+    env.check(any(model[lane].notkept and model[lane].trunc for lane in targets),
+              "no target lane has events not kept")
+    env.check(model[REF_LANE].order and model[REF_LANE].port,
+              f"reference lane counters {model[REF_LANE]}")
+    env.check(len({model[lane].offered for lane in settled + busy}) == len(settled + busy),
+              "two lanes have the same offered count")
+
+    figures = {"target_counters": {lane: vars(model[lane]) for lane in settled},
+               "busy_reads": busy_reads}
+    env.watchdog(60000)
+    await env.final_checks(figures=figures)
+    env.log.info("%s figures %s", name, figures)
+    env.finish()
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_apb_counter_switch(dut):
+    """CNT_SEL moved between busy and settled lanes in mid-run, counters read at once."""
+    await counter_run(dut, "apb_counter_switch", busy_selects=True)
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_apb_counter_settled(dut):
+    """CNT_SEL moved between settled lanes in mid-run, counters read at once."""
+    await counter_run(dut, "apb_counter_settled", busy_selects=False)
+
+
+# =============================================================================
+# 4 Weight fetch under traffic
+# =============================================================================
+
+async def fetch_in_run(env, pins, selection, limit_cycles=30000):
+    """XT_WSEL write with an XT_WDATA read at once, then reads until the fetch is done."""
+    ch, tap = selection
+    accesses = [write(REG_XT_WSEL, (tap << 8) | ch), read(REG_XT_WDATA)]
+    await pins.run(accesses)
+    first = accesses[1].rdata
+    start = env.now()
+    flags = []
+    while env.now() - start < limit_cycles:
+        reads = [read(REG_XT_WDATA) for _ in range(8)]
+        await pins.run(reads)
+        flags += [access.rdata >> 31 for access in reads]
+        if 1 in flags:
+            break
+    done = flags.index(1) if 1 in flags else None
+    later = flags[done:] if done is not None else []
+    return first, done, later
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_apb_weight_fetch(dut):
+    """XT_WSEL written and XT_WDATA read at once in mid-run and at idle, weights from the model."""
+    env = TopEnv(dut, seed=SEED_WEIGHT_FETCH)
+    env.watchdog(8 * CYCLES_COLUMN + 2 * DRAIN_CYCLES)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    await env.configure({REG_SHOTS: (SHOTS << 16) | SHOTS, REG_COLUMNS: 4})
+    await env.calibrate(2)
+    pins = ApbPins(env)
+    photons = PhotonMC(scenes.glass_scene(env.num_ch, 0.25), SEED_WEIGHT_FETCH)
+    await env.enable(lambda index, position: ShotStim(lanes=photons.shot(env.num_ch)))
+    await env.wait_columns_started(2, 3 * CYCLES_COLUMN)
+
+    # in mid-run only bit 31 is checked, the weights move with the adaptation
+    for round_index in range(4):
+        selection = (round_index * 7 % env.num_ch, round_index * 5 % 16)
+        first, done, later = await fetch_in_run(env, pins, selection)
+        env.check(first >> 31 == 0, f"mid-run fetch {selection}: XT_WDATA {first:#010x} in the "
+                  "cycle after the XT_WSEL write, bit 31 low expected")
+        env.check(done is not None and all(later),
+                  f"mid-run fetch {selection}: bit 31 after the first read {later[:16]}, "
+                  f"done at read {done}")
+        await env.clocks(1800 + 733 * round_index)
+
+    await env.run_columns(4, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
+
+    # at idle the weights are those of the model
+    weights = env.sb.canceller.weights
+    nonzero = [(ch, tap) for ch in range(env.num_ch) for tap in range(16)
+               if int(weights[ch][tap])]
+    env.check(len(nonzero) >= 4, f"only {len(nonzero)} weights are not zero after calibration")
+    picks = nonzero[:: max(1, len(nonzero) // 4)][:4]
+    fetched = []
+    for ch, tap in picks:
+        fetched.append(await fetch_weight(env, pins, [(ch, tap)], weights,
+                                          f"idle fetch of channel {ch} tap {tap}"))
+    if len(picks) >= 2:
+        await fetch_weight(env, pins, [picks[0], picks[1]], weights, "idle restarted fetch")
+        await fetch_weight(env, pins, [picks[1]], weights, "same selection again")
+    env.log.info("weights fetched %s at %s", fetched, picks)
+
+    env.watchdog(60000)
+    await env.final_checks()
+    env.finish()
