@@ -425,6 +425,68 @@ Test                                Stimulus and what it checks
                                     byte strobes, and the channel registers past
                                     the last channel at 8. Fields as in the
                                     register tables, reset values restored.
+``test_apb_write_read``             Idle block, APB4 driven at the pins one
+                                    phase per cycle. Each read-write register
+                                    is written and read in the next setup
+                                    phase, with four patterns, one byte lane at
+                                    a time, and read just before a write. No
+                                    wait state, the written value read at once,
+                                    ``PRDATA`` 0 outside the last access cycle
+                                    of a read. Writes to ``ID`` and
+                                    ``PASS_MIN`` are ignored without an error.
+                                    Ten unmapped addresses (``0x300`` and two
+                                    not word aligned among them) answer
+                                    ``PSLVERR`` with data 0 and change no
+                                    register. Weight fetches at idle, with
+                                    ``XT_WDATA`` read from the cycle after the
+                                    ``XT_WSEL`` write: bit 31 low in that read
+                                    and high from the end of the fetch on,
+                                    also when a second write restarts it.
+``test_apb_reset_edges``            Five resets, each released so that a read
+                                    or a write is set up in the last reset
+                                    cycle, three cycles before it (access
+                                    phase in reset) or in the first cycle after
+                                    it. A read set up in reset waits one cycle
+                                    with ``PRDATA`` 0 and returns the reset
+                                    value, and an unmapped one ``PSLVERR``. A
+                                    write set up in reset, or whose access
+                                    phase starts there, completes in the first
+                                    cycle after it. ``PREADY`` is low in every
+                                    reset cycle. Back-to-back ``STATUS`` reads
+                                    set up from three cycles before to three
+                                    after the first idle cycle (``256 NUM_CH +
+                                    1``) show the state of their setup cycle.
+                                    A commit after the last reset takes the
+                                    lowest free slot.
+``test_apb_weight_fetch``           Glass return of 0.25 photons per shot,
+                                    calibration over two columns, four columns.
+                                    In mid-run four ``XT_WSEL`` writes, each
+                                    followed at once by an ``XT_WDATA`` read
+                                    with bit 31 low, then reads until bit 31
+                                    rises and stays high. At idle four nonzero
+                                    weights, and a fetch restarted by a second
+                                    write, equal the model.
+``test_apb_counter_switch``         Expected failure (README known issue 25).
+                                    Three target lanes (0, 14 and 29) carry
+                                    events, port-contract errors and order
+                                    errors in the first 30 shots only, three
+                                    busy lanes carry them in every shot and the
+                                    others a glass scene, and the reference
+                                    lane has errors in the first 30 shots. In
+                                    three rounds in mid-run, two ``CNT_SEL``
+                                    writes (a busy lane, then a target) are
+                                    followed at once by the six counter reads
+                                    in every order of rotation, which must
+                                    equal the model's final counters. A busy
+                                    lane is read before, right after and after
+                                    a switch to it, and the reads must not
+                                    decrease or pass the model's final value.
+                                    Chains of one write and one read per lane
+                                    are checked the same way.
+``test_apb_counter_settled``        Expected failure (known issue 25). As
+                                    ``test_apb_counter_switch``, with
+                                    ``CNT_SEL`` moved only among the target
+                                    lanes and the reference lane.
 ``test_false_echo_quiet``           2 Mcps on every channel and no target,
                                     128 + 84 shots, ten columns. False echoes at
                                     most the 99.9% Poisson limit for 2.9e-7 per
@@ -717,6 +779,12 @@ columns are short at 8 channels, with ``test_slot_reuse_dsp_tail`` and the
 eight abort tests that follow it in the table above, whose period at
 ``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs.
+``test_top_bus`` runs the five ``test_apb_*`` tests after
+``test_apb_register_fields`` in the table above, from
+``dv/top/bk_top_bus_tests.py``, at 32 channels. Their own APB4 master
+changes the inputs just after the rising edge, samples the outputs at the
+falling edge and records every cycle, so each access is checked against the
+read timing of sections 1.2, 4 and 6.1 of the interface specification.
 ``test_top_reset`` runs ``test_trigger_low_in_reset`` on the 8-channel
 model. It enables the sequencer, lowers the reset just after a trigger edge
 and checks that ``o_laser_trig``, ``o_pready`` and the stream's valid are
@@ -757,6 +825,16 @@ reads and ``rready`` low and with a read and a write ready in one cycle
 (``test_axil_read_in_flight`` and ``test_axil_read_write_cycles``), and a
 reset in mid-burst
 (``test_reset_mid_burst``).
+
+``test_host_bus`` runs the four ``test_axil_*`` tests at the end of the
+table below, from ``dv/host/bk_host_bus_tests.py``. Their own AXI4-Lite
+master drives the slave through the testbench's direct inputs one cycle at a
+time, and every ready, valid, data and response output is compared in every
+cycle with a model of the slave written from section 9.3 of the interface
+specification. The model holds one request per channel, performs a read
+only with no read in flight and no response waiting, keeps the read in
+flight for one cycle, and performs a write only with no write response
+waiting and no read in flight or performed in that cycle.
 
 ====================================  ==============================================
 Test                                  Stimulus and what it checks
@@ -855,6 +933,34 @@ Test                                  Stimulus and what it checks
                                       flag, and every beat offered from cycle 2
                                       on carries it. A run without an abort
                                       then exports every job of three columns.
+``test_axil_same_register``           Idle block. A read and a write of one
+                                      register offered in cycle 0, for six
+                                      registers of both pages, and a second read
+                                      from cycle 1. Ready and valid outputs as
+                                      in section 9.3, the old value in cycle 3,
+                                      the write response in cycle 4 and the new
+                                      value in cycle 6. With ``rready`` low
+                                      until cycle 8 the write is still
+                                      performed in cycle 3, and the old value is
+                                      held until it is accepted.
+``test_axil_read_hold``               The two reads of the cycle table of
+                                      section 9.3 (a core and a DMA register,
+                                      ``rready`` from cycle 10), three reads
+                                      with ``rready`` from cycle 0, 1, 3 and 6,
+                                      and eight reads with ``rready`` toggling
+                                      and a write between them.
+``test_axil_page_switch``             Nine pairs of a core and a DMA address
+                                      with the same low bits, read back to back
+                                      in both orders with ``rready`` high and
+                                      with it low every third cycle, and a
+                                      write to one page between reads of the
+                                      other. Every response from its own page.
+``test_axil_random_cycles``           Six batches of 60 reads and 30 writes at
+                                      random cycles on both pages, read-only
+                                      and unmapped addresses among them, data
+                                      before, with or after its address, random
+                                      strobes, and ``rready`` and ``bready`` low
+                                      in 0, 30 or 60% of the cycles.
 ====================================  ==============================================
 
 3.3 DMA error tests
@@ -2146,6 +2252,37 @@ job from pair 9 on. The core now drops at the range estimator every job whose
 first item arrives while an aborted period is in flight, so a job cut in two
 at the peak detector ends its column with a dropped end record
 (``a_split_job_dropped``).
+
+The register-bus tests (``test_top_bus`` and ``test_host_bus``) were run
+one at a time with ``pytest -n 1``, then each group once with ``-n 2``, at
+lower priority on a machine shared with layout runs. The sensor-die group
+gave 3 passed and 2 expected failures, and the host-attached group 4
+passed. The whole of ``dv/host/test_host_variant.py`` was also run once on
+two workers (34 passed in 173 s). The times below are those of pytest for
+each test alone, with the model already built.
+
+==================================  ======  =====
+Test                                Result  Time
+                                            (s)
+==================================  ======  =====
+``test_apb_write_read``             pass    2.4
+``test_apb_reset_edges``            pass    2.7
+``test_apb_weight_fetch``           pass    10.1
+``test_apb_counter_switch``         xfail   2.9
+``test_apb_counter_settled``        xfail   3.0
+``test_axil_same_register``         pass    1.6
+``test_axil_read_hold``             pass    1.7
+``test_axil_page_switch``           pass    1.8
+``test_axil_random_cycles``         pass    1.8
+==================================  ======  =====
+
+Both counter tests stop on the assertion of README known issue 25 in their
+first round of reads, a few cycles after the first ``CNT_SEL`` write that
+follows a counter read. With the model built with ``--no-assert`` in place
+of ``--assert``, both ran to the end and passed. Every counter read right
+after a ``CNT_SEL`` write equalled the model's final count of its lane, the
+reads of the busy lanes rose in order and stayed within their final counts,
+and the end-of-test checks of section 2.3 passed.
 
 6 Not covered
 =============
