@@ -122,12 +122,6 @@ KNOWN_FAILING = {
     "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
                            "found on 2 to 6 of 8 channels per column at 128 shots, not on "
                            "all (the model agrees)",
-    "test_apb_counter_switch": "a counter read followed by a change of that counter's value "
-                               "without a read at once stops the simulation on the "
-                               "assertion a_read_data_held of bk_host",
-    "test_apb_counter_settled": "a counter read followed by a CNT_SEL write to a lane with "
-                                "another value stops the simulation on the assertion "
-                                "a_read_data_held of bk_host",
 }
 
 

@@ -406,12 +406,3 @@ review or reasoning.
     modules of their own. The last 8-channel netlist is of `1c89985`, and
     the cell sum of the layout blocks is given against
     the netlist of `59f5737` (section 5.1 of `doc/synthesis.rst`).
-25. `test_apb_counter_switch` and `test_apb_counter_settled` (expected
-    failures): the assertion `a_read_data_held` of `bk_host` stops the
-    simulation when a counter register has been read and that counter's
-    value then changes, by an event counted on the selected lane in mid-run
-    or by a `CNT_SEL` write to a lane with another value, while the bus is
-    idle or in a write. A read set up at once after such a write did not set
-    it off, and the end-of-test counter reads of the other tests do not.
-    With the model built with `--no-assert`, both tests passed and every
-    counter read equalled the model.
