@@ -117,7 +117,7 @@ phase returns the written value. ``o_prdata`` is 0 outside the access phase of
 a read and during its wait state.
 
 ``o_pslverr`` is raised in the access phase for an address that is not in
-the register map. A read of such an address returns 0, and a write to it has
+the register map, including one whose bits 1:0 are not zero. A read of such an address returns 0, and a write to it has
 no effect. Writes to read-only registers are ignored without an error. Byte
 strobes apply to read-write registers.
 

@@ -406,3 +406,9 @@ review or reasoning.
     modules of their own. The last 8-channel netlist is of `1c89985`, and
     the cell sum of the layout blocks is given against
     the netlist of `59f5737` (section 5.1 of `doc/synthesis.rst`).
+25. The idle check of the top-level environment compares the context in
+    `STATUS` with the model once a commit at idle is taken. A `STATUS` read
+    set up in the first idle cycle correctly shows the context from before
+    that commit (interface section 4), so a test that polls `STATUS` in
+    that cycle fails the check. `test_apb_reset_edges` waits past that
+    cycle, and the environment itself is unchanged.
