@@ -37,16 +37,18 @@ module bk_apb_slave
   // Register request
   // ==========================================================================
 
-  // The register files return read data from flops one cycle after the
-  // request, so a read is requested in its setup phase and answered in its
-  // access phase, with no wait states. A write is requested in its access
-  // phase. Ready is low in every reset cycle.
+  // The register files return read data and the address error from flops one
+  // cycle after the address, so a read is requested in its setup phase and
+  // answered in its access phase, with no wait states. A write is requested
+  // in its access phase and its error is that of the setup-phase address,
+  // which APB holds. Ready is low in every reset cycle.
   assign setup     = i_psel & ~i_penable & i_rst_n;
   assign access    = i_psel & i_penable & i_rst_n;
 
   // A read whose setup phase fell in reset was not requested, and its access
   // phase, held by the low ready, reaches the first cycle after reset. It is
-  // requested there and gets one wait state, so it still returns the register.
+  // requested there and gets one wait state, so its data and error arrive in
+  // the next cycle, where ready is high.
   assign late_read = access & ~i_pwrite & ~read_due_r;
 
   always_ff @(posedge i_clk) begin
@@ -63,9 +65,9 @@ module bk_apb_slave
   assign o_reg_wdata = i_pwdata;
   assign o_reg_strb  = i_pwrite ? i_pstrb : 4'b0000;
 
-  assign o_prdata    = (access & ~i_pwrite & read_due_r) ? i_reg_rdata : 32'd0;
+  assign o_prdata    = (access & ~i_pwrite & ~late_read) ? i_reg_rdata : 32'd0;
   assign o_pready    = i_rst_n & ~late_read;
-  assign o_pslverr   = access & (i_pwrite | read_due_r) & i_reg_err;
+  assign o_pslverr   = access & ~late_read & i_reg_err;
 
   // ==========================================================================
   // Assertions
@@ -121,8 +123,16 @@ module bk_apb_slave
   a_wait_after_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) late_read |-> !$past(i_rst_n));
 
+  // the late read is answered in the next cycle, on the address it requested
   a_read_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_read |=> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_read |=> access && o_pready && !i_pwrite && $stable(i_paddr));
+
+  // the data and error of a completing access belong to the previous
+  // cycle's address, which must be the address of the transfer
+  a_answer_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access && o_pready |-> $stable(i_paddr) && $stable(i_pwrite));
 
   a_write_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -51,6 +51,7 @@ module bk_axil_slave
 
   // responses
   logic                  r_flight_r;
+  logic                  w_flight_r;
   logic                  b_valid_r;
   logic [           1:0] b_resp_r;
   logic                  r_valid_r;
@@ -77,11 +78,10 @@ module bk_axil_slave
   assign w_take    = i_wvalid & o_wready;
   assign ar_take   = i_arvalid & o_arready;
 
-  // Read first. A read in flight counts as a waiting response, and no write
-  // is performed while it returns, because the read error and the write
-  // error share one line of the register bus.
+  // One access per cycle, the read first. A request in flight counts as a
+  // waiting response of its kind.
   assign do_read   = ar_full_r & ~r_flight_r & ~r_valid_r;
-  assign do_write  = aw_full_r & w_full_r & ~b_valid_r & ~do_read & ~r_flight_r;
+  assign do_write  = aw_full_r & w_full_r & ~w_flight_r & ~b_valid_r & ~do_read;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -138,6 +138,7 @@ module bk_axil_slave
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      w_flight_r <= 1'b0;
       b_valid_r  <= 1'b0;
       b_resp_r   <= RESP_OKAY;
       r_flight_r <= 1'b0;
@@ -145,16 +146,17 @@ module bk_axil_slave
       r_data_r   <= '0;
       r_resp_r   <= RESP_OKAY;
     end else begin
+      w_flight_r <= do_write;
       r_flight_r <= do_read;
 
-      if (do_write) begin
+      // the error of an access arrives in the cycle after it is performed
+      if (w_flight_r) begin
         b_valid_r <= 1'b1;
         b_resp_r  <= i_reg_err ? RESP_SLVERR : RESP_OKAY;
       end else if (i_bready) begin
         b_valid_r <= 1'b0;
       end
 
-      // read data arrive in the cycle after the read is performed
       if (r_flight_r) begin
         r_valid_r <= 1'b1;
         r_data_r  <= i_reg_err ? 32'd0 : i_reg_rdata;
@@ -202,20 +204,24 @@ module bk_axil_slave
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rvalid && !i_rready |=> o_rvalid && $stable(o_rdata) && $stable(o_rresp));
 
-  // one register access per cycle, never two reads in a row
+  // one register access per cycle, never two of a kind in a row
   a_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(do_read && do_write));
 
   a_read_gap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) do_read |=> !do_read);
 
-  // the cycle a read returns is its own on the register bus
-  a_flight_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    r_flight_r |-> !r_valid_r && !do_read && !do_write);
+  a_write_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) do_write |=> !do_write);
 
-  a_flight_then_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_flight_r |=> r_valid_r);
+  // a request in flight finds no response of its kind waiting and raises one
+  a_read_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    r_flight_r |-> !r_valid_r && !do_read ##1 r_valid_r);
+
+  a_write_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_flight_r |-> !b_valid_r && !do_write ##1 b_valid_r);
 
   a_quiet_in_reset :
   assert property (@(posedge i_clk)

@@ -71,7 +71,7 @@ module bk_dma_regs
   logic     [         31:0]                 lanes;
   logic     [         31:0]                 rdata;
   logic     [         31:0]                 read_data_r;
-  logic                                     read_err_r;
+  logic                                     addr_err_r;
   logic     [NUM_RINGS-1:0]                 ring_idle;
   logic     [NUM_RINGS-1:0]                 ring_wr;
   logic     [NUM_RINGS-1:0]                 restart;
@@ -160,19 +160,23 @@ module bk_dma_regs
     end
   end
 
-  // read data and error from flops in the cycle after the request
+  // read data from flops in the cycle after the request
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_data_r <= '0;
-      read_err_r  <= 1'b0;
     end else if (rd) begin
       read_data_r <= mapped ? rdata : '0;
-      read_err_r  <= ~mapped;
     end
   end
 
+  // Decode error of the previous cycle's address, taken in every cycle and in
+  // reset too, as in the core register file.
+  always_ff @(posedge i_clk) begin
+    addr_err_r <= ~mapped;
+  end
+
   assign o_reg_rdata = read_data_r;
-  assign o_reg_err = wr ? ~mapped : read_err_r;
+  assign o_reg_err = addr_err_r;
 
   // ==========================================================================
   // Control, halt and error capture

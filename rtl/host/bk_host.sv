@@ -182,14 +182,17 @@ module bk_host
   a_stream_quiet_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_rec_tvalid);
 
-  // read data and read errors change only after a read request
+  // read data change only after a read request
   a_read_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_reg_req && !i_reg_write) |=> $stable(
       o_reg_rdata
   ));
 
-  a_read_err_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_reg_req ##1 !i_reg_req |-> $stable(
+  // the error follows the address of the previous cycle
+  a_err_follows_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+      i_reg_addr
+  ) |=> $stable(
       o_reg_err
   ));
 `endif

@@ -320,7 +320,7 @@ module bk_host_regs
   // read data
   logic      [          31:0]             rdata;
   logic      [          31:0]             read_data_r;
-  logic                                   read_err_r;
+  logic                                   addr_err_r;
   logic                                   cnt_read;
   logic                                   cnt_read_r;
   logic      [          11:0]             cnt_addr_r;
@@ -448,16 +448,20 @@ module bk_host_regs
   end
 
   // A read returns from flops in the cycle after its request, so that no path
-  // runs from the bus address to the read data. The error of a write is given
-  // in its own cycle.
+  // runs from the bus address to the read data.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_data_r <= '0;
-      read_err_r  <= 1'b0;
     end else if (rd) begin
       read_data_r <= mapped ? rdata : '0;
-      read_err_r  <= ~mapped;
     end
+  end
+
+  // The error is the decode of the previous cycle's address, taken in every
+  // cycle and in reset too. An APB write whose setup phase fell in reset then
+  // still gets the error of its own address in the first cycle after reset.
+  always_ff @(posedge i_clk) begin
+    addr_err_r <= ~mapped;
   end
 
   // The event counters reach this file one cycle after CNT_SEL changes, so a
@@ -489,7 +493,7 @@ module bk_host_regs
   end
 
   assign o_reg_rdata = cnt_read_r ? cnt_rdata : read_data_r;
-  assign o_reg_err   = wr ? ~mapped : read_err_r;
+  assign o_reg_err   = addr_err_r;
 
   // ==========================================================================
   // Shadow set

@@ -32,29 +32,24 @@ module bk_dma_join
 );
 
   logic dma_sel;
-  logic dma_read_r;
-  logic err_from_dma;
+  logic dma_page_r;
 
   // DMA page at 0x300..0x3FF, the core below it
   assign dma_sel    = (i_reg_page == DMA_PAGE);
   assign o_core_req = i_reg_req & ~dma_sel;
   assign o_dma_req  = i_reg_req & dma_sel;
 
-  // Read data and read errors arrive in the cycle after the request, so they
-  // follow the page of the last read. A write error comes in its own cycle.
+  // Read data and the error of both register files belong to the previous
+  // cycle's address, so they are selected by its page. The page is taken in
+  // every cycle and in reset too, like the error flops it selects between.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dma_read_r <= 1'b0;
-    end else if (i_reg_req && !i_reg_write) begin
-      dma_read_r <= dma_sel;
-    end
+    dma_page_r <= dma_sel;
   end
 
-  assign err_from_dma = (i_reg_req && i_reg_write) ? dma_sel : dma_read_r;
-  assign o_reg_rdata  = dma_read_r ? i_dma_rdata : i_core_rdata;
-  assign o_reg_err    = err_from_dma ? i_dma_err : i_core_err;
+  assign o_reg_rdata = dma_page_r ? i_dma_rdata : i_core_rdata;
+  assign o_reg_err   = dma_page_r ? i_dma_err : i_core_err;
 
-  assign o_irq        = i_core_irq | i_dma_irq;
+  assign o_irq       = i_core_irq | i_dma_irq;
 
   // ==========================================================================
   // Assertions

@@ -76,6 +76,9 @@ class Tb:
         d.i_reg_req.value = 0
         d.i_reg_write.value = 0
         d.i_reg_strb.value = 0
+        # the error of the held address comes from a flop in this cycle
+        await Timer(1, "ns")
+        assert not int(d.o_reg_err.value), f"register 0x{addr:03x}: error response to a write"
 
     async def reg_read(self, addr):
         d = self.dut
@@ -84,8 +87,9 @@ class Tb:
         d.i_reg_addr.value = addr
         await RisingEdge(d.i_clk)
         d.i_reg_req.value = 0
-        # the data come from flops in the cycle after the request
+        # data and error come from flops in the cycle after the request
         await Timer(1, "ns")
+        assert not int(d.o_reg_err.value), f"register 0x{addr:03x}: error response to a read"
         return int(d.o_reg_rdata.value)
 
     async def read_port(self):

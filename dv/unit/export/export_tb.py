@@ -192,9 +192,13 @@ class ExportEnv:
         await FallingEdge(dut.clk)
         dut.reg_req.value = 0
         dut.reg_write.value = 0
+        # the error of the address comes from a flop in the next cycle
+        await Timer(self.period_ps // 4, "ps")
+        error = int(dut.reg_err.value)
+        self.check(not error, f"register {address:#05x}: error response to a write")
 
     async def read_reg(self, address):
-        """One read on the register bus; the data are valid in the next cycle."""
+        """One read on the register bus; data and error are valid in the next cycle."""
         dut = self.dut
         await FallingEdge(dut.clk)
         dut.reg_addr.value = address
