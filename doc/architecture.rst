@@ -132,7 +132,7 @@ Module                 Contents
 The host-attached top ``bk_dtof_host`` joins four blocks: the AXI4-Lite
 slave, the core, ``bk_dma_join`` and the DMA subsystem ``bk_dma``.
 ``bk_dma_join`` splits the register bus by address between the core and
-``bk_dma``, selects the read answer by the page of the last read, and ORs
+``bk_dma``, selects the answer by the page of the previous cycle, and ORs
 the two interrupt outputs. ``bk_dma`` takes the core's
 record stream and bank-read tap and owns the AXI4 manager port. The
 sensor-die top ``bk_dtof_sensor`` joins the APB4 slave and the core.

@@ -117,8 +117,11 @@ phase returns the written value. ``o_prdata`` is 0 outside the access phase of
 a read and during its wait state.
 
 ``o_pslverr`` is raised in the access phase for an address that is not in
-the register map. A read of such an address returns 0, and a write to it has
-no effect. Writes to read-only registers are ignored without an error. Byte
+the register map, in the cycle in which ``o_pready`` is high, and is low in
+the wait state of section 1.2. The error is that of the address held since
+the setup phase, so it is given for a write whose setup phase fell in reset
+as well. A read of such an address returns 0, and a write to it has no
+effect. Writes to read-only registers are ignored without an error. Byte
 strobes apply to read-write registers.
 
 The following table gives a write followed at once by a read of the same
@@ -654,15 +657,32 @@ A write is performed once both its address and its data have been taken,
 which may happen in either order or in one cycle. A read is performed once
 its address has been taken. The slave holds one write address, one write
 datum and one read address until they are performed, and each ready output
-is low while its request is held. A read is in flight in the cycle after it
-is performed, and ``o_axil_rvalid`` rises in the cycle after that. A read is
-performed only while no read is in flight and no read response waits. A
-write is performed only while no write response waits and no read is in
-flight. While a read is in flight or ``o_axil_rvalid`` waits for
-``i_axil_rready``, the slave therefore takes exactly one further read
-address, and while ``o_axil_bvalid`` waits it takes one further write
-address and one further write datum. These are performed at the earliest in
-the cycle after the waiting response has been accepted.
+is low while its request is held. A request is in flight in the cycle after
+it is performed, and ``o_axil_rvalid`` or ``o_axil_bvalid`` rises in the
+cycle after that. A read is performed only while no read is in flight and no
+read response waits, and a write only while no write is in flight and no
+write response waits. At most one request is performed in a cycle. While a
+read is in flight or ``o_axil_rvalid`` waits for ``i_axil_rready``, the slave
+therefore takes exactly one further read address, and while a write is in
+flight or ``o_axil_bvalid`` waits it takes one further write address and one
+further write datum. These are performed at the earliest in the cycle after
+the waiting response has been accepted. A read in flight does not hold a
+write back, and a write in flight does not hold a read back.
+
+The following table gives a write with ``i_axil_awvalid`` and
+``i_axil_wvalid`` high in cycle 0 and ``i_axil_bready`` high throughout.
+
+=====  =====================================================================
+Cycle  Slave
+=====  =====================================================================
+0      address and data taken, ``o_axil_awready`` and ``o_axil_wready`` high
+1      write performed and stored at the end of the cycle, both ready
+       outputs low
+2      write in flight, both ready outputs high
+3      ``o_axil_bvalid`` high with the response, accepted
+4      ``o_axil_bvalid`` low, a second write held since cycle 2 can be
+       performed
+=====  =====================================================================
 
 The following table gives two reads with ``i_axil_arvalid`` high from
 cycle 0 and ``i_axil_rready`` low until cycle 10.
@@ -682,14 +702,14 @@ Cycle  Slave
 =====  =====================================================================
 
 A write takes effect at the end of the cycle in which it is performed, and
-``o_axil_bvalid`` rises in the next cycle. A read returns the value that the
-register holds in the cycle in which the read is performed. When a read and
-a write can both be performed in one cycle, the read is performed first and
-the write two cycles later, after the read's cycle in flight (section 9.9).
-For example, a read address, a write address and write data all taken in
-cycle 0 give a read performed in cycle 1, ``o_axil_rvalid`` and the write
-performed in cycle 3, and ``o_axil_bvalid`` in cycle 4. The read returns the
-value before the write.
+``o_axil_bvalid`` rises two cycles later. A read returns the value that the
+register holds in the cycle in which the read is performed, and its response
+has ``o_axil_rvalid`` two cycles later. When a read and a write can both be
+performed in one cycle, the read is performed first and the write in the
+next cycle (section 9.9). For example, a read address, a write address and
+write data all taken in cycle 0 give a read performed in cycle 1, the write
+performed in cycle 2, ``o_axil_rvalid`` in cycle 3 and ``o_axil_bvalid`` in
+cycle 4. The read returns the value before the write.
 
 9.4 DMA registers
 -----------------
@@ -1078,7 +1098,7 @@ the core.
    * - Case
      - Outcome
    * - AXI4-Lite read and write ready to be performed in one cycle, any addresses
-     - The read is performed first and returns the value before the write. The write is performed two cycles later.
+     - The read is performed first and returns the value before the write. The write is performed in the next cycle.
    * - AXI4-Lite write address taken without write data, or data without address
      - Held until the other arrives, no register access meanwhile.
    * - DMA event and W1C of the same ``DMA_IRQ_RAW`` bit in one cycle

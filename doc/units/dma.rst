@@ -24,13 +24,14 @@ Module              Contents
 ``bk_dtof_host``    top level, AXI4-Lite slave, core, ``bk_dma_join`` and
                     ``bk_dma``
 ``bk_dma_join``     address split between core and DMA registers, read
-                    data select by the page of the last read, interrupt
-                    OR
+                    data and error select by the page of the previous
+                    cycle, interrupt OR
 ``bk_dma``          DMA subsystem: registers, export unit, both ring
                     engines and the AXI4 manager port, with the record
                     ring's job length taken from the column header
 ``bk_axil_slave``   AXI4-Lite to the register bus, one request held per
-                    channel, read before write
+                    channel, read before write, one read and one write in
+                    flight at most
 ``bk_dma_regs``     DMA registers at 0x300 to 0x3FF, ring indices, ownership
                     counts, interrupts and counters
 ``bk_dma_ring``     one pipelined ring engine (descriptor read ahead,
@@ -62,8 +63,8 @@ Port              Direction  Function
 ``i_reg_wdata``   in         write data
 ``i_reg_strb``    in         byte strobes
 ``o_reg_rdata``   out        read data, from flops in the cycle after a read
-``o_reg_err``     out        error response, in the cycle of a write or from
-                             flops in the cycle after a read
+``o_reg_err``     out        error response, from a flop holding the decode of
+                             the previous cycle's address
 ``i_rec_tvalid``  in         record stream from the core, one column per job
 ``o_rec_tready``  out        record stream ready
 ``i_rec_tdata``   in         record beat, the header first
@@ -84,26 +85,26 @@ the last beat of each column (``a_rec_last_matches_count``).
 ``bk_axil_slave`` holds at most one write address, one write datum and one
 read address. A held write with both parts and a held read are performed on
 the register bus from flops, so the core's request port sees no path from an
-AXI4-Lite input. The register files answer a read from flops in the cycle
-after the request, which is the read's cycle in flight, and the response is
-registered from that answer. No access is performed in the cycle in flight,
-because the read error and a write error would share ``o_reg_err``. When a
-read and a write are both ready the read goes first, and the write is
-performed two cycles later. Write responses are registered from the error
-of the write's own cycle. The ready outputs are the inverted hold
-flags gated by ``i_rst_n``, and the response valids are gated by it as well,
-so every valid and ready output is low in the first reset cycle too.
+AXI4-Lite input. The register files answer from flops in the cycle after the
+request, which is the request's cycle in flight. The read data come from the
+read, and the error is the decode of the previous cycle's address, so each
+request in flight finds its own answer on the bus whatever is performed in
+that cycle. The response is registered from that answer, and its valid
+rises two cycles after the request is performed. One request is performed
+per cycle, and when a read and a write are both ready the read goes first
+and the write follows in the next cycle. The ready outputs are the inverted
+hold flags gated by ``i_rst_n``, and the response valids are gated by it as
+well, so every valid and ready output is low in the first reset cycle too.
 
-A request is performed only while no response of its kind waits, and a read
-also counts as waiting while it is in flight. While a response waits, the
-slave can therefore hold exactly one further read, or one further write
-address and datum, which it performs once the response has been accepted.
+A request is performed only while no response of its kind waits and none of
+its kind is in flight. While a response waits, the slave can therefore hold
+exactly one further read, or one further write address and datum, which it
+performs once the response has been accepted.
 
 ``bk_dtof_host`` sends addresses 0x300 to 0x3FF to ``bk_dma_regs`` and every
-other address to the core. ``bk_dma_join`` keeps the page of the last read
-in a flop and selects the read data and read error by it, because they
-arrive in the cycle after the request. A write error is selected by the
-page of the write in its own cycle.
+other address to the core. ``bk_dma_join`` samples the page of the bus
+address in every cycle and selects the read data and the error of the
+previous cycle's page, because both arrive in the cycle after the request.
 
 3 Ring engine
 =============

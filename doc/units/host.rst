@@ -35,7 +35,8 @@ Module             Contents
 
 ``bk_host`` asserts the stream rule at its record port (data and last flag
 held while ``o_rec_tvalid`` waits for ``i_rec_tready``), that no record is
-offered in reset, and that ``o_reg_err`` comes only with a request.
+offered in reset, and that ``o_reg_err`` changes only in the cycle after
+the address has changed.
 
 1.1 Ports of bk_host
 --------------------
@@ -53,9 +54,8 @@ Port                 Dir    Type                  Description
 ``i_reg_wdata``      in     logic [31:0]          write data
 ``i_reg_strb``       in     logic [3:0]           byte strobes of a write
 ``o_reg_rdata``      out    logic [31:0]          read data, cycle after a read
-``o_reg_err``        out    logic                 address not mapped, in the
-                                                  cycle of a write or after a
-                                                  read
+``o_reg_err``        out    logic                 address of the previous
+                                                  cycle not mapped
 ``o_rec_tvalid``     out    logic                 record beat valid
 ``i_rec_tready``     in     logic                 record beat taken
 ``o_rec_tdata``      out    logic [63:0]          record beat
@@ -113,11 +113,19 @@ the opposite direction. ``i_pprot`` is not used.
 ==============
 
 A request is one cycle long. A write is applied at the clock edge that ends
-its cycle, and its error is given combinationally in that cycle. A read
-samples the registers in its request cycle, and its data and error are held
-in flops from the next cycle until the next read request, so no path runs
-from ``i_reg_addr`` to ``o_reg_rdata``. An unmapped read returns 0 with the
-error. Reads have no side effects.
+its cycle. A read samples the registers in its request cycle, and its data
+are held in flops from the next cycle until the next read request. The
+error is a flop that holds, in every cycle, the decode of the address that
+was on the bus in the previous cycle, whether or not that cycle carried a
+request. The error of a read or a write therefore comes in the cycle after
+its request, and no path runs from ``i_reg_addr`` to ``o_reg_rdata`` or
+``o_reg_err``. An unmapped read returns 0 with the error. Reads have no
+side effects.
+
+The error flop is loaded in reset cycles too. An APB write whose setup
+phase fell in reset is requested in the first cycle after reset, and the
+flop then already holds the decode of its address, which the master has
+held since the setup phase.
 
 ``bk_apb_slave`` raises ``o_reg_req`` for a read in its setup phase
 (``psel & ~penable``) and for a write in its access phase
@@ -131,8 +139,11 @@ cycle and holds ``o_pready`` low for it (``late_read``), so the access phase
 completes one cycle later with the register value. A flop records that the
 previous cycle requested a read, which is what tells the two cases apart.
 Every other access phase has ``o_pready`` high. ``o_pslverr`` is
-``o_reg_err`` during the access phase. Read data is driven only in the access phase of a read, and
-write strobes are forced to zero for reads.
+``o_reg_err`` in an access phase with ``o_pready`` high, which is the decode
+of the address held since the setup phase, for reads and writes alike. The
+late read gets its data and error in the cycle after its request, where
+``o_pready`` is high. Read data is driven only in the access phase of a
+read, and write strobes are forced to zero for reads.
 
 The done bit of ``XT_WDATA`` is masked in the cycle after an ``XT_WSEL``
 write, because the canceller drops its valid level only a cycle later and an
@@ -386,7 +397,10 @@ Module                      Property
 ==========================  ==================================================
 ``bk_apb_slave``            penable only with psel, setup followed by access,
                             address, direction, data and strobes stable from
-                            setup to access, controls known
+                            setup to access, address and direction of a
+                            completing access those of the previous cycle,
+                            a late read answered in the next cycle on the
+                            same address, controls known
 ``bk_host_regs``            commit only into a free slot, busy slot (both
                             parts) unchanged in the next cycle, a refused
                             commit writes no slot, keeps the current one and

@@ -1051,16 +1051,20 @@ async def test_axil_read_in_flight(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_axil_read_write_cycles(dut):
-    """A read and a write ready in one cycle: read first, the write two cycles later."""
+    """A read and a write ready in one cycle: read first, the write in the next cycle."""
     env = HostEnv(dut, seed=10, backpressure=0.0)
     env.watchdog(20000)
     await env.wait_reset_done()
     await env.clocks(2)
     dut = env.dut
+    # The last two cases put an unmapped address of the other page beside a
+    # mapped one, so each response must carry the error of its own address.
     for read_address, write_address, old, new in (
             (REG_DITHER, REG_DITHER, 0x12340001, 0x43210000),
             (REG_EXP_BASE, REG_DITHER, None, 0x0F0F0001),
-            (0x3FC, REG_EXP_BASE, None, 0x00002000)):
+            (0x3FC, REG_EXP_BASE, None, 0x00002000),
+            (REG_EXP_BASE, 0x1FC, None, 0x00003000)):
+        write_error = write_address == 0x1FC
         if old is not None:
             await env.write(write_address, old)
         before = await env.read(read_address, error=read_address == 0x3FC)
@@ -1081,7 +1085,7 @@ async def test_axil_read_write_cycles(dut):
         where = f"read {read_address:#05x} with write {write_address:#05x}"
         env.log.info("%s: rvalid %s bvalid %s", where, rvalid, bvalid)
 
-        # all taken in cycle 0, read performed in 1, write in 3
+        # all taken in cycle 0, read performed in 1, write in 2
         env.check(rvalid == [0, 0, 0, 1, 0, 0, 0, 0], f"{where}: rvalid {rvalid}")
         env.check(bvalid == [0, 0, 0, 0, 1, 0, 0, 0], f"{where}: bvalid {bvalid}")
         if read_address == 0x3FC:
@@ -1091,10 +1095,12 @@ async def test_axil_read_write_cycles(dut):
             env.check(seen[3]["rresp"] == RESP_OKAY and seen[3]["rdata"] == before,
                       f"{where}: read {seen[3]['rdata']:#x}, value before the write "
                       f"{before:#x}")
-        env.check(seen[4]["bresp"] == RESP_OKAY, f"{where}: write response {seen[4]['bresp']}")
-        value = await env.read(write_address)
-        env.check(value == new, f"{where}: {write_address:#05x} reads {value:#x}, {new:#x} "
-                  f"expected")
+        env.check(seen[4]["bresp"] == (RESP_SLVERR if write_error else RESP_OKAY),
+                  f"{where}: write response {seen[4]['bresp']}")
+        if not write_error:
+            value = await env.read(write_address)
+            env.check(value == new, f"{where}: {write_address:#05x} reads {value:#x}, {new:#x} "
+                      f"expected")
     await env.finish_host()
 
 
