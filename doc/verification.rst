@@ -753,7 +753,8 @@ or used descriptor on each ring (the eight ``test_error_*`` tests), the
 AXI4-Lite register map, every register field and the handshakes
 (``test_axil_register_map``, ``test_axil_register_fields`` and
 ``test_axil_handshakes``), the read timing cycle by cycle with back-to-back
-reads and ``rready`` low and with a read and a write ready in one cycle
+reads and ``rready`` low and with a read and a write ready in one cycle,
+each answered with the error of its own address
 (``test_axil_read_in_flight`` and ``test_axil_read_write_cycles``), and a
 reset in mid-burst
 (``test_reset_mid_burst``).

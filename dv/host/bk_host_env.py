@@ -568,14 +568,15 @@ class HostEnv(TopEnv):
         """Hand a CTRL write to the model in the cycle the register file performs it.
 
         The write is performed once its address and data are held, no write
-        response waits and no read is performed or in flight in that cycle,
-        because a read goes first and its answer has the cycle after it. The commit it sets is pending from the next cycle, as on
-        the APB bus. Returns the cycle, -1 when a reset abandons the write
-        and None when it is not performed within the limit.
+        is in flight, no write response waits and no read is performed in that
+        cycle, because a read goes first. Its response rises two cycles later.
+        The commit it sets is pending from the next cycle, as on the APB bus.
+        Returns the cycle, -1 when a reset abandons the write and None when it
+        is not performed within the limit.
         """
         dut = self.dut
         aw_held = w_held = read_held = None
-        in_flight = False
+        read_flight = write_flight = False
         ours = False
         for _ in range(limit):
             await FallingEdge(dut.clk)
@@ -583,16 +584,17 @@ class HostEnv(TopEnv):
                 if ours:
                     return -1
                 aw_held = None
-                in_flight = False
+                read_flight = write_flight = False
                 continue
             if aw_held is None:
                 aw_held = not dut.dut_awready.value
                 w_held = not dut.dut_wready.value
                 read_held = not dut.dut_arready.value
 
-            read_now = read_held and not in_flight and not dut.dut_rvalid.value
-            if aw_held and w_held and not dut.dut_bvalid.value and not read_now \
-                    and not in_flight:
+            read_now = read_held and not read_flight and not dut.dut_rvalid.value
+            write_now = aw_held and w_held and not write_flight and not dut.dut_bvalid.value \
+                and not read_now
+            if write_now:
                 aw_held = w_held = False
                 if ours:
                     cycle = self.now()
@@ -600,12 +602,17 @@ class HostEnv(TopEnv):
                     self.cycle = cycle
                     self._on_apb_write(REG_CTRL, data, mask)
                     await FallingEdge(dut.clk)
+                    self.check(not dut.dut_bvalid.value,
+                               f"CTRL write performed in cycle {cycle} with a response "
+                               "in the next cycle")
+                    await FallingEdge(dut.clk)
                     self.check(bool(dut.dut_bvalid.value),
                                f"CTRL write performed in cycle {cycle} without a response "
-                               "in the next cycle")
+                               "two cycles later")
                     return cycle
 
-            in_flight = read_now
+            read_flight = read_now
+            write_flight = write_now
             if read_now:
                 read_held = False
             if dut.dut_arvalid.value and dut.dut_arready.value:

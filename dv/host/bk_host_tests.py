@@ -1681,8 +1681,9 @@ async def write_in_header_cycle(env, address, data, idle_data, offset, limit_cyc
         now = env.now()
         if header_cycle is None and dut.mon_stream_head.value and not dut.mon_head_waiting_r.value:
             header_cycle = now
+        # the response rises two cycles after the write is performed
         if write_cycle is None and dut.dut_bvalid.value:
-            write_cycle = now - 1
+            write_cycle = now - 2
         w_valid = w_valid or now >= release
         dut.drv_wvalid.value = int(w_valid and not w_done)
         w_fire = w_valid and not w_done and dut.dut_wready.value
@@ -1876,11 +1877,11 @@ def new_rec_buffers(size):
 
 
 async def performed_cycle(env, seen):
-    """Cycle of the next register write, the one before its response appears."""
+    """Cycle of the next register write, two before its response appears."""
     dut = env.dut
     while not dut.dut_bvalid.value:
         await FallingEdge(dut.clk)
-    seen.append(env.now() - 1)
+    seen.append(env.now() - 2)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")
