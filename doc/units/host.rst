@@ -512,6 +512,10 @@ first_cycle_write           write in the first cycle after reset
 first_cycle_read            read set up in the first cycle after reset returns
                             the register without a wait state, one set up in
                             reset or held through a reset after one wait state
+first_cycle_unmapped        unmapped write and read set up in the last reset
+                            cycle after a mapped read, PSLVERR with ready (the
+                            read after one wait state, data 0), next read
+                            without error
 read_after_write (8)        read set up right after a write's access phase
                             returns the written value, reads in a row
 unmapped_read_error (8)     PSLVERR and data 0 in the access phase of an

@@ -1717,6 +1717,30 @@ async def first_cycle_read(dut):
     assert (rdata, err, ready, tb.waits) == (ID_VALUE, 0, 1, 0)
 
 
+@cocotb.test()
+async def first_cycle_unmapped(dut):
+    """Unmapped accesses set up in reset answer with the error of their own address."""
+    tb = await start(dut)
+    await tb.write(REG_IRQ_EN, 0x1F)
+    for write in (True, False):
+        # a mapped address on the bus before the reset, the unmapped one from
+        # its last cycle
+        rdata, err, ready = await tb.manual(REG_IRQ_EN, False)
+        assert (rdata, err, ready) == (0x1F, 0, 1)
+        dut.i_rst_n.value = 0
+        await tb.cycles(3)
+        rdata, err, ready = await tb.manual(0x01C, write, 0xFFFFFFFF,
+                                            hook=lambda: setattr(dut.i_rst_n, "value", 1))
+        waits = 0 if write else 1
+        assert (rdata, err, ready, tb.waits) == (0, 1, 1, waits), \
+            f"write {write}: data {rdata:#x}, error {err}, ready {ready}, {tb.waits} waits"
+
+        # the next access answers for its own address
+        rdata, err, ready = await tb.manual(REG_ID, False)
+        assert (rdata, err, ready, tb.waits) == (ID_VALUE, 0, 1, 0)
+        await tb.write(REG_IRQ_EN, 0x1F)
+
+
 # =============================================================================
 # Read timing
 # =============================================================================

@@ -52,6 +52,7 @@ TESTS = [
     "reset_midstream",
     "first_cycle_write",
     "first_cycle_read",
+    "first_cycle_unmapped",
     "read_after_write",
     "unmapped_read_error",
 ]
