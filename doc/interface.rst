@@ -680,8 +680,8 @@ Cycle  Slave
        outputs low
 2      write in flight, both ready outputs high
 3      ``o_axil_bvalid`` high with the response, accepted
-4      ``o_axil_bvalid`` low, a second write held since cycle 2 can be
-       performed
+4      ``o_axil_bvalid`` low, the earliest cycle in which a second write
+       is performed
 =====  =====================================================================
 
 The following table gives two reads with ``i_axil_arvalid`` high from
@@ -701,10 +701,9 @@ Cycle  Slave
 13     ``o_axil_rvalid`` high with the second response
 =====  =====================================================================
 
-A write takes effect at the end of the cycle in which it is performed, and
-``o_axil_bvalid`` rises two cycles later. A read returns the value that the
-register holds in the cycle in which the read is performed, and its response
-has ``o_axil_rvalid`` two cycles later. When a read and a write can both be
+A write takes effect at the end of the cycle in which it is performed. A
+read returns the value that the register holds in the cycle in which it is
+performed. When a read and a write can both be
 performed in one cycle, the read is performed first and the write in the
 next cycle (section 9.9). For example, a read address, a write address and
 write data all taken in cycle 0 give a read performed in cycle 1, the write

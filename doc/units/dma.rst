@@ -86,15 +86,16 @@ the last beat of each column (``a_rec_last_matches_count``).
 read address. A held write with both parts and a held read are performed on
 the register bus from flops, so the core's request port sees no path from an
 AXI4-Lite input. The register files answer from flops in the cycle after the
-request, which is the request's cycle in flight. The read data come from the
-read, and the error is the decode of the previous cycle's address, so each
-request in flight finds its own answer on the bus whatever is performed in
-that cycle. The response is registered from that answer, and its valid
-rises two cycles after the request is performed. One request is performed
-per cycle, and when a read and a write are both ready the read goes first
-and the write follows in the next cycle. The ready outputs are the inverted
-hold flags gated by ``i_rst_n``, and the response valids are gated by it as
-well, so every valid and ready output is low in the first reset cycle too.
+request, which is the request's cycle in flight. The read data are those
+sampled by the read, and the error is the decode of the previous cycle's
+address, so each request in flight finds its own answer on the bus whatever
+is performed in that cycle. The response is registered from that answer,
+and its valid rises two cycles after the request is performed. One request
+is performed per cycle, and when a read and a write are both ready the read
+goes first and the write follows in the next cycle. The ready outputs are
+the inverted hold flags gated by ``i_rst_n``, and the response valids are
+gated by it as well, so every valid and ready output is low in the first
+reset cycle too.
 
 A request is performed only while no response of its kind waits and none of
 its kind is in flight. While a response waits, the slave can therefore hold
