@@ -1051,16 +1051,20 @@ async def test_axil_read_in_flight(dut):
 
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def test_axil_read_write_cycles(dut):
-    """A read and a write ready in one cycle: read first, the write two cycles later."""
+    """A read and a write ready in one cycle: read first, the write in the next cycle."""
     env = HostEnv(dut, seed=10, backpressure=0.0)
     env.watchdog(20000)
     await env.wait_reset_done()
     await env.clocks(2)
     dut = env.dut
+    # The last two cases put an unmapped address of the other page beside a
+    # mapped one, so each response must carry the error of its own address.
     for read_address, write_address, old, new in (
             (REG_DITHER, REG_DITHER, 0x12340001, 0x43210000),
             (REG_EXP_BASE, REG_DITHER, None, 0x0F0F0001),
-            (0x3FC, REG_EXP_BASE, None, 0x00002000)):
+            (0x3FC, REG_EXP_BASE, None, 0x00002000),
+            (REG_EXP_BASE, 0x1FC, None, 0x00003000)):
+        write_error = write_address == 0x1FC
         if old is not None:
             await env.write(write_address, old)
         before = await env.read(read_address, error=read_address == 0x3FC)
@@ -1081,7 +1085,7 @@ async def test_axil_read_write_cycles(dut):
         where = f"read {read_address:#05x} with write {write_address:#05x}"
         env.log.info("%s: rvalid %s bvalid %s", where, rvalid, bvalid)
 
-        # all taken in cycle 0, read performed in 1, write in 3
+        # all taken in cycle 0, read performed in 1, write in 2
         env.check(rvalid == [0, 0, 0, 1, 0, 0, 0, 0], f"{where}: rvalid {rvalid}")
         env.check(bvalid == [0, 0, 0, 0, 1, 0, 0, 0], f"{where}: bvalid {bvalid}")
         if read_address == 0x3FC:
@@ -1091,10 +1095,12 @@ async def test_axil_read_write_cycles(dut):
             env.check(seen[3]["rresp"] == RESP_OKAY and seen[3]["rdata"] == before,
                       f"{where}: read {seen[3]['rdata']:#x}, value before the write "
                       f"{before:#x}")
-        env.check(seen[4]["bresp"] == RESP_OKAY, f"{where}: write response {seen[4]['bresp']}")
-        value = await env.read(write_address)
-        env.check(value == new, f"{where}: {write_address:#05x} reads {value:#x}, {new:#x} "
-                  f"expected")
+        env.check(seen[4]["bresp"] == (RESP_SLVERR if write_error else RESP_OKAY),
+                  f"{where}: write response {seen[4]['bresp']}")
+        if not write_error:
+            value = await env.read(write_address)
+            env.check(value == new, f"{where}: {write_address:#05x} reads {value:#x}, {new:#x} "
+                      f"expected")
     await env.finish_host()
 
 
@@ -1675,8 +1681,9 @@ async def write_in_header_cycle(env, address, data, idle_data, offset, limit_cyc
         now = env.now()
         if header_cycle is None and dut.mon_stream_head.value and not dut.mon_head_waiting_r.value:
             header_cycle = now
+        # the response rises two cycles after the write is performed
         if write_cycle is None and dut.dut_bvalid.value:
-            write_cycle = now - 1
+            write_cycle = now - 2
         w_valid = w_valid or now >= release
         dut.drv_wvalid.value = int(w_valid and not w_done)
         w_fire = w_valid and not w_done and dut.dut_wready.value
@@ -1870,11 +1877,11 @@ def new_rec_buffers(size):
 
 
 async def performed_cycle(env, seen):
-    """Cycle of the next register write, the one before its response appears."""
+    """Cycle of the next register write, two before its response appears."""
     dut = env.dut
     while not dut.dut_bvalid.value:
         await FallingEdge(dut.clk)
-    seen.append(env.now() - 1)
+    seen.append(env.now() - 2)
 
 
 @cocotb.test(timeout_time=120, timeout_unit="ms")

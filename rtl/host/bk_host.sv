@@ -193,15 +193,18 @@ module bk_host
     end
   end
 
-  // read data and read errors change only after a read request
+  // read data change only after a read request
   a_read_data_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(i_reg_req && !i_reg_write) && !counter_read_r |=> $stable(
       o_reg_rdata
   ));
 
-  a_read_err_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_reg_req ##1 !i_reg_req |-> $stable(
+  // the error follows the address of the previous cycle
+  a_err_follows_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+      i_reg_addr
+  ) |=> $stable(
       o_reg_err
   ));
 `endif
