@@ -830,10 +830,12 @@ table below, from ``dv/host/bk_host_bus_tests.py``. Their own AXI4-Lite
 master drives the slave through the testbench's direct inputs one cycle at a
 time, and every ready, valid, data and response output is compared in every
 cycle with a model of the slave written from section 9.3 of the interface
-specification. The model holds one request per channel, performs a read
-only with no read in flight and no response waiting, keeps the read in
-flight for one cycle, and performs a write only with no write response
-waiting and no read in flight or performed in that cycle.
+specification. The model holds one request per channel and keeps each
+performed request in flight for one cycle before its response. It performs a
+read only with no read in flight and no read response waiting, and a write
+only with no write in flight and no write response waiting. At most one
+request is performed in a cycle, and the read goes first, so a write ready
+beside a read is performed in the next cycle.
 
 ====================================  ==============================================
 Test                                  Stimulus and what it checks
@@ -936,11 +938,12 @@ Test                                  Stimulus and what it checks
                                       register offered in cycle 0, for six
                                       registers of both pages, and a second read
                                       from cycle 1. Ready and valid outputs as
-                                      in section 9.3, the old value in cycle 3,
-                                      the write response in cycle 4 and the new
+                                      in section 9.3, the write performed in
+                                      cycle 2, the old value in cycle 3, the
+                                      write response in cycle 4 and the new
                                       value in cycle 6. With ``rready`` low
-                                      until cycle 8 the write is still
-                                      performed in cycle 3, and the old value is
+                                      until cycle 8 the write response still
+                                      comes in cycle 4, and the old value is
                                       held until it is accepted.
 ``test_axil_read_hold``               The two reads of the cycle table of
                                       section 9.3 (a core and a DMA register,
@@ -959,7 +962,10 @@ Test                                  Stimulus and what it checks
                                       and unmapped addresses among them, data
                                       before, with or after its address, random
                                       strobes, and ``rready`` and ``bready`` low
-                                      in 0, 30 or 60% of the cycles.
+                                      in 0, 30 or 60% of the cycles. Writes
+                                      performed beside a read in flight and
+                                      reads beside a write in flight must both
+                                      occur.
 ====================================  ==============================================
 
 3.3 DMA error tests

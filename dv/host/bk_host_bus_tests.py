@@ -85,7 +85,7 @@ class RegisterImage:
 
 
 class SlaveModel:
-    """One held request per channel, a read in flight for a cycle, reads first.
+    """One held request per channel, one cycle in flight per channel, reads first.
 
     outputs() gives what the slave shows in a cycle from the state at its
     start, and step() applies the inputs of that cycle.
@@ -96,7 +96,8 @@ class SlaveModel:
         self.read_address = None
         self.write_address = None
         self.write_data = None
-        self.in_flight = None
+        self.read_in_flight = None
+        self.write_in_flight = None
         self.read_response = None
         self.write_response = None
         self.performed = []          # (index, "read" or "write", address)
@@ -114,11 +115,12 @@ class SlaveModel:
         return shown
 
     def step(self, index, inputs):
-        read_now = (self.read_address is not None and self.in_flight is None
+        # at most one request performed, the read first
+        read_now = (self.read_address is not None and self.read_in_flight is None
                     and self.read_response is None)
         write_now = (not read_now and self.write_address is not None
-                     and self.write_data is not None and self.write_response is None
-                     and self.in_flight is None)
+                     and self.write_data is not None and self.write_in_flight is None
+                     and self.write_response is None)
 
         # responses accepted in this cycle
         if self.read_response is not None and inputs["rready"]:
@@ -126,17 +128,20 @@ class SlaveModel:
         if self.write_response is not None and inputs["bready"]:
             self.write_response = None
 
-        # the read answers the cycle after its cycle in flight
-        if self.in_flight is not None:
-            self.read_response = self.in_flight
-        self.in_flight = None
+        # each response rises the cycle after its cycle in flight
+        if self.read_in_flight is not None:
+            self.read_response = self.read_in_flight
+        if self.write_in_flight is not None:
+            self.write_response = self.write_in_flight
+        self.read_in_flight = None
+        self.write_in_flight = None
         if read_now:
-            self.in_flight = self.image.read(self.read_address)
+            self.read_in_flight = self.image.read(self.read_address)
             self.performed.append((index, "read", self.read_address))
             self.read_address = None
         if write_now:
             data, strobe = self.write_data
-            self.write_response = self.image.write(self.write_address, data, strobe)
+            self.write_in_flight = self.image.write(self.write_address, data, strobe)
             self.performed.append((index, "write", self.write_address))
             self.write_address = None
             self.write_data = None
@@ -303,7 +308,7 @@ async def restore(env, image, start_values):
 
 @cocotb.test(timeout_time=40, timeout_unit="ms")
 async def test_axil_same_register(dut):
-    """Read and write of one register offered together: old value read, write two cycles later."""
+    """Read and write of one register offered together: old value read, write in the next cycle."""
     env, image = await prepare(dut, SEED_SAME_CYCLE)
     start_values = {address: image.values[address] for address in image.masks}
     pins = AxilPins(env, image)
@@ -321,8 +326,8 @@ async def test_axil_same_register(dut):
         trace, model = await pins.run(traffic, where)
         rows = {
             "arready": [1, 0, 1, 0, 0, 1, 1],
-            "awready": [1, 0, 0, 0, 1, 1, 1],
-            "wready":  [1, 0, 0, 0, 1, 1, 1],
+            "awready": [1, 0, 0, 1, 1, 1, 1],
+            "wready":  [1, 0, 0, 1, 1, 1, 1],
             "rvalid":  [0, 0, 0, 1, 0, 0, 1],
             "bvalid":  [0, 0, 0, 0, 1, 0, 0],
         }
@@ -336,11 +341,11 @@ async def test_axil_same_register(dut):
         env.check(trace[4]["bresp"] == RESP_OKAY, f"{where}: BRESP {trace[4]['bresp']}")
         env.check(trace[6]["rdata"] == new, f"{where}: second read {trace[6]['rdata']:#x}, "
                   f"written value {new:#x} expected")
-        env.check(model.performed[:3] == [(1, "read", address), (3, "write", address),
+        env.check(model.performed[:3] == [(1, "read", address), (2, "write", address),
                                           (4, "read", address)],
                   f"{where}: model performed {model.performed}")
 
-        # the response of the first read waits, the write still goes in cycle 3
+        # the response of the first read waits, the write still goes in cycle 2
         data = (data ^ 0x0F0F0F0F) & image.masks[address]
         traffic = Traffic(reads=[(0, address)], writes=[(0, address)],
                           datas=[(0, data, 0xF)], rready=lambda cycle: cycle >= 8)
@@ -463,6 +468,7 @@ async def test_axil_random_cycles(dut):
     rng = random.Random(SEED_RANDOM)
     writable = list(image.masks) + [REG_ID, REG_PASS_MIN] + list(UNMAPPED[:4])
     readable = list(image.values) + list(UNMAPPED)
+    overlaps = {"read": 0, "write": 0}
 
     for batch in range(6):
         count = 60
@@ -492,4 +498,14 @@ async def test_axil_random_cycles(dut):
         kinds = [kind for _, kind, _ in model.performed]
         env.log.info("random batch %d: %d reads and %d writes performed in the model",
                      batch, kinds.count("read"), kinds.count("write"))
+
+        # one request in flight while the other kind is performed
+        for first, second in zip(model.performed, model.performed[1:]):
+            if second[0] == first[0] + 1 and second[1] != first[1]:
+                overlaps[first[1]] += 1
+
+    env.log.info("random batches: %d writes performed beside a read in flight, %d reads "
+                 "beside a write in flight", overlaps["read"], overlaps["write"])
+    env.check(overlaps["read"] > 0 and overlaps["write"] > 0,
+              f"random batches: requests performed beside the other kind in flight {overlaps}")
     await restore(env, image, start_values)
