@@ -668,8 +668,27 @@ the units read leave it, would not remove pins. Every field of ``ctx_t``
 and ``chan_cfg_t`` is read by at least one unit, and several are read by
 more than one, so the views add up to 1,047 bits per context and 67 per
 channel against 947 and 47. At 8 channels the context ports would grow from
-5,292 to 6,332 bits. The next attempt keeps the macros along the bottom and
-places the register bus pins together.
+5,292 to 6,332 bits. The register read was therefore taken out of the
+cycle of the request: the register files return read data from flops in the
+cycle after it (interface sections 4 and 9.3). The sixth attempt, with that
+RTL and the floorplan of the fifth, passed global routing with no overflow
+and +0.029 ns of setup slack. Its worst path then ran from ``i_reg_addr``
+through the address decode to ``o_reg_err``, the error of a write, which was
+still given in the cycle of the request. The resizer had put three hold
+delay cells (2.1 ns) on the address nets of that path, because the same
+address bits reach flops through short paths as well. The error line now
+also comes from a flop, which holds the decode of the address of the
+previous cycle, and the sixth attempt was stopped in detailed routing. The
+seventh attempt has not been made.
+
+The first run of ``xtalk_issue`` at ``d4342aa`` passed global routing with
+-0.023 ns of setup slack at the slow corner, from ``i_range`` through the
+range decode and the select buffer tree of the regressor window to a bit of
+``o_mac_b``. Four hold delay cells lay on that path, inserted for the
+shorter paths from ``i_x`` through the same multiplexers. The detailed
+router left 58,760 and then 38,009 violations after its first two passes,
+nearly all on Metal2, at about one hour a pass on two cores, so the run was
+stopped after 2 h to let smaller blocks finish in the same round.
 
 The first runs of ``host_taps``, which holds only gates from port to port,
 ``pileup_ambient`` and ``peak_intake`` stopped in clock tree synthesis at
@@ -798,6 +817,14 @@ Block               Attempt  Revision     Change                  Result
 ``host``            5        ``660efbb``  macros along the        no overflow, setup
                                           bottom, no pins on      -1.084 ns after global
                                           that edge, 40 %         routing, stopped
+``host``            6        ``02b75d6``  read data from flops    no overflow, setup
+                                          in the cycle after      +0.029 ns after global
+                                          the request             routing from
+                                                                  ``i_reg_addr`` to
+                                                                  ``o_reg_err``, stopped
+                                                                  in detailed routing
+                                                                  when the error line
+                                                                  was registered too
 ``host_taps``       1        ``b2e97cb``  none                    flow stopped in clock
                                                                   tree synthesis at the
                                                                   buffer limit
@@ -814,6 +841,14 @@ Block               Attempt  Revision     Change                  Result
                                                                   violations after 23
                                                                   detailed routing
                                                                   passes, stopped
+``xtalk_issue``     1        ``d4342aa``  none                    setup -0.023 ns after
+                                                                  global routing from
+                                                                  ``i_range`` to
+                                                                  ``o_mac_b``, 38,009
+                                                                  violations after 2
+                                                                  detailed routing
+                                                                  passes, stopped after
+                                                                  2 h
 ==================  =======  ===========  ======================  ==========================
 
 5.6 State of every block
