@@ -67,10 +67,19 @@ module bk_xtalk_issue
   localparam int SUM_W = MAC_ACC_W + 4;
   localparam int PAIR_J_W = SAMPLE_W - 1;
 
-  // beats of one energy or prediction pass, ceil(R / 2)
-  logic [SAMPLE_W-1:0] pair_count;
+  // Beats of one energy or prediction pass, ceil(R / 2). The count is
+  // registered to keep the range input off the select path of the MAC
+  // operands. The range is a column setting, which is settled a cycle before
+  // any pass starts (range_settled_for_pass).
+  logic [SAMPLE_W-1:0] pair_count_r;
 
-  assign pair_count = SAMPLE_W'((i_range + 1'b1) >> 1);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_count_r <= '0;
+    end else begin
+      pair_count_r <= SAMPLE_W'((i_range + 1'b1) >> 1);
+    end
+  end
 
   // ==========================================================================
   // Energy and prediction sequencing
@@ -105,9 +114,9 @@ module bk_xtalk_issue
     sel = KIND_NONE;
     if (seq_beat_r != '0) begin
       sel = seq_kind_r;
-    end else if (pred_state_r == PRED_RUN && pred_j_r < pair_count) begin
+    end else if (pred_state_r == PRED_RUN && pred_j_r < pair_count_r) begin
       sel = KIND_PREDICT;
-    end else if (energy_run_r && energy_j_r < pair_count) begin
+    end else if (energy_run_r && energy_j_r < pair_count_r) begin
       sel = KIND_ENERGY;
     end else if (i_batch_active && (i_filt_valid || i_upd_valid)) begin
       sel = KIND_BATCH;
@@ -155,24 +164,24 @@ module bk_xtalk_issue
       upd_beat_r    <= '0;
     end else begin
       // prediction requests
-      if (i_pred_start && pair_count != '0) begin
+      if (i_pred_start && pair_count_r != '0) begin
         pred_state_r <= PRED_LOAD;
         pred_ch_r    <= i_pred_ch;
         pred_j_r     <= '0;
-        pred_left_r  <= pair_count;
+        pred_left_r  <= pair_count_r;
         y_ready_r    <= 1'b0;
       end else if (pred_state_r == PRED_LOAD) begin
         pred_state_r <= PRED_RUN;
-      end else if (pred_state_r == PRED_RUN && pred_j_r == pair_count) begin
+      end else if (pred_state_r == PRED_RUN && pred_j_r == pair_count_r) begin
         pred_state_r <= PRED_IDLE;
       end
 
       // energy requests
-      if (i_energy_start && pair_count != '0) begin
+      if (i_energy_start && pair_count_r != '0) begin
         energy_run_r  <= 1'b1;
         energy_j_r    <= '0;
-        energy_left_r <= pair_count;
-      end else if (energy_run_r && energy_j_r == pair_count) begin
+        energy_left_r <= pair_count_r;
+      end else if (energy_run_r && energy_j_r == pair_count_r) begin
         energy_run_r <= 1'b0;
       end
 
@@ -362,6 +371,12 @@ module bk_xtalk_issue
   prediction_not_restarted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pred_start |-> !o_pred_busy)
   else $error("prediction requested while one is running");
+
+  range_settled_for_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_pred_start || i_energy_start || (pred_state_r != PRED_IDLE) || energy_run_r
+    |-> $stable(i_range))
+  else $error("range changed at the start of a pass or during it");
 
   energy_not_restarted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_energy_start |-> !o_energy_busy)
