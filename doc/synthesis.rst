@@ -689,6 +689,13 @@ shorter paths from ``i_x`` through the same multiplexers. The detailed
 router left 58,760 and then 38,009 violations after its first two passes,
 nearly all on Metal2, at about one hour a pass on two cores, so the run was
 stopped after 2 h to let smaller blocks finish in the same round.
+``peak_echo`` was stopped for the same reason after 2 h 15 min, in its
+fourth detailed routing pass. Its first three passes left 43,242, 25,984
+and 23,263 violations, again nearly all Metal2 spacing and shorts, while
+global routing had put only 4 % of the Metal4 and Metal5 tracks to use. The
+platform's global routing script derates every layer by only 5 %, so the
+global router plans Metal2 and Metal3 as if pin access took none of their
+tracks.
 
 The first runs of ``host_taps``, which holds only gates from port to port,
 ``pileup_ambient`` and ``peak_intake`` stopped in clock tree synthesis at
@@ -841,6 +848,12 @@ Block               Attempt  Revision     Change                  Result
                                                                   violations after 23
                                                                   detailed routing
                                                                   passes, stopped
+``peak_echo``       1        ``d4342aa``  none                    setup +2.340 ns after
+                                                                  global routing, 23,263
+                                                                  violations after 3
+                                                                  detailed routing
+                                                                  passes, stopped after
+                                                                  2 h 15 min
 ``xtalk_issue``     1        ``d4342aa``  none                    setup -0.023 ns after
                                                                   global routing from
                                                                   ``i_range`` to
