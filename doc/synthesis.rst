@@ -540,6 +540,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``apb``             ``243c5ec``  245     2,740     +3.520      +0.566     +5.000      +0.207     0    0         0:01  0:01  610
 ``pileup_ambient``  ``0c66a71``  4,740   81,748    +3.869      +0.551     +5.121      +0.191     0    0         0:11  0:21  808
 ``ingress``         ``d4342aa``  23,382  322,282   +1.981      +0.535     +7.156      +0.186     0    0         1:10  2:37  1,654
+``apb``             ``36f9b3a``  265     3,046     +2.931      +0.565     +4.742      +0.216     0    0         0:01  0:01  611
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -886,7 +887,7 @@ Block               Run          Changes since the run                       Sta
 ``dma_join``        ``b2e97cb``  none                                        routed clean
 ``period_track``    ``b2e97cb``  none                                        routed clean
 ``host_taps``       ``243c5ec``  none                                        routed clean
-``apb``             ``243c5ec``  none                                        routed clean
+``apb``             ``36f9b3a``  none                                        routed clean
 ``pileup_ambient``  ``0c66a71``  none                                        routed clean
 ``dsp``             ``4566c6a``  ``syn/config.mk`` (the fifth field of a     routed clean
                                  row) and ``syn/repair_limits.tcl`` (new),
