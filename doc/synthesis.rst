@@ -541,6 +541,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``pileup_ambient``  ``0c66a71``  4,740   81,748    +3.869      +0.551     +5.121      +0.191     0    0         0:11  0:21  808
 ``ingress``         ``d4342aa``  23,382  322,282   +1.981      +0.535     +7.156      +0.186     0    0         1:10  2:37  1,654
 ``apb``             ``36f9b3a``  265     3,046     +2.931      +0.565     +4.742      +0.216     0    0         0:01  0:01  611
+``peak_nms``        ``d4342aa``  8,952   151,687   +5.244      +0.452     +8.500      +0.170     0    0         0:27  0:55  1,134
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -895,7 +896,7 @@ Block               Run          Changes since the run                       Sta
                                  a fifth field
 ``xtalk_norm``      ``804df9c``  ``rtl/pkg/bk_pkg.sv``, 193 lines added       to be run again
                                  (context views), and the flow files above
-``peak_nms``        ``804df9c``  the same as ``xtalk_norm``                  to be run again
+``peak_nms``        ``d4342aa``  none                                        routed clean
 ``seq``             ``4566c6a``  ``rtl/seq/bk_shot_seq.sv``, 4 lines (reset   to be run again
                                  gate of the laser trigger), and the flow
                                  files above
