@@ -435,8 +435,8 @@ Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
 ======================  ===================================================
 
 A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
-fifth field, and ``syn/config.mk`` applies them after its own. Ten blocks
-have one.
+fifth field, and ``syn/config.mk`` applies them after its own. Eleven
+blocks have one.
 
 * ``axil``, ``dma`` and ``dma_join`` (``FILELIST=bk_dtof_host.f``). They
   belong to the host-attached variant, so they read its file list.
@@ -471,6 +471,13 @@ have one.
   the core, 10 um above it and 20 um apart, with their pins up, and
   ``syn/pins_off_bottom.tcl`` keeps the block pins off the bottom edge, so
   no port net crosses a macro (section 5.5).
+* ``peak_echo`` (``FASTROUTE_TCL``). The platform's global routing script
+  derates Metal2 to Metal5 by 5 %. ``syn/fastroute_pins.tcl`` derates
+  Metal2 by 50 %, Metal3 by 30 % and Metal4 and Metal5 by 10 %, so that the
+  global router leaves Metal2 and Metal3 to pin access and plans more wire
+  on Metal4 and Metal5. In the first 60 % of the first detailed routing
+  pass the run with it left 9,217 violations against 20,695 without it
+  (section 5.5).
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
