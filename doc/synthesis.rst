@@ -792,6 +792,12 @@ Block               Attempt  Revision     Change                  Result
                              recorded                             tree synthesis at the
                                                                   buffer limit
 ``axil``            2        ``59f5737``  buffer limit 100 %      closed
+``axil``            3        ``36f9b3a``  read data and error     setup +3.585 ns and hold
+                                          from flops              +0.188 ns, 2 Metal2
+                                                                  spacing violations at
+                                                                  the die edge between
+                                                                  the ``i_clk`` pin and
+                                                                  its two neighbours
 ``host``            1        ``59f5737``  none                    global routing ended
                                                                   with 10,623 overflowed
                                                                   tracks, flow stopped
@@ -887,7 +893,7 @@ every block at revision ``7123f50`` is listed below, from that target.
 ==================  ===========  ==========================================  ==============================
 Block               Run          Changes since the run                       State
 ==================  ===========  ==========================================  ==============================
-``axil``            ``59f5737``  none                                        routed clean
+``axil``            ``36f9b3a``  none                                        2 DRC violations (section 5.5)
 ``hist``            ``59f5737``  none                                        routed clean
 ``peak_keep``       ``2fddd17``  none                                        routed clean
 ``xtalk_stream``    ``2fddd17``  none                                        routed clean
