@@ -549,6 +549,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``ingress``         ``d4342aa``  23,382  322,282   +1.981      +0.535     +7.156      +0.186     0    0         1:10  2:37  1,654
 ``apb``             ``36f9b3a``  265     3,046     +2.931      +0.565     +4.742      +0.216     0    0         0:01  0:01  611
 ``peak_nms``        ``d4342aa``  8,952   151,687   +5.244      +0.452     +8.500      +0.170     0    0         0:27  0:55  1,134
+``dma_join``        ``36f9b3a``  230     2,767     +4.175      +0.852     +5.243      +0.335     0    0         0:09  0:12  619
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -898,7 +899,7 @@ Block               Run          Changes since the run                       Sta
 ``peak_keep``       ``2fddd17``  none                                        routed clean
 ``xtalk_stream``    ``2fddd17``  none                                        routed clean
 ``abort_drop``      ``b2e97cb``  none                                        routed clean
-``dma_join``        ``b2e97cb``  none                                        routed clean
+``dma_join``        ``36f9b3a``  none                                        routed clean
 ``period_track``    ``b2e97cb``  none                                        routed clean
 ``host_taps``       ``243c5ec``  none                                        routed clean
 ``apb``             ``36f9b3a``  none                                        routed clean
