@@ -324,7 +324,7 @@ Block               Top module             Parameters           Core    Cells   
 ``period_track``    ``bk_period_track``    none                 5 %     133 (a)     0       105
 ``peak_intake``     ``bk_peak_intake``     NUM_CH 8             400 um  2,131 (b)   0       1,391
 ``pileup_ambient``  ``bk_pileup_ambient``  NUM_CH 8             45 %    3,232 (b)   0       247
-``xtalk_control``   ``bk_xtalk_control``   NUM_CH 8             45 %    7,124 (b)   0       1,856
+``xtalk_control``   ``bk_xtalk_control``   NUM_CH 8             700 um  7,124 (b)   0       1,856
 ==================  =====================  ===================  ======  ==========  ======  =========
 
 The port bits were counted by Yosys on the RTL of revision ``59f5737`` at
@@ -435,7 +435,7 @@ Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
 ======================  ===================================================
 
 A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
-fifth field, and ``syn/config.mk`` applies them after its own. Eleven
+fifth field, and ``syn/config.mk`` applies them after its own. Twelve
 blocks have one.
 
 * ``axil``, ``dma`` and ``dma_join`` (``FILELIST=bk_dtof_host.f``). They
@@ -471,7 +471,8 @@ blocks have one.
   the core, 10 um above it and 20 um apart, with their pins up, and
   ``syn/pins_off_bottom.tcl`` keeps the block pins off the bottom edge, so
   no port net crosses a macro (section 5.5).
-* ``peak_echo`` (``FASTROUTE_TCL``). The platform's global routing script
+* ``peak_echo`` and ``xtalk_control`` (``FASTROUTE_TCL``, and a core of
+  700 um in ``xtalk_control``). The platform's global routing script
   derates Metal2 to Metal5 by 5 %. ``syn/fastroute_pins.tcl`` derates
   Metal2 by 50 %, Metal3 by 30 % and Metal4 and Metal5 by 10 %, so that the
   global router leaves Metal2 and Metal3 to pin access and plans more wire
@@ -707,6 +708,15 @@ platform's global routing script derates every layer by only 5 %, so the
 global router plans Metal2 and Metal3 as if pin access took none of their
 tracks.
 
+The second run of ``xtalk_control`` converged to a few hundred violations in
+six detailed routing passes and then stayed between 330 and 164 for eight
+more, as the first had stayed near 78. The violations left were Metal2 and
+Metal3 shorts and spacing between port nets (``i_wstore_rd_word``,
+``o_ram_a_addr``) and the buffers behind them. The block has 1,856 port
+bits on a core of 490 um, one pin every 1.1 um of edge, so its row now sets
+a core of 700 um and the derated global routing of ``peak_echo``. That run
+has not been made.
+
 The first runs of ``host_taps``, which holds only gates from port to port,
 ``pileup_ambient`` and ``peak_intake`` stopped in clock tree synthesis at
 the resizer's buffer limit, after 104, 778 and 846 hold buffers. Their rows
@@ -864,6 +874,11 @@ Block               Attempt  Revision     Change                  Result
                                                                   violations after 23
                                                                   detailed routing
                                                                   passes, stopped
+``xtalk_control``   2        ``d4342aa``  none                    setup +0.283 ns after
+                                                                  global routing, 164
+                                                                  violations after 14
+                                                                  detailed routing
+                                                                  passes, stopped
 ``peak_echo``       1        ``d4342aa``  none                    setup +2.340 ns after
                                                                   global routing, 23,263
                                                                   violations after 3
@@ -914,8 +929,8 @@ Block               Run          Changes since the run                       Sta
 ``seq``             ``4566c6a``  ``rtl/seq/bk_shot_seq.sv``, 4 lines (reset   to be run again
                                  gate of the laser trigger), and the flow
                                  files above
-``xtalk_control``   none         new module                                  first run stopped in detailed
-                                                                             routing (section 5.5)
+``xtalk_control``   none         row now at 700 um with derated global       two runs stopped in detailed
+                                 routing                                     routing (section 5.5)
 ``ingress``         ``d4342aa``  none                                        routed clean at 4 channels
 ``host``            none         none since attempt 5                        attempt 5 failed setup
                                                                              (section 5.5)
