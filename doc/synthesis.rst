@@ -476,9 +476,9 @@ blocks have one.
   derates Metal2 to Metal5 by 5 %. ``syn/fastroute_pins.tcl`` derates
   Metal2 by 50 %, Metal3 by 30 % and Metal4 and Metal5 by 10 %, so that the
   global router leaves Metal2 and Metal3 to pin access and plans more wire
-  on Metal4 and Metal5. In the first 60 % of the first detailed routing
-  pass the run with it left 9,217 violations against 20,695 without it
-  (section 5.5).
+  on Metal4 and Metal5. The first three detailed routing passes of
+  ``peak_echo`` then left 22,127, 10,395 and 9,840 violations, against
+  43,242, 25,984 and 23,263 without it (section 5.5).
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
@@ -885,6 +885,13 @@ Block               Attempt  Revision     Change                  Result
                                                                   detailed routing
                                                                   passes, stopped after
                                                                   2 h 15 min
+``peak_echo``       2        ``47844d9``  Metal2 and Metal3       setup +2.322 ns after
+                                          derated for global      global routing, 9,840
+                                          routing                 violations after 3
+                                                                  detailed routing
+                                                                  passes, stopped after
+                                                                  1 h 20 min when the
+                                                                  round ended
 ``xtalk_issue``     1        ``d4342aa``  none                    setup -0.023 ns after
                                                                   global routing from
                                                                   ``i_range`` to
@@ -941,7 +948,8 @@ Block               Run          Changes since the run                       Sta
 ``pileup_live``     none                                                     not finished (section 5.5)
 ``dma``             none                                                     not finished (section 5.5)
 ``range``           none                                                     not finished (section 5.5)
-``peak_echo``       none                                                     not finished (section 5.5)
+``peak_echo``       ``47844d9``  none                                        two runs stopped in detailed
+                                                                             routing (section 5.5)
 ``mfilt``           none                                                     not finished (section 5.5)
 ``xtalk_issue``     none                                                     not finished (section 5.5)
 ``ref_hist``        none                                                     not finished (section 5.5)
