@@ -551,6 +551,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``apb``             ``36f9b3a``  265     3,046     +2.931      +0.565     +4.742      +0.216     0    0         0:01  0:01  611
 ``peak_nms``        ``d4342aa``  8,952   151,687   +5.244      +0.452     +8.500      +0.170     0    0         0:27  0:55  1,134
 ``dma_join``        ``36f9b3a``  230     2,767     +4.175      +0.852     +5.243      +0.335     0    0         0:09  0:12  619
+``xtalk_norm``      ``d4342aa``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         0:25  0:55  1,077
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -930,8 +931,7 @@ Block               Run          Changes since the run                       Sta
                                  row) and ``syn/repair_limits.tcl`` (new),
                                  neither of which applies to a row without
                                  a fifth field
-``xtalk_norm``      ``804df9c``  ``rtl/pkg/bk_pkg.sv``, 193 lines added       to be run again
-                                 (context views), and the flow files above
+``xtalk_norm``      ``d4342aa``  none                                        routed clean
 ``peak_nms``        ``d4342aa``  none                                        routed clean
 ``seq``             ``4566c6a``  ``rtl/seq/bk_shot_seq.sv``, 4 lines (reset   to be run again
                                  gate of the laser trigger), and the flow
