@@ -1662,8 +1662,8 @@ Reset with a failed read ahead held           ``test_dma_error_reset_read_ahead`
 ---------------------
 
 The figures below come from the data of ``make coverage`` inside one run of
-``.ci/run`` on a clean clone at revision ``6da2187``, in which the whole
-suite ran once instrumented: 541 tests passed and the 6 expected failures
+``.ci/run`` on a clean clone at revision ``01a20d9``, in which the whole
+suite ran once instrumented: 571 tests passed and the 6 expected failures
 failed as expected. The 20 exclusions of section 4.2 were applied, and
 every one of the 34 cover points was hit. The figures per unit are listed
 below.
@@ -1671,25 +1671,26 @@ below.
 =========  ========================  ==========================
 Unit       Lines                     Branches
 =========  ========================  ==========================
-admit      373 of 374 (99.7%)        2,033 of 2,100 (96.8%)
+admit      373 of 374 (99.7%)        2,038 of 2,100 (97.0%)
 common     55 of 55 (100%)           668 of 670 (99.7%)
-dsp        265 of 267 (99.3%)        1,379 of 1,418 (97.2%)
+dsp        265 of 267 (99.3%)        1,391 of 1,418 (98.1%)
 hist       132 of 132 (100%)         1,071 of 1,083 (98.9%)
-host       897 of 898 (99.9%)        4,443 of 4,849 (91.6%)
-ingress    266 of 266 (100%)         1,017 of 1,038 (98.0%)
+host       930 of 931 (99.9%)        4,595 of 4,999 (91.9%)
+ingress    266 of 266 (100%)         1,021 of 1,038 (98.4%)
 mac        298 of 298 (100%)         2,119 of 2,148 (98.6%)
 peak       596 of 597 (99.8%)        2,920 of 2,961 (98.6%)
-pileup     293 of 293 (100%)         1,980 of 1,996 (99.2%)
-range      292 of 293 (99.7%)        1,660 of 1,699 (97.7%)
-seq        293 of 296 (99.0%)        1,714 of 1,845 (92.9%)
-top        82 of 82 (100%)           289 of 295 (98.0%)
-xtalk      651 of 652 (99.8%)        4,061 of 4,229 (96.0%)
-Total      4,493 of 4,503 (99.8%)    25,354 of 26,331 (96.3%)
+pileup     293 of 293 (100%)         2,025 of 2,041 (99.2%)
+range      292 of 293 (99.7%)        1,671 of 1,699 (98.4%)
+seq        293 of 296 (99.0%)        1,724 of 1,845 (93.4%)
+top        83 of 83 (100%)           219 of 219 (100%)
+xtalk      656 of 657 (99.8%)        3,914 of 4,081 (95.9%)
+Total      4,532 of 4,542 (99.8%)    25,376 of 26,302 (96.5%)
 =========  ========================  ==========================
 
 Every measured line of ``rtl/pkg`` is excluded, so the unit has no row.
-The files of ``common`` and ``host`` are listed below, from the same data
-(``scripts/coverage.py`` with ``--only common,host``). The DMA ring and the
+The files of ``common`` and ``host`` are listed below, from the data of an
+earlier run at revision ``6da2187`` (``scripts/coverage.py`` with ``--only
+common,host``), which the present run has not replaced. The DMA ring and the
 export engine have the lowest branch figures. Which of their arms no test
 takes has not been examined.
 

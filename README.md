@@ -134,8 +134,8 @@ column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 channels (and thirteen tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 551 passed and 6 expected failures (known issues 3 to 8), 11 min 12 s on a clean clone of 8 cores | `make coverage` |
-| RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,492 of 4,502), branches 96.3% (25,152 of 26,128); every unit at 91.6% of branches or more (lowest `host`); 34 of 34 cover points hit | `make coverage` |
+| Test suite: unit, top-level at 32 channels (and thirteen tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 571 passed and 6 expected failures (known issues 3 to 8), 13.1 min on a clean clone of 8 cores | `make coverage` |
+| RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,532 of 4,542), branches 96.5% (25,376 of 26,302); every unit at 91.9% of branches or more (lowest `host`); 34 of 34 cover points hit | `make coverage` |
 | Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
 | Commit below `PASS_MIN` (idle, at a boundary, with a legal write in the strobe cycle) | refused each time, `COMMIT_ERR` set, no column took a refused count | `make test` (`test_commit_below_min`) |
 | Slot of the canceller's column after an abort in a stop's drain, 8 channels, six aborts 0 to 700 cycles after the column's last coarse beat at the bank reader | 5 of 6 aborts inside the batch, which ended about 520 to 690 cycles after that beat; the slot in use at each of 400 `STATUS` reads made during the batch; idle about 650 to 880 cycles after the batch ended, with only the current slot in use | `make test` (`test_abort_batch_slot`) |
