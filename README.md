@@ -170,7 +170,7 @@ column with dither on.
 | Canceller hazard assertion for every batch stage (`no_read_of_channel_in_flight`) against two deliberate test bugs that clear the pending bit one and two stages early | both caught by that assertion first | `make planted` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 13.2 min wall and 91.9 CPU-min on an otherwise idle machine of 8 cores, after the layout runs had ended: lint 0.5 min, the instrumented suite 11.4 min and 67.9 CPU-min, and beside it at lower priority elab 2.6 min, formal 6.9 min (6.7 CPU-min, 23 tasks) and then mutants 2.8 min (15.5 CPU-min) | `.ci/run` |
+| Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 15.8 min wall and 111.6 CPU-min on an otherwise idle machine of 8 cores, after the layout runs had ended: lint 0.4 min, the instrumented suite 13.1 min and 80.2 CPU-min, and beside it at lower priority elab 1.4 min, formal 9.9 min (8.7 CPU-min) and then mutants 3.9 min (21.1 CPU-min) | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
 | Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 24) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
