@@ -435,7 +435,7 @@ Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
 ======================  ===================================================
 
 A row of ``syn/blocks.txt`` may carry flow settings of that block alone in a
-fifth field, and ``syn/config.mk`` applies them after its own. Twelve
+fifth field, and ``syn/config.mk`` applies them after its own. Twenty
 blocks have one.
 
 * ``axil``, ``dma`` and ``dma_join`` (``FILELIST=bk_dtof_host.f``). They
@@ -471,7 +471,8 @@ blocks have one.
   the core, 10 um above it and 20 um apart, with their pins up, and
   ``syn/pins_off_bottom.tcl`` keeps the block pins off the bottom edge, so
   no port net crosses a macro (section 5.5).
-* ``peak_echo`` and ``xtalk_control`` (``FASTROUTE_TCL``, and a core of
+* ``peak_echo``, ``xtalk_control``, ``xtalk_batch`` and every block of
+  40 % or 45 % without a clean run (``FASTROUTE_TCL``, and a core of
   700 um in ``xtalk_control``). The platform's global routing script
   derates Metal2 to Metal5 by 5 %. ``syn/fastroute_pins.tcl`` derates
   Metal2 by 50 %, Metal3 by 30 % and Metal4 and Metal5 by 10 %, so that the
@@ -479,6 +480,18 @@ blocks have one.
   on Metal4 and Metal5. The first three detailed routing passes of
   ``peak_echo`` then left 22,127, 10,395 and 9,840 violations, against
   43,242, 25,984 and 23,263 without it (section 5.5).
+* The same blocks at 45 % (``PLACE_DENSITY=0.55``), and ``host``,
+  ``range``, ``mfilt`` and ``xtalk_issue`` (``PLACE_DENSITY=0.50``, with
+  the last two at 35 %). The platform places cells at a density of 0.65,
+  so a block at 45 % packs its cells into about two thirds of its core.
+  The violations of the first detailed routing pass of ``host``,
+  ``xtalk_issue`` and ``peak_echo`` (22,000 to 59,000, nearly all Metal2
+  spacing and shorts) lay between the pins of such packed cells, so these
+  blocks spread them further. ``mfilt`` and ``xtalk_issue`` carry 3,533 and
+  3,882 port bits, and their lower utilisation also lengthens the edges.
+* ``axil`` (``PRE_IO_PLACEMENT_TCL``). ``syn/pins_apart.tcl`` spaces its
+  197 pins by two routing tracks, because with one track its clock wire
+  left two Metal2 spacing violations against the pins beside ``i_clk``.
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
