@@ -238,9 +238,7 @@ at 8 channels and 1,050 at 32, from the column end), so the environment takes
 the batch as over 256 cycles beyond that bound after the bank reader's last
 coarse beat of the column. An idle commit inside that time whose lowest free
 slot would be the batch's slot is reported as an error, because its slot
-cannot be predicted. A commit left pending by a stop or an abort is taken in
-the first idle cycle, which lies after the last ``STATUS`` read that was not
-idle. A commit written during the initial clear stays pending
+cannot be predicted. A commit written during the initial clear stays pending
 and is taken in the first idle cycle, 256 x ``NUM_CH`` + 1 cycles after
 reset, with the shadow set of that cycle. A commit that finds no free slot
 at a strobe stays pending. Legal settings cannot produce this at the top
@@ -253,6 +251,24 @@ checks. Every test asserts when it starts that its initial commit is taken,
 so that a test whose passes are too short fails at once instead of running
 at the reset context. Every test has a cycle watchdog and a simulated-time
 limit.
+
+Every ``STATUS`` read that the environment makes while it waits for idle is
+checked at the cycle it samples. That is the setup phase of an APB read, and
+on the host-attached top the cycle in which the AXI4-Lite slave performs the
+read, which the environment follows at the slave's ports. The state must
+read the init clear before the first idle cycle after reset and not from it
+on, bit 16 must agree with the state, and the current context must be the
+model's slot of that cycle and be shown in use. A commit taken in a cycle
+shows from the next one. A commit left pending by a stop or an abort is
+taken in the first idle cycle, which lies after the stop or abort, after the
+last read that was not idle and no later than the first read that is idle.
+Only a read sampled in that cycle still shows the slot from before the
+commit. Reads on one bus are at least two cycles apart, so when they leave
+the first idle cycle open, the first idle read must show either the old slot,
+and was then sampled in the first idle cycle, or the model's new slot.
+``test_apb_status_idle_commit`` and ``test_axil_status_idle_commit`` take the
+first idle cycle from ``o_irq`` instead and check the reads of every cycle
+around it.
 
 2.2 Shot sequence
 -----------------
@@ -458,6 +474,29 @@ Test                                Stimulus and what it checks
                                     1``) show the state of their setup cycle.
                                     A commit after the last reset takes the
                                     lowest free slot.
+``test_apb_status_idle_commit``     8 channels, both passes at ``PASS_MIN`` (29),
+                                    no events, dither off, only ``STOPPED``
+                                    enabled. Runs stopped 1,500 cycles after the
+                                    strobe of their second period and runs aborted
+                                    1,500 cycles after the strobe of their third,
+                                    each with ``COLUMNS`` changed and
+                                    ``CTRL.COMMIT`` written 48 cycles after the
+                                    last column-done strobe, so the commit waits
+                                    for idle. ``STATUS`` is read back to back from
+                                    64 cycles after that strobe until three reads
+                                    after idle. The first read is 0 or 1 cycle
+                                    later in the first two passes, and any further
+                                    pass moves it onto the cycles still missing.
+                                    Every read is also handed to the environment.
+                                    The first idle cycle is the one before
+                                    ``o_irq`` rises. A read set up before it shows
+                                    stopping or aborting, a read set up in it or
+                                    later shows idle, and a read set up in it or
+                                    earlier shows the slot from before the commit,
+                                    a later one the model's new slot, both in use.
+                                    The reads of each kind of run must cover every
+                                    cycle from four before to four after the first
+                                    idle cycle, in at most four passes.
 ``test_apb_weight_fetch``           Glass return of 0.25 photons per shot,
                                     calibration over two columns, four columns.
                                     In mid-run four ``XT_WSEL`` writes, each
@@ -778,8 +817,10 @@ eight abort tests that follow it in the table above, whose period at
 ``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs.
 ``test_top_bus`` runs the five ``test_apb_*`` tests after
-``test_apb_register_fields`` in the table above, from
-``dv/top/bk_top_bus_tests.py``, at 32 channels. Their own APB4 master
+``test_apb_register_fields`` in the table above, apart from
+``test_apb_status_idle_commit``, from ``dv/top/bk_top_bus_tests.py``, at 32
+channels. ``test_top_bus_8ch`` runs ``test_apb_status_idle_commit`` from the
+same file at 8 channels, whose periods are short. Their own APB4 master
 changes the inputs just after the rising edge, samples the outputs at the
 falling edge and records every cycle, so each access is checked against the
 read timing of sections 1.2, 4 and 6.1 of the interface specification.
@@ -825,17 +866,19 @@ each answered with the error of its own address
 reset in mid-burst
 (``test_reset_mid_burst``).
 
-``test_host_bus`` runs the four ``test_axil_*`` tests at the end of the
+``test_host_bus`` runs the five ``test_axil_*`` tests at the end of the
 table below, from ``dv/host/bk_host_bus_tests.py``. Their own AXI4-Lite
 master drives the slave through the testbench's direct inputs one cycle at a
-time, and every ready, valid, data and response output is compared in every
-cycle with a model of the slave written from section 9.3 of the interface
-specification. The model holds one request per channel and keeps each
-performed request in flight for one cycle before its response. It performs a
-read only with no read in flight and no read response waiting, and a write
-only with no write in flight and no write response waiting. At most one
-request is performed in a cycle, and the read goes first, so a write ready
-beside a read is performed in the next cycle.
+time. In the first four, every ready, valid, data and response output is
+compared in every cycle with a model of the slave written from section 9.3
+of the interface specification. The model holds one request per channel and
+keeps each performed request in flight for one cycle before its response. It
+performs a read only with no read in flight and no read response waiting,
+and a write only with no write in flight and no write response waiting. At
+most one request is performed in a cycle, and the read goes first, so a
+write ready beside a read is performed in the next cycle. In
+``test_axil_status_idle_commit`` the read address ready and the read
+response valid are compared with the same rules.
 
 ====================================  ==============================================
 Test                                  Stimulus and what it checks
@@ -966,6 +1009,19 @@ Test                                  Stimulus and what it checks
                                       performed beside a read in flight and
                                       reads beside a write in flight must both
                                       occur.
+``test_axil_status_idle_commit``      The runs and checks of
+                                      ``test_apb_status_idle_commit``, with a record
+                                      ring of 16 descriptors, its interrupt
+                                      disabled, and ``STATUS`` offered in every
+                                      cycle with ``rready`` high, so a read is
+                                      performed every third cycle. The first read is
+                                      0, 1 or 2 cycles later in the first three
+                                      passes. Each read is taken at the cycle it is
+                                      performed in, and its response must come two
+                                      cycles later. The reads of each kind of run
+                                      must cover every cycle from four before to
+                                      four after the first idle cycle, in at most
+                                      six passes.
 ====================================  ==============================================
 
 3.3 DMA error tests
@@ -1632,6 +1688,7 @@ Commit pending through the initial clear      ``test_commit_in_clear``
 Write in the first cycle after reset          ``test_commit_in_clear``
 Commit pending at every boundary              ``test_commit_every_boundary``
 Commit after the last zoom-only strobe        ``test_commit_every_boundary``
+``STATUS`` around idle with a commit pending  ``test_*_status_idle_commit``
 Slot reused, a field of every DSP stage new   ``test_slot_reuse_dsp_tail``
 Abort with a zoom job in the DSP path         ``test_abort_zoom_tail``,
                                               ``test_abort_zoom_sweep``
@@ -2270,7 +2327,12 @@ which are sampled as their data leave, and it now exempts them. The group
 then gave 5 passed. The whole of ``dv/host/test_host_variant.py`` was also run once on
 two workers (34 passed in 173 s). The times below are those of pytest for
 each test alone, with the model already built. The two counter tests were
-not timed alone after the assertion was changed.
+not timed alone after the assertion was changed. The two
+``*_status_idle_commit`` tests were added later and run alone in the same way
+at 8 channels. In both, the first idle cycle came 926 cycles after the last
+column-done strobe of every stopped run and 6,153 cycles after that of every
+aborted run, so the first passes covered every cycle from four before to
+four after it.
 
 ==================================  ======  =====
 Test                                Result  Time
@@ -2285,6 +2347,8 @@ Test                                Result  Time
 ``test_axil_read_hold``             pass    1.7
 ``test_axil_page_switch``           pass    1.8
 ``test_axil_random_cycles``         pass    1.8
+``test_apb_status_idle_commit``     pass    6.2
+``test_axil_status_idle_commit``    pass    16.0
 ==================================  ======  =====
 
 6 Not covered

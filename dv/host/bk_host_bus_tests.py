@@ -10,10 +10,12 @@ from cocotb.triggers import FallingEdge, RisingEdge
 
 from bk_host_env import (REG_DMA_IRQ_EN, REG_DMA_STATUS, REG_EXP_BASE,
                          REG_EXP_DROPS, REG_EXP_MASK, REG_REC_BASE,
-                         REG_REC_HEAD, RESP_OKAY, RESP_SLVERR, HostEnv)
+                         REG_REC_HEAD, RESP_OKAY, RESP_SLVERR, RING_REC, HostEnv)
+from bk_idle_polls import POLL_LIMIT, Poll, StatusPoller, idle_commit_sweep, wait_until
 from bk_model.config import (ID_VALUE, REG_CNT_SEL, REG_COLUMNS, REG_DITHER,
                              REG_ID, REG_IRQ_EN, REG_LASER_IDLE, REG_PASS_MIN,
-                             REG_STATUS, REG_XT_CAL, pass_min)
+                             REG_SHOTS, REG_STATUS, REG_XT_CAL, pass_min)
+from bk_top_env import SEQ_IDLE, STATUS_STATE
 
 # =============================================================================
 # Settings
@@ -23,6 +25,7 @@ SEED_SAME_CYCLE  = 211
 SEED_READ_HOLD   = 212
 SEED_PAGES       = 213
 SEED_RANDOM      = 214
+SEED_IDLE_COMMIT = 215
 
 CLEAR_PER_CH     = 256
 MISMATCHES_SHOWN = 6
@@ -509,3 +512,118 @@ async def test_axil_random_cycles(dut):
     env.check(overlaps["read"] > 0 and overlaps["write"] > 0,
               f"random batches: requests performed beside the other kind in flight {overlaps}")
     await restore(env, image, start_values)
+
+
+# =============================================================================
+# 5 STATUS around a commit at idle
+# =============================================================================
+
+# record ring of the idle test, one buffer per descriptor
+IDLE_RING_BASE  = 0x0001_0000
+IDLE_BUF_BASE   = 0x0002_0000
+IDLE_RING_SIZE  = 16
+IDLE_BUF_BYTES  = 1032
+
+
+class AxilStatusPoller(StatusPoller):
+    """STATUS reads offered in every cycle, so one is performed every third cycle.
+
+    The ready and valid outputs are checked against the rules of section 9.3 of
+    the interface specification in every cycle, and each response is listed at
+    the cycle its read was performed in, two cycles before the response.
+    """
+
+    step = 3
+
+    def hold(self):
+        self.env.polling_paused = True
+
+    def release(self):
+        self.env.polling_paused = False
+
+    async def poll(self, start, after, limit=POLL_LIMIT):
+        env = self.env
+        dut = env.dut
+        await wait_until(env, start)
+        dut.drv_arvalid.value = 0
+        dut.drv_awvalid.value = 0
+        dut.drv_wvalid.value = 0
+        dut.drv_araddr.value = REG_STATUS
+        dut.drv_rready.value = 1
+        dut.drv_bready.value = 1
+        dut.drv_select.value = 1
+
+        poll = Poll()
+        offering = True
+        waiting = False                  # address offered and not yet taken
+        held = flight = False
+        due = []                         # (response cycle, performed cycle)
+        idle_reads = 0
+        while offering or waiting or held or due:
+            await RisingEdge(dut.clk)
+            offered = offering or waiting
+            dut.drv_arvalid.value = int(offered)
+            await FallingEdge(dut.clk)
+            cycle = env.now()
+            poll.irq[cycle] = int(dut.irq.value)
+            arready = int(dut.dut_arready.value)
+            rvalid = int(dut.dut_rvalid.value)
+            answer = bool(due) and due[0][0] == cycle
+            env.check(arready == int(not held) and rvalid == int(answer),
+                      f"cycle {cycle}: arready {arready} and rvalid {rvalid}, "
+                      f"{int(not held)} and {int(answer)} expected")
+
+            if rvalid and answer:
+                _, performed = due.pop(0)
+                status = dut.dut_rdata.value.to_unsigned()
+                poll.reads.append((performed, status))
+                if status & STATUS_STATE == SEQ_IDLE:
+                    idle_reads += 1
+            performed_now = held and not flight and not rvalid
+            flight = performed_now
+            if performed_now:
+                held = False
+                due.append((cycle + 2, cycle))
+            if offered and arready:
+                held = True
+            waiting = offered and not arready
+            if idle_reads >= after or cycle - start > limit:
+                offering = False
+            if cycle - start > limit + 16:
+                break
+
+        dut.drv_arvalid.value = 0
+        await FallingEdge(dut.clk)
+        dut.drv_select.value = 0
+        env.check(idle_reads >= after, f"STATUS not idle within {limit} cycles of reads "
+                                       f"from cycle {start}")
+        return poll
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_axil_status_idle_commit(dut):
+    """STATUS performed in every cycle around the first idle cycle of a stop and of an abort."""
+    env = HostEnv(dut, seed=SEED_IDLE_COMMIT, backpressure=0.0)
+    least = pass_min(env.num_ch)
+    env.watchdog(24 * (6 * 2 * 224 * least + POLL_LIMIT) + 4 * 40000)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    await env.configure({REG_SHOTS: (least << 16) | least, REG_COLUMNS: 4})
+    buffers = [(IDLE_BUF_BASE + 0x2000 * index, IDLE_BUF_BYTES)
+               for index in range(IDLE_RING_SIZE)]
+    env.add_ring(RING_REC, IDLE_RING_BASE, IDLE_RING_SIZE, buffers)
+    await env.start_dma()
+
+    # o_irq carries the DMA interrupt too, so only STOPPED may raise it
+    await env.write(REG_DMA_IRQ_EN, 0)
+    await env.clocks(CLEAR_PER_CH * env.num_ch)
+    await env.wait_idle(4000)
+
+    passes = await idle_commit_sweep(env, AxilStatusPoller(env))
+    env.log.info("passes (halt, delay, first idle after the anchor, offsets): %s",
+                 [(result.halt, result.delay,
+                   None if result.first_idle is None else result.first_idle - result.anchor,
+                   sorted(result.offsets)) for result in passes])
+    env.watchdog(60000)
+    await env.final_checks()
+    await env.finish_host()

@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge, Lock, RisingEdge
 from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.constants import AxiResp
 
-from bk_model.config import REG_CTRL
+from bk_model.config import REG_CTRL, REG_STATUS
 from bk_top_env import LIVE_RESET, TopEnv
 
 # =============================================================================
@@ -638,6 +638,45 @@ class HostEnv(TopEnv):
         if result is None:
             return None, None
         return int.from_bytes(result.data, "little"), int(result.resp)
+
+    async def read_status(self):
+        """STATUS and the cycle it sampled, which is the cycle the slave performs the read in."""
+        performed = cocotb.start_soon(self._watch_read(REG_STATUS))
+        value = await self.read(REG_STATUS)
+        sampled = await performed
+        if sampled is None:
+            self.sb.error(f"STATUS read answered at cycle {self.now()} without being "
+                          "performed")
+            sampled = self.now()
+        return value, sampled
+
+    async def _watch_read(self, address, limit=200):
+        """Cycle in which the slave performs the next read of an address taken from now.
+
+        A read is performed once its address is held, with no read in flight
+        and no read response waiting, and the one performed before it may be
+        another agent's.
+        """
+        dut = self.dut
+        held = None
+        ours = False
+        flight = False
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            if str(dut.rst_n.value) != "1":
+                return None
+            if held is None:
+                held = not dut.dut_arready.value
+            performed = held and not flight and not dut.dut_rvalid.value
+            if performed and ours:
+                return self.now()
+            flight = performed
+            if performed:
+                held = False
+            if dut.dut_arvalid.value and dut.dut_arready.value:
+                held = True
+                ours = dut.dut_araddr.value.to_unsigned() == address
+        return None
 
     async def write_direct(self, address, data, strobe=0xF, data_delay=0):
         """Write on the directly driven bus; the data may follow the address.

@@ -81,6 +81,7 @@ def test_host_variant(testcase):
 
 # AXI4-Lite timing at the pins, each cycle driven by the tests' own master
 BUS_TESTS = [
+    "test_axil_status_idle_commit",
     "test_axil_random_cycles",
     "test_axil_same_register",
     "test_axil_read_hold",

@@ -13,6 +13,7 @@ from bk_model.config import (CTRL_COMMIT, ID_VALUE, REG_CNT_SEL, REG_COLUMNS,
                              REG_PASS_MIN, REG_SHOTS, REG_STATUS, REG_XT_CAL,
                              REG_XT_WDATA, REG_XT_WSEL, SHADOW_RESET,
                              commit_accepted, pass_min)
+from bk_idle_polls import POLL_LIMIT, Poll, StatusPoller, idle_commit_sweep, wait_until
 from bk_top_env import COUNTER_REGS, REF_LANE, ShotStim, TopEnv
 from stim.photon_mc import PhotonMC
 from tests.cases import top_scenes as scenes
@@ -25,6 +26,7 @@ SEED_WRITE_READ     = 201
 SEED_RESET_EDGES    = 202
 SEED_COUNTER_SWITCH = 203
 SEED_WEIGHT_FETCH   = 204
+SEED_IDLE_COMMIT    = 205
 
 NUM_CH          = int(os.environ.get("BK_NUM_CH", "32"))
 SHOTS           = pass_min(32)
@@ -817,6 +819,79 @@ async def test_apb_weight_fetch(dut):
         await fetch_weight(env, pins, [picks[1]], weights, "same selection again")
     env.log.info("weights fetched %s at %s", fetched, picks)
 
+    env.watchdog(60000)
+    await env.final_checks()
+    env.finish()
+
+
+# =============================================================================
+# 5 STATUS around a commit at idle
+# =============================================================================
+
+class ApbStatusPoller(StatusPoller):
+    """STATUS reads set up back to back, every second cycle, with o_irq in every cycle."""
+
+    step = 2
+
+    async def poll(self, start, after, limit=POLL_LIMIT):
+        env = self.env
+        dut = env.dut
+        h = env.h
+        await wait_until(env, start)
+        poll = Poll()
+        idle_reads = 0
+        while idle_reads < after and env.now() - start < limit:
+            await RisingEdge(dut.clk)
+            h["apb_psel"].value = 1
+            h["apb_penable"].value = 0
+            h["apb_pwrite"].value = 0
+            h["apb_paddr"].value = REG_STATUS
+            h["apb_pwdata"].value = 0
+            h["apb_pstrb"].value = 0
+            await FallingEdge(dut.clk)
+            setup = env.now()
+            poll.irq[setup] = int(dut.irq.value)
+
+            await RisingEdge(dut.clk)
+            h["apb_penable"].value = 1
+            await FallingEdge(dut.clk)
+            poll.irq[env.now()] = int(dut.irq.value)
+            env.check(int(dut.apb_pready.value) == 1,
+                      f"STATUS read set up in cycle {setup} has a wait state")
+            status = dut.apb_prdata.value.to_unsigned()
+            poll.reads.append((setup, status))
+            if status & STATUS_STATE == STATE_IDLE:
+                idle_reads += 1
+
+        await RisingEdge(dut.clk)
+        for name in ("apb_psel", "apb_penable", "apb_pwrite", "apb_paddr"):
+            h[name].value = 0
+        await FallingEdge(dut.clk)
+        env.sample()
+        env.check(idle_reads >= after, f"STATUS not idle within {limit} cycles of reads "
+                                       f"from cycle {start}")
+        return poll
+
+
+@cocotb.test(timeout_time=200, timeout_unit="ms")
+async def test_apb_status_idle_commit(dut):
+    """STATUS set up in every cycle around the first idle cycle of a stop and of an abort."""
+    env = TopEnv(dut, seed=SEED_IDLE_COMMIT, backpressure=0.0)
+    least = pass_min(env.num_ch)
+    env.watchdog(16 * (6 * 2 * 224 * least + POLL_LIMIT) + 4 * DRAIN_CYCLES)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+
+    # the commit of the clear shows from the cycle after the first idle cycle
+    await env.configure({REG_SHOTS: (least << 16) | least, REG_COLUMNS: 4})
+    await env.wait_idle(4 * CLEAR_PER_CH * env.num_ch)
+
+    passes = await idle_commit_sweep(env, ApbStatusPoller(env))
+    env.log.info("passes (halt, delay, first idle after the anchor, offsets): %s",
+                 [(result.halt, result.delay,
+                   None if result.first_idle is None else result.first_idle - result.anchor,
+                   sorted(result.offsets)) for result in passes])
     env.watchdog(60000)
     await env.final_checks()
     env.finish()

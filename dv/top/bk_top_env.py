@@ -55,6 +55,12 @@ RATE_MIN_INTERVAL = 224
 RATE_BUCKET_DEPTH = 64
 RATE_REFILL_CYC   = 256
 DSP_MARGIN        = 20000       # DSP work of the last period at 32 channels
+
+# STATUS fields
+STATUS_STATE      = 0x7
+STATUS_IN_USE     = 8
+STATUS_CURRENT    = 12
+STATUS_CLEAR_DONE = 16
 STATUS_CALIBRATED = 17
 STATUS_CAL_BUSY   = 18
 
@@ -212,7 +218,8 @@ class TopEnv:
         self.commit_from = None        # first cycle the pending commit can be taken
         self.commit_waits = []         # strobes at which the pending commit found no slot
         self.halt_cycle = None         # last stop or abort write
-        self.status_busy_cycle = None  # last STATUS read that was not idle
+        self.status_busy_cycle = None  # cycle sampled by the last STATUS read that was not idle
+        self.slot_log = [(0, 0)]       # (first cycle STATUS shows it, current slot)
         self.seq_state = SEQ_INIT
         self.clear_end = None          # first idle cycle after the initial clear
         self.enable_kept = False
@@ -390,18 +397,38 @@ class TopEnv:
         await self.write(REG_CTRL, 1 << CTRL_ABORT)
 
     async def wait_idle(self, limit_cycles):
-        """Poll STATUS until the sequencer is idle."""
+        """Poll STATUS until the sequencer is idle, each read checked against the model."""
         start = self.cycle
         status = None
         while self.cycle - start < limit_cycles:
-            status = await self.read(REG_STATUS)
-            if status & 0x7 == SEQ_IDLE:
-                self.on_idle(status)
+            status, sampled = await self.read_status()
+            self.status_read(sampled, status)
+            if status & STATUS_STATE == SEQ_IDLE:
                 return status
-            self.status_seen(status)
             await self.clocks(64)
         raise AssertionError(f"sequencer not idle within {limit_cycles} cycles "
                              f"(STATUS {status:#010x})")
+
+    async def read_status(self):
+        """STATUS and the cycle it sampled, which is the setup phase of the read."""
+        setup = cocotb.start_soon(self._apb_setup_cycle(REG_STATUS))
+        value = await self.read(REG_STATUS)
+        sampled = await setup
+        if sampled is None:
+            self.sb.error(f"STATUS read returned at cycle {self.cycle} without a setup phase "
+                          "seen on the bus")
+            sampled = self.cycle - 1
+        return value, sampled
+
+    async def _apb_setup_cycle(self, address, limit=64):
+        h = self.h
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk)
+            if h["apb_psel"].value and not h["apb_penable"].value \
+                    and not h["apb_pwrite"].value \
+                    and h["apb_paddr"].value.to_unsigned() == address:
+                return self.now()
+        return None
 
     async def wait_columns_started(self, count, limit_cycles):
         start = self.cycle
@@ -711,14 +738,15 @@ class TopEnv:
     # Commits and context slots
     # =========================================================================
 
-    def advance_clear(self):
+    def advance_clear(self, cycle=None):
         """End of the initial clear: the sequencer idles, or starts a kept enable.
 
         A commit pending through the clear is taken in the first idle cycle
         with the shadow set of that cycle. Every event of this cycle is
         handled after this call, so a shadow write in it misses the copy.
         """
-        if self.seq_state != SEQ_INIT or self.clear_end is None or self.cycle < self.clear_end:
+        cycle = self.cycle if cycle is None else cycle
+        if self.seq_state != SEQ_INIT or self.clear_end is None or cycle < self.clear_end:
             return
         if self.enable_kept:
             # taken at the first strobe of the run, before its first bind
@@ -729,32 +757,76 @@ class TopEnv:
             self._take_commit(self.clear_end)
 
     def status_seen(self, status):
-        """A STATUS read: a sequencer not yet idle bounds when a later idle began."""
-        if status & 0x7 != SEQ_IDLE:
-            self.status_busy_cycle = self.cycle
+        """A STATUS read through the APB host that returned in this cycle."""
+        self.status_read(self.cycle - 1, status)
 
-    def on_idle(self, status=None):
-        """STATUS read idle: a commit left pending by a stop or an abort is taken.
+    on_idle = status_seen
 
-        The sequencer reaches idle at some cycle before the read, so the
-        commit cycle recorded here is the read's. The first idle cycle lies
-        after the last STATUS read that was not idle and after the stop or
-        abort, which bounds the commit for the canceller's hold.
+    def status_read(self, sampled, status):
+        """One STATUS read against the model, at the cycle it sampled.
+
+        Reads must come in the order of their cycles. A commit taken in a
+        cycle shows from the next one, so a read sampled in the first idle
+        cycle still shows the context from before the commit taken there.
         """
-        if self.seq_state == SEQ_INIT:
-            self.sb.error(f"STATUS idle at cycle {self.cycle}, before the initial clear "
-                          f"predicted to end at cycle {self.clear_end}")
+        where = f"STATUS {status:#010x} sampled in cycle {sampled}"
+        state = status & STATUS_STATE
+        if self.seq_state == SEQ_INIT and self.clear_end is not None \
+                and sampled >= self.clear_end:
+            self.advance_clear(sampled)
+
+        # init clear
+        if self.clear_end is not None and (state == SEQ_INIT) != (sampled < self.clear_end):
+            self.sb.error(f"{where}: state {state}, and the first idle cycle after reset "
+                          f"is {self.clear_end}")
+        if self.clear_end is None and state == SEQ_IDLE and self.seq_state == SEQ_INIT:
+            self.sb.error(f"{where}: idle before the end of the initial clear is known")
+        self.check(bool(status >> STATUS_CLEAR_DONE & 1) == (state != SEQ_INIT),
+                   f"{where}: init-clear-done bit against state {state}")
+
+        # sequencer state
+        if state == SEQ_IDLE and self.seq_state != SEQ_IDLE:
+            self._reach_idle(sampled, status)
+        elif state not in (SEQ_INIT, SEQ_IDLE):
+            self.status_busy_cycle = sampled
+
+        # current context
+        slot = self.slot_shown(sampled)
+        shown = status >> STATUS_CURRENT & 3
+        self.check(shown == slot, f"{where}: current context {shown}, model slot {slot}")
+        self.check(status >> (STATUS_IN_USE + slot) & 1,
+                   f"{where}: current slot {slot} not shown in use")
+
+    def _reach_idle(self, sampled, status):
+        """First idle STATUS read after a run: a commit left pending is taken.
+
+        The first idle cycle lies after the stop or abort, after the last
+        read that was not idle and no later than this read. The commit is
+        taken in that cycle, or at the cycle after its write when that is
+        later. When the reads leave the cycle open, a read that still shows
+        the current slot was sampled in the first idle cycle itself.
+        """
         self.running = False
         self.seq_state = SEQ_IDLE
         self.stop_written = False
-        if self.commit_pending:
-            earliest = max(cycle for cycle in (self.halt_cycle, self.status_busy_cycle,
-                                               self.commit_from - 1)
-                           if cycle is not None) + 1
-            self._take_commit(self.cycle, idle_from=earliest)
-        if status is not None and status >> 12 & 3 != self.slot_current:
-            self.sb.error(f"STATUS current context {status >> 12 & 3} at cycle {self.cycle}, "
-                          f"model slot {self.slot_current}")
+        if not self.commit_pending:
+            return
+        earliest = max([cycle + 1 for cycle in (self.halt_cycle, self.status_busy_cycle)
+                        if cycle is not None] + [self.commit_from])
+        kept = status >> STATUS_CURRENT & 3 == self.slot_current
+        if earliest >= sampled:
+            self._take_commit(earliest, idle_from=earliest)
+        elif kept and commit_accepted(self.shadow, self.num_ch):
+            self._take_commit(sampled, idle_from=sampled)
+        else:
+            self._take_commit(sampled - 1, idle_from=earliest, shown_from=sampled)
+
+    def slot_shown(self, cycle):
+        """Current slot that STATUS shows in a cycle."""
+        for first, slot in reversed(self.slot_log):
+            if first <= cycle:
+                return slot
+        return self.slot_log[0][1]
 
     def live_slots(self):
         """Slots held at a strobe: the running coarse and zoom columns and the queued one.
@@ -798,12 +870,14 @@ class TopEnv:
             return None
         return -1
 
-    def _take_commit(self, cycle, live=(), idle_from=None):
+    def _take_commit(self, cycle, live=(), idle_from=None, shown_from=None):
         """Shadow set into the lowest free slot, or refused for a pass below PASS_MIN.
 
         Returns False, with the commit left pending, when no slot is free.
         An idle commit (idle_from, the earliest cycle it can have been taken)
-        also avoids the slot of a canceller batch still running.
+        also avoids the slot of a canceller batch still running. The new slot
+        shows in STATUS from the next cycle, or from shown_from when the
+        commit cycle is known only as a range.
         """
         free = [slot for slot in range(NUM_CTX)
                 if slot != self.slot_current and slot not in live]
@@ -823,6 +897,7 @@ class TopEnv:
         if applied:
             self.current_regs = dict(self.shadow)
             self.slot_current = free[0]
+            self.slot_log.append((cycle + 1 if shown_from is None else shown_from, free[0]))
         else:
             ctx = Context.from_registers(self.shadow, self.num_ch)
             self.log.info("commit at cycle %d refused: %d coarse and %d zoom shots",

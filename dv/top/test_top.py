@@ -179,3 +179,14 @@ BUS_TESTS = [
 @pytest.mark.parametrize("testcase", list(_params(BUS_TESTS)))
 def test_top_bus(testcase):
     _run(testcase, module="bk_top_bus_tests")
+
+
+# STATUS read in every cycle around idle, at 8 channels for short periods
+BUS_TESTS_8CH = [
+    "test_apb_status_idle_commit",
+]
+
+
+@pytest.mark.parametrize("testcase", list(_params(BUS_TESTS_8CH)))
+def test_top_bus_8ch(testcase):
+    _run(testcase, num_ch=8, module="bk_top_bus_tests")

@@ -354,9 +354,10 @@ review or reasoning.
     its bank cleared, which frees that bank's columns. The top-level
     environment models the wait, but only the host unit test
     `commit_waits_for_slot` exercises it. The environment learns that the
-    sequencer reached idle after a stop or abort only from a `STATUS` read,
-    records such a commit at that read's cycle, and flags any shadow write
-    made while a commit may be waiting.
+    sequencer reached idle after a stop or abort only from `STATUS` reads,
+    places such a commit in the first idle cycle as closely as the reads
+    bound it, and flags any shadow write made while a commit may be
+    waiting.
 20. The periods in flight keep both context slots of a period busy from the
     end of its column until the range estimator has formed its last record,
     so no beat of the pile-up unit, the canceller, the matched filter, the
@@ -414,9 +415,6 @@ review or reasoning.
     8-channel netlist is of `1c89985`, and
     the cell sum of the layout blocks is given against
     the netlist of `59f5737` (section 5.1 of `doc/synthesis.rst`).
-25. The idle check of the top-level environment compares the context in
-    `STATUS` with the model once a commit at idle is taken. A `STATUS` read
-    set up in the first idle cycle correctly shows the context from before
-    that commit (interface section 4), so a test that polls `STATUS` in
-    that cycle fails the check. `test_apb_reset_edges` waits past that
-    cycle, and the environment itself is unchanged.
+25. `test_apb_status_idle_commit` and `test_axil_status_idle_commit` read
+    `STATUS` in every cycle from four before to four after the first idle
+    cycle of a stop and of an abort with a commit pending, and pass.
