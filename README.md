@@ -415,6 +415,10 @@ review or reasoning.
     8-channel netlist is of `1c89985`, and
     the cell sum of the layout blocks is given against
     the netlist of `59f5737` (section 5.1 of `doc/synthesis.rst`).
-25. `test_apb_status_idle_commit` and `test_axil_status_idle_commit` read
-    `STATUS` in every cycle from four before to four after the first idle
-    cycle of a stop and of an abort with a commit pending, and pass.
+25. The environment's own `STATUS` polls are at least two cycles apart, so
+    when none of them falls in the first idle cycle it accepts a read there
+    that shows either the slot from before the commit or the new one. Only
+    `test_apb_status_idle_commit` and `test_axil_status_idle_commit`, which
+    read in every cycle from four before to four after that cycle, pin it.
+    The bank-cleared bits and the in-use mask of `STATUS` are not predicted,
+    only the in-use bit of the current slot.
