@@ -1339,7 +1339,7 @@ described with their units, as listed below.
 =============================================  =====  ==========================
 Files                                          Tasks  Description
 =============================================  =====  ==========================
-``formal/admit/admit.sby``                     7      admission arbiter unit,
+``formal/admit/admit.sby``                     8      admission arbiter unit,
                                                       section 7
 ``formal/hist/hist.sby``, ``hist_bmc.sby``     2      histogram engines and
                                                       reference histogram,
@@ -1347,6 +1347,11 @@ Files                                          Tasks  Description
 ``formal/recbuf/recbuf.sby``                   2      host unit, section 9
 ``formal/dma/dma_port.sby``,                   12     DMA and export unit,
 ``dma_owner.sby``, ``dma_wback.sby``                  section 8.1
+``formal/seq/seq_count.sby``,                  5      32-bit counters,
+``formal/host/host_count.sby``,                       section 3.6
+``formal/dma/dma_count.sby``,
+``formal/admit/admit_count.sby``,
+``formal/ingress/ingress_count.sby``
 =============================================  =====  ==========================
 
 The DMA proofs include the order of the status write-backs of both rings and
@@ -1354,6 +1359,119 @@ their place after the data responses of their own jobs (``dma_wback.sby``).
 At revision ``3d5cdf3`` all 23 tasks passed in 2 min 58 s of wall time and
 7.3 CPU-min, four at a time on a machine shared with layout runs, under a
 load average near 8.
+The counter tasks of section 3.6 were added after that run.
+
+3.6 Counter saturation
+----------------------
+
+Every 32-bit counter of the interface specification (sections 6.1 and 9.4)
+is proved at its full width in the module that holds it. One check,
+``formal/common/bk_count_fv.sv``, is attached to each counter together with
+the counter's increment ``k`` of the cycle and its clear, and compares each
+cycle with the one before. Its assertions are listed below.
+
+=================  =========================================================
+Assertion          Rule
+=================  =========================================================
+``a_reset_zero``   after a reset cycle the counter reads 0
+``a_clear_zero``   after a cycle with its clear it reads 0, whatever ``k``
+``a_never_down``   otherwise the counter never decreases
+``a_full_stays``   otherwise 0xFFFFFFFF stays 0xFFFFFFFF, for any ``k``
+``a_step_added``   otherwise a counter below 0xFFFFFFFF reads
+                   ``min(old + k, 0xFFFFFFFF)``
+=================  =========================================================
+
+The first cycle is a reset cycle, and from then on reset and every input of
+the module are free unless stated below. Each task is an unbounded proof by
+k-induction at depth 1. The saturation lies 2\ :sup:`32` increments from
+reset, so no bounded run or simulation reaches it and only the induction step
+covers it.
+
+The counters, their increments and their clears are listed below.
+
+=================  ===================  ==================================  ===============
+Counter            Module (task)        Increment ``k`` in a cycle          Clear
+=================  ===================  ==================================  ===============
+``LASER_IDLE``     ``bk_shot_seq``      at a trigger that counts            none
+                   (``seq_count``)      (``idle_add``), the held wait
+                                        ``late_r`` plus that cycle's
+                                        ``late``, up to 2\ :sup:`32`
+``late_r`` (wait)  ``bk_shot_seq``      ``late``                            a trigger or
+                   (``seq_count``)                                          a start
+``OVERRUNS``       ``bk_host_regs``     ``i_overrun``                       none
+                   (``host_count``)
+``COL_DROPS``      ``bk_host_regs``     ``i_col_drop`` plus                 none
+                   (``host_count``)     ``i_lost_count`` when
+                                        ``i_lost_valid``, 0 to 4
+``COL_DONE``       ``bk_host_regs``     ``i_col_done``                      none
+                   (``host_count``)
+``REC_ERRS``       ``bk_host_regs``     ``i_rec_err``                       none
+                   (``host_count``)
+``CNT_OFFERED``    ``bk_admit_lane``    ``i_offer_valid`` of the cycle      ``i_cnt_clear``
+                   (``admit_count``)    before
+``CNT_ACCEPTED``   ``bk_admit_lane``    ``i_grant`` of the cycle before     ``i_cnt_clear``
+                   (``admit_count``)
+``CNT_TRUNC``      ``bk_admit_lane``    ``inc_trunc_r``                     ``i_cnt_clear``
+                   (``admit_count``)
+``CNT_NOTKEPT``    ``bk_admit_lane``    ``inc_notkept_r``, up to 9          ``i_cnt_clear``
+                   (``admit_count``)
+``CNT_ORDER``      ``bk_ingress``       ``order_err`` of the lane, each of  ``i_cnt_clear``
+                   (``ingress_count``)  the 33 lanes at ``NUM_CH = 32``
+``CNT_PORT``       ``bk_ingress``       ``port_err`` of the lane, each of   ``i_cnt_clear``
+                   (``ingress_count``)  the 33 lanes
+``REC_DROPS``      ``bk_dma_regs``      ``i_drops`` of the record ring,     none
+                   (``dma_count``)      0 to 2
+``EXP_DROPS``      ``bk_dma_regs``      ``i_drops`` of the export ring      none
+                   (``dma_count``)      plus ``i_exp_refused``, 0 to 3
+``REC_DESCS``      ``bk_dma_regs``      ``i_done`` of the record ring       none
+                   (``dma_count``)
+``EXP_DESCS``      ``bk_dma_regs``      ``i_done`` of the export ring       none
+                   (``dma_count``)
+=================  ===================  ==================================  ===============
+
+The increments of ``LASER_IDLE``, ``CNT_TRUNC`` and ``CNT_NOTKEPT`` are
+read from the module's own registers, so these proofs cover the saturating
+sum and not the number of idle cycles or events counted, which the
+simulations compare with the model (section 2.3). The wait of a trigger is
+checked as a counter of its own, so a wait of more than 2\ :sup:`32` - 1
+cycles saturates before it is added instead of wrapping.
+
+The not-kept increment adds the queue entries removed in a cycle and a
+refused arrival in the 4 bits of a queue count. Task ``notkept`` of
+``admit.sby`` proves at ``ENG_CH = 4``, in the environment and with the
+occupancy lemmas of the ``guarantee`` task, that this sum never wraps
+(``a_notkept_whole``, at most 9).
+
+The DMA harness assumes that a ring reports at most two drops in a cycle,
+one at its intake and one at retirement, as ``bk_dma_ring`` drives them.
+``bk_dma_regs`` adds an export refused at its first beat to the export
+ring's drops in 2 bits, so three drops in the cycle of a refusal would count
+as none. Without the assumption ``a_step_added`` of ``EXP_DROPS`` fails in
+that case.
+
+Each harness was also run once, outside ``make formal``, against copies of
+its RTL with one fault planted by hand. Seven copies lost a saturation, two
+a clear, three part of an increment (the lost columns of ``COL_DROPS``, the
+refused export of ``EXP_DROPS`` and the offers of a lane), and one formed the
+not-kept sum in 3 bits. Every one of the 13 copies failed its proof.
+
+The tasks were each run alone with ``sby -f`` and a prefix of their own, as
+``scripts/formal.sh`` calls them, on a machine of 8 cores shared with layout
+runs under a load average between 11 and 15. The times are listed below.
+
+==========================  ===============  ==========  =========
+Task                        Proof            Wall (s)    CPU (s)
+==========================  ===============  ==========  =========
+``seq_count``               k-induction, 1   2.8         1.9
+``host_count``              k-induction, 1   2.0         1.6
+``dma_count``               k-induction, 1   0.8         0.6
+``admit_count``             k-induction, 1   1.0         0.8
+``ingress_count``           k-induction, 1   16.1        15.0
+``admit.sby`` ``notkept``   k-induction, 6   2.6         2.4
+==========================  ===============  ==========  =========
+
+No concurrent form of these assertions runs in simulation, because the
+modules that hold the counters carry none.
 
 4 Coverage
 ==========

@@ -294,7 +294,9 @@ Test                Stimulus
 ==================  ==========================================================
 
 Not covered by the tests: counter saturation at ``2^32 - 1`` and ``G`` above
-4 (asserted at the input instead).
+4 (asserted at the input instead). The saturation and the clear of the four
+counters are proved on one lane with every input free (``admit_count.sby``,
+verification specification, section 3.6).
 
 The shares measured by the flood tests above (``make test``, ``test_admit``
 at ``ENG_CH = 16``), at ``G = 4``, quantum 1 and dither on unless stated,
@@ -339,6 +341,9 @@ Task               Property                                    Induction
 ``progress``       a guaranteed head is granted within 4       4
                    cycles, and a guaranteed offer appears on
                    ``o_upd`` within 34 cycles
+``notkept``        the not-kept increment of a lane, removed   6
+                   entries plus a refused arrival, never
+                   wraps in its 4 bits
 =================  ==========================================  ===========
 
 The induction closes with lemmas on the queue occupancy (in the lanes) and on
@@ -346,8 +351,8 @@ the kept-event stream of the checked channel (in the harness), which are
 proved together with the property. The same rules run as concurrent
 assertions in every unit test (``a_guarantee_space``, ``a_no_push_after_end``,
 ``a_removal_clears_slot``). Run as part of ``make formal``, the seven tasks
-took 7 minutes 41 seconds in all in parallel on a machine loaded by other
-jobs, with 5 minutes 40 seconds of processor time.
+before ``notkept`` took 7 minutes 41 seconds in all in parallel on a machine
+loaded by other jobs, with 5 minutes 40 seconds of processor time.
 
 In the ``progress`` task the solver picks one offer among the first ``G`` of
 its channel's shot, with ``G`` taken from the context at the live marker, and

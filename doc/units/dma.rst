@@ -498,7 +498,8 @@ engine are covered by ``test_run_cleared_read_waiting``,
 8.1 Formal proofs
 -----------------
 
-Three SymbiYosys harnesses in ``formal/dma`` run in ``make formal``. All start
+Three SymbiYosys harnesses in ``formal/dma`` prove the rings and the port in
+``make formal``, and a fourth the DMA counters (see below). All three start
 from one reset cycle. The subordinate is free in every ready and in the timing
 and code of every response, within the AXI4 rules: a write response only for a
 burst whose address and last data beat have both been taken, read data only
@@ -601,6 +602,11 @@ Task                   Property                                   Proof         
                        write, a job dropped after an error on
                        its own data
 =====================  =========================================  ============  =====
+
+A fourth harness, ``bk_dma_count_fv`` (``dma_count.sby``), proves the
+saturation of ``REC_DROPS``, ``EXP_DROPS``, ``REC_DESCS`` and ``EXP_DESCS`` on
+``bk_dma_regs`` alone, with every input free except that a ring reports at
+most two drops in a cycle (verification specification, section 3.6).
 
 The ``data`` and ``order`` tasks of ``dma_wback`` were also run once with the
 product's response queue of 16 entries, by adding ``-G OQ_DEPTH=16`` to their

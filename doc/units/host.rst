@@ -523,7 +523,10 @@ unmapped_read_error (8)     PSLVERR and data 0 in the access phase of an
 ==========================  ====================================================
 
 The saturation of the 32-bit counters is not simulated, because it needs
-2^32 events.
+2^32 events. It is proved instead for ``OVERRUNS``, ``COL_DROPS`` (two or more
+drops in one cycle included), ``COL_DONE`` and ``REC_ERRS`` on
+``bk_host_regs`` with every input free (``formal/host/host_count.sby``,
+verification specification, section 3.6).
 
 The SymbiYosys proof in ``formal/recbuf`` (``recbuf.sby``, task ``prove``)
 shows that a column leaves the record buffer whole or not at all. It runs

@@ -283,6 +283,11 @@ of the unit alone with
 of 32 and 8, and Yosys elaborates it at ``NUM_CH = 8`` without latches or
 undriven nets.
 
+The saturation of the order-error and port-contract-error counters of all
+33 lanes, and their clear, are proved at ``NUM_CH = 32`` with every input
+free (``formal/ingress/ingress_count.sby``, verification specification,
+section 3.6). No test reaches ``2^32 - 1``.
+
 The admission tests in ``dv/unit/admit`` add ``zoom_entries``, which offers
 zoom bins with three window records per shot and checks that a record
 reaches the truncation memory only when its window does not start after the

@@ -475,6 +475,11 @@ zoom columns at ``o_col_done`` and lost columns, must be zero in ``IDLE`` and
 ``INIT``, and ``o_lost_valid`` may only follow an abort taken in ``RUN`` or
 ``STOPPING``.
 
+The saturation of ``o_idle_cycles`` and of the separate count of late
+cycles is proved with every input free (``formal/seq/seq_count.sby``,
+verification specification, section 3.6), because no test reaches
+``2^32 - 1``.
+
 6.1 Results
 -----------
 

@@ -642,4 +642,28 @@ module bk_admit_formal
   end
 `endif
 
+`ifdef ADMIT_NOTKEPT
+  // ==========================================================================
+  // Not-kept increment
+  // ==========================================================================
+
+  // The removed entries and a refused arrival of one cycle are added in the
+  // width of a queue count, which the occupancy lemmas keep from wrapping.
+  localparam int NOTKEPT_W = bk_admit_pkg::QCNT_W + 1;
+
+  for (genvar c = 0; c < CH; c++) begin : g_notkept
+    logic [NOTKEPT_W-1:0] notkept_sum;
+
+    assign notkept_sum = NOTKEPT_W'(u_dut.g_lane[c].u_lane.removed)
+                         + NOTKEPT_W'(u_dut.g_lane[c].u_lane.arrive_space
+                                         || u_dut.g_lane[c].u_lane.arrive_discard);
+
+    always_comb begin
+      if (rst_n) begin
+        a_notkept_whole : assert (notkept_sum == NOTKEPT_W'(u_dut.g_lane[c].u_lane.inc_notkept));
+      end
+    end
+  end
+`endif
+
 endmodule

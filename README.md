@@ -115,7 +115,7 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 | `make test` | unit tests, top-level tests of both variants (cocotb on Verilator, assertions on) and the model self-tests |
 | `make coverage` | the same suite with Verilator line and user coverage, merged with `verilator_coverage` and reported per unit with lcov and genhtml (`scripts/coverage.py`); fails on a failed test, below 90% of lines or branches, or on a cover point not hit |
 | `make elab` | Yosys elaboration, failing on latches, loops, undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs of admission (prefix, guarantee, progress), histogram forwarding, the record buffer and the DMA rings |
+| `make formal` | SymbiYosys proofs of admission (prefix, guarantee, progress), histogram forwarding, the record buffer, the DMA rings and the saturation of every 32-bit counter |
 | `make mutants` | the 30 rows of the mutant table against their tests |
 | `make planted` | the deliberate test bugs of `dv/mutants/planted.tsv`, each on a copy of `rtl/` against its test, outside CI |
 | `make ci` | lint, coverage (which runs the test suite once), elab, formal and mutants; `.ci/run` prints its wall and CPU time at the end |
@@ -167,6 +167,7 @@ column with dither on.
 | DMA requests held until taken (AW, AR, W), both rings, any subordinate, pipelined ring engine | proved, unbounded (abc pdr for AW and AR, k-induction depth 1 with lemmas for W) | `make formal` (`dma_port.sby`) |
 | Each DMA ring reads and writes only descriptors it owns, read with the done flag clear, and only their buffers, never a buffer ending above 2^32, ring of up to 4, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas), each ring alone | `make formal` (`dma_owner.sby`) |
 | DMA status write-back only after every data burst of its job is addressed and answered OKAY, to the oldest job's descriptor, and status responses retiring jobs in order (HEAD only on OKAY, drops only when quiet), both rings, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas); both tasks also passed once at the design's 16 entries outside CI | `make formal` (`dma_wback.sby`) |
+| Every 32-bit counter of the register map (`LASER_IDLE`, `OVERRUNS`, `COL_DROPS`, `COL_DONE`, `REC_ERRS`, the six channel counters of every lane, `REC_DROPS`, `EXP_DROPS`, `REC_DESCS`, `EXP_DESCS`) at full width: 0 after reset or its clear, otherwise never lower, held at 0xFFFFFFFF, and min(old + k, 0xFFFFFFFF) after a step of k, several counts in one cycle included | proved, unbounded (k-induction, depth 1), each in its own module with free inputs (the DMA counters with at most two drops per ring and cycle), and the not-kept step of a lane never wrapping at 4 channels (depth 6); 6 tasks, each run alone, 22 s of CPU time in all | `make formal` (`seq_count.sby`, `host_count.sby`, `dma_count.sby`, `admit_count.sby`, `ingress_count.sby`, `admit.sby` task `notkept`) |
 | Canceller hazard assertion for every batch stage (`no_read_of_channel_in_flight`) against two deliberate test bugs that clear the pending bit one and two stages early | both caught by that assertion first | `make planted` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
@@ -195,7 +196,7 @@ below.
 | Unit and top-level tests, instrumented | passed, with the expected failures of known issues 3 to 8 | `make coverage` |
 | Elaboration | passed | `make elab` |
 | Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
-| Proofs | passed | `make formal` |
+| Proofs | passed, and the six counter tasks added since that run passed each on its own | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, block by block | 13 of 30 blocks routed clean with their files unchanged since, 17 without such a run (known issue 11) | `make pnr` |
@@ -420,3 +421,12 @@ review or reasoning.
     that commit (interface section 4), so a test that polls `STATUS` in
     that cycle fails the check. `test_apb_reset_edges` waits past that
     cycle, and the environment itself is unchanged.
+26. The counter proofs (section 3.6 of `doc/verification.rst`) take the
+    increments of `LASER_IDLE`, `CNT_TRUNC` and `CNT_NOTKEPT` from the
+    module's own registers, so they prove the saturating sum but not what is
+    counted, which only the simulations compare with the model. No
+    concurrent form of the counter assertions runs in simulation. The DMA
+    counter proof assumes at most two drops per ring and cycle, as
+    `bk_dma_ring` drives them. `bk_dma_regs` adds an export refused at its
+    first beat to the export ring's drops in 2 bits, so a third drop in that
+    cycle would make the sum wrap to 0.
