@@ -96,12 +96,18 @@ Tap                                                 Use
                                                     context, drop and
                                                     overrun
 ``u_ingress.o_offer_valid``, ``o_offer``            offered events per channel
+``u_ingress.i_plan``                                zoom plans of the shot's
+                                                    bank, read at every zoom
+                                                    shot
 ``g_engine[e].u_admit.o_upd_valid``, ``o_upd``      kept events
 ``g_engine[e].u_admit.o_tr_valid``, ``o_tr``        truncation and entry
                                                     records
 ``u_dsp.o_valid``, ``i_ready``, ``o_beat``          bank read of reference,
                                                     zoom and coarse jobs
                                                     (counts as read)
+``u_peak.o_item_valid``, ``i_item_ready``,          plan of every coarse job,
+``o_item``, ``o_plan``                              read when its job end
+                                                    item is taken
 ``u_range.o_rec_valid``, ``o_rec_kind``,            cycles of each column's
 ``o_rec_data``                                      first and last record
 ``tvalid``, ``tready`` and ``tlast`` at the port    cycle at which each
@@ -197,6 +203,30 @@ When the zoom jobs of column ``j`` have been read:
    must then be the dropped one, and a delivered column must have ended
    with the kept one.
 
+The zoom plans are checked at both ends of the plan store.
+
+9. A coarse job writes its plan before its first item (peak detector
+   description, section 2.5), so the plan of ``(bank, ch)`` is read from
+   ``o_plan`` when the job end item of the channel's coarse job is taken.
+   Its three windows, valid bits and starts included, must equal the
+   model's ``zoom_plan`` of the column and channel in window order, and an
+   invalid window must have start 0. A job whose item carries the drop flag
+   must leave an empty plan, and the flag may be set only in a column that
+   the column-done strobe drops or after a ``CTRL.ABORT`` write. A job whose
+   bank read began at or before an abort and whose job end item came after
+   it may have lost the bins of its later beats at the peak detector
+   (datapath specification, section 8.3), so its plan is not compared, and
+   the test log lists each such job with the abort cycle. Every column whose
+   coarse jobs have been read must have handed one plan per channel by the
+   end of the test, and a second plan for the same column and channel, or a
+   plan of a column whose coarse pass was not checked, is an error. Columns
+   abandoned by a reset are exempt.
+10. At every zoom shot the plans that ingress reads for the bank of the
+    shot must equal the model's plans of the zoom column for every channel.
+    They are sampled in the cycle of the sequencer's shot marker, not in
+    the cycle in which ingress takes them (ingress description, section
+    2.1).
+
 A model call that fails or does not exist is reported as an error, so a
 column is never passed without its prediction.
 
@@ -215,8 +245,13 @@ and once with no abort at all. A run aborted in the coarse jobs of column 2
 from bin pair 100 of channel 3 on, after a calibration of two columns, must
 leave the model's weights of column 1 and no calibration running, and with
 a command written before column 2 it must leave the command taken, every
-weight zero and the calibration running. It also compares the monitor field
-lists with the shared package layouts.
+weight zero and the calibration running. In that run the plan of channel 3,
+whose job the abort cuts, is the only one not compared, and the later
+channels must leave empty plans. A wrong window start at the peak detector,
+also in the flooded channel, a missing plan, a plan of a column that was
+never read and a wrong window read by ingress in every fourth zoom shot must
+each be reported. It also compares the monitor field lists, the plan window
+included, with the shared package layouts.
 
 The harness asserts that ``tdata`` and ``tlast`` hold while ``tvalid`` is
 high and ``tready`` low, that ``pready`` is high in every access phase except
@@ -2287,6 +2322,46 @@ Test                                Result  Time
 ``test_axil_random_cycles``         pass    1.8
 ==================================  ======  =====
 
+The zoom-plan checks of section 2.1 (checks 9 and 10) were run, after they
+were added, on the tests listed below, one at a time with pytest under a
+shared load. ``H`` marks the host-attached variant. The table gives the
+plans compared at the peak detector, the valid windows among them, the plans
+left out after an abort and the zoom shots whose ingress plans were
+compared. Every compared plan equalled the model, and the dropped jobs left
+empty plans. ``test_close_echoes`` failed only its own check (known issue
+7). ``test_apb_register_fields``, ``test_trigger_low_in_reset``,
+``test_apb_write_read``, ``test_axil_read_hold`` and the 18 tests of
+``test_scoreboard_model.py`` also passed. The other top-level tests, the
+instrumented suite and the gate-level run were not run with these checks.
+
+================================  ========  ======  ========  ========  ========  ========
+Test                              Channels  Result  Compared  Valid     Left      Zoom
+                                                    plans     windows   out       shots
+================================  ========  ======  ========  ========  ========  ========
+``test_quiet_scene``              32        pass    96        84        0         252
+``test_four_groups``              32        pass    96        288       0         384
+``test_close_echoes``             32        xfail   96        126       0         384
+``test_stop_abort_reenable``      32        pass    191       120       1         336
+``test_reset_mid_traffic``        32        pass    64        56        0         168
+``test_xt_region_target``         32        pass    64        0         0         256
+``test_column_count_change``      32        pass    544       544       0         1428
+``test_commit_in_flight``         32        pass    224       196       0         720
+``test_bright_saturated_echo``    32        pass    64        56        0         256
+``test_retro_saturation``         32        pass    32        3         0         84
+``test_abort_zoom_tail``          8         pass    40        72        0         62
+``test_slot_reuse_dsp_tail``      8         pass    128       384       0         464
+``test_abort_first_coarse_job``   8         pass    534       810       10        578
+``test_abort_last_coarse_job``    8         pass    526       1144      18        799
+``test_abort_first_zoom_job``     8         pass    544       813       0         510
+``test_abort_last_zoom_job``      8         pass    544       809       0         561
+``test_abort_zoom_sweep``         8         pass    357       645       3         563
+``test_abort_batch_slot``         8         pass    167       0         1         385
+``test_abort_xt_calibration``     8         pass    102       75        2         243
+``test_records_in_order``         8 H       pass    56        49        0         224
+``test_error_data_write``         8 H       pass    136       119       0         544
+``test_dma_error_data_middle``    8 H       pass    104       91        0         377
+================================  ========  ======  ========  ========  ========  ========
+
 6 Not covered
 =============
 
@@ -2309,10 +2384,12 @@ The items below are not checked by these tests.
   dither is off. Only the unit test ``ctx_held_to_close`` of the sequencer
   holds a slot behind a late bank clear.
 * The cycle in which a job starts at the peak detector. The testbench has
-  no tap there, so the job-start abort tests take it as 44 cycles after the
+  no tap at its input, so the job-start abort tests take it as 44 cycles after the
   job's first range pair leaves the DSP scheduler, and whether an abort cut
   a job at the peak detector itself is not observed. Only the outcome of
   each column and the drop flags at the scheduler's output are checked.
+* The plan of a coarse job that an abort may have cut at the peak detector
+  (section 2.1, check 9).
 
 The kept events of a shot are found by splitting each channel's update
 stream, because an update carries no shot tag. When a later shot's first

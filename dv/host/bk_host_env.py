@@ -12,7 +12,7 @@ from cocotbext.axi import AxiBus, AxiLiteBus, AxiLiteMaster, AxiRam
 from cocotbext.axi.constants import AxiResp
 
 from bk_model.config import REG_CTRL
-from bk_top_env import LIVE_RESET, TopEnv
+from bk_top_env import LIVE_RESET, PLAN_TAPS, TopEnv
 
 # =============================================================================
 # DMA registers, descriptor and beat fields
@@ -497,7 +497,7 @@ class HostEnv(TopEnv):
             "mon_rec_valid", "mon_rec_kind", "mon_rec_data",
             "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
             "apb_pstrb", "stim_events", "stim_count", "force_valid", "force_time",
-            "reset_request", "cycle_count_r")}
+            "reset_request", "cycle_count_r") + PLAN_TAPS}
         self._log_setup()
 
         from bk_model.config import SHADOW_RESET

@@ -654,6 +654,29 @@ module tb_dtof_host
   assign mon_rec_kind  = `BK_HOST_CORE.u_range.o_rec_kind;
   assign mon_rec_data  = `BK_HOST_CORE.u_range.o_rec_data;
 
+  // zoom plans at the peak detector and at ingress
+  localparam int CH_IDX_W = $clog2(NUM_CH);
+
+  pk_item_t                          mon_pk_item;
+  zplan_t   [       1:0][NUM_CH-1:0] mon_pk_plans;
+  zplan_t   [       1:0][NUM_CH-1:0] mon_ing_plans;
+  logic                              mon_plan_valid;
+  job_t                              mon_plan_job;
+  zplan_t                            mon_plan;
+  zplan_t   [NUM_CH-1:0]             mon_zoom_plans;
+
+  assign mon_pk_item = `BK_HOST_CORE.u_peak.o_item;
+  assign mon_pk_plans = `BK_HOST_CORE.u_peak.o_plan;
+  assign mon_ing_plans = `BK_HOST_CORE.u_ingress.i_plan;
+  assign mon_plan_job = mon_pk_item.job;
+  assign mon_zoom_plans = mon_ing_plans[mon_seq_shot.bank];
+
+  // A coarse job writes its plan before its first item, so the plan is read
+  // with the job end item, which every job sends, dropped or not.
+  assign mon_plan_valid = `BK_HOST_CORE.u_peak.o_item_valid && `BK_HOST_CORE.u_peak.i_item_ready
+                        && mon_pk_item.kind == ITEM_JOB_END && mon_plan_job.kind == JOB_COARSE;
+  assign mon_plan = mon_pk_plans[mon_plan_job.bank][mon_plan_job.ch[CH_IDX_W-1:0]];
+
   // record stream into the DMA: header beats presented, last beats taken, END records
   logic        mon_stream_head;
   logic        mon_head_waiting_r;
@@ -749,9 +772,10 @@ module tb_dtof_host
   end
 
   // rare taps in one word, bit 0 first; no APB writes or stream port here
-  logic [7:0] mon_events;
+  logic [8:0] mon_events;
 
   assign mon_events = {
+    mon_plan_valid,
     1'b0,
     mon_rec_valid,
     mon_col_done,

@@ -326,6 +326,29 @@ module tb_top
   assign mon_rec_kind  = u_dut.u_core.u_range.o_rec_kind;
   assign mon_rec_data  = u_dut.u_core.u_range.o_rec_data;
 
+  // zoom plans at the peak detector and at ingress
+  localparam int CH_IDX_W = $clog2(NUM_CH);
+
+  pk_item_t                          mon_pk_item;
+  zplan_t   [       1:0][NUM_CH-1:0] mon_pk_plans;
+  zplan_t   [       1:0][NUM_CH-1:0] mon_ing_plans;
+  logic                              mon_plan_valid;
+  job_t                              mon_plan_job;
+  zplan_t                            mon_plan;
+  zplan_t   [NUM_CH-1:0]             mon_zoom_plans;
+
+  assign mon_pk_item = u_dut.u_core.u_peak.o_item;
+  assign mon_pk_plans = u_dut.u_core.u_peak.o_plan;
+  assign mon_ing_plans = u_dut.u_core.u_ingress.i_plan;
+  assign mon_plan_job = mon_pk_item.job;
+  assign mon_zoom_plans = mon_ing_plans[mon_seq_shot.bank];
+
+  // A coarse job writes its plan before its first item, so the plan is read
+  // with the job end item, which every job sends, dropped or not.
+  assign mon_plan_valid = u_dut.u_core.u_peak.o_item_valid && u_dut.u_core.u_peak.i_item_ready
+                        && mon_pk_item.kind == ITEM_JOB_END && mon_plan_job.kind == JOB_COARSE;
+  assign mon_plan = mon_pk_plans[mon_plan_job.bank][mon_plan_job.ch[CH_IDX_W-1:0]];
+
   // last beat of a column at the stream port
   logic mon_axis_last;
 
@@ -386,9 +409,10 @@ module tb_top
   end
 
   // rare taps in one word, bit 0 first
-  logic [7:0] mon_events;
+  logic [8:0] mon_events;
 
   assign mon_events = {
+    mon_plan_valid,
     mon_axis_last,
     mon_rec_valid,
     mon_col_done,

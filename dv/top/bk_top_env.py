@@ -23,9 +23,9 @@ from bk_model.config import (CTRL_ABORT, CTRL_CAL, CTRL_COMMIT, CTRL_ENABLE,
                              REG_CTRL, REG_DITHER, REG_IRQ_RAW, REG_LASER_IDLE,
                              REG_REC_ERRS, REG_STATUS, REG_XT_CAL, REG_XT_WDATA,
                              REG_XT_WSEL, SHADOW_RESET, commit_accepted)
-from bk_top_fields import (HUPD_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS, REC_END,
-                           REC_END_DROP, REC_START, SHOT_FIELDS, col_info,
-                           unpack, width)
+from bk_top_fields import (HUPD_FIELDS, JOB_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS,
+                           REC_END, REC_END_DROP, REC_START, SHOT_FIELDS,
+                           col_info, plan_windows, unpack, width)
 from bk_top_scoreboard import Scoreboard
 from stim.photon_mc import arrival_offset
 
@@ -44,7 +44,8 @@ LIVE_RESET = {REG_DITHER: 0x00010000, REG_XT_CAL: 16, REG_CNT_SEL: 0}
 LOG_DEPTH   = 64
 LOG_PTR_MASK = 0xFFFF
 EV_RESET, EV_STROBE, EV_APB_WRITE, EV_TRIGGER, EV_SEQ_SHOT, EV_COL_DONE, EV_RECORD, \
-    EV_AXIS_LAST = (1 << bit for bit in range(8))
+    EV_AXIS_LAST, EV_PLAN = (1 << bit for bit in range(9))
+PLAN_TAPS   = ("mon_plan_job", "mon_plan", "mon_zoom_plans")
 OFFER_W     = width(OFFER_FIELDS)
 HUPD_W      = width(HUPD_FIELDS)
 BEAT_W      = width(RD_BEAT_FIELDS)
@@ -171,7 +172,7 @@ class TopEnv:
             "mon_rec_valid", "mon_rec_kind", "mon_rec_data",
             "apb_psel", "apb_penable", "apb_pwrite", "apb_paddr", "apb_pwdata",
             "apb_pstrb", "stim_events", "stim_count", "force_valid", "force_time",
-            "reset_request", "cycle_count_r", "apb_clk_request")}
+            "reset_request", "cycle_count_r", "apb_clk_request") + PLAN_TAPS}
         self._log_setup()
 
         self.cycle = 0
@@ -608,7 +609,10 @@ class TopEnv:
         if events & EV_TRIGGER:
             self._on_trigger()
         if events & EV_SEQ_SHOT:
-            self._on_seq_shot(unpack(h["mon_seq_shot"].value.to_unsigned(), SHOT_FIELDS))
+            fields = unpack(h["mon_seq_shot"].value.to_unsigned(), SHOT_FIELDS)
+            if fields["live"] and fields["zoom"]:
+                fields["plans"] = h["mon_zoom_plans"].value.to_unsigned()
+            self._on_seq_shot(fields)
         if events & EV_COL_DONE:
             self._on_col_done(col_info(h["mon_col_info"].value.to_unsigned()))
         if events & EV_RECORD:
@@ -616,6 +620,9 @@ class TopEnv:
                             h["mon_rec_data"].value.to_unsigned())
         if events & EV_AXIS_LAST:
             self.frame_end_cycles.append(self.cycle)
+        if events & EV_PLAN:
+            self.sb.on_plan(unpack(h["mon_plan_job"].value.to_unsigned(), JOB_FIELDS),
+                            plan_windows(h["mon_plan"].value.to_unsigned()), self.cycle)
 
     def drain(self):
         """Hand every logged cycle to the scoreboard, oldest first.

@@ -23,6 +23,9 @@ JOB_FIELDS = [("kind", 2), ("ch", 5), ("ctx", 2), ("drop", 1), ("no_ref", 1),
 RD_BEAT_FIELDS = [("job", 38), ("seg", 2), ("pair", 9), ("hist1", 12),
                   ("hist0", 12), ("trunc1", 12), ("trunc0", 12), ("last", 1)]
 
+ZWIN_FIELDS = [("valid", 1), ("start", 13)]
+ZOOM_WINDOWS = 3
+
 JOB_REF    = 0
 JOB_COARSE = 1
 JOB_ZOOM   = 2
@@ -70,3 +73,16 @@ def unpack_array(value, fields, count):
     bits = width(fields)
     mask = (1 << bits) - 1
     return [unpack((value >> (bits * index)) & mask, fields) for index in range(count)]
+
+
+def plan_windows(value):
+    """zplan_t as (valid, start) pairs, window 0 first."""
+    windows = unpack_array(value, ZWIN_FIELDS, ZOOM_WINDOWS)
+    return [(bool(window["valid"]), window["start"]) for window in windows]
+
+
+def plan_array(value, count):
+    """zplan_t [count-1:0] as one list of windows per channel, channel 0 first."""
+    bits = width(ZWIN_FIELDS) * ZOOM_WINDOWS
+    mask = (1 << bits) - 1
+    return [plan_windows((value >> (bits * ch)) & mask) for ch in range(count)]

@@ -22,13 +22,15 @@ from bk_model.records import check_column, decode_echo, decode_header
 from bk_top_fields import (EV_ZOOM_BASE, JOB_COARSE, JOB_FIELDS, JOB_REF,
                            JOB_ZOOM, REC_END, SEG_BINS, SEG_GATE_ENTRY,
                            SEG_SPAN_ENTRY, SEG_ZENTRY, TR_GATE_BASE,
-                           TR_SPAN_BASE, TR_ZENTRY_BASE, unpack)
+                           TR_SPAN_BASE, TR_ZENTRY_BASE, ZOOM_WINDOWS,
+                           plan_array, unpack)
 
 ERRORS_MAX = 200
 REF_LANE   = 32
 ZOOM_BINS  = 96
 ZOOM_PAIRS = ZOOM_BINS // 2
 WINDOW_BINS = 32
+EMPTY_PLAN = [(False, 0)] * ZOOM_WINDOWS
 PAIRS      = {SEG_SPAN_ENTRY: ENTRY_SLOTS // 2, SEG_GATE_ENTRY: ENTRY_SLOTS // 2,
               SEG_BINS: COARSE_BINS // 2}
 
@@ -76,6 +78,15 @@ class ColumnResult:
     marked:       tuple | None = None  # (ch, seg, pair, cycle) of the first beat marked late
 
 
+@dataclass
+class PlanSeen:
+    """Plan of one coarse job at the peak detector, with its job end item."""
+    windows: list
+    drop:    bool
+    cycle:   int
+    checked: bool = False
+
+
 class Scoreboard:
     """Collects the taps, checks the invariants and predicts the records.
 
@@ -98,6 +109,12 @@ class Scoreboard:
         self.extra_checks = []
         self.beat_watchers = []
         self.job_fields = {}
+        self.plans_seen = {}           # (column, ch) -> PlanSeen
+        self.plans_compared = 0
+        self.windows_compared = 0
+        self.plans_read = 0            # zoom shots whose ingress plans were compared
+        self.plans_unpredicted = []    # (column, ch, reason)
+        self.plans_abandoned = set()   # columns whose plans a reset cut short
         self.reset_stream_state()
         self._reset_model_state()
 
@@ -111,6 +128,7 @@ class Scoreboard:
         self.ref_cycles = {}
         self.zoom_cycles = {}          # column -> cycle of its first zoom beat
         self.coarse_end_cycles = {}    # column -> cycle of its last coarse beat
+        self.coarse_starts = {}        # (column, ch) -> cycle of the coarse job's first beat
         self.xt_hold = None            # canceller's column: slot, sequence, last coarse beat
         self.models = {}
         self.accepted = {}             # (column, pass) -> per channel update count
@@ -138,6 +156,11 @@ class Scoreboard:
         """Columns in flight at a reset are abandoned unchecked."""
         self.env.log.info("reset: %d column(s) in flight abandoned",
                           len([c for c in self.env.columns if c.serial not in self.results]))
+        for key in [key for key in self.plans_seen if key[0] not in self.results]:
+            del self.plans_seen[key]
+        for seq in self.results:
+            if any((seq, ch) not in self.plans_seen for ch in range(self.env.num_ch)):
+                self.plans_abandoned.add(seq)
         self._reset_model_state()
 
     def on_offer(self, ch, fields):
@@ -176,6 +199,8 @@ class Scoreboard:
         if read is None:
             read = JobRead(job=job)
             self.jobs[key] = read
+            if job["kind"] == JOB_COARSE:
+                self.coarse_starts[(job["col_seq"], job["ch"])] = cycle
         seg, pair = beat["seg"], beat["pair"]
         self._beat_drop(read, job, seg, pair, cycle)
         for watcher in self.beat_watchers:
@@ -453,6 +478,8 @@ class Scoreboard:
             for text in model.errors[seen:]:
                 self.error(f"column {serial}: {text}")
             self.model_errors_seen[serial] = len(model.errors)
+        if model_z is not None and zoom_shots:
+            self._check_read_plans(name, zoom_serial, model_z, zoom_shots)
 
         # kept and offered rows per pass
         for serial, zoom in ((coarse_col.serial if coarse_col else None, False),
@@ -543,6 +570,9 @@ class Scoreboard:
         self.results[seq] = ColumnResult(serial=seq, ctx=ctx, kept=kept, offered=offered,
                                          model=model, dropped=dropped, expected=None,
                                          xtalk=xtalk, marks=marks, plan=plan)
+        for ch in range(num_ch):
+            if (seq, ch) in self.plans_seen:
+                self._check_plan(seq, ch)
 
     def _drop_marks(self, jobs, dropped):
         """Drop flags of the column's beats as the canceller takes them.
@@ -654,6 +684,96 @@ class Scoreboard:
             self._compare_frame(seq)
         for check in self.extra_checks:
             check(result)
+
+    # =========================================================================
+    # Zoom plans
+    # =========================================================================
+
+    def on_plan(self, job, windows, cycle):
+        """Plan of a coarse job, read from the peak detector with its job end item."""
+        seq, ch = job["col_seq"], job["ch"]
+        if ch >= self.env.num_ch:
+            self.error(f"column {seq}: coarse job end item of channel {ch} at cycle {cycle}")
+            return
+        first = self.plans_seen.get((seq, ch))
+        if first is not None:
+            self.error(f"column {seq} ch {ch}: second plan at cycle {cycle}, the first came "
+                       f"at cycle {first.cycle}")
+            return
+        self.plans_seen[(seq, ch)] = PlanSeen(windows=list(windows), drop=bool(job["drop"]),
+                                              cycle=cycle)
+        if seq in self.results:
+            self._check_plan(seq, ch)
+
+    def _check_plan(self, seq, ch):
+        """One plan at the peak detector against the model's plan of its column and channel.
+
+        A job that carries drop writes an empty plan. A job whose bank read
+        began at or before an abort and whose job end item came after it can
+        have lost the bins of its later beats at the peak detector, so its
+        plan is not predicted (datapath specification, section 8.3).
+        """
+        seen = self.plans_seen[(seq, ch)]
+        if seen.checked:
+            return
+        seen.checked = True
+        result = self.results[seq]
+        if seen.drop:
+            if not result.dropped and not any(cycle < seen.cycle
+                                              for cycle in self.env.abort_cycles):
+                self.error(f"column {seq} ch {ch}: coarse job end item with drop at cycle "
+                           f"{seen.cycle}, with no abort before it")
+            want = EMPTY_PLAN
+        else:
+            read_start = self.coarse_starts.get((seq, ch))
+            cut = [cycle for cycle in self.env.abort_cycles
+                   if read_start is not None and read_start <= cycle < seen.cycle]
+            if cut:
+                self._plan_unpredicted(seq, ch, f"abort at cycle {cut[0]} inside the job")
+                return
+            if result.plan is None:
+                return
+            want = result.plan.windows[ch]
+            if want is None:
+                self._plan_unpredicted(seq, ch, "admission outcome unknown")
+                return
+            want = [(bool(valid), int(start)) for valid, start in want]
+        if seen.windows != want:
+            self.error(f"column {seq} ch {ch}: plan at the peak detector "
+                       f"{_plan_text(seen.windows)} (job drop {int(seen.drop)}, cycle "
+                       f"{seen.cycle}), model {_plan_text(want)}")
+        self.plans_compared += 1
+        self.windows_compared += sum(1 for valid, _ in want if valid)
+
+    def _plan_unpredicted(self, seq, ch, reason):
+        self.plans_unpredicted.append((seq, ch, reason))
+        self.env.log.info("column %d ch %d: plan not compared, %s", seq, ch, reason)
+
+    def _check_read_plans(self, name, seq, model, shots):
+        """Plans that ingress reads at every zoom shot against the model's plan of the column."""
+        plan = self._model_call(f"column {seq} zoom plan", model.zoom_plan)
+        if plan is None:
+            return
+        num_ch = self.env.num_ch
+        wanted = {ch: [(bool(valid), int(start)) for valid, start in plan.windows[ch]]
+                  for ch in range(num_ch) if plan.windows[ch] is not None}
+        reported = set()
+        checked = None
+        for index, shot in enumerate(shots):
+            raw = shot.seq.get("plans")
+            if raw is None:
+                self.error(f"{name} zoom shot {index} of column {seq}: no plan read at ingress")
+                continue
+            self.plans_read += 1
+            if raw == checked:
+                continue
+            checked = raw
+            seen = plan_array(raw, num_ch)
+            for ch, want in wanted.items():
+                if ch not in reported and seen[ch] != want:
+                    reported.add(ch)
+                    self.error(f"{name} zoom shot {index} of column {seq} ch {ch}: ingress "
+                               f"reads plan {_plan_text(seen[ch])}, model {_plan_text(want)}")
 
     # =========================================================================
     # Job descriptors
@@ -813,6 +933,24 @@ class Scoreboard:
                 self.error(f"column {column.serial}: zoom pass never read")
         for key in sorted(self.done_jobs):
             self.error(f"column {key[0]}: {key[1]} bank read incomplete at the end of the test")
+        self._finish_plans()
+
+    def _finish_plans(self):
+        """Every checked coarse pass handed one plan per channel, and no other plan came."""
+        for seq in sorted(self.results):
+            if seq in self.plans_abandoned:
+                continue
+            missing = [ch for ch in range(self.env.num_ch) if (seq, ch) not in self.plans_seen]
+            if missing:
+                self.error(f"column {seq}: no plan at the peak detector for channels {missing}")
+        for (seq, ch), seen in sorted(self.plans_seen.items()):
+            if seq not in self.results:
+                self.error(f"column {seq} ch {ch}: plan at the peak detector at cycle "
+                           f"{seen.cycle}, but the column's coarse pass was not checked")
+        self.env.log.info("zoom plans: %d compared at the peak detector with %d valid windows, "
+                          "%d not predicted, ingress plans compared at %d zoom shots",
+                          self.plans_compared, self.windows_compared,
+                          len(self.plans_unpredicted), self.plans_read)
 
     def missing_columns(self):
         return sorted(seq for seq in self.expected if seq not in self.received)
@@ -874,6 +1012,12 @@ def _entry_bin(entry):
     if entry.region == REGION_GATE:
         return TR_GATE_BASE + entry.slot
     raise ValueError(f"entry record of region {entry.region} at bin {entry.start_bin}")
+
+
+def _plan_text(windows):
+    """Windows of a plan as valid starts, '-' for an invalid window."""
+    return "[" + ", ".join(str(start) if valid else f"-{start or ''}"
+                           for valid, start in windows) + "]"
 
 
 def _first_difference(seen, want):

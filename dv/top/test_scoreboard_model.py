@@ -21,7 +21,8 @@ from bk_model.config import (CAP, COARSE_BINS, ENTRY_SLOTS, REF_BINS,  # noqa: E
 from bk_model.xtalk import Canceller  # noqa: E402
 from bk_top_fields import (COL_REF_FIELDS, JOB_COARSE, JOB_FIELDS,  # noqa: E402
                            JOB_REF, JOB_ZOOM, SEG_BINS, SEG_GATE_ENTRY,
-                           SEG_SPAN_ENTRY, SEG_ZENTRY, SHOT_FIELDS, col_info,
+                           SEG_SPAN_ENTRY, SEG_ZENTRY, SHOT_FIELDS,
+                           ZWIN_FIELDS, col_info, plan_array, plan_windows,
                            width)
 from bk_top_scoreboard import (REF_LANE, ZOOM_PAIRS, Scoreboard,  # noqa: E402
                                _entry_bin)
@@ -71,6 +72,16 @@ def pack(values, fields):
     word = 0
     for name, bits in fields:
         word = (word << bits) | (values.get(name, 0) & ((1 << bits) - 1))
+    return word
+
+
+def pack_plans(plans):
+    """zplan_t [len(plans)-1:0] from one list of (valid, start) windows per channel."""
+    word = 0
+    for windows in reversed(plans):
+        for valid, start in reversed(windows):
+            word = (word << width(ZWIN_FIELDS)) | pack({"valid": int(valid), "start": start},
+                                                       ZWIN_FIELDS)
     return word
 
 
@@ -211,6 +222,7 @@ class Driver:
                         self.beat(JOB_COARSE, ch, coarse, bank, seg, pair, hist, trunc[low],
                                   seg == SEG_BINS and pair == pairs - 1,
                                   ch == self.num_ch - 1)
+                self.plan(coarse, ch, bank)
 
         # records of the zoom column
         if zoom is not None and not dropped:
@@ -224,6 +236,23 @@ class Driver:
             env.sb.on_frame(beats)
         self.cycle += PERIOD_GAP
 
+    def plan(self, serial, ch, bank):
+        """Job end item of a coarse job at the peak detector, with the plan it wrote."""
+        if self.corrupt.get("no_plan") == (serial, ch):
+            return
+        late = self.corrupt.get("late_coarse")
+        drop = self.dropped or (late is not None and serial == late[0] and ch > late[1])
+        windows = [(False, 0)] * 3 if drop else list(self.truth[serial].zoom_plan().windows[ch])
+        if self.corrupt.get("plan") == (serial, ch):
+            valid, start = windows[0]
+            windows[0] = (valid, start + 1)
+        job = {"kind": JOB_COARSE, "ch": ch, "bank": bank, "col_addr": serial % self.columns,
+               "col_seq": serial, "drop": int(drop)}
+        self.env.cycle = self.cycle
+        self.env.sb.on_plan(job, windows, self.cycle)
+        if self.corrupt.get("extra_plan") == (serial, ch):
+            self.env.sb.on_plan(dict(job, col_seq=serial + 40), windows, self.cycle)
+
     def fire(self, serial, is_zoom, first, bank):
         env = self.env
         env.cycle = self.cycle
@@ -236,6 +265,12 @@ class Driver:
         env.runs[-1].triggers.append((self.cycle, shot.column))
         env.seq_shots.append({"live": 1, "zoom": int(is_zoom), "parity": self.shot_index & 1,
                               "bank": bank, "ctx": 0, "first": int(first)})
+        if is_zoom:
+            plans = [list(windows) for windows in self.truth[serial].zoom_plan().windows]
+            read = self.corrupt.get("read_plan")
+            if read is not None and read[0] == serial and self.shot_index % 4 == 3:
+                plans[read[1]][2] = (True, 5600)
+            env.seq_shots[-1]["plans"] = pack_plans(plans[:self.num_ch])
         env._bind_seq(shot, env.seq_shots[-1])
         self.shot_index += 1
 
@@ -316,12 +351,25 @@ def test_tap_layouts_match_shared():
     assert info == {"bank": 1, "coarse": coarse, "zoom": zoom}
 
 
+def test_plan_layout():
+    """Plan words decode window 0 from the low bits, channel 0 first."""
+    assert ZWIN_FIELDS == bk_layout.ZWIN
+    plans = [[(True, 100), (True, 140), (False, 0)], [(False, 0)] * 3,
+             [(True, 5600), (False, 0), (False, 0)]]
+    word = pack_plans(plans)
+    assert plan_array(word, 3) == plans
+    assert plan_windows(word & ((1 << 42) - 1)) == plans[0]
+    assert word & ((1 << 14) - 1) == (1 << 13) | 100
+
+
 def test_clean_run_passes():
     """Four columns and the zoom-only drain of a stop: no error, every column compared."""
     env, driver = run_board()
     board = env.sb
     board.finish()
     assert board.errors == []
+    assert board.plans_compared == COLUMNS * NUM_CH and board.plans_unpredicted == []
+    assert any(valid for seen in board.plans_seen.values() for valid, _ in seen.windows)
     assert sorted(board.expected) == list(range(COLUMNS))
     assert sorted(board.compared) == list(range(COLUMNS))
     assert all(board.results[seq].zoom_checked for seq in range(COLUMNS))
@@ -360,6 +408,8 @@ def test_abort_drops_columns():
     assert board.results[1].zoom_checked and board.results[1].expected is None
     assert board.results[3].dropped
     assert 2 in board.results and not board.results[2].zoom_checked
+    assert all(board.plans_seen[(3, ch)].drop for ch in range(NUM_CH))
+    assert board.plans_compared == COLUMNS * NUM_CH
     assert sorted(driver.records) == [0]
     assert env.sequence_errors() == []
 
@@ -378,6 +428,7 @@ def test_abort_in_coarse_jobs_canceller(pending):
     board.finish()
     assert board.errors == []
     assert 2 in board.results and not board.results[2].dropped
+    assert [(seq, ch) for seq, ch, _ in board.plans_unpredicted] == [(2, 3)]
     result = board.results[2].xtalk
     assert result.dropped and result.adapting == [] and result.cal_start == pending
     canceller = board.canceller
@@ -398,6 +449,11 @@ def test_abort_in_coarse_jobs_canceller(pending):
     ({"swap": 2}, "2 beats differ (beats 1, 2)"),
     ({"late_drop": (2, 5, 20, True)}, "column 2 was read with drop set but was delivered"),
     ({"late_drop": (2, 5, 20, False)}, "carries drop from seg 2 pair 20"),
+    ({"plan": (1, 2)}, "column 1 ch 2: plan at the peak detector"),
+    ({"plan": (0, FLOODED)}, f"column 0 ch {FLOODED}: plan at the peak detector"),
+    ({"no_plan": (2, 6)}, "column 2: no plan at the peak detector for channels [6]"),
+    ({"extra_plan": (1, 0)}, "column 41 ch 0: plan at the peak detector at cycle"),
+    ({"read_plan": (2, 4)}, "of column 2 ch 4: ingress reads plan"),
 ])
 def test_fault_is_reported(corrupt, text):
     env, _ = run_board(corrupt=corrupt)

@@ -328,9 +328,14 @@ review or reasoning.
 16. The canceller's weight store is in flops (about 1.26 mm2 at 32
     channels), because the batch reads two channel words per cycle, and the
     two templates and the walk table are held in every context copy.
-17. The plans of the zoom planner are checked at the top level only through
-    the zoom-shot offers and entry records they cause, because the testbench
-    has no tap on them (the peak unit's tests check them directly).
+17. The top-level check of the zoom plans leaves out the plan of a coarse
+    job whose bank read began at or before a `CTRL.ABORT` write and whose
+    job end item left the peak detector after it, because such a job can
+    lose the bins of its later beats there (known issue 18). These plans
+    belong to columns that are dropped before their zoom pass. In the
+    8-channel abort sweeps 10 of 544 plans (`test_abort_first_coarse_job`)
+    and 18 of 544 (`test_abort_last_coarse_job`) were left out, and every
+    other plan equalled the model.
 18. An abort can cut a job in two at the peak detector, which takes a job's
     drop flag from its first beat and skips the bins of later dropped beats.
     The core drops every job whose first item reaches the range estimator
@@ -345,7 +350,7 @@ review or reasoning.
     from pair 38 at the earliest abort to pair 47 at the latest, and every
     zoom column of these runs ended with a dropped end record and was
     dropped whole and counted. In the coarse-job runs the zoom column read
-    just before was delivered whole each time. The testbench has no tap at the peak detector, so the
+    just before was delivered whole each time. The testbench has no tap at the input of the peak detector, so the
     start is taken as 44 cycles after the job's first range pair leaves the
     DSP scheduler, and whether a run cut the job at the peak detector itself
     is not observed.
