@@ -1511,9 +1511,9 @@ Counter            Module (task)        Increment ``k`` in a cycle          Clea
 ``CNT_PORT``       ``bk_ingress``       ``port_err`` of the lane, each of   ``i_cnt_clear``
                    (``ingress_count``)  the 33 lanes
 ``REC_DROPS``      ``bk_dma_regs``      ``i_drops`` of the record ring,     none
-                   (``dma_count``)      0 to 2
+                   (``dma_count``)      0 to 3
 ``EXP_DROPS``      ``bk_dma_regs``      ``i_drops`` of the export ring      none
-                   (``dma_count``)      plus ``i_exp_refused``, 0 to 3
+                   (``dma_count``)      plus ``i_exp_refused``, 0 to 4
 ``REC_DESCS``      ``bk_dma_regs``      ``i_done`` of the record ring       none
                    (``dma_count``)
 ``EXP_DESCS``      ``bk_dma_regs``      ``i_done`` of the export ring       none
@@ -1533,12 +1533,12 @@ refused arrival in the 4 bits of a queue count. Task ``notkept`` of
 occupancy lemmas of the ``guarantee`` task, that this sum never wraps
 (``a_notkept_whole``, at most 9).
 
-The DMA harness assumes that a ring reports at most two drops in a cycle,
-one at its intake and one at retirement, as ``bk_dma_ring`` drives them.
-``bk_dma_regs`` adds an export refused at its first beat to the export
-ring's drops in 2 bits, so three drops in the cycle of a refusal would count
-as none. Without the assumption ``a_step_added`` of ``EXP_DROPS`` fails in
-that case.
+The DMA harness leaves the drop counts of both rings free. Its first form
+assumed at most two drops per ring and cycle, as ``bk_dma_ring`` drives
+them, because ``bk_dma_regs`` then added an export refused at its first beat
+to the export ring's drops in 2 bits, and ``a_step_added`` of ``EXP_DROPS``
+failed for three drops in the cycle of a refusal. The sum is now formed in
+3 bits and the assumption is gone.
 
 Each harness was also run once, outside ``make formal``, against copies of
 its RTL with one fault planted by hand. Seven copies lost a saturation, two

@@ -47,14 +47,9 @@ module bk_dma_count_fv
     started_r <= 1'b1;
   end
 
-  // A ring reports at most two drops in a cycle, one job ending at its
-  // intake and one retired, so the drop count 3 never occurs.
   always_comb begin
     if (!started_r) begin
       assume (!i_rst_n);
-    end
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      assume (i_drops[r] != 2'd3);
     end
   end
 

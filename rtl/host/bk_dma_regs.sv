@@ -321,7 +321,7 @@ module bk_dma_regs
   // ==========================================================================
 
   function automatic logic [CNT32_W-1:0] sat_add(input logic [CNT32_W-1:0] value,
-                                                 input logic [1:0] step);
+                                                 input logic [2:0] step);
     logic [CNT32_W:0] sum;
     sum = {1'b0, value} + (CNT32_W + 1)'(step);
     return sum[CNT32_W] ? '1 : sum[CNT32_W-1:0];
@@ -332,10 +332,10 @@ module bk_dma_regs
       drops_r <= '0;
       descs_r <= '0;
     end else begin
-      drops_r[RING_REC] <= sat_add(drops_r[RING_REC], i_drops[RING_REC]);
-      drops_r[RING_EXP] <= sat_add(drops_r[RING_EXP], i_drops[RING_EXP] + 2'(i_exp_refused));
+      drops_r[RING_REC] <= sat_add(drops_r[RING_REC], 3'(i_drops[RING_REC]));
+      drops_r[RING_EXP] <= sat_add(drops_r[RING_EXP], 3'(i_drops[RING_EXP]) + 3'(i_exp_refused));
       for (int r = 0; r < NUM_RINGS; r++) begin
-        descs_r[r] <= sat_add(descs_r[r], {1'b0, i_done[r]});
+        descs_r[r] <= sat_add(descs_r[r], 3'(i_done[r]));
       end
     end
   end

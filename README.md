@@ -431,9 +431,4 @@ review or reasoning.
 26. The counter proofs (section 3.6 of `doc/verification.rst`) take the
     increments of `LASER_IDLE`, `CNT_TRUNC` and `CNT_NOTKEPT` from the
     module's own registers, so they prove the saturating sum but not what is
-    counted, which only the simulations compare with the model. No
-    concurrent form of the counter assertions runs in simulation. The DMA
-    counter proof assumes at most two drops per ring and cycle, as
-    `bk_dma_ring` drives them. `bk_dma_regs` adds an export refused at its
-    first beat to the export ring's drops in 2 bits, so a third drop in that
-    cycle would make the sum wrap to 0.
+    counted, which only the simulations compare with the model.
