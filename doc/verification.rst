@@ -485,6 +485,20 @@ Test                                Stimulus and what it checks
 ``test_apb_counter_settled``        As ``test_apb_counter_switch``, with
                                     ``CNT_SEL`` moved only among the target
                                     lanes and the reference lane.
+``test_apb_weight_past_last``       Runs at 8 channels. Glass return of 0.25
+                                    photons per shot, calibration over two
+                                    columns, four columns of ``PASS_MIN``
+                                    shots. At idle ``XT_WSEL`` selects
+                                    channels 8, 15 and 31 at taps 0 and 15 and
+                                    at the largest weight of channel
+                                    ``ch % 8``. Each fetch of such a channel
+                                    reads exactly ``0x80000000`` once done,
+                                    after a fetch of ``ch % 8`` that reads its
+                                    model weight, and also when a second write
+                                    restarts the fetch from ``ch % 8``. At
+                                    least three of these weights of
+                                    ``ch % 8`` must be nonzero, so an alias
+                                    would show.
 ``test_false_echo_quiet``           2 Mcps on every channel and no target,
                                     128 + 84 shots, ten columns. False echoes at
                                     most the 99.9% Poisson limit for 2.9e-7 per
@@ -777,9 +791,11 @@ columns are short at 8 channels, with ``test_slot_reuse_dsp_tail`` and the
 eight abort tests that follow it in the table above, whose period at
 ``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs.
-``test_top_bus`` runs the five ``test_apb_*`` tests after
-``test_apb_register_fields`` in the table above, from
-``dv/top/bk_top_bus_tests.py``, at 32 channels. Their own APB4 master
+``test_top_bus`` runs the five ``test_apb_*`` tests from
+``test_apb_write_read`` to ``test_apb_counter_settled`` in the table above,
+from ``dv/top/bk_top_bus_tests.py``, at 32 channels, and
+``test_top_bus_8ch`` runs ``test_apb_weight_past_last`` from the same file
+at 8 channels. Their own APB4 master
 changes the inputs just after the rising edge, samples the outputs at the
 falling edge and records every cycle, so each access is checked against the
 read timing of sections 1.2, 4 and 6.1 of the interface specification.
@@ -934,6 +950,65 @@ Test                                  Stimulus and what it checks
                                       flag, and every beat offered from cycle 2
                                       on carries it. A run without an abort
                                       then exports every job of three columns.
+``test_irq_clear_event_cycle``        Write responses 48 cycles late, so a
+                                      record write-back is answered 48 cycles
+                                      after its status beat, and only
+                                      ``REC_DONE`` enabled. One column finds
+                                      the cycle in which ``o_irq`` rises, and
+                                      seven more each perform a W1C of
+                                      ``REC_DONE`` in one cycle from 4 before
+                                      to 2 after that rise. A W1C before the
+                                      rise, including the cycle just before
+                                      it (the event's own cycle), leaves the
+                                      bit set, and one from the rise on clears
+                                      it and lowers ``o_irq`` in the next
+                                      cycle. ``DMA_IRQ_RAW`` read in the cycle
+                                      before the rise is 0 and in the rise
+                                      cycle 1. After a data error halts the
+                                      ring, ``DMA_IRQ_RAW`` written with ones
+                                      under strobes 0x0 and 0xE clears
+                                      nothing, and under 0x1 it clears the bit
+                                      written. ``REC_RESTART`` (bit 8) under
+                                      strobe 0x1 leaves the ring halted with
+                                      ``ERR_SRC`` 2, and under 0x2 it clears
+                                      the halt and the error fields and keeps
+                                      ``REC_RUN``. The next column lands at
+                                      ``HEAD``.
+``test_ring_geometry_busy``           Write responses held while a column's
+                                      data are on the bus, then ``REC_RUN``
+                                      cleared. ``REC_BASE`` and ``REC_SIZE``
+                                      written while ``REC_BUSY`` reads 1 are
+                                      answered ``OKAY`` and change none of
+                                      ``BASE``, ``SIZE``, ``HEAD`` and
+                                      ``TAIL``. Once the responses flow, the
+                                      column is written back into its
+                                      descriptor, and the same writes with the
+                                      ring idle are performed and set ``HEAD``
+                                      and ``TAIL`` to 0. Two columns then land
+                                      in the moved ring from descriptor 0, and
+                                      nothing reaches the old one.
+``test_reset_first_cycle``            Two resets of four cycles, each with the
+                                      record ring's write address and data or
+                                      its descriptor read held on the bus. The
+                                      first comes with a read response
+                                      waiting (``rready`` low), a read held
+                                      and a third read offered, and a write
+                                      offered from the first reset cycle. The
+                                      second is the same with writes and
+                                      reads swapped. Every output named in
+                                      section 9.2 is low in every reset
+                                      cycle, the first included. From the
+                                      first cycle after the reset the slave
+                                      outputs follow the slave model below
+                                      from an empty state, so the three ready
+                                      outputs are high and nothing held or
+                                      waiting at the reset is answered. The
+                                      offered read of ``EXP_MASK`` returns its
+                                      reset value and the offered write is
+                                      stored. ``bready`` and ``rready`` rise in
+                                      the second cycle, and the manager
+                                      presents nothing with both rings
+                                      stopped.
 ``test_axil_same_register``           Idle block. A read and a write of one
                                       register offered in cycle 0, for six
                                       registers of both pages, and a second read
@@ -1650,6 +1725,11 @@ Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``EXP_RUN`` cleared with an export waiting    ``test_export_run_cleared_waiting``
 Abort with exports taken and waiting          ``test_export_abort_sweep``
 ``REC_TAIL`` written past ``REC_HEAD``        ``test_tail_past_head``
+``REC_BASE`` written while the ring is busy   ``test_ring_geometry_busy``
+W1C of ``REC_DONE`` in its event's cycle      ``test_irq_clear_event_cycle``
+W1 and W1C bits under byte strobes            ``test_irq_clear_event_cycle``
+Reset with AXI4-Lite responses waiting        ``test_reset_first_cycle``
+``XT_WSEL`` of a channel past the last        ``test_apb_weight_past_last``
 ``EXP_TAIL`` moved back over a read ahead     ``test_dma_error_tail_back_*``
 Reset with a halted ring in mid-burst         ``test_dma_error_reset_data``,
                                               ``test_dma_error_reset_descriptor``,
@@ -2285,6 +2365,32 @@ Test                                Result  Time
 ``test_axil_read_hold``             pass    1.7
 ``test_axil_page_switch``           pass    1.8
 ``test_axil_random_cycles``         pass    1.8
+==================================  ======  =====
+
+The four tests that check a channel past the last one in ``XT_WSEL``, a W1C
+in the cycle of its event with W1 and W1C bits under byte strobes, ring
+registers written while the ring is busy, and the outputs in the first reset
+cycle were run on the revision that added them, each alone with ``pytest
+-n 1`` at lower priority on a machine shared with layout runs. All four
+passed on their first run of the final code, and the times below are those
+of pytest for the test call, with the model already built. In
+``test_apb_weight_past_last`` channels 8, 15 and 31 read ``0x80000000`` at
+taps 0, 2 and 15, while channels 0 and 7 held nonzero weights at the same
+taps (-62 to +668 LSB of Q1.14). In ``test_irq_clear_event_cycle`` the
+write-back was answered 48 cycles after its status beat and ``o_irq`` rose
+in the next cycle. ``REC_DONE`` stayed set after a W1C from 4 to 1 cycles
+before that rise and was cleared from the rise to 2 cycles after it. The
+model tests (``dv/model/test_model.py``, 75 passed) were run again for the
+absent-channel rule of the model's weight read.
+
+==================================  ======  =====
+Test                                Result  Time
+                                            (s)
+==================================  ======  =====
+``test_apb_weight_past_last``       pass    4.3
+``test_irq_clear_event_cycle``      pass    16.3
+``test_ring_geometry_busy``         pass    10.4
+``test_reset_first_cycle``          pass    6.0
 ==================================  ======  =====
 
 6 Not covered

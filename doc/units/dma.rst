@@ -492,8 +492,12 @@ returns, so the drain of a record column still being sent after an error is
 reached only on the export ring. The races of the ring
 engine are covered by ``test_run_cleared_read_waiting``,
 ``test_tail_back_read_waiting``, ``test_tail_back_take_cycle``,
-``test_ring_moved_during_drain``, ``test_export_run_cleared_waiting`` and
-``test_tail_past_head``, besides the assertions of section 3.
+``test_ring_moved_during_drain``, ``test_export_run_cleared_waiting``,
+``test_tail_past_head`` and ``test_ring_geometry_busy``, besides the
+assertions of section 3. ``test_irq_clear_event_cycle`` covers a W1C of
+``REC_DONE`` in the cycle of its event and the byte lanes of the W1C and W1
+bits, and ``test_reset_first_cycle`` the gated outputs of sections 2 and 6 in
+the first reset cycle.
 
 8.1 Formal proofs
 -----------------

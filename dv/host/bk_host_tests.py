@@ -3,9 +3,10 @@
 # =============================================================================
 
 import os
+from dataclasses import dataclass
 
 import cocotb
-from cocotb.triggers import Edge, FallingEdge, First, RisingEdge, Timer
+from cocotb.triggers import Edge, Event, FallingEdge, First, RisingEdge, Timer
 
 from bk_host_env import (CTRL_EXP_RESTART, CTRL_EXP_RUN, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_DATA,
                          ERR_DESC, ERR_USED, ERR_WBACK, EXP_BEATS, FILL_BYTE, IRQ_EXP_DONE, IRQ_EXP_ERR,
@@ -18,6 +19,7 @@ from bk_host_env import (CTRL_EXP_RESTART, CTRL_EXP_RUN, CTRL_REC_RESTART, CTRL_
                          RESP_DECERR, RESP_OKAY, RESP_SLVERR, RING_EXP, RING_REC,
                          STATUS_ERR_BITS, STATUS_ERR_RESP, STATUS_ERR_SRC, STATUS_HALTED,
                          HostEnv, decode_export, decode_status, export_beats)
+from bk_host_bus_tests import RegisterImage, SlaveModel
 from bk_model.config import (ID_VALUE, REG_ADMIT, REG_COL_DROPS, REG_COLUMNS, REG_ID,
                              REG_DITHER, REG_IRQ_EN, REG_IRQ_RAW, REG_PASS_MIN,
                              REG_SHOTS, REG_TIMING, commit_accepted, pass_min)
@@ -2438,4 +2440,662 @@ async def test_export_abort_sweep(dut):
     drops = await env.read(REG_REC_DROPS)
     missing = env.sb.missing_columns()
     env.check(drops == len(missing), f"REC_DROPS {drops}, columns not landed {missing}")
+    await env.finish_host()
+
+
+# =============================================================================
+# 11 Register requests driven cycle by cycle at the pins
+# =============================================================================
+
+SEED_IRQ_CLEAR = 221
+SEED_BUSY_RING = 222
+SEED_RESET_PIN = 223
+
+IRQ_LATENCY    = 48               # write responses, so the W1C can be placed
+IRQ_OFFSETS    = range(-4, 3)     # W1C cycles from the rise of o_irq
+IRQ_RING_SIZE  = 16
+BUSY_RING_SIZE = 6
+RESET_HOLD     = 4                # reset cycles of a pin-level reset
+QUIET_AFTER    = 16               # cycles checked after a reset
+
+LITE_OUTPUTS    = ("arready", "awready", "wready", "rvalid", "bvalid", "rdata", "rresp",
+                   "bresp")
+MANAGER_OUTPUTS = ("awvalid", "wvalid", "arvalid", "bready", "rready")
+RESET_LOW       = ("awready", "wready", "arready", "bvalid", "rvalid")
+
+
+@dataclass
+class PinRequest:
+    """One AXI4-Lite request, offered from its cycle until taken."""
+    kind:    str                    # "read" or "write"
+    present: int
+    address: int
+    data:    int = 0
+    strobe:  int = 0xF
+    aw_done: bool = False
+    w_done:  bool = False
+    taken:   int = None
+    rise:    int = None             # first cycle of its response valid
+    answer:  object = None          # (cycle, data, resp), or "reset"
+
+    @property
+    def performed(self):
+        """Cycle in which the slave performed it, two before its response (section 9.3)."""
+        return None if self.rise is None else self.rise - 2
+
+
+def pin_read(present, address):
+    return PinRequest("read", present, address)
+
+
+def pin_write(present, address, data, strobe=0xF):
+    return PinRequest("write", present, address, data, strobe)
+
+
+def _respond(requests, cycle, valid, ready, data, resp):
+    waiting = next((r for r in requests if r.taken is not None and r.answer is None), None)
+    if waiting is None or not valid:
+        return
+    if waiting.rise is None:
+        waiting.rise = cycle
+    if ready:
+        waiting.answer = (cycle, data, resp)
+
+
+async def drive_pins(env, requests, last, rready=None, bready=None, on_cycle=None):
+    """Drive the AXI4-Lite inputs from the next cycle to cycle last; one row a cycle.
+
+    Inputs are set at the falling edge and the outputs sampled just after it,
+    so each row holds what the block shows in that cycle and a handshake is
+    one with valid and ready in the same row. A request taken before a reset
+    cycle and not yet answered is marked as abandoned by the reset.
+    """
+    dut = env.dut
+    rready = rready or (lambda cycle: 1)
+    bready = bready or (lambda cycle: 1)
+    reads = [r for r in requests if r.kind == "read"]
+    writes = [r for r in requests if r.kind == "write"]
+    rows = []
+    await FallingEdge(dut.clk)
+    dut.drv_select.value = 1
+    while True:
+        cycle = env.now()
+        if on_cycle is not None:
+            on_cycle(cycle)
+        read = next((r for r in reads if r.taken is None), None)
+        write = next((r for r in writes if r.taken is None), None)
+        read_on = read is not None and read.present <= cycle
+        write_on = write is not None and write.present <= cycle
+        dut.drv_arvalid.value = int(read_on)
+        dut.drv_araddr.value = read.address if read_on else 0
+        dut.drv_awvalid.value = int(write_on and not write.aw_done)
+        dut.drv_wvalid.value = int(write_on and not write.w_done)
+        dut.drv_awaddr.value = write.address if write_on else 0
+        dut.drv_wdata.value = write.data if write_on else 0
+        dut.drv_wstrb.value = write.strobe if write_on else 0
+        dut.drv_rready.value = int(rready(cycle))
+        dut.drv_bready.value = int(bready(cycle))
+        await Timer(1, "ns")
+
+        row = {"cycle": cycle, "rst_n": int(dut.rst_n.value), "irq": int(dut.irq.value),
+               "arvalid": int(read_on), "araddr": read.address if read_on else 0,
+               "awvalid": int(write_on and not write.aw_done),
+               "awaddr": write.address if write_on else 0,
+               "wvalid": int(write_on and not write.w_done),
+               "wdata": write.data if write_on else 0,
+               "wstrb": write.strobe if write_on else 0,
+               "rready": int(rready(cycle)), "bready": int(bready(cycle))}
+        for name in LITE_OUTPUTS:
+            value = getattr(dut, "dut_" + name).value
+            row["dut_" + name] = value.to_unsigned() if len(value) > 1 else int(value)
+        for name in MANAGER_OUTPUTS:
+            row["mst_" + name] = int(getattr(dut, "mst_" + name).value)
+        row["rec_response"] = int(bool(dut.lat_bvalid.value) and bool(dut.mst_bready.value)
+                                  and int(dut.lat_bid.value) == RING_REC)
+
+        if not row["rst_n"]:
+            for request in requests:
+                if request.taken is not None and request.answer is None:
+                    request.answer = "reset"
+        if read_on and row["dut_arready"]:
+            read.taken = cycle
+        if write_on:
+            write.aw_done = write.aw_done or bool(row["dut_awready"])
+            write.w_done = write.w_done or bool(row["dut_wready"])
+            if write.aw_done and write.w_done:
+                write.taken = cycle
+        _respond(reads, cycle, row["dut_rvalid"], row["rready"], row["dut_rdata"],
+                 row["dut_rresp"])
+        _respond(writes, cycle, row["dut_bvalid"], row["bready"], None, row["dut_bresp"])
+        rows.append(row)
+        if cycle >= last:
+            break
+        await FallingEdge(dut.clk)
+
+    dut.drv_arvalid.value = 0
+    dut.drv_awvalid.value = 0
+    dut.drv_wvalid.value = 0
+    dut.drv_rready.value = 1
+    dut.drv_bready.value = 1
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+    dut.drv_select.value = 0
+    env.sample()
+    return rows
+
+
+async def program_ring(env, software, give, irq_enable):
+    """Ring registers, DMA interrupt enables and RUN, without the polling task."""
+    await software.program(give)
+    await env.write(REG_DMA_IRQ_EN, irq_enable)
+    env.dma_run = 1 << (CTRL_REC_RUN if software.ring == RING_REC else CTRL_EXP_RUN)
+    await env.write(REG_DMA_CTRL, env.dma_run)
+
+
+class StatusBeats:
+    """Cycle of the last write beat of every record status write-back at the DUT.
+
+    Write data follow the order in which the addresses are first presented,
+    so the addresses are queued as presented and each last beat closes the
+    oldest. The delay line answers a burst a fixed number of cycles after
+    that beat.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.cycles = []
+        self.arrived = Event()
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        bursts = []
+        presented = False
+        while True:
+            await FallingEdge(dut.clk)
+            if not dut.rst_n.value:
+                bursts.clear()
+                presented = False
+                continue
+            if not (dut.mst_awvalid.value or dut.mst_wvalid.value):
+                presented = False
+                await First(RisingEdge(dut.mst_awvalid), RisingEdge(dut.mst_wvalid))
+                continue
+            if dut.mst_awvalid.value:
+                if not presented:
+                    ring = int(dut.mst_awid.value)
+                    address = dut.mst_awaddr.value.to_unsigned()
+                    length = int(dut.mst_awlen.value)
+                    bursts.append((ring, self.env.classify_write(ring, address, length)))
+                presented = not dut.axi_awready.value
+            else:
+                presented = False
+            if dut.mst_wvalid.value and dut.axi_wready.value and dut.mst_wlast.value:
+                if not bursts:
+                    self.env.sb.error(f"cycle {self.env.now()}: last write beat without "
+                                      "a presented address")
+                    continue
+                ring, phase = bursts.pop(0)
+                if ring == RING_REC and phase == ERR_WBACK:
+                    self.cycles.append(self.env.now())
+                    self.arrived.set()
+
+    async def next(self, env, mark, limit_cycles):
+        """Cycle of status beat number mark; None if it does not come in time."""
+        while len(self.cycles) == mark:
+            self.arrived.clear()
+            fired = await First(self.arrived.wait(), Timer(limit_cycles * env.period_ps, "ps"))
+            if isinstance(fired, Timer):
+                return None
+        return self.cycles[mark]
+
+
+# -----------------------------------------------------------------------------
+# REC_DONE cleared around its own event, and W1 and W1C bits under strobes
+# -----------------------------------------------------------------------------
+
+async def irq_trial(env, rec, beats, delay, offset=None, read_at=None):
+    """One column: a W1C of REC_DONE performed offset cycles from the rise of o_irq.
+
+    delay is the number of cycles from the status beat to the rise, taken
+    from the first trial. read_at also reads DMA_IRQ_RAW in that cycle from
+    the rise. Returns the cycles seen.
+    """
+    mark = len(beats.cycles)
+    await env.write(REG_DMA_IRQ_RAW, 0x77)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    irq = int(env.dut.irq.value)
+    env.check(raw == 0 and not irq, f"DMA_IRQ_RAW {raw:#x}, o_irq {irq} before the trial")
+    if len(beats.cycles) > mark:
+        raise AssertionError(f"record write-back in cycle {beats.cycles[mark]}, while "
+                             "DMA_IRQ_RAW was cleared for the trial")
+    beat = await beats.next(env, mark, 3 * CYCLES_COLUMN)
+    if beat is None:
+        raise AssertionError("no record write-back within three columns")
+    requests = []
+    if offset is not None:
+        clear = pin_write(beat + delay + offset - 1, REG_DMA_IRQ_RAW, 1 << IRQ_REC_DONE, 0x1)
+        requests.append(clear)
+    if read_at is not None:
+        sample = pin_read(beat + delay + read_at - 1, REG_DMA_IRQ_RAW)
+        requests.append(sample)
+    rows = await drive_pins(env, requests, beat + max(delay, IRQ_LATENCY + 32) + 12)
+    rise = next((row["cycle"] for row in rows if row["irq"]), None)
+    answered = next((row["cycle"] for row in rows if row["rec_response"]), None)
+    result = {"beat": beat, "response": answered, "rise": rise}
+    where = f"status beat in cycle {beat}, o_irq from cycle {rise}"
+    if rise is None:
+        env.sb.error(f"{where}: o_irq did not rise after the write-back")
+        return result
+    env.check(answered == beat + IRQ_LATENCY, f"{where}: write-back answered in cycle "
+              f"{answered}, the delay line gives {beat + IRQ_LATENCY}")
+
+    if offset is not None:
+        performed = clear.performed
+        result["performed"] = performed
+        env.check(performed is not None and clear.taken is not None
+                  and performed == clear.taken + 1,
+                  f"{where}: W1C taken in cycle {clear.taken}, performed in {performed}")
+        if performed is None:
+            return result
+
+        # the event wins in its own cycle, the cycle before o_irq rises
+        kept = performed < rise
+        result["kept"] = kept
+        where += f", W1C performed in cycle {performed} ({performed - rise:+d})"
+        for row in rows:
+            if row["cycle"] < rise:
+                continue
+            want = int(kept or row["cycle"] <= performed)
+            if row["irq"] != want:
+                env.sb.error(f"{where}: o_irq {row['irq']} in cycle {row['cycle']}, "
+                             f"expected {want}")
+                break
+        raw = await env.read(REG_DMA_IRQ_RAW)
+        status = await env.read(REG_DMA_IRQ_STATUS)
+        env.check(raw & 1 == int(kept), f"{where}: DMA_IRQ_RAW {raw:#x}, REC_DONE "
+                  f"{'set' if kept else 'clear'} expected")
+        env.check(status == raw & (1 << IRQ_REC_DONE),
+                  f"{where}: DMA_IRQ_STATUS {status:#x} with DMA_IRQ_RAW {raw:#x}")
+    if read_at is not None:
+        value = sample.answer[1] if isinstance(sample.answer, tuple) else None
+        when = sample.performed
+        want = int(when is not None and when >= rise)
+        env.check(value is not None and value & 1 == want,
+                  f"{where}: DMA_IRQ_RAW read in cycle {when} returned {value}, REC_DONE "
+                  f"{want} expected")
+        result["read"] = (when, value)
+    return result
+
+
+async def hand_back(env, software):
+    """Take the returned descriptors and give them to the DMA again."""
+    landed = await software.poll()
+    await software.give(len(landed))
+    return landed
+
+
+@cocotb.test(timeout_time=240, timeout_unit="ms")
+async def test_irq_clear_event_cycle(dut):
+    seed = SEED_IRQ_CLEAR
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0, limit_cycles=400000)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    env.memory.latency(0, IRQ_LATENCY)
+    rec = env.add_ring(RING_REC, REC_RING_BASE, IRQ_RING_SIZE, rec_buffers(IRQ_RING_SIZE),
+                       handback=False)
+    beats = StatusBeats(env)
+    await program_ring(env, rec, IRQ_RING_SIZE - 1, 1 << IRQ_REC_DONE)
+    await env.enable(mc_source(env, scene, seed))
+
+    # the rise of o_irq against the status beat
+    first = await irq_trial(env, rec, beats, 0)
+    if first["rise"] is None:
+        env.finish()
+    delay = first["rise"] - first["beat"]
+    env.log.info("REC_DONE: status beat in cycle %d, write-back answered in cycle %s, "
+                 "o_irq from cycle %d", first["beat"], first["response"], first["rise"])
+    await hand_back(env, rec)
+
+    # one column per W1C cycle, from four before the rise to two after it
+    reached = {}
+    for offset in IRQ_OFFSETS:
+        read_at = {IRQ_OFFSETS[0]: 0, IRQ_OFFSETS[-1]: -1}.get(offset)
+        result = await irq_trial(env, rec, beats, delay, offset, read_at)
+        if result.get("performed") is not None and result["rise"] is not None:
+            reached[result["performed"] - result["rise"]] = result["kept"]
+        await hand_back(env, rec)
+    env.log.info("REC_DONE kept after a W1C at each cycle from the rise of o_irq: %s",
+                 dict(sorted(reached.items())))
+    env.check(set(reached) == set(IRQ_OFFSETS),
+              f"W1C cycles reached {sorted(reached)}, {list(IRQ_OFFSETS)} wanted")
+
+    # a halted ring, so several events are set and RESTART can act
+    where = "record data error"
+    injection = env.memory.inject(ERR_DATA, RING_REC, RESP_SLVERR)
+    await wait_for(env, lambda: injection.hits, 4 * CYCLES_COLUMN, where)
+    status = await wait_halted(env, 0, where)
+    if status is None:
+        env.finish()
+    check_error_fields(env, status, 0, ERR_DATA, RESP_SLVERR, where)
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    events = (1 << IRQ_REC_ERR) | (1 << IRQ_REC_DROP)
+    env.check(raw & events == events, f"{where}: DMA_IRQ_RAW {raw:#x}")
+
+    # W1C of DMA_IRQ_RAW, whose bits all sit in byte 0
+    for strobe in (0x0, 0xE):
+        await env.write(REG_DMA_IRQ_RAW, 0xFFFFFFFF, strobe=strobe)
+        after = await env.read(REG_DMA_IRQ_RAW)
+        env.check(after == raw, f"DMA_IRQ_RAW {raw:#x} written with ones under strobe "
+                  f"{strobe:#x} reads {after:#x}, nothing cleared expected")
+    await env.write(REG_DMA_IRQ_RAW, 1 << IRQ_REC_ERR, strobe=0x1)
+    after = await env.read(REG_DMA_IRQ_RAW)
+    env.check(after == raw & ~(1 << IRQ_REC_ERR), f"DMA_IRQ_RAW {raw:#x} after a W1C of "
+              f"REC_ERR under strobe 0x1 reads {after:#x}")
+
+    # REC_RESTART is bit 8, in byte 1
+    await rec.poll()
+    rec.arm(rec.head)
+    await wait_dma_idle(env)
+    await env.write(REG_DMA_CTRL, env.dma_run | 1 << CTRL_REC_RESTART, strobe=0x1)
+    status = await env.read(REG_DMA_STATUS)
+    ctrl = await env.read(REG_DMA_CTRL)
+    env.check(status >> STATUS_HALTED & 1 and status >> STATUS_ERR_SRC & 7 == ERR_DATA,
+              f"REC_RESTART under strobe 0x1: DMA_STATUS {status:#x}, still halted "
+              f"expected")
+    env.check(ctrl == env.dma_run, f"REC_RESTART under strobe 0x1: DMA_CTRL {ctrl:#x}")
+    await env.write(REG_DMA_CTRL, 1 << CTRL_REC_RESTART, strobe=0x2)
+    status = await env.read(REG_DMA_STATUS)
+    ctrl = await env.read(REG_DMA_CTRL)
+    env.check(status & STATUS_ERR_BITS == 0, f"REC_RESTART under strobe 0x2: DMA_STATUS "
+              f"{status:#x}, halt and error fields cleared expected")
+    env.check(ctrl == env.dma_run, f"REC_RESTART under strobe 0x2: DMA_CTRL {ctrl:#x}, "
+              f"REC_RUN kept expected")
+
+    # the ring runs on from HEAD
+    before = landed_count(rec)
+    head = rec.head
+    landed = []
+    start_cycle = env.now()
+    while not landed and env.now() - start_cycle < 4 * CYCLES_COLUMN:
+        await env.clocks(256)
+        landed = await hand_back(env, rec)
+    env.check(landed and landed[0].index == head, f"after the restart: descriptors "
+              f"{[d.index for d in landed]} returned, HEAD was {head}")
+    env.check(landed_count(rec) > before, "no column landed after the restart")
+    rec.handback = True
+    env.polling = True
+    cocotb.start_soon(env._poll_rings())
+    await finish_race(env)
+
+
+# -----------------------------------------------------------------------------
+# BASE and SIZE written with RUN 0 while the ring is busy
+# -----------------------------------------------------------------------------
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_ring_geometry_busy(dut):
+    seed = SEED_BUSY_RING
+    env = await start(dut, seed, regs=race_regs(), backpressure=0.0, limit_cycles=200000)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.sb.missing_allowed = True
+    old = env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    await env.start_dma()
+    await env.enable(mc_source(env, scene, seed))
+    await wait_for(env, lambda: old.landed, 5 * CYCLES_COLUMN, "first column")
+
+    # REC_RUN cleared with a column's data on the bus and its responses held
+    env.polling_paused = True
+    old.handback = False
+    responses = env.memory.ram.write_if.b_channel
+    responses.pause = True
+    mark = len(env.memory.aw_log)
+    await wait_for(env, lambda: any(entry[1] == RING_REC and entry[4] == ERR_DATA
+                                    for entry in env.memory.aw_log[mark:]),
+                   3 * CYCLES_COLUMN, "record data burst", step=1)
+    burst = next(entry for entry in env.memory.aw_log[mark:]
+                 if entry[1] == RING_REC and entry[4] == ERR_DATA)
+    index = buffer_index(old, burst[2])
+    await env.write(REG_DMA_CTRL, 0)
+    await old.poll()
+    regs = (REG_REC_BASE, REG_REC_SIZE, REG_REC_HEAD, REG_REC_TAIL)
+    before = [await env.read(address) for address in regs]
+    status = await env.read(REG_DMA_STATUS)
+    where = f"column on descriptor {index} in progress, REC_RUN 0"
+    env.check(status & 1, f"{where}: REC_BUSY clear (DMA_STATUS {status:#x}) with the "
+              f"responses held")
+    env.check(before[2] or before[3], f"{where}: HEAD and TAIL both 0 before the writes, "
+              "so their reset to 0 would not show")
+
+    # ignored, answered with OKAY
+    resps = [await write_resp(env, REG_REC_BASE, NEW_RING_BASE),
+             await write_resp(env, REG_REC_SIZE, BUSY_RING_SIZE)]
+    after = [await env.read(address) for address in regs]
+    status = await env.read(REG_DMA_STATUS)
+    env.check(resps == [RESP_OKAY, RESP_OKAY], f"{where}: BASE and SIZE answered {resps}")
+    env.check(after == before, f"{where}: REC BASE, SIZE, HEAD, TAIL "
+              f"{[hex(v) for v in before]} before the writes, {[hex(v) for v in after]} "
+              f"after, unchanged expected")
+    env.check(status & 1, f"{where}: REC_BUSY cleared during the writes (DMA_STATUS "
+              f"{status:#x})")
+
+    # the column is finished and written back once the responses flow
+    responses.pause = False
+    if not await ring_idle(env, 0, HANG_CYCLES, where):
+        env.finish()
+    await old.poll()
+    env.check(any(d.index == index for d in old.landed),
+              f"{where}: descriptor {index} not returned after the responses flowed, "
+              f"returned {[d.index for d in old.landed][-3:]}")
+    head = await env.read(REG_REC_HEAD)
+    env.check(head == (index + 1) % old.size, f"{where}: REC_HEAD {head} after the "
+              f"write-back, {(index + 1) % old.size} expected")
+
+    # with the ring idle the same writes are performed, HEAD and TAIL go to 0
+    resps = [await write_resp(env, REG_REC_BASE, NEW_RING_BASE),
+             await write_resp(env, REG_REC_SIZE, BUSY_RING_SIZE)]
+    values = [await env.read(address) for address in regs]
+    env.check(resps == [RESP_OKAY, RESP_OKAY] and
+              values == [NEW_RING_BASE, BUSY_RING_SIZE, 0, 0],
+              f"ring idle: BASE and SIZE answered {resps}, REC BASE, SIZE, HEAD, TAIL "
+              f"{[hex(v) for v in values]}, {[hex(NEW_RING_BASE), BUSY_RING_SIZE, 0, 0]} "
+              f"expected")
+
+    # columns land in the moved ring only
+    mark = len(env.memory.ar_log), len(env.memory.aw_log)
+    new = env.add_ring(RING_REC, NEW_RING_BASE, BUSY_RING_SIZE,
+                       new_rec_buffers(BUSY_RING_SIZE))
+    await new.program(BUSY_RING_SIZE - 1)
+    env.polling_paused = False
+    await env.write(REG_DMA_CTRL, 1 << CTRL_REC_RUN)
+    await wait_for(env, lambda: len(new.landed) >= 2, 4 * CYCLES_COLUMN,
+                   "two columns in the moved ring")
+    stray = [(hex(a[2]), a[3]) for a in env.memory.ar_log[mark[0]:]
+             if a[1] == RING_REC and a[2] < NEW_RING_BASE]
+    stray += [(hex(a[2]), a[3]) for a in env.memory.aw_log[mark[1]:]
+              if a[1] == RING_REC and a[2] < NEW_RING_BASE]
+    env.check(not stray, f"transfers below the moved ring {stray[:6]}")
+    env.check(new.landed[0].index == 0, f"first descriptor of the moved ring used is "
+              f"{new.landed[0].index}, 0 expected")
+    env.check(all(untouched(env, old, n) for n in range(old.size)),
+              "an old descriptor or buffer was written after the move")
+    await finish_race(env)
+
+
+# -----------------------------------------------------------------------------
+# Outputs in the first reset cycle with requests and responses pending
+# -----------------------------------------------------------------------------
+
+def reset_requests(kind, start, reset_at):
+    """Requests that leave one response waiting and the channel's next two held.
+
+    kind "read" keeps a read response waiting, a read held and a third read
+    offered, and offers a write from the first reset cycle. kind "write"
+    does the same the other way round. The request that outlives the reset
+    reads EXP_MASK and writes it with 5.
+    """
+    if kind == "read":
+        pending = [pin_read(start, REG_ID), pin_read(start, REG_DITHER),
+                   pin_read(start, REG_EXP_MASK)]
+        fresh = [pin_write(reset_at, REG_EXP_MASK, 0x5)]
+    else:
+        pending = [pin_write(start, REG_EXP_MASK, 0xA), pin_write(start, REG_EXP_MASK, 0x3),
+                   pin_write(start, REG_EXP_MASK, 0x5)]
+        fresh = [pin_read(reset_at, REG_EXP_MASK)]
+    return pending, fresh
+
+
+async def hold_manager(env, kind, limit_cycles):
+    """Hold the record ring's write or read address at the pins; False if it never comes."""
+    dut = env.dut
+    ram = env.memory.ram
+    if kind == "write":
+        channels = (ram.write_if.aw_channel, ram.write_if.w_channel)
+        held = (dut.mst_awvalid, dut.mst_wvalid)
+    else:
+        channels = (ram.read_if.ar_channel,)
+        held = (dut.mst_arvalid,)
+    for channel in channels:
+        channel.pause = True
+    start_cycle = env.now()
+    while env.now() - start_cycle < limit_cycles:
+        await env.clocks(4)
+        if all(signal.value for signal in held):
+            return True
+    return False
+
+
+def release_manager(env):
+    ram = env.memory.ram
+    for channel in (ram.write_if.aw_channel, ram.write_if.w_channel, ram.read_if.ar_channel):
+        channel.pause = False
+
+
+async def reset_episode(env, kind):
+    """One pin-level reset with AXI4-Lite requests held and a response waiting."""
+    dut = env.dut
+    held = "write" if kind == "read" else "read"
+    rec = env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8), handback=False)
+    await program_ring(env, rec, 7, 0x77)
+    await env.enable(mc_source(env, scenes.quiet_scene(env.num_ch), SEED_RESET_PIN))
+    await env.write(REG_EXP_MASK, 0xC)
+    where = f"reset with a {kind} response waiting and the manager's {held} held"
+    if not await hold_manager(env, held, 6 * CYCLES_COLUMN):
+        release_manager(env)
+        raise AssertionError(f"{where}: the record ring never presented a {held}")
+
+    start = env.now() + 2
+    reset_at = start + 8
+    pending, fresh = reset_requests(kind, start, reset_at)
+
+    def on_cycle(cycle):
+        # the request is deposited one cycle ahead, because rst_n is a flop
+        if cycle == reset_at - 1:
+            dut.reset_request.value = 1
+        elif cycle == reset_at + RESET_HOLD - 1:
+            dut.reset_request.value = 0
+
+    last = reset_at + RESET_HOLD + QUIET_AFTER
+    rows = await drive_pins(env, pending + fresh, last,
+                            rready=lambda cycle: kind != "read" or cycle >= reset_at,
+                            bready=lambda cycle: kind != "write" or cycle >= reset_at,
+                            on_cycle=on_cycle)
+    release_manager(env)
+    by_cycle = {row["cycle"]: row for row in rows}
+    low = [row["cycle"] for row in rows if not row["rst_n"]]
+    env.check(low == list(range(reset_at, reset_at + RESET_HOLD)),
+              f"{where}: rst_n low in cycles {low}, {reset_at} to "
+              f"{reset_at + RESET_HOLD - 1} wanted")
+    if not low:
+        return
+
+    # the cycle before the reset holds what the first reset cycle must drop
+    before = by_cycle[reset_at - 1]
+    wanted = {"dut_rvalid": 1, "dut_arready": 0, "dut_awready": 1, "dut_wready": 1,
+              "mst_awvalid": 1, "mst_wvalid": 1} if kind == "read" else \
+        {"dut_bvalid": 1, "dut_awready": 0, "dut_wready": 0, "dut_arready": 1,
+         "mst_arvalid": 1}
+    wanted.update(mst_bready=1, mst_rready=1)
+    shown = {name: before[name] for name in wanted}
+    env.check(shown == wanted, f"{where}: cycle {reset_at - 1} before the reset shows "
+              f"{shown}, the case needs {wanted}")
+
+    # every output of section 9.2 low in every reset cycle, the first included
+    names = ["dut_" + name for name in RESET_LOW] + ["mst_" + name for name in MANAGER_OUTPUTS]
+    env.log.info("%s: outputs high before the reset %s, in its first cycle %s", where,
+                 [name for name in names if before[name]],
+                 [name for name in names if by_cycle[reset_at][name]])
+    for cycle in low:
+        high = [name for name in names if by_cycle[cycle][name]]
+        env.check(not high, f"{where}: {high} high in reset cycle {cycle - reset_at}")
+
+    # after the reset: the slave from an empty state, the manager quiet
+    first = reset_at + RESET_HOLD
+    image = RegisterImage({REG_EXP_MASK: (1 << env.num_ch) - 1},
+                          {REG_ID: ID_VALUE, REG_DITHER: 0x00010000, REG_EXP_MASK: 0})
+    model = SlaveModel(image)
+    for index, cycle in enumerate(range(first, last + 1)):
+        row = by_cycle[cycle]
+        want = model.outputs()
+        differ = [name for name in want if row["dut_" + name] != want[name]]
+        env.check(not differ, f"{where}: cycle {index} after the reset shows "
+                  f"{ {name: row['dut_' + name] for name in differ} }, expected "
+                  f"{ {name: want[name] for name in differ} }")
+        inputs = {name: row[name] for name in ("arvalid", "araddr", "awvalid", "awaddr",
+                                               "wvalid", "wdata", "wstrb", "rready",
+                                               "bready")}
+        inputs.update(arready=row["dut_arready"], awready=row["dut_awready"],
+                      wready=row["dut_wready"])
+        model.step(index, inputs)
+        ready = int(index >= 1)
+        env.check(row["mst_bready"] == ready and row["mst_rready"] == ready,
+                  f"{where}: bready {row['mst_bready']} and rready {row['mst_rready']} in "
+                  f"cycle {index} after the reset, {ready} expected")
+        busy = [name for name in ("mst_awvalid", "mst_wvalid", "mst_arvalid") if row[name]]
+        env.check(not busy, f"{where}: {busy} high in cycle {index} after the reset with "
+                  f"both rings stopped")
+    env.check([p for p in model.performed] == [(1, "read", REG_EXP_MASK),
+                                               (2, "write", REG_EXP_MASK)],
+              f"{where}: model performed {model.performed} after the reset")
+    abandoned = [r for r in pending + fresh if r.answer == "reset"]
+    env.check(len(abandoned) == 2, f"{where}: {len(abandoned)} requests abandoned by the "
+              f"reset, 2 expected")
+    survivors = [r for r in pending + fresh if isinstance(r.answer, tuple)]
+    env.check(len(survivors) == 2, f"{where}: {len(survivors)} requests answered after "
+              f"the reset, 2 expected")
+    for request in survivors:
+        env.check(request.rise >= first, f"{where}: a {request.kind} answered in cycle "
+                  f"{request.rise}, before the reset ended")
+    value = await env.read(REG_EXP_MASK)
+    env.check(value == 0x5, f"{where}: EXP_MASK {value:#x} after the reset, 0x5 expected")
+    for address in (REG_DMA_CTRL, REG_DMA_STATUS, REG_REC_HEAD, REG_REC_TAIL, REG_REC_BASE):
+        value = await env.read(address)
+        env.check(value == 0, f"{where}: {address:#05x} reads {value:#x} after the reset")
+
+
+def fresh_scoreboard(env):
+    """Scoreboard and logs started again, because sequence numbers restart at reset."""
+    errors = env.sb.errors
+    env.sb = Scoreboard(env)
+    env.sb.errors = errors
+    env.errors = errors
+    env.frames = []
+    env.sequence_seen = []
+    env.exports = {}
+    env.export_order = []
+    env.rings = {}
+
+
+@cocotb.test(timeout_time=240, timeout_unit="ms")
+async def test_reset_first_cycle(dut):
+    env = await start(dut, SEED_RESET_PIN, regs=race_regs(), backpressure=0.0,
+                      limit_cycles=300000)
+    await reset_episode(env, "read")
+    fresh_scoreboard(env)
+    await env.clocks(256 * env.num_ch + 16)
+    env.sample()
+    await env.wait_idle(4000)
+    await env.configure(race_regs())
+    await reset_episode(env, "write")
+    fresh_scoreboard(env)
     await env.finish_host()

@@ -1020,6 +1020,7 @@ def test_batch_order_and_weights_persist():
             alone.column(ctx, lam, missing, {0: out})
         assert (alone.weights[0] == both.weights[ch]).all()
     assert both.weight(1, 0) == int(both.weights[1, 0]) & 0xFFFF
+    assert both.weight(2, 0) == 0 and both.weight(31, 15) == 0
 
 
 def test_weights_bounded_at_large_step():

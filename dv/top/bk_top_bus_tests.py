@@ -25,6 +25,7 @@ SEED_WRITE_READ     = 201
 SEED_RESET_EDGES    = 202
 SEED_COUNTER_SWITCH = 203
 SEED_WEIGHT_FETCH   = 204
+SEED_WEIGHT_PAST    = 205
 
 NUM_CH          = int(os.environ.get("BK_NUM_CH", "32"))
 SHOTS           = pass_min(32)
@@ -816,6 +817,85 @@ async def test_apb_weight_fetch(dut):
         await fetch_weight(env, pins, [picks[0], picks[1]], weights, "idle restarted fetch")
         await fetch_weight(env, pins, [picks[1]], weights, "same selection again")
     env.log.info("weights fetched %s at %s", fetched, picks)
+
+    env.watchdog(60000)
+    await env.final_checks()
+    env.finish()
+
+
+# =============================================================================
+# 5 Weight fetch of a channel past the last
+# =============================================================================
+
+PAST_CHANNELS = (8, 15, 31)
+EDGE_TAPS     = (0, 15)
+FETCH_DONE    = 1 << 31
+
+
+async def fetch_past(env, pins, selections, want, where):
+    """XT_WSEL writes back to back and the whole XT_WDATA word once the fetch is done."""
+    weights = env.sb.canceller.weights
+    value = await fetch_weight(env, pins, selections, weights, where, check_data=False)
+    if value is None:
+        return None
+    env.check(value == FETCH_DONE | want, f"{where}: XT_WDATA {value:#010x}, expected "
+              f"{FETCH_DONE | want:#010x}")
+    return value
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_apb_weight_past_last(dut):
+    """XT_WSEL of channels at or above NUM_CH after a calibration: the weight reads 0."""
+    env = TopEnv(dut, seed=SEED_WEIGHT_PAST)
+    env.watchdog(8 * CYCLES_COLUMN + 2 * DRAIN_CYCLES)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    if env.num_ch != 8:
+        raise AssertionError(f"the channels past the last need the 8-channel build, "
+                             f"not {env.num_ch}")
+    shots = pass_min(env.num_ch)
+    await env.configure({REG_SHOTS: (shots << 16) | shots, REG_COLUMNS: 4})
+    await env.calibrate(2)
+    pins = ApbPins(env)
+    photons = PhotonMC(scenes.glass_scene(env.num_ch, 0.25), SEED_WEIGHT_PAST)
+    await env.enable(lambda index, position: ShotStim(lanes=photons.shot(env.num_ch)))
+    await env.run_columns(4, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
+    canceller = env.sb.canceller
+    env.check(canceller.calibrated, "the model canceller is not calibrated after the run")
+
+    # The taps at both ends, and the largest weight of the channel that a
+    # truncated channel number would reach, so the alias can show.
+    aliases = []
+    for ch in PAST_CHANNELS:
+        alias = ch % env.num_ch
+        peak = max(range(16), key=lambda tap: abs(int(canceller.weights[alias][tap])))
+        for tap in sorted(set(EDGE_TAPS + (peak,))):
+            aliases.append((ch, alias, tap, canceller.weight(alias, tap)))
+    telling = [entry for entry in aliases if entry[3]]
+    env.check(len(telling) >= len(PAST_CHANNELS),
+              f"only {len(telling)} of the fetches past the last channel have a nonzero "
+              f"weight at the channel they alias, {aliases}")
+
+    for ch, alias, tap, weight in aliases:
+        want = canceller.weight(ch, tap)
+        env.check(want == 0, f"model weight of channel {ch} tap {tap} is {want:#06x}")
+
+        # the alias first, so a held weight would show in the next fetch
+        await fetch_past(env, pins, [(alias, tap)], weight,
+                         f"channel {alias} tap {tap} before channel {ch}")
+        seen = await fetch_past(env, pins, [(ch, tap)], want, f"channel {ch} tap {tap}")
+        if seen is not None and weight:
+            env.check(seen & WEIGHT_MASK != weight, f"channel {ch} tap {tap} reads the "
+                      f"weight {weight:#06x} of channel {alias}")
+
+        # restarted fetches, the last selection decides
+        await fetch_past(env, pins, [(alias, tap), (ch, tap)], want,
+                         f"channel {alias} then {ch} tap {tap} back to back")
+        await fetch_past(env, pins, [(ch, tap), (alias, tap)], weight,
+                         f"channel {ch} then {alias} tap {tap} back to back")
+    env.log.info("fetches past the last channel (channel, alias, tap, alias weight): %s",
+                 aliases)
 
     env.watchdog(60000)
     await env.final_checks()

@@ -179,3 +179,14 @@ BUS_TESTS = [
 @pytest.mark.parametrize("testcase", list(_params(BUS_TESTS)))
 def test_top_bus(testcase):
     _run(testcase, module="bk_top_bus_tests")
+
+
+# APB4 tests that need channels past the last one of the build
+BUS_TESTS_8CH = [
+    "test_apb_weight_past_last",
+]
+
+
+@pytest.mark.parametrize("testcase", list(_params(BUS_TESTS_8CH)))
+def test_top_bus_8ch(testcase):
+    _run(testcase, num_ch=8, module="bk_top_bus_tests")

@@ -244,6 +244,8 @@ class Canceller:
 
     def weight(self, ch, tap):
         """What XT_WDATA returns for XT_WSEL (ch, tap), 16-bit two's complement."""
+        if ch >= self.num_ch:
+            return 0
         return int(self.weights[ch, tap]) & 0xFFFF
 
     # -------------------------------------------------------------------------
