@@ -181,9 +181,11 @@ def test_top_bus(testcase):
     _run(testcase, module="bk_top_bus_tests")
 
 
-# STATUS read in every cycle around idle, at 8 channels for short periods
+# 8-channel APB4 tests: STATUS around idle with short periods, and channels
+# past the last one of the build
 BUS_TESTS_8CH = [
     "test_apb_status_idle_commit",
+    "test_apb_weight_past_last",
 ]
 
 
