@@ -735,6 +735,8 @@ async def counter_run(dut, name, busy_selects):
                "busy_reads": busy_reads}
     env.watchdog(60000)
     await env.final_checks(figures=figures)
+    env.check(figures["port_err"]["read"] == 1,
+              f"IRQ_RAW.PORT_ERR after order and port errors: {figures['port_err']}")
     env.log.info("%s figures %s", name, figures)
     env.finish()
 

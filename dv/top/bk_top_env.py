@@ -16,7 +16,7 @@ from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
 from bk_model import Context
 from bk_model.config import (CTRL_ABORT, CTRL_CAL, CTRL_COMMIT, CTRL_ENABLE,
-                             CTRL_STOP, IRQ_CAL_DONE, REG_CNT_ACCEPT,
+                             CTRL_STOP, IRQ_CAL_DONE, IRQ_PORT_ERR, REG_CNT_ACCEPT,
                              REG_CNT_CLEAR, REG_CNT_NOTKEPT, REG_CNT_OFFERED,
                              REG_CNT_ORDER, REG_CNT_PORT, REG_CNT_SEL,
                              REG_CNT_TRUNC, REG_COL_DONE, REG_COL_DROPS,
@@ -68,6 +68,10 @@ CLEAR_CYCLES = 512              # per channel of an engine
 # bound, so an idle commit inside the bound is not predicted.
 BATCH_CYCLES = {8: 840, 32: 1050}
 BATCH_STREAM = 256
+
+# Cycles from a shot's last event to PORT_ERR in IRQ_RAW, with margin. A
+# W1C of the bit closer than this to a shot with errors leaves it unknown.
+PORT_ERR_LATENCY = 32
 
 # counter registers in the order of the model's Counters fields
 COUNTER_REGS = (("offered", REG_CNT_OFFERED), ("accepted", REG_CNT_ACCEPT),
@@ -204,6 +208,7 @@ class TopEnv:
         self.runs = []
         self.cal_writes = []           # (cycle, XT_CAL value)
         self.counter_clears = []       # cycles of CNT_CLEAR writes
+        self.irq_clears = []           # (cycle, bits) of IRQ_RAW W1C writes
         self.record_marks = {}         # column sequence -> (first record cycle, end cycle)
         self.record_ends = {}          # column sequence -> kind of its end record
         self.abort_cycles = []         # access phases of CTRL.ABORT writes
@@ -869,6 +874,7 @@ class TopEnv:
             return
         if address == REG_IRQ_RAW:
             self.irq_cleared |= data
+            self.irq_clears.append((self.cycle, data & mask))
             return
         if address == REG_CNT_CLEAR:
             if data & 1:
@@ -1029,8 +1035,38 @@ class TopEnv:
                                       f"model {getattr(want, name)}")
             figures["counters_checked"] = self.num_ch + 1
 
+        await self.check_port_err(figures)
         await self.check_canceller(weights, figures)
         return figures
+
+    async def check_port_err(self, figures):
+        """IRQ_RAW.PORT_ERR against the order and port errors the model counted.
+
+        Every lane counts, the reference lane included. When the last W1C of
+        the bit falls inside a shot with errors and no later shot has any,
+        the bit is not checked and the log says so.
+        """
+        self.sb.settle_all()
+        clears = [cycle for cycle, bits in self.irq_clears if bits >> IRQ_PORT_ERR & 1]
+        last_clear = clears[-1] if clears else None
+        after = within = 0
+        for start, end in self.sb.error_shots:
+            end = (end if end is not None else start + SHOT_CYCLES) + PORT_ERR_LATENCY
+            if last_clear is None or start >= last_clear:
+                after += 1
+            elif end >= last_clear:
+                within += 1
+        raw = await self.read(REG_IRQ_RAW)
+        seen = raw >> IRQ_PORT_ERR & 1
+        want = 1 if after else None if within else 0
+        figures["port_err"] = {"read": seen, "model": want, "after_clear": after,
+                               "at_clear": within, "error_shots": len(self.sb.error_shots)}
+        if want is None:
+            self.log.info("IRQ_RAW.PORT_ERR reads %d and is not checked: %d shot(s) with errors "
+                          "meet its W1C at cycle %d", seen, within, last_clear)
+            return
+        self.check(seen == want, f"IRQ_RAW.PORT_ERR {seen}, model {want} ({after} shot(s) with "
+                   f"an order or port error after the last clear of the bit)")
 
     async def check_canceller(self, weights=True, figures=None, label=""):
         """Calibration status, CTRL.CAL, CAL_DONE and every weight against the model.

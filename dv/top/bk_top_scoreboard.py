@@ -115,6 +115,7 @@ class Scoreboard:
         self.models = {}
         self.accepted = {}             # (column, pass) -> per channel update count
         self.kept_rows = {}            # (column, pass) -> per shot kept and offered rows
+        self.error_shots = []          # (trigger, next trigger) of shots with lane errors
         self.model_errors_seen = {}
 
     def reset_stream_state(self):
@@ -443,8 +444,10 @@ class Scoreboard:
             ref_events = events.get(num_ch, [])
             model = model_z if shot.zoom else model_c
             call = model.add_zoom_shot if shot.zoom else model.add_shot
-            self._model_call(f"{name} shot {index}", call, channel_events, ref_events,
-                             observed=kept[index])
+            result = self._model_call(f"{name} shot {index}", call, channel_events, ref_events,
+                                      observed=kept[index])
+            if result is not None and _lane_errors(result):
+                self.error_shots.append((shot.trig_cycle, shot.carry_cycle))
         for serial, model in ((zoom_serial, model_z),
                               (coarse_col.serial if coarse_col else None, model_c)):
             if model is None:
@@ -852,6 +855,12 @@ def _shot_events(shot):
         for lane, ts in shot.carry.items():
             events[lane].append((shot.carry_cycle, ts))
     return events
+
+
+def _lane_errors(result):
+    """Order and port-contract errors of one shot over every lane and the reference."""
+    lanes = list(result.lanes.values()) + [result.ref]
+    return sum(lane.order_errors + lane.port_errors for lane in lanes)
 
 
 def _finalization(lane, count):
