@@ -1919,7 +1919,10 @@ async def test_min_period(dut):
     # the commit of start() is taken once the initial clear ends
     await env.wait_idle(2 * length)
     env.check(env.commits and env.commits[-1][1], f"commit at PASS_MIN refused: {env.commits}")
-    scene = scenes.four_echo_scene(env.num_ch)
+
+    # Each pass gets the signal of an 84-shot pass, because at 29 shots the
+    # four targets of 0.6 photons are not reported on every channel.
+    scene = scenes.four_echo_scene(env.num_ch, photons=0.6 * pass_min(32) / least)
     await env.enable(mc_source(env, scene, SEED_MIN_PERIOD))
 
     # LASER_IDLE over the periods that carry both passes
@@ -2307,6 +2310,87 @@ async def test_commit_every_boundary(dut):
     env.check(slots == [1, 0, 2, 3, 1], f"context slots {slots}")
     env.check(not env.commit_waits, f"commits waited for a slot at {env.commit_waits}")
     env.check(env.slot_current == 0, f"slot {env.slot_current} current after the idle commit")
+    await conclude(env)
+
+
+SEED_COMMIT_ENABLE = 180
+STATE_RUNNING      = 2
+STATUS_GUARD       = 4              # cycles between a polled read and its sampling cycle
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_commit_enable_in_clear(dut):
+    """COMMIT and ENABLE in the initial clear, COLUMNS written again after both."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    least = pass_min(num_ch)
+    coarse, zoom = least + 6, least + 2
+    columns = 4
+    length = period_cycles(coarse)
+    env = TopEnv(dut, seed=SEED_COMMIT_ENABLE)
+    env.watchdog(12000 + (columns + 4) * length + DRAIN_CYCLES)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+
+    # The second COLUMNS write follows the commit and the enable but
+    # precedes the end of the clear, so the committed set holds it.
+    await env.write(REG_SHOTS, shots_reg(coarse, zoom))
+    await env.write(REG_COLUMNS, 2)
+    await env.write(REG_CTRL, COMMIT_BIT)
+    await env.enable(mc_source(env, scenes.quiet_scene(env.num_ch), SEED_COMMIT_ENABLE))
+    await env.write(REG_COLUMNS, 3)
+    ctrl = await env.read(REG_CTRL)
+    raw = await env.read(REG_IRQ_RAW)
+    clear_end = env.clear_end
+    env.check(clear_end is not None and env.cycle < clear_end - 200,
+              f"writes end at cycle {env.cycle}, clear predicted to end at {clear_end}")
+    env.check(ctrl & COMMIT_BIT, "CTRL.COMMIT reads 0 during the clear")
+    env.check(not raw >> IRQ_COMMIT & 1, f"IRQ_RAW {raw:#x} during the clear")
+
+    # STATUS polled up to the clear end, then read in its first cycle after
+    polls = []
+    while env.cycle < clear_end - 120:
+        polls.append((env.cycle, await env.read(REG_STATUS)))
+        await env.clocks(50)
+    first = await read_at(env, clear_end, REG_STATUS)
+
+    # on to the first trigger, the commit taken before the first column binds
+    while not env.shots and env.cycle < clear_end + 4 * length:
+        polls.append((env.cycle, await env.read(REG_STATUS)))
+        await env.clocks(50)
+    env.check(env.shots, f"no trigger within {4 * length} cycles of the clear end")
+    ctrl = await env.read(REG_CTRL)
+    raw = await env.read(REG_IRQ_RAW)
+    env.check(not ctrl & COMMIT_BIT, "CTRL.COMMIT still reads 1 after the first trigger")
+    env.check(raw >> IRQ_COMMIT & 1 and not raw >> IRQ_COMMIT_ERR & 1,
+              f"IRQ_RAW {raw:#x} after the first trigger, COMMIT alone expected")
+
+    await env.run_columns(columns, (columns + 2) * length, DRAIN_CYCLES)
+
+    early = [(cycle, status) for cycle, status in polls
+             if cycle < clear_end - STATUS_GUARD
+             and (status & STATUS_STATE != 0 or status & STATUS_CLEAR_DONE)]
+    late = [(cycle, status) for cycle, status in polls
+            if cycle > clear_end + STATUS_GUARD
+            and (status & STATUS_STATE != STATE_RUNNING or not status & STATUS_CLEAR_DONE)]
+    idle = [cycle for cycle, status in polls if status & STATUS_STATE == SEQ_IDLE]
+    zoom_seen = zoom_counts(env)
+    counts = [(len(c.shots), zoom_seen.get(c.serial)) for c in env.columns]
+    addresses = [c.shots[0].column for c in env.columns if c.shots]
+    headers = [decode_header(frame[0]).column for frame in env.frames]
+    record_figures("commit_enable_in_clear", {
+        "pass_min": least, "clear_end": clear_end, "status_first_cycle": first,
+        "polls": len(polls), "shots": counts, "addresses": addresses,
+        "header_columns": headers, "commits": env.commits})
+    env.check(not early, f"STATUS before the clear end, init clear expected: {early[:4]}")
+    env.check(first & STATUS_STATE == STATE_RUNNING and first & STATUS_CLEAR_DONE,
+              f"STATUS {first:#x} in cycle {clear_end}, running with the clear done expected")
+    env.check(not late, f"STATUS after the clear end, running expected: {late[:4]}")
+    env.check(not idle, f"STATUS idle before the stop at cycles {idle[:4]}")
+    env.check(counts == [(coarse, zoom)] * columns,
+              f"columns fired (coarse, zoom) {counts}, {(coarse, zoom)} expected")
+    env.check(addresses == [0, 1, 2, 0], f"column addresses {addresses}, COLUMNS 3 expected")
+    env.check(headers == addresses, f"header columns {headers}, fired {addresses}")
     await conclude(env)
 
 

@@ -31,6 +31,7 @@ TESTS = [
     "test_commit_below_min",
     "test_commit_every_boundary",
     "test_commit_in_clear",
+    "test_commit_enable_in_clear",
     "test_close_echoes",
     "test_four_groups",
     "test_flood_second_echo",
@@ -142,13 +143,14 @@ def test_top(testcase):
 
 # The layout configuration, two engines of four channels. It runs the two
 # tests of many columns, where 8 channels keep each column short, the
-# register fields, whose channel range differs, and the slot reuse and the
-# aborts behind and across the last zoom job of a column at the shortest
-# period of this build. No test repeats a 32-channel check.
+# register fields, whose channel range differs, and the passes at this
+# build's own PASS_MIN: the shortest period, the slot reuse, and the aborts
+# behind and across the last zoom job of a column.
 TESTS_8CH = [
     "test_xt_long_glass",
     "test_xt_wide_object",
     "test_apb_register_fields",
+    "test_min_period",
     "test_slot_reuse_dsp_tail",
     "test_abort_zoom_tail",
     "test_abort_zoom_sweep",

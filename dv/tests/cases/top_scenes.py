@@ -83,9 +83,9 @@ def glass_scene(num_ch, photons, rate_mcps=QUIET_MCPS, delay_lsb=GLASS_DELAY_LSB
     return Scene(channels=channels)
 
 
-def four_echo_scene(num_ch, rate_mcps=QUIET_MCPS):
+def four_echo_scene(num_ch, rate_mcps=QUIET_MCPS, photons=0.6):
     """Four well separated targets on every channel, each bright enough to report."""
     channels = {ch: Channel(ambient_mcps=rate_mcps,
-                            targets=[Target(r, photons=0.6) for r in FOUR_ECHO_RANGES_M])
+                            targets=[Target(r, photons=photons) for r in FOUR_ECHO_RANGES_M])
                 for ch in range(num_ch)}
     return Scene(channels=channels)
