@@ -303,6 +303,12 @@ a test fails when any check of this section or its own fails.
 5. Every canceller weight (16 taps of every channel) is read through
    ``XT_WSEL`` and ``XT_WDATA``, polling until bit 31 is set, and equals the
    model's weight. In a test without calibration every weight must read zero.
+6. ``IRQ_RAW.PORT_ERR`` is set exactly when the model counted an order or
+   port-contract error on a channel or the reference lane since the last
+   clear of the bit. A W1C of the bit within 32 cycles of the span of a shot
+   with such errors leaves its value open, and the check is then made only
+   when a later shot has errors, which sets it. The test log names such a
+   skipped check.
 
 3 Tests
 =======
@@ -481,7 +487,9 @@ Test                                Stimulus and what it checks
                                     a switch to it, and the reads must not
                                     decrease or pass the model's final value.
                                     Chains of one write and one read per lane
-                                    are checked the same way.
+                                    are checked the same way, and
+                                    ``IRQ_RAW.PORT_ERR`` must be set at the
+                                    end.
 ``test_apb_counter_settled``        As ``test_apb_counter_switch``, with
                                     ``CNT_SEL`` moved only among the target
                                     lanes and the reference lane.
@@ -613,13 +621,18 @@ Test                                Stimulus and what it checks
 ``test_stop_mid_run``               Stop 5,000 cycles into the fourth column. Two
                                     zoom-only periods follow, and every started
                                     column is delivered.
-``test_min_period``                 Both passes at ``PASS_MIN``, dither off, four
+``test_min_period``                 At 32 and at 8 channels. Both passes at
+                                    ``PASS_MIN`` (84 or 29), dither off, four
                                     echoes on every channel as in
                                     ``test_dsp_worst_column``, seven columns.
+                                    At 8 channels each target gives 1.74
+                                    photons per shot, the signal of an
+                                    84-shot pass.
                                     ``PASS_MIN`` reads the model's value and
                                     ignores a write. No trigger is late while
                                     both passes run, ``LASER_IDLE`` does not
-                                    move, ``OVERRUNS`` stays zero, and the DSP
+                                    move, ``OVERRUNS`` stays zero and the
+                                    ``OVERRUN`` interrupt low, and the DSP
                                     work of every period ends within ``W``
                                     cycles.
 ``test_commit_below_min``           Both passes at ``PASS_MIN`` at the start,
@@ -646,6 +659,24 @@ Test                                Stimulus and what it checks
                                     it and 0 one cycle later. Two columns then
                                     fire the committed counts on addresses 0
                                     and 1.
+``test_commit_enable_in_clear``     During the initial clear after the
+                                    power-on reset, ``SHOTS`` (``PASS_MIN`` + 6
+                                    coarse and ``PASS_MIN`` + 2 zoom shots),
+                                    ``COLUMNS`` = 2, ``CTRL.COMMIT``,
+                                    ``CTRL.ENABLE`` and then ``COLUMNS`` = 3
+                                    are written. ``CTRL.COMMIT`` reads 1 and
+                                    ``IRQ_RAW.COMMIT`` stays low in the
+                                    clear. ``STATUS``, polled every 50 cycles,
+                                    reads the clear state before its end,
+                                    running from its end on and never idle,
+                                    and a read placed on the first cycle after
+                                    the clear finds the run started. After the
+                                    first trigger ``CTRL.COMMIT`` reads 0 and
+                                    only ``COMMIT`` is raised. Four columns
+                                    fire the committed counts on addresses 0,
+                                    1, 2 and 0. No shadow write falls between
+                                    the end of the clear and the first
+                                    trigger.
 ``test_commit_every_boundary``      Both passes at ``PASS_MIN``, five columns. A
                                     new ``SHOTS`` value is written and committed
                                     after each of the first four strobes, so
@@ -773,7 +804,8 @@ Test                                Stimulus and what it checks
 ``test_top`` runs every test above except the eleven marked for 8 channels
 only. ``test_top_8ch`` runs the configuration of two engines of four
 channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
-columns are short at 8 channels, with ``test_slot_reuse_dsp_tail`` and the
+columns are short at 8 channels, with ``test_min_period`` at the 29 shots of
+that build, with ``test_slot_reuse_dsp_tail`` and the
 eight abort tests that follow it in the table above, whose period at
 ``PASS_MIN`` is shortest there,
 and with ``test_apb_register_fields``, whose channel range differs.
@@ -1629,6 +1661,7 @@ Second echo 10 ns behind under 20 Mcps        ``test_flood_second_echo*``
 Commit of shot and column counts in flight    ``test_commit_in_flight``
 Zoom-only periods after a stop                ``test_stop_mid_run``
 Commit pending through the initial clear      ``test_commit_in_clear``
+Commit and enable kept through the clear      ``test_commit_enable_in_clear``
 Write in the first cycle after reset          ``test_commit_in_clear``
 Commit pending at every boundary              ``test_commit_every_boundary``
 Commit after the last zoom-only strobe        ``test_commit_every_boundary``
@@ -1968,7 +2001,22 @@ Test                                Result  Time   Figures from the log
 ``test_stop_disable_channel``       pass    54     Every column delivered
 ``test_bright_saturated_echo``      pass    78     Echo flagged saturated
 ``test_late_gate``                  pass    30     No echo before the gate
+``test_commit_enable_in_clear``     pass    12     Commit taken with ``COLUMNS`` = 3,
+                                                   columns of 90 + 86 shots on addresses
+                                                   0, 1, 2 and 0, ``STATUS`` 0x10132
+                                                   (running) in the first cycle after the
+                                                   clear
 ==================================  ======  =====  ========================================
+
+``test_commit_enable_in_clear`` was run on the build that added the
+``PORT_ERR`` check of section 2.3, one test at a time on a machine shared
+with layout runs, and so were ``test_quiet_scene``, ``test_min_period``,
+``test_reset_mid_traffic``, ``test_commit_below_min``,
+``test_commit_in_clear``, ``test_apb_counter_switch`` and
+``test_apb_counter_settled``, which passed again with that check. In
+``test_apb_counter_switch`` the model counted errors in 498 shots and
+``IRQ_RAW.PORT_ERR`` read 1, and in ``test_quiet_scene`` both were 0. The
+time is the wall time of the test alone.
 
 The runs at 8 channels are listed below. ``test_slot_reuse_dsp_tail`` and
 ``test_abort_zoom_tail`` were run alone, on one worker of a shared machine,
@@ -2050,7 +2098,18 @@ Test                                Result  Time   Figures from the log
                                                    of column 7, a clean end would have
                                                    moved all 8 channels. 8 columns
                                                    delivered, ``COL_DROPS`` 5
+``test_min_period``                 pass    3      No late trigger of 290 interleaved,
+                                                   ``OVERRUNS`` 0, ``OVERRUN`` low,
+                                                   ``LASER_IDLE`` unchanged, DSP work at
+                                                   most 4,159 of 6,293 cycles, four
+                                                   echoes on every channel
 ==================================  ======  =====  ========================================
+
+``test_min_period`` at 8 channels was run alone on the build that added it
+to ``test_top_8ch``, and its time is the wall time of the test alone. At
+0.6 photons per shot and target it passed every check but the four echoes
+on every channel, which 7 of 7 columns missed (22 to 29 echoes of 32), so
+the targets were made as bright as an 84-shot pass.
 
 The host-variant suite (``dv/host``, 8 channels) is listed below.
 ``test_axil_register_map`` and ``test_ring_stall_drops`` failed on their

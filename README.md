@@ -137,6 +137,7 @@ column with dither on.
 | Test suite: unit, top-level at 32 channels (and thirteen tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 571 passed and 6 expected failures (known issues 3 to 8), 13.1 min on a clean clone of 8 cores | `make coverage` |
 | RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,532 of 4,542), branches 96.5% (25,376 of 26,302); every unit at 91.9% of branches or more (lowest `host`); 34 of 34 cover points hit | `make coverage` |
 | Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
+| Minimum pass length at 8 channels: 29 + 29 shots, dither off, four echoes on every channel (1.74 photons per shot and target, the signal of an 84-shot pass), seven columns | 0 late triggers of 290 interleaved, `OVERRUNS` 0 and no `OVERRUN` interrupt, `LASER_IDLE` unchanged in steady state, worst DSP span 4,159 cycles of W = 6,293 | `make test` (`test_min_period`, `test_top_8ch`) |
 | Commit below `PASS_MIN` (idle, at a boundary, with a legal write in the strobe cycle) | refused each time, `COMMIT_ERR` set, no column took a refused count | `make test` (`test_commit_below_min`) |
 | Slot of the canceller's column after an abort in a stop's drain, 8 channels, six aborts 0 to 700 cycles after the column's last coarse beat at the bank reader | 5 of 6 aborts inside the batch, which ended about 520 to 690 cycles after that beat; the slot in use at each of 400 `STATUS` reads made during the batch; idle about 650 to 880 cycles after the batch ended, with only the current slot in use | `make test` (`test_abort_batch_slot`) |
 | Range bias and spread, 2 Mcps, 1 ns pulse, one signal photon per shot (target: bias within 2 cm, spread at most 3 cm) | 20 m: -0.2 mm, 11.0 mm (110 trials); 100 m: +1.6 mm, 10.7 mm (110); 180 m: +0.6 mm, 10.2 mm (100); no echo missed | `make test` (`test_target_range`) |
@@ -297,7 +298,7 @@ review or reasoning.
     gls` now synthesizes again when the netlist is older than its sources,
     and it has not been run since that change.
 13. The 8-channel configuration runs only `test_xt_long_glass`,
-    `test_xt_wide_object`, `test_apb_register_fields`,
+    `test_xt_wide_object`, `test_apb_register_fields`, `test_min_period`,
     `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail`,
     `test_abort_zoom_sweep`, `test_abort_batch_slot`, the four job-start
     abort sweeps (`test_abort_first_zoom_job` and the three beside it) and
