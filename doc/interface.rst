@@ -79,8 +79,12 @@ run starts when the clear ends. ``CTRL.COMMIT`` stays pending and reads 1
 until the first idle cycle, in which the commit is taken with the shadow set
 as it stands at the start of that cycle (section 7). Shadow writes made after
 the commit write but before the end of the clear are therefore part of the
-committed set. When an enable was kept, the commit is applied before the
-first column of the run is bound.
+committed set. When an enable was kept, the run starts in the cycle after
+the clear with no idle cycle, and the commit is taken at the first boundary
+strobe of the run, before its first column is bound, with the shadow set as
+it stands at the start of that cycle. ``CTRL.COMMIT`` reads 1 and the
+``COMMIT`` interrupt stays low until then, so shadow writes made up to that
+strobe are part of the committed set.
 
 2 TDC ports
 ===========
@@ -497,7 +501,7 @@ resource is listed below.
    * - ``CTRL.COMMIT`` written during the initial clear after reset
      - Pending and reads 1 until the first idle cycle, then taken with the shadow set of that cycle, including shadow writes made after the commit write.
    * - ``CTRL.COMMIT`` and ``CTRL.ENABLE`` both written during the initial clear
-     - The run starts when the clear ends, and its first column uses the committed set.
+     - The run starts when the clear ends. The commit is taken at the first boundary strobe of the run, and its first column uses the committed set.
    * - ``CTRL.COMMIT`` written after the last strobe of a stop, or during an abort
      - Pending until the first idle cycle, then taken.
    * - TDC event in the trigger cycle
