@@ -1,11 +1,13 @@
 # =============================================================================
-# admit_model.py : stimulus and rule checker for the admission unit
+# admit_model.py : stimulus and checkers of the admission unit
 # =============================================================================
 
 import random
 from dataclasses import dataclass, field
 
 import bk_layout
+from bk_model.admit_service import EntryRecord, Marker, Reading, admit_service, readings
+from bk_model.admit_service import Offer as ServiceOffer
 
 # -----------------------------------------------------------------------------
 # Constants of the datapath specification
@@ -208,6 +210,22 @@ def entry_base(region):
     return TR_ZENTRY_BASE + ENTRY_SLOTS * (region - REGION_ZOOM0)
 
 
+def predict_service(stim, reading=Reading()):
+    """Outputs of the cycle model of the admission unit for a stimulus."""
+    markers = {s.marker: Marker(s.live, s.parity, s.bank, s.ctx) for s in stim.shots}
+    offers = {}
+    for offer in stim.offers:
+        parity = stim.shots[offer.shot].parity
+        offers.setdefault(offer.cycle, []).append(
+            ServiceOffer(offer.ch, offer.bin, parity, offer.bank))
+    entries = {}
+    for entry in stim.entries:
+        parity = stim.shots[entry.shot].parity
+        entries.setdefault(entry.cycle, []).append(
+            EntryRecord(entry.ch, entry.region, entry.start, entry.slot, parity, entry.bank))
+    return admit_service(stim.eng_ch, stim.ctx, markers, offers, entries, stim.length, reading)
+
+
 # -----------------------------------------------------------------------------
 # Checker
 # -----------------------------------------------------------------------------
@@ -234,6 +252,9 @@ class Checker:
         self.tr_times = [[] for _ in range(self.eng_ch)]
         self.last_zero = [-1, -1]
         self.pending_hist = bytearray()
+        self.upd_seen = {}
+        self.tr_cycles = {}
+        self.service = predict_service(stim)
 
     def error(self, text):
         if len(self.errors) < 20:
@@ -243,9 +264,11 @@ class Checker:
     # outputs, sampled once per cycle
     def cycle(self, t, upd, tr, pending):
         if upd is not None:
+            self.upd_seen[t] = unpack_hupd(upd)
             self.on_upd(t, *unpack_hupd(upd))
         if tr is not None:
             bank, ch, bin_ = unpack_hupd(tr)
+            self.tr_cycles[t] = (bank, ch, bin_)
             if ch >= self.eng_ch:
                 self.error(f"cycle {t}: o_tr for channel {ch} out of range")
             else:
@@ -321,6 +344,7 @@ class Checker:
 
     def check_final(self):
         self.close()
+        self.compare_service()
         shots = self.stim.shots
         for ch in range(self.eng_ch):
             expect = self.expected_tr(ch)
@@ -368,3 +392,69 @@ class Checker:
             total = sum(self.kept.get((ch, s), 0) for s in shots)
             result.append(total / max(1, len(shots)))
         return result
+
+    # service order against the cycle model
+    def compare_service(self):
+        """Compares kept counts, per-channel order and both output streams with the model.
+
+        o_upd is fixed by the specification and compared under one reading.
+        The o_tr timing also depends on choices that it leaves open, so that
+        stream passes when any reading of them gives it exactly.
+        """
+        model = self.service
+        shots = {shot.marker: shot.index for shot in self.stim.shots if shot.live}
+        for note in model.notes:
+            self.error(f"stimulus outside the port contract: {note}")
+
+        # kept events per channel and shot
+        kept = []
+        for (marker, ch), count in sorted(model.kept.items()):
+            shot = shots.get(marker)
+            observed = self.kept.get((ch, shot), 0)
+            if observed != count:
+                kept.append(f"shot {shot} ch {ch}: model keeps {count}, design {observed}")
+
+        # kept events of each channel in order
+        order = []
+        for ch in range(self.eng_ch):
+            expect = [(b, n) for _, (b, c, n) in sorted(model.upd.items()) if c == ch]
+            seen = [(b, n) for _, (b, c, n) in sorted(self.upd_seen.items()) if c == ch]
+            if expect != seen:
+                first = next((k for k, (e, o) in enumerate(zip(expect, seen)) if e != o),
+                             min(len(expect), len(seen)))
+                order.append(f"ch {ch}: kept event {first} differs, model "
+                             f"{expect[first:first + 3]}, design {seen[first:first + 3]} "
+                             f"({len(expect)} and {len(seen)} kept)")
+
+        upd = stream_diffs("o_upd", model.upd, self.upd_seen)
+        tr = stream_diffs("o_tr", model.tr, self.tr_cycles)
+        matched = Reading()
+        if tr and not upd:
+            matched = None
+            for reading in readings(self.eng_ch)[1:]:
+                if predict_service(self.stim, reading).tr == self.tr_cycles:
+                    matched = reading
+                    tr = []
+                    break
+
+        kinds = (("kept count", kept), ("per-channel order", order),
+                 ("o_upd cycle by cycle", upd), ("o_tr cycle by cycle", tr))
+        for kind, diffs in kinds:
+            if diffs:
+                self.error(f"service model, {kind}: {len(diffs)} mismatches, first "
+                                   f"{'; '.join(diffs[:3])}")
+        self.log.info(f"service model: {len(model.upd)} o_upd and {len(model.tr)} o_tr words "
+                      f"predicted, {len(self.upd_seen)} and {len(self.tr_cycles)} observed, "
+                      f"{sum(1 for _, diffs in kinds if diffs)} of {len(kinds)} comparisons "
+                      f"differ, o_tr reading {'default' if matched == Reading() else matched}")
+
+
+def stream_diffs(name, expect_map, seen_map):
+    """Cycles in which a predicted output stream differs from the observed one."""
+    diffs = []
+    for t in sorted(set(expect_map) | set(seen_map)):
+        expect = expect_map.get(t)
+        seen = seen_map.get(t)
+        if expect != seen:
+            diffs.append(f"cycle {t}: {name} (bank, ch, bin) model {expect}, design {seen}")
+    return diffs

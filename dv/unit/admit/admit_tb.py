@@ -365,6 +365,26 @@ async def overlap(dut):
     finish(checker)
 
 
+@cocotb.test()
+async def budget_drop(dut):
+    """A head at the cap dropped while guaranteed heads of other channels hold the engine."""
+    start_clock(dut)
+    builder = StimulusBuilder(ENG_CH, contexts(g=4), "admit-budget-drop")
+    shot_run(builder, 8, dither=False)
+    for shot in builder.stim.shots[:-1:2]:
+        for k in range(16):
+            builder.offer(0, shot.marker + 1 + 4 * k)
+        builder.offer(0, shot.end - 1)
+        # a burst closer than the port contract keeps guaranteed heads queued past the marker
+        for ch in range(1, ENG_CH):
+            for t in range(shot.end - 4, shot.end):
+                builder.offer(ch, t, spacing=1)
+    stim = builder.finish()
+    checker = await play(dut, stim)
+    await check_counters(dut, checker)
+    finish(checker)
+
+
 def add_entries(builder, channels):
     for shot in builder.stim.shots[:-1]:
         if not shot.live:
