@@ -2378,10 +2378,12 @@ Suite                  Unit                    Checks
                                                counters, zoom shots and
                                                disabled lanes, random shots
                                                against the model, reset
-``dv/unit/admit``      ``bk_admit``, 16 and 4  Prefix, guarantee, pool and cap
-                       channels per engine     under floods, ``G`` sweep,
-                                               quantum, shot markers, full
-                                               FIFOs, counters and
+``dv/unit/admit``      ``bk_admit``, 16 and 4  Every output word against the
+                       channels per engine     cycle model, prefix, guarantee,
+                                               pool and cap under floods,
+                                               ``G`` sweep, quantum, shot
+                                               markers, full FIFOs, budget
+                                               drops, counters and
                                                ``CNT_CLEAR``, random traffic
 ``dv/unit/hist``       ``bk_hist`` (16 and 4   Init sweep, hot bins and
                        channels),              same-word runs across bank

@@ -18,9 +18,11 @@ expected histograms, counters, residual streams, zoom plans, echoes and
 record beats come out. The crosstalk canceller is the only part
 with state across columns, and it is kept in its own object. The model has
 no notion of cycles except the arrival cycle of each event, which the order,
-port-contract and attribution rules need. A float64 NumPy model beside it
-sets the error limits of the logarithm, the corrected rate and the NLMS
-canceller.
+port-contract and attribution rules need. The one exception is
+``admit_service``, a cycle model of one admission engine written from the
+admission unit specification, which only the admission unit testbench uses.
+A float64 NumPy model beside it sets the error limits of the logarithm, the
+corrected rate and the NLMS canceller.
 
 The modules are listed below.
 
@@ -36,6 +38,9 @@ Module             Content
                    (``zoom_shot`` and ``ref_zoom_shot``)
 ``admission``      prediction of the all-kept case, rule checks of an observed
                    outcome
+``admit_service``  cycle model of one admission engine: queues, guaranteed
+                   and pool service, budget drops, finalization, ``o_upd``
+                   and ``o_tr`` in every cycle
 ``hist``           12-bit saturating event, truncation and entry counts, word
                    packing and addresses
 ``cordic``         the hyperbolic CORDIC logarithm, scalar and vectorized
@@ -278,8 +283,8 @@ Echoes and record beats                from the column counts and the
 6 Rule checks
 =============
 
-Admission under contention depends on cycle timing that the model does not
-reproduce. For a channel that offers more than ``G`` events the testbench
+Admission under contention depends on cycle timing that ``ColumnModel``
+does not reproduce. For a channel that offers more than ``G`` events the testbench
 observes the outcome (kept bins, truncation bin, entry records written) and
 the model checks the rules below, then uses the observed outcome for the
 histograms. A channel whose outcome is not observed is marked unknown, and
@@ -634,9 +639,11 @@ outcome was unknown                        zoom events are counted at the
 11 Limits
 =========
 
-The model leaves out the DMA variant. It does not model cycle timing of admission, the shot sequencer,
-bank release and clear, the record buffer drop decision, register read
-timing, or the cycle in which the canceller takes a calibration command.
+The model leaves out the DMA variant. It does not model the cycle timing
+of admission inside a column (``admit_service`` serves only the admission
+unit testbench), the shot sequencer, bank release and clear, the record
+buffer drop decision, register read timing, or the cycle in which the
+canceller takes a calibration command.
 It does not model the interleave of a column's zoom pass with another
 column's coarse pass, which changes no count because each pass lands in
 its own bins. The testbench supplies the trigger cycles, the column address, sequence
@@ -650,7 +657,11 @@ channel, and the column whose reference job takes each command.
 without a simulator. They cover ``PASS_MIN`` at 8 and 32 channels and the
 refusal of a commit with a pass one shot below it or of zero shots, the bin
 formula and gate, entry offsets at their boundaries, order and port-contract errors, the admission rule checks,
-saturation at 4095, the live-shot terms, the saturated and no-data rules, the
+the admission cycle model (offer latency, guaranteed round robin, the pool
+turn after reset and the quantum, a drop at the cap with its truncation
+item, an offer in the marker cycle, removal of the ending shot's tail, a
+refusal for space, entry records after a truncation, and the flood shares
+against the rules), saturation at 4095, the live-shot terms, the saturated and no-data rules, the
 ambient gate with its guard clamp, the logarithm against float64, the
 residual stream, the matched filter against a direct sum, the threshold and
 confidence against their Poisson and float forms, suppression ties, the

@@ -254,19 +254,36 @@ cycle ``t + 2`` when the current shot's first offer arrives in cycle ``t``.
 7 Verification
 ==============
 
-The unit testbench drives the ports from Python every cycle and checks the
-outputs against rules derived from this section, without a model of the
-arbitration. For every channel and shot the kept events must equal a prefix
-of the offered events. No guaranteed event may be missing, at most 16 events
-may be kept per channel and shot, and the non-guaranteed events kept per shot
-must not exceed the pool. The truncation and entry stream of each channel
-must equal the one computed from the first event not kept. The counters must
-match and ``o_pending`` must stay high while an item is held. Concurrent
-assertions in the RTL are enabled.
+The unit testbench drives the ports from Python each cycle. A cycle model
+of one engine (``admit_service`` in ``bk_model``), written from sections 2
+to 5, predicts ``o_upd`` and ``o_tr`` cycle by cycle for each stimulus. The
+testbench compares with it the kept count of each channel and shot, the
+order of each channel's kept events, and both output words in each cycle.
+Any difference fails the test.
+
+The ``o_tr`` timing also depends on three choices that sections 2 to 5 do
+not fix: the channel after which the ``o_tr`` search starts after reset, and
+whether an entry granted, dropped or removed in a cycle, or an item that
+leaves on ``o_tr`` in it, still counts as queued or buffered for the
+finalization test of that cycle. The ``o_tr`` comparison therefore passes
+when any combination of these choices gives the observed stream exactly.
+The model tries first the search from channel 0 and both tests on the state
+at the start of the cycle, and all stimuli of both builds matched under that
+reading. ``o_upd`` does not depend on these choices and is compared
+under one reading only.
+
+The testbench also checks the rules of sections 2 to 4 without the model. For
+every channel and shot the kept events must equal a prefix of the offered
+events. No guaranteed event may be missing, at most 16 events may be kept
+per channel and shot, and the non-guaranteed events kept per shot must not
+exceed the pool. The truncation and entry stream of each channel must equal
+the one computed from the first event not kept. The counters must match and
+``o_pending`` must stay high while an item is held. Concurrent assertions in
+the RTL are enabled.
 
 The tests are listed below. Each runs at ``ENG_CH = 16`` (``CH_BASE = 16``)
 and at ``ENG_CH = 4``, on the named seed given in the test. Both runs passed
-at revision ``59f5737`` (``make test``, ``test_admit``).
+at revision ``dd9974f``, with ``test_admit`` run on its own under pytest.
 
 ==================  ==========================================================
 Test                Stimulus
@@ -284,6 +301,9 @@ Test                Stimulus
                     the engine with guaranteed events
 ``overlap``         every queue full of the ending shot at the marker, half
                     the channels offering early in the next shot
+``budget_drop``     one channel reaches the cap just before the marker while
+                    the guaranteed heads of the others hold the engine past
+                    it, so the drop shows in the ``o_tr`` timing
 ``random_traffic``  three seeds of random rates, ``G``, quantum, dither,
                     banks, stops and entry records (60 shots each)
 ``counter_clear``   clears between bursts and in the middle of traffic
@@ -296,22 +316,24 @@ Test                Stimulus
 Not covered by the tests: counter saturation at ``2^32 - 1`` and ``G`` above
 4 (asserted at the input instead).
 
-The shares measured by the flood tests above (``make test``, ``test_admit``
-at ``ENG_CH = 16``), at ``G = 4``, quantum 1 and dither on unless stated,
-are listed below (kept events per shot, mean over the steady shots).
+The shares measured by the flood tests above (``test_admit`` at
+``ENG_CH = 16``), at ``G = 4``, quantum 1 and dither on unless stated, are
+listed below (kept events per shot, mean over the steady shots). Beside them
+is the share that follows from the rules alone, ``G`` plus an equal part of
+the pool left by the other channels, up to the cap.
 
-===========================================  ==========================
-Load                                         Kept per flooded channel
-===========================================  ==========================
-One channel of 16 flooded                    16.0
-All 16 flooded                               7.0 each
-All 16 flooded, first event 16 cycles after  7.0 each
-the trigger
-8 of 16 flooded, the others 2 per shot       10.0 each
-All 16 flooded, ``G = 0``                    6.6 to 7.4, mean 7.0
-8 of 16 flooded, ``G = 2``, quantum 15       15.8, 11.6 and 10.0 for the
-                                             other six
-===========================================  ==========================
+=========================================  ===========================  ===============
+Load                                       Kept per flooded channel     By the rules
+=========================================  ===========================  ===============
+One channel of 16 flooded                  16.0                         16 (cap)
+All 16 flooded                             7.0 each                     4 + 48 / 16 = 7
+All 16 flooded, first event 16 cycles      7.0 each                     7
+after the trigger
+8 of 16 flooded, the others 2 per shot     10.0 each                    4 + 48 / 8 = 10
+All 16 flooded, ``G = 0``                  6.6 to 7.4, mean 7.0         112 / 16 = 7
+8 of 16 flooded, ``G = 2``, quantum 15,    15.8, 11.6 and 10.0 for the  at most
+the others 3 per shot                      other six                    2 + 72 / 8 = 11
+=========================================  ===========================  ===============
 
 With a large quantum the channel that takes the turn first in a shot keeps
 up to the cap before the others, so the shares are no longer equal.
