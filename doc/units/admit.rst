@@ -184,7 +184,9 @@ A channel's ending shot is finalized when all of these hold:
 * none of its events is queued,
 * the channel's item buffer is empty.
 
-A retired slot is finalized at once. Finalization moves the truncation bin
+The last two are judged on the state at the start of the cycle, so an event
+granted, dropped or removed in that cycle, or an item leaving on ``o_tr`` in
+it, still holds the shot back for one more cycle. A retired slot is finalized at once. Finalization moves the truncation bin
 (when the shot ended) and then the entry records, in arrival order, into the
 channel's item buffer. An entry record whose region starts after the
 truncation bin is dropped. The truncated-shot counter counts at this point.
@@ -194,8 +196,8 @@ the marker that ends it, and at most three may arrive per channel and shot.
 Both limits are asserted.
 
 Items leave on ``o_tr`` one per cycle. The channel is picked by round robin
-after the channel of the previous item, and a channel's items leave in buffer
-order. Every round-robin pick of the unit is made by ``bk_admit_pick``, which
+after the channel of the previous item, starting from channel 0 after reset,
+and a channel's items leave in buffer order. Every round-robin pick of the unit is made by ``bk_admit_pick``, which
 asserts in every evaluation that its choice is the lowest requester above the
 last winner, or the lowest requester when none is above it. The ``o_tr`` bin uses the truncation layout as shown below.
 
@@ -261,16 +263,9 @@ testbench compares with it the kept count of each channel and shot, the
 order of each channel's kept events, and both output words in each cycle.
 Any difference fails the test.
 
-The ``o_tr`` timing also depends on three choices that sections 2 to 5 do
-not fix: the channel after which the ``o_tr`` search starts after reset, and
-whether an entry granted, dropped or removed in a cycle, or an item that
-leaves on ``o_tr`` in it, still counts as queued or buffered for the
-finalization test of that cycle. The ``o_tr`` comparison therefore passes
-when any combination of these choices gives the observed stream exactly.
-The model tries first the search from channel 0 and both tests on the state
-at the start of the cycle, and all stimuli of both builds matched under that
-reading. ``o_upd`` does not depend on these choices and is compared
-under one reading only.
+The ``o_tr`` timing depends on where the search starts after reset and on
+the state that the finalization test reads (section 5). The model follows
+section 5 on both, and every stimulus of both builds matches it exactly.
 
 The testbench also checks the rules of sections 2 to 4 without the model. For
 every channel and shot the kept events must equal a prefix of the offered

@@ -129,7 +129,9 @@ class ServiceResult:
 
 @dataclass(frozen=True)
 class Reading:
-    """Choices that the unit specification leaves open, all on the o_tr side.
+    """Timing choices on the o_tr side, the default being the one of section 5.
+
+    The other values are kept for the model's self-tests.
 
     tr_last is the channel taken as the last o_tr winner after reset.
     final_after_grant lets a grant, drop or removal in a cycle empty the

@@ -6,7 +6,7 @@ import random
 from dataclasses import dataclass, field
 
 import bk_layout
-from bk_model.admit_service import EntryRecord, Marker, Reading, admit_service, readings
+from bk_model.admit_service import EntryRecord, Marker, Reading, admit_service
 from bk_model.admit_service import Offer as ServiceOffer
 
 # -----------------------------------------------------------------------------
@@ -428,14 +428,6 @@ class Checker:
 
         upd = stream_diffs("o_upd", model.upd, self.upd_seen)
         tr = stream_diffs("o_tr", model.tr, self.tr_cycles)
-        matched = Reading()
-        if tr and not upd:
-            matched = None
-            for reading in readings(self.eng_ch)[1:]:
-                if predict_service(self.stim, reading).tr == self.tr_cycles:
-                    matched = reading
-                    tr = []
-                    break
 
         kinds = (("kept count", kept), ("per-channel order", order),
                  ("o_upd cycle by cycle", upd), ("o_tr cycle by cycle", tr))
@@ -446,7 +438,7 @@ class Checker:
         self.log.info(f"service model: {len(model.upd)} o_upd and {len(model.tr)} o_tr words "
                       f"predicted, {len(self.upd_seen)} and {len(self.tr_cycles)} observed, "
                       f"{sum(1 for _, diffs in kinds if diffs)} of {len(kinds)} comparisons "
-                      f"differ, o_tr reading {'default' if matched == Reading() else matched}")
+                      f"differ")
 
 
 def stream_diffs(name, expect_map, seen_map):
