@@ -538,6 +538,13 @@ The blocks were run in four groups, each on a clean clone of its revision.
   ``NUM_CORES`` of 3, 2 and 2, each on a clean clone of its revision, beside
   only lint, elaboration, unit tests and single top-level test files under
   ``nice -n 10`` (load average 7 to 11).
+* ``peak_intake`` and the other blocks of the next round at revision
+  ``3e4ed1a``, ``71f3f92`` or ``6dae1bf`` as their rows say, with at most
+  7 cores in use by three runs (``NUM_CORES`` of 3 or 2 each), beside only
+  lint, unit tests, single top-level tests and single proof tasks under
+  ``nice -n 10``. ``71f3f92`` changes only the rows of unfinished blocks
+  and of ``axil`` against ``3e4ed1a``, and ``6dae1bf`` only
+  ``bk_dma_regs`` against ``71f3f92``.
 
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
@@ -565,6 +572,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``peak_nms``        ``d4342aa``  8,952   151,687   +5.244      +0.452     +8.500      +0.170     0    0         0:27  0:55  1,134
 ``dma_join``        ``36f9b3a``  230     2,767     +4.175      +0.852     +5.243      +0.335     0    0         0:09  0:12  619
 ``xtalk_norm``      ``d4342aa``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         0:25  0:55  1,077
+``peak_intake``     ``3e4ed1a``  5,467   91,623    +1.049      +0.512     +3.983      +0.180     0    0         0:32  0:45  844
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -883,6 +891,7 @@ Block               Attempt  Revision     Change                  Result
 ``peak_intake``     1        ``243c5ec``  none                    flow stopped in clock
                                                                   tree synthesis at the
                                                                   buffer limit
+``peak_intake``     2        ``3e4ed1a``  buffer limit 100 %      closed
 ``xtalk_control``   1        ``149c415``  none                    setup +0.28 ns after
                                                                   global routing, 78
                                                                   violations after 23
@@ -954,8 +963,7 @@ Block               Run          Changes since the run                       Sta
 ``ingress``         ``d4342aa``  none                                        routed clean at 4 channels
 ``host``            none         none since attempt 5                        attempt 5 failed setup
                                                                              (section 5.5)
-``peak_intake``     none         row now with the buffer limit               first run stopped in clock
-                                                                             tree synthesis
+``peak_intake``     ``3e4ed1a``  none                                        routed clean
 ``xtalk_batch``     none                                                     not finished (section 5.5)
 ``xtalk_wstore``    none                                                     not finished (section 5.5)
 ``pileup_live``     none                                                     not finished (section 5.5)
