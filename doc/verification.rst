@@ -581,6 +581,49 @@ Test                                Stimulus and what it checks
                                     least three of these weights of
                                     ``ch % 8`` must be nonzero, so an alias
                                     would show.
+``test_irq_port_err_again``         Runs at 8 channels. Glass return of 0.25
+                                    photons per shot on every channel but
+                                    channel 3, two columns of ``PASS_MIN``
+                                    shots, ``IRQ_EN`` holding only
+                                    ``PORT_ERR``. Shots 8 and 32 carry a
+                                    port-contract and an order error on
+                                    channel 3, and shots 20 and 44 an order
+                                    and a port-contract error on the
+                                    reference lane. After each of the first
+                                    three, a W1C of ``COL_READY`` leaves
+                                    ``PORT_ERR`` set and a W1C of
+                                    ``PORT_ERR`` clears it, and the next error
+                                    must raise it again. ``IRQ_RAW``,
+                                    ``IRQ_STATUS`` and ``o_irq`` are read
+                                    before the first error and after every
+                                    error and clear, and each must agree with
+                                    the model's error shots (section 2.3,
+                                    check 6). The model must find errors in
+                                    exactly the four planned shots.
+``test_counter_clear_sweep``        Runs at 8 channels. Light that ends 9,000
+                                    LSB into the shot on every channel but
+                                    channel 2, 100 coarse shots per column.
+                                    In every second shot channel 2 carries
+                                    one increment of a swept counter, and a
+                                    ``CNT_CLEAR`` is written at one offset
+                                    from it per shot, over 9 to 12
+                                    consecutive cycles: a lone kept event (offered and accepted), a
+                                    stamp pair two cycles apart (port
+                                    contract), a stamp at the next trigger
+                                    below the shot's last (order), and 17
+                                    stamps 4 cycles apart (the 17th not kept,
+                                    then the truncated shot after the next
+                                    trigger). The six counters of channel 2,
+                                    read in the following shot, must never
+                                    exceed the model's counts of the shot of
+                                    the clear, and the swept counter must be
+                                    kept by the early clears and dropped by
+                                    the late ones with exactly one step
+                                    between. The interface specification
+                                    does not give the cycle of an increment,
+                                    so the step is only logged. A last clear
+                                    in a quiet tail leaves the end-of-test
+                                    counters to the model.
 ``test_false_echo_quiet``           2 Mcps on every channel and no target,
                                     128 + 84 shots, ten columns. False echoes at
                                     most the 99.9% Poisson limit for 2.9e-7 per
@@ -901,8 +944,9 @@ and with ``test_apb_register_fields``, whose channel range differs.
 ``test_apb_weight_fetch``, ``test_apb_counter_switch`` and
 ``test_apb_counter_settled`` from ``dv/top/bk_top_bus_tests.py``, at 32
 channels.
-``test_top_bus_8ch`` runs ``test_apb_status_idle_commit`` and
-``test_apb_weight_past_last`` from the same file at 8 channels, whose periods
+``test_top_bus_8ch`` runs ``test_apb_status_idle_commit``,
+``test_apb_weight_past_last``, ``test_irq_port_err_again`` and
+``test_counter_clear_sweep`` from the same file at 8 channels, whose periods
 are short and whose channels end at 8. Their own APB4 master
 changes the inputs just after the rising edge, samples the outputs at the
 falling edge and records every cycle, so each access is checked against the
@@ -1932,6 +1976,10 @@ Equal passes interleaved, both sweeps         ``test_laser_never_idles``
 Trigger held by the rate limit                ``test_few_columns``
 Four echoes on every channel                  ``test_dsp_worst_column``
 ``CNT_CLEAR`` before a bank swap              ``test_counter_clear``
+Clear against each counter's increment        ``test_counter_clear_sweep``,
+                                              ``counter_clear_sweep`` (ingress
+                                              and admission units)
+``PORT_ERR`` cleared, then raised again       ``test_irq_port_err_again``
 Calibration and ``CAL_DONE``                  ``test_xt_glass_calibrate``
 Adaptation off after calibration              ``test_xt_frozen``
 Target inside the crosstalk region            ``test_xt_near_target``
@@ -2709,6 +2757,38 @@ Test                                Result  Time
 ``test_reset_first_cycle``          pass    6.0
 ==================================  ======  =====
 
+The clear sweeps and the ``PORT_ERR`` test were run on the revision that
+added them, each alone with ``pytest -n 1`` at lower priority on a machine
+shared with layout runs, together with the rest of ``test_ingress`` (23
+passed) and ``test_admit`` (2 passed). The times below are those of pytest
+for the test call, with the model already built, and a ``test_admit`` run
+holds every admission test at one size. The last column gives the first
+clear that drops the swept increment. In the unit runs it is counted from
+the event's arrival at the unit port (``n`` for ingress, ``t`` for an offer),
+from the ``o_upd`` cycle ``u`` of a kept event, and from the marker ``m``
+that ends a truncated shot. At the top level it is the access phase of the
+``CNT_CLEAR`` write, counted from the TDC port event, or from the next
+trigger for the order error and the truncation. The offered and accepted
+cycles of the admission unit are those its specification gives, and the
+others are only observed. In the ingress sweep ``o_port_err`` rose 3 cycles
+after the arrival of the error.
+
+============================  ==========  ======  ========  ===========================
+Test                          Build       Result  Time (s)  First dropping clear
+============================  ==========  ======  ========  ===========================
+``counter_clear_sweep``       ingress 32  pass    1.9       order and port ``n + 2``,
+                                                            channel 5 and reference
+``counter_clear_sweep``       ingress 8   pass    1.6       the same
+``test_admit``                admit 16    pass    11.6      offered ``t + 2``, accepted
+                                                            ``u``, not kept ``t + 3``,
+                                                            truncated ``m + 10``
+``test_admit``                admit 4     pass    7.8       the same
+``test_counter_clear_sweep``  top 8       pass    4.2       offered +3, accepted +4,
+                                                            port +1, order +1, not
+                                                            kept +4, truncated +11
+``test_irq_port_err_again``   top 8       pass    2.9       -
+============================  ==========  ======  ========  ===========================
+
 6 Not covered
 =============
 
@@ -2799,14 +2879,17 @@ Suite                  Unit                    Checks
 =====================  ======================  ================================
 ``dv/unit/ingress``    ``bk_ingress``, 32 and  Entry records, trigger-cycle
                        8 channels              attribution, order and port
-                                               counters, zoom shots and
+                                               counters, a clear swept around
+                                               an error, zoom shots and
                                                disabled lanes, random shots
                                                against the model, reset
 ``dv/unit/admit``      ``bk_admit``, 16 and 4  Prefix, guarantee, pool and cap
                        channels per engine     under floods, ``G`` sweep,
                                                quantum, shot markers, full
                                                FIFOs, counters and
-                                               ``CNT_CLEAR``, random traffic
+                                               ``CNT_CLEAR``, a clear swept
+                                               around each counter's
+                                               increment, random traffic
 ``dv/unit/hist``       ``bk_hist`` (16 and 4   Init sweep, hot bins and
                        channels),              same-word runs across bank
                        ``bk_ref_hist``, the    swaps, saturation, reset, and

@@ -268,30 +268,51 @@ The tests are listed below. Each runs at ``ENG_CH = 16`` (``CH_BASE = 16``)
 and at ``ENG_CH = 4``, on the named seed given in the test. Both runs passed
 at revision ``59f5737`` (``make test``, ``test_admit``).
 
-==================  ==========================================================
-Test                Stimulus
-==================  ==========================================================
-``flood_single``    one channel offers every 4 cycles, the others are idle
-``flood_all``       every channel offers every 4 cycles, then again with
-                    no event in the first 16 cycles of each shot
-``flood_half``      half the channels flooded, the others 2 events per shot
-``g_sweep``         full flood with ``G`` from 0 to 4, one context per ``G``
-``quantum``         half flood at quantum 1, 3 and 15
-``marker_cycle``    offers in the marker cycle and the cycle after it
-``end_marker``      ``live`` low markers, restart on the same and the other
-                    parity, entry records
-``fifo_full``       back-to-back offers on one channel while the others hold
-                    the engine with guaranteed events
-``overlap``         every queue full of the ending shot at the marker, half
-                    the channels offering early in the next shot
-``random_traffic``  three seeds of random rates, ``G``, quantum, dither,
-                    banks, stops and entry records (60 shots each)
-``counter_clear``   clears between bursts and in the middle of traffic
-``zoom_entries``    zoom shots truncated in window 0, at the start of window
-                    1, inside window 1 and not at all, with an entry record
-                    in each of the three windows, records and truncation
-                    bins checked per shot
-==================  ==========================================================
+=======================  =====================================================
+Test                     Stimulus
+=======================  =====================================================
+``flood_single``         one channel offers every 4 cycles, the others are
+                         idle
+``flood_all``            every channel offers every 4 cycles, then again with
+                         no event in the first 16 cycles of each shot
+``flood_half``           half the channels flooded, the others 2 events per
+                         shot
+``g_sweep``              full flood with ``G`` from 0 to 4, one context per
+                         ``G``
+``quantum``              half flood at quantum 1, 3 and 15
+``marker_cycle``         offers in the marker cycle and the cycle after it
+``end_marker``           ``live`` low markers, restart on the same and the
+                         other parity, entry records
+``fifo_full``            back-to-back offers on one channel while the others
+                         hold the engine with guaranteed events
+``overlap``              every queue full of the ending shot at the marker,
+                         half the channels offering early in the next shot
+``random_traffic``       three seeds of random rates, ``G``, quantum, dither,
+                         banks, stops and entry records (60 shots each)
+``counter_clear``        clears between bursts and in the middle of traffic
+``zoom_entries``         zoom shots truncated in window 0, at the start of
+                         window 1, inside window 1 and not at all, with an
+                         entry record in each of the three windows, records
+                         and truncation bins checked per shot
+``counter_clear_sweep``  ``i_cnt_clear`` swept over the cycles around an
+                         increment of each counter on one channel, which also
+                         has bursts before and after the swept cycles: a lone
+                         kept offer (10 cycles each for the offer and its
+                         ``o_upd``), the 17th offer of a shot, not kept at the
+                         cap (13 cycles), and the end of that truncated shot
+                         (20 cycles)
+=======================  =====================================================
+
+``counter_clear_sweep`` was added later and passes at both sizes. Its offered
+and accepted counts must equal the checker's exactly. They follow from section
+6, where every increment passes one register stage. An offer in cycle ``t``
+counts after a clear in cycle ``t + 1`` or earlier. A grant reaches ``o_upd``
+one cycle later, in cycle ``u``, and counts after a clear in cycle ``u - 1``
+or earlier. Section 6 does not give the cycle in which a truncation or a
+not-kept event counts, so for those the test requires only that no count from
+before a clear survives, that the swept one counts 0 or 1 times, and that it
+is kept by the early clears and dropped by the late ones with exactly one step
+between. The test logs the step it finds for each counter.
 
 Not covered by the tests: counter saturation at ``2^32 - 1`` and ``G`` above
 4 (asserted at the input instead). The saturation and the clear of the four

@@ -274,10 +274,23 @@ Test                            Content
 ``random_zoom_shots``           24 mixed coarse and zoom shots on all 33 lanes
                                 with random plans, window starts and contexts,
                                 plans changed between passes, fixed seed
+``counter_clear_sweep``         ``i_cnt_clear`` in each of the 10 cycles from
+                                3 before to 6 after the arrival of an order
+                                error and of a port-contract error, on
+                                channel 5 and the reference lane, with errors
+                                before and after the swept cycles
 ==============================  =============================================
 
-``error_counters``, ``trigger_cycle_attribution``, ``random_shots`` and the
-six zoom tests also run at ``NUM_CH = 8``. All twenty-one runs pass. Lint
+``error_counters``, ``trigger_cycle_attribution``, ``random_shots``, the
+six zoom tests and ``counter_clear_sweep`` also run at ``NUM_CH = 8``. All
+twenty-three runs pass.
+
+Section 3 does not give the cycle in which an error increments its counter,
+so ``counter_clear_sweep`` checks only what the clear rule fixes. After every
+clear each counter must hold the model's errors (``ingress_shot`` and
+``ref_shot``) of the events after the clear, plus 0 or 1 for the swept event,
+and the swept event must be kept by the early clears and dropped by the late
+ones with exactly one step between. The test logs the step it finds. Lint
 of the unit alone with
 ``verilator --lint-only -Wall`` and ``slang -Wextra`` is clean at ``NUM_CH``
 of 32 and 8, and Yosys elaborates it at ``NUM_CH = 8`` without latches or

@@ -13,9 +13,13 @@ from bk_model.config import (CTRL_COMMIT, ID_VALUE, REG_CNT_SEL, REG_COLUMNS,
                              REG_PASS_MIN, REG_SHOTS, REG_STATUS, REG_XT_CAL,
                              REG_XT_WDATA, REG_XT_WSEL, SHADOW_RESET,
                              commit_accepted, pass_min)
+from bk_model.config import IRQ_COL_READY, IRQ_PORT_ERR, REG_IRQ_EN, REG_IRQ_RAW, REG_IRQ_STATUS
 from bk_idle_polls import POLL_LIMIT, Poll, StatusPoller, idle_commit_sweep, wait_until
 from bk_top_env import COUNTER_REGS, REF_LANE, ShotStim, TopEnv
-from stim.photon_mc import PhotonMC
+from bk_top_env import PORT_ERR_LATENCY, SHOT_CYCLES
+from bk_model import Context, ingress_shot
+from bk_model.config import CAP, REG_CNT_CLEAR
+from stim.photon_mc import PhotonMC, arrival_offset
 from tests.cases import top_scenes as scenes
 
 # =============================================================================
@@ -28,6 +32,8 @@ SEED_COUNTER_SWITCH = 203
 SEED_WEIGHT_FETCH   = 204
 SEED_IDLE_COMMIT    = 205
 SEED_WEIGHT_PAST    = 206
+SEED_PORT_ERR_AGAIN = 207
+SEED_CLEAR_SWEEP    = 208
 
 NUM_CH          = int(os.environ.get("BK_NUM_CH", "32"))
 SHOTS           = pass_min(32)
@@ -973,4 +979,282 @@ async def test_apb_weight_past_last(dut):
 
     env.watchdog(60000)
     await env.final_checks()
+    env.finish()
+
+
+# =============================================================================
+# 7 PORT_ERR raised again after its clear
+# =============================================================================
+
+ERROR_LANE    = 3
+PORT_ERR_BIT  = 1 << IRQ_PORT_ERR
+SETTLE_CYCLES = PORT_ERR_LATENCY + 8
+
+# shot index -> (lane, kind), lane None for the reference lane
+ERROR_SHOTS = {8: (ERROR_LANE, "port"), 20: (None, "order"),
+               32: (ERROR_LANE, "order"), 44: (None, "port")}
+
+
+def error_source(env, seed):
+    """Glass return on every channel but one, and a single lane error in a few shots.
+
+    Two stamps 260 LSB apart arrive two cycles apart (port contract), and a
+    stamp at the next trigger below the last one of the shot is out of order.
+    """
+    scene = scenes.glass_scene(env.num_ch, 0.25)
+    scene.channels.pop(ERROR_LANE, None)
+    photons = PhotonMC(scene, seed)
+
+    def source(index, position):
+        stim = ShotStim(lanes=photons.shot(env.num_ch))
+        if index not in ERROR_SHOTS:
+            return stim
+        lane, kind = ERROR_SHOTS[index]
+        lane = env.num_ch if lane is None else lane
+        stamps = list(stim.lanes.get(lane, []))
+        if kind == "port":
+            stamps += [2300, 2560]
+        else:
+            stamps += [2300]
+            stim.carry[lane] = 2000
+        stim.lanes[lane] = sorted(stamps)
+        return stim
+    return source
+
+
+async def wait_shot_over(env, index):
+    """Until the shot after index has fired and its errors have had time to show."""
+    while len(env.shots) <= index + 1:
+        await env.clocks(16)
+    end = env.shots[index + 1].trig_cycle + SETTLE_CYCLES
+    if env.cycle < end:
+        await env.clocks(end - env.cycle)
+
+
+async def irq_read(env, reads, label):
+    """IRQ_RAW, IRQ_STATUS and the o_irq pin, kept with the cycles they span."""
+    first = env.cycle
+    raw = await env.read(REG_IRQ_RAW)
+    status = await env.read(REG_IRQ_STATUS)
+    reads.append({"label": label, "first": first, "last": env.cycle, "raw": raw,
+                  "status": status, "pin": int(env.dut.irq.value)})
+
+
+def port_err_expected(env, first, last):
+    """PORT_ERR from the model's error shots and the clears before a read, None when open.
+
+    A shot's errors raise the bit within PORT_ERR_LATENCY cycles of its end.
+    """
+    clears = [cycle for cycle, bits in env.irq_clears
+              if bits & PORT_ERR_BIT and cycle <= first]
+    cleared = clears[-1] if clears else None
+    raised = open_ = 0
+    for start, end in env.sb.error_shots:
+        end = (end if end is not None else start + SHOT_CYCLES) + PORT_ERR_LATENCY
+        if start > last or (cleared is not None and end < cleared):
+            continue
+        if (cleared is None or start > cleared) and end < first:
+            raised += 1
+        else:
+            open_ += 1
+    if raised:
+        return 1
+    return None if open_ else 0
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_irq_port_err_again(dut):
+    """IRQ_RAW.PORT_ERR cleared by W1C in mid-run and raised again by each later lane error."""
+    env = TopEnv(dut, seed=SEED_PORT_ERR_AGAIN)
+    env.watchdog(8 * CYCLES_COLUMN + 2 * DRAIN_CYCLES)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    shots = pass_min(env.num_ch)
+    await env.configure({REG_SHOTS: (shots << 16) | shots, REG_COLUMNS: 2})
+    await env.write(REG_IRQ_EN, PORT_ERR_BIT)
+    await env.enable(error_source(env, SEED_PORT_ERR_AGAIN))
+
+    reads = []
+    await irq_read(env, reads, "before the first error")
+    last = max(ERROR_SHOTS)
+    for index in sorted(ERROR_SHOTS):
+        await wait_shot_over(env, index)
+        await irq_read(env, reads, f"after the error of shot {index}")
+        if index == last:
+            break
+
+        # a W1C of another bit leaves PORT_ERR set
+        await env.write(REG_IRQ_RAW, 1 << IRQ_COL_READY)
+        await irq_read(env, reads, f"after a W1C of COL_READY behind shot {index}")
+        await env.write(REG_IRQ_RAW, PORT_ERR_BIT)
+        await irq_read(env, reads, f"after the W1C of PORT_ERR behind shot {index}")
+    await env.run_columns(2, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
+    env.sb.settle_all()
+
+    # the model's error shots must be exactly the planned ones
+    planned = sorted(env.shots[index].trig_cycle for index in ERROR_SHOTS)
+    modelled = sorted(start for start, _ in env.sb.error_shots)
+    env.check(modelled == planned, f"model counts lane errors in the shots triggered at "
+              f"{modelled}, the stimulus plans {planned}")
+
+    for read_ in reads:
+        want = port_err_expected(env, read_["first"], read_["last"])
+        where = f"{read_['label']} (cycles {read_['first']} to {read_['last']})"
+        if want is None:
+            env.sb.error(f"{where}: an error shot meets the read or the clear, PORT_ERR "
+                         f"cannot be predicted")
+            continue
+        env.check(read_["raw"] >> IRQ_PORT_ERR & 1 == want,
+                  f"{where}: IRQ_RAW {read_['raw']:#05x}, PORT_ERR {want} expected")
+        env.check(read_["status"] == want * PORT_ERR_BIT,
+                  f"{where}: IRQ_STATUS {read_['status']:#05x} with only PORT_ERR enabled, "
+                  f"PORT_ERR {want} expected")
+        env.check(read_["pin"] == want, f"{where}: o_irq {read_['pin']}, {want} expected")
+    env.log.info("PORT_ERR reads %s", [(r["label"], r["raw"] >> IRQ_PORT_ERR & 1, r["pin"])
+                                       for r in reads])
+
+    env.watchdog(60000)
+    figures = {}
+    await env.final_checks(figures=figures)
+    env.check(figures["port_err"]["read"] == 1 and figures["port_err"]["model"] == 1,
+              f"IRQ_RAW.PORT_ERR at the end: {figures['port_err']}")
+    env.finish()
+
+
+# =============================================================================
+# 8 CNT_CLEAR swept around a counter increment
+# =============================================================================
+
+SWEEP_LANE  = 2
+SWEEP_FIRST = 2                  # first swept shot, every second shot from there
+READ_AFTER  = 50                 # cycles after the next trigger for the counter reads
+TAIL_CLEAR  = 100                # last clear, where no counter can move
+LONE_STAMP  = 2300
+PAIR_STAMPS = (2300, 2560)       # arrive two cycles apart
+RUN_STAMPS  = tuple(2300 + 500 * k for k in range(CAP + 1))   # 4 cycles apart
+CARRY_STAMP = 2000
+
+# group -> (swept counters, stamps, anchor, clear offsets from the anchor).
+# The anchor is the arrival of the last stamp, or the next trigger ("next").
+SWEEPS = {
+    "lone":  (("offered", "accepted"), (LONE_STAMP,), "last", range(-2, 10)),
+    "pair":  (("port",), PAIR_STAMPS, "last", range(-4, 5)),
+    "carry": (("order",), (LONE_STAMP,), "next", range(-4, 5)),
+    "run":   (("notkept",), RUN_STAMPS, "last", range(-1, 8)),
+    "end":   (("trunc",), RUN_STAMPS, "next", range(6, 15)),
+}
+
+
+def sweep_plan():
+    """(shot index, group, offset) of every swept shot."""
+    plan = []
+    for group, (_, _, _, offsets) in SWEEPS.items():
+        for offset in offsets:
+            plan.append((SWEEP_FIRST + 2 * len(plan), group, offset))
+    return plan
+
+
+def sweep_source(env, plan, seed):
+    """Light that ends 9,000 LSB into the shot on the other lanes, the swept stamps on one."""
+    scene = scenes.quiet_scene(env.num_ch)
+    scene.span_lsb = 9000
+    for light in scene.channels.values():
+        light.targets = [t for t in light.targets if t.range_m < 40.0]
+    scene.channels.pop(SWEEP_LANE, None)
+    photons = PhotonMC(scene, seed)
+    groups = {index: group for index, group, _ in plan}
+
+    def source(index, position):
+        stim = ShotStim(lanes=photons.shot(env.num_ch))
+        if index in groups:
+            group = groups[index]
+            stim.lanes[SWEEP_LANE] = list(SWEEPS[group][1])
+            if group == "carry":
+                stim.carry[SWEEP_LANE] = CARRY_STAMP
+        return stim
+    return source
+
+
+def sweep_model(env, shot, group):
+    """The swept lane's counters for one shot, from the ingress model and the cap."""
+    ctx = Context.from_registers(env.current_regs, env.num_ch)
+    stamps = SWEEPS[group][1]
+    events = [(shot.trig_cycle + arrival_offset(ts), ts) for ts in stamps]
+    if group == "carry":
+        events.append((shot.carry_cycle, CARRY_STAMP))
+    lane = ingress_shot(ctx, SWEEP_LANE, events)
+    offered = len(lane.offered)
+    kept = min(offered, CAP)
+    return {"offered": offered, "accepted": kept, "trunc": int(kept < offered),
+            "notkept": offered - kept, "order": lane.order_errors, "port": lane.port_errors}
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_counter_clear_sweep(dut):
+    """CNT_CLEAR written in every cycle around an increment of each of the six counters."""
+    env = TopEnv(dut, seed=SEED_CLEAR_SWEEP)
+    env.watchdog(40 * CYCLES_COLUMN)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    plan = sweep_plan()
+    coarse = plan[-1][0] + 4
+    await env.configure({REG_SHOTS: (pass_min(env.num_ch) << 16) | coarse, REG_COLUMNS: 4})
+    await env.enable(sweep_source(env, plan, SEED_CLEAR_SWEEP))
+
+    # clear placed by the predicted trigger spacing, checked after the shot
+    steps = []
+    for index, group, offset in plan:
+        while len(env.shots) <= index:
+            await env.clocks(1)
+        shot = env.shots[index]
+        gap = shot.trig_cycle - env.shots[index - 1].trig_cycle
+        stamps, anchor = SWEEPS[group][1], SWEEPS[group][2]
+        if anchor == "next":
+            cycle = shot.trig_cycle + gap
+        else:
+            cycle = shot.trig_cycle + arrival_offset(stamps[-1])
+        await env.write_at(cycle + offset, REG_CNT_CLEAR, 1)
+        while len(env.shots) <= index + 1:
+            await env.clocks(1)
+        following = env.shots[index + 1].trig_cycle
+        if anchor == "next" and following != cycle:
+            env.sb.error(f"{group} sweep, shot {index}: next trigger at {following}, "
+                         f"predicted {cycle}, the clear is misplaced")
+        await env.clocks(following + READ_AFTER - env.cycle)
+        steps.append((index, group, offset, await env.read_counters(SWEEP_LANE)))
+
+    # a last clear in a quiet tail, so the end-of-test counters follow the model
+    await env.write_at(env.shots[-1].trig_cycle + TAIL_CLEAR, REG_CNT_CLEAR, 1)
+    await env.run_columns(2, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+
+    # every read against the model's count of its shot, the swept counters one step
+    states = {}
+    for index, group, offset, seen in steps:
+        want = sweep_model(env, env.shots[index], group)
+        for name, _ in COUNTER_REGS:
+            swept = name in SWEEPS[group][0]
+            env.check(want[name] == (1 if swept else want[name]),
+                      f"{group} sweep: the model counts {want[name]} {name} in shot {index}")
+            low = want[name] - 1 if swept else 0
+            env.check(low <= seen[name] <= want[name],
+                      f"{group} sweep, clear at {offset:+d}: {name} reads {seen[name]}, model "
+                      f"{want[name]} in the shot of the clear")
+            if swept:
+                states.setdefault((group, name), {})[offset] = seen[name] - low
+    found = {}
+    for (group, name), seen in states.items():
+        offsets = sorted(seen)
+        values = [seen[offset] for offset in offsets]
+        steps_seen = sum(1 for a, b in zip(values, values[1:]) if a != b)
+        if values[0] != 1 or values[-1] != 0 or steps_seen != 1:
+            env.sb.error(f"{group} sweep: {name} kept after clears at {offsets[0]:+d} to "
+                         f"{offsets[-1]:+d} as {values}, not one boundary")
+        else:
+            found[f"{group} {name}"] = offsets[values.index(0)]
+    env.log.info("first clear offset that drops the increment, by sweep: %s", found)
+
+    env.watchdog(60000)
+    await env.final_checks(figures={"clear_offsets": found})
     env.finish()

@@ -188,6 +188,8 @@ def test_top_bus(testcase):
 BUS_TESTS_8CH = [
     "test_apb_status_idle_commit",
     "test_apb_weight_past_last",
+    "test_irq_port_err_again",
+    "test_counter_clear_sweep",
 ]
 
 

@@ -228,6 +228,7 @@ class Checker:
         self.ptr = [0] * self.eng_ch
         self.kept = {}
         self.kept_offers = []
+        self.kept_cycles = []     # o_upd cycle of each entry of kept_offers
         self.first_notkept = {}
         self.closed = set()
         self.tr_seen = [[] for _ in range(self.eng_ch)]
@@ -272,6 +273,7 @@ class Checker:
             if key not in self.closed and offer.bin == bin_ and offer.bank == bank:
                 self.kept[key] = self.kept.get(key, 0) + 1
                 self.kept_offers.append(offer)
+                self.kept_cycles.append(t)
                 later = [c for s, c in self.first_offer[ch].items() if s > offer.shot]
                 if later and not offer.guaranteed and t > min(later) + WRITE_TO_UPD:
                     self.error(f"cycle {t}: ch {ch} shot {offer.shot} event kept after the "

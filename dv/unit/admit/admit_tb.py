@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from unit.admit.admit_model import (
-    ENTRY_LATE_MAX, REGION_GATE, REGION_SPAN, REGION_ZOOM0, Checker, StimulusBuilder,
+    CAP, ENTRY_LATE_MAX, REGION_GATE, REGION_SPAN, REGION_ZOOM0, Checker, StimulusBuilder,
     pack_ctx, pack_entry, pack_offer, pack_shot,
 )
 
@@ -513,3 +513,141 @@ async def zoom_entries(dut):
             checker.error(f"ch {ch}: zoom entry bins {seen[:6]}, per shot {bins}")
     await check_counters(dut, checker)
     finish(checker)
+
+
+# -----------------------------------------------------------------------------
+# Counter clear against an increment
+# -----------------------------------------------------------------------------
+
+SWEEP_CH      = 1
+QUIET_CH      = 2
+NOTKEPT_SPAN  = 10     # cycles after its offer in which a not-kept count may land
+TRUNC_SPAN    = 30     # cycles after the marker ending a shot in which its truncation may count
+COUNTER_NAMES = ("offered", "accepted", "trunc", "notkept")
+
+
+def clear_sweep_stimulus():
+    """Bursts of one channel before, at and after the swept cycles, and a lone kept event."""
+    builder = StimulusBuilder(ENG_CH, contexts(g=4), "admit-clear-sweep")
+    for _ in range(7):
+        builder.shot()
+    builder.shot(live=0)
+    shots = builder.stim.shots
+
+    def burst(ch, shot, count, first=2):
+        for k in range(count):
+            builder.offer(ch, shot.marker + first + 4 * k)
+
+    burst(SWEEP_CH, shots[0], CAP + 2)
+    builder.offer(SWEEP_CH, shots[1].marker + 50)
+    burst(SWEEP_CH, shots[2], CAP + 1)      # the last one is not kept and truncates the shot
+    burst(SWEEP_CH, shots[4], CAP + 2)
+    burst(QUIET_CH, shots[0], 5, first=3)
+    burst(QUIET_CH, shots[5], 3, first=3)
+    return builder.finish()
+
+
+def increments(checker, stim, ch):
+    """Open span (lo, hi) of clear cycles for every increment of a channel, per counter.
+
+    A clear before lo leaves the increment counted and one after hi drops
+    it. Every increment passes one register stage, so offered and accepted
+    events have an empty span (hi = lo - 1). An offer in cycle t counts
+    after a clear in cycle t + 1 or earlier, and a grant seen on o_upd in
+    cycle u after a clear in cycle u - 1 or earlier. The cycle in which a
+    truncation or a not-kept event counts is not given, so those get a span.
+    """
+    kept = {id(offer) for offer in checker.kept_offers}
+    offers = checker.by_ch[ch]
+    upd = [t for offer, t in zip(checker.kept_offers, checker.kept_cycles) if offer.ch == ch]
+    return {
+        "offered":  [(offer.cycle + 2, offer.cycle + 1) for offer in offers],
+        "accepted": [(t, t - 1) for t in upd],
+        "trunc":    [(stim.shots[shot].end, stim.shots[shot].end + TRUNC_SPAN)
+                     for (c, shot) in checker.first_notkept if c == ch],
+        "notkept":  [(offer.cycle, offer.cycle + NOTKEPT_SPAN) for offer in offers
+                     if id(offer) not in kept],
+    }
+
+
+def one_boundary(states):
+    """First clear cycle that drops the swept increment, or None unless the states step once."""
+    cycles = sorted(states)
+    values = [states[cycle] for cycle in cycles]
+    steps = sum(1 for a, b in zip(values, values[1:]) if a != b)
+    if values[0] != 1 or values[-1] != 0 or steps != 1:
+        return None
+    return cycles[values.index(0)]
+
+
+@cocotb.test()
+async def counter_clear_sweep(dut):
+    """CNT_CLEAR swept over the cycles around an increment of each of the four counters."""
+    start_clock(dut)
+    stim = clear_sweep_stimulus()
+    shots = stim.shots
+    errors = []
+
+    # the run without a clear, and what the stimulus must give
+    checker = await play(dut, stim)
+    await check_counters(dut, checker)
+    errors += checker.errors
+    kept = {shot: checker.kept.get((SWEEP_CH, shot), 0) for shot in (0, 1, 2, 4)}
+    ended = sorted(shot for (c, shot) in checker.first_notkept if c == SWEEP_CH)
+    quiet = [checker.kept.get((QUIET_CH, shot), 0) for shot in (0, 5)]
+    if kept != {0: CAP, 1: 1, 2: CAP, 4: CAP} or ended != [0, 2, 4] or quiet != [5, 3]:
+        errors.append(f"stimulus: ch {SWEEP_CH} kept {kept}, truncated in shots {ended}, "
+                      f"ch {QUIET_CH} kept {quiet}")
+    lone = next(o for o in checker.by_ch[SWEEP_CH] if o.shot == 1)
+    lone_upd = next(t for o, t in zip(checker.kept_offers, checker.kept_cycles) if o is lone)
+    last = [o for o in checker.by_ch[SWEEP_CH] if o.shot == 2][-1]
+    targets = {
+        "offered":  ((lone.cycle + 2, lone.cycle + 1), range(lone.cycle - 4, lone.cycle + 6)),
+        "accepted": ((lone_upd, lone_upd - 1), range(lone_upd - 5, lone_upd + 5)),
+        "notkept":  ((last.cycle, last.cycle + NOTKEPT_SPAN),
+                     range(last.cycle - 2, last.cycle + NOTKEPT_SPAN + 1)),
+        "trunc":    ((shots[2].end, shots[2].end + TRUNC_SPAN),
+                     range(shots[2].end + 1, shots[2].end + 21)),
+    }
+
+    boundaries = {}
+    for swept, (target, clears) in targets.items():
+        states = {}
+        for clear in clears:
+            checker = await play(dut, stim, clear_at=clear)
+            where = f"{swept} sweep, clear in cycle {clear}"
+            errors += [f"{where}: {text}" for text in checker.errors]
+            for ch in (SWEEP_CH, QUIET_CH, 0):
+                got = dict(zip(COUNTER_NAMES, await read_counters(dut, CH_BASE + ch)))
+                for name, spans in increments(checker, stim, ch).items():
+                    counted = sum(1 for lo, _ in spans if clear < lo)
+                    open_ = [(lo, hi) for lo, hi in spans if lo <= clear <= hi]
+                    is_target = name == swept and ch == SWEEP_CH
+                    if open_ and not (is_target and open_ == [target]):
+                        errors.append(f"{where}: ch {ch} {name} increments {open_} too close "
+                                      f"to the clear to predict")
+                    extra = got[name] - counted
+                    if not 0 <= extra <= len(open_):
+                        errors.append(f"{where}: ch {ch} {name} reads {got[name]}, checker "
+                                      f"{counted} after the clear"
+                                      + (f" plus up to {len(open_)}" if open_ else ""))
+                    if is_target:
+                        lo, hi = target
+                        states[clear] = extra if lo <= clear <= hi else int(clear < lo)
+        boundary = one_boundary(states)
+        if boundary is None:
+            errors.append(f"{swept}: kept after clears in cycles {sorted(states)} as "
+                          f"{[states[c] for c in sorted(states)]}, not one boundary")
+        else:
+            boundaries[swept] = boundary
+
+    # what the unit specification leaves open is only logged
+    anchors = {"offered": ("offer", lone.cycle), "accepted": ("o_upd", lone_upd),
+               "notkept": ("offer", last.cycle), "trunc": ("ending marker", shots[2].end)}
+    for name, boundary in boundaries.items():
+        anchor, cycle = anchors[name]
+        dut._log.info(f"{name}: {anchor} in cycle n, a clear in cycle n + {boundary - cycle} "
+                      f"or later drops the increment")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"

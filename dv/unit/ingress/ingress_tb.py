@@ -108,12 +108,15 @@ class Harness:
         self.entries = []        # (cycle, ch, region, start, slot, parity, bank)
         self.refs = []           # (cycle, bin, bank)
         self.port_err_pulses = 0
+        self.port_err_cycles = []
+        self.clears = set()      # cycles with i_cnt_clear high
         self.errors = []
         self.last_activity = -100
 
-    async def start(self):
+    async def start(self, clock=True):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
+        if clock:
+            cocotb.start_soon(Clock(dut.i_clk, 10, unit="ns").start())
         dut.i_rst_n.value = 0
         self.idle_inputs()
         dut.i_ctx.value = pack_ctx_array(self.ctxs)
@@ -188,6 +191,7 @@ class Harness:
         dut.i_tdc_valid.value = valid
         dut.i_tdc_time.value = times
         dut.i_ref_valid.value = ref_valid
+        dut.i_cnt_clear.value = int(cycle in self.clears)
 
     def sample(self, cycle):
         dut = self.dut
@@ -223,6 +227,7 @@ class Harness:
             self.refs.append((cycle, word & 0x7F, word >> 7))
         if int(dut.o_port_err.value):
             self.port_err_pulses += 1
+            self.port_err_cycles.append(cycle)
 
     async def run(self, cycles):
         end = self.cycle + cycles
@@ -949,4 +954,139 @@ async def random_zoom_shots(dut):
                       f"{zoom_entries} zoom records, {zoom_refs} reference zoom updates")
     dut._log.info(f"zoom offers {zoom_offers}, zoom records {zoom_entries}, "
                   f"reference zoom updates {zoom_refs}, offers {len(h.offers)}")
+    report(dut, faults)
+
+
+# =============================================================================
+# Counter clear against an increment
+# =============================================================================
+
+CLEAR_LANE    = 5
+ORDER_EVENT   = 50               # cycle of the swept order error
+PORT_EVENT    = 82               # cycle of the swept port-contract error
+SWEEP_BEFORE  = 3
+SWEEP_AFTER   = 6
+CLEAR_MARGIN  = 10               # no other error of the counter this close to a clear
+ORDER, PORT   = 0, 1
+KIND_NAMES    = ("order", "port")
+
+
+def clear_sweep_events(h):
+    """Errors before, at and after the swept cycles on a channel lane and the reference lane."""
+    h.add_shot(2, parity=0, bank=0)
+    for lane in (CLEAR_LANE, REF):
+        h.add_event(10, lane, 500)
+        h.add_event(12, lane, 400)          # order error
+        h.add_event(13, lane, 600)          # port error, 3 cycles after 10
+        h.add_event(40, lane, 1000)
+        h.add_event(ORDER_EVENT, lane, 900)
+        h.add_event(80, lane, 1500)
+        h.add_event(PORT_EVENT, lane, 1600)
+        h.add_event(120, lane, 2000)
+        h.add_event(121, lane, 2100)        # port error
+        h.add_event(130, lane, 2050)        # order error
+    # another lane with an order error before every clear
+    h.add_event(11, 0, 300)
+    h.add_event(12, 0, 200)
+    h.add_shot(200, live=0)
+
+
+def error_totals(h, last_cycle):
+    """Model error counts per lane over the events up to and including a cycle."""
+    events = h.events
+    h.events = {cycle: lanes for cycle, lanes in events.items() if cycle <= last_cycle}
+    try:
+        _, totals = h.expected()
+    finally:
+        h.events = events
+    return totals
+
+
+def error_cycles(h, lane, kind):
+    """Arrival cycles of the events that the model counts as errors of one kind."""
+    cycles = []
+    previous = 0
+    for cycle in sorted(h.events):
+        count = error_totals(h, cycle)[lane][kind]
+        if count > previous:
+            cycles += [cycle] * (count - previous)
+        previous = count
+    return cycles
+
+
+def boundary_of(states):
+    """First clear cycle that drops the swept event, or None unless the states step once."""
+    cycles = sorted(states)
+    values = [states[cycle] for cycle in cycles]
+    steps = sum(1 for a, b in zip(values, values[1:]) if a != b)
+    if values[0] != 1 or values[-1] != 0 or steps != 1:
+        return None
+    return cycles[values.index(0)]
+
+
+@cocotb.test()
+async def counter_clear_sweep(dut):
+    """CNT_CLEAR swept over the cycles around an order and a port-contract error."""
+    faults = []
+    first = True
+    boundaries = {}
+    for kind, event in ((ORDER, ORDER_EVENT), (PORT, PORT_EVENT)):
+        states = {lane: {} for lane in (CLEAR_LANE, REF)}
+        pulses = {}
+        model = None
+        for clear in range(event - SWEEP_BEFORE, event + SWEEP_AFTER + 1):
+            h = Harness(dut, default_ctxs())
+            await h.start(clock=first)
+            first = False
+            clear_sweep_events(h)
+            h.clears = {clear}
+            if model is None:
+                model = {(lane, counted): error_cycles(h, lane, counted)
+                         for lane in (0, CLEAR_LANE, REF) for counted in (ORDER, PORT)}
+            await h.run(230)
+            where = f"clear in cycle {clear}"
+            faults += [f"{where}: {text}" for text in h.check()]
+            pulses[clear] = [c for c in h.port_err_cycles if event <= c <= event + SWEEP_AFTER]
+
+            for lane in range(NUM_CH + 1):
+                got = await h.read_counters(lane)
+                for counted in (ORDER, PORT):
+                    cycles = model.get((lane, counted), [])
+                    swept = counted == kind and lane in (CLEAR_LANE, REF)
+                    near = [c for c in cycles if abs(c - clear) <= CLEAR_MARGIN]
+                    if swept:
+                        near = [c for c in near if c != event]
+                        if cycles.count(event) != 1:
+                            faults.append(f"lane {lane}: the model counts {cycles.count(event)} "
+                                          f"{KIND_NAMES[counted]} errors at cycle {event}")
+                    if near:
+                        faults.append(f"{where}: lane {lane} has {KIND_NAMES[counted]} errors "
+                                      f"at {near}, too close to the clear to predict")
+                    settled = sum(1 for c in cycles if c > clear and not (swept and c == event))
+                    extra = got[counted] - settled
+                    if extra not in ((0, 1) if swept else (0,)):
+                        faults.append(f"{where}: lane {lane} {KIND_NAMES[counted]} counter "
+                                      f"{got[counted]}, model {settled} from the events after "
+                                      f"the clear" + (" plus 0 or 1 for the swept event"
+                                                      if swept else ""))
+                    if swept:
+                        states[lane][clear] = extra
+
+        for lane, seen in states.items():
+            boundary = boundary_of(seen)
+            name = "reference lane" if lane == REF else f"lane {lane}"
+            if boundary is None:
+                faults.append(f"{name}: {KIND_NAMES[kind]} error at cycle {event} counted "
+                              f"after clears in cycles {sorted(seen)} as "
+                              f"{[seen[c] for c in sorted(seen)]}, not one boundary")
+                continue
+            boundaries[(name, KIND_NAMES[kind])] = boundary - event
+        pulse = sorted({c for cycles in pulses.values() for c in cycles})
+        dut._log.info(f"{KIND_NAMES[kind]} error arriving in cycle {event}: o_port_err in "
+                      f"cycles {pulse}")
+
+    # the specification leaves the cycle of the increment open, so it is only logged
+    for (name, kind), offset in sorted(boundaries.items()):
+        dut._log.info(f"{name} {kind} error in cycle n: a clear in cycle n + {offset} or later "
+                      f"drops it, one in n + {offset - 1} or earlier keeps it")
     report(dut, faults)

@@ -32,6 +32,7 @@ TESTS = [
     "zoom_reference_window",
     "zoom_queue_depth",
     "random_zoom_shots",
+    "counter_clear_sweep",
 ]
 
 
@@ -52,6 +53,7 @@ TESTS_8 = [
     "zoom_reference_window",
     "zoom_queue_depth",
     "random_zoom_shots",
+    "counter_clear_sweep",
 ]
 
 
