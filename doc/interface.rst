@@ -161,7 +161,8 @@ column, an echo or end record outside any column, and the 129th echo record
 of a column are protocol errors. ``REC_ERRS`` counts each such record and the
 ``REC_ERR`` interrupt is raised. A start record inside an open column drops
 that column whole (counted in ``COL_DROPS`` unless it was already dropped at
-its own start), and the new column is then taken like any other start, so it
+its own start or by its 129th echo, so that every column counts at most
+once), and the new column is then taken like any other start, so it
 is kept when a slot is free. The slot of the dropped column counts as free for
 it. The 129th echo drops its column whole in the same way, and later echoes of
 that column are ignored without a further count. A column can only reach it
