@@ -573,6 +573,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``dma_join``        ``36f9b3a``  230     2,767     +4.175      +0.852     +5.243      +0.335     0    0         0:09  0:12  619
 ``xtalk_norm``      ``d4342aa``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         0:25  0:55  1,077
 ``peak_intake``     ``3e4ed1a``  5,467   91,623    +1.049      +0.512     +3.983      +0.180     0    0         0:32  0:45  844
+``axil``            ``71f3f92``  936     15,442    +3.300      +0.521     +4.899      +0.192     0    0         0:05  0:07  662
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -831,6 +832,7 @@ Block               Attempt  Revision     Change                  Result
                                                                   the die edge between
                                                                   the ``i_clk`` pin and
                                                                   its two neighbours
+``axil``            4        ``71f3f92``  pins two tracks apart   closed
 ``host``            1        ``59f5737``  none                    global routing ended
                                                                   with 10,623 overflowed
                                                                   tracks, flow stopped
@@ -939,7 +941,7 @@ every block at revision ``7123f50`` is listed below, from that target.
 ==================  ===========  ==========================================  ==============================
 Block               Run          Changes since the run                       State
 ==================  ===========  ==========================================  ==============================
-``axil``            ``36f9b3a``  none                                        2 DRC violations (section 5.5)
+``axil``            ``71f3f92``  none                                        routed clean
 ``hist``            ``59f5737``  none                                        routed clean
 ``peak_keep``       ``2fddd17``  none                                        routed clean
 ``xtalk_stream``    ``2fddd17``  none                                        routed clean
