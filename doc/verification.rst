@@ -88,13 +88,15 @@ Tap                                                 Use
                                                     binding, zoom flag, bank,
                                                     context, first shot
 ``u_seq.o_col_boundary``                            commit timing, strobe
-                                                    cycle
+                                                    cycle, tied to the first
+                                                    trigger
 ``u_seq.o_col_done``, ``o_col_info``                bank, and the coarse and
                                                     zoom column of the
                                                     period with their
-                                                    address, sequence,
-                                                    context, drop and
-                                                    overrun
+                                                    sequence, context and
+                                                    drop, their address
+                                                    and overrun compared
+                                                    with the model
 ``u_ingress.o_offer_valid``, ``o_offer``            offered events per channel
 ``u_ingress.i_plan``                                zoom plans of the shot's
                                                     bank, read at every zoom
@@ -118,6 +120,14 @@ Tap                                                 Use
 The 16 reference zoom pairs that the reference job reads are not streamed,
 so the reference zoom window is checked only through the reference time of
 the records.
+
+The expected column address and overrun flag of every record header come
+from the model (sections 2.2 and 2.4), never from the column-done strobe,
+and the copies that the strobe and the job descriptors carry are compared
+with the model. The taps still decide which shots form a period, which
+column each pass serves, and the bank, context slot and drop flag of each
+column. The pass structure derived from them is checked against the
+contexts and the trigger port (section 2.2).
 
 2 Checks
 ========
@@ -174,24 +184,28 @@ When the zoom jobs of column ``j`` have been read:
 7. The zoom entry counts (``SEG_ZENTRY``) and the zoom event and truncation
    counts (``SEG_BINS``, pairs 0 to 47) equal the model's ``zoom_entries``,
    ``zoom_events`` and ``zoom_trunc`` bin by bin. Both segments are read
-   whole and in order, the entry segment carries no event counts, and the
-   job's column address and context are those that the column-done strobe
-   of the period names for its zoom column, whose address must equal the
-   one the column had at its coarse pass.
+   whole and in order, the entry segment carries no event counts, the
+   job's column address is the model's address of the column (section
+   2.2), and its context is the one that the column-done strobe of the
+   period names for its zoom column. Both column references of every
+   column-done strobe must carry the model's address and overrun flag of
+   their column (section 2.4).
    The drop flag is taken from every beat, not only the first. A job of a
    pass that the strobe drops must carry it from its first beat. In a kept
    pass the flag may rise part-way through a job, and only after a
    ``CTRL.ABORT`` write, and it must not fall again within the job. Every
    other field of the descriptor must stay that of the job's first beat.
-   The descriptor of every coarse and zoom job also carries the bank and
-   overrun flag of that strobe, the first and last flags on channels 0 and
+   The descriptor of every coarse and zoom job also carries the bank of
+   that strobe, the model's address and overrun flag of its column, the
+   first and last flags on channels 0 and
    ``NUM_CH - 1``, and the period-last flag on the last job of the period's
    DSP work (the last coarse job, or the last zoom job of a zoom-only
    period). Its no-reference flag equals the model's, from the coarse
    reference bins for a coarse job (``no_ref``) and from the reference zoom
    window for a zoom job (``zoom_no_ref``).
 8. The column's records are predicted by ``ColumnModel.beats`` with the
-   header fields of the zoom column (address, sequence and overrun), fed
+   model's column address and overrun flag and the column's sequence
+   number counted from reset, fed
    with the observed kept counts, which equals the prediction when every
    channel offers at most ``G`` events. The received column must equal the
    predicted beats exactly. Columns are split on ``tlast``, so a column that
@@ -233,7 +247,8 @@ column is never passed without its prediction.
 The scoreboard is checked without a simulator by ``test_scoreboard_model.py``
 in ``dv/top``. It drives the period bookkeeping of the environment and every
 tap of the scoreboard with traffic built from a second, independent run of
-the model over four columns of 16 coarse and 16 zoom shots at 8 channels
+the model over four columns of 29 coarse and 29 zoom shots at 8 channels
+(``PASS_MIN`` of that build, so that the model rules out a held boundary)
 (one channel flooded and truncated in every shot), then with the two
 zoom-only periods of a stop, then with a stop in the first period and with
 an abort in the fourth period. Each run must pass with every delivered
@@ -250,8 +265,14 @@ whose job the abort cuts, is the only one not compared, and the later
 channels must leave empty plans. A wrong window start at the peak detector,
 also in the flooded channel, a missing plan, a plan of a column that was
 never read and a wrong window read by ingress in every fourth zoom shot must
-each be reported. It also compares the monitor field lists, the plan window
-included, with the shared package layouts.
+each be reported. So must a column address one too high in the column-done
+strobe, the job descriptors and the header of one column, an overrun flag
+set in the strobe, the zoom jobs and the header of another, and zoom shots
+of one column on another ``o_column``. With the triggers 112 cycles apart
+the check of section 2.4 must find no held boundary, and it must report one
+when the first trigger of a period comes 40 cycles late. The rate-limit
+bound of that check is tested on its own. It also compares the monitor field
+lists, the plan window included, with the shared package layouts.
 
 The harness asserts that ``tdata`` and ``tlast`` hold while ``tvalid`` is
 high and ``tready`` low, that ``pready`` is high in every access phase except
@@ -320,13 +341,27 @@ sequencer flags as the first of a period.
    Every later period fires the ``shots_zoom`` zoom shots of the column two
    periods back, on that column's address. When both passes have the same
    count, coarse and zoom shots alternate shot by shot.
-3. The column address is 0 for the first column after an enable, and
-   otherwise the previous address plus one, wrapping at the column count of
-   the column's own context.
-4. Every trigger comes at least ``112 + d`` cycles after the previous trigger
+3. Every coarse and zoom shot of a column fires the model's address of the
+   column (``next_address``). It is 0 for the first column after an enable,
+   and otherwise the previous column's address plus one, or 0 when that is
+   not below the column count of the context that the column is bound to
+   (datapath specification, section 2.2). A commit of a smaller count
+   therefore wraps at once, and a stop, an abort or a reset starts again at
+   0. The header of the column must carry the same address. The
+   specification ties the two. ``o_column`` is valid in the trigger cycle
+   and held until the next trigger (interface specification, section 3),
+   and a column keeps its address for its zoom pass, so the header's column
+   equals ``o_column`` in the trigger cycle of every coarse and zoom shot of
+   the column.
+4. The boundary strobe tap comes exactly two cycles before the first
+   trigger of its period, and later only in the second period of a run
+   (datapath specification, sections 2.2 and 2.3). The context tracking
+   takes the commit timing from the strobe, so the context and the column
+   count that a column is bound to are tied to the trigger port.
+5. Every trigger comes at least ``112 + d`` cycles after the previous trigger
    of its run, with ``d`` the dither that the model draws from the seed in
    ``DITHER``.
-5. For every column, no two triggers are closer than 224 cycles, and no
+6. For every column, no two triggers are closer than 224 cycles, and no
    window holds more triggers than a token bucket of depth 64 refilled every
    256 cycles allows.
 
@@ -360,6 +395,47 @@ a test fails when any check of this section or its own fails.
    with such errors leaves its value open, and the check is then made only
    when a later shot has errors, which sets it. The test log names such a
    skipped check.
+7. ``OVERRUNS`` reads 0 and ``IRQ_RAW.OVERRUN`` is clear, as section 2.4
+   predicts.
+
+2.4 Overrun flag
+----------------
+
+The boundary that starts period ``k + 1`` waits for the bank of period
+``k - 1``, whose DSP work runs while period ``k`` fires. With 32 MAC lanes
+and every pass of period ``k`` at least ``PASS_MIN`` shots long, period
+``k`` lasts at least ``W`` and the boundary is not held (interface
+specification, section 7.1). A run starts from idle with both banks
+cleared, so its first boundary is not held either. The model
+(``boundary_may_hold``) gives this rule from the shot counts of the contexts
+that the period fires. Both top levels are tested with 32 lanes, and a
+commit below ``PASS_MIN`` is refused, so every boundary of every top-level
+test is predicted not held. The overrun flag of a column, which is set when
+the boundary of its coarse pass or of its zoom pass was held, is therefore
+predicted 0 in every header, job descriptor and column-done strobe.
+``OVERRUNS`` must read 0 and the ``OVERRUN`` interrupt must stay low at the
+end of every test that runs the end-of-test checks of section 2.3, and on
+the host-attached top at the end of every test that finishes through the
+DMA checks. A period that the rule leaves open would be reported as an
+error, because its flag and the counter cannot be predicted.
+
+The triggers give an independent check at the ports. The first trigger of
+a period comes exactly ``112 + d`` cycles after the previous trigger unless
+the boundary is held or the rate limit holds the period's first column
+(interface specification, section 3). For every period of a run from the
+third on that has a coarse pass, the environment finds from the earlier
+triggers whether the rate limit would let that column fire at ``112 + d``.
+The bucket is bounded from below, because the phase of the refill tick is
+not specified, and each window since an earlier trigger is given one refill
+fewer than its length allows. Where the column is free, a later first
+trigger is reported as a held boundary. Where the rate limit may hold it
+(at one column every shot fires one address), a hold cannot be seen at the
+ports and the period is counted as not checked. The test log gives the
+periods checked and those left to the rate limit. The second
+period of a run is left out, because a commit at its strobe can move the
+column that the strobe checks against the rate limit, and its bank was
+cleared before the run started. Zoom-only periods wait for the DSP by
+design and are not counted.
 
 3 Tests
 =======
@@ -2709,6 +2785,46 @@ Test                                Result  Time
 ``test_reset_first_cycle``          pass    6.0
 ==================================  ======  =====
 
+The checks of the column address and the overrun flag (sections 2.2 and
+2.4) were run, after they were added, on the tests below, one at a time with
+pytest under a shared load. ``H`` marks the host-attached variant, which
+reads ``OVERRUNS`` and ``IRQ_RAW`` when it finishes through the DMA checks.
+The table gives the periods of each test and the periods whose first
+trigger was checked at the port or left to the rate limit. Every header,
+job descriptor and column-done strobe carried the model's address and a
+clear overrun flag, and ``OVERRUNS`` read 0 with ``OVERRUN`` low in every
+test. ``test_apb_status_idle_commit`` (8 channels), which does not run the
+end-of-test checks, ``test_scoreboard_model.py`` (27 passed) and
+``dv/model/test_model.py`` (78 passed) also passed. The other tests, the
+instrumented suite and the gate-level run were not run with these checks.
+
+================================  ========  ======  =======  =======  ========
+Test                              Channels  Result  Periods  Checked  Rate
+                                                                      limit
+================================  ========  ======  =======  =======  ========
+``test_column_count_change``      32        pass    19       15       0
+``test_stop_abort_reenable``      32        pass    10       0        0
+``test_commit_every_boundary``    32        pass    7        3        0
+``test_stop_mid_run``             32        pass    6        2        0
+``test_few_columns``              32        pass    24       8        4
+``test_min_period``               32        pass    9        5        0
+``test_reset_mid_traffic``        32        pass    6        0        0
+``test_commit_in_flight``         32        pass    9        5        0
+``test_commit_on_boundary``       32        pass    9        5        0
+``test_stop_disable_channel``     32        pass    9        1        0
+``test_min_period``               8         pass    9        5        0
+``test_abort_zoom_tail``          8         pass    5        3        0
+``test_slot_reuse_dsp_tail``      8         pass    18       14       0
+``test_abort_zoom_sweep``         8         pass    45       27       0
+``test_records_in_order``         8 H       pass    9        5        0
+``test_ring_stall_drops``         8 H       pass    14       10       0
+================================  ========  ======  =======  =======  ========
+
+The periods not counted in the last two columns are the first two of each
+run and the zoom-only periods of a stop. The four left to the rate limit in
+``test_few_columns`` are those of the run at one column, where every shot
+fires the same address.
+
 6 Not covered
 =============
 
@@ -2716,8 +2832,12 @@ The items below are not checked by these tests.
 
 * The reference zoom histogram, which is read but not streamed, except
   through the reference time in the records.
-* The overrun flag of the header, which is taken from the sequencer's column
-  information rather than predicted.
+* A header, a job or a column-done strobe with the overrun flag set, and
+  ``OVERRUNS`` above 0. No legal setting holds a boundary at the top level
+  (section 2.4), so every flag is predicted 0, and only the sequencer's
+  unit test ``boundary_hold`` produces a held boundary. A build with fewer
+  MAC lanes, where a hold depends on DSP timing that the model does not
+  carry, is not tested at the top level.
 * The order of the shots in a period whose passes differ in length. Only
   equal passes are checked for alternation here, and the unit testbench of
   the sequencer checks the rest.

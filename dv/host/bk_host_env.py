@@ -898,6 +898,7 @@ class HostEnv(TopEnv):
         for text in self.memory.responses_consumed():
             self.sb.error(f"AXI4: {text}")
         await self.check_rules()
+        await self.check_overruns()
         self.finish()
 
     # =========================================================================

@@ -113,6 +113,28 @@ def test_pass_min(num_ch, work, least):
     assert config.commit_accepted(shots(29, 29), 8) and not config.commit_accepted(shots(29, 29), 32)
 
 
+def test_column_addresses():
+    """0 after an enable, then up by one below the bound context's column count."""
+    assert bk.next_address(None, 5) == 0
+    assert [bk.next_address(previous, 3) for previous in range(3)] == [1, 2, 0]
+    assert bk.next_address(0, 1) == 0
+
+    # a commit that shrinks the count below the next address wraps at once
+    assert bk.next_address(4, 3) == 0 and bk.next_address(1, 3) == 2
+    assert bk.next_address(63, 64) == 0 and bk.next_address(62, 64) == 63
+
+
+@pytest.mark.parametrize("num_ch", [32, 8])
+def test_boundary_may_hold(num_ch):
+    """No held boundary with 32 lanes and every pass at PASS_MIN or above."""
+    least = config.pass_min(num_ch)
+    assert not bk.boundary_may_hold([], num_ch)
+    assert not bk.boundary_may_hold([least], num_ch)
+    assert not bk.boundary_may_hold([least, 4095], num_ch)
+    assert bk.boundary_may_hold([least - 1, 4095], num_ch)
+    assert bk.boundary_may_hold([least, least], num_ch, mac_lanes=16)
+
+
 # =============================================================================
 # Ingress
 # =============================================================================

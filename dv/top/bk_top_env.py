@@ -14,15 +14,16 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from cocotbext.apb import Apb4Bus, ApbHost
 from cocotbext.axi import AxiStreamBus, AxiStreamSink
 
-from bk_model import Context
+from bk_model import Context, boundary_may_hold, next_address
 from bk_model.config import (CTRL_ABORT, CTRL_CAL, CTRL_COMMIT, CTRL_ENABLE,
-                             CTRL_STOP, IRQ_CAL_DONE, IRQ_PORT_ERR, REG_CNT_ACCEPT,
-                             REG_CNT_CLEAR, REG_CNT_NOTKEPT, REG_CNT_OFFERED,
-                             REG_CNT_ORDER, REG_CNT_PORT, REG_CNT_SEL,
-                             REG_CNT_TRUNC, REG_COL_DONE, REG_COL_DROPS,
-                             REG_CTRL, REG_DITHER, REG_IRQ_RAW, REG_LASER_IDLE,
-                             REG_REC_ERRS, REG_STATUS, REG_XT_CAL, REG_XT_WDATA,
-                             REG_XT_WSEL, SHADOW_RESET, commit_accepted)
+                             CTRL_STOP, IRQ_CAL_DONE, IRQ_OVERRUN, IRQ_PORT_ERR,
+                             REG_CNT_ACCEPT, REG_CNT_CLEAR, REG_CNT_NOTKEPT,
+                             REG_CNT_OFFERED, REG_CNT_ORDER, REG_CNT_PORT,
+                             REG_CNT_SEL, REG_CNT_TRUNC, REG_COL_DONE,
+                             REG_COL_DROPS, REG_CTRL, REG_DITHER, REG_IRQ_RAW,
+                             REG_LASER_IDLE, REG_OVERRUNS, REG_REC_ERRS,
+                             REG_STATUS, REG_XT_CAL, REG_XT_WDATA, REG_XT_WSEL,
+                             SHADOW_RESET, commit_accepted)
 from bk_top_fields import (HUPD_FIELDS, JOB_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS,
                            REC_END, REC_END_DROP, REC_START, SHOT_FIELDS,
                            col_info, plan_windows, unpack, width)
@@ -56,6 +57,7 @@ RATE_MIN_INTERVAL = 224
 RATE_BUCKET_DEPTH = 64
 RATE_REFILL_CYC   = 256
 DSP_MARGIN        = 20000       # DSP work of the last period at 32 channels
+MAC_LANES         = 32          # both harnesses keep the top level's default
 
 # STATUS fields
 STATUS_STATE      = 0x7
@@ -135,6 +137,7 @@ class Column:
     done_cycle:   int | None = None
     period:       Period | None = None
     slot:         int | None = None        # context slot predicted at the bind
+    addr:         int | None = None        # column address predicted at the bind
 
 
 @dataclass
@@ -1006,8 +1009,13 @@ class TopEnv:
             self._check_slot(period, shot, self.zoom_column(period))
             return
         if period.column is None:
+            previous = self.columns[-1] if self.columns else None
+            if previous is not None and previous.period.run != run:
+                previous = None
+            count = Context.from_registers(period.regs, self.num_ch).columns
             column = Column(serial=len(self.columns), strobe_cycle=period.strobe_cycle,
-                            regs=period.regs, period=period, slot=period.slot)
+                            regs=period.regs, period=period, slot=period.slot,
+                            addr=next_address(previous.addr if previous else None, count))
             period.column = column
             self.columns.append(column)
         self._check_slot(period, shot, period.column)
@@ -1038,6 +1046,33 @@ class TopEnv:
             return None
         earlier = self.periods[period.serial - 2]
         return earlier.column if earlier.run == period.run else None
+
+    def boundary_may_hold(self, period):
+        """Whether the model leaves open a hold of the boundary that starts a period.
+
+        That boundary waits for the bank of the period two back, whose DSP
+        work runs while the period before fires, so the passes of the
+        period before decide.
+        """
+        if period.index == 0:
+            return False
+        before = self.periods[period.serial - 1]
+        shots = []
+        if before.column is not None:
+            shots.append(Context.from_registers(before.column.regs, self.num_ch).shots_coarse)
+        target = self.zoom_column(before)
+        if target is not None:
+            shots.append(Context.from_registers(target.regs, self.num_ch).shots_zoom)
+        return boundary_may_hold(shots, self.num_ch, MAC_LANES)
+
+    def overrun_flag(self, periods):
+        """Model's overrun flag of a column whose passes started these periods.
+
+        None when the model leaves a hold of one of their boundaries open.
+        """
+        if any(self.boundary_may_hold(period) for period in periods):
+            return None
+        return False
 
     def _on_col_done(self, info):
         self.bind_pending_seq()
@@ -1118,6 +1153,7 @@ class TopEnv:
             figures["counters_checked"] = self.num_ch + 1
 
         await self.check_port_err(figures)
+        await self.check_overruns(figures)
         await self.check_canceller(weights, figures)
         return figures
 
@@ -1149,6 +1185,36 @@ class TopEnv:
             return
         self.check(seen == want, f"IRQ_RAW.PORT_ERR {seen}, model {want} ({after} shot(s) with "
                    f"an order or port error after the last clear of the bit)")
+
+    async def check_overruns(self, figures=None):
+        """OVERRUNS, IRQ_RAW.OVERRUN and the first trigger of every period against the model.
+
+        The model predicts no held boundary in any period, so the counter
+        must read 0 and the interrupt must stay low. The ports give the
+        same from the triggers wherever the rate limit is out of the way.
+        """
+        figures = figures if figures is not None else {}
+        self.bind_pending_seq()
+        open_periods = [period.serial for period in self.periods
+                        if self.boundary_may_hold(period)]
+        timing = boundary_timing(self, open_periods)
+        for text in timing["errors"]:
+            self.sb.error(text)
+        overruns = await self.read(REG_OVERRUNS)
+        raw = await self.read(REG_IRQ_RAW)
+        figures["overrun_check"] = {"read": overruns, "irq": raw >> IRQ_OVERRUN & 1,
+                                    "boundaries_checked": timing["checked"],
+                                    "boundaries_rate_held": timing["rate_held"]}
+        self.log.info("OVERRUNS %d, IRQ_RAW.OVERRUN %d, %d boundaries checked at the trigger "
+                      "port, %d left to the rate limit", overruns, raw >> IRQ_OVERRUN & 1,
+                      timing["checked"], timing["rate_held"])
+        if open_periods:
+            self.sb.error(f"periods {open_periods[:8]} may start at a held boundary, which the "
+                          "model does not predict, so OVERRUNS cannot be checked")
+            return
+        self.check(overruns == 0, f"OVERRUNS {overruns}, the model holds no boundary")
+        self.check(not raw >> IRQ_OVERRUN & 1,
+                   f"IRQ_RAW.OVERRUN set (IRQ_RAW {raw:#x}), the model holds no boundary")
 
     async def check_canceller(self, weights=True, figures=None, label=""):
         """Calibration status, CTRL.CAL, CAL_DONE and every weight against the model.
@@ -1211,23 +1277,29 @@ class TopEnv:
             # zoom-only period that can be the second of the run
             if period.index < 2 and zoom and coarse:
                 errors.append(f"{name}: {len(zoom)} zoom shots in one of the first two periods")
+            # the strobe tap times the commits, so it is tied to the trigger port
+            lead = period.shots[0].trig_cycle - period.strobe_cycle \
+                if period.shots and period.strobe_cycle is not None else None
+            if lead is None or lead < 2 or (lead > 2 and period.index != 1):
+                errors.append(f"{name}: first trigger {lead} cycles after the boundary strobe")
             if coarse:
                 want = Context.from_registers(period.regs, self.num_ch).shots_coarse
                 if len(coarse) != want and not cut:
                     errors.append(f"{name}: {len(coarse)} coarse shots, context has {want}")
-                addresses = {shot.column for shot in coarse}
-                if len(addresses) != 1:
-                    errors.append(f"{name}: coarse shots fire columns {sorted(addresses)}")
+                wrong = sorted({shot.column for shot in coarse} - {period.column.addr})
+                if wrong:
+                    errors.append(f"{name}: coarse shots of column {period.column.serial} fire "
+                                  f"addresses {wrong}, model {period.column.addr}")
             target = self.zoom_column(period)
             if target is not None and target.shots:
                 want = Context.from_registers(target.regs, self.num_ch).shots_zoom
                 if len(zoom) != want and not cut:
                     errors.append(f"{name}: {len(zoom)} zoom shots for column {target.serial}, "
                                   f"its context has {want}")
-                wrong = [shot.index for shot in zoom if shot.column != target.shots[0].column]
+                wrong = [shot.index for shot in zoom if shot.column != target.addr]
                 if wrong:
-                    errors.append(f"{name}: zoom shots {wrong[:4]} fire another column than "
-                                  f"column {target.serial} ({target.shots[0].column})")
+                    errors.append(f"{name}: zoom shots {wrong[:4]} of column {target.serial} "
+                                  f"fire another address than the model's {target.addr}")
             elif zoom and period.index >= 2:
                 errors.append(f"{name}: zoom shots without a column two periods back")
             # shot-by-shot interleave of equal passes; the spreading of a
@@ -1237,22 +1309,6 @@ class TopEnv:
             if any(mixed[i] == mixed[i + 1] for i in range(len(mixed) - 1)):
                 errors.append(f"{name}: coarse and zoom shots do not alternate "
                               f"({''.join('z' if k else 'c' for k in kinds[:24])}...)")
-
-        # column addresses: 0 after an enable, then up by one and wrapping at the count
-        previous = None
-        for column in self.columns:
-            if not column.shots:
-                continue
-            address = column.shots[0].column
-            run = column.period.run
-            count = Context.from_registers(column.regs, self.num_ch).columns
-            if previous is None or previous[0] != run:
-                want = 0
-            else:
-                want = previous[1] + 1 if previous[1] + 1 < count else 0
-            if address != want:
-                errors.append(f"column {column.serial} fires address {address}, expected {want}")
-            previous = (run, address)
         return errors
 
     def finish(self):
@@ -1360,3 +1416,65 @@ def rate_violations(by_column):
                               f"from cycle {times[where]}, beyond the token bucket")
                 break
     return errors
+
+
+def rate_free(cycles, at):
+    """The rate limit lets a column whose earlier triggers are cycles fire at cycle at.
+
+    Before that trigger the bucket holds at least its depth, plus the
+    refills since any earlier trigger, less the triggers from that one on.
+    The phase of the refill tick is not specified, so each window is given
+    one refill fewer than its length allows, and a column found free is
+    free.
+    """
+    earlier = sorted(cycle for cycle in cycles if cycle < at)
+    if earlier and at - earlier[-1] < RATE_MIN_INTERVAL:
+        return False
+    least = RATE_BUCKET_DEPTH
+    for index, start in enumerate(earlier):
+        refills = max(0, (at - start) // RATE_REFILL_CYC - 1)
+        least = min(least, RATE_BUCKET_DEPTH + refills - (len(earlier) - index))
+    return least >= 1
+
+
+def boundary_timing(env, open_periods=()):
+    """First triggers of the periods with a coarse pass against a held boundary.
+
+    Without a hold or the rate limit the first trigger of a period comes
+    exactly 112 + d after the previous trigger (interface specification,
+    section 3). Where the rate limit would let the period's first column
+    fire then, a later trigger means that the boundary was held. The second
+    period of a run is left out, because a commit at its strobe can move
+    the column that the strobe checks against the rate limit, and its bank
+    was cleared before the run started. Zoom-only periods wait for the DSP
+    by design.
+    """
+    errors = []
+    checked = rate_held = 0
+    by_column = {}
+    triggers = {}
+    for run in env.runs:
+        draws = dithers(run)
+        for index, (cycle, column) in enumerate(run.triggers):
+            by_column.setdefault(column, []).append(cycle)
+            if index:
+                triggers[cycle] = (column, run.triggers[index - 1][0] + SHOT_CYCLES
+                                   + draws[index - 1])
+    for period in env.periods:
+        if period.index < 2 or period.column is None or not period.shots \
+                or period.serial in open_periods:
+            continue
+        first = period.shots[0].trig_cycle
+        if first not in triggers:
+            continue
+        column, ready = triggers[first]
+        if not rate_free(by_column[column], ready):
+            rate_held += 1
+            continue
+        checked += 1
+        if first > ready:
+            errors.append(f"period {period.serial}: first trigger at cycle {first}, "
+                          f"{first - ready} cycles after 112 + d with the rate limit free for "
+                          f"column {column}, so its boundary was held, and the model "
+                          "holds none")
+    return {"errors": errors, "checked": checked, "rate_held": rate_held}

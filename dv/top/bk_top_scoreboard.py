@@ -394,8 +394,7 @@ class Scoreboard:
         ctx_c = None
         if coarse_col is not None:
             ctx_c = Context.from_registers(coarse_col.regs, num_ch)
-            info = period.info["coarse"] if period.info else {}
-            model_c = ColumnModel(ctx_c, info=ColumnInfo(addr=info.get("addr", 0),
+            model_c = ColumnModel(ctx_c, info=ColumnInfo(addr=coarse_col.addr,
                                                          seq=coarse_col.serial),
                                   ports=self.ports, counters=self.counters)
             self.models[coarse_col.serial] = model_c
@@ -523,6 +522,7 @@ class Scoreboard:
                        f"{info}")
             info = {"addr": 0, "drop": 0, "overrun": 0}
         dropped = bool(info["drop"])
+        overrun = self._column_fields(seq, info, column.addr, [period], "coarse")
         self._late_drops(seq, jobs, info, "coarse")
         kept, offered = self.kept_rows.get((seq, "coarse"), ([], []))
 
@@ -533,7 +533,7 @@ class Scoreboard:
                 self.error(f"column {seq} ch {ch}: no coarse job read")
                 continue
             self._check_job(seq, ch, read.job, period.info, "coarse", model.no_ref(),
-                            per_last=ch == num_ch - 1)
+                            per_last=ch == num_ch - 1, addr=column.addr, overrun=overrun)
             if dropped and not read.job["drop"]:
                 self.error(f"column {seq} ch {ch}: coarse job drop 0 on its first beat, "
                            "column-done strobe has 1")
@@ -628,10 +628,8 @@ class Scoreboard:
             self.error(f"column {seq}: column-done strobe of its zoom period names zoom column "
                        f"{info}")
             info = {"addr": 0, "drop": 0, "overrun": 0, "seq": seq}
-        coarse_addr = result.model.info.addr
-        if info["addr"] != coarse_addr:
-            self.error(f"column {seq}: zoom column address {info['addr']}, coarse pass had "
-                       f"{coarse_addr}")
+        column = self._column(seq)
+        overrun = self._column_fields(seq, info, column.addr, [column.period, period], "zoom")
         # A beat marked by an abort puts the job's first item at the range
         # estimator after the abort, so the column must end dropped
         # (datapath specification, section 8.3).
@@ -652,12 +650,12 @@ class Scoreboard:
                 continue
             job = read.job
             self._check_job(seq, ch, job, period.info, "zoom", no_ref,
-                            per_last=ch == num_ch - 1 and not coarse_too)
-            for key in ("col_addr", "ctx"):
-                want = {"col_addr": info["addr"], "ctx": info.get("ctx", job["ctx"])}[key]
-                if job[key] != want:
-                    self.error(f"column {seq} ch {ch}: zoom job {key} {job[key]}, column-done "
-                               f"strobe has {want}")
+                            per_last=ch == num_ch - 1 and not coarse_too, addr=column.addr,
+                            overrun=overrun)
+            want = info.get("ctx", job["ctx"])
+            if job["ctx"] != want:
+                self.error(f"column {seq} ch {ch}: zoom job ctx {job['ctx']}, column-done "
+                           f"strobe has {want}")
             if info["drop"] and not job["drop"]:
                 self.error(f"column {seq} ch {ch}: zoom job drop 0 on its first beat, "
                            "column-done strobe has 1")
@@ -673,8 +671,8 @@ class Scoreboard:
             for (label, want), seen in zip(wanted, (read.zevents, read.ztrunc, read.zentry)):
                 _compare_bins(self, f"column {seq} ch {ch}: {label}", seen, want)
 
-        # records of the column, with the header fields of its zoom period
-        model.info = ColumnInfo(addr=info["addr"], seq=seq, overrun=bool(info["overrun"]))
+        # records of the column, with the model's address and overrun flag
+        model.info = ColumnInfo(addr=column.addr, seq=seq, overrun=bool(overrun))
         expected = None
         if not dropped:
             expected = self._model_call(f"column {seq} records", model.beats)
@@ -782,14 +780,33 @@ class Scoreboard:
     # Job descriptors
     # =========================================================================
 
-    def _check_job(self, seq, ch, job, info, stage, no_ref, per_last):
-        """Flags of a coarse or zoom job descriptor against its period and the model."""
+    def _column_fields(self, seq, info, addr, periods, stage):
+        """Address and overrun flag of a column-done strobe against the model.
+
+        Returns the model's overrun flag for the column's pass, or None, as
+        an error, when the model leaves a held boundary open.
+        """
+        overrun = self.env.overrun_flag(periods)
+        if overrun is None:
+            self.error(f"column {seq}: a boundary of periods {[p.serial for p in periods]} "
+                       "may be held, so the overrun flag is not predicted")
+        if info["addr"] != addr:
+            self.error(f"column {seq}: column-done strobe names {stage} column address "
+                       f"{info['addr']}, model {addr}")
+        if overrun is not None and bool(info["overrun"]) != overrun:
+            self.error(f"column {seq}: column-done strobe has {stage} overrun "
+                       f"{info['overrun']}, model {int(overrun)}")
+        return overrun
+
+    def _check_job(self, seq, ch, job, info, stage, no_ref, per_last, addr, overrun):
+        """Fields of a coarse or zoom job descriptor against its period and the model."""
         last_ch = self.env.num_ch - 1
         want = {"col_first": int(ch == 0), "col_last": int(ch == last_ch),
-                "per_last": int(per_last)}
+                "per_last": int(per_last), "col_addr": addr}
+        if overrun is not None:
+            want["overrun"] = int(overrun)
         if info is not None:
             want["bank"] = info["bank"]
-            want["overrun"] = info[stage]["overrun"]
         if no_ref is not None and not job["drop"]:
             want["no_ref"] = int(no_ref)
         for key, value in want.items():

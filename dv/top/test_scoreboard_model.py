@@ -17,7 +17,8 @@ import bk_layout  # noqa: E402
 import bk_top_env as top_env  # noqa: E402
 from bk_model import ColumnInfo, ColumnModel, Context, Counters, decode_echo  # noqa: E402
 from bk_model.config import (CAP, COARSE_BINS, ENTRY_SLOTS, REF_BINS,  # noqa: E402
-                             REG_ADMIT, REG_COLUMNS, REG_SHOTS, SHADOW_RESET)
+                             REG_ADMIT, REG_COLUMNS, REG_SHOTS, SHADOW_RESET,
+                             pass_min)
 from bk_model.xtalk import Canceller  # noqa: E402
 from bk_top_fields import (COL_REF_FIELDS, JOB_COARSE, JOB_FIELDS,  # noqa: E402
                            JOB_REF, JOB_ZOOM, SEG_BINS, SEG_GATE_ENTRY,
@@ -29,7 +30,7 @@ from bk_top_scoreboard import (REF_LANE, ZOOM_PAIRS, Scoreboard,  # noqa: E402
 from stim import photon_mc as mc  # noqa: E402
 
 NUM_CH      = 8
-SHOTS       = 16
+SHOTS       = pass_min(8)
 COLUMNS     = 4
 SHOT_GAP    = 120
 PERIOD_GAP  = 400
@@ -151,10 +152,12 @@ class Driver:
         bank = (coarse if coarse is not None else zoom) & 1
         env.cycle = self.cycle
         env.strobes.append((self.cycle, dict(self.regs)))
+        self.cycle += 2
         if coarse is not None:
             self.truth[coarse] = ColumnModel(
                 Context.from_registers(self.regs, self.num_ch),
-                info=ColumnInfo(addr=coarse % self.columns, seq=coarse),
+                info=ColumnInfo(addr=self.address(coarse), seq=coarse,
+                                overrun=self.corrupt.get("overrun") == coarse),
                 ports=self.ports, counters=self.counters)
         kinds = []
         shots = Context.from_registers(self.regs, self.num_ch).shots_coarse
@@ -171,13 +174,14 @@ class Driver:
         self.cycle += PERIOD_GAP
 
         # column-done strobe
-        def ref(serial):
+        def ref(serial, overrun=0):
             if serial is None:
                 return {"valid": 0, "addr": 0, "seq": 0, "ctx": 0, "drop": 0, "overrun": 0}
-            return {"valid": 1, "addr": serial % self.columns, "seq": serial, "ctx": 0,
-                    "drop": int(dropped), "overrun": 0}
+            return {"valid": 1, "addr": self.address(serial), "seq": serial, "ctx": 0,
+                    "drop": int(dropped), "overrun": overrun}
         env.cycle = self.cycle
-        env._on_col_done({"bank": bank, "coarse": ref(coarse), "zoom": ref(zoom)})
+        env._on_col_done({"bank": bank, "coarse": ref(coarse),
+                          "zoom": ref(zoom, self.overrun(zoom))})
 
         # DSP work: reference job, zoom jobs, coarse jobs
         if index in self.cal:
@@ -236,6 +240,15 @@ class Driver:
             env.sb.on_frame(beats)
         self.cycle += PERIOD_GAP
 
+    def address(self, serial):
+        """Column address that the stand-in design gives a column."""
+        address = serial % self.columns
+        return address + 1 if self.corrupt.get("column") == serial else address
+
+    def overrun(self, serial):
+        """Overrun flag that the stand-in design gives a column's zoom pass."""
+        return int(serial is not None and self.corrupt.get("overrun") == serial)
+
     def plan(self, serial, ch, bank):
         """Job end item of a coarse job at the peak detector, with the plan it wrote."""
         if self.corrupt.get("no_plan") == (serial, ch):
@@ -246,7 +259,7 @@ class Driver:
         if self.corrupt.get("plan") == (serial, ch):
             valid, start = windows[0]
             windows[0] = (valid, start + 1)
-        job = {"kind": JOB_COARSE, "ch": ch, "bank": bank, "col_addr": serial % self.columns,
+        job = {"kind": JOB_COARSE, "ch": ch, "bank": bank, "col_addr": self.address(serial),
                "col_seq": serial, "drop": int(drop)}
         self.env.cycle = self.cycle
         self.env.sb.on_plan(job, windows, self.cycle)
@@ -259,8 +272,11 @@ class Driver:
         stamps = self.photons.shot(self.num_ch)
         lanes = {lane: [(mc.arrival_offset(ts), ts) for ts in values]
                  for lane, values in stamps.items()}
+        column = serial % self.columns
+        if is_zoom and self.corrupt.get("port_column") == serial:
+            column = (column + 1) % self.columns
         shot = top_env.Shot(index=self.shot_index, trig_cycle=self.cycle,
-                            column=serial % self.columns, lanes=lanes, carry={})
+                            column=column, lanes=lanes, carry={})
         env.shots.append(shot)
         env.runs[-1].triggers.append((self.cycle, shot.column))
         env.seq_shots.append({"live": 1, "zoom": int(is_zoom), "parity": self.shot_index & 1,
@@ -303,8 +319,9 @@ class Driver:
         no_ref = model.zoom_no_ref() if kind == JOB_ZOOM else model.no_ref()
         if kind == JOB_ZOOM and self.corrupt.get("no_ref") == serial:
             no_ref = not no_ref
-        job = {"kind": kind, "ch": ch, "bank": bank, "col_addr": serial % self.columns,
+        job = {"kind": kind, "ch": ch, "bank": bank, "col_addr": self.address(serial),
                "col_seq": serial, "no_ref": int(no_ref), "col_first": int(ch == 0),
+               "overrun": self.overrun(serial) if kind == JOB_ZOOM else 0,
                "col_last": int(ch == self.num_ch - 1), "per_last": int(per_last),
                "drop": int(self.dropped)}
         late = self.corrupt.get("late_drop")
@@ -454,8 +471,60 @@ def test_abort_in_coarse_jobs_canceller(pending):
     ({"no_plan": (2, 6)}, "column 2: no plan at the peak detector for channels [6]"),
     ({"extra_plan": (1, 0)}, "column 41 ch 0: plan at the peak detector at cycle"),
     ({"read_plan": (2, 4)}, "of column 2 ch 4: ingress reads plan"),
+    ({"column": 2}, "column 2: column-done strobe names zoom column address 3, model 2"),
+    ({"column": 2}, "beat 0: received Header(column=3, count="),
+    ({"column": 1}, "column 1 ch 0: coarse job col_addr 2, expected 1"),
+    ({"overrun": 3}, "column 3: column-done strobe has zoom overrun 1, model 0"),
+    ({"overrun": 3}, "column 3 ch 0: zoom job overrun 1, expected 0"),
+    ({"overrun": 3}, "sequence=3, overrun=True"),
 ])
 def test_fault_is_reported(corrupt, text):
     env, _ = run_board(corrupt=corrupt)
     env.sb.finish()
     assert any(text in error for error in env.sb.errors), env.sb.errors[:4]
+
+
+def test_zoom_address_at_port_is_reported():
+    """Zoom shots of column 2 on another o_column than the model's address."""
+    env, _ = run_board(corrupt={"port_column": 2})
+    env.sb.finish()
+    assert env.sb.errors == []
+    errors = env.sequence_errors()
+    assert any("of column 2 fire another address than the model's 2" in error
+               for error in errors), errors
+
+
+def retime(env, late=None, delay=0):
+    """Triggers 112 cycles apart, as without holds or dither, and one period late."""
+    cycle = PERIOD_GAP
+    for shot in env.shots:
+        if late is not None and shot is late.shots[0]:
+            cycle += delay
+        shot.trig_cycle = cycle
+        cycle += top_env.SHOT_CYCLES
+    env.runs[-1].triggers = [(shot.trig_cycle, shot.column) for shot in env.shots]
+
+
+def test_port_timing_of_held_boundary():
+    """A period whose first trigger is late with the rate limit free is a held boundary."""
+    env, _ = run_board()
+    retime(env)
+    timing = top_env.boundary_timing(env)
+    assert timing["errors"] == [] and timing["checked"] == COLUMNS - 2
+    retime(env, env.periods[3], 40)
+    errors = top_env.boundary_timing(env)["errors"]
+    assert len(errors) == 1 and errors[0].startswith("period 3: first trigger"), errors
+
+
+def test_rate_free():
+    """Interval and bucket bound of the rate limit that the port timing check uses."""
+    interval, depth, refill = (top_env.RATE_MIN_INTERVAL, top_env.RATE_BUCKET_DEPTH,
+                               top_env.RATE_REFILL_CYC)
+    assert top_env.rate_free([], 0)
+    assert not top_env.rate_free([1000], 1000 + interval - 1)
+    assert top_env.rate_free([1000], 1000 + interval)
+    steady = [interval * index for index in range(4 * depth)]
+    assert top_env.rate_free(steady, interval * len(steady))
+    drained = [interval * index for index in range(10 * depth)]
+    assert not top_env.rate_free(drained, interval * len(drained))
+    assert top_env.rate_free(drained, drained[-1] + 20 * refill)

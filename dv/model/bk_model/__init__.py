@@ -18,6 +18,7 @@ from .pileup import (PileupOut, ambient_gate, ambient_sum, corrected, corrected_
                      corrected_ref, lam_beats, ref_beats)
 from .stream import Residual, ambient, residual, sat16
 from .xtalk import Canceller, ColumnResult, DropMarks, Regressor, reference_job
+from .schedule import MAC_LANES_FULL, boundary_may_hold, next_address
 from .records import (Echo, Header, check_column, column_beats, decode_echo,
                       decode_header, encode_echo, encode_header, split_columns)
 from .zoom import (Candidate, RefStats, ZoomPlan, interpolate, plan_channel, reference_time,

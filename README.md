@@ -433,3 +433,16 @@ review or reasoning.
     increments of `LASER_IDLE`, `CNT_TRUNC` and `CNT_NOTKEPT` from the
     module's own registers, so they prove the saturating sum but not what is
     counted, which only the simulations compare with the model.
+27. The top-level scoreboard still takes from the sequencer's taps which
+    shots form a period, which column each pass serves, and the bank,
+    context slot and drop flag of each column, and it times commits by the
+    boundary strobe tap. The pass structure is checked against the contexts
+    and the trigger port, and the strobe must come two cycles before its
+    period's first trigger (or later only in the second period of a run).
+    The column address and the overrun flag of
+    every header come from the model. No legal setting holds a boundary at
+    the top level (32 MAC lanes, every pass at `PASS_MIN` or above), so
+    every overrun flag, `OVERRUNS` and the `OVERRUN` interrupt are predicted
+    0, and a set flag is produced only in the sequencer's unit test
+    `boundary_hold`. The port check of held boundaries sees nothing where
+    the rate limit holds a period's first column (one or two columns).
