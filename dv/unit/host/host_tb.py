@@ -1365,6 +1365,298 @@ async def random_faults(dut):
 
 
 # =============================================================================
+# Protocol errors beside held columns
+# =============================================================================
+
+HOLD_MODES = ("queued", "leaving")
+IRQ_DROP_ERR = IRQ_COL_DROP | IRQ_REC_ERR
+
+
+class Held:
+    """Columns in the buffer ahead of a fault, and the stream counts then."""
+
+    def __init__(self, tb, mode, sequences):
+        self.mode = mode
+        self.sequences = sequences
+        self.first = len(tb.stream.expected) - len(sequences)
+        self.beats = len(tb.stream.beat_cycles)
+        self.done = tb.stream.done
+
+
+async def hold_columns(tb, rng, mode, seq, count, tail=()):
+    """Fill count slots and return them as Held.
+
+    The first column waits behind a stopped stream, or is leaving at 15%
+    ready, which takes about 860 cycles for its 129 beats. A second column
+    is queued behind it. tail follows the END of the last column at once.
+    """
+    if mode == "queued":
+        tb.sink.set_pause_generator(None)
+        tb.sink.pause = True
+        sizes = (6, 5)
+    else:
+        tb.sink.pause = False
+        tb.sink.set_pause_generator(random_pauses(rng, 0.85))
+        sizes = (128, 5)
+    for n in range(count):
+        records = column_records(*make_column(rng, seq + n, sizes[n]))
+        if n == count - 1:
+            records += list(tail)
+        await send_records(tb, records)
+        if mode == "leaving" and n == 0:
+            beats = len(tb.stream.beat_cycles)
+            while len(tb.stream.beat_cycles) == beats:
+                await RisingEdge(tb.dut.i_clk)
+    return Held(tb, mode, list(range(seq, seq + count)))
+
+
+def still_held(tb, held):
+    if held.mode == "queued":
+        assert len(tb.stream.beat_cycles) == held.beats, "queued column started to leave"
+    else:
+        assert tb.stream.done == held.done, "leaving column completed during the fault"
+
+
+def release(tb, rng, held):
+    tb.sink.set_pause_generator(None)
+    tb.sink.pause = False
+    if held.mode == "leaving":
+        tb.sink.set_pause_generator(random_pauses(rng, 0.3))
+
+
+async def until_last_beat(tb):
+    """Return in the cycle in which the oldest column's last beat is taken."""
+    d = tb.dut
+    for _ in range(4000):
+        await RisingEdge(d.i_clk)
+        await Timer(1, unit="ns")
+        if int(d.m_axis_tvalid.value) and int(d.m_axis_tlast.value) \
+                and int(d.m_axis_tready.value):
+            return
+    raise AssertionError("last beat of the oldest column never taken")
+
+
+async def until_first_done(tb, held):
+    """Let the oldest held column leave, then stop a queued stream again."""
+    if held.mode == "queued":
+        tb.sink.pause = False
+    for _ in range(4000):
+        if tb.stream.done > held.done:
+            break
+        await RisingEdge(tb.dut.i_clk)
+    assert tb.stream.done > held.done, "oldest column never left"
+    if held.mode == "queued":
+        tb.sink.pause = True
+
+
+async def delivered(tb, rng, held, extra=()):
+    """Release the stream, check every column against the model, and that
+    the held columns and then extra are what left."""
+    release(tb, rng, held)
+    frames = await check_stream(tb, extra_cycles=100)
+    tb.sink.set_pause_generator(None)
+    got = [f[0] >> 32 & 0xFFFF for f in frames[held.first:]]
+    assert got == held.sequences + list(extra), f"columns {got} left"
+
+
+async def counters_match(tb):
+    assert await tb.read(REG_COL_DROPS) == tb.stream.drops
+    assert await tb.read(REG_REC_ERRS) == tb.stream.errors
+
+
+async def irq_raw_drop_err(tb):
+    """COL_DROP and REC_ERR bits of IRQ_RAW, then both cleared."""
+    raw = await tb.read(REG_IRQ_RAW) & IRQ_DROP_ERR
+    await tb.write(REG_IRQ_RAW, IRQ_ALL)
+    return raw
+
+
+@cocotb.test()
+async def kept_column_faults(dut):
+    """A kept column dropped by its 129th ECHO or a START inside it counts once."""
+    tb = await start(dut)
+    rng = random.Random(37)
+    seq = 0
+    # 700 echoes run past any echo count that wraps instead of stopping
+    endings = ("start", "start_next_cycle", "start_on_release", "overflow_on_release",
+               "start_inside_on_release", "start_after_long", "end_drop")
+    counts = {"start_next_cycle": 129, "overflow_on_release": 128, "start_inside_on_release": 5,
+              "start_after_long": 700}
+    for mode in HOLD_MODES:
+        for ending in endings:
+            await tb.write(REG_IRQ_RAW, IRQ_ALL)
+            held = await hold_columns(tb, rng, mode, seq, 1)
+            drops, errors, overflows = tb.stream.drops, tb.stream.errors, tb.stream.overflows
+            count = counts.get(ending, 134)
+            header, echoes = make_column(rng, seq + 1, count)
+            after = make_column(rng, seq + 2, 3)
+            seq += 3
+            opened = column_records(header, echoes)[:-1]
+
+            # open column, with its 129th echo unless it comes at the release
+            if ending == "start_next_cycle":
+                await send_records(tb, opened + column_records(*after))
+            else:
+                await send_records(tb, opened)
+            if count > 128:
+                assert tb.stream.overflows == overflows + 1
+                assert tb.stream.drops == drops + 1
+                if ending != "start_next_cycle":
+                    assert tb.stream.errors == errors + 1
+                    await counters_match(tb)
+                    assert await irq_raw_drop_err(tb) == IRQ_DROP_ERR
+            else:
+                assert tb.stream.drops == drops and tb.stream.errors == errors
+
+            # close it
+            if ending in ("start", "start_after_long"):
+                await send_records(tb, column_records(*after))
+            elif ending == "end_drop":
+                await send_records(tb, [(REC_END_DROP, 0)] + column_records(*after))
+            elif ending != "start_next_cycle":
+                if mode == "queued":
+                    release(tb, rng, held)
+                await until_last_beat(tb)
+                records = column_records(*after)
+                if ending == "overflow_on_release":
+                    records = [(REC_ECHO, echoes[-1])] + records
+                await send_records(tb, records)
+
+            # one drop, and one error each for the overflow and a START inside
+            overflow = count > 128 or ending == "overflow_on_release"
+            inside = ending != "end_drop"
+            assert tb.stream.overflows == overflows + overflow
+            assert tb.stream.drops == drops + 1, f"{ending}: drops"
+            assert tb.stream.errors == errors + overflow + inside, f"{ending}: errors"
+            await counters_match(tb)
+            raw = await irq_raw_drop_err(tb)
+            expected = {"start": IRQ_REC_ERR, "start_on_release": IRQ_REC_ERR,
+                        "start_after_long": IRQ_REC_ERR, "end_drop": 0}.get(ending, IRQ_DROP_ERR)
+            assert raw == expected, f"{ending}: IRQ_RAW {raw:#x}"
+            if ending in ("start", "start_next_cycle", "end_drop"):
+                still_held(tb, held)
+            await delivered(tb, rng, held, [seq - 1])
+
+
+@cocotb.test()
+async def dropped_column_faults(dut):
+    """A column dropped at its START, then its 129th ECHO, a START inside it or END_DROP."""
+    tb = await start(dut)
+    rng = random.Random(41)
+    seq = 0
+    endings = ("start_held", "start_on_release", "start_after_release", "end_drop")
+    combos = [(count, ending) for count in (0, 4, 131) for ending in endings]
+    combos += [(128, "overflow_on_release"), (700, "start_after_release"), (700, "end_drop")]
+    for mode in HOLD_MODES:
+        for count, ending in combos:
+            await tb.write(REG_IRQ_RAW, IRQ_ALL)
+            held = await hold_columns(tb, rng, mode, seq, 2)
+            drops, errors, overflows = tb.stream.drops, tb.stream.errors, tb.stream.overflows
+            header, echoes = make_column(rng, seq + 2, count)
+            after = make_column(rng, seq + 3, 2)
+            seq += 4
+
+            # no slot at its START, so the column is dropped there
+            await send_records(tb, column_records(header, echoes)[:-1])
+            overflow = int(count > 128)
+            assert tb.stream.drops == drops + 1
+            assert tb.stream.errors == errors + overflow
+            assert tb.stream.overflows == overflows + overflow
+            await counters_match(tb)
+            raw = await irq_raw_drop_err(tb)
+            assert raw == IRQ_COL_DROP | (IRQ_REC_ERR if overflow else 0), f"IRQ_RAW {raw:#x}"
+            if count < 256:
+                still_held(tb, held)
+
+            # close it
+            kept = True
+            if ending == "end_drop":
+                await send_records(tb, [(REC_END_DROP, 0)])
+                kept = False
+            elif ending == "start_held":
+                await send_records(tb, column_records(*after))
+                kept = False
+            elif ending == "start_after_release":
+                await until_first_done(tb, held)
+                await send_records(tb, column_records(*after))
+            else:
+                if mode == "queued":
+                    release(tb, rng, held)
+                await until_last_beat(tb)
+                records = column_records(*after)
+                if ending == "overflow_on_release":
+                    records = [(REC_ECHO, echoes[-1])] + records
+                await send_records(tb, records)
+
+            extra_errors = {"end_drop": 0, "overflow_on_release": 2}.get(ending, 1)
+            extra_drops = 1 if ending == "start_held" else 0
+            assert tb.stream.drops == drops + 1 + extra_drops, f"{count} {ending}: drops"
+            assert tb.stream.errors == errors + overflow + extra_errors, \
+                f"{count} {ending}: errors"
+            await counters_match(tb)
+            raw = await irq_raw_drop_err(tb)
+            expected = (IRQ_REC_ERR if extra_errors else 0) | (IRQ_COL_DROP if extra_drops else 0)
+            assert raw == expected, f"{count} {ending}: IRQ_RAW {raw:#x}"
+            if ending in ("start_held", "end_drop") and count < 256:
+                still_held(tb, held)
+            await delivered(tb, rng, held, [seq - 1] if kept else [])
+
+
+@cocotb.test()
+async def stray_records(dut):
+    """ECHO, END and END_DROP between two columns touch neither, nor a held one."""
+    tb = await start(dut)
+    rng = random.Random(43)
+    seq = 0
+    for mode in HOLD_MODES:
+        await tb.write(REG_IRQ_RAW, IRQ_ALL)
+        drops, errors = tb.stream.drops, tb.stream.errors
+
+        # right behind the held column's END, back to back and spaced
+        strays = [(REC_END, rng.getrandbits(64)), (REC_ECHO, rng.getrandbits(64)),
+                  (REC_END_DROP, 0), None, (REC_ECHO, rng.getrandbits(64)), None,
+                  (REC_END_DROP, 0), (REC_END, 0)]
+        held = await hold_columns(tb, rng, mode, seq, 1, tail=strays)
+        assert tb.stream.errors == errors + 6 and tb.stream.drops == drops
+        await counters_match(tb)
+        assert await irq_raw_drop_err(tb) == IRQ_REC_ERR
+
+        # next column straight after a stray, and strays straight after its END
+        second = make_column(rng, seq + 1, 9)
+        await send_records(tb, [(REC_ECHO, rng.getrandbits(64))] + column_records(*second)
+                           + [(REC_END_DROP, 0), (REC_END, 0), (REC_ECHO, rng.getrandbits(64))])
+        assert tb.stream.errors == errors + 10 and tb.stream.drops == drops
+        assert await irq_raw_drop_err(tb) == IRQ_REC_ERR
+
+        # both slots held, so a stray END_DROP freed none
+        third = make_column(rng, seq + 2, 3)
+        await send_records(tb, column_records(*third)
+                           + [(REC_END_DROP, 0), None, (REC_ECHO, rng.getrandbits(64))])
+        assert tb.stream.errors == errors + 12 and tb.stream.drops == drops + 1
+        await counters_match(tb)
+        assert await irq_raw_drop_err(tb) == IRQ_DROP_ERR
+        still_held(tb, held)
+        seq += 3
+        await delivered(tb, rng, held, [seq - 2])
+
+        # strays in the cycle the oldest column completes free one slot only
+        held = await hold_columns(tb, rng, mode, seq, 2)
+        drops, errors = tb.stream.drops, tb.stream.errors
+        if mode == "queued":
+            release(tb, rng, held)
+        await until_last_beat(tb)
+        tb.sink.set_pause_generator(None)
+        tb.sink.pause = True
+        fourth, fifth = make_column(rng, seq + 2, 3), make_column(rng, seq + 3, 1)
+        await send_records(tb, [(REC_END_DROP, 0), (REC_END, 0)] + column_records(*fourth)
+                           + column_records(*fifth))
+        assert tb.stream.errors == errors + 2 and tb.stream.drops == drops + 1
+        await counters_match(tb)
+        seq += 4
+        await delivered(tb, rng, held, [seq - 2])
+
+
+# =============================================================================
 # Zoom and range fields
 # =============================================================================
 
