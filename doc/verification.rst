@@ -1967,6 +1967,13 @@ Shadow write in the strobe cycle              ``test_commit_on_boundary``
 Commit in and before the strobe cycle         ``test_commit_on_boundary``
 Column-count commit in mid-run                ``test_column_count_change``
 Column dropped for no record slot             ``test_host_stall_drop``
+129th echo, then a start inside the column    ``kept_column_faults`` (host unit)
+Start inside a column dropped at its start    ``dropped_column_faults`` (host
+                                              unit)
+Protocol error as a slot is released          ``kept_column_faults``,
+                                              ``dropped_column_faults``,
+                                              ``stray_records`` (host unit)
+Echo or end between columns, slots held       ``stray_records`` (host unit)
 Abort with columns in flight                  ``test_stop_abort_reenable``
 Count at 4,095                                ``test_retro_saturation``
 Saturated echo at H >= L                      ``test_bright_saturated_echo``
@@ -2949,7 +2956,10 @@ Suite                  Unit                    Checks
                        channels                boundary, context clamps,
                                                interrupts, record
                                                buffer and drops, protocol
-                                               faults, canceller context,
+                                               faults and their
+                                               combinations beside a
+                                               queued or leaving column,
+                                               canceller context,
                                                calibration handshake, weight
                                                read-back, reset
 ``dv/unit/common``     ``bk_ram_1p``,          Every read of both RAMs against

@@ -324,9 +324,9 @@ as follows:
   released, it counts once in ``COL_DROPS`` and raises ``COL_DROP``. The START
   is then taken as a new column in the same cycle and may take the released
   slot, so it is kept.
-* A START inside a column that was dropped at its own START counts nothing
-  further in ``COL_DROPS``. The new column is kept when a slot is free and
-  dropped otherwise.
+* A START inside a column that was dropped at its own START or by its 129th
+  ECHO counts nothing further in ``COL_DROPS``. The new column is kept when a
+  slot is free and dropped otherwise.
 * An ECHO, END or END_DROP outside any column is ignored.
 * The 129th ECHO of a kept column drops it whole, as a START inside it
   would. The column stays open as a dropped column, so its later ECHO
@@ -369,6 +369,8 @@ Case                                                 Outcome
 START in the cycle the last beat of a full buffer    Slot reused, column kept
 is accepted
 END_DROP of a column already dropped at START        Counted once
+START inside a column dropped by its 129th ECHO      Counted once, new column
+                                                     kept
 COMMIT pending, boundary strobe and idle state       One commit
 together
 ``CTRL.COMMIT`` write in the cycle a commit is       Stays pending, next
@@ -443,10 +445,11 @@ handshakes seen on the ports, including the protocol-error rules. A stand-in
 for the weight register of the canceller follows the rules of the canceller
 unit document, with a weight computed from the channel and tap and a chosen
 fetch latency. The tests are listed below. They run at ``NUM_CH = 32``, and
-the 16 marked 8 also at ``NUM_CH = 8``, and all 42 runs passed on Verilator
-5.052 with assertions on at revision ``59f5737`` (``make test``,
-``test_host`` and ``test_host_8ch``). The expected ``PASS_MIN`` is computed in the testbench
-from the formula of the interface specification, section 7.1.
+the 18 marked 8 also at ``NUM_CH = 8``. All 51 runs passed on Verilator 5.052
+with assertions on at revision ``b863c6f`` (``test_host`` and
+``test_host_8ch`` of ``dv/unit/host/test_host.py``, one worker). The expected
+``PASS_MIN`` is computed in the testbench from the formula of the interface
+specification, section 7.1.
 
 ==========================  ====================================================
 Test                        Checks
@@ -493,6 +496,19 @@ protocol_fault (8)          START inside an open column while another column
 random_faults               60 random columns, a fifth losing their end and
                             half of the next ones their start, stray records
                             between columns, backpressure
+kept_column_faults          129th ECHO of a kept column followed by a START
+                            inside it, at once, later or in the cycle a slot
+                            is released, or by END_DROP, the 129th ECHO itself
+                            in that cycle, a START inside a kept column in that
+                            cycle, 700 echoes, one queued or leaving column
+dropped_column_faults       column dropped at its START with 0, 4, 128, 131 or
+                            700 echoes, then a START inside it with both slots
+                            held, after a slot is freed or in the cycle it is
+                            freed, its 129th ECHO in that cycle, or END_DROP,
+                            one leaving or queued and one queued column
+stray_records               ECHO, END and END_DROP right after an END, spaced
+                            and right before a START, with one and two slots
+                            held and in the cycle a slot is released
 xt_context (8)              XT_CTRL, XT_STEP, XT_ALIGN and template words with
                             strobes, clamps and commit into a slot
 zoom_fields (8)             PEAK zoom radius with its clamp, signed walk
@@ -521,6 +537,14 @@ read_after_write (8)        read set up right after a write's access phase
 unmapped_read_error (8)     PSLVERR and data 0 in the access phase of an
                             unmapped read only, next read without error
 ==========================  ====================================================
+
+``kept_column_faults``, ``dropped_column_faults`` and ``stray_records`` hold
+the oldest column behind a stream that is not ready, or let it leave at 15%
+ready so that the fault falls between its first and its last beat. After
+each fault they compare ``COL_DROPS``, ``REC_ERRS`` and the ``COL_DROP`` and
+``REC_ERR`` bits of ``IRQ_RAW`` with the cycle model, and every held column
+must then leave whole and unchanged, ahead of the columns that follow the
+fault.
 
 The saturation of the 32-bit counters is not simulated, because it needs
 2^32 events. It is proved instead for ``OVERRUNS``, ``COL_DROPS`` (two or more
