@@ -1561,8 +1561,76 @@ Task                        Proof            Wall (s)    CPU (s)
 ``admit.sby`` ``notkept``   k-induction, 6   2.6         2.4
 ==========================  ===============  ==========  =========
 
-No concurrent form of these assertions runs in simulation, because the
-modules that hold the counters carry none.
+The same five rules run in simulation as concurrent assertions
+(``dv/check/bk_count_check.sv``, written with ``assert property`` and
+``$past``). One bind file for each module of the counter table
+(``dv/check/bk_<module>_count_check.sv``) attaches the check to every
+counter of that module, with the increment and the clear of its proof
+harness. ``bk_runner.py`` adds a bind file to every build whose sources
+contain its target module, plain and instrumented alike, so the counters
+are checked in the unit tests of the five modules, in the export testbench
+and in every top-level and host-attached test. The RTL bodies hold none
+of these checks.
+
+A bind copies the offer and grant of a lane into registers of its own,
+which only a reset aligns with the lane, so the three counting rules start
+after the first reset cycle. No test brings a counter near 0xFFFFFFFF, so
+in simulation ``a_full_stays`` never applies and ``a_step_added`` never
+saturates. Those two cases rest on the proofs. A failed assertion stops the
+simulation at Verilator's error limit of one, and cocotb then reports the
+running test as failed.
+
+Two faults were planted by hand in copies of ``rtl/`` outside the
+repository and run once outside the make targets. Both were stopped by a
+bound assertion, as listed below.
+
+===================================  ==============================  ===========================================
+Fault                                Test                            First failure
+===================================  ==============================  ===========================================
+``COL_DROPS`` adds 1 for every loss  ``test_host[lost_columns]``     ``u_col_drops.a_step_added`` at 141 ns, the
+of ``i_lost_count`` columns                                          first abort that loses two columns
+``CNT_ACCEPTED`` drops a grant in a  ``test_admit[4-4]``             ``u_accepted.a_step_added`` of lane 3 in
+cycle with an offer of the lane                                      ``g_sweep``, after three tests that passed
+===================================  ==============================  ===========================================
+
+The binds were timed on the models of ``dv/top`` and ``dv/host``, each
+built twice with and twice without them in fresh folders, with only the
+Verilator runtime in the compiler cache, on a machine of 8 cores shared
+with layout runs. The figures are listed below.
+
+=========================  ===========  ===========  ==============  ==============
+Model                      C++ without  C++ with     CPU without     CPU with
+                           (MB)         (MB)         (s)             (s)
+=========================  ===========  ===========  ==============  ==============
+``tb_top``, 8 channels     13.5         14.4         55.0, 61.6      65.8, 67.0
+``tb_dtof_host``, 8        15.5         15.8         64.0, 63.4      64.5, 72.5
+``tb_top``, 32 channels    26.8         29.9         96.2, 99.3      110.5, 96.3
+=========================  ===========  ===========  ==============  ==============
+
+The generated C++ grows by 2% to 12%. A build with the binds took between
+3 CPU-s less and 14 CPU-s more than one without, which is of the order of
+the spread between two runs of the same build (up to 14 s).
+
+Two 32-channel tests were run twice on each built model, with the times
+listed below. The assertions add no simulation time that can be told from
+the spread of that machine.
+
+==================================  ==================  ==================
+Test                                CPU without (s)     CPU with (s)
+==================================  ==================  ==================
+``test_top[test_counter_clear]``    14.8, 16.4          23.5, 16.9
+``test_top[test_flood_all]``        10.3, 12.4          10.6, 9.9
+==================================  ==================  ==================
+
+The following tests have run with the binds and passed: every test of
+``test_host.py`` (48), ``test_ingress.py`` (21), ``test_admit.py`` (2) and
+``test_dma_port.py`` (4), ``test_shot_seq`` ``bucket``, ``free`` and
+``default``, ``test_export_no_drop[64]`` and ``test_export_with_records``,
+``test_top_8ch`` ``test_apb_register_fields`` and
+``test_abort_first_coarse_job``, ``test_top`` ``test_counter_clear``,
+``test_reset_mid_traffic`` and ``test_flood_all``, and ``test_host_variant``
+``test_axil_register_map`` and ``test_ring_stall_drops``. The rest of the
+suite has not yet run with them.
 
 4 Coverage
 ==========
@@ -1614,8 +1682,8 @@ those instances only (section 4.2). The script counts the lines and
 branches of the filtered tracefile itself and stops when ``lcov --summary``
 gives other counts.
 
-Only files under ``rtl/`` are counted. The bind modules of ``dv/cover``,
-the testbenches and the formal harnesses are left out. Packages count
+Only files under ``rtl/`` are counted. The bind modules of ``dv/cover``
+and ``dv/check``, the testbenches and the formal harnesses are left out. Packages count
 through their functions.
 
 4.2 Exclusions

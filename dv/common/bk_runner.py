@@ -28,6 +28,9 @@ COVERAGE_DIR = os.environ.get("BK_COVERAGE_DIR")
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVER = REPO / "dv" / "cover"
 
+# Assertion binds go into every build that holds their target modules
+CHECK = REPO / "dv" / "check"
+
 # Compiler cache for the C++ of every model. Every model shares the objects
 # of the Verilator runtime, and a model built again in another folder takes
 # its own from the cache. A mutant copy gains only the runtime, because the
@@ -116,10 +119,12 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
     """Build once per build_name and run test_module; fail on any failed test."""
     testcase = _chosen(testcase)
     build_dir = BUILD / build_name
+    binds = _check_binds(sources)
     if COVERAGE_DIR:
         build_dir = BUILD / f"{build_name}_cov"
-        sources = list(sources) + _cover_binds(sources)
+        binds += _binds(COVER, sources)
         extra_args = list(extra_args or []) + COVERAGE_ARGS
+    sources = list(sources) + binds
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
 
@@ -208,15 +213,28 @@ def _run_name(testcase, test_module):
     return test_module.replace(".", "_")
 
 
-def _cover_binds(sources):
-    """Cover-point bind files whose target modules are all among the sources."""
+def _bind_targets(path):
+    return set(re.findall(r"^\s*bind\s+(\w+)", path.read_text(), re.MULTILINE))
+
+
+def _binds(folder, sources):
+    """Bind files of a folder whose target modules are all among the sources."""
     names = {Path(s).stem for s in sources}
     binds = []
-    for path in sorted(COVER.glob("*.sv")):
-        targets = re.findall(r"^\s*bind\s+(\w+)", path.read_text(), re.MULTILINE)
-        if targets and set(targets) <= names:
+    for path in sorted(folder.glob("*.sv")):
+        targets = _bind_targets(path)
+        if targets and targets <= names:
             binds.append(path)
     return binds
+
+
+def _check_binds(sources):
+    """Assertion bind files for the sources, after the checkers they instantiate."""
+    binds = _binds(CHECK, sources)
+    if not binds:
+        return []
+    shared = [path for path in sorted(CHECK.glob("*.sv")) if not _bind_targets(path)]
+    return shared + binds
 
 
 def _build(runner, toplevel, sources, parameters, defines, extra_args,

@@ -1,0 +1,70 @@
+// ============================================================================
+// bk_count_check.sv : saturating 32-bit counter assertions
+// ============================================================================
+
+module bk_count_check
+  import bk_pkg::*;
+#(
+    parameter int STEP_W = 1
+) (
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_clear,
+    input logic [ STEP_W-1:0] i_step,
+    input logic [CNT32_W-1:0] i_count
+);
+
+  localparam int SUM_W = ((STEP_W > CNT32_W) ? STEP_W : CNT32_W) + 1;
+  localparam logic [CNT32_W-1:0] COUNT_FULL = '1;
+
+  // ==========================================================================
+  // Start of checking
+  // ==========================================================================
+
+  // The counting rules wait for the first reset cycle, because a bind can
+  // hold copies of the increments that only a reset aligns with the design.
+  logic armed_r;
+
+  initial armed_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_r <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Expected count
+  // ==========================================================================
+
+  logic               counting;
+  logic [  SUM_W-1:0] sum;
+  logic [CNT32_W-1:0] expect_count;
+
+  assign counting     = armed_r && i_rst_n && !i_clear;
+  assign sum          = SUM_W'(i_count) + SUM_W'(i_step);
+  assign expect_count = (sum > SUM_W'(COUNT_FULL)) ? COUNT_FULL : sum[CNT32_W-1:0];
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // verilog_format: off
+  a_reset_zero :
+  assert property (@(posedge i_clk) !i_rst_n |=> i_count == '0);
+
+  a_clear_zero :
+  assert property (@(posedge i_clk) i_rst_n && i_clear |=> i_count == '0);
+
+  a_never_down :
+  assert property (@(posedge i_clk) counting |=> i_count >= $past(i_count));
+
+  a_full_stays :
+  assert property (@(posedge i_clk) counting && i_count == COUNT_FULL |=> i_count == COUNT_FULL);
+
+  a_step_added :
+  assert property (@(posedge i_clk)
+    counting && i_count != COUNT_FULL |=> i_count == $past(expect_count));
+// verilog_format: on
+
+endmodule

@@ -167,7 +167,8 @@ column with dither on.
 | DMA requests held until taken (AW, AR, W), both rings, any subordinate, pipelined ring engine | proved, unbounded (abc pdr for AW and AR, k-induction depth 1 with lemmas for W) | `make formal` (`dma_port.sby`) |
 | Each DMA ring reads and writes only descriptors it owns, read with the done flag clear, and only their buffers, never a buffer ending above 2^32, ring of up to 4, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas), each ring alone | `make formal` (`dma_owner.sby`) |
 | DMA status write-back only after every data burst of its job is addressed and answered OKAY, to the oldest job's descriptor, and status responses retiring jobs in order (HEAD only on OKAY, drops only when quiet), both rings, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas); both tasks also passed once at the design's 16 entries outside CI | `make formal` (`dma_wback.sby`) |
-| Every 32-bit counter of the register map (`LASER_IDLE`, `OVERRUNS`, `COL_DROPS`, `COL_DONE`, `REC_ERRS`, the six channel counters of every lane, `REC_DROPS`, `EXP_DROPS`, `REC_DESCS`, `EXP_DESCS`) at full width: 0 after reset or its clear, otherwise never lower, held at 0xFFFFFFFF, and min(old + k, 0xFFFFFFFF) after a step of k, several counts in one cycle included | proved, unbounded (k-induction, depth 1), each in its own module with free inputs (the DMA counters with at most two drops per ring and cycle), and the not-kept step of a lane never wrapping at 4 channels (depth 6); 6 tasks, each run alone, 22 s of CPU time in all | `make formal` (`seq_count.sby`, `host_count.sby`, `dma_count.sby`, `admit_count.sby`, `ingress_count.sby`, `admit.sby` task `notkept`) |
+| Every 32-bit counter of the register map (`LASER_IDLE`, `OVERRUNS`, `COL_DROPS`, `COL_DONE`, `REC_ERRS`, the six channel counters of every lane, `REC_DROPS`, `EXP_DROPS`, `REC_DESCS`, `EXP_DESCS`) at full width: 0 after reset or its clear, otherwise never lower, held at 0xFFFFFFFF, and min(old + k, 0xFFFFFFFF) after a step of k, several counts in one cycle included | proved, unbounded (k-induction, depth 1), each in its own module with free inputs, and the not-kept step of a lane never wrapping at 4 channels (depth 6); 6 tasks, each run alone, 22 s of CPU time in all | `make formal` (`seq_count.sby`, `host_count.sby`, `dma_count.sby`, `admit_count.sby`, `ingress_count.sby`, `admit.sby` task `notkept`) |
+| The counter rules of the row above as concurrent assertions in simulation, bound to every counter in every build that holds its module | two faults planted by hand (lost columns in `COL_DROPS`, a lost grant in `CNT_ACCEPTED`) each stopped its unit test at `a_step_added`; 2% to 12% more C++ in the top-level models | `make test` (`dv/check`) |
 | Canceller hazard assertion for every batch stage (`no_read_of_channel_in_flight`) against two deliberate test bugs that clear the pending bit one and two stages early | both caught by that assertion first | `make planted` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
@@ -193,7 +194,7 @@ below.
 | Check | State | Make target |
 |---|---|---|
 | Lint, both variants at 32 and 8 channels | passed | `make lint` |
-| Unit and top-level tests, instrumented | passed, with the expected failures of known issues 3 to 8 | `make coverage` |
+| Unit and top-level tests, instrumented | passed, with the expected failures of known issues 3 to 8, before the counter assertions of `dv/check` were bound; with them only the tests listed in section 3.6 of `doc/verification.rst` have run | `make coverage` |
 | Elaboration | passed | `make elab` |
 | Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
 | Proofs | passed, and the six counter tasks added since that run passed each on its own | `make formal` |
@@ -431,4 +432,8 @@ review or reasoning.
 26. The counter proofs (section 3.6 of `doc/verification.rst`) take the
     increments of `LASER_IDLE`, `CNT_TRUNC` and `CNT_NOTKEPT` from the
     module's own registers, so they prove the saturating sum but not what is
-    counted, which only the simulations compare with the model.
+    counted, which only the simulations compare with the model. The
+    concurrent form of the same rules in `dv/check`, bound into every
+    simulation build, takes the same increments. No simulation brings a
+    counter near 0xFFFFFFFF, so it checks the clears and the steps added
+    but never the saturation, which rests on the proofs alone.
