@@ -1796,8 +1796,9 @@ counter of that module, with the increment and the clear of its proof
 harness. ``bk_runner.py`` adds a bind file to every build whose sources
 contain its target module, plain and instrumented alike, so the counters
 are checked in the unit tests of the five modules, in the export testbench
-and in every top-level and host-attached test. The RTL bodies hold none
-of these checks.
+and in every top-level and host-attached test. A build fails when a bind
+names a module that no file under ``rtl/`` holds, so that a renamed file
+cannot drop its check. The RTL bodies hold none of these checks.
 
 A bind copies the offer and grant of a lane into registers of its own,
 which only a reset aligns with the lane, so the three counting rules start

@@ -223,6 +223,13 @@ def _binds(folder, sources):
     binds = []
     for path in sorted(folder.glob("*.sv")):
         targets = _bind_targets(path)
+
+        # a bind is matched by file name, so a renamed RTL file must not
+        # leave its checker out without a word
+        missing = {t for t in targets if not any(RTL.rglob(f"{t}.sv"))}
+        if missing:
+            raise RuntimeError(f"{path.name} binds {', '.join(sorted(missing))}, "
+                               f"which no file under {RTL} holds")
         if targets and targets <= names:
             binds.append(path)
     return binds

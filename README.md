@@ -438,9 +438,7 @@ review or reasoning.
     concurrent form of the same rules in `dv/check`, bound into every
     simulation build, takes the same increments. No simulation brings a
     counter near 0xFFFFFFFF, so it checks the clears and the steps added
-    but never the saturation, which rests on the proofs alone. A bind is
-    matched to its module by source file name, so a renamed RTL file would
-    lose its bind without an error.
+    but never the saturation, which rests on the proofs alone.
 27. The top-level scoreboard still takes from the sequencer's taps which
     shots form a period, which column each pass serves, and the bank,
     context slot and drop flag of each column, and it times commits by the
