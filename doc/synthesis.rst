@@ -574,6 +574,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``xtalk_norm``      ``d4342aa``  8,296   122,882   +4.968      +0.539     +8.376      +0.187     0    0         0:25  0:55  1,077
 ``peak_intake``     ``3e4ed1a``  5,467   91,623    +1.049      +0.512     +3.983      +0.180     0    0         0:32  0:45  844
 ``axil``            ``71f3f92``  936     15,442    +3.300      +0.521     +4.899      +0.192     0    0         0:05  0:07  662
+``seq``             ``3e4ed1a``  12,772  185,366   +0.498      +0.477     +5.135      +0.166     0    0         0:58  1:31  1,046
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -957,9 +958,7 @@ Block               Run          Changes since the run                       Sta
                                  a fifth field
 ``xtalk_norm``      ``d4342aa``  none                                        routed clean
 ``peak_nms``        ``d4342aa``  none                                        routed clean
-``seq``             ``4566c6a``  ``rtl/seq/bk_shot_seq.sv``, 4 lines (reset   to be run again
-                                 gate of the laser trigger), and the flow
-                                 files above
+``seq``             ``3e4ed1a``  none                                        routed clean
 ``xtalk_control``   none         row now at 700 um with derated global       two runs stopped in detailed
                                  routing                                     routing (section 5.5)
 ``ingress``         ``d4342aa``  none                                        routed clean at 4 channels
