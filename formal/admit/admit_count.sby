@@ -13,7 +13,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS bk_pkg.sv bk_admit_pkg.sv bk_admit_fifo.sv bk_admit_lane.sv bk_count_fv.sv bk_admit_lane_count_fv.sv --top bk_admit_lane_count_fv
+read_slang -DSYNTHESIS bk_pkg.sv bk_admit_pkg.sv bk_admit_fifo.sv bk_admit_lane.sv bk_count_fv.sv bk_reset_start_fv.sv bk_admit_lane_count_fv.sv --top bk_admit_lane_count_fv
 prep -top bk_admit_lane_count_fv
 
 [files]
@@ -22,4 +22,5 @@ rtl/admit/bk_admit_pkg.sv
 rtl/admit/bk_admit_fifo.sv
 rtl/admit/bk_admit_lane.sv
 formal/common/bk_count_fv.sv
+formal/common/bk_reset_start_fv.sv
 formal/admit/bk_admit_lane_count_fv.sv

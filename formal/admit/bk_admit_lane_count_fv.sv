@@ -32,23 +32,13 @@ module bk_admit_lane_count_fv
   // Reset
   // ==========================================================================
 
-  // The proof starts in reset, which only the formal tools see.
+  logic started;
 
-  /* verilator lint_off PROCASSINIT */
-
-  logic started_r = 1'b0;
-
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  bk_reset_start_fv u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(started)
+  );
 
   // ==========================================================================
   // Design
@@ -120,7 +110,7 @@ module bk_admit_lane_count_fv
 
   // lemma for the induction
   always_comb begin
-    if (started_r) begin
+    if (started) begin
       a_steps_tied :
       assert ((offer_seen_r == u_dut.inc_offered_r) && (grant_seen_r == u_dut.inc_accepted_r));
     end

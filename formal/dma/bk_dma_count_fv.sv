@@ -35,23 +35,13 @@ module bk_dma_count_fv
   // Reset and ring contract
   // ==========================================================================
 
-  // The proof starts in reset, which only the formal tools see.
+  logic started;
 
-  /* verilator lint_off PROCASSINIT */
-
-  logic started_r = 1'b0;
-
-  /* verilator lint_on PROCASSINIT */
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) begin
-      assume (!i_rst_n);
-    end
-  end
+  bk_reset_start_fv u_start (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .o_started(started)
+  );
 
   // ==========================================================================
   // Design

@@ -10,7 +10,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_count_fv.sv bk_dma_count_fv.sv --top bk_dma_count_fv
+read_slang -DFORMAL -DSYNTHESIS bk_pkg.sv bk_dma_pkg.sv bk_dma_regs.sv bk_count_fv.sv bk_reset_start_fv.sv bk_dma_count_fv.sv --top bk_dma_count_fv
 prep -top bk_dma_count_fv
 
 [files]
@@ -18,4 +18,5 @@ rtl/pkg/bk_pkg.sv
 rtl/host/bk_dma_pkg.sv
 rtl/host/bk_dma_regs.sv
 formal/common/bk_count_fv.sv
+formal/common/bk_reset_start_fv.sv
 formal/dma/bk_dma_count_fv.sv

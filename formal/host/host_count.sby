@@ -10,11 +10,12 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS bk_pkg.sv bk_host_regs.sv bk_count_fv.sv bk_host_regs_count_fv.sv --top bk_host_regs_count_fv
+read_slang -DFORMAL -DSYNTHESIS bk_pkg.sv bk_host_regs.sv bk_count_fv.sv bk_reset_start_fv.sv bk_host_regs_count_fv.sv --top bk_host_regs_count_fv
 prep -top bk_host_regs_count_fv
 
 [files]
 rtl/pkg/bk_pkg.sv
 rtl/host/bk_host_regs.sv
 formal/common/bk_count_fv.sv
+formal/common/bk_reset_start_fv.sv
 formal/host/bk_host_regs_count_fv.sv

@@ -10,7 +10,7 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -DFORMAL -DSYNTHESIS bk_pkg.sv bk_seq_lfsr.sv bk_seq_rate.sv bk_shot_seq.sv bk_count_fv.sv bk_shot_seq_count_fv.sv --top bk_shot_seq_count_fv
+read_slang -DFORMAL -DSYNTHESIS bk_pkg.sv bk_seq_lfsr.sv bk_seq_rate.sv bk_shot_seq.sv bk_count_fv.sv bk_reset_start_fv.sv bk_shot_seq_count_fv.sv --top bk_shot_seq_count_fv
 prep -top bk_shot_seq_count_fv
 
 [files]
@@ -19,4 +19,5 @@ rtl/seq/bk_seq_lfsr.sv
 rtl/seq/bk_seq_rate.sv
 rtl/seq/bk_shot_seq.sv
 formal/common/bk_count_fv.sv
+formal/common/bk_reset_start_fv.sv
 formal/seq/bk_shot_seq_count_fv.sv
