@@ -18,13 +18,12 @@ from bk_host_env import (CTRL_EXP_RUN, CTRL_REC_RUN, ERR_DATA, ERR_DESC, ERR_USE
 from bk_host_tests import (CYCLES_COLUMN, DRAIN_CYCLES, ERR_TOP, EXP_RING_BASE, HANG_CYCLES,
                            LFSR_SEED, REC_BUF_BASE, REC_BUF_BYTES, REC_PAGE_OFFSETS,
                            REC_RING_BASE, RESET_VALUES, RING_FIELDS, TOP,
-                           ExportTracker, buffer_index, check_error_fields,
+                           ExportTracker, buffer_index, check_error_fields, fresh_scoreboard,
                            check_export_accounting, exp_buffers, export_starts, guard_fill,
                            guard_intact, landed_count, mc_source, put_buffer, race_regs,
                            rec_buffers, restart, ring_idle, start, untouched, wait_dma_idle,
                            wait_for, wait_halted)
 from bk_model.config import REG_COL_DONE, REG_DITHER
-from bk_top_scoreboard import Scoreboard
 from tests.cases import top_scenes as scenes
 
 # =============================================================================
@@ -1751,19 +1750,6 @@ async def check_reset_values(env, watch, marks, written, where):
            len(watch.read_addresses[RING_REC]) + len(watch.read_addresses[RING_EXP])]
     env.check(now == marks, f"{where}: write and read addresses after reset with both rings "
               f"stopped ({marks} before, {now} after)")
-
-
-def fresh_scoreboard(env):
-    """Sequence numbers restart at reset, so the landings start a new record."""
-    errors = env.sb.errors
-    env.sb = Scoreboard(env)
-    env.sb.errors = errors
-    env.errors = errors
-    env.frames = []
-    env.sequence_seen = []
-    env.exports = {}
-    env.export_order = []
-    env.rings = {}
 
 
 @dataclass
