@@ -696,6 +696,20 @@ Test                                Stimulus and what it checks
                                     ``mu`` written as ``0xFFFF`` and ``eps`` as
                                     1, three calibration columns, eight columns.
                                     No weight at the format limit.
+``test_xt_glass_lanes``             8 channels and 8 MAC lanes only. Glass of
+                                    0.25 and one target of 0.6 photons per shot
+                                    on every channel between 40 and 82 m,
+                                    84 + 84 shots, three calibration columns,
+                                    six columns. Glass echoes in the first 32
+                                    range bins during calibration and none
+                                    after it, a zoom echo in every column, no
+                                    late trigger while both passes run,
+                                    ``OVERRUNS`` 0 and no overrun flag or
+                                    interrupt. Every period with both passes
+                                    takes at least ``353 x 4 x 8`` = 11,296
+                                    cycles of DSP time, the pace of the matched
+                                    filter's coarse jobs at 8 lanes (MAC array
+                                    description, section 4.5).
 ``test_target_range``               Targets at 20, 100 and 180 m in turn over the
                                     channels, 1 ns pulse, one photon per shot,
                                     2 Mcps, 128 + 128 shots, ten columns (at
@@ -933,13 +947,20 @@ Test                                Stimulus and what it checks
 ==================================  ==============================================
 
 ``test_top`` runs every test above except the eleven marked for 8 channels
-only. ``test_top_8ch`` runs the configuration of two engines of four
-channels with ``test_xt_wide_object`` and ``test_xt_long_glass``, whose many
-columns are short at 8 channels, with ``test_min_period`` at the 29 shots of
-that build, with ``test_slot_reuse_dsp_tail`` and the
-eight abort tests that follow it in the table above, whose period at
-``PASS_MIN`` is shortest there,
-and with ``test_apb_register_fields``, whose channel range differs.
+only and ``test_xt_glass_lanes``. ``test_top_8ch`` runs the configuration of
+two engines of four channels with ``test_xt_wide_object`` and
+``test_xt_long_glass``, whose many columns are short at 8 channels, with
+``test_min_period`` at the 29 shots of that build, with
+``test_slot_reuse_dsp_tail`` and the eight abort tests that follow it in the
+table above, whose period at ``PASS_MIN`` is shortest there, and with
+``test_apb_register_fields``, whose channel range differs.
+``test_top_8ch_lanes8`` runs ``test_xt_glass_lanes`` on the 8-channel build
+with ``MAC_LANES`` 8, the least value that section 1 of the interface
+specification allows at 8 channels. The canceller and the matched filter
+then take four beats for each result. The array's sums are exact at every
+lane count (MAC array description, section 2.1), so only the timing changes,
+and the model and every check are those of the other runs. The passes are
+longer than ``PASS_MIN``, because ``W`` assumes 32 lanes.
 ``test_top_bus`` runs ``test_apb_write_read``, ``test_apb_reset_edges``,
 ``test_apb_weight_fetch``, ``test_apb_counter_switch`` and
 ``test_apb_counter_settled`` from ``dv/top/bk_top_bus_tests.py``, at 32
@@ -964,13 +985,13 @@ marked ``long`` and can be left out with ``-m "not long"``.
 -----------------------
 
 The host-attached testbench (``dv/host/tb_dtof_host.sv``) instantiates
-``bk_dtof_host`` with 8 channels. Its environment extends the top-level one
-and keeps its scoreboard, with the APB host and the stream sink replaced by
-an AXI4-Lite master and an AXI4 memory (cocotbext-axi) with random
-backpressure and error injection. Test code runs the record and export
-descriptor rings as host software would. The delay line
-``dv/host/bk_axi_delay.sv`` holds read data and write responses for a set
-number of cycles. A commit is taken from the cycle in which the register
+``bk_dtof_host`` with 8 channels, and with 32 for ``test_host_32ch``. Its
+environment extends the top-level one and keeps its scoreboard, with the APB
+host and the stream sink replaced by an AXI4-Lite master and an AXI4 memory
+(cocotbext-axi) with random backpressure and error injection. Test code runs
+the record and export descriptor rings as host software would. The delay
+line ``dv/host/bk_axi_delay.sv`` holds read data and write responses for a
+set number of cycles. A commit is taken from the cycle in which the register
 file performs its ``CTRL`` write, not from the AXI4-Lite response, and is
 pending from the next cycle as on APB.
 
@@ -992,6 +1013,11 @@ each answered with the error of its own address
 (``test_axil_read_in_flight`` and ``test_axil_read_write_cycles``), and a
 reset in mid-burst
 (``test_reset_mid_burst``).
+
+``test_host_32ch`` runs ``test_latency_full_mask`` and
+``test_records_in_order`` on the 32-channel build, with every check of the
+8-channel runs. The passes are ``PASS_MIN`` (84 shots) long there in place
+of 32, and the cycle limits of the tests grow in the same ratio.
 
 ``test_host_bus`` runs the five ``test_axil_*`` tests at the end of the
 table below, from ``dv/host/bk_host_bus_tests.py``. Their own AXI4-Lite
@@ -1955,7 +1981,8 @@ Cover point                       Event (bound module)                    Reache
 The scenarios below are reached by the tests named and are checked by
 those tests' own checks. They are not counted by the coverage tool. The
 figures that the tests record are written to ``build/top/figures``, one
-JSON file per test (``figures_ch8`` at 8 channels).
+JSON file per test (``figures_ch8`` at 8 channels and ``figures_ch8_lanes8``
+for 8 MAC lanes).
 
 ============================================  ====================================
 Scenario                                      Test
@@ -1985,6 +2012,7 @@ Adaptation off after calibration              ``test_xt_frozen``
 Target inside the crosstalk region            ``test_xt_near_target``
 Hold-over over 40 columns                     ``test_xt_wide_object``
 Step near 2 with a large regressor            ``test_xt_large_mu``
+Canceller and filter on 8 MAC lanes           ``test_xt_glass_lanes``
 Two echoes one coarse bin apart, one window   ``test_close_echoes``
 Echoes three bins apart, split windows        ``test_close_echoes``
 Four groups, one coarse-only echo             ``test_four_groups``
@@ -2007,7 +2035,9 @@ Abort at a job's start at the peak detector   ``test_abort_first_zoom_job``,
                                               ``test_abort_last_coarse_job``
 Abort in coarse jobs, command pending         ``test_abort_xt_calibration``
 Abort in coarse jobs, canceller calibrated    ``test_abort_xt_calibration``
-Full export mask at 64 cycles of latency      ``test_latency_full_mask``
+Full export mask at 64 cycles of latency      ``test_latency_full_mask`` (8
+                                              and 32 channels)
+Record ring wrapping at 32 channels           ``test_records_in_order``
 Buffer ending at or above 2^32                ``test_top_of_space_*``
 ``REC_RUN`` cleared while a read waits        ``test_run_cleared_read_waiting``
 ``REC_TAIL`` moved back while a read waits    ``test_tail_back_read_waiting``
@@ -2789,6 +2819,45 @@ Test                          Build       Result  Time (s)  First dropping clear
 ``test_irq_port_err_again``   top 8       pass    2.9       -
 ============================  ==========  ======  ========  ===========================
 
+``test_host_32ch`` and ``test_top_8ch_lanes8`` were run on the revision that
+added them, each test alone with ``pytest -n 1`` at lower priority on a
+machine shared with layout runs, and all three passed. The times below come
+from the time log of ``BK_TIME_LOG``. The 32-channel host model was built
+first for ``test_axil_register_map``, which took 107 CPU-seconds with the
+build and 111 with coverage, so the two host times are those of the test
+alone. The time of ``test_xt_glass_lanes`` includes the build of its model.
+Each test was then run once more with coverage, as ``make coverage`` runs
+it. With coverage the three tests and their two models take 5.3
+CPU-minutes. ``test_records_in_order``, ``test_latency_full_mask`` and
+``test_dma_error_tail_back_on_bus`` passed again at 8 channels. The rest of
+the suite and ``make coverage`` were not run.
+
+============================  ================  ======  ========  =======  ========
+Test                          Build             Result  Wall (s)  CPU (s)  CPU (s),
+                                                                           coverage
+============================  ================  ======  ========  =======  ========
+``test_latency_full_mask``    host 32           pass    33        33       42
+``test_records_in_order``     host 32           pass    39        38       54
+``test_xt_glass_lanes``       top 8, 8 lanes    pass    42        76       111
+============================  ================  ======  ========  =======  ========
+
+At 32 channels ``test_latency_full_mask`` landed 160 of 160 exports of five
+columns, each equal to the model, with ``EXP_DROPS``, ``REC_DROPS`` and
+``COL_DROPS`` 0 and at most 7 beats held in the delay line.
+``test_records_in_order`` landed seven columns of 29 beats in order through
+five descriptors. In ``test_xt_glass_lanes`` the DSP time was 11,784 cycles
+in the two coarse-only periods of the start and 13,445 in every period with
+both passes, against a ``W`` of 6,293 at 32 lanes and a shortest period of
+18,816 cycles at 84 + 84 shots. The calibration columns gave 8 glass echoes
+and the later columns none, every column held 8 zoom echoes, and the largest
+weight was 523. Every record, counter and weight equalled the model.
+
+The same test was also run once outside the suite on the 32-lane build of 8
+channels, with ``BK_MAC_LANES`` set to 8. It failed only its check of the
+DSP time, at 4,159 cycles in the periods with both passes (3,375 in the
+start), and every record, counter and weight equalled the model, with the
+same largest weight and the same ``LASER_IDLE`` (17,999).
+
 6 Not covered
 =============
 
@@ -2802,6 +2871,10 @@ The items below are not checked by these tests.
   equal passes are checked for alternation here, and the unit testbench of
   the sequencer checks the rest.
 * The 8-channel configuration beyond the tests of ``test_top_8ch``.
+* A sensor-die build with fewer than 32 MAC lanes beyond
+  ``test_xt_glass_lanes`` at 8 lanes. A build of 16 lanes is not run.
+* The host-attached variant at 32 channels beyond the two tests of
+  ``test_host_32ch``.
 * A context slot rewritten while beats of its previous column are still in
   the DSP path. The slot taken at a strobe belongs to the zoom column of the
   bank that the strobe waits for, and that column's zoom jobs run first in

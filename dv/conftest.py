@@ -16,11 +16,14 @@ from xdist import is_xdist_controller
 # Within a rank the order of collection is kept.
 FIRST = (
     "top/test_top.py::test_top_8ch[",
+    "top/test_top.py::test_top_8ch_lanes8[",
     "top/test_top.py::test_top[",
 
     # The first host test comes ahead of the long unit runs, so that the
-    # model it builds is ready when the other host tests reach it.
+    # model it builds is ready when the other host tests reach it. The
+    # 32-channel host tests build a model of their own.
     "host/test_host_variant.py::test_host_variant[test_error_data_write]",
+    "host/test_host_variant.py::test_host_32ch[",
 
     # unit runs of a minute or more, longest first
     "unit/xtalk/test_xtalk.py::test_xtalk[xtalk32-random_columns]",

@@ -33,9 +33,14 @@ from tests.cases import top_scenes as scenes
 # Common settings
 # =============================================================================
 
-SHOTS          = 32               # at or above PASS_MIN at 8 channels
-CYCLES_COLUMN  = 12000            # one column at 8 channels with margin
-DRAIN_CYCLES   = 40000
+NUM_CH         = int(os.environ.get("BK_NUM_CH", "8"))
+
+# Passes of 32 shots at 8 channels and of PASS_MIN at 32, with the cycle
+# limits scaled to the pass length
+SHOTS          = max(32, pass_min(NUM_CH))
+CYCLES_COLUMN  = 375 * SHOTS      # one column with margin, 12,000 at 8 channels
+DRAIN_CYCLES   = 1250 * SHOTS
+WATCHDOG       = 6250 * SHOTS
 LFSR_SEED      = 0xACE1
 
 SEED_RECORDS   = 201
@@ -87,7 +92,7 @@ def mc_source(env, scene, seed):
     return source
 
 
-async def start(dut, seed, regs=None, backpressure=0.3, limit_cycles=200000):
+async def start(dut, seed, regs=None, backpressure=0.3, limit_cycles=WATCHDOG):
     env = HostEnv(dut, seed=seed, backpressure=backpressure)
     env.watchdog(limit_cycles)
     await env.wait_reset_done()

@@ -67,19 +67,32 @@ def _environment(num_ch):
     }
 
 
-def run_host(module, testcase):
+def run_host(module, testcase, num_ch=NUM_CH):
     """One cocotb test of a module on the host-attached top."""
-    build_name = f"dtof_host/ch{NUM_CH}"
+    build_name = f"dtof_host/ch{num_ch}"
     test_dir = BUILD / build_name / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
     run("tb_dtof_host", read_filelist("bk_dtof_host.f") + TB, module, build_name,
-        parameters={"NUM_CH": NUM_CH}, testcase=testcase,
-        extra_env=_environment(NUM_CH), test_dir=test_dir)
+        parameters={"NUM_CH": num_ch}, testcase=testcase,
+        extra_env=_environment(num_ch), test_dir=test_dir)
 
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_host_variant(testcase):
     run_host("bk_host_tests", testcase)
+
+
+# The full build of 32 channels: every channel exported beside the record
+# ring, and the record ring wrapping on its own
+TESTS_32CH = [
+    "test_latency_full_mask",
+    "test_records_in_order",
+]
+
+
+@pytest.mark.parametrize("testcase", TESTS_32CH)
+def test_host_32ch(testcase):
+    run_host("bk_host_tests", testcase, num_ch=32)
 
 
 # AXI4-Lite timing at the pins, each cycle driven by the tests' own master

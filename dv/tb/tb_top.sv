@@ -5,7 +5,8 @@
 module tb_top
   import bk_pkg::*;
 #(
-    parameter int NUM_CH = 32
+    parameter int NUM_CH    = 32,
+    parameter int MAC_LANES = 32
 );
 
   // ==========================================================================
@@ -192,7 +193,8 @@ module tb_top
   // ==========================================================================
 
   bk_dtof_sensor #(
-      .NUM_CH(NUM_CH)
+      .NUM_CH   (NUM_CH),
+      .MAC_LANES(MAC_LANES)
   ) u_dut (
       .i_clk        (clk),
       .i_rst_n      (rst_n),

@@ -1015,9 +1015,9 @@ def near_echoes(env, seqs, limit=XT_RANGE):
 
 
 async def glass_run(dut, seed, scene_of, columns, cal_columns, shots=SHOTS_DEFAULT,
-                    extra=None, limit_cycles=None, before_run=None):
+                    extra=None, limit_cycles=None, before_run=None, zoom=None):
     regs = base_regs(shots=shots, columns=4, extra=extra)
-    regs[REG_SHOTS] = shots_reg(shots, ZOOM_SHORT)
+    regs[REG_SHOTS] = shots_reg(shots, zoom or ZOOM_SHORT)
     env = await start(dut, seed, regs,
                       limit_cycles=limit_cycles or (columns + 4) * CYCLES_COLUMN)
     scene = scene_of(env.num_ch)
@@ -1194,6 +1194,74 @@ async def test_xt_large_mu(dut):
               if any(w in (-32768, 32767) for w in taps)]
     env.check(not railed, f"weights at the format limit: {railed[:3]}")
     env.finish()
+
+
+# Lanes of the MAC array in the build under test. With fewer than 32 the
+# work of a period can exceed W, so the run below takes both passes at the
+# PASS_MIN of 32 channels, which covers the work of 8 lanes at 8 channels.
+MAC_LANES      = int(os.environ.get("BK_MAC_LANES", "32"))
+SEED_XT_LANES  = 190
+LANES_CAL      = 3
+LANES_COLUMNS  = 6
+
+# The matched filter issues one pair every 32 / LANES cycles, and a coarse
+# job takes 353 such slots with its energy sequence (MAC array description,
+# section 4.5).
+FILTER_PAIRS_COARSE = 353
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_xt_glass_lanes(dut):
+    """Glass calibration and cancellation, with targets, on the lanes of the build."""
+    beats = 32 // MAC_LANES
+
+    def scene_of(num_ch):
+        targets = {ch: [mc.Target(40.0 + 6.0 * (ch % 8), photons=0.6)] for ch in range(num_ch)}
+        return scenes.glass_scene(num_ch, 0.25, targets=targets)
+
+    env, _ = await glass_run(dut, SEED_XT_LANES, scene_of, LANES_COLUMNS, LANES_CAL,
+                             zoom=SHOTS_DEFAULT)
+    await env.run_columns(LANES_COLUMNS, (LANES_COLUMNS + 2) * CYCLES_COLUMN, DRAIN_CYCLES)
+
+    before = near_echoes(env, range(LANES_CAL))
+    after = near_echoes(env, range(LANES_CAL, len(env.columns)))
+    late, measured = interleaved_gaps(env)
+    spans = dsp_spans(env)
+    filter_least = FILTER_PAIRS_COARSE * beats * env.num_ch
+    overruns = await env.read(REG_OVERRUNS)
+    raw = await env.read(REG_IRQ_RAW)
+    flagged = [decode_header(frame[0]).sequence for frame in env.frames
+               if decode_header(frame[0]).overrun]
+    zoomed = {seq: sum(1 for echoes in per_channel.values()
+                       for echo in echoes if not echo.coarse_only)
+              for seq, per_channel in echoes_of(env).items()}
+    figures = {"mac_lanes": MAC_LANES, "columns": len(env.frames),
+               "glass_echoes_during_calibration": len(before), "near_echoes_after": len(after),
+               "triggers_measured": measured, "late_triggers": len(late),
+               "overruns": overruns, "dsp_cycles": spans,
+               "worst_dsp": max(spans.values(), default=None),
+               "least_filter_cycles": filter_least, "zoom_echoes": zoomed}
+
+    env.check(len(env.frames) >= LANES_COLUMNS, f"only {len(env.frames)} columns delivered")
+    env.check(before, "the glass return gave no echo before the canceller learned it")
+    env.check(not after, f"echoes in the first {XT_RANGE} bins after calibration: {after[:6]}")
+    env.check(all(zoomed.values()), f"columns without a zoom echo: {zoomed}")
+    env.check(not late, f"{len(late)} triggers late while both passes run: {late[:6]}")
+    env.check(overruns == 0, f"OVERRUNS {overruns}")
+    env.check(not raw >> IRQ_OVERRUN & 1, f"OVERRUN interrupt raised (IRQ_RAW {raw:#x})")
+    env.check(not flagged, f"columns with the overrun flag: {flagged}")
+
+    # The filter's own pace shows that the build runs on the lanes it names.
+    # Only periods with both passes are held to it, because the coarse-only
+    # period of a start ends at the bank reader, a few pairs ahead of the filter.
+    full = {period.serial for period in env.periods
+            if period.column is not None and env.zoom_column(period) is not None}
+    timed = {serial: span for serial, span in spans.items() if serial in full}
+    env.check(timed, "no period with both passes timed")
+    env.check(all(span >= filter_least for span in timed.values()),
+              f"DSP time under the {filter_least} cycles of the coarse filter jobs at "
+              f"{MAC_LANES} lanes: {timed}")
+    await conclude(env, "xt_glass_lanes", figures)
 
 
 # =============================================================================

@@ -74,13 +74,17 @@ TESTS = [
 ]
 
 
-def _environment(testcase, num_ch=NUM_CH):
+def _environment(testcase, num_ch=NUM_CH, mac_lanes=32):
     paths = [DV, DV / "common", DV / "top", DV / "model"]
     existing = os.environ.get("PYTHONPATH", "")
+    figures = "figures" if num_ch == 32 else f"figures_ch{num_ch}"
+    if mac_lanes != 32:
+        figures += f"_lanes{mac_lanes}"
     return {
         "PYTHONPATH": os.pathsep.join([str(p) for p in paths] + ([existing] if existing else [])),
         "BK_NUM_CH": str(num_ch),
-        "BK_FIGURES_DIR": str(BUILD / "top" / ("figures" if num_ch == 32 else f"figures_ch{num_ch}")),
+        "BK_MAC_LANES": str(mac_lanes),
+        "BK_FIGURES_DIR": str(BUILD / "top" / figures),
     }
 
 
@@ -88,13 +92,17 @@ def _sources():
     return read_filelist("bk_dtof_sensor.f") + [TB]
 
 
-def _run(testcase, num_ch=NUM_CH, module="bk_top_tests", **options):
+def _run(testcase, num_ch=NUM_CH, module="bk_top_tests", mac_lanes=32, **options):
     build_name = f"top/ch{num_ch}"
+    parameters = {"NUM_CH": num_ch}
+    if mac_lanes != 32:
+        build_name += f"_lanes{mac_lanes}"
+        parameters["MAC_LANES"] = mac_lanes
     test_dir = BUILD / build_name / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
     run("tb_top", _sources(), module, build_name,
-        parameters={"NUM_CH": num_ch}, testcase=testcase,
-        extra_env=_environment(testcase, num_ch), test_dir=test_dir, **options)
+        parameters=parameters, testcase=testcase,
+        extra_env=_environment(testcase, num_ch, mac_lanes), test_dir=test_dir, **options)
 
 
 # Runs of many columns, marked long: the canceller's hold-over over 40 columns
@@ -166,6 +174,19 @@ TESTS_8CH = [
 @pytest.mark.parametrize("testcase", list(_params(TESTS_8CH)))
 def test_top_8ch(testcase):
     _run(testcase, num_ch=8)
+
+
+# The fewest MAC lanes that 8 channels allow. The canceller and the matched
+# filter take four beats per result, which changes their timing but none of
+# the results.
+TESTS_8CH_LANES8 = [
+    "test_xt_glass_lanes",
+]
+
+
+@pytest.mark.parametrize("testcase", list(_params(TESTS_8CH_LANES8)))
+def test_top_8ch_lanes8(testcase):
+    _run(testcase, num_ch=8, mac_lanes=8)
 
 
 # APB4 timing at the pins, each cycle driven by the tests' own master

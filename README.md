@@ -148,6 +148,8 @@ column with dither on.
 | Records against the bit-exact model | exact in every top-level test of both variants | `make test` (`dv/top`, `dv/host`) |
 | Histogram export, host-attached top at 8 channels, full mask with the record ring running, read data and write responses 64 cycles late, 5 columns | 40 of 40 exports and every column written, `EXP_DROPS` and `REC_DROPS` 0, histograms and records equal to the model | `make test` (`test_latency_full_mask`) |
 | Export path at 32 channels, full mask, channel jobs back to back, 64-cycle read and write-response latency | 64 of 64 jobs exported, every beat as expected | `make test` (`test_export_no_drop`) |
+| Host-attached top at 32 channels, 84 + 84 shots: full export mask beside the record ring with read data and write responses 64 cycles late (5 columns), and the record ring wrapping over 5 descriptors (7 columns) | 160 of 160 exports and every column written, `EXP_DROPS`, `REC_DROPS` and `COL_DROPS` 0, histograms and records equal to the model; 7 columns landed in order | `make test` (`test_host_32ch`) |
+| Canceller and matched filter on 8 MAC lanes, 8 channels, glass of 0.25 and a target per channel, 84 + 84 shots, 3 calibration columns and 3 more | records, counters and weights equal to the model, no echo in the first R bins after calibration, DSP time 13,445 cycles in each period with both passes (at least 11,296 required at 8 lanes), `OVERRUNS` 0, no late trigger of 672 | `make test` (`test_xt_glass_lanes`) |
 | Largest equal read and write-response latency at which the full mask at 32 channels keeps up | 224 cycles (clean at 16 to 224; 6 of 64 dropped at 256) | `make test` (`test_export_latency_sweep`) |
 | Descriptor buffer past the top of the 32-bit address space, both rings | ring halts with `ERR_SRC` 5, nothing written, column or export counted as dropped; a buffer ending exactly at 2^32 is used; restart after rewrite | `make test` (`test_top_of_space_record`, `test_top_of_space_export`) |
 | Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
@@ -218,9 +220,13 @@ review or reasoning.
    8), because the DSP work of a period (`W` = 18,773 cycles at 32 channels
    with a margin of 1,024) must fit into the next period. The host refuses a
    shorter commit and raises `COMMIT_ERR`, so settings such as 64 and 64
-   shots are not available at 32 channels. `W` assumes the 32 MAC lanes of
-   every build. In the zoom-only periods of a stop a period can be 69 cycles
-   shorter than `W`, which only the margin covers.
+   shots are not available at 32 channels. `W` and `PASS_MIN` assume 32 MAC
+   lanes. With `MAC_LANES` 8 at 8 channels (`test_xt_glass_lanes`, 84 + 84
+   shots) a period took 13,445 cycles of DSP time against a `W` of 6,293, so
+   passes at that build's `PASS_MIN` of 29 shots (6,496 cycles) would hold
+   boundaries, although a commit accepts them. This is derived and was not
+   run. In the zoom-only periods of a stop a period can be 69 cycles shorter
+   than `W`, which only the margin covers.
 3. `test_pre_gate_ambient` fails its 5% check by chance: its 16 samples give
    a standard error near 2.2%, so the check cannot decide. It stays in the
    suite as an expected failure, and `test_pre_gate_ambient_wide` (96
@@ -305,8 +311,11 @@ review or reasoning.
     abort sweeps (`test_abort_first_zoom_job` and the three beside it),
     `test_trigger_low_in_reset`, `test_abort_xt_calibration`,
     `test_apb_weight_past_last`, `test_irq_port_err_again` and
-    `test_counter_clear_sweep` at the top level; the other top-level tests
-    run at 32 channels.
+    `test_counter_clear_sweep` at the top level, and the other top-level
+    tests run at 32 channels. Only `test_xt_glass_lanes` runs a sensor-die
+    build with fewer than 32 MAC lanes (8 lanes at 8 channels), and no build
+    of 16 lanes is run. The host-attached tests run at 8 channels, and only
+    `test_records_in_order` and `test_latency_full_mask` also run at 32.
 14. The DMA proofs run with a response queue of 4 entries (16 in the
     design). The ownership proof runs one ring at a time, and the
     held-request and write-back proofs run both rings together. The
