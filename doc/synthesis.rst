@@ -575,6 +575,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``peak_intake``     ``3e4ed1a``  5,467   91,623    +1.049      +0.512     +3.983      +0.180     0    0         0:32  0:45  844
 ``axil``            ``71f3f92``  936     15,442    +3.300      +0.521     +4.899      +0.192     0    0         0:05  0:07  662
 ``seq``             ``3e4ed1a``  12,772  185,366   +0.498      +0.477     +5.135      +0.166     0    0         0:58  1:31  1,046
+``admit``           ``71f3f92``  16,388  276,296   +2.492      +0.527     +9.000      +0.184     0    0         0:47  1:23  1,208
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -975,7 +976,7 @@ Block               Run          Changes since the run                       Sta
 ``mfilt``           none                                                     not finished (section 5.5)
 ``xtalk_issue``     none                                                     not finished (section 5.5)
 ``ref_hist``        none                                                     not finished (section 5.5)
-``admit``           none                                                     no recorded run
+``admit``           ``71f3f92``  none                                        routed clean
 ``mac``             none                                                     no recorded run
 ``cordic``          none                                                     no recorded run
 ==================  ===========  ==========================================  ==============================
