@@ -1115,6 +1115,26 @@ Test                                  Stimulus and what it checks
                                       written back short,
                                       with ``DONE`` and ``DROP`` raised and the
                                       export counted in ``EXP_DROPS``.
+``test_ring_wrap_record``             A record ring of five descriptors at
+                                      2^32 - 32, so descriptors 2 to 4 lie at
+                                      0x00 to 0x20, and eight columns, so the
+                                      ring passes the top twice. Every
+                                      descriptor read (two beats) and status
+                                      write-back goes to the wrapped address
+                                      of the next descriptor in ring order,
+                                      every write lies in a buffer or a status
+                                      word, memory beside the ring is
+                                      untouched, ``DMA_STATUS`` reads 0, no
+                                      ``ERR`` or ``DROP`` event is raised, no
+                                      drop is counted, ``HEAD`` and ``DESCS``
+                                      agree with the descriptors returned, and
+                                      every column equals the model.
+``test_ring_wrap_export``             The same on the export ring, channels 0
+                                      and 4 exported over four columns (eight
+                                      exports), the record ring in low memory,
+                                      every export equal to the model. The two
+                                      rings cannot both run past the top, since
+                                      they would share descriptors.
 ``test_run_cleared_read_waiting``     An export descriptor read is held on the
                                       read address channel, so the record
                                       descriptor read of the next column waits,
@@ -3093,12 +3113,15 @@ Suite                  Unit                    Checks
                        ``bk_ref_hist``, the    swaps, saturation, reset, and
                        forwarding proof        the proof harness in simulation
                        harness
-``dv/unit/seq``        ``bk_shot_seq``, five   Spacing and dither, interleave,
+``dv/unit/seq``        ``bk_shot_seq``, six    Spacing and dither, interleave,
                        builds of the rate      held boundaries, context
-                       limit                   binding, stop and abort in
-                                               every phase, rate limit at one
+                       limit and the long-run  binding, stop and abort in
+                       wrapper                 every phase, rate limit at one
                                                to three columns and unequal
-                                               passes, no idle over two sweeps
+                                               passes, no idle over two
+                                               sweeps, the sequence number
+                                               past 2^16 columns with two
+                                               columns lost across the wrap
 ``dv/unit/dsp``        ``bk_dsp_sched``, 8     Job order and beat contents,
                        and 32 channels         backpressure, release wait,
                                                abort, reset

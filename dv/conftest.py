@@ -26,6 +26,7 @@ FIRST = (
     "unit/xtalk/test_xtalk.py::test_xtalk[xtalk32-random_columns]",
     "unit/xtalk/test_xtalk.py::test_xtalk[xtalk32-reset_batch]",
     "unit/xtalk/test_xtalk.py::test_xtalk[xtalk8w-glass_scene]",
+    "unit/seq/test_shot_seq.py::test_shot_seq_long",
     "unit/seq/test_shot_seq.py::test_shot_seq[sweep]",
     "unit/xtalk/test_xtalk.py::test_xtalk[xtalk8-glass_scene]",
     "unit/pileup/test_pileup.py::test_cordic_sweep",

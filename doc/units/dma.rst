@@ -427,7 +427,7 @@ retire the oldest job. Section 8.1 gives the proofs of these properties.
 The variant's testbench in ``dv/host`` drives the whole block through an
 AXI4-Lite manager and an AXI4 memory model with random backpressure and
 injected error responses, and checks the landed columns and exports against
-the reference model. Its 26 tests of normal operation, races and single
+the reference model. Its 28 tests of normal operation, races and single
 errors run at 8 channels with a memory model that answers within a few
 cycles, so they exercise the pipeline with few jobs in flight. Its 34 bus
 error tests (``test_dma_error_*``) hold the responses until four columns are
@@ -484,7 +484,14 @@ The buffer ending exactly at 2\ :sup:`32`, the halts with ``ERR_SRC`` 4 and 5
 (also for a short buffer), the done bit checked ahead of the top of memory and
 the restart are covered on both rings by the variant's testbench
 (``test_top_of_space_record``, ``test_top_of_space_export``), which also hits
-the cover point ``c_export_halt_top``. Lint and elaboration cover the modules.
+the cover point ``c_export_halt_top``. A ring whose descriptors run past
+2\ :sup:`32` (``BASE`` at 2\ :sup:`32` - 32, five descriptors, three of them
+at the bottom of the address space) is covered on each ring in turn by
+``test_ring_wrap_record`` and ``test_ring_wrap_export``. They check that the
+descriptor reads and status write-backs go to the wrapped addresses in ring
+order while the ring passes the top twice, that no error or drop follows, and
+that the buffers equal the model. The testbench memory is sparse in 4 KB
+pages and spans the whole address space, so both ends are real memory. Lint and elaboration cover the modules.
 The variant's testbench covers the halt with ``ERR_SRC`` 4 on both rings
 (``test_error_used_descriptor``, ``test_error_export_used``). At 8 channels
 every burst of a record column is addressed before its first response

@@ -385,6 +385,20 @@ parallel), the rate limit out of the way (interval 8, refill every 2 cycles)
 so that the shot timer is seen alone, and a bucket of 3 tokens refilled every
 1,000 cycles.
 
+The bench above runs Python in every cycle, at about 30,000 cycles per
+second, so the 14.7 million cycles needed to pass the 16-bit sequence number
+would take about 8 minutes. A sixth build (long) therefore uses a second
+wrapper (``tb_shot_seq_long.sv``) with the default rate limit. It generates
+its own clock, numbers the cycles, raises each enable, stop and abort in the
+cycle that Python wrote into it, and clears the banks by the same rule as
+the Python bench, a fixed delay after ``o_col_done``. It copies every cycle
+with an event into one word and toggles a flag, so Python wakes only for
+those cycles. The same schedule model checks its runs. The sequence number
+cannot be loaded, so the shortest column that the unit takes is used
+instead: one coarse and one zoom shot per pass over 64 columns, 224 cycles
+a period. The host refuses such passes (``PASS_MIN``), and they show the
+sequencer's own counting only.
+
 The tests are listed below.
 
 =====================  ========  =============================================
@@ -458,6 +472,14 @@ random_run             default   twelve runs with random shot counts, column
                                  counts, clear delays, commits into free
                                  slots, stops and aborts
 rate_bucket            bucket    bucket depth, then one shot per refill
+seq_wrap               long      65,837 columns in three runs: a stop once
+                                 65,000 periods have started, an abort after the coarse
+                                 shot of the column numbered 0, which loses
+                                 it and column 65,535, and 300 columns from
+                                 number 1, each coarse column one above the
+                                 last modulo 2^16, the zoom column its own
+                                 coarse number, every record against the
+                                 schedule model
 =====================  ========  =============================================
 
 Every test except reset_mid_run and rate_bucket checks its runs against the
@@ -483,14 +505,19 @@ verification specification, section 3.6), because no test reaches
 6.1 Results
 -----------
 
-All 27 tests passed on Verilator 5.052 with assertions on, in five builds
-(free, default, sweep, settings and bucket) run with three pytest workers
-(``make test``, ``test_shot_seq``). The
+All 28 tests passed on Verilator 5.052 with assertions on, in six builds
+(free, default, sweep, settings, bucket and long), each build run on its own
+with one pytest worker (``test_shot_seq`` and ``test_shot_seq_long``). The
 schedule model agreed with every trigger, strobe, overrun pulse, column record,
 lost-column pulse and idle count of the runs it checked. The random run
 covered 12 runs with 624 triggers and 107 periods, of which 17 held a
 boundary, 6 were dropped and 12 were zoom-only, 31 zoom columns carried the
-overrun flag, and its aborts lost 12 columns.
+overrun flag, and its aborts lost 12 columns. The wrap run simulated
+14,747,350 cycles (65,841 periods, 131,672 triggers) in 49 to 61 s over three
+runs on a machine shared with layout runs, and took 53 s with pytest on a
+model already built. The sequence numbers ran from 0 to 65,535 and from 0 to
+300, and the abort lost columns 65,535 and 0, so the run after it started
+at 1.
 
 The idle cycles measured with the default limit and dither on are listed
 below. The testbench clears a bank 20,200 cycles after its ``o_col_done``,

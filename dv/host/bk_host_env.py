@@ -67,6 +67,7 @@ STATUS_ERR_BITS = 0x7E
 EXP_BEATS  = 416
 FILL_BYTE  = 0xA5
 PAGE_BYTES = 4096
+ADDR_SPAN  = 1 << 32
 
 RESP_OKAY   = 0
 RESP_SLVERR = 2
@@ -376,7 +377,12 @@ class RingSoftware:
         return self.env.memory
 
     def descriptor(self, index):
-        return self.base + 16 * index
+        # a ring that runs past the top continues at the bottom
+        return (self.base + 16 * index) % ADDR_SPAN
+
+    def holds(self, address):
+        """True for an address inside the ring's descriptors."""
+        return (address - self.base) % ADDR_SPAN < 16 * self.size
 
     def arm(self, index):
         """Write the descriptor and fill its buffer with the marker byte."""
@@ -774,7 +780,7 @@ class HostEnv(TopEnv):
     def classify_write(self, ident, address, length):
         software = self.rings.get(ident)
         if software is not None and length == 0 and address % 16 == 8 and \
-                software.base <= address < software.base + 16 * software.size:
+                software.holds(address):
             return ERR_WBACK
         return ERR_DATA
 

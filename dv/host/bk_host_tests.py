@@ -10,7 +10,7 @@ from cocotb.triggers import Edge, Event, FallingEdge, First, RisingEdge, Timer
 
 from bk_host_env import (CTRL_EXP_RESTART, CTRL_EXP_RUN, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_DATA,
                          ERR_DESC, ERR_USED, ERR_WBACK, EXP_BEATS, FILL_BYTE, IRQ_EXP_DONE, IRQ_EXP_ERR,
-                         IRQ_EXP_DROP, IRQ_REC_DONE, IRQ_REC_DROP, IRQ_REC_ERR,
+                         IRQ_EXP_DROP, IRQ_REC_DONE, IRQ_REC_DROP, IRQ_REC_ERR, PAGE_BYTES,
                          REG_DMA_CTRL, REG_DMA_IRQ_EN, REG_DMA_IRQ_RAW,
                          REG_DMA_IRQ_STATUS, REG_DMA_STATUS, REG_EXP_BASE,
                          REG_EXP_DESCS, REG_EXP_DROPS, REG_EXP_HEAD, REG_EXP_MASK,
@@ -1566,6 +1566,134 @@ async def test_top_of_space_record(dut):
 @cocotb.test(timeout_time=120, timeout_unit="ms")
 async def test_top_of_space_export(dut):
     await top_run(dut, RING_EXP)
+
+
+# -----------------------------------------------------------------------------
+# A descriptor ring that runs past the top
+# -----------------------------------------------------------------------------
+
+SEED_WRAP     = 210
+WRAP_ABOVE    = 2                 # descriptors of the ring below 2^32
+WRAP_SIZE     = 5
+WRAP_BASE     = TOP - 16 * WRAP_ABOVE
+
+
+def ring_writes_inside(env, software, where):
+    """Every write of a ring goes to one of its buffers or to a status word."""
+    status_words = {software.descriptor(n) + 8 for n in range(software.size)}
+    spans = [(address & ~7, (address & ~7) + (length & ~7))
+             for address, length in software.buffers]
+    for cycle, ident, address, length, phase in env.memory.aw_log:
+        if ident != software.ring:
+            continue
+        if phase == ERR_WBACK:
+            env.check(address in status_words, f"{where}: status write at {address:#x} "
+                      f"in cycle {cycle}")
+            continue
+        end = address + 8 * (length + 1)
+        env.check(any(low <= address and end <= high for low, high in spans),
+                  f"{where}: data burst {address:#x} to {end:#x} in cycle {cycle} "
+                  "outside every buffer")
+
+
+async def ring_wrap_run(dut, ring):
+    env = await start(dut, SEED_WRAP + ring, backpressure=0.2, limit_cycles=300000)
+    scene = scenes.quiet_scene(env.num_ch)
+    mask = 0x11 if ring == RING_EXP else 0
+    name = RING_FIELDS[ring]["name"]
+    where = f"{name} ring past the top"
+
+    # Both rings cannot run past the top at once without sharing descriptors,
+    # so the other ring sits in low memory as usual.
+    guard_fill(env)
+    env.memory.fill(TOP - PAGE_BYTES, PAGE_BYTES)
+    if ring == RING_REC:
+        software = env.add_ring(RING_REC, WRAP_BASE, WRAP_SIZE, rec_buffers(WRAP_SIZE))
+        columns = WRAP_SIZE + WRAP_ABOVE + 1
+    else:
+        env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+        software = env.add_ring(RING_EXP, WRAP_BASE, WRAP_SIZE, exp_buffers(WRAP_SIZE))
+        columns = (WRAP_SIZE + WRAP_ABOVE + 2) // 2
+    addresses = [software.descriptor(n) for n in range(WRAP_SIZE)]
+    assert addresses[WRAP_ABOVE - 1] == TOP - 16 and addresses[WRAP_ABOVE] == 0, addresses
+
+    await env.start_dma(mask=mask)
+    await env.enable(mc_source(env, scene, SEED_WRAP + ring))
+    await env.run_columns(columns, (columns + 2) * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100)
+    for each in env.rings.values():
+        await each.poll()
+
+    # descriptors used in ring order, across the top and back to the base
+    landed = [d.index for d in software.landed]
+    env.check(landed == [n % WRAP_SIZE for n in range(len(landed))],
+              f"{where}: descriptors returned in the order {landed}")
+    env.check(len(landed) > WRAP_SIZE + WRAP_ABOVE,
+              f"{where}: {len(landed)} descriptors returned, the ring did not pass the "
+              "top twice")
+
+    # descriptor reads and status write-backs at the wrapped addresses
+    reads = [(entry[2], entry[3]) for entry in env.memory.ar_log if entry[1] == ring]
+    want_reads = [(addresses[n % WRAP_SIZE], 1) for n in range(len(landed))]
+    env.check(reads == want_reads, f"{where}: descriptor reads (address, len) "
+              f"{[(hex(a), n) for a, n in reads]}, expected "
+              f"{[(hex(a), n) for a, n in want_reads]}")
+    wbacks = [entry[2] for entry in env.memory.aw_log
+              if entry[1] == ring and entry[4] == ERR_WBACK]
+    want_wbacks = [addresses[n] + 8 for n in landed]
+    env.check(wbacks == want_wbacks, f"{where}: status writes "
+              f"{[hex(a) for a in wbacks]}, expected {[hex(a) for a in want_wbacks]}")
+    for each in env.rings.values():
+        ring_writes_inside(env, each, f"{RING_FIELDS[each.ring]['name']} ring")
+    below = 16 * (WRAP_SIZE - WRAP_ABOVE)
+    env.check(env.memory.ram.read(below, GUARD_BYTES - below) ==
+              bytes([FILL_BYTE]) * (GUARD_BYTES - below),
+              f"{where}: low memory after the wrapped descriptors written")
+    env.check(env.memory.ram.read(TOP - PAGE_BYTES, PAGE_BYTES - 16 * WRAP_ABOVE) ==
+              bytes([FILL_BYTE]) * (PAGE_BYTES - 16 * WRAP_ABOVE),
+              f"{where}: memory below the ring base written")
+
+    # no error, no halt and nothing dropped on either ring
+    status = await env.read(REG_DMA_STATUS)
+    env.check(status == 0, f"{where}: DMA_STATUS {status:#x}")
+    raw = await env.read(REG_DMA_IRQ_RAW)
+    errors = 1 << IRQ_REC_ERR | 1 << IRQ_EXP_ERR | 1 << IRQ_REC_DROP | 1 << IRQ_EXP_DROP
+    env.check(not raw & errors, f"{where}: DMA_IRQ_RAW {raw:#x}")
+    for register, text in ((REG_REC_DROPS, "REC_DROPS"), (REG_EXP_DROPS, "EXP_DROPS"),
+                           (REG_COL_DROPS, "COL_DROPS")):
+        value = await env.read(register)
+        env.check(value == 0, f"{where}: {text} {value}")
+    for each in env.rings.values():
+        head_reg, descs_reg = ((REG_REC_HEAD, REG_REC_DESCS) if each.ring == RING_REC
+                               else (REG_EXP_HEAD, REG_EXP_DESCS))
+        head = await env.read(head_reg)
+        descs = await env.read(descs_reg)
+        env.check(head == each.head and descs == len(each.landed),
+                  f"ring {each.ring}: HEAD {head} and DESCS {descs}, software head "
+                  f"{each.head} after {len(each.landed)} returned")
+
+    # buffers against the model
+    missing = env.sb.missing_columns()
+    env.check(not missing, f"{where}: columns not landed {missing}")
+    if ring == RING_EXP:
+        compared, drops = await check_export_accounting(env, mask)
+        env.check(compared == len(env.exports) == len(landed) and not drops,
+                  f"{where}: {compared} exports compared, {len(landed)} returned, "
+                  f"{drops} dropped")
+    env.log.info("%s: %d descriptors returned, %d descriptor reads, %d columns",
+                 where, len(landed), len(reads), len(env.sb.results))
+    await env.finish_host()
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_ring_wrap_record(dut):
+    await ring_wrap_run(dut, RING_REC)
+
+
+@cocotb.test(timeout_time=120, timeout_unit="ms")
+async def test_ring_wrap_export(dut):
+    await ring_wrap_run(dut, RING_EXP)
 
 
 # =============================================================================

@@ -50,6 +50,8 @@ TESTS = [
     "test_top_of_space_record",
     "test_latency_full_mask",
     "test_top_of_space_export",
+    "test_ring_wrap_record",
+    "test_ring_wrap_export",
     "test_axil_register_map",
     "test_axil_register_fields",
     "test_axil_handshakes",

@@ -10,9 +10,9 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from unit.seq.bk_fields import (SEQ_ABORTING, SEQ_IDLE, SEQ_INIT, SEQ_RUN,
+from unit.seq.bk_fields import (COL_INFO, SEQ_ABORTING, SEQ_IDLE, SEQ_INIT, SEQ_RUN,
                                 SEQ_STOPPING, SHOT, default_ctx, pack_ctx_array,
-                                unpack, unpack_col_info)
+                                unpack, unpack_col_info, width)
 
 SHOT_CYC = 112
 COMMANDS = ("i_enable", "i_stop", "i_abort", "i_stop_on_strobe",
@@ -138,7 +138,16 @@ class ScheduleModel:
         live = 0
         idle = 0
         done = []
-        strobes = set(bench.strobes)
+
+        # sorted copies, searched by bisection because a run can hold tens of
+        # thousands of periods
+        strobes = sorted(set(bench.strobes))
+        rises = {bank: sorted(bench.rises[bank]) for bank in (0, 1)}
+
+        def last_before(values, cycle):
+            index = bisect.bisect_left(values, cycle)
+            assert index > 0, f"nothing before cycle {cycle}"
+            return values[index - 1]
 
         def earliest():
             return prev + SHOT_CYC + dithers[live - 1]
@@ -211,7 +220,7 @@ class ScheduleModel:
             if shot["live"]:
                 assert shot["first"], f"unexpected shot {shot}"
                 t_obs = shot["cycle"]
-                strobe = max(c for c in strobes if c < t_obs)
+                strobe = last_before(strobes, t_obs)
                 coarse_on = strobe - 1 < stop
                 assert coarse_on or queued is not None, f"period at {t_obs} without passes"
                 bound = bench.ctx_at(strobe + 1)
@@ -229,7 +238,7 @@ class ScheduleModel:
                 if prev is None:
                     t_strobe, held = t_obs, False
                 else:
-                    rise = max(r for r in bench.rises[bank] if r < t_obs)
+                    rise = last_before(rises[bank], t_obs)
                     t_strobe = max(earliest(), rise + 3,
                                    self.rate.earliest(lead_ahead, earliest(), lead=True))
                     if t_strobe - 3 == stop:
@@ -1516,3 +1525,159 @@ async def rate_bucket(dut):
         for j in range(i, len(times)):
             span = times[j] - start
             assert j - i + 1 <= depth + span // refill + 1
+
+
+# =============================================================================
+# Sequence number wrap
+# =============================================================================
+
+# o_ev of tb_shot_seq_long, MSB first, and the bit of each event in its flags
+EVENT_WORD = [("idle", 32), ("lost_count", 2), ("state", 8), ("column", 8), ("acq_bank", 1),
+              ("shot", width(SHOT)), ("col_info", width(COL_INFO)), ("flags", 12),
+              ("cycle", 32)]
+EV_STROBE, EV_TRIG, EV_SHOT, EV_DONE, EV_OVERRUN, EV_STOPPED, EV_LOST, EV_STOP, \
+    EV_ABORT, EV_RISE0, EV_RISE1, EV_STATE = range(12)
+COMMAND_INPUTS = {"i_enable": "i_enable_at", "i_stop": "i_stop_at", "i_abort": "i_abort_at"}
+NOT_YET = 0xFFFFFFFF
+SEQ_SPAN = 1 << 16
+
+
+class LongBench(Bench):
+    """Bench on tb_shot_seq_long, which wakes Python only in cycles with an event.
+
+    The wrapper runs its own clock, numbers the cycles, raises each command
+    in the cycle it is given, and clears the banks itself by the rule of
+    Bench with a fixed delay, so the records kept here have the form that
+    ScheduleModel reads.
+    """
+
+    async def reset(self, cycles=5):
+        dut = self.dut
+        assert len(dut.o_ev) == width(EVENT_WORD), (len(dut.o_ev), width(EVENT_WORD))
+        dut.i_rst_n.value = 0
+        for name in COMMAND_INPUTS.values():
+            getattr(dut, name).value = NOT_YET
+        dut.i_clear_delay.value = self.clear_delay
+        dut.i_dither_en.value = 0
+        dut.i_dither_seed.value = 0
+        dut.i_ctx.value = pack_ctx_array(self.ctxs)
+        dut.i_ctx_cur.value = 0
+        for _ in range(cycles):
+            await RisingEdge(dut.o_clk)
+        dut.i_rst_n.value = 1
+
+    def pulse(self, name, cycle):
+        assert cycle > self.cycle, f"{name} at {cycle} is not ahead of cycle {self.cycle}"
+        getattr(self.dut, COMMAND_INPUTS[name]).value = cycle
+
+    async def wait_until(self, predicate, limit=400000):
+        start = self.cycle
+        while not predicate():
+            assert self.cycle - start < limit, "time-out waiting for condition"
+            await self.dut.o_event.value_change
+            self._sample_event(unpack(EVENT_WORD, self.dut.o_ev.value.to_unsigned()))
+
+    async def wait_cycles(self, count):
+        target = self.cycle + count
+        await self.wait_until(lambda: self.cycle >= target, limit=count + SEQ_SPAN)
+
+    def _sample_event(self, event):
+        now, flags = event["cycle"], event["flags"]
+        self.cycle = now
+        self.version += 1
+        if not self.states or self.states[-1][1] != event["state"]:
+            self.states.append((now, event["state"]))
+        if flags >> EV_STROBE & 1:
+            self.strobes.append(now)
+        if flags >> EV_TRIG & 1:
+            self.trigs.append((now, event["column"]))
+        if flags >> EV_SHOT & 1:
+            shot = unpack(SHOT, event["shot"])
+            shot["cycle"] = now
+            shot["column"] = event["column"]
+            shot["acq_bank"] = event["acq_bank"]
+            self.shots.append(shot)
+        if event["idle"] != self.idle:
+            self.idle_hist.append((now, event["idle"]))
+            self.idle = event["idle"]
+        if flags >> EV_DONE & 1:
+            info = unpack_col_info(event["col_info"])
+            info["cycle"] = now
+            self.done.append(info)
+        if flags >> EV_OVERRUN & 1:
+            self.overruns.append(now)
+        if flags >> EV_STOPPED & 1:
+            self.stopped.append(now)
+        if flags >> EV_LOST & 1:
+            self.lost.append((now, event["lost_count"]))
+        if flags >> EV_STOP & 1:
+            self.stops_seen.append(now)
+        if flags >> EV_ABORT & 1:
+            self.aborts_seen.append(now)
+        for bank in range(2):
+            if flags >> (EV_RISE0 + bank) & 1:
+                self.rises[bank].append(now)
+
+
+WRAP_RUN_A = 65000                 # columns of the first run
+WRAP_RUN_C = 300                   # columns of the run after the wrap
+WRAP_LIMIT = 20000000              # cycles a run may take
+
+
+@cocotb.test()
+async def seq_wrap(dut):
+    """Sequence numbers past 2^16 columns, the wrap, and dropped columns across it."""
+    ctxs = [default_ctx(shots_coarse=1, shots_zoom=1, columns=64) for _ in range(4)]
+    bench = LongBench(dut, ctxs, clear_delay=20)
+    await bench.reset()
+    runs = []
+
+    # run A ends with a stop
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.strobes) >= WRAP_RUN_A, limit=WRAP_LIMIT)
+    bench.pulse("i_stop", bench.cycle + 1)
+    runs.append(await finish(bench, run))
+    started = len([d for d in bench.done if d["coarse"]["valid"]])
+
+    # run B aborts after the coarse shot of the column numbered 0, which loses
+    # that column and the queued one, 65,535
+    first_strobe = len(bench.strobes)
+    run = await start_run(bench)
+    period = (SEQ_SPAN - started) % SEQ_SPAN
+    await bench.wait_until(lambda: len(bench.strobes) > first_strobe + period, limit=WRAP_LIMIT)
+    mark = len(bench.shots)
+    await bench.wait_until(lambda: any(s["live"] and not s["zoom"] for s in bench.shots[mark:]))
+    abort = bench.cycle + 20
+    bench.pulse("i_abort", abort)
+    runs.append(await finish(bench, run))
+
+    # run C after the wrap ends with a stop
+    first_strobe = len(bench.strobes)
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len(bench.strobes) >= first_strobe + WRAP_RUN_C)
+    bench.pulse("i_stop", bench.cycle + 1)
+    runs.append(await finish(bench, run))
+    results, model = check_model(bench, runs)
+
+    # one number per started column, dropped ones included, modulo 2^16
+    coarse = [d["coarse"]["seq"] for d in bench.done if d["coarse"]["valid"]]
+    assert coarse == [n % SEQ_SPAN for n in range(len(coarse))], \
+        [(n, s) for n, s in enumerate(coarse) if s != n % SEQ_SPAN][:4]
+    assert len(coarse) > SEQ_SPAN + 200, len(coarse)
+
+    # the aborted period holds column 0 and the zoom pass of 65,534
+    dropped = [d for d in bench.done if d["coarse"]["drop"] or d["zoom"]["drop"]]
+    assert len(dropped) == 1, dropped
+    assert (dropped[0]["coarse"]["seq"], dropped[0]["zoom"]["seq"]) == (0, SEQ_SPAN - 2), \
+        dropped[0]
+    assert bench.lost == [(abort + 1, 2)], bench.lost
+    after = [d for d in bench.done if d["cycle"] > runs[1]["enable"]]
+    zooms = [d["zoom"]["seq"] for d in after if d["zoom"]["valid"]]
+    assert SEQ_SPAN - 1 not in zooms and 0 not in zooms, zooms[-8:]
+    first_c = [d for d in bench.done if d["cycle"] > runs[2]["enable"]][0]
+    assert first_c["coarse"]["seq"] == 1, first_c
+
+    record(dut, "%d columns in %d periods and %d triggers over %d cycles, sequence "
+                "numbers 0 to 65,535 then 0 to %d, columns 65,535 and 0 lost to the "
+                "abort", len(coarse), sum(r["periods"] for r in results),
+           sum(r["triggers"] for r in results), bench.cycle, coarse[-1])

@@ -39,6 +39,11 @@ BUILDS = {
 }
 DEFAULT_RATE = dict(MIN_INTERVAL=224, BUCKET_DEPTH=64, REFILL_CYC=256)
 
+# The long runs use a wrapper that clears the banks and raises the commands
+# itself, so Python wakes only in cycles with an event.
+LONG_SOURCES = SOURCES[:-1] + [Path(__file__).resolve().parent / "tb_shot_seq_long.sv"]
+LONG_TESTS = ["seq_wrap"]
+
 
 @pytest.mark.parametrize("build", sorted(BUILDS))
 def test_shot_seq(build):
@@ -47,3 +52,9 @@ def test_shot_seq(build):
     env = {"BK_SEQ_RATE": ",".join(str(rate[k]) for k in DEFAULT_RATE)}
     run("tb_shot_seq", SOURCES, "unit.seq.shot_seq_tb", f"seq/seq_{build}",
         parameters=parameters, testcase=tests, extra_env=env)
+
+
+def test_shot_seq_long():
+    env = {"BK_SEQ_RATE": ",".join(str(DEFAULT_RATE[k]) for k in DEFAULT_RATE)}
+    run("tb_shot_seq_long", LONG_SOURCES, "unit.seq.shot_seq_tb", "seq/seq_long",
+        testcase=LONG_TESTS, extra_env=env)

@@ -150,6 +150,7 @@ column with dither on.
 | Export path at 32 channels, full mask, channel jobs back to back, 64-cycle read and write-response latency | 64 of 64 jobs exported, every beat as expected | `make test` (`test_export_no_drop`) |
 | Largest equal read and write-response latency at which the full mask at 32 channels keeps up | 224 cycles (clean at 16 to 224; 6 of 64 dropped at 256) | `make test` (`test_export_latency_sweep`) |
 | Descriptor buffer past the top of the 32-bit address space, both rings | ring halts with `ERR_SRC` 5, nothing written, column or export counted as dropped; a buffer ending exactly at 2^32 is used; restart after rewrite | `make test` (`test_top_of_space_record`, `test_top_of_space_export`) |
+| Descriptor ring past the top of the 32-bit address space (base 2^32 - 32, five descriptors, three at the bottom), each ring in turn | 8 columns and 8 exports written, each ring passing the top twice; every descriptor read and status write-back at the wrapped address in ring order, no error, halt or drop, buffers equal to the model | `make test` (`test_ring_wrap_record`, `test_ring_wrap_export`) |
 | Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
 | Kept events per channel and shot, all 32 channels flooded (nominal 7) | 7.00 | `make test` (`test_flood_all`) |
 | Kept events, 8 channels of one engine flooded (nominal 10) | 9.84 | `make test` (`test_flood_eight`) |
@@ -160,6 +161,7 @@ column with dither on.
 | False-echo rate per data bin, model only, k = 5 and k = 3 | k = 5: 0 crossings in 14.1 million data bins at 2 Mcps and 9.4 million at 20 Mcps (Gaussian tail 2.9e-7); k = 3: 1.3e-4 and 3.9e-4 (tail 1.35e-3), 20,000 columns each | `make stats` |
 | 100 m target at 20 Mcps on every channel | strongest echo of its channel in 128 of 128 channel-columns | `make test` (`test_strongest_100m`) |
 | Laser idle with 128 coarse and 128 zoom shots, 4 columns, dither on | 0 late triggers of 2,304 while both passes run (the two start-up periods excluded, known issue 1) | `make test` (`test_laser_never_idles`) |
+| Column sequence number past 2^16, sequencer unit with one coarse and one zoom shot per pass, 64 columns (passes the host refuses, for the count alone) | 65,837 columns in three runs, every record equal to the schedule model, numbers 0 to 65,535 then 0 to 300, the two columns lost to an abort across the wrap (65,535 and 0) counted, 14.7 million cycles simulated in 49 to 61 s | `make test` (`test_shot_seq_long`, `seq_wrap`) |
 | Cover-glass return after calibration (0.25 photons per shot) | no echo in the first R bins over 800 channel-columns (104 columns, 8 channels) | `make test` (`test_xt_long_glass`) |
 | NLMS residual after convergence, RTL against the float64 model (cover-glass scene) | RMS difference 0.026 of the shot-noise floor (bound 0.10), RMS ratio 1.002 (bound 1.01), float64 residual 1.018 of the floor (bound 1.25) | `make test` (`test_xtalk`, `glass_scene`) |
 | Admission prefix and guarantee, 4 channels | proved, unbounded (k-induction) | `make formal` |
@@ -325,7 +327,10 @@ review or reasoning.
     `test_dma_error_reset_record_top` and `ERR_SRC` 4 on the export ring by
     `test_dma_error_reset_export_used`. A descriptor ring that itself
     extends past 2^32 wraps its descriptor addresses with no error
-    (interface section 9.5).
+    (interface section 9.5). `test_ring_wrap_record` and
+    `test_ring_wrap_export` show it on one ring at a time, because two rings
+    past the top would share descriptors, and neither the proofs nor any
+    test combine the wrap with an error.
 15. The top-level checker still infers which events of a shot were kept by
     splitting each channel's update stream, backed by the prefix assertion
     in the admission lane.
