@@ -576,6 +576,7 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``axil``            ``71f3f92``  936     15,442    +3.300      +0.521     +4.899      +0.192     0    0         0:05  0:07  662
 ``seq``             ``3e4ed1a``  12,772  185,366   +0.498      +0.477     +5.135      +0.166     0    0         0:58  1:31  1,046
 ``admit``           ``71f3f92``  16,388  276,296   +2.492      +0.527     +9.000      +0.184     0    0         0:47  1:23  1,208
+``cordic``          ``71f3f92``  18,940  308,221   +3.992      +0.501     +7.952      +0.175     0    0         0:40  1:14  1,195
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
@@ -978,7 +979,7 @@ Block               Run          Changes since the run                       Sta
 ``ref_hist``        none                                                     not finished (section 5.5)
 ``admit``           ``71f3f92``  none                                        routed clean
 ``mac``             none                                                     no recorded run
-``cordic``          none                                                     no recorded run
+``cordic``          ``71f3f92``  none                                        routed clean
 ==================  ===========  ==========================================  ==============================
 
 Eleven of the 30 blocks have a clean run that counts for the present
