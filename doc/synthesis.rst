@@ -427,8 +427,8 @@ Pin spacing             one routing track, because several blocks carry
 Hold repair margin      0.2 ns
 Hold buffer limit       the resizer's 20 % of the block's instances, 100 %
                         in ``axil``, ``xtalk_batch``, ``host_taps``,
-                        ``pileup_ambient`` and ``peak_intake``
-                        (``syn/repair_limits.tcl``)
+                        ``pileup_ambient``, ``peak_intake``, ``mfilt``
+                        and ``xtalk_issue`` (``syn/repair_limits.tcl``)
 Fill                    ``sg13g2_fill_1`` and ``sg13g2_fill_2`` only,
                         because the decap cells break rule M1.b of the
                         kit's DRC deck
@@ -577,7 +577,24 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``seq``             ``3e4ed1a``  12,772  185,366   +0.498      +0.477     +5.135      +0.166     0    0         0:58  1:31  1,046
 ``admit``           ``71f3f92``  16,388  276,296   +2.492      +0.527     +9.000      +0.184     0    0         0:47  1:23  1,208
 ``cordic``          ``71f3f92``  18,940  308,221   +3.992      +0.501     +7.952      +0.175     0    0         0:40  1:14  1,195
+``host``            ``71f3f92``  56,321  lost      +0.518      +0.046     +4.602      +0.034     0    0         1:47  lost  lost
+``peak_echo``       ``594cb40``  40,399  553,261   +3.139      +0.433     +8.391      +0.153     0    0         0:54  2:23  2,239
+``mfilt``           ``594cb40``  30,356  492,991   +0.442      +0.440     +6.518      +0.162     0    0         0:47  1:28  1,724
+``xtalk_wstore``    ``594cb40``  23,386  346,902   +4.633      +0.527     +8.327      +0.185     0    0         0:40  1:16  1,431
+``pileup_live``     ``594cb40``  24,389  391,693   +0.663      +0.466     +6.765      +0.171     0    0         0:29  0:55  1,414
+``ref_hist``        ``594cb40``  17,939  303,887   +2.440      +0.521     +4.536      +0.184     0    0         0:41  1:20  1,370
+``mac``             ``594cb40``  16,427  209,268   +2.953      +0.276     +4.751      +0.115     0    0         0:31  0:59  1,170
+``xtalk_control``   ``594cb40``  11,129  149,318   +0.535      +0.514     +4.045      +0.182     0    0         0:34  1:01  1,056
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
+
+The run of ``host`` (its seventh attempt, section 5.5) ran from start to end
+on 3 cores in 1 h 47 min. Its figures were read from the report of
+``make -C syn pnr-report`` when it ended, and the machine was then shut down
+before its cell area, its time file and its log were kept, so those columns
+read "lost". The last eleven blocks ran at revision ``594cb40``, three at a
+time with ``NUM_CORES`` of 3, 2 and 2, and nothing else ran beside them but
+single tests and reading. Four of them finished with a negative slack and
+are listed in section 5.5.
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
 ``dsp`` no longer fill the edges of its 640 um die, and it routed with no
@@ -928,6 +945,31 @@ Block               Attempt  Revision     Change                  Result
                                                                   detailed routing
                                                                   passes, stopped after
                                                                   2 h
+``host``            7        ``71f3f92``  derated global          closed
+                                          routing, density 0.50,
+                                          error line registered
+``mfilt``           1        ``71f3f92``  35 %, derated global    flow stopped in clock
+                                          routing, density 0.50   tree synthesis at the
+                                                                  buffer limit after
+                                                                  5,085 hold buffers
+``mfilt``           2        ``594cb40``  buffer limit 100 %      closed
+``xtalk_issue``     2        ``71f3f92``  35 %, derated global    flow stopped in clock
+                                          routing, density 0.50   tree synthesis at the
+                                                                  buffer limit after
+                                                                  4,898 hold buffers
+``xtalk_issue``     3        ``594cb40``  buffer limit 100 %      routed, 0 DRC, slow
+                                                                  setup -0.124 ns
+``peak_echo``       3        ``594cb40``  density 0.55            closed
+``range``           4        ``594cb40``  derated global          routed, 0 DRC, hold
+                                          routing, density 0.50   -0.135 ns slow and
+                                                                  -0.038 ns fast
+``dma``             1        ``594cb40``  derated global          routed, 0 DRC, hold
+                                          routing, density 0.55   -0.298 ns slow and
+                                                                  -0.058 ns fast
+``xtalk_batch``     6        ``594cb40``  derated global          routed, 0 DRC, slow
+                                          routing                 setup -1.900 ns
+``xtalk_control``   3        ``594cb40``  700 um core, derated    closed
+                                          global routing
 ==================  =======  ===========  ======================  ==========================
 
 5.6 State of every block
@@ -939,7 +981,10 @@ those files with slang (the top module of the row and everything it reads,
 packages included) and prints ``git diff --stat`` of them, of the flow files
 and of any script the row names, between the revision of the run and the
 present one, and it says so when the row itself has changed. The state of
-every block at revision ``7123f50`` is listed below, from that target.
+every block is listed below. The changes of the blocks run before
+``594cb40`` are those that target printed against ``7123f50``, and
+``host``, ``admit``, ``cordic`` and ``axil`` were compared again with
+``594cb40`` and showed none. The other blocks were not compared again.
 
 ==================  ===========  ==========================================  ==============================
 Block               Run          Changes since the run                       State
@@ -961,32 +1006,28 @@ Block               Run          Changes since the run                       Sta
 ``xtalk_norm``      ``d4342aa``  none                                        routed clean
 ``peak_nms``        ``d4342aa``  none                                        routed clean
 ``seq``             ``3e4ed1a``  none                                        routed clean
-``xtalk_control``   none         row now at 700 um with derated global       two runs stopped in detailed
-                                 routing                                     routing (section 5.5)
+``xtalk_control``   ``594cb40``  none                                        routed clean
 ``ingress``         ``d4342aa``  none                                        routed clean at 4 channels
-``host``            none         none since attempt 5                        attempt 5 failed setup
-                                                                             (section 5.5)
+``host``            ``71f3f92``  none                                        routed clean
 ``peak_intake``     ``3e4ed1a``  none                                        routed clean
-``xtalk_batch``     none                                                     not finished (section 5.5)
-``xtalk_wstore``    none                                                     not finished (section 5.5)
-``pileup_live``     none                                                     not finished (section 5.5)
-``dma``             none                                                     not finished (section 5.5)
-``range``           none                                                     not finished (section 5.5)
-``peak_echo``       ``47844d9``  none                                        two runs stopped in detailed
-                                                                             routing (section 5.5)
-``mfilt``           none                                                     not finished (section 5.5)
-``xtalk_issue``     none                                                     not finished (section 5.5)
-``ref_hist``        none                                                     not finished (section 5.5)
+``xtalk_batch``     ``594cb40``  none                                        slow setup -1.900 ns (5.5)
+``xtalk_wstore``    ``594cb40``  none                                        routed clean
+``pileup_live``     ``594cb40``  none                                        routed clean
+``dma``             ``594cb40``  none                                        hold -0.298 ns (5.5)
+``range``           ``594cb40``  none                                        hold -0.135 ns (5.5)
+``peak_echo``       ``594cb40``  none                                        routed clean
+``mfilt``           ``594cb40``  none                                        routed clean
+``xtalk_issue``     ``594cb40``  none                                        slow setup -0.124 ns (5.5)
+``ref_hist``        ``594cb40``  none                                        routed clean
 ``admit``           ``71f3f92``  none                                        routed clean
-``mac``             none                                                     no recorded run
+``mac``             ``594cb40``  none                                        routed clean
 ``cordic``          ``71f3f92``  none                                        routed clean
 ==================  ===========  ==========================================  ==============================
 
-Eleven of the 30 blocks have a clean run that counts for the present
-revision. The ``bk_xtalk_batch`` file gained the assertion
-``no_read_of_channel_in_flight`` and its tracking since its last run, both
-inside the ``ifndef SYNTHESIS`` section, so its next run is of the same
-logic.
+Twenty-six of the 30 blocks have a clean run that counts for the present
+revision. ``xtalk_issue`` and ``xtalk_batch`` miss setup and ``range`` and
+``dma`` miss hold at their present files, and none of the four has been
+changed and run again.
 
 6 Gate-level runs
 =================
@@ -1097,10 +1138,9 @@ The following checks have not been run or do not yet pass.
   netlist of revision ``59f5737`` (section 6.1). The present RTL, with the
   registered ingress context and the reset gate of the laser trigger, has
   not been synthesized at 32 channels or simulated at gate level.
-* Seven blocks pass layout (``apb``, ``xtalk_norm``, ``peak_nms``, ``dsp``,
-  ``seq``, ``axil`` and ``hist``), five of them at earlier revisions. No
-  run of the other sixteen has finished, and section 5.5 gives the furthest
-  step and the best slack of each.
+* Twenty-six of the 30 blocks pass layout at their present files
+  (section 5.6). ``xtalk_batch`` and ``xtalk_issue`` miss setup, and
+  ``range`` and ``dma`` miss hold (section 5.5).
 * The MAC array holds about 5,900 cells per lane, which is the main reason
   the 8-channel netlist is far above 40,000 cells and why its block runs at
   4 lanes.
