@@ -200,8 +200,8 @@ Bits       Source
 takes the command, so the bit reads 1 without a gap from the cycle after the
 write. A second ``CAL`` write while one is pending gives a second pulse, and
 whether it starts a second calibration is left to the canceller.
-``o_cal_cols`` is the ``XT_CAL`` field, with zero given as one, and is read by
-the canceller when it takes the command.
+``o_cal_cols`` is the ``XT_CAL`` field, with zero given as one, and is latched
+by the canceller with the ``o_cal`` pulse.
 
 A write to ``XT_WSEL`` stores the field bits and gives an ``o_wsel_write``
 pulse in the next cycle with the stored channel and tap on ``o_wsel_ch`` and
