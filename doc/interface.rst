@@ -269,7 +269,9 @@ Offset   Name             Type  Reset       Description
 0x028    COL_DROPS        RO    0           columns dropped whole, saturating
 0x02C    COL_DONE         RO    0           columns delivered whole, saturating
 0x030    CNT_SEL          RW    0           bits 5:0 channel for the counters below, 32
-                                            selects the reference lane
+                                            selects the reference lane, and any other
+                                            value that names no lane of the build
+                                            reads 0 in all six counters
 0x034    CNT_OFFERED      RO    0           offered events of the channel
 0x038    CNT_ACCEPTED     RO    0           accepted events of the channel
 0x03C    CNT_TRUNC        RO    0           truncated shots of the channel
