@@ -106,6 +106,10 @@ There is no backpressure toward the TDC.
 cycles apart, plus the dither ``0..7`` drawn from a 16-bit LFSR when dither is
 enabled, and further apart when a boundary waits for a cleared bank or the
 per-column rate limit holds. ``o_column`` changes only in a trigger cycle.
+From idle, the first trigger of a run comes in the fifth cycle after the
+cycle in which the ``CTRL.ENABLE`` write takes effect (the APB access phase,
+or the cycle in which an AXI4-Lite write is performed), later only when the
+rate limit holds its column.
 
 4 APB4 slave
 ============
