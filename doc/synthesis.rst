@@ -97,14 +97,16 @@ Output load                   10 fF                every output
 ============================  ===================  ==========================
 
 The TDC die, the APB master and the stream sink are each assumed to launch
-and capture on flops clocked by ``i_clk`` and to use at most 70 % of the
-period on their own side, which leaves 30 % outside the block at each port.
-A port-to-port path, such as the APB read data gated by ``i_penable`` and
-``i_pwrite``, therefore has 40 % of the period inside the block. The
-minimum delays of 0 ns stand for a neighbouring flop that changes right
-after the clock edge, so every port is also a hold check. The setup
-uncertainty covers clock jitter and the skew that is unknown before the
-clock tree is built. The hold margin of 0.2 ns is added by the flow's hold
+and capture on flops clocked by ``i_clk``. Every input but ``i_clk`` arrives
+at most 30 % of the period (4.688 ns) after the clock edge and is held 0 ns
+after it, and every output is required 30 % of the period before the next
+edge, with a minimum of 0 ns. The outside thus takes 30 % of the period at
+each port and leaves 70 % to the block, and a port-to-port path, such as the
+APB read data gated by ``i_penable`` and ``i_pwrite``, has 40 % of the period
+inside the block. The minimum delays of 0 ns stand for a neighbouring flop
+that changes right after the clock edge, so every port is also a hold check.
+The setup uncertainty covers clock jitter and the skew that is unknown before
+the clock tree is built. The hold margin of 0.2 ns is added by the flow's hold
 repair (``HOLD_SLACK_MARGIN``), so the constraint itself keeps only 0.05 ns.
 
 3.1 Timing exceptions
@@ -390,7 +392,7 @@ measured.
 -----------------------------------
 
 A block's ports are timed by the port budgets of section 3, as if every
-neighbour were a flop on the same clock that takes 70 % of the period. The
+neighbour were a flop on the same clock that takes 30 % of the period. The
 split leaves the following untimed.
 
 * Paths between blocks. A combinational path that leaves one block and
@@ -985,6 +987,8 @@ every block is listed below. The changes of the blocks run before
 ``594cb40`` are those that target printed against ``7123f50``, and
 ``host``, ``admit``, ``cordic`` and ``axil`` were compared again with
 ``594cb40`` and showed none. The other blocks were not compared again.
+The target also lists ``syn/constraint.sdc`` for every block, whose changes
+since these runs are in its comments alone.
 
 ==================  ===========  ==========================================  ==============================
 Block               Run          Changes since the run                       State

@@ -20,10 +20,11 @@ set_clock_uncertainty -hold 0.05 [get_clocks $clk_name]
 # Port budgets
 # -----------------------------------------------------------------------------
 
-# The TDC die, the APB master and the stream sink are each assumed to launch
-# from a flop on the same clock and to use at most 70 % of the period, so 30 %
-# is left to the outside at either end. The minimum of 0 ns is the earliest a
-# neighbouring flop can change, which makes every port a hold check.
+# Every input but i_clk arrives at most 30 % of the period (4.688 ns) after the
+# edge and holds 0 ns, and every output is required 30 % of the period before
+# the next edge, 0 ns minimum. A path from port to port has 40 % of the period
+# inside the block. The minimum of 0 ns is the earliest a neighbouring flop on
+# the same clock can change, which makes every port a hold check.
 set io_max [expr {0.30 * $clk_period}]
 set io_min 0.0
 
