@@ -150,7 +150,7 @@ column with dither on.
 | Export path at 32 channels, full mask, channel jobs back to back, 64-cycle read and write-response latency | 64 of 64 jobs exported, every beat as expected | `make test` (`test_export_no_drop`) |
 | Host-attached top at 32 channels, 84 + 84 shots: full export mask beside the record ring with read data and write responses 64 cycles late (5 columns), and the record ring wrapping over 5 descriptors (7 columns) | 160 of 160 exports and every column written, `EXP_DROPS`, `REC_DROPS` and `COL_DROPS` 0, histograms and records equal to the model; 7 columns landed in order | `make test` (`test_host_32ch`) |
 | Canceller and matched filter on 8 MAC lanes, 8 channels, glass of 0.25 and a target per channel, 84 + 84 shots, 3 calibration columns and 3 more | records, counters and weights equal to the model, no echo in the first R bins after calibration, DSP time 13,445 cycles in each period with both passes (at least 11,296 required at 8 lanes), `OVERRUNS` 0, no late trigger of 672 | `make test` (`test_xt_glass_lanes`) |
-| Largest equal read and write-response latency at which the full mask at 32 channels keeps up | 224 cycles (clean at 16 to 224; 6 of 64 dropped at 256) | `make test` (`test_export_latency_sweep`) |
+| Largest equal read and write-response latency at which the full mask at 32 channels keeps up (export path alone with the record stream idle, latency counted from the read-address handshake to the first read beat and from the handshake of the last write beat to the write response) | 224 cycles (clean at 16 to 224; 6 of 64 dropped at 256) | `make test` (`test_export_latency_sweep`) |
 | Descriptor buffer past the top of the 32-bit address space, both rings | ring halts with `ERR_SRC` 5, nothing written, column or export counted as dropped; a buffer ending exactly at 2^32 is used; restart after rewrite | `make test` (`test_top_of_space_record`, `test_top_of_space_export`) |
 | Descriptor ring past the top of the 32-bit address space (base 2^32 - 32, five descriptors, three at the bottom), each ring in turn | 8 columns and 8 exports written, each ring passing the top twice; every descriptor read and status write-back at the wrapped address in ring order, no error, halt or drop, buffers equal to the model | `make test` (`test_ring_wrap_record`, `test_ring_wrap_export`) |
 | Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
@@ -263,10 +263,14 @@ review or reasoning.
     read and write-response latency, and to 400 cycles of read latency at a
     write-response latency of 64, or 208 cycles of write-response latency at
     a read latency of 4 (`make test`, `test_export_latency_sweep` and
-    `test_export_latency_limit`). Beyond these a channel is dropped now and
-    then (counted). With a zoom column of the record ring on the bus in the
-    same period the read-latency limit is about 280 cycles, derived and not
-    measured.
+    `test_export_latency_limit`). These are limits of the export path alone
+    with the record stream idle, and the latency counts from the
+    read-address handshake to the first read beat and from the handshake of
+    the last write beat to the write response. Beyond these a channel is
+    dropped now and then (counted). With the record ring running beside the
+    export the limit is lower, and it has not been measured. With a zoom
+    column of the record ring on the bus in the same period the read-latency
+    limit is about 280 cycles, derived and not measured.
 11. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
     5.6 of `doc/synthesis.rst`). Of the 30 blocks, 26 have a run with every
     net routed, no DRC violation and positive setup and hold at both
