@@ -106,8 +106,11 @@ APB read data gated by ``i_penable`` and ``i_pwrite``, has 40 % of the period
 inside the block. The minimum delays of 0 ns stand for a neighbouring flop
 that changes right after the clock edge, so every port is also a hold check.
 The setup uncertainty covers clock jitter and the skew that is unknown before
-the clock tree is built. The hold margin of 0.2 ns is added by the flow's hold
-repair (``HOLD_SLACK_MARGIN``), so the constraint itself keeps only 0.05 ns.
+the clock tree is built. Sign-off checks hold only against 0 ns, with the
+hold uncertainty of 0.05 ns and no derate or on-chip variation. The 0.2 ns of
+``HOLD_SLACK_MARGIN`` in ``syn/config.mk`` is a target that the flow's hold
+repair aims at, not a checked margin, and section 5.4 lists the blocks that
+fall short of it.
 
 3.1 Timing exceptions
 ---------------------
@@ -426,7 +429,7 @@ Macro power             Metal5 stripes over each macro pick up its Metal4
                         the TopMetal1 core stripes (``syn/pdn.tcl``)
 Pin spacing             one routing track, because several blocks carry
                         2,000 to 6,000 port bits (5.1)
-Hold repair margin      0.2 ns
+Hold repair margin      0.2 ns, a target of the repair, not checked
 Hold buffer limit       the resizer's 20 % of the block's instances, 100 %
                         in ``axil``, ``xtalk_batch``, ``host_taps``,
                         ``pileup_ambient``, ``peak_intake``, ``mfilt``
@@ -617,10 +620,45 @@ of the detailed router took about 16 minutes. Every block grows well past
 its synthesis cell count, by one buffer on every port and by hold buffers on
 the inputs that reach a flop through little logic (959 in ``xtalk_norm`` and
 1,380 in ``peak_nms``), because each port has a minimum delay of 0 ns and
-hold repair keeps a margin of 0.2 ns. The synchronous reset ``i_rst_n`` is
+hold repair aims at a margin of 0.2 ns. The synchronous reset ``i_rst_n`` is
 one of those inputs, so every flop with a reset is a hold endpoint. The
 clock tree step of ``ref_hist``, whose ports hold only 53 bits, added 2,224
 hold buffers for that reason.
+
+The repair does not reach its target of 0.2 ns everywhere, and sign-off
+checks hold only against 0 ns (section 3). The blocks whose last run in the
+table above has less than 0.2 ns of hold slack at either corner are listed
+below, in ns. Of the other blocks, ``apb``, ``dma_join``, ``period_track``
+and ``host_taps`` have at least 0.206 ns at both corners, ``dma`` and
+``range`` miss hold (section 5.5), and the hold slack of ``xtalk_batch`` and
+``xtalk_issue`` is not recorded.
+
+==================  ===========  =========  =========
+Block               Revision     Slow hold  Fast hold
+==================  ===========  =========  =========
+``hist``            ``59f5737``  +0.002     +0.053
+``host``            ``71f3f92``  +0.046     +0.034
+``mac``             ``594cb40``  +0.276     +0.115
+``peak_keep``       ``2fddd17``  +0.422     +0.138
+``peak_echo``       ``594cb40``  +0.433     +0.153
+``xtalk_stream``    ``2fddd17``  +0.480     +0.160
+``dsp``             ``4566c6a``  +0.422     +0.161
+``mfilt``           ``594cb40``  +0.440     +0.162
+``seq``             ``3e4ed1a``  +0.477     +0.166
+``peak_nms``        ``d4342aa``  +0.452     +0.170
+``pileup_live``     ``594cb40``  +0.466     +0.171
+``cordic``          ``71f3f92``  +0.501     +0.175
+``peak_intake``     ``3e4ed1a``  +0.512     +0.180
+``xtalk_control``   ``594cb40``  +0.514     +0.182
+``admit``           ``71f3f92``  +0.527     +0.184
+``ref_hist``        ``594cb40``  +0.521     +0.184
+``xtalk_wstore``    ``594cb40``  +0.527     +0.185
+``ingress``         ``d4342aa``  +0.535     +0.186
+``xtalk_norm``      ``d4342aa``  +0.539     +0.187
+``pileup_ambient``  ``0c66a71``  +0.551     +0.191
+``axil``            ``71f3f92``  +0.521     +0.192
+``abort_drop``      ``b2e97cb``  +0.544     +0.196
+==================  ===========  =========  =========
 
 5.5 Failed runs and second attempts
 -----------------------------------
@@ -1145,6 +1183,9 @@ The following checks have not been run or do not yet pass.
 * Twenty-six of the 30 blocks pass layout at their present files
   (section 5.6). ``xtalk_batch`` and ``xtalk_issue`` miss setup, and
   ``range`` and ``dma`` miss hold (section 5.5).
+* Hold is signed off against 0 ns only, and 22 of the 26 clean blocks have
+  less than the repair's target of 0.2 ns at one corner or both
+  (section 5.4).
 * The MAC array holds about 5,900 cells per lane, which is the main reason
   the 8-channel netlist is far above 40,000 cells and why its block runs at
   4 lanes.

@@ -12,7 +12,8 @@ set clk_port   [get_ports i_clk]
 
 create_clock -name $clk_name -period $clk_period $clk_port
 # Setup margin covers jitter and the skew still unknown before the clock
-# tree. Hold margin is added by the flow's hold repair instead.
+# tree. Sign-off checks hold against zero with this 0.05 ns alone, and the
+# 0.2 ns of HOLD_SLACK_MARGIN is only what the hold repair aims at.
 set_clock_uncertainty -setup 0.25 [get_clocks $clk_name]
 set_clock_uncertainty -hold 0.05 [get_clocks $clk_name]
 

@@ -205,7 +205,7 @@ below.
 | Proofs | passed, and the six counter tasks added since that run passed each on its own | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, block by block | 26 of 30 blocks routed clean with their files unchanged since, 4 routed with a negative setup or hold slack (known issue 11) | `make pnr` |
+| Layout at 8 channels, block by block | 26 of 30 blocks routed clean with their files unchanged since, 4 routed with a negative setup or hold slack (known issue 11), with hold checked against zero only (known issue 28) | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
 ## Known issues
@@ -454,3 +454,18 @@ review or reasoning.
     0, and a set flag is produced only in the sequencer's unit test
     `boundary_hold`. The port check of held boundaries sees nothing where
     the rate limit holds a period's first column (one or two columns).
+28. Sign-off checks hold only against zero, with 0.05 ns of hold
+    uncertainty and no derate or on-chip variation (`syn/constraint.sdc`,
+    `syn/report.py`). `HOLD_SLACK_MARGIN` 0.2 in `syn/config.mk` is a target
+    that the flow's hold repair aims at, not a checked margin. The last runs
+    of 22 of the 26 clean blocks fall short of it (section 5.4 of
+    `doc/synthesis.rst`): `hist` +0.002 ns slow, on the write data of an
+    SRAM macro, and +0.053 ns fast, `host` +0.046 ns slow and +0.034 ns
+    fast, and at the fast corner `mac` +0.115, `peak_keep` +0.138,
+    `peak_echo` +0.153, `xtalk_stream` +0.160, `dsp` +0.161, `mfilt`
+    +0.162, `seq` +0.166, `peak_nms` +0.170, `pileup_live` +0.171, `cordic`
+    +0.175, `peak_intake` +0.180, `xtalk_control` +0.182, `admit` and
+    `ref_hist` +0.184, `xtalk_wstore` +0.185, `ingress` +0.186,
+    `xtalk_norm` +0.187, `pileup_ambient` +0.191, `axil` +0.192 and
+    `abort_drop` +0.196 ns. `dma` and `range` miss hold (known issue 11),
+    and the hold slack of `xtalk_batch` and `xtalk_issue` is not recorded.
