@@ -1189,6 +1189,9 @@ The following checks have not been run or do not yet pass.
 * The MAC array holds about 5,900 cells per lane, which is the main reason
   the 8-channel netlist is far above 40,000 cells and why its block runs at
   4 lanes.
-* The host-attached variant is not part of ``rtl/bk_dtof_sensor.f``, so
-  its DMA, AXI4-Lite slave and export are missing from the synthesis
-  figures of section 4. Its AXI4-Lite slave and DMA are layout blocks.
+* The host-attached variant ``bk_dtof_host`` has never been synthesized or
+  timed. ``make synth`` reads only ``rtl/bk_dtof_sensor.f``, so no netlist,
+  cell count or static timing exists for ``bk_dtof_host`` at 32 channels,
+  and its DMA, export and AXI4-Lite slave are missing from the figures of
+  section 4. Its AXI4-Lite slave, ``dma_join`` and DMA are laid out as
+  blocks at 8 channels (section 5.1).

@@ -179,7 +179,7 @@ column with dither on.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 15.8 min wall and 111.6 CPU-min on an otherwise idle machine of 8 cores, after the layout runs had ended: lint 0.4 min, the instrumented suite 13.1 min and 80.2 CPU-min, and beside it at lower priority elab 1.4 min, formal 9.9 min (8.7 CPU-min) and then mutants 3.9 min (21.1 CPU-min) | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 24) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
+| Synthesis of `bk_dtof_sensor` at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 24) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the present RTL adds 283 flops of registered ingress context and the trigger gate) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
@@ -193,8 +193,9 @@ Release 1.0 is not made. Its gate needs every block of `make pnr` routed
 with no DRC violation and no negative slack at both corners, and 17 of the
 30 blocks have no such run on their present files (known issue 11). The
 present RTL has also not been synthesized at 32 or 8 channels or simulated
-at gate level (known issues 12 and 24). The state of each check is listed
-below.
+at gate level (known issues 12 and 24), and the host-attached variant has
+never been synthesized or timed (known issue 29). The state of each check is
+listed below.
 
 | Check | State | Make target |
 |---|---|---|
@@ -204,7 +205,8 @@ below.
 | Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
 | Proofs | passed, and the six counter tasks added since that run passed each on its own | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Synthesis at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
+| Synthesis of the sensor-die variant at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
+| Synthesis and timing of the host-attached variant at 32 channels | never run, because `make synth` reads only the sensor-die file list (known issue 29) | none |
 | Layout at 8 channels, block by block | 26 of 30 blocks routed clean with their files unchanged since, 4 routed with a negative setup or hold slack (known issue 11), with hold checked against zero only (known issue 28) | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
@@ -469,3 +471,11 @@ review or reasoning.
     `xtalk_norm` +0.187, `pileup_ambient` +0.191, `axil` +0.192 and
     `abort_drop` +0.196 ns. `dma` and `range` miss hold (known issue 11),
     and the hold slack of `xtalk_batch` and `xtalk_issue` is not recorded.
+29. The host-attached variant `bk_dtof_host` has never been synthesized
+    or timed, so the requirement that the full-size design be synthesized
+    and timed is met for the sensor-die variant alone. `make synth` reads
+    only the sensor-die file list, and no netlist, cell count or static
+    timing exists for `bk_dtof_host` at 32 channels, for its AXI4 manager
+    and AXI4-Lite ports, or for its DMA and export at 32 channels. Of its
+    own logic, only `axil`, `dma_join` and `dma` are laid out, at 8
+    channels (known issue 11).
