@@ -190,7 +190,7 @@ column with dither on.
 ## Release
 
 Release 1.0 is not made. Its gate needs every block of `make pnr` routed
-with no DRC violation and no negative slack at both corners, and 17 of the
+with no DRC violation and no negative slack at both corners, and 4 of the
 30 blocks have no such run on their present files (known issue 11). The
 present RTL has also not been synthesized at 32 or 8 channels or simulated
 at gate level (known issues 12 and 24), and the host-attached variant has
