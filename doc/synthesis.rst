@@ -604,7 +604,8 @@ are listed in section 5.5.
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
 ``dsp`` no longer fill the edges of its 640 um die, and it routed with no
 violation. ``seq`` (268 port bits, 3,932 before) closes setup at the slow
-corner with the smallest setup margin of the routed blocks, 0.493 ns.
+corner with +0.498 ns. The smallest setup margin of the routed blocks is
+that of ``mfilt``, +0.442 ns at the slow corner.
 ``hist`` keeps the smallest hold margin, +0.002 ns at the slow corner, from
 the last flop of its read-modify-write pipeline to the write data of a
 macro. Its worst setup path runs from port to port (``i_tr`` to
