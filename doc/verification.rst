@@ -3190,7 +3190,8 @@ Suite                  Unit                    Checks
                        builds of the rate      held boundaries, context
                        limit and the long-run  binding, stop and abort in
                        wrapper                 every phase, rate limit at one
-                                               to three columns and unequal
+                                               to three columns, with an
+                                               empty bucket and at unequal
                                                passes, no idle over two
                                                sweeps, the sequence number
                                                past 2^16 columns with two

@@ -248,7 +248,11 @@ limit. Within any window of ``W`` cycles a column therefore fires at most
 The limiter offers two ready vectors: ``ready_now`` for a trigger in the next
 cycle, used for shots inside a period and at the bind, and ``ready_soon`` for
 a trigger three cycles later, used at the boundary decision. Both are indexed
-by exactly the column that fires next.
+by exactly the column that fires next. ``ready_soon`` also counts a refill
+tick in the decision cycle or the cycle after it, which fills an empty bucket
+by the bind. The first trigger of a period therefore comes in the same cycle
+as a trigger inside a period would, exactly ``REFILL_CYC`` cycles after the
+last one once the bucket is empty.
 
 A concurrent assertion in ``bk_shot_seq`` checks every trigger at
 ``o_laser_trig`` and ``o_column`` against its own copy of the limit: at least
@@ -462,6 +466,13 @@ abort_in_rate_hold     default   an abort while the rate limit holds a shot
                                  adds nothing for that wait
 rate_columns           default   1, 2 and 3 columns at 16 + 16 shots, the
                                  bucket running empty with one column
+rate_empty_boundary    default   1 column at 84 + 84 shots without dither,
+                                 intervals of 224 until the bucket is empty,
+                                 then every trigger 256 after the last, the
+                                 first shots of running and zoom-only periods
+                                 included, 144 idle cycles per counted first
+                                 shot, depth plus one per refill in every
+                                 window
 idle_settings          settings  3 columns at 128 + 64, 64 + 128, 129 + 128
                                  and 128 + 129 shots, held shots per period
 unequal_counts         default   3 columns at 6 + 3, 3 + 6, 5 + 4, 4 + 5 and
@@ -505,7 +516,7 @@ verification specification, section 3.6), because no test reaches
 6.1 Results
 -----------
 
-All 28 tests passed on Verilator 5.052 with assertions on, in six builds
+All 29 tests passed on Verilator 5.052 with assertions on, in six builds
 (free, default, sweep, settings, bucket and long), each build run on its own
 with one pytest worker (``test_shot_seq`` and ``test_shot_seq_long``). The
 schedule model agreed with every trigger, strobe, overrun pulse, column record,
@@ -540,12 +551,13 @@ Columns  Shots      Periods 0 and 1         Each later period
 3        129 + 128  13,927 and 13,929       107
 3        128 + 129  13,820 and 13,819       0
 2        128 + 128  13,820 and 13,819       27,697
-1        128 + 128  13,927 and 13,929       28,055, then 35,927 once the
-                                            bucket is empty
+1        128 + 128  13,927 and 13,929       28,053, then 35,927 and 35,944
+                                            once the bucket is empty
 3        16 + 16    --                      0
 2        16 + 16    --                      3,347 to 3,399
-1        16 + 16    --                      3,455 to 3,515, then 4,470 to
-                                            4,512 from period 16 on
+1        16 + 16    --                      3,455 to 3,515, then 3,733 in
+                                            period 16 and 4,476 to 4,512
+                                            from period 17 on
 =======  =========  ======================  ==================================
 
 A held shot costs ``112 - d`` cycles, so the figures are the number of held

@@ -26,14 +26,20 @@ module bk_seq_rate
   localparam int NOW_SLACK = 1;
   localparam int SOON_SLACK = 3;
 
+  // A boundary decided in c binds in c + 2, so a refill tick in c or c + 1
+  // has filled an empty bucket by the bind.
+  localparam int SOON_TICKS = SOON_SLACK - NOW_SLACK;
+
   // ==========================================================================
   // Refill tick
   // ==========================================================================
 
   logic [REFILL_W-1:0] refill_r;
   logic                refill_tick;
+  logic                refill_soon;
 
   assign refill_tick = (refill_r == REFILL_W'(REFILL_CYC - 1));
+  assign refill_soon = (refill_r >= REFILL_W'(REFILL_CYC - SOON_TICKS));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -54,8 +60,10 @@ module bk_seq_rate
 
   for (genvar col = 0; col < COLS_MAX; col++) begin : g_col
     logic hit;
+    logic token_soon;
 
     assign hit = i_fire && (i_fire_col == COL_W'(col));
+    assign token_soon = (token_r[col] != '0) || refill_soon;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -77,7 +85,7 @@ module bk_seq_rate
     end
 
     assign o_ready_now[col]  = (wait_r[col] <= GAP_W'(NOW_SLACK)) && (token_r[col] != '0);
-    assign o_ready_soon[col] = (wait_r[col] <= GAP_W'(SOON_SLACK)) && (token_r[col] != '0);
+    assign o_ready_soon[col] = (wait_r[col] <= GAP_W'(SOON_SLACK)) && token_soon;
   end
 
   // ==========================================================================

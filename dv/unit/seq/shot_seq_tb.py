@@ -45,9 +45,10 @@ def lfsr_dithers(seed, count):
 class RateModel:
     """Minimum interval and token bucket per column, in bench cycles.
 
-    A trigger in cycle T is decided in T - 1, and a period's first trigger is
-    checked once more three cycles ahead. The refill tick falls in every
-    cycle c with c % refill == refill - 1, counted from the end of reset.
+    A trigger in cycle T is decided in T - 1 and needs a token in its bucket
+    then, the first trigger of a period as well as any other. The refill
+    tick falls in every cycle c with c % refill == refill - 1, counted from
+    the end of reset, and counts from the cycle after it.
     """
 
     def __init__(self, interval, depth, refill):
@@ -66,11 +67,10 @@ class RateModel:
         value, since = self.tokens.get(col, (self.depth, 0))
         return min(self.depth, value + self.ticks(since, cycle))
 
-    def earliest(self, col, cycle, lead=False):
+    def earliest(self, col, cycle):
         """Earliest trigger of col at or after cycle."""
         t = max(cycle, self.last.get(col, -NEVER) + self.interval)
-        ahead = 3 if lead else 1
-        while self.tokens_at(col, t - ahead) < 1:
+        while self.tokens_at(col, t - 1) < 1:
             t += 1
         return t
 
@@ -240,7 +240,7 @@ class ScheduleModel:
                 else:
                     rise = last_before(rises[bank], t_obs)
                     t_strobe = max(earliest(), rise + 3,
-                                   self.rate.earliest(lead_ahead, earliest(), lead=True))
+                                   self.rate.earliest(lead_ahead, earliest()))
                     if t_strobe - 3 == stop:
                         t_strobe += 1
                     # after a skipped period the running-state check saw the other bank
@@ -1382,6 +1382,50 @@ async def rate_columns(dut):
     assert max(steady[1]) > max(steady[1][:2])
     assert all(x > 0 for x in steady[2])
     assert steady[3] == [0] * len(steady[3])
+
+
+@cocotb.test()
+async def rate_empty_boundary(dut):
+    """With the bucket empty, every trigger fires with its token, first shots too."""
+    interval, depth, refill = RATE
+    ctxs = [default_ctx(shots_coarse=84, shots_zoom=84, columns=1) for _ in range(4)]
+    bench = Bench(dut, ctxs, clear_delay=2000)
+    await bench.reset()
+    run = await measured_run(bench, 8, dither=False)
+    trigs = [t for t in bench.trigs if run["enable"] <= t[0] <= run["stopped"]]
+    times = [t for t, _ in trigs]
+    gaps = intervals(trigs)
+
+    # 224 cycles apart while tokens are left, then one trigger per refill
+    empty = next(k for k, gap in enumerate(gaps) if gap != interval)
+    assert gaps[:empty] == [interval] * empty, gaps[:empty]
+    assert interval < gaps[empty] <= refill, gaps[empty]
+    late = [(times[k + 1], gap) for k, gap in enumerate(gaps) if k > empty and gap != refill]
+    assert not late, f"triggers not one refill after the last: {late[:8]}"
+
+    # first shots of running and of zoom-only periods once the bucket is empty
+    since = times[empty + 1]
+    stop = min(c for c in bench.stops_seen if c >= run["enable"])
+    firsts = [s["cycle"] for s in bench.live_shots() if s["first"] and s["cycle"] > since]
+    running = [c for c in firsts if c <= stop]
+    drain = [c for c in firsts if c > stop]
+    assert len(running) >= 3 and len(drain) == 2, (running, drain)
+
+    # each counted trigger adds its delay past the shot timer
+    for cycle in running:
+        added = bench.idle_at(cycle) - bench.idle_at(cycle - 1)
+        assert added == refill - SHOT_CYC, (cycle, added)
+
+    # never more than the depth plus one per refill in any window
+    for i, start in enumerate(times):
+        for j in range(i + depth, len(times)):
+            assert j - i + 1 <= depth + (times[j] - start) // refill + 1, (start, times[j])
+
+    results, _ = check_model(bench, [run])
+    record(dut, "1 column, 84+84 shots: bucket empty after trigger %d (cycle %d), "
+                "%d running and %d zoom-only first shots after it, every trigger %d "
+                "cycles after the last, idle %d in the run", empty + 1, since,
+           len(running), len(drain), refill, results[0]["idle"])
 
 
 @cocotb.test()

@@ -31,7 +31,7 @@ BUILDS = {
               "abort_in_strobe", "abort_in_drain", "idle_cut_short", "enable_in_init",
               "stop_before_first", "reset_mid_run"]),
     "default": ({}, ["rate_one_column", "abort_in_rate_hold", "rate_columns",
-                     "unequal_counts", "random_run"]),
+                     "rate_empty_boundary", "unequal_counts", "random_run"]),
     "sweep": ({}, ["no_idle_sweeps"]),
     "settings": ({}, ["idle_settings"]),
     "bucket": (dict(MIN_INTERVAL=224, BUCKET_DEPTH=3, REFILL_CYC=1000),
