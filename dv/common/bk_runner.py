@@ -12,10 +12,13 @@ import shutil
 import sys
 import uuid
 from pathlib import Path
+from xml.etree import ElementTree
 
 import pytest
 from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
+
+from bk_verdict import TargetMiss
 
 REPO = Path(__file__).resolve().parents[2]
 
@@ -163,18 +166,47 @@ def run(toplevel, sources, test_module, build_name, parameters=None,
         data = Path(COVERAGE_DIR) / f"{label}_{uuid.uuid4().hex[:12]}.dat"
         plusargs.append(f"+verilator+coverage+file+{data}")
 
-    results = runner.test(
-        hdl_toplevel=toplevel,
-        test_module=test_module,
-        testcase=testcase,
-        build_dir=build_dir,
-        test_dir=test_dir,
-        seed=seed,
-        plusargs=plusargs,
-        extra_env=env,
-    )
+    # Under pytest the runner exits on a failed test, so a run whose only
+    # failures are statistical misses is turned into TargetMiss here.
+    results = Path(test_dir).resolve() / "results.xml"
+    try:
+        runner.test(
+            hdl_toplevel=toplevel,
+            test_module=test_module,
+            testcase=testcase,
+            build_dir=build_dir,
+            test_dir=test_dir,
+            seed=seed,
+            plusargs=plusargs,
+            extra_env=env,
+            results_xml=str(results),
+        )
+    except SystemExit as failure:
+        misses = _target_misses(results) if failure.code == 1 else []
+        if misses:
+            raise TargetMiss("\n".join(misses)) from None
+        raise
     _, failed = get_results(results)
     assert failed == 0, f"{failed} cocotb test(s) failed in {test_module}"
+
+
+def _target_misses(results):
+    """Messages of the failed cocotb tests when every one failed on TargetMiss.
+
+    cocotb writes the type of the exception that ended a test into the
+    failure element of the results file. A test that failed in any other
+    way, or a missing file, gives an empty list.
+    """
+    if not results.is_file():
+        return []
+    misses, others = [], 0
+    for testcase in ElementTree.parse(results).getroot().iter("testcase"):
+        for element in testcase.findall("failure") + testcase.findall("error"):
+            if element.get("type") == TargetMiss.__name__:
+                misses.append(f"{testcase.get('name')}: {element.get('message')}")
+            else:
+                others += 1
+    return [] if others else misses
 
 
 def _build_lock(toplevel, sources, parameters, defines, extra_args):

@@ -514,6 +514,7 @@ class HostEnv(TopEnv):
         self.frames = []
         self.frame_end_cycles = []
         self.errors = self.sb.errors
+        self.misses = []
         self._reset_state()
         self.shadow = dict(SHADOW_RESET)
         self.current_regs = dict(SHADOW_RESET)

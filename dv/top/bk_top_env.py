@@ -28,6 +28,7 @@ from bk_top_fields import (HUPD_FIELDS, JOB_FIELDS, OFFER_FIELDS, RD_BEAT_FIELDS
                            REC_END, REC_END_DROP, REC_START, SHOT_FIELDS,
                            col_info, plan_windows, unpack, width)
 from bk_top_scoreboard import Scoreboard
+from bk_verdict import TargetMiss
 from stim.photon_mc import arrival_offset
 
 PLAY_DEPTH  = 32
@@ -194,6 +195,7 @@ class TopEnv:
         self.frames = []
         self.frame_end_cycles = []     # cycle of every tlast transfer, in frame order
         self.errors = self.sb.errors
+        self.misses = []
         self._reset_state()
         self.shadow = dict(SHADOW_RESET)
         self.current_regs = dict(SHADOW_RESET)
@@ -1113,6 +1115,12 @@ class TopEnv:
         if not condition:
             self.sb.error(text)
 
+    def target(self, condition, text):
+        """Record a missed statistical target, reported apart from the errors."""
+        if not condition:
+            self.misses.append(text)
+            self.log.warning("target missed: %s", text)
+
     async def final_checks(self, counters=True, weights=True, figures=None):
         """Register checks at the end of a test, with the sequencer idle.
 
@@ -1316,8 +1324,12 @@ class TopEnv:
         self.drain()
         self.sb.finish()
         if self.sb.errors:
-            shown = "\n".join(self.sb.errors[:20])
-            raise AssertionError(f"{len(self.sb.errors)} check(s) failed:\n{shown}")
+            shown = self.sb.errors[:20] + [f"target missed: {text}" for text in self.misses]
+            raise AssertionError(f"{len(self.sb.errors)} check(s) failed:\n" + "\n".join(shown))
+
+        # a miss fails the test as its own type only when nothing else failed
+        if self.misses:
+            raise TargetMiss("\n".join(self.misses))
 
 
 # =============================================================================

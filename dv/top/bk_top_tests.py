@@ -634,7 +634,7 @@ async def _pre_gate_ambient(dut, name, seed, stride, columns):
     dut._log.info("ambient error %.2f%% (spread %.2f%%), without entries %.2f%%",
                   100 * error, 100 * spread, 100 * error_plain)
     env.check(not bound_errors, f"A_sum outside the float bound: {bound_errors[:4]}")
-    env.check(abs(error) < 0.05, f"ambient mean error {error:.3f}")
+    env.target(abs(error) < 0.05, f"ambient mean error {error:.3f}")
     await conclude(env)
 
 
@@ -1084,11 +1084,12 @@ async def test_xt_near_target(dut):
     first_with_target = len(env.columns) + 1
     await env.run_columns(10, 10 * CYCLES_COLUMN, DRAIN_CYCLES)
     want = expected_bin(scene, 0, 3.0) - 64
-    flagged, missed = [], []
+    flagged, missed, trials = [], [], 0
     for seq, per_channel in echoes_of(env).items():
         if seq < first_with_target:
             continue
         for ch in near:
+            trials += 1
             echoes = [e for e in per_channel.get(ch, []) if abs(echo_bins(e) - want) <= 2]
             if not echoes:
                 missed.append((seq, ch))
@@ -1096,10 +1097,10 @@ async def test_xt_near_target(dut):
                 flagged.append((seq, ch))
     held = [r.xtalk.weights for seq, r in sorted(env.sb.results.items())
             if seq == first_with_target - 1 and r.xtalk is not None]
-    await conclude(env, "xt_near_target", {"missed": len(missed), "unflagged": len(flagged)},
-                   finish=False)
-    env.check(not missed, f"near target not detected: {missed[:6]}")
-    env.check(not flagged, f"records of a frozen channel without double_talk: {flagged[:6]}")
+    await conclude(env, "xt_near_target", {"channel_columns": trials, "missed": len(missed),
+                                           "unflagged": len(flagged)}, finish=False)
+    env.target(not missed, f"near target not detected: {missed[:6]}")
+    env.target(not flagged, f"records of a frozen channel without double_talk: {flagged[:6]}")
     if held and env.weights:
         moved = [ch for ch in near if env.weights[ch] != [int(w) for w in held[0][ch]]]
         env.check(not moved, f"channels with a near target adapted: {moved}")
@@ -1131,8 +1132,8 @@ async def test_xt_wide_object(dut):
     figures = {"columns_with_object": last - first + 1, "found_in_last": len(found),
                "found_per_column": per_column}
     env.check(last - first + 1 >= held, f"object held over {last - first + 1} columns")
-    env.check(len(found) == env.num_ch,
-              f"object found on {len(found)} of {env.num_ch} channels in the last column")
+    env.target(len(found) == env.num_ch,
+               f"object found on {len(found)} of {env.num_ch} channels in the last column")
     await conclude(env, "xt_wide_object", figures)
 
 
@@ -1175,7 +1176,7 @@ async def test_xt_ranges(dut):
             want = expected_bin(scene, ch, ranges[ch % 4]) - 64
             if not any(abs(echo_bins(e) - want) <= 2 for e in per_channel.get(ch, [])):
                 missed.append((seq, ch, ranges[ch % 4], loads[(ch // 4) % 2]))
-    env.check(not missed, f"targets missed: {missed[:6]}")
+    env.target(not missed, f"targets missed: {missed[:6]}")
     await conclude(env, "xt_ranges", {"missed": len(missed)})
 
 
@@ -1700,7 +1701,8 @@ async def test_close_echoes(dut):
     await env.enable(mc_source(env, mc.Scene(channels=channels), mc.SEED_CLOSE_ECHOES))
     await env.run_columns(3, 5 * PERIOD_CYCLES, DRAIN_CYCLES)
 
-    failures, counted = [], {separation: 0 for separation in CLOSE_SEPARATIONS}
+    failures, missing = [], []
+    counted = {separation: 0 for separation in CLOSE_SEPARATIONS}
     for seq, per_channel in echoes_of(env).items():
         result = env.sb.results.get(seq)
         for ch in range(env.num_ch):
@@ -1708,8 +1710,8 @@ async def test_close_echoes(dut):
             echoes = [e for e in per_channel.get(ch, []) if not e.coarse_only]
             found = [nearest_echo(echoes, d, ZOOM_MATCH_M) for d in (near, far)]
             if None in found:
-                failures.append((seq, ch, separation, "echo missing",
-                                 [round(echo_distance(e), 3) for e in per_channel.get(ch, [])]))
+                missing.append((seq, ch, separation,
+                                [round(echo_distance(e), 3) for e in per_channel.get(ch, [])]))
                 continue
             if result is None or result.plan is None:
                 failures.append((seq, ch, separation, "no plan"))
@@ -1721,7 +1723,8 @@ async def test_close_echoes(dut):
                 continue
             counted[separation] += 1
     report_figure(dut, "close_echoes", {"resolved": {str(k): v for k, v in counted.items()},
-                                        "failures": len(failures)})
+                                        "missing": len(missing), "failures": len(failures)})
+    env.target(not missing, f"close echoes with an echo missing: {missing[:6]}")
     env.check(not failures, f"close echoes not resolved as specified: {failures[:6]}")
     await conclude(env)
 
@@ -1837,9 +1840,9 @@ async def test_flood_second_echo(dut):
     report_figure(dut, "flood_second_echo", {
         "trials": len(ratios), "missing": len(missing), "ratio_mean": round(mean, 4),
         "ratio_spread": round(float(np.std(ratios)), 4) if ratios else None})
-    env.check(not missing, f"one of the two echoes missing: {missing[:6]}")
-    env.check(abs(mean - 1.0) <= INTENSITY_RATIO_LIMIT,
-              f"second to first intensity {mean:.3f}, truth 1")
+    env.target(not missing, f"one of the two echoes missing: {missing[:6]}")
+    env.target(abs(mean - 1.0) <= INTENSITY_RATIO_LIMIT,
+               f"second to first intensity {mean:.3f}, truth 1")
     await conclude(env)
 
 

@@ -16,6 +16,7 @@ for _path in (DV, DV / "common", DV / "top", DV / "model"):
         sys.path.insert(0, str(_path))
 
 from bk_runner import BUILD, REPO, read_filelist, run  # noqa: E402
+from bk_verdict import TargetMiss  # noqa: E402
 
 NUM_CH     = int(os.environ.get("BK_NUM_CH", "32"))
 TB         = DV / "tb" / "tb_top.sv"
@@ -113,24 +114,25 @@ LONG = {"test_laser_never_idles", "test_false_echo_quiet", "test_false_echo_brig
 
 
 # Failing tests stay in the suite, each listed in the README's known issues.
+# Each is expected to fail on TargetMiss alone, which the environment raises
+# only when every other check of the run passed.
 KNOWN_FAILING = {
     "test_xt_ranges": "at 20 Mcps a 170 m target of one photon per shot lies where few "
-                      "shots are still live, and 6 of its 16 channel-columns miss it on the "
-                      "zoom build (the model agrees)",
-    "test_pre_gate_ambient": "16 samples give a standard error near 2.2%, so the "
-                             "5% check on their mean fails by chance",
-    "test_xt_near_target": "a 3 m target that appears in mid-column is partly learned "
-                           "before the freeze rules fire, and one channel-column misses it "
-                           "(the model agrees)",
+                      "shots are still live, and 6 of its 16 channel-columns miss it with "
+                      "the zoom pass (the model agrees)",
+    "test_pre_gate_ambient": "the mean of 16 samples reads +5.03% against the 5% limit, "
+                             "with a standard error near 1.8%, so the check cannot decide",
+    "test_xt_near_target": "a 3 m target in the crosstalk region is found in all 25 "
+                           "channel-columns, but in 1 neither freeze detector fired, so "
+                           "its records carry no double-talk flag (the model agrees)",
     "test_close_echoes": "2 of the 33 channel-columns with echoes one coarse bin apart "
                          "report only the near echo (the model agrees)",
-    "test_flood_second_echo": "under 20 Mcps about 17 shots are live at the bin of the weak echo "
-                              "10 ns behind the first, so the model itself misses it in about 16% "
-                              "of trials, and scoring only the trials that find both gives a mean "
-                              "ratio near 1.10 against a ratio of mean F of 0.994",
+    "test_flood_second_echo": "under 20 Mcps the one-photon echo 10 ns behind another is "
+                              "missed in 11 of 96 trials, and the intensity ratio over the "
+                              "85 that find both is 1.134 against 1 (the model agrees)",
     "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
-                           "found on 2 to 6 of 8 channels per column at 128 shots, not on "
-                           "all (the model agrees)",
+                           "found on 4 to 7 of 8 channels per column over 40 columns at "
+                           "128 + 29 shots, and on 6 in the last (the model agrees)",
 }
 
 
@@ -138,7 +140,8 @@ def _params(names=None):
     for name in TESTS if names is None else names:
         marks = []
         if name in KNOWN_FAILING:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], raises=TargetMiss,
+                                           strict=True))
         if name in LONG:
             marks.append(pytest.mark.long)
         yield pytest.param(name, marks=marks, id=name)
