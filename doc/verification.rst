@@ -525,7 +525,7 @@ Test                                Stimulus and what it checks
                                     Pre-pulse ambient within 5% of truth on
                                     average, ``A_sum`` within the float64 bound,
                                     and the same figure with the entry records
-                                    removed. Expected failure.
+                                    removed. The 5% check is a known miss.
 ``test_pre_gate_ambient_wide``      The same on all 32 channels over three
                                     columns (96 samples).
 ``test_flood_echo_live_floor``      20 Mcps on all channels, a 100 m target on
@@ -751,13 +751,14 @@ Test                                Stimulus and what it checks
                                     five channels, ten columns. The target is
                                     found in every later column, every echo of
                                     those channels carries ``double_talk``, and
-                                    their weights do not move. Expected failure.
+                                    their weights do not move. The flag in every
+                                    column is a known miss.
 ``test_xt_wide_object``             8 channels only. Glass of 0.25, three
                                     calibration columns, 128 + 29 shots, then a
                                     2.4 m object of 0.2 photons per shot on every
                                     channel for 40 columns. The object is found
-                                    on every channel in the last column. Expected
-                                    failure.
+                                    on every channel in the last column, which
+                                    is a known miss.
 ``test_xt_long_glass``              8 channels only. Glass of 0.25, four
                                     calibration columns, 32 + 29 shots, 100
                                     columns after calibration. Echoes in the
@@ -767,7 +768,8 @@ Test                                Stimulus and what it checks
                                     per shot, at 2 or 20 Mcps in groups of four
                                     channels, 128 + 128 shots, four columns,
                                     canceller not calibrated. Every target found
-                                    within two bins. Expected failure.
+                                    within two bins, a known miss at 170 m and
+                                    20 Mcps.
 ``test_xt_large_mu``                Glass of 0.5, 400 reference photons per shot,
                                     ``mu`` written as ``0xFFFF`` and ``eps`` as
                                     1, three calibration columns, eight columns.
@@ -812,9 +814,10 @@ Test                                Stimulus and what it checks
 ``test_close_echoes``               Two targets of 1.5 photons per shot one, two
                                     or three coarse bins apart behind 60 m,
                                     three columns. Both are reported as zoom
-                                    echoes within 0.15 m, from one window up to
-                                    two bins apart and from two windows at three.
-                                    Expected failure.
+                                    echoes within 0.15 m, which is a known miss
+                                    at one bin. Where both are found, they come
+                                    from one window up to two bins apart and
+                                    from two windows at three.
 ``test_four_groups``                Targets at 20, 55, 100 and 160 m of 1.5, 2,
                                     0.5 and 1.2 photons per shot, three columns.
                                     Three zoom echoes and one coarse-only echo,
@@ -827,8 +830,8 @@ Test                                Stimulus and what it checks
                                     apart behind 60 m at 20 Mcps, three columns.
                                     Both are reported as zoom echoes, and the
                                     mean ratio of their intensities is within
-                                    10% of the true ratio of 1. Expected
-                                    failure.
+                                    10% of the true ratio of 1. Both checks are
+                                    known misses.
 ``test_flood_second_echo_strong``   As ``test_flood_second_echo`` with 1.75
                                     photons per shot in the second target. Both
                                     are reported as zoom echoes, and the ratio
@@ -1021,6 +1024,15 @@ Test                                Stimulus and what it checks
                                     record, counter and weight matches the
                                     model.
 ==================================  ==============================================
+
+The six tests with a known miss above are expected failures, with the
+figures of the README's known issues 3 to 8. A missed statistical check of
+these tests is recorded apart from the other checks, and the environment
+raises it as ``TargetMiss`` only when every other check of the run has
+passed. pytest expects exactly that type, with ``strict`` set. A record,
+counter or weight unlike the model's, an assertion, the watchdog or a
+time-out fails such a test as it fails every other test, and so does a pass,
+so a test that meets its target must leave ``KNOWN_FAILING``.
 
 ``test_top`` runs every test above except the eleven marked for 8 channels
 only and ``test_xt_glass_lanes``. ``test_top_8ch`` runs the configuration of
@@ -2231,6 +2243,17 @@ Reset with a halted ring in mid-burst         ``test_dma_error_reset_data``,
 Reset with a failed read ahead held           ``test_dma_error_reset_read_ahead``
 ============================================  ====================================
 
+Three of these scenarios are reached only by expected failures (section
+3.1), in which every check but the named statistical one applies as in
+every other test. In ``test_xt_near_target`` the target inside the
+crosstalk region must be found in every column and its channels must not
+adapt, and the double-talk flag in every column is the known miss. In
+``test_xt_wide_object`` the object must be held over 40 columns, and its
+detection on every channel of the last column is the known miss. In
+``test_close_echoes`` two echoes one coarse bin apart must share one window
+wherever both are found, and both being found in every channel-column is
+the known miss.
+
 4.5 Measured coverage
 ---------------------
 
@@ -2835,18 +2858,21 @@ stall holds the same boundaries by the same amounts, because at 64 + 64
 shots and 32 channels the DSP work of a period outlasts its shots. The check
 now excludes the first trigger of a period.
 
-``test_xt_ranges``, ``test_xt_near_target``, ``test_xt_wide_object``,
-``test_close_echoes`` and ``test_flood_second_echo`` are expected failures
-of detection. The last two failed on their own checks alone, with every
-record matching the model. ``test_close_echoes`` passed at 8 channels, where
-it has 9 one-bin pairs instead of 33. ``test_xt_ranges``,
-``test_xt_near_target`` and ``test_pre_gate_ambient`` were run again with
-``--runxfail`` on the earlier build, and each failed on its own check alone,
-with every record matching the model. The failure message of
-``test_xt_wide_object`` was not read. ``test_pre_gate_ambient`` stays in
-the suite as an expected failure. Its 16 samples have a standard error near
-2.2%, so the 5% check on their mean is too weak to decide, and
-``test_pre_gate_ambient_wide`` makes the same measurement on 96 samples.
+The six expected failures were run once each on the RTL of revision
+``acc2cf2``, two at a time with pytest on a shared machine. Each failed on
+``TargetMiss`` alone, so every record, counter and weight equalled the model
+and no assertion fired. The figures are those of the README's known issues 3
+to 8. In ``test_xt_near_target`` no channel-column missed the target, and 1
+of 25 (column 8, channel 22) carried no double-talk flag.
+``test_pre_gate_ambient`` read +5.03% over 16 samples (spread 7.26%), so its
+standard error is near 1.8% and the 5% check on their mean is too weak to
+decide. ``test_pre_gate_ambient_wide`` makes the same measurement on 96
+samples and passed at +0.05%, and ``test_flood_second_echo_strong`` passed
+at a ratio of mean intensities of 1.598 against 1.75. A copy whose
+scoreboard changed one bit of one expected echo beat failed
+``test_close_echoes`` on that beat. ``test_close_echoes`` passed at 8
+channels on the earlier build, where it has 9 one-bin pairs instead of 33,
+and is not run there.
 
 ``test_abort_zoom_tail`` first failed with data. Column 1 left in part,
 with a header count of 24 and two of the four echoes of channel 7, and its

@@ -230,18 +230,22 @@ review or reasoning.
    boundaries, although a commit accepts them. This is derived and was not
    run. In the zoom-only periods of a stop a period can be 69 cycles shorter
    than `W`, which only the margin covers.
-3. `test_pre_gate_ambient` fails its 5% check by chance: its 16 samples give
-   a standard error near 2.2%, so the check cannot decide. It stays in the
-   suite as an expected failure, and `test_pre_gate_ambient_wide` (96
-   samples) measures +0.05%.
+3. `test_pre_gate_ambient` (expected failure): the mean of its 16 samples
+   reads +5.03% against the 5% limit, with a standard error near 1.8%, so
+   the check cannot decide. `test_pre_gate_ambient_wide` (96 samples)
+   measures +0.05%.
 4. `test_xt_wide_object` (expected failure): a 0.2 photons-per-shot object
    at 2.4 m behind a 0.25 glass return is found on 4 to 7 of 8 channels per
-   column at 128 + 29 shots, so the required "still detected in the last
-   column" is not met. The model agrees, so the cause is the detection
-   rule's sensitivity in the crosstalk region, not learning.
-5. `test_xt_near_target` (expected failure): a 3 m target that appears in
-   mid-column is partly learned before the freeze rules fire, and one
-   channel-column misses it (the model agrees).
+   column over 40 columns at 128 + 29 shots, and on 6 in the last, so the
+   required "still detected in the last column" is not met. The model
+   agrees, so the cause is the detection rule's sensitivity in the
+   crosstalk region, not learning.
+5. `test_xt_near_target` (expected failure): a 3 m target of 0.5 photons
+   per shot placed in the crosstalk region after calibration is found in
+   all 25 channel-columns, and the weights of its channels do not move. In
+   1 of them neither freeze detector fired, so the hold-over alone kept the
+   channel frozen and its records carry no double-talk flag (the model
+   agrees).
 6. `test_xt_ranges` (expected failure): at 20 Mcps a 170 m target of one
    photon per shot lies where few shots are still live, and 6 of its 16
    channel-columns miss it with the zoom pass (the model agrees).
@@ -252,8 +256,8 @@ review or reasoning.
    interpolated coarse positions, the present one).
 8. `test_flood_second_echo` (expected failure): under 20 Mcps about 17 shots
    are live at the bin of a one-photon echo 10 ns behind another, so it is
-   missed in 11 of 96 trials, and the intensity ratio over the trials that
-   find both is 1.134 against 1. The model predicts the same.
+   missed in 11 of 96 trials, and the intensity ratio over the 85 trials
+   that find both is 1.134 against 1 (the model agrees).
    `test_flood_second_echo_strong` (1.75 photons) passes with the ratio of
    mean intensities 8.7% under the truth against a 10% limit.
 9. After calibration, a step change of the crosstalk above the detection
