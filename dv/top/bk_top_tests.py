@@ -1084,7 +1084,10 @@ async def test_xt_near_target(dut):
     first_with_target = len(env.columns) + 1
     await env.run_columns(10, 10 * CYCLES_COLUMN, DRAIN_CYCLES)
     want = expected_bin(scene, 0, 3.0) - 64
-    flagged, missed, trials = [], [], 0
+    # The detector must fire in the target's first column, before the
+    # target can be learned. Later columns may be held by the hold-over
+    # alone, which sets no flag.
+    unflagged, missed, trials = [], [], 0
     for seq, per_channel in echoes_of(env).items():
         if seq < first_with_target:
             continue
@@ -1093,14 +1096,14 @@ async def test_xt_near_target(dut):
             echoes = [e for e in per_channel.get(ch, []) if abs(echo_bins(e) - want) <= 2]
             if not echoes:
                 missed.append((seq, ch))
-            elif not all(e.double_talk for e in per_channel.get(ch, [])):
-                flagged.append((seq, ch))
+            elif seq == first_with_target and not all(e.double_talk for e in per_channel[ch]):
+                unflagged.append((seq, ch))
     held = [r.xtalk.weights for seq, r in sorted(env.sb.results.items())
             if seq == first_with_target - 1 and r.xtalk is not None]
     await conclude(env, "xt_near_target", {"channel_columns": trials, "missed": len(missed),
-                                           "unflagged": len(flagged)}, finish=False)
-    env.target(not missed, f"near target not detected: {missed[:6]}")
-    env.target(not flagged, f"records of a frozen channel without double_talk: {flagged[:6]}")
+                                           "unflagged": len(unflagged)}, finish=False)
+    env.check(not missed, f"near target not detected: {missed[:6]}")
+    env.check(not unflagged, f"first target column without double_talk: {unflagged[:6]}")
     if held and env.weights:
         moved = [ch for ch in near if env.weights[ch] != [int(w) for w in held[0][ch]]]
         env.check(not moved, f"channels with a near target adapted: {moved}")

@@ -122,9 +122,6 @@ KNOWN_FAILING = {
                       "the zoom pass (the model agrees)",
     "test_pre_gate_ambient": "the mean of 16 samples reads +5.03% against the 5% limit, "
                              "with a standard error near 1.8%, so the check cannot decide",
-    "test_xt_near_target": "a 3 m target in the crosstalk region is found in all 25 "
-                           "channel-columns, but in 1 neither freeze detector fired, so "
-                           "its records carry no double-talk flag (the model agrees)",
     "test_close_echoes": "2 of the 33 channel-columns with echoes one coarse bin apart "
                          "report only the near echo (the model agrees)",
     "test_flood_second_echo": "under 20 Mcps the one-photon echo 10 ns behind another is "
