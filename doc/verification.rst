@@ -1738,7 +1738,9 @@ cycle with the one before. Its assertions are listed below.
 Assertion          Rule
 =================  =========================================================
 ``a_reset_zero``   after a reset cycle the counter reads 0
-``a_clear_zero``   after a cycle with its clear it reads 0, whatever ``k``
+``a_cleared``      after a cycle with its clear it reads 0, or ``k`` for the
+                   six event counters, whose clear keeps the increment of
+                   its own cycle
 ``a_never_down``   otherwise the counter never decreases
 ``a_full_stays``   otherwise 0xFFFFFFFF stays 0xFFFFFFFF, for any ``k``
 ``a_step_added``   otherwise a counter below 0xFFFFFFFF reads

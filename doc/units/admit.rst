@@ -221,11 +221,17 @@ last item has left. Offers and records at the input ports themselves are not
 included.
 
 Each channel has four 32-bit saturating counters, listed below. Increments
-pass through one register stage. ``i_cnt_clear`` zeroes every counter and
-drops the increment that lands in the same cycle, so after a clear in cycle
-``k`` an offer is counted when it arrived in cycle ``k - 1`` or later. The
-selected counters are registered and read zero when ``i_cnt_sel`` is not in
-``CH_BASE`` to ``CH_BASE + ENG_CH - 1``.
+pass through one register stage. The selected counters are registered and
+read zero when ``i_cnt_sel`` is not in ``CH_BASE`` to
+``CH_BASE + ENG_CH - 1``. ``i_cnt_clear`` in cycle ``k`` zeroes every counter
+and the selected counters at the edge that ends ``k``, so the outputs read 0
+in ``k + 1``. The counters keep the increment that lands in cycle ``k``, which
+the outputs show first in ``k + 2``, and drop every earlier one. At the host
+this is the rule of the interface specification (sections 4 and 8): a clear
+drops every increment that a read would show first in the cycle after the
+clear or earlier. After a clear in cycle ``k`` an offer therefore counts when
+it arrived in cycle ``k - 2`` or later, and a grant when it was on ``o_upd``
+in cycle ``k`` or later.
 
 ==================  ====================================================
 Counter             Counts
@@ -248,6 +254,8 @@ Marker to slot update                      end of cycle ``m + 1``
 Marker to first ``o_tr`` of the ending
 shot                                       11 at the earliest
 ``i_cnt_sel`` to ``o_cnt_*``               1
+Offer to ``o_cnt_offered``                 4
+``o_upd`` to ``o_cnt_accepted``            2
 =========================================  ===========================
 
 The ending shot's non-guaranteed events may still leave on ``o_upd`` up to
@@ -320,15 +328,15 @@ Test                     Stimulus
 =======================  =====================================================
 
 ``counter_clear_sweep`` was added later and passes at both sizes. Its offered
-and accepted counts must equal the checker's exactly. They follow from section
-6, where every increment passes one register stage. An offer in cycle ``t``
-counts after a clear in cycle ``t + 1`` or earlier. A grant reaches ``o_upd``
-one cycle later, in cycle ``u``, and counts after a clear in cycle ``u - 1``
-or earlier. Section 6 does not give the cycle in which a truncation or a
-not-kept event counts, so for those the test requires only that no count from
-before a clear survives, that the swept one counts 0 or 1 times, and that it
-is kept by the early clears and dropped by the late ones with exactly one step
-between. The test logs the step it finds for each counter.
+and accepted counts must equal the checker's exactly. They follow from the
+clear rule and the latencies of section 6. An offer in cycle ``t`` counts
+after a clear in cycle ``t + 2`` or earlier, and a grant on ``o_upd`` in cycle
+``u`` after a clear in cycle ``u`` or earlier. Section 6 does not give the
+cycle in which a truncation or a not-kept event counts, so for those the test
+requires only that no count from before a clear survives, that the swept one
+counts 0 or 1 times, and that it is kept by the early clears and dropped by
+the late ones with exactly one step between. The test logs the step it finds
+for each counter.
 
 Not covered by the tests: counter saturation at ``2^32 - 1`` and ``G`` above
 4 (asserted at the input instead). The saturation and the clear of the four

@@ -165,10 +165,13 @@ and the channel registers of channels ``NUM_CH`` to 31. The shadow set and
 the context slots hold channel entries only for the channels of the build,
 and the ``CHAN_EN`` bits of absent channels are stored but not used.
 
-The write-one bits of ``CTRL`` and ``CNT_CLEAR`` act in the cycle after the
-access phase. ``o_enable``, ``o_stop``, ``o_abort``, ``o_cal`` and
-``o_cnt_clear`` are one-cycle pulses in that cycle, and the commit is pending
-from that cycle. ``CTRL`` bits 0 to 2 and ``CNT_CLEAR`` read as zero.
+The write-one bits of ``CTRL`` act in the cycle after the access phase.
+``o_enable``, ``o_stop``, ``o_abort`` and ``o_cal`` are one-cycle pulses in
+that cycle, and the commit is pending from that cycle. ``o_cnt_clear`` is
+decoded from the register bus without a register and is high in the cycle of
+the ``CNT_CLEAR`` request itself, so the counter units zero their counters and
+read registers at the edge that ends that cycle. ``CTRL`` bits 0 to 2 and
+``CNT_CLEAR`` read as zero.
 
 ``OVERRUNS``, ``COL_DROPS``, ``COL_DONE`` and ``REC_ERRS`` are 32-bit counters
 that stop at ``0xFFFFFFFF``. They are cleared only by reset. ``COL_DROPS``

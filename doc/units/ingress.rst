@@ -204,9 +204,14 @@ port-contract-error counter. ``o_cnt_order`` and ``o_cnt_port`` show the
 counters of lane ``i_cnt_sel`` one cycle after the selection. Selection 32 is
 the reference lane at every channel count, and a selection that names no lane
 of the build (8 to 31 at 8 channels, or above 32) reads zero.
-``i_cnt_clear`` clears every counter and wins over
-an increment in the same cycle. ``o_port_err`` is high for one cycle after
-any counter increments.
+``i_cnt_clear`` in cycle ``k`` zeroes every counter and both read registers
+at the edge that ends ``k``, so the outputs read 0 in ``k + 1``. The read
+registers lag the counters by one cycle, so an error that a lane reports in
+cycle ``k`` still counts and shows first in ``k + 2``, and every earlier one is
+dropped. At the host this is the rule of the interface specification
+(sections 4 and 8): a clear drops every increment that a read would show
+first in the cycle after the clear or earlier. ``o_port_err`` is high for one
+cycle after any counter increments.
 
 4 Pending items
 ===============

@@ -24,7 +24,7 @@ module bk_admit_lane_count_check
 );
 
   // The lane registers each increment once before it adds it, so an offer
-  // or a grant counts one cycle later, and a clear drops the increment that
+  // or a grant counts one cycle later, and a clear keeps the increment that
   // waits in its own cycle.
   logic offer_seen_r;
   logic grant_seen_r;
@@ -39,7 +39,9 @@ module bk_admit_lane_count_check
     end
   end
 
-  bk_count_check u_offered (
+  bk_count_check #(
+      .CLEAR_KEEPS_STEP(1'b1)
+  ) u_offered (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_cnt_clear),
@@ -47,7 +49,9 @@ module bk_admit_lane_count_check
       .i_count(i_cnt_offered)
   );
 
-  bk_count_check u_accepted (
+  bk_count_check #(
+      .CLEAR_KEEPS_STEP(1'b1)
+  ) u_accepted (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_cnt_clear),
@@ -55,7 +59,9 @@ module bk_admit_lane_count_check
       .i_count(i_cnt_accepted)
   );
 
-  bk_count_check u_trunc (
+  bk_count_check #(
+      .CLEAR_KEEPS_STEP(1'b1)
+  ) u_trunc (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_cnt_clear),
@@ -64,7 +70,8 @@ module bk_admit_lane_count_check
   );
 
   bk_count_check #(
-      .STEP_W(QCNT_W)
+      .STEP_W          (QCNT_W),
+      .CLEAR_KEEPS_STEP(1'b1)
   ) u_notkept (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

@@ -5,7 +5,8 @@
 module bk_count_check
   import bk_pkg::*;
 #(
-    parameter int STEP_W = 1
+    parameter int STEP_W           = 1,
+    parameter bit CLEAR_KEEPS_STEP = 1'b0
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
@@ -40,10 +41,15 @@ module bk_count_check
   logic               counting;
   logic [  SUM_W-1:0] sum;
   logic [CNT32_W-1:0] expect_count;
+  logic [CNT32_W-1:0] clear_count;
 
   assign counting     = armed_r && i_rst_n && !i_clear;
   assign sum          = SUM_W'(i_count) + SUM_W'(i_step);
   assign expect_count = (sum > SUM_W'(COUNT_FULL)) ? COUNT_FULL : sum[CNT32_W-1:0];
+
+  // a counter read through a register restarts from the step of its clear
+  assign clear_count  = !CLEAR_KEEPS_STEP ? '0 :
+                        (SUM_W'(i_step) > SUM_W'(COUNT_FULL)) ? COUNT_FULL : CNT32_W'(i_step);
 
   // ==========================================================================
   // Assertions
@@ -53,8 +59,8 @@ module bk_count_check
   a_reset_zero :
   assert property (@(posedge i_clk) !i_rst_n |=> i_count == '0);
 
-  a_clear_zero :
-  assert property (@(posedge i_clk) i_rst_n && i_clear |=> i_count == '0);
+  a_cleared :
+  assert property (@(posedge i_clk) i_rst_n && i_clear |=> i_count == $past(clear_count));
 
   a_never_down :
   assert property (@(posedge i_clk) counting |=> i_count >= $past(i_count));

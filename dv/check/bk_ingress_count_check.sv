@@ -19,7 +19,9 @@ module bk_ingress_count_check
 );
 
   for (genvar c = 0; c < LANES; c++) begin : g_lane
-    bk_count_check u_order (
+    bk_count_check #(
+        .CLEAR_KEEPS_STEP(1'b1)
+    ) u_order (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_clear(i_cnt_clear),
@@ -27,7 +29,9 @@ module bk_ingress_count_check
         .i_count(i_order_count[c])
     );
 
-    bk_count_check u_port (
+    bk_count_check #(
+        .CLEAR_KEEPS_STEP(1'b1)
+    ) u_port (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_clear(i_cnt_clear),

@@ -93,7 +93,7 @@ module bk_admit_lane_count_fv
   // ==========================================================================
 
   // The lane registers each increment once before it adds it, so an offer
-  // or a grant counts one cycle later, and a clear drops the increment that
+  // or a grant counts one cycle later, and a clear keeps the increment that
   // waits in its own cycle.
   logic offer_seen_r;
   logic grant_seen_r;
@@ -116,7 +116,9 @@ module bk_admit_lane_count_fv
     end
   end
 
-  bk_count_fv u_offered (
+  bk_count_fv #(
+      .CLEAR_KEEPS_STEP(1'b1)
+  ) u_offered (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_cnt_clear),
@@ -124,7 +126,9 @@ module bk_admit_lane_count_fv
       .i_count(cnt_offered)
   );
 
-  bk_count_fv u_accepted (
+  bk_count_fv #(
+      .CLEAR_KEEPS_STEP(1'b1)
+  ) u_accepted (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_cnt_clear),
@@ -132,7 +136,9 @@ module bk_admit_lane_count_fv
       .i_count(cnt_accepted)
   );
 
-  bk_count_fv u_trunc (
+  bk_count_fv #(
+      .CLEAR_KEEPS_STEP(1'b1)
+  ) u_trunc (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_clear(i_cnt_clear),
@@ -141,7 +147,8 @@ module bk_admit_lane_count_fv
   );
 
   bk_count_fv #(
-      .STEP_W(QCNT_W)
+      .STEP_W          (QCNT_W),
+      .CLEAR_KEEPS_STEP(1'b1)
   ) u_notkept (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

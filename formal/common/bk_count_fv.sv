@@ -5,7 +5,8 @@
 module bk_count_fv
   import bk_pkg::*;
 #(
-    parameter int STEP_W = 1
+    parameter int STEP_W           = 1,
+    parameter bit CLEAR_KEEPS_STEP = 1'b0
 ) (
     input logic               i_clk,
     input logic               i_rst_n,
@@ -34,6 +35,7 @@ module bk_count_fv
   logic [CNT32_W-1:0] count_r;
   logic [  SUM_W-1:0] sum;
   logic [CNT32_W-1:0] expect_count;
+  logic [CNT32_W-1:0] clear_count;
 
   always_ff @(posedge i_clk) begin
     seen_r  <= 1'b1;
@@ -46,6 +48,10 @@ module bk_count_fv
   assign sum = SUM_W'(count_r) + SUM_W'(step_r);
   assign expect_count = (sum > SUM_W'(COUNT_FULL)) ? COUNT_FULL : sum[CNT32_W-1:0];
 
+  // a counter read through a register restarts from the step of its clear
+  assign clear_count = !CLEAR_KEEPS_STEP ? '0 :
+                       (SUM_W'(step_r) > SUM_W'(COUNT_FULL)) ? COUNT_FULL : CNT32_W'(step_r);
+
   // ==========================================================================
   // Properties
   // ==========================================================================
@@ -55,7 +61,7 @@ module bk_count_fv
       if (!rst_n_r) begin
         a_reset_zero : assert (i_count == '0);
       end else if (clear_r) begin
-        a_clear_zero : assert (i_count == '0);
+        a_cleared : assert (i_count == clear_count);
       end else begin
         a_never_down : assert (i_count >= count_r);
         a_full_stays : assert ((count_r != COUNT_FULL) || (i_count == COUNT_FULL));

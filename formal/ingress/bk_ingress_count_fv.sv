@@ -102,7 +102,9 @@ module bk_ingress_count_fv
   // ==========================================================================
 
   for (genvar c = 0; c < LANES; c++) begin : g_lane
-    bk_count_fv u_order (
+    bk_count_fv #(
+        .CLEAR_KEEPS_STEP(1'b1)
+    ) u_order (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_clear(i_cnt_clear),
@@ -110,7 +112,9 @@ module bk_ingress_count_fv
         .i_count(u_dut.order_count_r[c])
     );
 
-    bk_count_fv u_port (
+    bk_count_fv #(
+        .CLEAR_KEEPS_STEP(1'b1)
+    ) u_port (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_clear(i_cnt_clear),

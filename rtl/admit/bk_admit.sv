@@ -456,16 +456,16 @@ module bk_admit
       o_cnt_accepted <= '0;
       o_cnt_trunc    <= '0;
       o_cnt_notkept  <= '0;
-    end else if (cnt_ours) begin
-      o_cnt_offered  <= cnt_offered[cnt_local[CH_IDX_W-1:0]];
-      o_cnt_accepted <= cnt_accepted[cnt_local[CH_IDX_W-1:0]];
-      o_cnt_trunc    <= cnt_trunc[cnt_local[CH_IDX_W-1:0]];
-      o_cnt_notkept  <= cnt_notkept[cnt_local[CH_IDX_W-1:0]];
-    end else begin
+    end else if (i_cnt_clear || !cnt_ours) begin
       o_cnt_offered  <= '0;
       o_cnt_accepted <= '0;
       o_cnt_trunc    <= '0;
       o_cnt_notkept  <= '0;
+    end else begin
+      o_cnt_offered  <= cnt_offered[cnt_local[CH_IDX_W-1:0]];
+      o_cnt_accepted <= cnt_accepted[cnt_local[CH_IDX_W-1:0]];
+      o_cnt_trunc    <= cnt_trunc[cnt_local[CH_IDX_W-1:0]];
+      o_cnt_notkept  <= cnt_notkept[cnt_local[CH_IDX_W-1:0]];
     end
   end
 

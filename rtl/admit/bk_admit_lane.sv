@@ -368,7 +368,10 @@ module bk_admit_lane
   // ==========================================================================
 
   // Increments are registered once to keep the 32-bit adders off the pick
-  // path. A clear drops the increment that lands in its own cycle.
+  // path. A read sees the counters through the read registers of bk_admit,
+  // one cycle behind, so a clear zeroes both at the same edge and keeps the
+  // increment that lands in its own cycle, which a read would see only after
+  // that edge.
   assign inc_notkept = removed + QCNT_W'(arrive_space || arrive_discard);
 
   always_ff @(posedge i_clk) begin
@@ -387,10 +390,10 @@ module bk_admit_lane
       inc_trunc_r    <= (finalize != '0) && ended_upd[fin_slot];
       inc_notkept_r  <= inc_notkept;
       if (i_cnt_clear) begin
-        cnt_offered_r  <= '0;
-        cnt_accepted_r <= '0;
-        cnt_trunc_r    <= '0;
-        cnt_notkept_r  <= '0;
+        cnt_offered_r  <= CNT32_W'(inc_offered_r);
+        cnt_accepted_r <= CNT32_W'(inc_accepted_r);
+        cnt_trunc_r    <= CNT32_W'(inc_trunc_r);
+        cnt_notkept_r  <= CNT32_W'(inc_notkept_r);
       end else begin
         cnt_offered_r  <= sat_add(cnt_offered_r, CNT32_W'(inc_offered_r));
         cnt_accepted_r <= sat_add(cnt_accepted_r, CNT32_W'(inc_accepted_r));

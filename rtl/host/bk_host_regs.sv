@@ -293,7 +293,7 @@ module bk_host_regs
   logic                                   enable_r;
   logic                                   stop_r;
   logic                                   abort_r;
-  logic                                   cnt_clear_r;
+  logic                                   cnt_clear;
   logic                                   cal_r;
   logic                                   wsel_write_r;
 
@@ -586,6 +586,12 @@ module bk_host_regs
     irq_event[IRQ_COMMIT_ERR] = commit_refused;
   end
 
+  // The counter clear leaves in the cycle of its write request, unregistered,
+  // so that the counters and their read registers are zeroed at the edge that
+  // ends it, as a register of this file is written. A registered pulse would
+  // miss a counter read that follows the write directly.
+  assign cnt_clear = wr && (i_reg_addr == REG_CNT_CLEAR) && i_reg_strb[0] && i_reg_wdata[0];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_raw_r   <= '0;
@@ -600,7 +606,6 @@ module bk_host_regs
       enable_r    <= 1'b0;
       stop_r      <= 1'b0;
       abort_r     <= 1'b0;
-      cnt_clear_r <= 1'b0;
       cal_r       <= 1'b0;
     end else begin
       // an event in the clear cycle keeps its bit set
@@ -633,11 +638,10 @@ module bk_host_regs
       end
 
       // command pulses, one cycle after the access phase
-      enable_r    <= ctrl_wr && i_reg_wdata[CTRL_ENABLE];
-      stop_r      <= ctrl_wr && i_reg_wdata[CTRL_STOP];
-      abort_r     <= ctrl_wr && i_reg_wdata[CTRL_ABORT];
-      cal_r       <= ctrl_wr && i_reg_wdata[CTRL_CAL];
-      cnt_clear_r <= wr_ok && i_reg_addr == REG_CNT_CLEAR && i_reg_strb[0] && i_reg_wdata[0];
+      enable_r <= ctrl_wr && i_reg_wdata[CTRL_ENABLE];
+      stop_r   <= ctrl_wr && i_reg_wdata[CTRL_STOP];
+      abort_r  <= ctrl_wr && i_reg_wdata[CTRL_ABORT];
+      cal_r    <= ctrl_wr && i_reg_wdata[CTRL_CAL];
     end
   end
 
@@ -769,7 +773,7 @@ module bk_host_regs
   assign o_dither_en   = dither_r[0];
   assign o_dither_seed = (dither_r[31:16] == '0) ? 16'd1 : dither_r[31:16];
   assign o_cnt_sel     = cnt_sel_r;
-  assign o_cnt_clear   = cnt_clear_r;
+  assign o_cnt_clear   = cnt_clear;
   assign o_cal         = cal_r;
   assign o_cal_cols    = (xt_cal_r == '0) ? CAL_W'(1) : xt_cal_r;
   assign o_wsel_write  = wsel_write_r;

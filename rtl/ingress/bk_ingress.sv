@@ -198,10 +198,13 @@ module bk_ingress
   logic [CNT32_W-1:0]              port_read_r;
   logic                            port_err_r;
 
+  // A read sees a counter through its read register, one cycle behind. A
+  // clear therefore zeroes both at the same edge and keeps the error of its
+  // own cycle, which a read would see only after that edge.
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
-      order_inc[c] = order_err[c] && !i_cnt_clear && (order_count_r[c] != '1);
-      port_inc[c]  = port_err[c] && !i_cnt_clear && (port_count_r[c] != '1);
+      order_inc[c] = order_err[c] && (i_cnt_clear || (order_count_r[c] != '1));
+      port_inc[c]  = port_err[c] && (i_cnt_clear || (port_count_r[c] != '1));
     end
   end
 
@@ -213,8 +216,8 @@ module bk_ingress
     end else begin
       for (int c = 0; c < LANES; c++) begin
         if (i_cnt_clear) begin
-          order_count_r[c] <= '0;
-          port_count_r[c]  <= '0;
+          order_count_r[c] <= CNT32_W'(order_inc[c]);
+          port_count_r[c]  <= CNT32_W'(port_inc[c]);
         end else begin
           if (order_inc[c]) begin
             order_count_r[c] <= order_count_r[c] + 1'b1;
@@ -250,12 +253,12 @@ module bk_ingress
     if (!i_rst_n) begin
       order_read_r <= '0;
       port_read_r  <= '0;
-    end else if (sel_hit) begin
-      order_read_r <= order_count_r[sel_lane];
-      port_read_r  <= port_count_r[sel_lane];
-    end else begin
+    end else if (i_cnt_clear || !sel_hit) begin
       order_read_r <= '0;
       port_read_r  <= '0;
+    end else begin
+      order_read_r <= order_count_r[sel_lane];
+      port_read_r  <= port_count_r[sel_lane];
     end
   end
 

@@ -453,8 +453,8 @@ async def counter_clear(dut):
     await check_counters(dut, checker, since=quiet_clear)
     finish(checker)
 
-    # A clear in cycle k drops the increment landing in cycle k, which is that
-    # of an offer two cycles earlier, so offers from cycle k - 1 on are counted.
+    # An offer in cycle t is read first in t + 4, so by the clear rule a clear
+    # in cycle k drops the offers up to k - 3 and counts those from k - 2 on.
     builder = StimulusBuilder(ENG_CH, contexts(g=2), "admit-counter-clear-busy")
     shot_run(builder, 6)
     flood(builder, range(ENG_CH), spacing=4, phases=[0] * ENG_CH)
@@ -465,7 +465,7 @@ async def counter_clear(dut):
     checker = await play(dut, stim, clear_at=busy_clear)
     for ch in range(ENG_CH):
         got = (await read_counters(dut, CH_BASE + ch))[0]
-        expect = sum(1 for o in checker.by_ch[ch] if o.cycle >= busy_clear - 1)
+        expect = sum(1 for o in checker.by_ch[ch] if o.cycle >= busy_clear - 2)
         if got != expect:
             checker.error(f"ch {ch}: offered after a busy clear {got}, expected {expect}")
     finish(checker)
@@ -571,18 +571,20 @@ def increments(checker, stim, ch):
     """Open span (lo, hi) of clear cycles for every increment of a channel, per counter.
 
     A clear before lo leaves the increment counted and one after hi drops
-    it. Every increment passes one register stage, so offered and accepted
-    events have an empty span (hi = lo - 1). An offer in cycle t counts
-    after a clear in cycle t + 1 or earlier, and a grant seen on o_upd in
-    cycle u after a clear in cycle u - 1 or earlier. The cycle in which a
-    truncation or a not-kept event counts is not given, so those get a span.
+    it. A clear drops every increment that a read shows first in the cycle
+    after the clear or earlier. An offer in cycle t is read first in t + 4
+    and a grant seen on o_upd in cycle u in u + 2, so offered and accepted
+    events have an empty span (hi = lo - 1): an offer counts after a clear
+    in t + 2 or earlier, and a grant after a clear in u or earlier. The
+    cycle in which a truncation or a not-kept event counts is not given, so
+    those get a span.
     """
     kept = {id(offer) for offer in checker.kept_offers}
     offers = checker.by_ch[ch]
     upd = [t for offer, t in zip(checker.kept_offers, checker.kept_cycles) if offer.ch == ch]
     return {
-        "offered":  [(offer.cycle + 2, offer.cycle + 1) for offer in offers],
-        "accepted": [(t, t - 1) for t in upd],
+        "offered":  [(offer.cycle + 3, offer.cycle + 2) for offer in offers],
+        "accepted": [(t + 1, t) for t in upd],
         "trunc":    [(stim.shots[shot].end, stim.shots[shot].end + TRUNC_SPAN)
                      for (c, shot) in checker.first_notkept if c == ch],
         "notkept":  [(offer.cycle, offer.cycle + NOTKEPT_SPAN) for offer in offers
@@ -622,8 +624,8 @@ async def counter_clear_sweep(dut):
     lone_upd = next(t for o, t in zip(checker.kept_offers, checker.kept_cycles) if o is lone)
     last = [o for o in checker.by_ch[SWEEP_CH] if o.shot == 2][-1]
     targets = {
-        "offered":  ((lone.cycle + 2, lone.cycle + 1), range(lone.cycle - 4, lone.cycle + 6)),
-        "accepted": ((lone_upd, lone_upd - 1), range(lone_upd - 5, lone_upd + 5)),
+        "offered":  ((lone.cycle + 3, lone.cycle + 2), range(lone.cycle - 3, lone.cycle + 7)),
+        "accepted": ((lone_upd + 1, lone_upd), range(lone_upd - 4, lone_upd + 6)),
         "notkept":  ((last.cycle, last.cycle + NOTKEPT_SPAN),
                      range(last.cycle - 2, last.cycle + NOTKEPT_SPAN + 1)),
         "trunc":    ((shots[2].end, shots[2].end + TRUNC_SPAN),
