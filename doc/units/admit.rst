@@ -325,6 +325,11 @@ Test                     Stimulus
                          ``o_upd``), the 17th offer of a shot, not kept at the
                          cap (13 cycles), and the end of that truncated shot
                          (20 cycles)
+``counter_clear_read``   the stimulus of ``counter_clear_sweep`` with the
+                         channel selected, ``i_cnt_clear`` in each of the 5
+                         cycles from 3 before to 1 after the first output
+                         cycle that shows each of the four swept increments,
+                         all four outputs compared in every cycle
 =======================  =====================================================
 
 ``counter_clear_sweep`` was added later and passes at both sizes. Its offered
@@ -337,6 +342,11 @@ requires only that no count from before a clear survives, that the swept one
 counts 0 or 1 times, and that it is kept by the early clears and dropped by
 the late ones with exactly one step between. The test logs the step it finds
 for each counter.
+
+``counter_clear_read`` takes its expected outputs from a run without the clear
+and the clear rule of section 6 alone. A clear in cycle ``k`` leaves every
+output up to ``k`` as in that run, and from ``k + 1`` on each output must read
+the count of the run less its count in ``k + 1``. It passes at both sizes.
 
 Not covered by the tests: counter saturation at ``2^32 - 1`` and ``G`` above
 4 (asserted at the input instead). The saturation and the clear of the four

@@ -284,18 +284,28 @@ Test                            Content
                                 error and of a port-contract error, on
                                 channel 5 and the reference lane, with errors
                                 before and after the swept cycles
+``counter_clear_read``          the stimulus of ``counter_clear_sweep`` with
+                                channel 5 or the reference lane selected,
+                                ``i_cnt_clear`` in each of the 5 cycles from 3
+                                before to 1 after every cycle in which the
+                                outputs show a new count, outputs compared in
+                                every cycle
 ==============================  =============================================
 
 ``error_counters``, ``trigger_cycle_attribution``, ``random_shots``, the
-six zoom tests and ``counter_clear_sweep`` also run at ``NUM_CH = 8``. All
-twenty-three runs pass.
+six zoom tests and both clear tests also run at ``NUM_CH = 8``. All
+twenty-five runs pass.
 
 Section 3 does not give the cycle in which an error increments its counter,
 so ``counter_clear_sweep`` checks only what the clear rule fixes. After every
 clear each counter must hold the model's errors (``ingress_shot`` and
 ``ref_shot``) of the events after the clear, plus 0 or 1 for the swept event,
 and the swept event must be kept by the early clears and dropped by the late
-ones with exactly one step between. The test logs the step it finds. Lint
+ones with exactly one step between. The test logs the step it finds.
+``counter_clear_read`` takes its expected outputs from a run without the
+clear and the rule of section 3 alone. A clear in cycle ``k`` leaves every
+output up to ``k`` as in that run, and from ``k + 1`` on the outputs must read
+the count of the run less its count in ``k + 1``. Lint
 of the unit alone with
 ``verilator --lint-only -Wall`` and ``slang -Wextra`` is clean at ``NUM_CH``
 of 32 and 8, and Yosys elaborates it at ``NUM_CH = 8`` without latches or

@@ -65,11 +65,17 @@ async def reset(dut):
     dut.i_rst_n.value = 1
 
 
-async def play(dut, stim, clear_at=None):
-    """Drives the stimulus cycle by cycle and feeds the checker."""
+async def play(dut, stim, clear_at=None, sel=None, trace=None):
+    """Drives the stimulus cycle by cycle and feeds the checker.
+
+    With sel, the counters of that selection are appended to trace in every
+    cycle, as a host read would sample them.
+    """
     checker = Checker(stim, dut._log)
     await reset(dut)
     dut.i_ctx.value = pack_ctx(stim.ctx)
+    if sel is not None:
+        dut.i_cnt_sel.value = sel
     markers, offers, entries = schedule(stim)
     for t in range(stim.length):
         await RisingEdge(dut.i_clk)
@@ -91,6 +97,9 @@ async def play(dut, stim, clear_at=None):
         upd = dut.o_upd.value.to_unsigned() if dut.o_upd_valid.value == 1 else None
         tr = dut.o_tr.value.to_unsigned() if dut.o_tr_valid.value == 1 else None
         checker.cycle(t, upd, tr, dut.o_pending.value.to_unsigned())
+        if sel is not None:
+            trace.append(tuple(getattr(dut, f"o_cnt_{name}").value.to_unsigned()
+                               for name in COUNTER_NAMES))
     await RisingEdge(dut.i_clk)
     dut.i_offer_valid.value = 0
     dut.i_entry_valid.value = 0
@@ -670,6 +679,71 @@ async def counter_clear_sweep(dut):
         anchor, cycle = anchors[name]
         dut._log.info(f"{name}: {anchor} in cycle n, a clear in cycle n + {boundary - cycle} "
                       f"or later drops the increment")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+
+
+def cleared_trace(baseline, clear):
+    """Counter reads after a clear in cycle clear, from the reads of a run without it.
+
+    A clear wipes every increment whose first read sample falls in the cycle
+    after it or earlier, and keeps the later ones, so a read sampled in
+    cycle t after the clear shows the count of t less the count of clear + 1.
+    """
+    wiped = baseline[clear + 1]
+    return [values if t <= clear else tuple(v - w for v, w in zip(values, wiped))
+            for t, values in enumerate(baseline)]
+
+
+@cocotb.test()
+async def counter_clear_read(dut):
+    """Counter reads around CNT_CLEAR, cycle by cycle, from the interface rule."""
+    start_clock(dut)
+    stim = clear_sweep_stimulus()
+    shots = stim.shots
+    sel = CH_BASE + SWEEP_CH
+    baseline = []
+    checker = await play(dut, stim, sel=sel, trace=baseline)
+    errors = list(checker.errors)
+    lone = next(o for o in checker.by_ch[SWEEP_CH] if o.shot == 1)
+    last = [o for o in checker.by_ch[SWEEP_CH] if o.shot == 2][-1]
+    windows = {
+        "offered":  (lone.cycle, lone.cycle + 20),
+        "accepted": (lone.cycle, lone.cycle + 20),
+        "notkept":  (last.cycle, last.cycle + NOTKEPT_SPAN + 10),
+        "trunc":    (shots[2].end, shots[2].end + TRUNC_SPAN),
+    }
+
+    # cycles whose read first shows an increment of the swept events
+    steps = {}
+    for index, name in enumerate(COUNTER_NAMES):
+        lo, hi = windows[name]
+        steps[name] = [t for t in range(lo, hi + 1)
+                       if baseline[t][index] == baseline[t - 1][index] + 1]
+        if len(steps[name]) != 1:
+            errors.append(f"stimulus: {name} of ch {SWEEP_CH} steps in cycles {steps[name]} "
+                          f"of {lo} to {hi}, not once")
+
+    lone_upd = next(t for o, t in zip(checker.kept_offers, checker.kept_cycles) if o is lone)
+    anchors = {"offered": ("offer", lone.cycle), "accepted": ("o_upd", lone_upd),
+               "notkept": ("offer", last.cycle), "trunc": ("ending marker", shots[2].end)}
+    for name, shown in steps.items():
+        anchor, cycle = anchors[name]
+        dut._log.info(f"{name}: {anchor} in cycle {cycle}, first read showing it in cycle "
+                      f"{shown}")
+        for first in shown:
+            for clear in range(first - 3, first + 2):
+                got = []
+                checker = await play(dut, stim, clear_at=clear, sel=sel, trace=got)
+                where = f"{name} shown first in cycle {first}, clear in cycle {clear}"
+                errors += [f"{where}: {text}" for text in checker.errors]
+                want = cleared_trace(baseline, clear)
+                bad = [t for t in range(len(want)) if got[t] != want[t]]
+                if bad:
+                    t = bad[0]
+                    errors.append(f"{where}: counters (offered, accepted, trunc, not kept) read "
+                                  f"{got[t]} in cycle {t}, rule {want[t]}, {len(bad)} cycles off")
     for text in errors[:20]:
         dut._log.error(text)
     assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"

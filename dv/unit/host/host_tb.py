@@ -2095,3 +2095,85 @@ async def unmapped_read_error(dut):
         # the next read, set up right away, answers without an error
         rdata, err, ready = await tb.manual(REG_ID, False)
         assert (rdata, err, ready) == (ID_VALUE, 0, 1)
+
+
+class CounterUnits:
+    """The read registers of the event counters, as ingress and admission drive them.
+
+    A clear in cycle k zeroes every read register at the edge that ends k,
+    and wins over an increment first shown in k + 1. An increment set for
+    cycle n is first shown in n + 1.
+    """
+
+    def __init__(self, tb, start=5):
+        self.dut = tb.dut
+        self.values = {name: start for name in CNT_REGS.values()}
+        self.increments = {}     # cycle -> counter names
+        self.pulses = []         # cycles with o_cnt_clear high
+        self.cycle = 0
+        self.drive()
+        cocotb.start_soon(self.run())
+
+    def drive(self):
+        for name, value in self.values.items():
+            getattr(self.dut, name).value = value
+
+    async def run(self):
+        while True:
+            await ReadOnly()
+            clear = int(self.dut.o_cnt_clear.value)
+            if clear:
+                self.pulses.append(self.cycle)
+            for name in self.increments.get(self.cycle, ()):
+                self.values[name] += 1
+            if clear:
+                self.values = {name: 0 for name in self.values}
+            await RisingEdge(self.dut.i_clk)
+            self.cycle += 1
+            self.drive()
+
+
+@cocotb.test()
+async def counter_clear_timing(dut):
+    """CNT_CLEAR acts at the end of its access phase, on both sides of an increment."""
+    tb = await start(dut)
+    units = CounterUnits(tb)
+    await tb.cycles(2)
+
+    # the pulse falls in the access phase of every clearing write, and only there
+    for data, strb, clears in ((1, 0xF, True), (2, 0xF, False), (1, 0xE, False),
+                               (0xFFFFFFFF, 0x1, True)):
+        await Timer(1, unit="ns")
+        access = units.cycle + 1
+        before = len(units.pulses)
+        _, err, _ = await tb.manual(REG_CNT_CLEAR, True, data, strb)
+        await tb.cycles(2)
+        assert err == 0
+        assert units.pulses[before:] == ([access] if clears else []), \
+            (hex(data), strb, units.pulses[before:], access)
+
+    # A read set up right after the clear returns the cleared value. An
+    # increment first shown in the cycle after the access phase or earlier
+    # is wiped, a later one is kept.
+    for off, name in CNT_REGS.items():
+        for shift in range(-3, 4):
+            await Timer(1, unit="ns")
+            access = units.cycle + 1
+            increment = access + shift
+            units.increments[increment] = [name]
+            await tb.manual(REG_CNT_CLEAR, True, 1)
+            rdata, _, _ = await tb.manual(off, False)
+            # the read samples the counters in its access phase, access + 2
+            shown = int(increment == access + 1)
+            assert rdata == shown, (hex(off), shift, rdata, shown)
+            await tb.cycles(4)
+            rdata, _, _ = await tb.manual(off, False)
+            kept = int(increment > access)
+            assert rdata == kept, (hex(off), shift, rdata, kept)
+            for other in CNT_REGS:
+                if other != off:
+                    rdata, _, _ = await tb.manual(other, False)
+                    assert rdata == 0, (hex(off), shift, hex(other), rdata)
+            units.values = {n: 5 for n in units.values}
+            units.drive()
+            await tb.cycles(2)

@@ -58,6 +58,7 @@ TESTS = [
     "first_cycle_unmapped",
     "read_after_write",
     "unmapped_read_error",
+    "counter_clear_timing",
 ]
 
 
@@ -81,6 +82,7 @@ TESTS_8CH = [
     "weight_readback",
     "read_after_write",
     "unmapped_read_error",
+    "counter_clear_timing",
 ]
 
 

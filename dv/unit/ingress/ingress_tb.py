@@ -110,6 +110,8 @@ class Harness:
         self.port_err_pulses = 0
         self.port_err_cycles = []
         self.clears = set()      # cycles with i_cnt_clear high
+        self.trace_sel = None    # selection whose counters are recorded each cycle
+        self.trace = []          # (order, port) per cycle
         self.errors = []
         self.last_activity = -100
 
@@ -192,6 +194,8 @@ class Harness:
         dut.i_tdc_time.value = times
         dut.i_ref_valid.value = ref_valid
         dut.i_cnt_clear.value = int(cycle in self.clears)
+        if self.trace_sel is not None:
+            dut.i_cnt_sel.value = self.trace_sel
 
     def sample(self, cycle):
         dut = self.dut
@@ -228,6 +232,8 @@ class Harness:
         if int(dut.o_port_err.value):
             self.port_err_pulses += 1
             self.port_err_cycles.append(cycle)
+        if self.trace_sel is not None:
+            self.trace.append((int(dut.o_cnt_order.value), int(dut.o_cnt_port.value)))
 
     async def run(self, cycles):
         end = self.cycle + cycles
@@ -1089,4 +1095,55 @@ async def counter_clear_sweep(dut):
     for (name, kind), offset in sorted(boundaries.items()):
         dut._log.info(f"{name} {kind} error in cycle n: a clear in cycle n + {offset} or later "
                       f"drops it, one in n + {offset - 1} or earlier keeps it")
+    report(dut, faults)
+
+
+def cleared_trace(baseline, clear):
+    """Counter reads after a clear in cycle clear, from the reads of a run without it.
+
+    A clear wipes every increment whose first read sample falls in the cycle
+    after it or earlier, and keeps the later ones, so a read sampled in
+    cycle t after the clear shows the count of t less the count of clear + 1.
+    """
+    wiped = baseline[clear + 1]
+    return [values if t <= clear else tuple(v - w for v, w in zip(values, wiped))
+            for t, values in enumerate(baseline)]
+
+
+@cocotb.test()
+async def counter_clear_read(dut):
+    """Counter reads around CNT_CLEAR, cycle by cycle, from the interface rule."""
+    faults = []
+    first = True
+
+    async def traced(lane, clear):
+        nonlocal first
+        h = Harness(dut, default_ctxs())
+        await h.start(clock=first)
+        first = False
+        clear_sweep_events(h)
+        h.clears = set() if clear is None else {clear}
+        h.trace_sel = CNT_SEL_REF if lane == REF else lane
+        await h.run(230)
+        return h.trace, h.check()
+
+    for lane in (CLEAR_LANE, REF):
+        name = "reference lane" if lane == REF else f"lane {lane}"
+        baseline, found = await traced(lane, None)
+        faults += [f"{name}, no clear: {text}" for text in found]
+        # cycles whose read first shows an increment, after the selection settles
+        steps = [t for t in range(4, len(baseline)) if baseline[t] != baseline[t - 1]]
+        dut._log.info(f"{name}: counters (order, port) step in cycles {steps}")
+        if len(steps) < 4:
+            faults.append(f"{name}: only {len(steps)} counter steps in the stimulus")
+        for clear in sorted({c for step in steps for c in range(step - 3, step + 2)}):
+            got, found = await traced(lane, clear)
+            where = f"{name}, clear in cycle {clear}"
+            faults += [f"{where}: {text}" for text in found]
+            want = cleared_trace(baseline, clear)
+            bad = [t for t in range(len(want)) if got[t] != want[t]]
+            if bad:
+                t = bad[0]
+                faults.append(f"{where}: counters (order, port) read {got[t]} in cycle {t}, "
+                              f"rule {want[t]}, {len(bad)} cycles off")
     report(dut, faults)

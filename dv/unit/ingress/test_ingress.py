@@ -33,6 +33,7 @@ TESTS = [
     "zoom_queue_depth",
     "random_zoom_shots",
     "counter_clear_sweep",
+    "counter_clear_read",
 ]
 
 
@@ -54,6 +55,7 @@ TESTS_8 = [
     "zoom_queue_depth",
     "random_zoom_shots",
     "counter_clear_sweep",
+    "counter_clear_read",
 ]
 
 
