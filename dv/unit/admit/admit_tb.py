@@ -65,11 +65,17 @@ async def reset(dut):
     dut.i_rst_n.value = 1
 
 
-async def play(dut, stim, clear_at=None):
-    """Drives the stimulus cycle by cycle and feeds the checker."""
+async def play(dut, stim, clear_at=None, sel=None, trace=None):
+    """Drives the stimulus cycle by cycle and feeds the checker.
+
+    With sel, the counters of that selection are appended to trace in every
+    cycle, as a host read would sample them.
+    """
     checker = Checker(stim, dut._log)
     await reset(dut)
     dut.i_ctx.value = pack_ctx(stim.ctx)
+    if sel is not None:
+        dut.i_cnt_sel.value = sel
     markers, offers, entries = schedule(stim)
     for t in range(stim.length):
         await RisingEdge(dut.i_clk)
@@ -91,6 +97,9 @@ async def play(dut, stim, clear_at=None):
         upd = dut.o_upd.value.to_unsigned() if dut.o_upd_valid.value == 1 else None
         tr = dut.o_tr.value.to_unsigned() if dut.o_tr_valid.value == 1 else None
         checker.cycle(t, upd, tr, dut.o_pending.value.to_unsigned())
+        if sel is not None:
+            trace.append(tuple(getattr(dut, f"o_cnt_{name}").value.to_unsigned()
+                               for name in COUNTER_NAMES))
     await RisingEdge(dut.i_clk)
     dut.i_offer_valid.value = 0
     dut.i_entry_valid.value = 0
@@ -453,8 +462,8 @@ async def counter_clear(dut):
     await check_counters(dut, checker, since=quiet_clear)
     finish(checker)
 
-    # A clear in cycle k drops the increment landing in cycle k, which is that
-    # of an offer two cycles earlier, so offers from cycle k - 1 on are counted.
+    # An offer in cycle t is read first in t + 4, so by the clear rule a clear
+    # in cycle k drops the offers up to k - 3 and counts those from k - 2 on.
     builder = StimulusBuilder(ENG_CH, contexts(g=2), "admit-counter-clear-busy")
     shot_run(builder, 6)
     flood(builder, range(ENG_CH), spacing=4, phases=[0] * ENG_CH)
@@ -465,7 +474,7 @@ async def counter_clear(dut):
     checker = await play(dut, stim, clear_at=busy_clear)
     for ch in range(ENG_CH):
         got = (await read_counters(dut, CH_BASE + ch))[0]
-        expect = sum(1 for o in checker.by_ch[ch] if o.cycle >= busy_clear - 1)
+        expect = sum(1 for o in checker.by_ch[ch] if o.cycle >= busy_clear - 2)
         if got != expect:
             checker.error(f"ch {ch}: offered after a busy clear {got}, expected {expect}")
     finish(checker)
@@ -571,18 +580,20 @@ def increments(checker, stim, ch):
     """Open span (lo, hi) of clear cycles for every increment of a channel, per counter.
 
     A clear before lo leaves the increment counted and one after hi drops
-    it. Every increment passes one register stage, so offered and accepted
-    events have an empty span (hi = lo - 1). An offer in cycle t counts
-    after a clear in cycle t + 1 or earlier, and a grant seen on o_upd in
-    cycle u after a clear in cycle u - 1 or earlier. The cycle in which a
-    truncation or a not-kept event counts is not given, so those get a span.
+    it. A clear drops every increment that a read shows first in the cycle
+    after the clear or earlier. An offer in cycle t is read first in t + 4
+    and a grant seen on o_upd in cycle u in u + 2, so offered and accepted
+    events have an empty span (hi = lo - 1): an offer counts after a clear
+    in t + 2 or earlier, and a grant after a clear in u or earlier. The
+    cycle in which a truncation or a not-kept event counts is not given, so
+    those get a span.
     """
     kept = {id(offer) for offer in checker.kept_offers}
     offers = checker.by_ch[ch]
     upd = [t for offer, t in zip(checker.kept_offers, checker.kept_cycles) if offer.ch == ch]
     return {
-        "offered":  [(offer.cycle + 2, offer.cycle + 1) for offer in offers],
-        "accepted": [(t, t - 1) for t in upd],
+        "offered":  [(offer.cycle + 3, offer.cycle + 2) for offer in offers],
+        "accepted": [(t + 1, t) for t in upd],
         "trunc":    [(stim.shots[shot].end, stim.shots[shot].end + TRUNC_SPAN)
                      for (c, shot) in checker.first_notkept if c == ch],
         "notkept":  [(offer.cycle, offer.cycle + NOTKEPT_SPAN) for offer in offers
@@ -622,8 +633,8 @@ async def counter_clear_sweep(dut):
     lone_upd = next(t for o, t in zip(checker.kept_offers, checker.kept_cycles) if o is lone)
     last = [o for o in checker.by_ch[SWEEP_CH] if o.shot == 2][-1]
     targets = {
-        "offered":  ((lone.cycle + 2, lone.cycle + 1), range(lone.cycle - 4, lone.cycle + 6)),
-        "accepted": ((lone_upd, lone_upd - 1), range(lone_upd - 5, lone_upd + 5)),
+        "offered":  ((lone.cycle + 3, lone.cycle + 2), range(lone.cycle - 3, lone.cycle + 7)),
+        "accepted": ((lone_upd + 1, lone_upd), range(lone_upd - 4, lone_upd + 6)),
         "notkept":  ((last.cycle, last.cycle + NOTKEPT_SPAN),
                      range(last.cycle - 2, last.cycle + NOTKEPT_SPAN + 1)),
         "trunc":    ((shots[2].end, shots[2].end + TRUNC_SPAN),
@@ -668,6 +679,71 @@ async def counter_clear_sweep(dut):
         anchor, cycle = anchors[name]
         dut._log.info(f"{name}: {anchor} in cycle n, a clear in cycle n + {boundary - cycle} "
                       f"or later drops the increment")
+    for text in errors[:20]:
+        dut._log.error(text)
+    assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+
+
+def cleared_trace(baseline, clear):
+    """Counter reads after a clear in cycle clear, from the reads of a run without it.
+
+    A clear wipes every increment whose first read sample falls in the cycle
+    after it or earlier, and keeps the later ones, so a read sampled in
+    cycle t after the clear shows the count of t less the count of clear + 1.
+    """
+    wiped = baseline[clear + 1]
+    return [values if t <= clear else tuple(v - w for v, w in zip(values, wiped))
+            for t, values in enumerate(baseline)]
+
+
+@cocotb.test()
+async def counter_clear_read(dut):
+    """Counter reads around CNT_CLEAR, cycle by cycle, from the interface rule."""
+    start_clock(dut)
+    stim = clear_sweep_stimulus()
+    shots = stim.shots
+    sel = CH_BASE + SWEEP_CH
+    baseline = []
+    checker = await play(dut, stim, sel=sel, trace=baseline)
+    errors = list(checker.errors)
+    lone = next(o for o in checker.by_ch[SWEEP_CH] if o.shot == 1)
+    last = [o for o in checker.by_ch[SWEEP_CH] if o.shot == 2][-1]
+    windows = {
+        "offered":  (lone.cycle, lone.cycle + 20),
+        "accepted": (lone.cycle, lone.cycle + 20),
+        "notkept":  (last.cycle, last.cycle + NOTKEPT_SPAN + 10),
+        "trunc":    (shots[2].end, shots[2].end + TRUNC_SPAN),
+    }
+
+    # cycles whose read first shows an increment of the swept events
+    steps = {}
+    for index, name in enumerate(COUNTER_NAMES):
+        lo, hi = windows[name]
+        steps[name] = [t for t in range(lo, hi + 1)
+                       if baseline[t][index] == baseline[t - 1][index] + 1]
+        if len(steps[name]) != 1:
+            errors.append(f"stimulus: {name} of ch {SWEEP_CH} steps in cycles {steps[name]} "
+                          f"of {lo} to {hi}, not once")
+
+    lone_upd = next(t for o, t in zip(checker.kept_offers, checker.kept_cycles) if o is lone)
+    anchors = {"offered": ("offer", lone.cycle), "accepted": ("o_upd", lone_upd),
+               "notkept": ("offer", last.cycle), "trunc": ("ending marker", shots[2].end)}
+    for name, shown in steps.items():
+        anchor, cycle = anchors[name]
+        dut._log.info(f"{name}: {anchor} in cycle {cycle}, first read showing it in cycle "
+                      f"{shown}")
+        for first in shown:
+            for clear in range(first - 3, first + 2):
+                got = []
+                checker = await play(dut, stim, clear_at=clear, sel=sel, trace=got)
+                where = f"{name} shown first in cycle {first}, clear in cycle {clear}"
+                errors += [f"{where}: {text}" for text in checker.errors]
+                want = cleared_trace(baseline, clear)
+                bad = [t for t in range(len(want)) if got[t] != want[t]]
+                if bad:
+                    t = bad[0]
+                    errors.append(f"{where}: counters (offered, accepted, trunc, not kept) read "
+                                  f"{got[t]} in cycle {t}, rule {want[t]}, {len(bad)} cycles off")
     for text in errors[:20]:
         dut._log.error(text)
     assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
