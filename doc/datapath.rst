@@ -563,10 +563,11 @@ freeze the channel for good, so the reset value of ``XT_CAL`` is 16, after
 which the float64 model leaves about 1% of the crosstalk. After the last calibration column
 ``STATUS.XT_CALIBRATED`` is set and the ``CAL_DONE`` interrupt is raised.
 
-Outside calibration a channel adapts in column ``j`` only when the column is
-not dropped and not flagged no-reference, the canceller has been calibrated,
-``xt_adapt`` is set, neither detector fired in column ``j``, and its
-hold-over count is zero. At the end of column ``j`` the hold-over count
+Outside calibration a channel adapts in column ``j`` only when it is enabled
+in the column's context, the column is not dropped and not flagged
+no-reference, the canceller has been calibrated, ``xt_adapt`` is set, neither
+detector fired in column ``j``, and its hold-over count is zero. A disabled
+channel therefore keeps its weights outside calibration. At the end of column ``j`` the hold-over count
 becomes ``xt_hold`` when a detector fired, or else decreases by one unless it
 is zero. The record's double-talk flag is set for a channel when either
 detector fired in the column. A step change of the crosstalk larger than the

@@ -765,10 +765,18 @@ Test                   Builds        Content
                                      ambient of their own context, and the weights,
                                      detectors and calibration count follow the
                                      coarse columns alone
+``disabled_channel``   32, 8w, 8     three channels disabled in one context with
+                                     empty histograms after a calibration. Outside
+                                     calibration they keep their weights while the
+                                     others adapt, during a new calibration they
+                                     adapt, weights checked after every column. The
+                                     testbench removes the disabled channels from
+                                     the model's adapt set outside calibration,
+                                     because the model has no channel enable
 =====================  ============  ===============================================
 
 The builds are 32 channels at 32 lanes (32), 8 channels at 32 lanes (8w) and
 8 channels at 8 lanes (8). ``python3 -m pytest dv/unit/xtalk -n 2`` runs the
-18 cases. The five cases of ``one_channel`` and ``zoom_passthrough`` passed
+21 cases. The five cases of ``one_channel`` and ``zoom_passthrough`` passed
 at revision ``59f5737``, and the three of ``reset_batch`` with the other 15
 at revision ``f897b43``.

@@ -75,6 +75,8 @@ Port                   Dir    Type                                 Description
 ``i_rst_n``            in     logic                                synchronous reset, active low
 ``i_ctx``              in     xtalk_ctx_t [NUM_CTX-1:0]            ``pre_len_log2``, ``k`` and the
                                                                    canceller fields of the contexts
+``i_ctx_chan_en``      in     logic [NUM_CTX-1:0][NUM_CH-1:0]      channel enables of the contexts
+                                                                   (``CHAN_EN``)
 ``i_valid``            in     logic                                input beat valid
 ``o_ready``            out    logic                                input beat taken when high
 ``i_beat``             in     lam_beat_t                           beat from the pile-up unit
@@ -199,10 +201,11 @@ The column ends when the last beat of the ``col_last`` job leaves the
 stream pipeline. If that beat has ``drop``, the column changes no state:
 no batch, no hold-over update and no calibration count. Otherwise, for
 every channel at once, the adapt bit and the hold-over count are set as in
-datapath section 7.4, with ``no_ref`` taken from that beat, and the batch
-of datapath section 7.5 starts once the normalization is done. A column
-with ``no_ref`` set adapts no channel, also during a calibration, and is not
-counted as a calibration column. Its hold-over counts change as outside a
+datapath section 7.4, with ``no_ref`` taken from that beat and the channel
+enables from the column's context slot, and the batch of datapath section
+7.5 starts once the normalization is done. A column with ``no_ref`` set
+adapts no channel, also during a calibration, and is not counted as a
+calibration column. Its hold-over counts change as outside a
 calibration. This cannot be observed, because the calibration columns that
 follow adapt every channel and clear the counts.
 
@@ -484,7 +487,7 @@ logic itself, in all 159 partitions (SAT induction of depth 3). The run was made
 only an assertion of the core read. They were removed afterwards, and that
 assertion now reads the register inside ``u_control``.
 
-``bk_xtalk_control`` has 1,856 port bits at 8 channels and 1,916 at 32, as
+``bk_xtalk_control`` has 1,888 port bits at 8 channels and 2,044 at 32, as
 counted by Yosys (``read_slang`` of the module with the packages, then
 ``stat``). The regressor (752), the weight word read from the store (256)
 and the four canceller contexts (272) make up most of them.

@@ -172,6 +172,7 @@ module bk_dtof_core
   peak_ctx_t     [NUM_CTX-1:0]             peak_ctx;
   range_ctx_t    [NUM_CTX-1:0]             range_ctx;
   range_chan_t   [NUM_CTX-1:0][NUM_CH-1:0] range_chan;
+  logic          [NUM_CTX-1:0][NUM_CH-1:0] chan_en;
 
   always_comb begin
     for (int s = 0; s < NUM_CTX; s++) begin
@@ -189,6 +190,7 @@ module bk_dtof_core
         ingress_chan[s][c] = ingress_chan_of(chan_ctx[s][c]);
         pileup_chan[s][c]  = pileup_chan_of(chan_ctx[s][c]);
         range_chan[s][c]   = range_chan_of(chan_ctx[s][c]);
+        chan_en[s][c]      = chan_ctx[s][c].enable;
       end
     end
   end
@@ -502,6 +504,7 @@ module bk_dtof_core
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_ctx        (xtalk_ctx),
+      .i_ctx_chan_en(chan_en),
       .i_valid      (lam_valid),
       .o_ready      (lam_ready),
       .i_beat       (lam_beat),

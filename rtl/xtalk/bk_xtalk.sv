@@ -10,9 +10,10 @@ module bk_xtalk
     parameter int LANES   = 32,
     parameter int MAC_LAT = 8
 ) (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input xtalk_ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input xtalk_ctx_t [NUM_CTX-1:0]             i_ctx,
+    input logic       [NUM_CTX-1:0][NUM_CH-1:0] i_ctx_chan_en,
 
     input  logic      i_valid,
     output logic      o_ready,
@@ -112,6 +113,7 @@ module bk_xtalk
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_ctx           (i_ctx),
+      .i_ctx_chan_en   (i_ctx_chan_en),
       .i_beat_valid    (i_valid),
       .i_beat_ready    (o_ready),
       .i_beat          (i_beat),

@@ -9,9 +9,10 @@ module bk_xtalk_control
     parameter int NUM_CH   = 32,
     parameter int D_ADDR_W = $clog2(NUM_CH * SAMPLES)
 ) (
-    input logic                     i_clk,
-    input logic                     i_rst_n,
-    input xtalk_ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                                 i_clk,
+    input logic                                 i_rst_n,
+    input xtalk_ctx_t [NUM_CTX-1:0]             i_ctx,
+    input logic       [NUM_CTX-1:0][NUM_CH-1:0] i_ctx_chan_en,
 
     // input beats
     input logic      i_beat_valid,
@@ -123,9 +124,11 @@ module bk_xtalk_control
   logic                     dt_on_r;
   logic signed [      24:0] dt_thr_r;
   xval_t                    x_max_r;
+  logic        [NUM_CH-1:0] col_chan_en;
 
-  assign col_ctx = i_ctx[col_ctx_r];
-  assign kq2     = KQ2_W'(col_ctx.k) * KQ2_W'(col_ctx.k);
+  assign col_ctx     = i_ctx[col_ctx_r];
+  assign col_chan_en = i_ctx_chan_en[col_ctx_r];
+  assign kq2         = KQ2_W'(col_ctx.k) * KQ2_W'(col_ctx.k);
 
   always_ff @(posedge i_clk) begin
     range_r     <= (col_ctx.xt_range > R_MAX) ? R_MAX : col_ctx.xt_range;
@@ -314,7 +317,7 @@ module bk_xtalk_control
         batch_pending_r <= 1'b1;
         for (int c = 0; c < NUM_CH; c++) begin
           adapt_r[c] <= col_cal || (!i_col_no_ref && calibrated_r && col_ctx.xt_adapt
-                                    && !i_fired[c] && hold_r[c] == '0);
+                                    && col_chan_en[c] && !i_fired[c] && hold_r[c] == '0);
           if (col_cal) begin
             hold_r[c] <= '0;
           end else if (i_fired[c]) begin
@@ -437,6 +440,11 @@ module bk_xtalk_control
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     batch_start |-> !i_norm_busy && !i_energy_busy)
   else $error("batch started before the normalization");
+
+  disabled_channel_frozen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    col_keep && !col_cal |=> (o_adapt & ~col_chan_en) == '0)
+  else $error("disabled channel adapts outside calibration");
 
   column_end_inside_column :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_col_end |-> col_open_r)

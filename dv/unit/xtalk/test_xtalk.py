@@ -60,6 +60,9 @@ CASES = [
     ("xtalk32", "reset_batch"),
     ("xtalk8w", "reset_batch"),
     ("xtalk8", "reset_batch"),
+    ("xtalk32", "disabled_channel"),
+    ("xtalk8w", "disabled_channel"),
+    ("xtalk8", "disabled_channel"),
 ]
 
 

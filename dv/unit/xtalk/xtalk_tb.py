@@ -194,6 +194,7 @@ class Harness:
         self.dut = dut
         self.model = bk.Canceller(NUM_CH)
         self.ctx_words = [bk_layout.ctx_word()] * NUM_CTX
+        self.chan_en = [(1 << NUM_CH) - 1] * NUM_CTX
         self.out = []
         self.faults = []
         self.ready_rate = 1.0
@@ -202,6 +203,7 @@ class Harness:
         self.input_stalls = 0
         self.mac_fault = None
         self.busy_tail = None
+        self.held_back = []   # disabled channels that the enable kept from adapting, per column
 
     async def start(self):
         dut = self.dut
@@ -211,6 +213,7 @@ class Harness:
             getattr(dut, name).value = 0
         dut.i_ready.value = 1
         dut.i_ctx.value = bk_layout.ctx_array(self.ctx_words, view="xtalk")
+        self.set_chan_en(0, self.chan_en[0])
         await self.reset()
         cocotb.start_soon(self.monitor())
         cocotb.start_soon(self.mac_monitor())
@@ -230,6 +233,11 @@ class Harness:
     def set_ctx(self, index, values):
         self.ctx_words[index] = bk_layout.ctx_word(**values)
         self.dut.i_ctx.value = bk_layout.ctx_array(self.ctx_words, view="xtalk")
+
+    def set_chan_en(self, index, mask):
+        """CHAN_EN of context slot index, one bit per channel."""
+        self.chan_en[index] = mask & ((1 << NUM_CH) - 1)
+        self.dut.i_ctx_chan_en.value = sum(m << (s * NUM_CH) for s, m in enumerate(self.chan_en))
 
     async def monitor(self):
         dut = self.dut
@@ -369,8 +377,7 @@ class Harness:
     async def finish_column(self, column, start, weights=True, label=None):
         """Model a column already sent, then compare its output beats, weights and status."""
         label = label or f"column {column.seq}"
-        result = self.model.column(column.ctx, column.ref_out.lambda_q, column.ref_out.nodata,
-                                   column.channels, drop=column.drop, no_ref=column.no_ref)
+        result = self.model_column(column)
         if not await self.wait_output(start + NUM_CH * RANGE_PAIRS):
             self.faults.append(f"{label}: {len(self.out) - start} of {NUM_CH * RANGE_PAIRS} "
                                "output beats")
@@ -382,6 +389,30 @@ class Harness:
             await self.check_weights(label)
         self.check_status(label)
         return result
+
+    def model_column(self, column):
+        """The model's column, in which a channel disabled in the column's context adapts
+        only during a calibration."""
+        model = self.model
+        mask = self.chan_en[column.ctx_index]
+        disabled = [ch for ch in range(NUM_CH) if not (mask >> ch) & 1]
+        if not disabled:
+            return model.column(column.ctx, column.ref_out.lambda_q, column.ref_out.nodata,
+                                column.channels, drop=column.drop, no_ref=column.no_ref)
+        result = model.reference(column.ctx, column.ref_out.lambda_q, column.ref_out.nodata,
+                                 column.drop, column.no_ref)
+        for ch in sorted(column.channels):
+            pileup_out, amb_sum = column.channels[ch]
+            model.coarse(ch, pileup_out, amb_sum)
+        held = []
+        if not result.calibrating and not column.drop:
+            # disabled channels that would adapt if they were enabled
+            held = [ch for ch in disabled
+                    if model.calibrated and column.ctx.xt_adapt and not column.no_ref
+                    and not any(result.fired[ch]) and model.hold[ch] == 0]
+            result.adapting = [ch for ch in result.adapting if ch not in disabled]
+        self.held_back.append(held)
+        return model.batch()
 
     def compare(self, column, result, beats, label):
         faults = []
@@ -662,6 +693,88 @@ async def one_channel(dut):
             tails.append(h.busy_tail)
     dut.i_load.value = 0
     dut._log.info(f"cycles from the last output beat to o_busy low, one channel: {tails}")
+    h.report()
+
+
+@cocotb.test()
+async def disabled_channel(dut):
+    """A disabled channel keeps its weights outside calibration and adapts during one.
+
+    Context 1 disables three channels, whose histograms are empty as the
+    ingress leaves them, while the other channels see the glass return.
+    Without the enable the empty channels would adapt towards zero weights.
+    """
+    h = Harness(dut)
+    await h.start()
+    ctx = bk.Context.reset().copy(xt_dt_gain=0x10, xt_hold=1, xt_range=8, k=0x40, xt_mu=0x4000)
+    disabled = (1, NUM_CH // 2, NUM_CH - 1)
+    ctx_off = ctx.copy()
+    for ch in disabled:
+        ctx_off.chan[ch].enable = False
+    h.set_ctx(0, ctx_fields(ctx))
+    h.set_ctx(1, ctx_fields(ctx_off))
+    h.set_chan_en(1, sum(int(ctx_off.chan[ch].enable) << ch for ch in range(NUM_CH)))
+    ambient = 40
+
+    def channels(blank=()):
+        result = {}
+        for ch in range(NUM_CH):
+            live = np.full(COARSE_BINS, 128, np.int64)
+            flags = np.zeros(COARSE_BINS, bool)
+            if ch in blank:
+                rate = np.zeros(COARSE_BINS, np.int64)
+                result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), 0)
+                continue
+            rate = np.full(COARSE_BINS, ambient, np.int64)
+            rate[PRE_BINS:PRE_BINS + 4] += [300 + 10 * ch, 200, 50, 0]
+            result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), ambient * 64)
+        return result
+
+    ref_rate = np.zeros(REF_BINS, np.int64)
+    ref_rate[31:35] = [100, 1000, 700, 150]
+    live = np.full(REF_BINS, 128, np.int64)
+    flags = np.zeros(REF_BINS, bool)
+    ref = PileupOut(ref_rate, live, flags, flags.copy(), live)
+
+    # calibration with every channel enabled
+    await h.calibrate(4)
+    seq = 0
+    for _ in range(4):
+        await h.run_column(Column(ctx, 0, ref, channels(), seq=seq), weights=False)
+        seq += 1
+    await h.check_weights("after calibration")
+    calibrated = h.model.weights.copy()
+
+    # disabled outside calibration: weights of the disabled channels stay
+    start = len(h.held_back)
+    for _ in range(3):
+        await h.run_column(Column(ctx_off, 1, ref, channels(disabled), seq=seq),
+                           label=f"column {seq}, disabled {list(disabled)}")
+        seq += 1
+    if not any(h.held_back[start:]):
+        h.faults.append("stimulus: no disabled channel would have adapted")
+    for ch in disabled:
+        if (h.model.weights[ch] != calibrated[ch]).any():
+            h.faults.append(f"model: disabled channel {ch} changed its weights")
+    others = [ch for ch in range(NUM_CH) if ch not in disabled]
+    if not any((h.model.weights[ch] != calibrated[ch]).any() for ch in others):
+        h.faults.append("stimulus: no enabled channel adapted")
+
+    # a calibration adapts the disabled channels as well
+    await h.calibrate(2)
+    for _ in range(2):
+        await h.run_column(Column(ctx_off, 1, ref, channels(disabled), seq=seq),
+                           label=f"column {seq}, calibration, disabled {list(disabled)}")
+        seq += 1
+    for ch in disabled:
+        if not (h.model.weights[ch] != calibrated[ch]).any():
+            h.faults.append(f"model: disabled channel {ch} kept its weights in calibration")
+
+    # enabled again
+    for _ in range(2):
+        await h.run_column(Column(ctx, 0, ref, channels(), seq=seq))
+        seq += 1
+    dut._log.info(f"disabled channels held back per column: {h.held_back[start:start + 3]}")
     h.report()
 
 
