@@ -3215,6 +3215,7 @@ Suite                  Unit                    Checks
                                                columns, glass scene against
                                                the float64 NLMS, large step,
                                                freezes, one adapting channel,
+                                               disabled channels,
                                                zoom jobs passed through,
                                                backpressure, reset in a coarse
                                                job and at five cycles of the
@@ -3223,7 +3224,8 @@ Suite                  Unit                    Checks
                        ``bk_peak_plan`` alone  boundaries, echoes one bin
                                                apart, ties, wide values,
                                                double-talk flag, dropped and
-                                               back-to-back columns, random
+                                               back-to-back columns, disabled
+                                               channels, random
                                                jobs, zoom plans and zoom
                                                peaks, reset
 ``dv/unit/range``      ``bk_range``, 32 and 8  Interpolation signs and

@@ -53,6 +53,8 @@ Port                Dir    Type                       Description
 ``i_ctx``           in     peak_ctx_t [NUM_CTX-1:0]   shot counts, ``k``, radii
                                                       and ``xt_range`` of the
                                                       contexts
+``i_ctx_chan_en``   in     logic [NUM_CTX-1:0]        channel enables of the
+                           [NUM_CH-1:0]               contexts (``CHAN_EN``)
 ``i_valid``         in     logic                      input beat valid
 ``o_ready``         out    logic                      input beat taken when high
 ``i_beat``          in     mf_beat_t                  filtered pair of a job
@@ -65,8 +67,9 @@ Port                Dir    Type                       Description
 ==================  =====  =========================  ==========================
 
 The parameter ``NUM_CH`` (default 32) sizes the plan store. The unit reads
-``k``, ``radius``, ``zradius``, ``shots_coarse``, ``shots_zoom`` and
-``xt_range`` from the context of the job.
+``k``, ``radius``, ``zradius``, ``shots_coarse``, ``shots_zoom``,
+``xt_range`` and the enable of the job's channel from the context of the
+job.
 
 2 Operation
 ===========
@@ -101,7 +104,9 @@ The radius is ``radius`` for coarse jobs and ``zradius`` for zoom jobs, and
 ``min(xt_range, 32)``.
 
 A bin takes part in the suppression when it carries data and its job is a
-coarse or zoom job without ``drop``. In a zoom job the bin's window must also
+coarse or zoom job without ``drop`` whose channel is enabled in the job's
+context. A disabled channel's coarse job therefore writes an empty plan and
+sends its job end item only, as a dropped job does. In a zoom job the bin's window must also
 be valid in ``o_plan[job.bank][job.ch]``, which is read with every beat, and
 its start is stored with the job at the first beat. Zoom bins 0 and 31 take
 part but are never peaks. Beats of a ``JOB_REF`` job are taken and produce
@@ -314,6 +319,11 @@ Test                         Content
 ``double_talk_flag``         the flag of the last beat, in every item
 ``dropped_column``           a dropped column clears plans written before
                              and sends job end items only
+``disabled_channel``         three channels disabled in one context: their
+                             coarse jobs with coarse-only and zoomed echoes
+                             clear plans written before and send job end
+                             items only, and their zoom jobs send no
+                             candidate, also one that reads a valid plan
 ``back_to_back_jobs``        three columns without a gap, no input stall
 ``random_jobs``              random contexts, templates and data, input gaps
                              and an item output ready 70% of the time
@@ -368,10 +378,11 @@ Test                         Content
                              offsets
 ===========================  ================================================
 
-All 29 tests pass on Verilator 5.052 with assertions on. The assertions
+All 30 tests pass on Verilator 5.052 with assertions on. The assertions
 check the input and item handshakes, that a zoom peak has both
 neighbours in its window, the item order (candidates of one job,
-at most four, then its job end item), ``q > 0`` and ``|p| <= q``, offsets
+at most four, then its job end item), that no candidate belongs to a
+channel disabled in its job's context, ``q > 0`` and ``|p| <= q``, offsets
 of at most 128, and that every plan holds its valid windows first, ordered,
 at least 32 apart and not above 5600. The unit alone is clean under
 ``verilator --lint-only -Wall`` and ``slang -Wextra`` at 32 and 8 channels,

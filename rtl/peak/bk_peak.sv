@@ -8,9 +8,10 @@ module bk_peak
 #(
     parameter int NUM_CH = 32
 ) (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
-    input peak_ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input peak_ctx_t [NUM_CTX-1:0]             i_ctx,
+    input logic      [NUM_CTX-1:0][NUM_CH-1:0] i_ctx_chan_en,
 
     input  logic     i_valid,
     output logic     o_ready,
@@ -58,6 +59,7 @@ module bk_peak
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_ctx        (i_ctx),
+      .i_ctx_chan_en(i_ctx_chan_en),
       .i_valid      (i_valid),
       .o_ready      (o_ready),
       .i_beat       (i_beat),
@@ -141,5 +143,21 @@ module bk_peak
       .i_item_ready(i_item_ready),
       .o_item      (o_item)
   );
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  localparam int CHAN_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
+
+  a_no_echo_when_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_item_valid && (o_item.kind == ITEM_CAND))
+      |-> i_ctx_chan_en[o_item.job.ctx][o_item.job.ch[CHAN_W-1:0]])
+  else $error("echo of a channel disabled in its context");
+`endif
+  // verilog_format: on
 
 endmodule

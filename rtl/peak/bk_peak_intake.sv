@@ -8,9 +8,10 @@ module bk_peak_intake
 #(
     parameter int NUM_CH = 32
 ) (
-    input logic                    i_clk,
-    input logic                    i_rst_n,
-    input peak_ctx_t [NUM_CTX-1:0] i_ctx,
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input peak_ctx_t [NUM_CTX-1:0]             i_ctx,
+    input logic      [NUM_CTX-1:0][NUM_CH-1:0] i_ctx_chan_en,
 
     input  logic     i_valid,
     output logic     o_ready,
@@ -48,6 +49,7 @@ module bk_peak_intake
 
   // The last pair of a job leaves the window eleven steps after it is taken.
   localparam logic [3:0] FLUSH_STEPS = 4'd11;
+  localparam int CHAN_W = (NUM_CH > 1) ? $clog2(NUM_CH) : 1;
 
   // ==========================================================================
   // Input handshake and job tracking
@@ -124,6 +126,8 @@ module bk_peak_intake
   logic   [  DBIN_W-2:0] beat_half;
   zplan_t                beat_plan;
   logic                  beat_win_valid;
+  logic                  beat_chan_en;
+  logic                  beat_use;
 
   always_comb begin
     beat_radius = job_zoom ? i_ctx[i_beat.job.ctx].zradius : i_ctx[i_beat.job.ctx].radius;
@@ -142,6 +146,11 @@ module bk_peak_intake
     beat_half      = i_beat.pair[DBIN_W-2:0];
     beat_plan      = i_plan[i_beat.job.bank][i_beat.job.ch];
     beat_win_valid = !job_zoom || ((beat_win < WIN_W'(ZOOM_WINDOWS)) && beat_plan[beat_win].valid);
+
+    // A disabled channel's bins take no part, so its list and plan stay
+    // empty as for a dropped job.
+    beat_chan_en   = i_ctx_chan_en[i_beat.job.ctx][i_beat.job.ch[CHAN_W-1:0]];
+    beat_use       = (job_coarse || job_zoom) && !i_beat.job.drop && beat_chan_en && beat_win_valid;
   end
 
   // ==========================================================================
@@ -205,7 +214,7 @@ module bk_peak_intake
   // neighbours but are never peaks themselves.
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      a_use_r      <= (job_coarse || job_zoom) && !i_beat.job.drop && beat_win_valid;
+      a_use_r      <= beat_use;
       a_pair_r     <= i_beat.pair;
       a_mf_r       <= i_beat.mf;
       a_base_r     <= i_beat.base;

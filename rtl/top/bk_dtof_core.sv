@@ -651,16 +651,17 @@ module bk_dtof_core
   bk_peak #(
       .NUM_CH(NUM_CH)
   ) u_peak (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_ctx       (peak_ctx),
-      .i_valid     (mf_valid),
-      .o_ready     (mf_ready),
-      .i_beat      (peak_beat),
-      .o_plan      (zoom_plan),
-      .o_item_valid(item_valid),
-      .i_item_ready(item_ready),
-      .o_item      (item)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ctx        (peak_ctx),
+      .i_ctx_chan_en(chan_en),
+      .i_valid      (mf_valid),
+      .o_ready      (mf_ready),
+      .i_beat       (peak_beat),
+      .o_plan       (zoom_plan),
+      .o_item_valid (item_valid),
+      .i_item_ready (item_ready),
+      .o_item       (item)
   );
 
   bk_range #(

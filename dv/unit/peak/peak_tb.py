@@ -79,6 +79,7 @@ class Job:
         self.desc.update(desc)
         self.junk = random.Random(ch * 7919 + self.desc["col_seq"])
         self.plan = NO_PLAN  # plan that a zoom job reads
+        self.enabled = True  # channel enabled in the job's context
 
     @property
     def pairs(self):
@@ -116,7 +117,7 @@ class Job:
     # -------------------------------------------------------------------------
     def echoes(self):
         """Coarse echoes of the model, in increasing bin."""
-        if self.kind != JOB_COARSE or self.desc["drop"]:
+        if self.kind != JOB_COARSE or self.desc["drop"] or not self.enabled:
             return []
         return detect_filtered(self.ctx, self.filtered())
 
@@ -147,7 +148,7 @@ class Job:
             items.append(item_word(ITEM_JOB_END, job, double_talk))
             return items
         if self.kind == JOB_ZOOM:
-            if not self.desc["drop"]:
+            if not self.desc["drop"] and self.enabled:
                 for peak in zoom_peaks(self, self.plan):
                     items.append(item_word(ITEM_CAND, job, 0, self.zoom_cand(peak)))
             return sorted(items) + [item_word(ITEM_JOB_END, job, 0)]
@@ -258,14 +259,26 @@ def plan_of(value, bank, ch):
                  for w in range(WINDOWS))
 
 
+def chan_en_word(chan_en):
+    """logic [NUM_CTX-1:0][NUM_CH-1:0] from one enable mask per context."""
+    value = 0
+    for slot, mask in enumerate(chan_en):
+        value |= (mask & ((1 << NUM_CH) - 1)) << (slot * NUM_CH)
+    return value
+
+
+ALL_ENABLED = ((1 << NUM_CH) - 1,) * NUM_CTX
+
+
 def spec_plan(windows):
     return tuple((1, start) for start in windows) + ((0, 0),) * (WINDOWS - len(windows))
 
 
 class Harness:
-    def __init__(self, dut, ctxs, ready_rate=1.0, seed=1):
+    def __init__(self, dut, ctxs, ready_rate=1.0, seed=1, chan_en=ALL_ENABLED):
         self.dut = dut
         self.ctxs = ctxs
+        self.chan_en = chan_en
         self.items = []       # list of (word, plan snapshot of the item's bank and channel)
         self.stalls = 0
         self.ready_rate = ready_rate
@@ -283,6 +296,7 @@ class Harness:
             shots_coarse=ctx.shots_coarse, shots_zoom=ctx.shots_zoom, k=ctx.k,
             radius=ctx.radius, zradius=ctx.zradius, xt_range=ctx.xt_range)
             for ctx in self.ctxs], view="peak")
+        dut.i_ctx_chan_en.value = chan_en_word(self.chan_en)
         for _ in range(3):
             await RisingEdge(dut.i_clk)
         await FallingEdge(dut.i_clk)
@@ -392,9 +406,12 @@ def report(dut, faults):
     assert not faults, f"{len(faults)} mismatches"
 
 
-async def run_jobs(dut, ctxs, jobs, ready_rate=1.0, rng=None, gap=0.0, drain=400):
-    h = Harness(dut, ctxs, ready_rate=ready_rate)
+async def run_jobs(dut, ctxs, jobs, ready_rate=1.0, rng=None, gap=0.0, drain=400,
+                   chan_en=ALL_ENABLED):
+    h = Harness(dut, ctxs, ready_rate=ready_rate, chan_en=chan_en)
     await h.start()
+    for job in jobs:
+        job.enabled = bool((chan_en[job.ctx_index] >> job.ch) & 1)
     link_plans(jobs)
     await h.send(jobs, rng=rng, gap=gap)
     await h.drain(drain)
@@ -575,6 +592,60 @@ async def dropped_column(dut):
         faults.append(f"dropped column left plans {plans[3:6]}")
     if all(plan == NO_PLAN for plan in plans[0:3]):
         faults.append("no plan before the dropped column")
+    report(dut, faults)
+
+
+@cocotb.test()
+async def disabled_channel(dut):
+    """A channel disabled in the job's context gets an empty plan and no echo, coarse or zoom."""
+    ctxs = [Ctx(radius=1, zradius=2) for _ in range(NUM_CTX)]
+    disabled = (1, 3, 5)
+    chan_en = list(ALL_ENABLED)
+    chan_en[1] &= ~sum(1 << ch for ch in disabled)
+    # plans on bank 1 from context 0, where every channel is enabled
+    first = column([echo_job(ch, ctxs[0], 0, [200 + 40 * ch]) for ch in range(6)], 3, 4,
+                   bank=1, per_last=False)
+    # the next column on bank 1 in context 1, with echoes on every channel,
+    # bin 10 coarse-only because it lies below R
+    later = column([echo_job(ch, ctxs[1], 1, [10, 150, 260 + 30 * ch, 500]) for ch in range(4)],
+                   4, 5, bank=1, per_last=False)
+    # zoom jobs in context 1: channels 0 to 3 read the plans of the later
+    # column, channel 5 the plan of the first one
+    zooms = []
+    for ch in (0, 1, 2, 3, 5):
+        job = zoom_job(ch, ctxs[1], 1)
+        for w in range(WINDOWS):
+            job.mf[32 * w + 12] = 3000 + 500 * w
+        zooms.append(job)
+    column(zooms, 4, 5, bank=1)
+    jobs = first + later + zooms
+    faults = []
+    for job in later:
+        if not detect_filtered(job.ctx, job.filtered()):
+            faults.append(f"stimulus: coarse job of channel {job.ch} has no echo")
+    h, more = await run_jobs(dut, ctxs, jobs, chan_en=chan_en)
+    faults += more
+
+    ends = [(word, plan) for word, plan in h.items if item_kind(word) == ITEM_JOB_END]
+    cands = [word for word, _ in h.items if item_kind(word) == ITEM_CAND]
+    for word in cands:
+        job = unpack(JOB, (word >> (1 + CAND_W)) & ((1 << JOB_W) - 1))
+        if job["ctx"] == 1 and job["ch"] in disabled:
+            faults.append(f"echo of disabled channel {job['ch']}: {describe(word)}")
+    if len(ends) == len(jobs):
+        for index, job in enumerate(later, start=len(first)):
+            plan = ends[index][1]
+            if job.ch in disabled and plan != NO_PLAN:
+                faults.append(f"disabled channel {job.ch} left plan {plan}")
+            if job.ch not in disabled and plan == NO_PLAN:
+                faults.append(f"stimulus: enabled channel {job.ch} has no plan")
+        if zooms[-1].plan == NO_PLAN:
+            faults.append("stimulus: channel 5 has no plan for its zoom job")
+    coarse_only = sum(1 for word in cands if unpack(JOB, (word >> (1 + CAND_W))
+                                                   & ((1 << JOB_W) - 1))["kind"] == JOB_COARSE)
+    if coarse_only == 0:
+        faults.append("stimulus: no coarse-only echo")
+    dut._log.info(f"items {cand_count(h)}, coarse-only {coarse_only}")
     report(dut, faults)
 
 

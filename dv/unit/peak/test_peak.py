@@ -33,6 +33,7 @@ TESTS = [
     "wide_values",
     "double_talk_flag",
     "dropped_column",
+    "disabled_channel",
     "back_to_back_jobs",
     "random_jobs",
     "random_dense",
