@@ -843,6 +843,49 @@ def test_calibration_skips_no_reference_columns():
     assert result.cal_done and result.adapting == [0, 1] and canceller.hold == [0, 0]
 
 
+def test_disabled_channel_keeps_weights():
+    ctx = adapt_ctx(xt_dt_gain=0)
+    off = ctx.copy()
+    off.chan[1].enable = False
+    lam, missing = ref_pulse([2048, 1024])
+    glass = {0: channel_out([600, 300]), 1: channel_out([600, 300])}
+    dark = {0: glass[0], 1: channel_out([0, 0])}
+
+    # in calibration a disabled channel adapts like any other
+    canceller = bk.Canceller(2)
+    canceller.calibrate(2)
+    result = canceller.column(off, lam, missing, glass)
+    assert result.calibrating and result.adapting == [0, 1]
+    canceller.column(ctx, lam, missing, glass)
+    assert canceller.calibrated
+    learned = canceller.weights.copy()
+    assert learned[1].any()
+
+    # Outside calibration its empty histogram leaves the weights alone. The
+    # detectors still run on the negative residual, so its hold-over follows
+    # them as for any channel.
+    for column in range(3):
+        result = canceller.column(off, lam, missing, dark)
+        assert 1 not in result.adapting and 0 in result.adapting
+        assert (canceller.weights[1] == learned[1]).all()
+        assert result.residuals[1].resid[0] < 0
+    target = {0: glass[0], 1: channel_out([600, 300, 5000, 0])}
+    result = canceller.column(off, lam, missing, target)
+    assert result.fired[1] == (False, True) and result.adapting == [0]
+    assert canceller.hold[1] == off.xt_hold and (canceller.weights[1] == learned[1]).all()
+    for column in range(off.xt_hold):
+        canceller.column(off, lam, missing, dark)
+    assert canceller.hold[1] == 0
+
+    # enabled again it predicts the glass as before and adapts
+    result = canceller.column(ctx, lam, missing, glass)
+    assert result.adapting == [0, 1] and result.fired[1] == (False, False)
+
+    # adaptation off, the enable alone makes no difference
+    canceller.column(ctx.copy(xt_adapt=False), lam, missing, glass)
+    assert canceller.weights.any()
+
+
 def test_float_nlms_follows_calibration():
     # the float64 model takes the same decisions: no update in a no-reference
     # calibration column, and the step as clamped at the commit
@@ -1253,6 +1296,72 @@ def test_column_model_with_canceller():
         elif column >= 30:
             assert result.adapting == [0, 1, 2, 3] and echoes == {}
     assert canceller.weights[:, 1].min() > 0
+
+
+def test_column_model_disabled_channel():
+    # After calibration on a glass return channel 2 is disabled for three
+    # columns and then enabled again. Its empty histogram gives a residual of
+    # minus the prediction, on which it must not adapt.
+    base = bk.Context.reset().copy(hist_start=256, shots_coarse=16, k=0x20, xt_dt_gain=0,
+                                   xt_hold=0, num_ch=4)
+    off = base.copy()
+    off.chan[2].enable = False
+    canceller = bk.Canceller(4)
+    canceller.calibrate(30)
+
+    def column(ctx):
+        model = bk.ColumnModel(ctx)
+        for shot in range(16):
+            cycle = 200 * shot
+            events = {ch: [(cycle + 40, 256 + 16 * (64 + 1) + 3)] for ch in range(4)}
+            model.add_shot(events, [(cycle + 5, 768 + 16 * 32 + 3)])
+        return model, model.cancel(canceller)
+
+    for _ in range(30):
+        column(base)
+    learned = canceller.weights.copy()
+    assert learned[2, 1] > 0
+    for _ in range(3):
+        model, result = column(off)
+        assert model.counters[2].offered == 0 and not model.hist.events[2].any()
+        assert 2 not in result.adapting and 0 in result.adapting
+        assert (canceller.weights[2] == learned[2]).all()
+        assert model.zoom_plan().windows[2] == [(False, 0)] * 3 and model.echo_list(2) == []
+    model, result = column(base)
+    assert 2 in result.adapting and model.coarse_echoes() == {}
+
+
+def test_disabled_channel_reports_nothing():
+    # Calibrated on pre-pulse light alone, the weights predict a negative
+    # rate, so a disabled channel's empty histogram has a positive residual
+    # that the peak search finds. Its plan and echo list stay empty.
+    base = bk.Context.reset().copy(hist_start=256, shots_coarse=40, k=0x08, radius=1,
+                                   xt_dt_gain=0, xt_hold=0, num_ch=4)
+    off = base.copy()
+    off.chan[1].enable = off.chan[3].enable = False
+    rng = random.Random(40)
+    canceller = bk.Canceller(4)
+    canceller.calibrate(3)
+
+    def column(ctx):
+        model = bk.ColumnModel(ctx)
+        for shot in range(40):
+            cycle = 200 * shot
+            events = {ch: [(cycle + 40, 256 + 16 * rng.randrange(40, 64) + rng.randrange(16))]
+                      for ch in range(4)}
+            model.add_shot(events, [(cycle + 5, 768 + 16 * 32 + 3)])
+        return model, model.cancel(canceller)
+
+    for _ in range(3):
+        column(base)
+    assert (canceller.weights < 0).any() and not (canceller.weights > 0).any()
+    model, result = column(off)
+    assert [bool(model.channel_dsp(ch)[2]) for ch in range(4)] == [False, True, False, True]
+    assert result.adapting == [0, 2]
+    for ch in (1, 3):
+        assert model.zoom_plan().windows[ch] == [(False, 0)] * 3 and model.echo_list(ch) == []
+    assert model.coarse_echoes() == {} and model.echoes() == {}
+    assert bk.decode_header(model.beats()[0]).count == 0
 
 
 # =============================================================================

@@ -239,10 +239,10 @@ class ColumnModel:
         return self.channel_stream(ch)[1]
 
     def coarse_echoes(self):
-        """Coarse echoes of every known channel that has echoes, in order of bin."""
+        """Coarse echoes of every known enabled channel that has echoes, in order of bin."""
         result = {}
         for ch in range(self.num_ch):
-            if ch in self.unknown:
+            if ch in self.unknown or not self.ctx.chan[ch].enable:
                 continue
             echoes = self.channel_dsp(ch)[2]
             if echoes:

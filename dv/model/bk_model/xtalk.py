@@ -303,10 +303,12 @@ class Canceller:
         result.residuals[ch] = stream
         result.desired[ch] = [0 if nodata[r] else int(rate[r]) - amb for r in range(bins)]
 
+        # outside calibration a disabled channel keeps its weights
+        enabled = ctx.chan[ch].enable
         if result.calibrating:
             result.adapting.append(ch)
-        elif (not no_ref and self.calibrated and ctx.xt_adapt and not (geigel or excess)
-              and self.hold[ch] == 0):
+        elif (enabled and not no_ref and self.calibrated and ctx.xt_adapt
+              and not (geigel or excess) and self.hold[ch] == 0):
             result.adapting.append(ch)
         return stream
 
