@@ -786,6 +786,27 @@ Test                                Stimulus and what it checks
                                     cycles of DSP time, the pace of the matched
                                     filter's coarse jobs at 8 lanes (MAC array
                                     description, section 4.5).
+``test_xt_disabled_no_echo``        8 and 32 channels. One event per channel and
+                                    shot in a random pre-pulse bin from 40 to
+                                    63, none in range, the reference pulse in
+                                    reference bin 32, 40 + 40 shots (84 + 84 at
+                                    32 channels), three columns, dither off,
+                                    hold-over 0, ``dt_gain`` 0, ``k`` = 0.5,
+                                    radius 1, three calibration columns. After
+                                    ``CAL_DONE`` a commit disables the odd
+                                    channels for four columns. The calibration
+                                    leaves negative weights, and every column in
+                                    the new context has header count 0.
+``test_xt_reenabled_no_glass``      8 channels only. 128 + 128 shots, three
+                                    columns, dither off, 2 Mcps and glass of 0.5
+                                    photons per shot in range bin 0, the
+                                    reference pulse in reference bin 32, 16
+                                    calibration columns. After ``CAL_DONE``
+                                    channel 1 is disabled by a commit for six
+                                    columns, then enabled for six more. Its tap
+                                    0, read at every column start, equals the
+                                    model and does not move while it is
+                                    disabled, and it has no echo once enabled.
 ``test_target_range``               Targets at 20, 100 and 180 m in turn over the
                                     channels, 1 ns pulse, one photon per shot,
                                     2 Mcps, 128 + 128 shots, ten columns (at
@@ -2185,6 +2206,8 @@ Target inside the crosstalk region            ``test_xt_near_target``
 Hold-over over 40 columns                     ``test_xt_wide_object``
 Step near 2 with a large regressor            ``test_xt_large_mu``
 Canceller and filter on 8 MAC lanes           ``test_xt_glass_lanes``
+Channels disabled with negative weights       ``test_xt_disabled_no_echo``
+Channel enabled again after calibration       ``test_xt_reenabled_no_glass``
 Two echoes one coarse bin apart, one window   ``test_close_echoes``
 Echoes three bins apart, split windows        ``test_close_echoes``
 Four groups, one coarse-only echo             ``test_four_groups``

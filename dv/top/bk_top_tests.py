@@ -19,6 +19,7 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              REG_COL_DROPS, REG_COLUMNS, REG_CTRL, REG_DITHER,
                              REG_ID, REG_IRQ_RAW, REG_LASER_IDLE, REG_SHOTS,
                              REG_CNT_CLEAR, REG_TIMING, REG_XT_CTRL, REG_XT_STEP,
+                             IRQ_CAL_DONE, ZRADIUS_RESET,
                              REG_XT_WDATA, REG_XT_WSEL,
                              CTRL_ABORT, CTRL_COMMIT, IRQ_COMMIT, IRQ_COMMIT_ERR,
                              IRQ_OVERRUN, REG_IRQ_EN, REG_OVERRUNS, REG_PASS_MIN, REG_STATUS,
@@ -1262,6 +1263,227 @@ async def test_xt_glass_lanes(dut):
               f"DSP time under the {filter_least} cycles of the coarse filter jobs at "
               f"{MAC_LANES} lanes: {timed}")
     await conclude(env, "xt_glass_lanes", figures)
+
+
+# Disabled channels in the DSP path. The reference pulse lies inside
+# reference bin 32, which xt_align puts under range bin 0.
+REF_PULSE_LSB      = 768 + mc.REF_OFFSET + 8
+GLASS_BIN0_LSB     = 8               # glass in range bin 0, after the emission
+PRE_ECHO_BINS      = (40, 64)        # pre-pulse bins of the calibration light
+
+SEED_XT_DISABLED   = 191
+DISABLED_SHOTS     = 40
+DISABLED_CAL       = 3
+DISABLED_COLUMNS   = 4               # columns run in the context that disables
+DISABLED_MASK      = 0x55555555
+
+SEED_XT_REENABLED  = 192
+REENABLED_CAL      = 16
+REENABLED_OFF      = 6               # columns with channel 1 disabled
+REENABLED_ON       = 6               # columns after it is enabled again
+REENABLED_CH       = 1
+
+
+def pre_pulse_source(env, seed, hist_start=512):
+    """One event per channel and shot in a random pre-pulse bin, none in range."""
+    rng = np.random.default_rng(seed)
+    low, high = PRE_ECHO_BINS
+
+    def source(index, position):
+        lanes = {ch: [hist_start + 16 * int(rng.integers(low, high)) + int(rng.integers(16))]
+                 for ch in range(env.num_ch)}
+        lanes[env.num_ch] = [REF_PULSE_LSB]
+        return ShotStim(lanes=lanes)
+    return source
+
+
+def bin0_glass_source(env, scene, seed):
+    """The scene's light with the reference pulse and the glass at fixed times."""
+    photons = PhotonMC(scene, seed)
+
+    def source(index, position):
+        lanes = {}
+        for ch, light in scene.channels.items():
+            stamps = photons.detect(photons.photon_times(ch, light))
+            if stamps:
+                lanes[ch] = stamps
+        lanes[env.num_ch] = [REF_PULSE_LSB]
+        return ShotStim(lanes=lanes)
+    return source
+
+
+async def wait_cal_done(env, limit_cycles):
+    """Poll IRQ_RAW until CAL_DONE is raised."""
+    start_cycle = env.cycle
+    while not (await env.read(REG_IRQ_RAW)) >> IRQ_CAL_DONE & 1:
+        if env.cycle - start_cycle > limit_cycles:
+            raise AssertionError(f"CAL_DONE not raised within {limit_cycles} cycles")
+        await env.clocks(256)
+
+
+async def commit_chan_en(env, mask, limit_cycles, per_column=None):
+    """Write CHAN_EN and commit, then wait for the first column that runs with it.
+
+    per_column, if given, is awaited at every column start while waiting.
+    Returns that column's serial.
+    """
+    mask &= (1 << env.num_ch) - 1
+    await env.write(REG_CHAN_EN, mask)
+    await env.write(REG_CTRL, 1 << CTRL_COMMIT)
+    start_cycle = env.cycle
+    seen = len(env.columns)
+    while True:
+        if per_column is not None and len(env.columns) > seen:
+            await per_column()
+        for column in env.columns[seen:]:
+            if column.regs.get(REG_CHAN_EN, 0xFFFFFFFF) & ((1 << env.num_ch) - 1) == mask:
+                return column.serial
+        seen = len(env.columns)
+        if env.cycle - start_cycle > limit_cycles:
+            raise AssertionError(f"no column ran with CHAN_EN {mask:#x} within "
+                                 f"{limit_cycles} cycles")
+        await env.clocks(16)
+
+
+def frame_headers(env):
+    """Received header by column sequence."""
+    return {decode_header(frame[0]).sequence: decode_header(frame[0]) for frame in env.frames}
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_xt_disabled_no_echo(dut):
+    """Channels disabled after a calibration on pre-pulse light alone report no echo."""
+    shots = max(DISABLED_SHOTS, pass_min(int(os.environ.get("BK_NUM_CH", "32"))))
+    period = period_cycles(shots)
+    regs = base_regs(shots=shots, columns=3,
+                     extra={REG_XT_CTRL: xt_ctrl(XT_RANGE, adapt=1, hold=0, dt_gain=0),
+                            REG_PEAK: (ZRADIUS_RESET << 12) | (1 << 8) | 0x08})
+    env = await start(dut, SEED_XT_DISABLED, regs, dither=False,
+                      limit_cycles=(DISABLED_CAL + DISABLED_COLUMNS + 8) * period
+                      + 2 * DRAIN_CYCLES)
+    await env.calibrate(DISABLED_CAL)
+    await env.enable(pre_pulse_source(env, SEED_XT_DISABLED))
+    await wait_cal_done(env, (DISABLED_CAL + 3) * period)
+    first = await commit_chan_en(env, DISABLED_MASK, 3 * period)
+    await env.run_columns(first + DISABLED_COLUMNS, (DISABLED_COLUMNS + 2) * period,
+                          DRAIN_CYCLES)
+
+    disabled = [ch for ch in range(env.num_ch) if not DISABLED_MASK >> ch & 1]
+    results = env.sb.results
+    calibrated = [r for r in results.values() if r.xtalk is not None and r.xtalk.cal_done]
+    negative = int((calibrated[0].xtalk.weights < 0).sum()) if calibrated else None
+    headers = frame_headers(env)
+    received = echoes_of(env)
+    expected = model_echoes(env)
+    columns = [seq for seq in sorted(results) if seq >= first]
+    counts = {seq: headers[seq].count for seq in columns if seq in headers}
+    beats = {seq: [f"{beat:#018x}" for beat in frame[1:]
+                   if decode_echo(beat).channel in disabled]
+             for frame in env.frames for seq in [decode_header(frame[0]).sequence]
+             if seq in columns}
+    figures = {"shots": shots, "first_disabled_column": first, "columns": columns,
+               "negative_taps_after_calibration": negative,
+               "taps": env.num_ch * 16, "header_counts": counts,
+               "disabled_echo_beats": {seq: found for seq, found in beats.items() if found}}
+
+    env.check(calibrated, "no calibration column ended")
+    env.check(negative, "the calibration left no negative weight, so the case is not made")
+    env.check(len(columns) >= DISABLED_COLUMNS,
+              f"{len(columns)} columns ran with CHAN_EN {DISABLED_MASK:#x}")
+    for seq in columns:
+        ctx = results[seq].ctx
+        env.check(not any(ctx.chan[ch].enable for ch in disabled),
+                  f"column {seq}: its context enables a channel of {disabled}")
+        env.check(seq in headers, f"column {seq} not delivered")
+        env.check(counts.get(seq) == 0, f"column {seq}: header count {counts.get(seq)}, "
+                                        "expected 0")
+        env.check(not beats.get(seq), f"column {seq}: echo beats of disabled channels "
+                                      f"{beats.get(seq, [])[:4]}")
+        modelled = [ch for ch in expected.get(seq, {}) if ch in disabled]
+        env.check(not modelled, f"column {seq}: the model reports disabled channels {modelled}")
+        extra = sorted(ch for ch in received.get(seq, {}) if ch not in disabled)
+        env.check(not extra, f"column {seq}: echoes on enabled channels {extra}")
+    await conclude(env, "xt_disabled_no_echo", figures)
+
+
+@cocotb.test(timeout_time=900, timeout_unit="ms")
+async def test_xt_reenabled_no_glass(dut):
+    """A channel disabled for six columns after calibration shows no glass echo when back."""
+    shots = 128
+    period = period_cycles(shots)
+    ch = REENABLED_CH
+    regs = base_regs(shots=shots, columns=3)
+    columns_total = REENABLED_CAL + REENABLED_OFF + REENABLED_ON + 4
+    env = await start(dut, SEED_XT_REENABLED, regs, dither=False,
+                      limit_cycles=columns_total * period + 2 * DRAIN_CYCLES)
+    scene = scenes.glass_scene(env.num_ch, 0.5, delay_lsb=GLASS_BIN0_LSB)
+    await env.calibrate(REENABLED_CAL)
+    await env.enable(bin0_glass_source(env, scene, SEED_XT_REENABLED))
+    await wait_cal_done(env, (REENABLED_CAL + 3) * period)
+    calibrated_read = await env.read_weight(ch, 0)
+
+    # tap 0 of the channel at the start of every column, which shows the
+    # weights after the batch of the column two before
+    trace = {}
+
+    async def read_tap():
+        column = len(env.columns) - 1
+        if column not in trace:
+            trace[column] = await env.read_weight(ch, 0)
+
+    mask = 0xFFFFFFFF & ~(1 << ch)
+    first_off = await commit_chan_en(env, mask, 3 * period, read_tap)
+    while len(env.columns) < first_off + REENABLED_OFF:
+        await env.wait_columns_started(len(env.columns) + 1, 2 * period)
+        await read_tap()
+    first_on = await commit_chan_en(env, 0xFFFFFFFF, 3 * period, read_tap)
+    while len(env.columns) < first_on + REENABLED_ON:
+        await env.wait_columns_started(len(env.columns) + 1, 2 * period)
+        await read_tap()
+    await env.run_columns(first_on + REENABLED_ON, 2 * period, DRAIN_CYCLES)
+
+    results = env.sb.results
+    off = [seq for seq in sorted(results) if first_off <= seq < first_on]
+    back = [seq for seq in sorted(results) if seq >= first_on]
+    received = echoes_of(env)
+    expected = model_echoes(env)
+    echoes_back = {seq: [signed_range(e) for e in received.get(seq, {}).get(ch, [])]
+                   for seq in back}
+    model_tap = {seq: int(r.xtalk.weights[ch][0]) for seq, r in results.items()
+                 if r.xtalk is not None}
+    held = model_tap.get(first_off - 1)
+    trace_model = {column: model_tap.get(column - 2) for column in trace}
+    cal_done = [seq for seq, r in results.items() if r.xtalk is not None and r.xtalk.cal_done]
+    calibrated = model_tap.get(cal_done[0]) if cal_done else None
+    figures = {"first_disabled_column": first_off, "first_enabled_column": first_on,
+               "tap0_read_at_cal_done": calibrated_read, "tap0_model_calibrated": calibrated,
+               "tap0_read_at_column_start": trace, "tap0_model_after_batch": model_tap,
+               "channel_ranges_after_enable": echoes_back,
+               "echoes_after_enable": {seq: sorted(received.get(seq, {})) for seq in back}}
+
+    env.check(calibrated_read == calibrated, f"tap 0 of channel {ch} read at CAL_DONE: "
+                                             f"{calibrated_read}, model {calibrated}")
+    env.check(len(off) >= REENABLED_OFF, f"{len(off)} columns ran with channel {ch} disabled")
+    env.check(len(back) >= REENABLED_ON, f"{len(back)} columns ran after it was enabled")
+    for seq in off:
+        env.check(not results[seq].ctx.chan[ch].enable,
+                  f"column {seq}: channel {ch} enabled in its context")
+        env.check(model_tap.get(seq) == held,
+                  f"column {seq}: model tap 0 of channel {ch} {model_tap.get(seq)}, "
+                  f"{held} when it was disabled")
+    for column, value in sorted(trace.items()):
+        want = trace_model[column]
+        if want is not None:
+            env.check(value == want, f"tap 0 of channel {ch} read at the start of column "
+                                     f"{column}: {value}, model {want} after column "
+                                     f"{column - 2}")
+    for seq in back:
+        env.check(seq in received, f"column {seq} not delivered")
+        env.check(not echoes_back[seq], f"column {seq}: channel {ch} echoes at ranges "
+                                        f"{echoes_back[seq]}")
+        env.check(ch not in expected.get(seq, {}),
+                  f"column {seq}: the model reports channel {ch}")
+    await conclude(env, "xt_reenabled_no_glass", figures)
 
 
 # =============================================================================

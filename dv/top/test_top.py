@@ -50,6 +50,7 @@ TESTS = [
     "test_xt_frozen",
     "test_xt_ranges",
     "test_xt_large_mu",
+    "test_xt_disabled_no_echo",
     "test_counter_clear",
     "test_retro_saturation",
     "test_quiet_scene",
@@ -153,7 +154,9 @@ def test_top(testcase):
 # tests of many columns, where 8 channels keep each column short, the
 # register fields, whose channel range differs, and the passes at this
 # build's own PASS_MIN: the shortest period, the slot reuse, and the aborts
-# behind and across the last zoom job of a column.
+# behind and across the last zoom job of a column. The channel-enable runs
+# of the canceller follow, whose 16 calibration columns of 128 + 128 shots
+# are short at 8 channels.
 TESTS_8CH = [
     "test_xt_long_glass",
     "test_xt_wide_object",
@@ -168,6 +171,8 @@ TESTS_8CH = [
     "test_abort_first_coarse_job",
     "test_abort_last_coarse_job",
     "test_abort_xt_calibration",
+    "test_xt_disabled_no_echo",
+    "test_xt_reenabled_no_glass",
 ]
 
 
