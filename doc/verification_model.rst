@@ -770,9 +770,9 @@ Test                   Builds        Content
                                      calibration they keep their weights while the
                                      others adapt, during a new calibration they
                                      adapt, weights checked after every column. The
-                                     testbench removes the disabled channels from
-                                     the model's adapt set outside calibration,
-                                     because the model has no channel enable
+                                     testbench also counts the disabled channels
+                                     that would have adapted if enabled, so the
+                                     stimulus is shown to make the case
 =====================  ============  ===============================================
 
 The builds are 32 channels at 32 lanes (32), 8 channels at 32 lanes (8w) and
