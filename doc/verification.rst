@@ -277,8 +277,8 @@ lists, the plan window included, with the shared package layouts.
 The harness asserts that ``tdata`` and ``tlast`` hold while ``tvalid`` is
 high and ``tready`` low, that ``pready`` is high in every access phase except
 the one wait state of a read held through reset, that the trigger is a
-one-cycle pulse, that the column address moves only with a trigger, and that
-the outputs are quiet in reset.
+one-cycle pulse, that the column address moves only with a trigger or a
+reset, and that the outputs are quiet in reset.
 
 The context of each column is tracked from the APB writes and the boundary
 strobe. A commit pending before the strobe cycle applies at the strobe, a
@@ -1048,10 +1048,14 @@ are short and whose channels end at 8. Their own APB4 master
 changes the inputs just after the rising edge, samples the outputs at the
 falling edge and records every cycle, so each access is checked against the
 read timing of sections 1.2, 4 and 6.1 of the interface specification.
-``test_top_reset`` runs ``test_trigger_low_in_reset`` on the 8-channel
-model. It enables the sequencer, lowers the reset just after a trigger edge
-and checks that ``o_laser_trig``, ``o_pready`` and the stream's valid are
-low in that first reset cycle. The runs
+``test_top_reset`` runs ``test_trigger_low_in_reset`` and
+``test_reset_one_cycle`` on the 8-channel model. The first enables the
+sequencer, lowers the reset just after a trigger edge and checks that
+``o_laser_trig``, ``o_pready`` and the stream's valid are low in that first
+reset cycle. The second runs 29 + 29 shots over three columns, lowers the
+reset for exactly one cycle 37 cycles after a trigger of column 1, with idle
+cycles counted, and then enables again, with every assertion of the top and
+the harness compiled in. The runs
 of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
@@ -3189,7 +3193,8 @@ Suite                  Unit                    Checks
 ``dv/unit/seq``        ``bk_shot_seq``, six    Spacing and dither, interleave,
                        builds of the rate      held boundaries, context
                        limit and the long-run  binding, stop and abort in
-                       wrapper                 every phase, rate limit at one
+                       wrapper                 every phase, resets of one
+                                               cycle, rate limit at one
                                                to three columns, with an
                                                empty bucket and at unequal
                                                passes, no idle over two

@@ -461,6 +461,10 @@ enable_in_init         free      enable taken during the init clear
 stop_before_first      free      stop, abort and enable corner cases in idle
 reset_mid_run          free      reset in mid-run, enable in the first cycle
                                  after reset, no zoom in the first two periods
+reset_one_cycle        default   three resets of one cycle, 10, 37 and 100
+                                 cycles after a trigger of column 1 with idle
+                                 cycles counted, column and idle count zero
+                                 after each, then a run from column 0
 rate_one_column        default   every interval 224 with one column
 abort_in_rate_hold     default   an abort while the rate limit holds a shot
                                  adds nothing for that wait
@@ -493,15 +497,15 @@ seq_wrap               long      65,837 columns in three runs: a stop once
                                  schedule model
 =====================  ========  =============================================
 
-Every test except reset_mid_run and rate_bucket checks its runs against the
-schedule model, and with it that the zoom column of every record is the
+Every test except reset_mid_run, reset_one_cycle and rate_bucket checks its
+runs against the schedule model, and with it that the zoom column of every record is the
 coarse column two records earlier (address, sequence number, context and
 bank), taken from the records alone. For every finished run it also checks
 from the records alone that each started column ends once, as a zoom column
 or in the lost count. The concurrent assertions check the trigger spacing, the end
 marker spacing, the rate limit on every trigger, the strobe-to-bind and
 bind-to-trigger steps, that ``o_column`` and ``o_idle_cycles`` hold between
-triggers, that a boundary only starts on a cleared bank, that the shot
+triggers except where a reset clears them, that a boundary only starts on a cleared bank, that the shot
 counts stay bounded, that every record has a valid column and that the slots
 of both columns are busy at ``o_col_done``. A ledger of bound columns, less
 zoom columns at ``o_col_done`` and lost columns, must be zero in ``IDLE`` and
@@ -516,7 +520,7 @@ verification specification, section 3.6), because no test reaches
 6.1 Results
 -----------
 
-All 29 tests passed on Verilator 5.052 with assertions on, in six builds
+All 30 tests passed on Verilator 5.052 with assertions on, in six builds
 (free, default, sweep, settings, bucket and long), each build run on its own
 with one pytest worker (``test_shot_seq`` and ``test_shot_seq_long``). The
 schedule model agreed with every trigger, strobe, overrun pulse, column record,

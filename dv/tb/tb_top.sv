@@ -479,9 +479,11 @@ module tb_top
   a_trig_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) laser_trig |=> !laser_trig);
 
-  // column address moves only with a trigger
+  // column address moves only with a trigger, and after a reset of one cycle
+  // the previous cycle still holds the column from before the reset
   a_column_with_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) !laser_trig |-> $stable(column));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(rst_n) && !laser_trig |-> $stable(column));
 
   // the monitor log is read before it fills
   a_log_room :

@@ -20,3 +20,9 @@ def test_trigger_low_in_reset():
     run("tb_top", read_filelist("bk_dtof_sensor.f") + [DV / "tb" / "tb_top.sv"],
         "bk_top_reset_tests", f"top/ch{NUM_CH}", parameters={"NUM_CH": NUM_CH},
         testcase="test_trigger_low_in_reset")
+
+
+def test_reset_one_cycle():
+    run("tb_top", read_filelist("bk_dtof_sensor.f") + [DV / "tb" / "tb_top.sv"],
+        "bk_top_reset_tests", f"top/ch{NUM_CH}", parameters={"NUM_CH": NUM_CH},
+        testcase="test_reset_one_cycle")

@@ -686,6 +686,7 @@ module bk_shot_seq
   // Assertions
   // ==========================================================================
 
+  // verilog_format: off
 `ifndef SYNTHESIS
   logic [GAP_W-1:0] since_trig_r;
   logic             trig_seen_r;
@@ -775,8 +776,11 @@ module bk_shot_seq
   a_bind_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     launch_r == LAUNCH_BIND && !first_go && !i_abort |-> !queued_valid_r && !first_col_r);
+  // After a reset of one cycle the previous cycle still holds the values from
+  // before the reset, so the properties that look back skip the first cycle.
   a_column_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_laser_trig |-> $stable(o_column));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && !o_laser_trig |-> $stable(o_column));
   a_one_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {first_go, shot_go, marker_go}
@@ -807,9 +811,8 @@ module bk_shot_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r inside {SEQ_INIT, SEQ_IDLE, SEQ_RUN, SEQ_STOPPING, SEQ_ABORTING});
   a_idle_at_trig :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $changed(
-      o_idle_cycles
-  ) |-> o_laser_trig);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $past(i_rst_n) && $changed(o_idle_cycles) |-> o_laser_trig);
   // Every bound column ends once, as the zoom column of a period record or
   // as a lost column, so none is alive when the sequencer is idle. Four are
   // alive from a bind until the col_done of the period it closes.
@@ -850,5 +853,6 @@ module bk_shot_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r == SEQ_IDLE || state_r == SEQ_INIT) |-> !fire && !marker_go);
 `endif
+  // verilog_format: on
 
 endmodule

@@ -1293,6 +1293,59 @@ async def reset_mid_run(dut):
     assert bench.idle == 0
 
 
+async def reset_cycles(dut, cycles):
+    """Cycles with the reset low among the next ones."""
+    low = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.i_clk)
+        await ReadOnly()
+        low += int(dut.i_rst_n.value) == 0
+    # end outside the read-only phase, so that the caller can drive again
+    await RisingEdge(dut.i_clk)
+    return low
+
+
+@cocotb.test()
+async def reset_one_cycle(dut):
+    """A reset of one cycle in mid-run, 10 to 100 cycles after a trigger of column 1."""
+    ctxs = [default_ctx(shots_coarse=3, shots_zoom=3, columns=3) for _ in range(4)]
+    bench = Bench(dut, ctxs, clear_delay=150)
+    await bench.reset()
+    for offset in (10, 37, 100):
+        run = await start_run(bench)
+
+        # the second trigger of column 1 waits for its interval and counts idle
+        def column_one():
+            return [t for t, col in bench.trigs if t >= run["enable"] and col == 1]
+        await bench.wait_until(lambda: len(column_one()) >= 2)
+        last = column_one()[-1]
+        await bench.wait_until(lambda: bench.cycle >= last + offset - 2)
+        watch = cocotb.start_soon(reset_cycles(dut, 12))
+        await bench.wait_cycles(2)
+        assert bench.trigs[-1][0] == last and int(dut.o_column.value) == 1
+        assert bench.idle > 0
+
+        # the engines sweep their banks after the reset
+        bench.rst_n = 0
+        bench.init_done = 0
+        await bench.wait_cycles(1)
+        bench.rst_n = 1
+        assert await watch == 1
+        assert int(dut.o_column.value) == 0 and int(dut.o_idle_cycles.value) == 0
+        assert bench.state_at(bench.cycle) == SEQ_INIT
+        bench.cleared = [1, 1]
+        bench.clear_at = [None, None]
+        bench.init_done = 1
+
+    # a run after the last reset starts at column 0 on bank 0
+    nshots = len(bench.shots)
+    run = await start_run(bench)
+    await bench.wait_until(lambda: len([d for d in bench.done if d["cycle"] > run["enable"]]) >= 3)
+    restart = bench.shots[nshots]
+    assert restart["live"] and restart["first"] and restart["bank"] == 0
+    assert restart["column"] == 0
+
+
 # =============================================================================
 # Rate limit and idle cycles
 # =============================================================================

@@ -296,7 +296,8 @@ review or reasoning.
     `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail`,
     `test_abort_zoom_sweep`, `test_abort_batch_slot`, the four job-start
     abort sweeps (`test_abort_first_zoom_job` and the three beside it),
-    `test_trigger_low_in_reset`, `test_abort_xt_calibration`,
+    `test_trigger_low_in_reset`, `test_reset_one_cycle`,
+    `test_abort_xt_calibration`,
     `test_apb_weight_past_last`, `test_irq_port_err_again` and
     `test_counter_clear_sweep` at the top level, and the other top-level
     tests run at 32 channels. Only `test_xt_glass_lanes` runs a sensor-die
