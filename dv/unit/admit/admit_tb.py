@@ -8,6 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from bk_clear_rule import cleared_trace
 from unit.admit.admit_model import (
     CAP, ENTRY_LATE_MAX, REGION_GATE, REGION_SPAN, REGION_ZOOM0, Checker, StimulusBuilder,
     pack_ctx, pack_entry, pack_offer, pack_shot,
@@ -682,18 +683,6 @@ async def counter_clear_sweep(dut):
     for text in errors[:20]:
         dut._log.error(text)
     assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
-
-
-def cleared_trace(baseline, clear):
-    """Counter reads after a clear in cycle clear, from the reads of a run without it.
-
-    A clear wipes every increment whose first read sample falls in the cycle
-    after it or earlier, and keeps the later ones, so a read sampled in
-    cycle t after the clear shows the count of t less the count of clear + 1.
-    """
-    wiped = baseline[clear + 1]
-    return [values if t <= clear else tuple(v - w for v, w in zip(values, wiped))
-            for t, values in enumerate(baseline)]
 
 
 @cocotb.test()

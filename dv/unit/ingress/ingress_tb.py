@@ -10,6 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import bk_layout
+from bk_clear_rule import cleared_trace
 from bk_model import ChanCfg, Context, ingress_shot, ref_shot
 from zoom_model import ref_zoom_shot, zoom_shot
 
@@ -1096,18 +1097,6 @@ async def counter_clear_sweep(dut):
         dut._log.info(f"{name} {kind} error in cycle n: a clear in cycle n + {offset} or later "
                       f"drops it, one in n + {offset - 1} or earlier keeps it")
     report(dut, faults)
-
-
-def cleared_trace(baseline, clear):
-    """Counter reads after a clear in cycle clear, from the reads of a run without it.
-
-    A clear wipes every increment whose first read sample falls in the cycle
-    after it or earlier, and keeps the later ones, so a read sampled in
-    cycle t after the clear shows the count of t less the count of clear + 1.
-    """
-    wiped = baseline[clear + 1]
-    return [values if t <= clear else tuple(v - w for v, w in zip(values, wiped))
-            for t, values in enumerate(baseline)]
 
 
 @cocotb.test()
