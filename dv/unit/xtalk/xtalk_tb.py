@@ -162,6 +162,39 @@ def random_ref(rng):
     return PileupOut(rate, live, nodata, sat, live)
 
 
+def glass_channels(ambient, blank=(), extra=None, short=None):
+    """Corrected coarse bins of every channel: ambient and a glass return.
+
+    Channels in blank are empty, as the ingress leaves a disabled channel.
+    extra overwrites range bins of a channel, short lowers their live counts.
+    """
+    result = {}
+    for ch in range(NUM_CH):
+        live = np.full(COARSE_BINS, 128, np.int64)
+        flags = np.zeros(COARSE_BINS, bool)
+        if ch in blank:
+            rate = np.zeros(COARSE_BINS, np.int64)
+            result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), 0)
+            continue
+        rate = np.full(COARSE_BINS, ambient, np.int64)
+        rate[PRE_BINS:PRE_BINS + 4] += [300 + 10 * ch, 200, 50, 0]
+        for bin_, value in (extra or {}).get(ch, ()):
+            rate[PRE_BINS + bin_] = value
+        for bin_, value in (short or {}).get(ch, ()):
+            live[PRE_BINS + bin_] = value
+        result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), ambient * 64)
+    return result
+
+
+def glass_ref():
+    """Corrected reference bins with the laser pulse at bin 32."""
+    rate = np.zeros(REF_BINS, np.int64)
+    rate[31:35] = [100, 1000, 700, 150]
+    live = np.full(REF_BINS, 128, np.int64)
+    flags = np.zeros(REF_BINS, bool)
+    return PileupOut(rate, live, flags, flags.copy(), live)
+
+
 def random_ctx(rng):
     """Context with random canceller and ambient fields, values as written."""
     raw = {
@@ -567,24 +600,9 @@ async def freezes(dut):
     ambient = 40
 
     def channels(extra=None, short=None):
-        result = {}
-        for ch in range(NUM_CH):
-            rate = np.full(COARSE_BINS, ambient, np.int64)
-            rate[PRE_BINS:PRE_BINS + 4] += [300 + 10 * ch, 200, 50, 0]
-            for bin_, value in (extra or {}).get(ch, ()):
-                rate[PRE_BINS + bin_] = value
-            live = np.full(COARSE_BINS, 128, np.int64)
-            for bin_, value in (short or {}).get(ch, ()):
-                live[PRE_BINS + bin_] = value
-            flags = np.zeros(COARSE_BINS, bool)
-            result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), ambient * 64)
-        return result
+        return glass_channels(ambient, extra=extra, short=short)
 
-    ref_rate = np.zeros(REF_BINS, np.int64)
-    ref_rate[31:35] = [100, 1000, 700, 150]
-    live = np.full(REF_BINS, 128, np.int64)
-    flags = np.zeros(REF_BINS, bool)
-    ref = PileupOut(ref_rate, live, flags, flags.copy(), live)
+    ref = glass_ref()
 
     await h.calibrate(6)
     seq = 0
@@ -621,7 +639,7 @@ async def freezes(dut):
     ctx_dt = ctx.copy(xt_dt_gain=0x04)
     h.set_ctx(1, ctx_fields(ctx_dt))
     glass = channels()
-    x_max = int(ref_rate.max())
+    x_max = int(ref.lambda_q.max())
     for ch in range(NUM_CH):
         strong = (int(glass[ch][0].lambda_q[PRE_BINS]) - ambient) * 16 > ctx_dt.xt_dt_gain * x_max
         if not strong:
@@ -717,24 +735,9 @@ async def disabled_channel(dut):
     ambient = 40
 
     def channels(blank=()):
-        result = {}
-        for ch in range(NUM_CH):
-            live = np.full(COARSE_BINS, 128, np.int64)
-            flags = np.zeros(COARSE_BINS, bool)
-            if ch in blank:
-                rate = np.zeros(COARSE_BINS, np.int64)
-                result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), 0)
-                continue
-            rate = np.full(COARSE_BINS, ambient, np.int64)
-            rate[PRE_BINS:PRE_BINS + 4] += [300 + 10 * ch, 200, 50, 0]
-            result[ch] = (PileupOut(rate, live, flags, flags.copy(), live), ambient * 64)
-        return result
+        return glass_channels(ambient, blank=blank)
 
-    ref_rate = np.zeros(REF_BINS, np.int64)
-    ref_rate[31:35] = [100, 1000, 700, 150]
-    live = np.full(REF_BINS, 128, np.int64)
-    flags = np.zeros(REF_BINS, bool)
-    ref = PileupOut(ref_rate, live, flags, flags.copy(), live)
+    ref = glass_ref()
 
     # calibration with every channel enabled
     await h.calibrate(4)
