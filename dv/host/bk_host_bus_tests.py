@@ -15,7 +15,9 @@ from bk_idle_polls import POLL_LIMIT, Poll, StatusPoller, idle_commit_sweep, wai
 from bk_model.config import (ID_VALUE, REG_CNT_SEL, REG_COLUMNS, REG_DITHER,
                              REG_ID, REG_IRQ_EN, REG_LASER_IDLE, REG_PASS_MIN,
                              REG_SHOTS, REG_STATUS, REG_XT_CAL, pass_min)
-from bk_top_env import SEQ_IDLE, STATUS_STATE
+from bk_model.config import REG_CNT_CLEAR
+from bk_top_bus_tests import CLEAR_LANE, CLEAR_READ_AT, CLEAR_ROUNDS, clear_model, clear_source
+from bk_top_env import COUNTER_REGS, SEQ_IDLE, STATUS_STATE
 
 # =============================================================================
 # Settings
@@ -26,6 +28,7 @@ SEED_READ_HOLD   = 212
 SEED_PAGES       = 213
 SEED_RANDOM      = 214
 SEED_IDLE_COMMIT = 215
+SEED_CLEAR_READ  = 216
 
 CLEAR_PER_CH     = 256
 MISMATCHES_SHOWN = 6
@@ -624,6 +627,91 @@ async def test_axil_status_idle_commit(dut):
                  [(result.halt, result.delay,
                    None if result.first_idle is None else result.first_idle - result.anchor,
                    sorted(result.offsets)) for result in passes])
+    env.watchdog(60000)
+    await env.final_checks()
+    await env.finish_host()
+
+
+# =============================================================================
+# 6 Counter read right after CNT_CLEAR
+# =============================================================================
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_axil_read_after_clear(dut):
+    """A counter read performed in the cycle after the CNT_CLEAR write returns 0.
+
+    A write takes effect at the end of the cycle in which it is performed
+    (interface specification, section 9.3). The read address is offered one
+    cycle after the write, so the read is performed in the next cycle. Each
+    of the six counters is read so in turn, with nothing in flight on the
+    lane, and all six are read before the clear (the model's counts of the
+    shot before) and after it (0).
+    """
+    env = HostEnv(dut, seed=SEED_CLEAR_READ, backpressure=0.0)
+    least = pass_min(env.num_ch)
+    env.watchdog(400000)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    cases = [(round_index, name, address) for round_index in range(CLEAR_ROUNDS)
+             for name, address in COUNTER_REGS]
+    coarse = max(least, 2 * len(cases) + 6)
+    await env.configure({REG_SHOTS: (least << 16) | coarse, REG_COLUMNS: 4})
+    buffers = [(IDLE_BUF_BASE + 0x2000 * index, IDLE_BUF_BYTES)
+               for index in range(IDLE_RING_SIZE)]
+    env.add_ring(RING_REC, IDLE_RING_BASE, IDLE_RING_SIZE, buffers)
+    await env.start_dma()
+    await env.write(REG_CNT_SEL, CLEAR_LANE)
+    await env.enable(clear_source(env, SEED_CLEAR_READ))
+
+    # the ring polling stays off while the pins carry the accesses
+    env.polling_paused = True
+    results = []
+    for case_index, (round_index, name, address) in enumerate(cases):
+        index = 2 * case_index + 2            # a quiet shot after a counted one
+        while len(env.shots) <= index:
+            await env.clocks(1)
+        shot = env.shots[index]
+        want = clear_model(env, env.shots[index - 1])
+        where = f"round {round_index}, {name} read right after CNT_CLEAR"
+        await env.clocks(shot.trig_cycle + CLEAR_READ_AT - env.now())
+
+        before = RegisterImage({}, {reg: want[counter] for counter, reg in COUNTER_REGS})
+        traffic = Traffic(reads=[(0, reg) for _, reg in COUNTER_REGS])
+        await AxilPins(env, before).run(traffic, f"{where}, reads before")
+        for counter, _ in COUNTER_REGS:
+            env.check(want[counter] > 0, f"{where}: the model counts no {counter} in the "
+                      "shot before, the case does not test it")
+
+        # write in cycle 0, performed in 1; read offered in 1, performed in 2
+        cleared = RegisterImage({}, {REG_CNT_CLEAR: 0,
+                                     **{reg: 0 for _, reg in COUNTER_REGS}})
+        traffic = Traffic(reads=[(1, address)] + [(1, reg) for _, reg in COUNTER_REGS],
+                          writes=[(0, REG_CNT_CLEAR)], datas=[(0, 1, 0xF)])
+        trace, model = await AxilPins(env, cleared).run(traffic, f"{where}, clear and reads")
+        performed = model.performed[:2]
+        env.check(performed == [(1, "write", REG_CNT_CLEAR), (2, "read", address)],
+                  f"{where}: model performed {performed}")
+        clear_cycle = trace[1]["cycle"]
+        answer = trace[4]
+        env.check(answer["rvalid"] == 1 and answer["rdata"] == 0,
+                  f"{where}: CNT_CLEAR performed in cycle {clear_cycle}, {name} performed in "
+                  f"{clear_cycle + 1} reads {answer['rdata']}, 0 expected")
+        results.append((name, clear_cycle, answer["rdata"]))
+
+        # the model's counters see the clear in the cycle it was performed
+        env.sample()
+        now = env.cycle
+        env.cycle = clear_cycle
+        env._on_apb_write(REG_CNT_CLEAR, 1, 0xF)
+        env.cycle = now
+        while len(env.shots) <= index + 1:
+            await env.clocks(1)
+        env.check(env.shots[index + 1].trig_cycle > trace[-1]["cycle"],
+                  f"{where}: the accesses ran into the next trigger")
+    env.polling_paused = False
+    env.log.info("read right after CNT_CLEAR (counter, clear cycle, value): %s", results)
+
+    await env.run_columns(2, 8 * 224 * coarse, 60000)
     env.watchdog(60000)
     await env.final_checks()
     await env.finish_host()

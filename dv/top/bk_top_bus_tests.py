@@ -34,6 +34,7 @@ SEED_IDLE_COMMIT    = 205
 SEED_WEIGHT_PAST    = 206
 SEED_PORT_ERR_AGAIN = 207
 SEED_CLEAR_SWEEP    = 208
+SEED_CLEAR_READ     = 209
 
 NUM_CH          = int(os.environ.get("BK_NUM_CH", "32"))
 SHOTS           = pass_min(32)
@@ -1130,6 +1131,7 @@ SWEEP_LANE  = 2
 SWEEP_FIRST = 2                  # first swept shot, every second shot from there
 READ_AFTER  = 50                 # cycles after the next trigger for the counter reads
 TAIL_CLEAR  = 100                # last clear, where no counter can move
+PROBE_CLEAR = 8                  # clear before a probe shot, cycles after its trigger
 LONE_STAMP  = 2300
 PAIR_STAMPS = (2300, 2560)       # arrive two cycles apart
 RUN_STAMPS  = tuple(2300 + 500 * k for k in range(CAP + 1))   # 4 cycles apart
@@ -1139,29 +1141,44 @@ CARRY_STAMP = 2000
 # The anchor is the arrival of the last stamp, or the next trigger ("next").
 SWEEPS = {
     "lone":  (("offered", "accepted"), (LONE_STAMP,), "last", range(-2, 10)),
-    "pair":  (("port",), PAIR_STAMPS, "last", range(-4, 5)),
-    "carry": (("order",), (LONE_STAMP,), "next", range(-4, 5)),
-    "run":   (("notkept",), RUN_STAMPS, "last", range(-1, 8)),
-    "end":   (("trunc",), RUN_STAMPS, "next", range(6, 15)),
+    "pair":  (("port",), PAIR_STAMPS, "last", range(-4, 7)),
+    "carry": (("order",), (LONE_STAMP,), "next", range(-4, 7)),
+    "run":   (("notkept",), RUN_STAMPS, "last", range(-1, 10)),
+    "end":   (("trunc",), RUN_STAMPS, "next", range(6, 17)),
 }
 
 
 def sweep_plan():
-    """(shot index, group, offset) of every swept shot."""
+    """(shot index, group, offset) of every swept shot.
+
+    Each swept counter first gets two probe shots (offset "probe" and
+    parity 0 or 1), which find the first read sample that shows its
+    increment, and then one shot per clear offset.
+    """
     plan = []
-    for group, (_, _, _, offsets) in SWEEPS.items():
+    for group, (counters, _, _, offsets) in SWEEPS.items():
+        for name in counters:
+            for parity in (0, 1):
+                plan.append((SWEEP_FIRST + 2 * len(plan), group, ("probe", name, parity)))
         for offset in offsets:
             plan.append((SWEEP_FIRST + 2 * len(plan), group, offset))
     return plan
 
 
 def sweep_source(env, plan, seed):
-    """Light that ends 9,000 LSB into the shot on the other lanes, the swept stamps on one."""
+    """Light that ends 9,000 LSB into the shot on the other engine, the swept stamps on one lane.
+
+    The engine of the swept lane carries no other light, so no other head
+    competes with the lane's events and every increment lands in the same
+    cycle of its shot.
+    """
     scene = scenes.quiet_scene(env.num_ch)
     scene.span_lsb = 9000
     for light in scene.channels.values():
         light.targets = [t for t in light.targets if t.range_m < 40.0]
-    scene.channels.pop(SWEEP_LANE, None)
+    engine = SWEEP_LANE // env.eng_ch
+    for ch in range(engine * env.eng_ch, (engine + 1) * env.eng_ch):
+        scene.channels.pop(ch, None)
     photons = PhotonMC(scene, seed)
     groups = {index: group for index, group, _ in plan}
 
@@ -1190,9 +1207,43 @@ def sweep_model(env, shot, group):
             "notkept": offered - kept, "order": lane.order_errors, "port": lane.port_errors}
 
 
+async def probe_increment(env, pins, shot, group, name, parity, anchor):
+    """Back-to-back reads of one counter over the swept window, after a clear early in the shot.
+
+    A counter read samples in its access phase (interface specification,
+    section 6.1), so the access phase of the first read that shows the
+    increment is the first sample S with it, and I = S - 1. Returns S, or
+    None when the reads do not show exactly one step from 0 to 1.
+    """
+    offsets = SWEEPS[group][3]
+    address = dict(COUNTER_REGS)[name]
+    await env.write_at(shot.trig_cycle + PROBE_CLEAR, REG_CNT_CLEAR, 1)
+    first = anchor + offsets[0] - 1 + parity
+    last = anchor + offsets[-1] + 2
+    accesses = [read(address) for _ in range(first, last, 2)]
+    await pins.run(accesses, start=first)
+    where = f"{group} probe of {name}, parity {parity}"
+    check_no_waits(env, accesses, where)
+    values = [access.rdata for access in accesses]
+    samples = [access.done for access in accesses]
+    if values[0] != 0 or values[-1] != 1 or sorted(values) != values:
+        env.sb.error(f"{where}: reads sampled in cycles {samples[0] - anchor:+d} to "
+                     f"{samples[-1] - anchor:+d} from the anchor give {values}, one step "
+                     "from 0 to 1 expected")
+        return None
+    return samples[values.index(1)]
+
+
 @cocotb.test(timeout_time=600, timeout_unit="ms")
 async def test_counter_clear_sweep(dut):
-    """CNT_CLEAR written in every cycle around an increment of each of the six counters."""
+    """CNT_CLEAR written in every cycle around an increment of each of the six counters.
+
+    The interface specification makes a write take effect at the end of its
+    access phase and lets the clear win against an increment in the same
+    cycle, so with I the cycle before the first read sample that shows the
+    increment, a clear in I or later wipes it and a clear in I - 1 or
+    earlier keeps it. Probe shots of the same stimulus find I.
+    """
     env = TopEnv(dut, seed=SEED_CLEAR_SWEEP)
     env.watchdog(40 * CYCLES_COLUMN)
     await env.clocks(40)
@@ -1201,10 +1252,13 @@ async def test_counter_clear_sweep(dut):
     plan = sweep_plan()
     coarse = plan[-1][0] + 4
     await env.configure({REG_SHOTS: (pass_min(env.num_ch) << 16) | coarse, REG_COLUMNS: 4})
+    await env.write(REG_CNT_SEL, SWEEP_LANE)
+    pins = ApbPins(env)
     await env.enable(sweep_source(env, plan, SEED_CLEAR_SWEEP))
 
     # clear placed by the predicted trigger spacing, checked after the shot
     steps = []
+    probes = {}
     for index, group, offset in plan:
         while len(env.shots) <= index:
             await env.clocks(1)
@@ -1215,7 +1269,13 @@ async def test_counter_clear_sweep(dut):
             cycle = shot.trig_cycle + gap
         else:
             cycle = shot.trig_cycle + arrival_offset(stamps[-1])
-        await env.write_at(cycle + offset, REG_CNT_CLEAR, 1)
+        if isinstance(offset, tuple):
+            _, name, parity = offset
+            sample = await probe_increment(env, pins, shot, group, name, parity, cycle)
+            probes.setdefault((group, name), {})[parity] = \
+                None if sample is None else sample - cycle
+        else:
+            await env.write_at(cycle + offset, REG_CNT_CLEAR, 1)
         while len(env.shots) <= index + 1:
             await env.clocks(1)
         following = env.shots[index + 1].trig_cycle
@@ -1223,11 +1283,24 @@ async def test_counter_clear_sweep(dut):
             env.sb.error(f"{group} sweep, shot {index}: next trigger at {following}, "
                          f"predicted {cycle}, the clear is misplaced")
         await env.clocks(following + READ_AFTER - env.cycle)
-        steps.append((index, group, offset, await env.read_counters(SWEEP_LANE)))
+        if not isinstance(offset, tuple):
+            steps.append((index, group, offset, await env.read_counters(SWEEP_LANE)))
 
     # a last clear in a quiet tail, so the end-of-test counters follow the model
     await env.write_at(env.shots[-1].trig_cycle + TAIL_CLEAR, REG_CNT_CLEAR, 1)
     await env.run_columns(2, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+
+    # cycle I of each swept counter from its two probes, one cycle apart
+    increments = {}
+    for (group, name), samples in probes.items():
+        if None in samples.values():
+            continue
+        if abs(samples[0] - samples[1]) != 1:
+            env.sb.error(f"{group} sweep: probes of {name} see the increment first at "
+                         f"{samples[0]:+d} and {samples[1]:+d} from the anchor, one cycle "
+                         "apart expected")
+            continue
+        increments[(group, name)] = min(samples.values()) - 1
 
     # every read against the model's count of its shot, the swept counters one step
     states = {}
@@ -1247,14 +1320,141 @@ async def test_counter_clear_sweep(dut):
     for (group, name), seen in states.items():
         offsets = sorted(seen)
         values = [seen[offset] for offset in offsets]
-        steps_seen = sum(1 for a, b in zip(values, values[1:]) if a != b)
-        if values[0] != 1 or values[-1] != 0 or steps_seen != 1:
+        wiped = [offset for offset in offsets if seen[offset] == 0]
+        found[f"{group} {name}"] = wiped[0] if wiped else None
+        if (group, name) not in increments:
+            env.sb.error(f"{group} sweep: cycle I of {name} not found, the clears at "
+                         f"{offsets[0]:+d} to {offsets[-1]:+d} kept it as {values}")
+            continue
+        cycle_i = increments[(group, name)]
+        if not offsets[0] <= cycle_i - 1 or not cycle_i <= offsets[-1]:
+            env.sb.error(f"{group} sweep: I of {name} at {cycle_i:+d} lies outside the "
+                         f"clears at {offsets[0]:+d} to {offsets[-1]:+d}")
+        wrong = [offset for offset in offsets if seen[offset] != int(offset < cycle_i)]
+        if wrong:
             env.sb.error(f"{group} sweep: {name} kept after clears at {offsets[0]:+d} to "
-                         f"{offsets[-1]:+d} as {values}, not one boundary")
-        else:
-            found[f"{group} {name}"] = offsets[values.index(0)]
-    env.log.info("first clear offset that drops the increment, by sweep: %s", found)
+                         f"{offsets[-1]:+d} as {values}, with I at {cycle_i:+d} a clear in I "
+                         f"or later must wipe it and one in I - 1 or earlier keep it, "
+                         f"wrong at {wrong}")
+    env.log.info("cycle I and first clear offset that drops the increment, by sweep: %s",
+                 {key: (increments.get(tuple(key.split())), value)
+                  for key, value in found.items()})
 
     env.watchdog(60000)
-    await env.final_checks(figures={"clear_offsets": found})
+    await env.final_checks(figures={"clear_offsets": found,
+                                    "increment_cycles": {f"{g} {n}": i for (g, n), i
+                                                         in increments.items()}})
+    env.finish()
+
+
+# =============================================================================
+# 9 Counter read right after CNT_CLEAR
+# =============================================================================
+
+CLEAR_LANE    = SWEEP_LANE
+CLEAR_STAMPS  = tuple(sorted(RUN_STAMPS + (2560,)))    # cap, not kept, two port errors
+CLEAR_ROUNDS  = 2
+CLEAR_READ_AT = 100              # setup of the first read, cycles after a quiet trigger
+
+
+def clear_source(env, seed):
+    """The counted stamps on one lane in every odd shot, with an order error at the next trigger.
+
+    Light ends 9,000 LSB into every shot, so the clears, set up in the tail
+    of a shot, meet no event on any lane.
+    """
+    scene = scenes.quiet_scene(env.num_ch)
+    scene.span_lsb = 9000
+    for light in scene.channels.values():
+        light.targets = [t for t in light.targets if t.range_m < 40.0]
+    engine = CLEAR_LANE // env.eng_ch
+    for ch in range(engine * env.eng_ch, (engine + 1) * env.eng_ch):
+        scene.channels.pop(ch, None)
+    photons = PhotonMC(scene, seed)
+
+    def source(index, position):
+        stim = ShotStim(lanes=photons.shot(env.num_ch))
+        if index % 2:
+            stim.lanes[CLEAR_LANE] = list(CLEAR_STAMPS)
+            stim.carry[CLEAR_LANE] = CARRY_STAMP
+        return stim
+    return source
+
+
+def clear_model(env, shot):
+    """The lane's counters after one odd shot, from the ingress model and the cap."""
+    ctx = Context.from_registers(env.current_regs, env.num_ch)
+    events = [(shot.trig_cycle + arrival_offset(ts), ts) for ts in CLEAR_STAMPS]
+    events.append((shot.carry_cycle, CARRY_STAMP))
+    lane = ingress_shot(ctx, CLEAR_LANE, events)
+    offered = len(lane.offered)
+    kept = min(offered, CAP)
+    return {"offered": offered, "accepted": kept, "trunc": int(kept < offered),
+            "notkept": offered - kept, "order": lane.order_errors, "port": lane.port_errors}
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_apb_read_after_clear(dut):
+    """A counter read set up right after the access phase of CNT_CLEAR returns 0.
+
+    A write takes effect at the end of its access phase (interface
+    specification, section 4), so a read whose setup phase follows it
+    directly sees the cleared counters. Each of the six counters is read so
+    in turn, with nothing in flight on the lane, and all six are read before
+    the clear (the model's counts of the shot before) and after it (0).
+    """
+    env = TopEnv(dut, seed=SEED_CLEAR_READ)
+    env.watchdog(20 * CYCLES_COLUMN)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    cases = [(round_index, name, address) for round_index in range(CLEAR_ROUNDS)
+             for name, address in COUNTER_REGS]
+    coarse = max(pass_min(env.num_ch), 2 * len(cases) + 6)
+    await env.configure({REG_SHOTS: (pass_min(env.num_ch) << 16) | coarse, REG_COLUMNS: 4})
+    await env.write(REG_CNT_SEL, CLEAR_LANE)
+    pins = ApbPins(env)
+    await env.enable(clear_source(env, SEED_CLEAR_READ))
+
+    results = []
+    for case_index, (round_index, name, address) in enumerate(cases):
+        index = 2 * case_index + 2            # a quiet shot after a counted one
+        while len(env.shots) <= index:
+            await env.clocks(1)
+        shot = env.shots[index]
+        want = clear_model(env, env.shots[index - 1])
+        before = [read(reg) for _, reg in COUNTER_REGS]
+        clear = write(REG_CNT_CLEAR, 1)
+        right_after = read(address)
+        after = [read(reg) for _, reg in COUNTER_REGS]
+        accesses = before + [clear, right_after] + after
+        trace = await pins.run(accesses, start=shot.trig_cycle + CLEAR_READ_AT)
+        where = f"round {round_index}, {name} read right after CNT_CLEAR"
+        check_no_waits(env, accesses, where)
+        check_writes(env, [clear], where)
+        check_quiet_prdata(env, trace, where)
+        env.check(right_after.setup == clear.done + 1,
+                  f"{where}: read set up in cycle {right_after.setup}, clear access phase "
+                  f"in {clear.done}")
+        for (counter, _), access in zip(COUNTER_REGS, before):
+            env.check(access.rdata == want[counter] and want[counter] > 0,
+                      f"{where}: {counter} reads {access.rdata} before the clear, model "
+                      f"{want[counter]} from the shot before")
+        env.check(right_after.rdata == 0,
+                  f"{where}: CNT_CLEAR access phase in cycle {clear.done}, {name} set up in "
+                  f"{right_after.setup} reads {right_after.rdata}, 0 expected")
+        for (counter, _), access in zip(COUNTER_REGS, after):
+            env.check(access.rdata == 0,
+                      f"{where}: {counter} set up in cycle {access.setup} reads "
+                      f"{access.rdata} after the clear, 0 expected")
+        results.append((name, clear.done, right_after.rdata))
+        while len(env.shots) <= index + 1:
+            await env.clocks(1)
+        env.check(env.shots[index + 1].trig_cycle > after[-1].done,
+                  f"{where}: the reads ran into the next trigger")
+    env.log.info("read right after CNT_CLEAR (counter, clear cycle, value): %s", results)
+
+    await env.run_columns(2, 4 * CYCLES_COLUMN, DRAIN_CYCLES)
+    env.watchdog(60000)
+    await env.final_checks()
     env.finish()
