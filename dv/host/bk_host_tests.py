@@ -6,6 +6,7 @@ import os
 from dataclasses import dataclass
 
 import cocotb
+import numpy as np
 from cocotb.triggers import Edge, Event, FallingEdge, First, RisingEdge, Timer
 
 from bk_host_env import (CTRL_EXP_RESTART, CTRL_EXP_RUN, CTRL_REC_RESTART, CTRL_REC_RUN, ERR_DATA,
@@ -3231,4 +3232,122 @@ async def test_reset_first_cycle(dut):
     await env.configure(race_regs())
     await reset_episode(env, "write")
     fresh_scoreboard(env)
+    await env.finish_host()
+
+
+# =============================================================================
+# 12 Resets of one cycle
+# =============================================================================
+
+SEED_RESET_SHORT  = 224
+RESET_READ_DELAY  = 24           # read latency of the memory, so a descriptor read stays open
+RESET_CASES       = (("trigger", 1), ("burst", 1), ("descriptor", 1), ("trigger", None),
+                     ("burst", None), ("descriptor", None))     # None draws 1 to 3 cycles
+
+
+async def short_reset_run(env, regs, scene, seed):
+    """Rings programmed from descriptor 0, DMA started and the sequencer enabled."""
+    env.add_ring(RING_REC, REC_RING_BASE, 8, rec_buffers(8))
+    env.add_ring(RING_EXP, EXP_RING_BASE, 4, exp_buffers(4))
+    await env.configure(regs)
+    await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)
+    await env.start_dma(mask=(1 << env.num_ch) - 1)
+    await env.enable(mc_source(env, scene, seed))
+
+
+async def reset_in_case(env, rng, case, length, where):
+    """One reset of length cycles at the moment the case names, the probe armed for the
+    first cycle after it. Returns the first reset cycle."""
+    from bk_top_tests import reset_after_trigger, reset_pulse
+    dut = env.dut
+
+    held = []
+
+    def arm():
+        held.append(int(dut.lat_pending.value))
+        dut.probe_araddr.value = REG_ID
+        dut.probe_awaddr.value = REG_EXP_MASK
+        dut.probe_wdata.value = 0x5
+        dut.probe_arm.value = 1
+
+    if case == "trigger":
+        return await reset_after_trigger(env, rng, length, where, before=arm)
+
+    # The memory answers a descriptor read RESET_READ_DELAY cycles after its
+    # address, so a reset two cycles after the address falls inside the read.
+    reads = len(env.memory.ar_log)
+    if case == "burst":
+        await wait_for(env, lambda: env.memory.w_in_burst >= 2, 3 * CYCLES_COLUMN,
+                       f"{where}: write burst in flight", step=1)
+    else:
+        await wait_for(env, lambda: len(env.memory.ar_log) > reads and
+                       env.memory.ar_log[-1][0] >= env.now() - 1,
+                       3 * CYCLES_COLUMN, f"{where}: descriptor read in flight", step=1)
+    beat = env.memory.w_in_burst
+    first = await reset_pulse(env, length, before=arm)
+    env.log.info("%s: reset of %d cycles from cycle %d, write beat %d of its burst, last read "
+                 "address in cycle %s, %d beats or responses in the delay line before it", where,
+                 length, first, beat, env.memory.ar_log[-1][0] if env.memory.ar_log else None,
+                 held[0])
+    if case == "descriptor":
+        env.check(env.memory.ar_log[-1][0] >= first - RESET_READ_DELAY + 2,
+                  f"{where}: the reset from cycle {first} is not inside the read whose address "
+                  f"came in cycle {env.memory.ar_log[-1][0]}")
+    return first
+
+
+async def check_after_short_reset(env, where):
+    """The probe's accesses of the first cycle after the reset, and the DMA registers."""
+    dut = env.dut
+    await env.clocks(8)
+    env.check(int(dut.probe_ar_first_r.value) == 1 and int(dut.probe_aw_first_r.value) == 1
+              and int(dut.probe_w_first_r.value) == 1,
+              f"{where}: read or write not taken in the first cycle after reset")
+    env.check(int(dut.probe_r_done_r.value) == 1 and
+              int(dut.probe_rdata_r.value) == ID_VALUE and
+              int(dut.probe_rresp_r.value) == RESP_OKAY,
+              f"{where}: first-cycle read of ID returned {int(dut.probe_rdata_r.value):#x}")
+    env.check(int(dut.probe_b_done_r.value) == 1 and int(dut.probe_bresp_r.value) == 0,
+              f"{where}: first-cycle write not answered with OKAY")
+    dut.probe_arm.value = 0
+    await env.clocks(2)
+    mask = await env.read(REG_EXP_MASK)
+    env.check(mask == 0x5, f"{where}: EXP_MASK {mask:#x} after the first-cycle write")
+    for address in (REG_DMA_CTRL, REG_DMA_STATUS, REG_DMA_IRQ_RAW, REG_REC_HEAD,
+                    REG_REC_TAIL, REG_EXP_HEAD, REG_EXP_TAIL, REG_REC_DESCS, REG_EXP_DESCS):
+        value = await env.read(address)
+        env.check(value == 0, f"{where}: {address:#05x} reads {value:#x} after reset")
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_reset_short(dut):
+    """Resets of one to three cycles between triggers, in DMA bursts and in descriptor reads."""
+    shots = pass_min(int(os.environ.get("BK_NUM_CH", "8")))
+    regs = base_regs(shots=shots, columns=3)
+    env = await start(dut, SEED_RESET_SHORT, regs=regs, backpressure=0.5,
+                      limit_cycles=600000)
+    rng = np.random.default_rng(SEED_RESET_SHORT)
+    scene = scenes.quiet_scene(env.num_ch)
+    env.memory.latency(RESET_READ_DELAY, 0)
+    resets = []
+    await short_reset_run(env, regs, scene, SEED_RESET_SHORT)
+    for episode, (case, length) in enumerate(RESET_CASES):
+        length = length or int(rng.integers(1, 4))
+        where = f"reset {episode} ({case})"
+        first = await reset_in_case(env, rng, case, length, where)
+        await check_after_short_reset(env, where)
+        resets.append((case, length, first))
+
+        # a fresh scoreboard, because sequence numbers restart at reset
+        fresh_scoreboard(env)
+        await short_reset_run(env, regs, scene, SEED_RESET_SHORT + 100 * (episode + 1))
+
+    await env.run_columns(2, 12000 + 3 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await wait_dma_idle(env)
+    await env.clocks(100 + 2 * RESET_READ_DELAY)
+    for software in env.rings.values():
+        await software.poll()
+    env.log.info("resets (case, cycles, first cycle): %s", resets)
+    env.check(len(env.frames) >= 2, f"{len(env.frames)} columns landed after the last reset")
+    env.check_exports()
     await env.finish_host()

@@ -479,9 +479,12 @@ module tb_top
   a_trig_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) laser_trig |=> !laser_trig);
 
-  // column address moves only with a trigger
+  // column address moves only with a trigger. The cycle after a reset of one
+  // cycle is left out, where $stable compares the reset value with the
+  // address from before the reset.
   a_column_with_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) !laser_trig |-> $stable(column));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !laser_trig && $past(rst_n) |-> $stable(column));
 
   // the monitor log is read before it fills
   a_log_room :

@@ -10,7 +10,7 @@ from pathlib import Path
 
 import cocotb
 import numpy as np
-from cocotb.triggers import FallingEdge, RisingEdge, Timer
+from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 
 from bk_model import Context, ambient_gate, ambient_sum, corrected, decode_echo, \
     decode_header, reg_gate, reg_skew
@@ -26,7 +26,8 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              dsp_work, commit_accepted, pass_min, reg_tmpl, reg_walk,
                              tmpl_words)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
-from bk_top_env import SEQ_IDLE, SHOT_CYCLES, ShotStim, TopEnv
+from bk_top_env import (RATE_BUCKET_DEPTH, RATE_MIN_INTERVAL, RATE_REFILL_CYC, SEQ_IDLE,
+                        SHOT_CYCLES, ShotStim, TopEnv)
 from bk_top_fields import JOB_COARSE, JOB_REF, JOB_ZOOM, REC_END_DROP, SEG_BINS
 from stim import photon_mc as mc
 from stim.photon_mc import PhotonMC, expected_bin, range_to_lsb
@@ -579,6 +580,127 @@ async def test_reset_mid_traffic(dut):
     await conclude(env)
 
 
+# Resets as short as one cycle, which section 1.2 of the interface
+# specification allows, each 10 to 100 cycles after a trigger of column 1,
+# with an APB read and a TDC event in the first cycle after it.
+SEED_RESET_SHORT    = 221
+RESET_SHORT_LENGTHS = (1, 1, None, None)      # None draws 1 to 3 cycles
+RESET_SHORT_DELAY   = (10, 100)
+RESET_SHORT_COLUMN  = 1
+RESET_SHORT_LANE    = 4
+
+
+async def reset_pulse(env, length, before=None):
+    """i_rst_n low for exactly length cycles from the next one; returns the first low cycle.
+
+    before() is called in the cycle before the reset, as the request is deposited.
+    """
+    dut = env.dut
+    h = env.h
+    await FallingEdge(dut.clk)
+    if not h["rst_n"].value:
+        raise AssertionError(f"reset already low in cycle {env.now()}")
+    first = env.now() + 1
+    if before is not None:
+        before()
+    h["reset_request"].value = 1
+    low = []
+    for _ in range(length):
+        await FallingEdge(dut.clk)
+        low.append(int(h["rst_n"].value))
+    h["reset_request"].value = 0
+    await FallingEdge(dut.clk)
+    if low != [0] * length or not h["rst_n"].value:
+        raise AssertionError(f"rst_n {low} in the {length} cycles from {first}, then "
+                             f"{int(h['rst_n'].value)}")
+    return first
+
+
+async def first_cycle_access(env):
+    """An APB read of ID set up and a TDC event in the first cycle after a reset.
+
+    Called at the falling edge of that cycle. The read's access phase must
+    be ready and return ID, and the event must not be offered.
+    """
+    dut = env.dut
+    h = env.h
+    lane = RESET_SHORT_LANE
+    h["apb_psel"].value = 1
+    h["apb_penable"].value = 0
+    h["apb_pwrite"].value = 0
+    h["apb_paddr"].value = REG_ID
+    h["force_valid"].value = 1 << lane
+    h["force_time"].value = 300 << (16 * lane)
+    await FallingEdge(dut.clk)
+    h["apb_penable"].value = 1
+    h["force_valid"].value = 0
+    await Timer(2, "ns")
+    ready = int(dut.apb_pready.value)
+    data = dut.apb_prdata.value.to_unsigned()
+    await RisingEdge(dut.clk)
+    h["apb_psel"].value = 0
+    h["apb_penable"].value = 0
+    env.check(ready == 1, "APB access in the first cycle after reset not ready")
+    env.check(data == ID_VALUE, f"ID read {data:#x} in the first cycle after reset")
+    await env.clocks(4)
+    await env.write(REG_CNT_SEL, lane)
+    await env.clocks(2)
+    offered = await env.read(REG_CNT_OFFERED)
+    env.check(offered == 0, f"event in the first cycle after reset offered ({offered})")
+
+
+async def reset_after_trigger(env, rng, length, where, before=None):
+    """One reset of length cycles 10 to 100 cycles after a trigger of column 1."""
+    base = len(env.shots)
+    pick = int(rng.integers(1, 30))
+    delay = int(rng.integers(RESET_SHORT_DELAY[0], RESET_SHORT_DELAY[1] + 1))
+    while True:
+        shots = [shot for shot in env.shots[base:] if shot.column == RESET_SHORT_COLUMN]
+        if len(shots) >= pick:
+            break
+        await env.clocks(4)
+    shot = shots[pick - 1]
+    if env.now() > shot.trig_cycle + delay - 3:
+        raise AssertionError(f"{where}: trigger of cycle {shot.trig_cycle} seen too late")
+    while env.now() < shot.trig_cycle + delay - 2:
+        await FallingEdge(env.dut.clk)
+    column = env.h["column"].value.to_unsigned()
+    first = await reset_pulse(env, length, before)
+    env.check(first - shot.trig_cycle == delay and column == RESET_SHORT_COLUMN,
+              f"{where}: reset from cycle {first}, {first - shot.trig_cycle} after the "
+              f"trigger of cycle {shot.trig_cycle}, with o_column {column}")
+    later = [s.trig_cycle for s in env.shots if shot.trig_cycle < s.trig_cycle < first]
+    env.check(not later, f"{where}: triggers {later} between the trigger and the reset")
+    env.log.info("%s: reset of %d cycles from cycle %d, %d after the trigger of column %d "
+                 "in cycle %d", where, length, first, delay, column, shot.trig_cycle)
+    return first
+
+
+@cocotb.test(timeout_time=300, timeout_unit="ms")
+async def test_reset_short(dut):
+    """Resets of one to three cycles after a trigger of column 1, then a run against the model."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    regs = base_regs(shots=pass_min(num_ch), columns=3)
+    env = await start(dut, SEED_RESET_SHORT, regs, limit_cycles=400000)
+    rng = np.random.default_rng(SEED_RESET_SHORT)
+    scene = scenes.quiet_scene(env.num_ch)
+    resets = []
+    for episode, length in enumerate(RESET_SHORT_LENGTHS):
+        length = length or int(rng.integers(1, 4))
+        await env.enable(mc_source(env, scene, SEED_RESET_SHORT + 100 * episode))
+        first = await reset_after_trigger(env, rng, length, f"reset {episode}")
+        await first_cycle_access(env)
+        resets.append((length, first))
+        await env.configure(regs)
+        await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)
+
+    # normal run after the last reset
+    await env.enable(mc_source(env, scene, SEED_RESET_SHORT + 1000))
+    await env.run_columns(2, 12000 + 3 * CYCLES_COLUMN, DRAIN_CYCLES)
+    env.check(len(env.frames) >= 2, f"{len(env.frames)} columns delivered after reset")
+    await conclude(env, "reset_short", {"resets": resets})
+
+
 # =============================================================================
 # 10 Design-review cases
 # =============================================================================
@@ -990,6 +1112,216 @@ async def test_few_columns(dut):
     figures = {"idle_per_run": timing["per_run"],
                "triggers_per_column": {c: len(t) for c, t in timing["by_column"].items()}}
     await conclude(env, "few_columns", figures)
+
+
+# The token bucket of column 0 runs empty after about 115,000 cycles of
+# firing at the 224-cycle interval, and a trigger of a period then waits for
+# its column's next refill (datapath specification, section 2.3). The phase
+# of the refill tick is not specified, so the test fits it, and the order of
+# a refill and a trigger at a full bucket, to the triggers inside the periods
+# and then holds every trigger, the first of each period included, to the
+# earliest cycle that the limit allows.
+SEED_RATE_EMPTY  = 220
+RATE_READ_AFTER  = 40            # LASER_IDLE read this long after a period's first trigger
+RATE_EMPTY_AFTER = 125000        # the bucket of column 0 is empty from here on
+
+
+class RateModel:
+    """Token bucket and interval of one column, from section 2.3 of the datapath specification.
+
+    A refill is due in every cycle c with c % RATE_REFILL_CYC == phase and can
+    be taken by a trigger in c. At a full bucket the refill of a trigger
+    cycle is lost when lost_at_full is set, and kept otherwise.
+    """
+
+    def __init__(self, phase, lost_at_full):
+        self.phase = phase
+        self.lost_at_full = lost_at_full
+        self.tokens = RATE_BUCKET_DEPTH
+        self.applied = None          # refills applied up to this cycle
+        self.last = None             # cycle of the last trigger
+
+    def _refills(self, first, last):
+        """Refill cycles in first..last."""
+        if last < first:
+            return 0
+        start = first + (self.phase - first) % RATE_REFILL_CYC
+        return 0 if start > last else (last - start) // RATE_REFILL_CYC + 1
+
+    def _due(self, cycle):
+        return cycle % RATE_REFILL_CYC == self.phase
+
+    def _before(self, cycle):
+        """Tokens at the start of cycle, before its own refill."""
+        if self.applied is None:
+            return self.tokens
+        return min(RATE_BUCKET_DEPTH, self.tokens + self._refills(self.applied + 1, cycle - 1))
+
+    def earliest(self, cycle):
+        """First cycle from cycle on in which the limit lets the column fire."""
+        if self.last is not None:
+            cycle = max(cycle, self.last + RATE_MIN_INTERVAL)
+        if self._before(cycle) or self._due(cycle):
+            return cycle
+        return cycle + (self.phase - cycle) % RATE_REFILL_CYC
+
+    def fire(self, cycle):
+        """A trigger in cycle; False when the limit does not allow it."""
+        allowed = self.earliest(cycle) == cycle
+        tokens = self._before(cycle)
+        if self._due(cycle):
+            tokens = min(RATE_BUCKET_DEPTH, tokens + 1) if self.lost_at_full \
+                else min(RATE_BUCKET_DEPTH + 1, tokens + 1)
+        self.tokens = min(RATE_BUCKET_DEPTH, max(0, tokens - 1))
+        self.applied = cycle
+        self.last = cycle
+        return allowed
+
+
+def rate_replay(triggers, phase, lost_at_full):
+    """The limit's earliest cycle for every trigger after the first, each from the ones before."""
+    model = RateModel(phase, lost_at_full)
+    earliest = [triggers[0]]
+    model.fire(triggers[0])
+    for cycle in triggers[1:]:
+        earliest.append(model.earliest(model.last + SHOT_CYCLES))
+        model.fire(cycle)
+    return earliest
+
+
+def rate_chain(first, count, phase, lost_at_full):
+    """Trigger cycles that the limit alone gives one column firing count times from first."""
+    model = RateModel(phase, lost_at_full)
+    cycles = [first]
+    model.fire(first)
+    while len(cycles) < count:
+        cycles.append(model.earliest(cycles[-1] + SHOT_CYCLES))
+        model.fire(cycles[-1])
+    return cycles
+
+
+async def idle_reads(env, reads, done):
+    """LASER_IDLE read shortly after the first trigger of every period."""
+    seen = 0
+    while not done.is_set():
+        await env.clocks(16)
+        periods = [period for period in env.periods if period.shots]
+        while seen < len(periods) and not done.is_set():
+            first = periods[seen].shots[0].trig_cycle
+            seen += 1
+            if env.cycle > first + RATE_READ_AFTER:
+                continue
+            await env.clocks(first + RATE_READ_AFTER - env.cycle)
+            start = env.cycle
+            value = await env.read(REG_LASER_IDLE)
+            reads.append((first, start, env.cycle, value))
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_rate_limit_empty_bucket(dut):
+    """One column without dither until its bucket is empty: every trigger at the earliest
+    cycle of the rate limit, the first of a period included, and LASER_IDLE only what it forces."""
+    num_ch = int(os.environ.get("BK_NUM_CH", "32"))
+    rng = np.random.default_rng(SEED_RATE_EMPTY)
+    if num_ch == 32:
+        coarse, zoom = (int(value) for value in rng.integers(84, 87, size=2))
+    else:
+        coarse = zoom = 64
+    env = await start(dut, SEED_RATE_EMPTY, base_regs(shots=coarse, zoom=zoom, columns=1),
+                      dither=False, limit_cycles=420000)
+    await env.enable(mc_source(env, dim_scene(num_ch), SEED_RATE_EMPTY))
+
+    reads = []
+    done = Event()
+    reader = cocotb.start_soon(idle_reads(env, reads, done))
+    while env.cycle < RATE_EMPTY_AFTER:
+        await env.clocks(1000)
+    drain = DRAIN_CYCLES + 3 * zoom * RATE_REFILL_CYC
+    await env.run_columns(len(env.columns) + 1, (coarse + zoom) * RATE_REFILL_CYC + 4000, drain)
+    done.set()
+    await reader
+
+    # the trigger port, the periods and the counted triggers
+    env.check(len(env.runs) == 1, f"{len(env.runs)} runs")
+    triggers = [cycle for cycle, _ in env.runs[0].triggers]
+    columns = {column for _, column in env.runs[0].triggers}
+    env.check(columns == {0}, f"triggers fire columns {sorted(columns)}")
+    firsts = {period.shots[0].trig_cycle: period for period in env.periods if period.shots}
+    counted = env.coarse_trigger_cycles()
+    inside = [index for index, cycle in enumerate(triggers) if index and cycle not in firsts]
+
+    # refill phase and order that explain the triggers inside the periods
+    fits = []
+    for phase in range(RATE_REFILL_CYC):
+        for lost_at_full in (False, True):
+            earliest = rate_replay(triggers, phase, lost_at_full)
+            if all(triggers[index] == earliest[index] for index in inside):
+                fits.append((phase, lost_at_full))
+    held_inside = [index for index in inside
+                   if triggers[index] - triggers[index - 1] > RATE_MIN_INTERVAL]
+    env.check(len(held_inside) >= 20, f"only {len(held_inside)} triggers inside a period "
+              "waited for a refill, the bucket did not run empty")
+    if not fits:
+        env.sb.error("no refill phase lets every trigger inside a period come at the "
+                     "earliest cycle of the rate limit")
+        phase, lost_at_full = 0, False
+    else:
+        phase, lost_at_full = fits[0]
+    phases = sorted({fit[0] for fit in fits})
+    env.check(len(phases) <= 1, f"refill phases {phases} all fit, the run does not pin one")
+
+    # every trigger against the limit, the first of each period included
+    earliest = rate_replay(triggers, phase, lost_at_full)
+    late = []
+    held_firsts = []
+    for index in range(1, len(triggers)):
+        cycle, want = triggers[index], earliest[index]
+        period = firsts.get(cycle)
+        if period is not None and want - triggers[index - 1] > RATE_MIN_INTERVAL:
+            held_firsts.append((period.serial, cycle))
+        if cycle != want:
+            kind = "zoom-only " if period is not None and period.column is None else ""
+            where = f"first trigger of {kind}period {period.serial}" if period is not None \
+                else f"trigger {index}"
+            late.append(f"{where} in cycle {cycle}, {cycle - triggers[index - 1]} cycles "
+                        f"after the one before, the limit allows cycle {want} "
+                        f"({want - triggers[index - 1]} after)")
+    for text in late[:8]:
+        env.sb.error(f"rate limit: {text}")
+    if len(late) > 8:
+        env.sb.error(f"rate limit: {len(late) - 8} more triggers off the earliest cycle")
+    env.check(len(held_firsts) >= 2, f"only {len(held_firsts)} first triggers of a period "
+              f"wait for a refill ({held_firsts})")
+
+    # LASER_IDLE from the triggers that the limit alone gives
+    chain = rate_chain(triggers[0], len(triggers), phase, lost_at_full)
+    idle = [0]
+    for index in range(1, len(chain)):
+        step = chain[index] - chain[index - 1] - SHOT_CYCLES if triggers[index] in counted else 0
+        idle.append(idle[-1] + step)
+    checked = 0
+    for first, begin, end, value in reads:
+        index = triggers.index(first)
+        if index + 1 < len(triggers) and triggers[index + 1] <= end:
+            env.sb.error(f"LASER_IDLE read in cycles {begin} to {end} meets the trigger in "
+                         f"cycle {triggers[index + 1]}")
+            continue
+        checked += 1
+        env.check(value == idle[index],
+                  f"LASER_IDLE {value} after the first trigger of a period in cycle {first}, "
+                  f"the limit alone forces {idle[index]}")
+    read = await env.read(REG_LASER_IDLE)
+    env.check(read == idle[-1], f"LASER_IDLE {read} at the end, the limit alone forces "
+              f"{idle[-1]}")
+
+    figures = {"passes": [coarse, zoom], "triggers": len(triggers),
+               "refill_phase": phase, "refill_lost_at_full": lost_at_full,
+               "fits": len(fits), "held_inside": len(held_inside),
+               "first_held_inside": triggers[held_inside[0]] if held_inside else None,
+               "held_first_triggers": held_firsts, "late_triggers": len(late),
+               "idle_reads": checked, "laser_idle": read}
+    env.log.info("rate limit figures %s", figures)
+    await conclude(env, "rate_limit_empty_bucket", figures)
 
 
 # =============================================================================
