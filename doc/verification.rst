@@ -520,6 +520,19 @@ Test                                Stimulus and what it checks
 ``test_reset_mid_traffic``          Reset in mid-column, an APB read of ``ID``
                                     set up and a TDC event in the first cycle
                                     after reset, then a normal run.
+``test_reset_short``                Runs at 32 and 8 channels. Three columns,
+                                    passes of ``PASS_MIN``. Four resets of 1, 1
+                                    and twice 1 to 3 cycles (drawn), each 10 to
+                                    100 cycles after a trigger while ``o_column``
+                                    is 1. An APB read of ``ID`` is set up and a
+                                    TDC event arrives in the first cycle after
+                                    each reset, the read is ready and returns
+                                    ``ID``, and the event is not offered. A run of
+                                    two columns after the last reset is checked
+                                    against the model. An assertion that fails
+                                    stops the simulation and fails the test. Fails
+                                    on the present RTL, listed in the README's
+                                    known issues.
 ``test_pre_gate_ambient``           20 Mcps on every fourth channel with
                                     ``HIST_START`` = 1,023, two columns.
                                     Pre-pulse ambient within 5% of truth on
@@ -676,30 +689,44 @@ Test                                Stimulus and what it checks
                                     the model's error shots (section 2.3,
                                     check 6). The model must find errors in
                                     exactly the four planned shots.
-``test_counter_clear_sweep``        Runs at 8 channels. Light that ends 9,000
-                                    LSB into the shot on every channel but
-                                    channel 2, 100 coarse shots per column.
-                                    In every second shot channel 2 carries
-                                    one increment of a swept counter, and a
-                                    ``CNT_CLEAR`` is written at one offset
-                                    from it per shot, over 9 to 12
-                                    consecutive cycles: a lone kept event (offered and accepted), a
-                                    stamp pair two cycles apart (port
-                                    contract), a stamp at the next trigger
-                                    below the shot's last (order), and 17
-                                    stamps 4 cycles apart (the 17th not kept,
-                                    then the truncated shot after the next
-                                    trigger). The six counters of channel 2,
-                                    read in the following shot, must never
-                                    exceed the model's counts of the shot of
-                                    the clear, and the swept counter must be
-                                    kept by the early clears and dropped by
-                                    the late ones with exactly one step
-                                    between. The interface specification
-                                    does not give the cycle of an increment,
-                                    so the step is only logged. A last clear
-                                    in a quiet tail leaves the end-of-test
-                                    counters to the model.
+``test_counter_clear_sweep``        Runs at 8 channels. Light that ends 9,000 LSB
+                                    into the shot on the engine without channel 2,
+                                    so the increments of channel 2 meet no other
+                                    head. In every second shot channel 2 carries
+                                    one increment of a swept counter: a lone kept
+                                    event (offered and accepted), a stamp pair two
+                                    cycles apart (port contract), a stamp at the
+                                    next trigger below the shot's last (order),
+                                    and 17 stamps 4 cycles apart (the 17th not
+                                    kept, then the truncated shot after the next
+                                    trigger). Two probe shots per counter clear
+                                    early and read the counter back to back over
+                                    the window, one cycle apart, which gives cycle
+                                    ``I`` before the first read sample that shows
+                                    the increment. A ``CNT_CLEAR`` is then written
+                                    at one offset per shot over 11 or 12
+                                    consecutive cycles. The six counters, read in
+                                    the following shot, must never exceed the
+                                    model's counts, and the swept one must be kept
+                                    by every clear in ``I - 1`` or earlier and
+                                    wiped by every clear in ``I`` or later
+                                    (interface specification, sections 4, 6.1 and
+                                    8). A last clear in a quiet tail leaves the
+                                    end-of-test counters to the model. Fails on
+                                    the present RTL, listed in the README's known
+                                    issues.
+``test_apb_read_after_clear``       Runs at 8 channels. Channel 2 offers 18 stamps
+                                    with two port-contract errors, the cap and an
+                                    order error at the next trigger in every odd
+                                    shot. In the quiet tail of each even shot the
+                                    six counters are read (the model's counts of
+                                    the shot before, none zero), ``CNT_CLEAR`` is
+                                    written, one counter is read with its setup
+                                    phase in the cycle after the write's access
+                                    phase and must read 0, and all six must read 0
+                                    after it. Each counter twice. Fails on the
+                                    present RTL, listed in the README's known
+                                    issues.
 ``test_false_echo_quiet``           2 Mcps on every channel and no target,
                                     128 + 84 shots, ten columns. False echoes at
                                     most the 99.9% Poisson limit for 2.9e-7 per
@@ -725,6 +752,26 @@ Test                                Stimulus and what it checks
                                     with a stop between. The rate limit may hold
                                     the trigger but is never exceeded, and
                                     ``LASER_IDLE`` counts the held cycles.
+``test_rate_limit_empty_bucket``    One column, dither off, passes of 84 to 86
+                                    shots (drawn once) at 32 channels and of 64 at
+                                    8, one run until the token bucket of column 0
+                                    is empty and one more period has started, then
+                                    a stop. The refill phase and the order of a
+                                    refill and a trigger at a full bucket, which
+                                    the datapath specification (section 2.3)
+                                    leaves open, are fitted to the triggers inside
+                                    the periods, and exactly one phase must fit.
+                                    Every trigger, the first of each period and of
+                                    each zoom-only period included, must then come
+                                    in the earliest cycle that the interval of 224
+                                    cycles, the bucket of 64 and the refill every
+                                    256 cycles allow, and at least two first
+                                    triggers must wait for a refill.
+                                    ``LASER_IDLE``, read 40 cycles after every
+                                    period's first trigger and at the end, must
+                                    equal the idle cycles of the triggers that the
+                                    limit alone gives. Fails on the present RTL,
+                                    listed in the README's known issues.
 ``test_dsp_worst_column``           Targets at 20, 55, 100 and 160 m, 0.6 photons
                                     per shot each, on every channel, 128 + 128
                                     shots, four columns. Four echoes on every
@@ -1028,8 +1075,13 @@ two engines of four channels with ``test_xt_wide_object`` and
 ``test_xt_long_glass``, whose many columns are short at 8 channels, with
 ``test_min_period`` at the 29 shots of that build, with
 ``test_slot_reuse_dsp_tail`` and the eight abort tests that follow it in the
-table above, whose period at ``PASS_MIN`` is shortest there, and with
-``test_apb_register_fields``, whose channel range differs.
+table above, whose period at ``PASS_MIN`` is shortest there, with
+``test_apb_register_fields``, whose channel range differs, and with
+``test_rate_limit_empty_bucket`` and ``test_reset_short``, which also run at
+32 channels. In ``test_rate_limit_empty_bucket`` the first trigger inside a
+period that waits for a refill comes in cycle 115,218 at 8 channels and in
+cycle 121,362 at 32 (pytest of ``test_top_8ch`` and ``test_top``), in runs
+of 12 s and 31 s.
 ``test_top_8ch_lanes8`` runs ``test_xt_glass_lanes`` on the 8-channel build
 with ``MAC_LANES`` 8, the least value that section 1 of the interface
 specification allows at 8 channels. The canceller and the matched filter
@@ -1042,8 +1094,9 @@ longer than ``PASS_MIN``, because ``W`` assumes 32 lanes.
 ``test_apb_counter_settled`` from ``dv/top/bk_top_bus_tests.py``, at 32
 channels.
 ``test_top_bus_8ch`` runs ``test_apb_status_idle_commit``,
-``test_apb_weight_past_last``, ``test_irq_port_err_again`` and
-``test_counter_clear_sweep`` from the same file at 8 channels, whose periods
+``test_apb_weight_past_last``, ``test_irq_port_err_again``,
+``test_counter_clear_sweep`` and ``test_apb_read_after_clear`` from the same
+file at 8 channels, whose periods
 are short and whose channels end at 8. Their own APB4 master
 changes the inputs just after the rising edge, samples the outputs at the
 falling edge and records every cycle, so each access is checked against the
@@ -1095,7 +1148,7 @@ reset in mid-burst
 8-channel runs. The passes are ``PASS_MIN`` (84 shots) long there in place
 of 32, and the cycle limits of the tests grow in the same ratio.
 
-``test_host_bus`` runs the five ``test_axil_*`` tests at the end of the
+``test_host_bus`` runs the six ``test_axil_*`` tests at the end of the
 table below, from ``dv/host/bk_host_bus_tests.py``. Their own AXI4-Lite
 master drives the slave through the testbench's direct inputs one cycle at a
 time. In the first four, every ready, valid, data and response output is
@@ -1285,6 +1338,22 @@ Test                                  Stimulus and what it checks
                                       the second cycle, and the manager
                                       presents nothing with both rings
                                       stopped.
+``test_reset_short``                  Three columns, passes of ``PASS_MIN``, the
+                                      export of every channel beside the record
+                                      ring, read data 24 cycles late and
+                                      backpressure on half the cycles. Six resets:
+                                      10 to 100 cycles after a trigger while
+                                      ``o_column`` is 1, in the third beat of a
+                                      write burst, and two cycles after a descriptor
+                                      read address, each once of one cycle and once
+                                      of 1 to 3 (drawn). The read of ``ID`` and the
+                                      write of ``EXP_MASK`` presented in the first
+                                      cycle after each reset are taken and answered,
+                                      and the DMA registers read their reset values.
+                                      After the last reset two columns land and are
+                                      checked against the model with their exports.
+                                      Fails on the present RTL, listed in the
+                                      README's known issues.
 ``test_axil_same_register``           Idle block. A read and a write of one
                                       register offered in cycle 0, for six
                                       registers of both pages, and a second read
@@ -1330,6 +1399,17 @@ Test                                  Stimulus and what it checks
                                       must cover every cycle from four before to
                                       four after the first idle cycle, in at most
                                       six passes.
+``test_axil_read_after_clear``        The stimulus of ``test_apb_read_after_clear``
+                                      with a record ring of 16 descriptors. In the
+                                      quiet tail of each even shot the six counters
+                                      are read (the model's counts), then
+                                      ``CNT_CLEAR`` is written and one counter read
+                                      offered one cycle later, so the write is
+                                      performed in cycle 1 and the read in cycle 2.
+                                      The read and the six after it must return 0,
+                                      and every output is compared with the slave
+                                      model in every cycle. Fails on the present
+                                      RTL, listed in the README's known issues.
 ====================================  ==============================================
 
 3.3 DMA error tests

@@ -43,6 +43,7 @@ TESTS = [
     "test_ring_stall_drops",
     "test_run_cleared",
     "test_reset_mid_burst",
+    "test_reset_short",
     "test_export_drops",
     "test_export_mask_change",
     "test_export_histograms",
@@ -79,7 +80,23 @@ def run_host(module, testcase, num_ch=NUM_CH):
         extra_env=_environment(num_ch), test_dir=test_dir)
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+# Failing tests stay in the suite, each listed in the README's known issues.
+KNOWN_FAILING = {
+    "test_reset_short": "a_column_held fails in the cycle after a reset of one cycle",
+    "test_axil_read_after_clear": "CNT_CLEAR acts two cycles after its write, so a read "
+                                  "performed right after it returns the old count",
+}
+
+
+def _params(names):
+    for name in names:
+        marks = []
+        if name in KNOWN_FAILING:
+            marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
+        yield pytest.param(name, marks=marks, id=name)
+
+
+@pytest.mark.parametrize("testcase", list(_params(TESTS)))
 def test_host_variant(testcase):
     run_host("bk_host_tests", testcase)
 
@@ -104,9 +121,10 @@ BUS_TESTS = [
     "test_axil_same_register",
     "test_axil_read_hold",
     "test_axil_page_switch",
+    "test_axil_read_after_clear",
 ]
 
 
-@pytest.mark.parametrize("testcase", BUS_TESTS)
+@pytest.mark.parametrize("testcase", list(_params(BUS_TESTS)))
 def test_host_bus(testcase):
     run_host("bk_host_bus_tests", testcase)

@@ -42,6 +42,7 @@ TESTS = [
     "test_false_echo_quiet",
     "test_false_echo_bright",
     "test_few_columns",
+    "test_rate_limit_empty_bucket",
     "test_column_count_change",
     "test_dsp_worst_column",
     "test_strongest_100m",
@@ -62,6 +63,7 @@ TESTS = [
     "test_host_stall_drop",
     "test_stop_abort_reenable",
     "test_reset_mid_traffic",
+    "test_reset_short",
     "test_pre_gate_ambient",
     "test_pre_gate_ambient_wide",
     "test_flood_echo_live_floor",
@@ -131,6 +133,13 @@ KNOWN_FAILING = {
     "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
                            "found on 2 to 6 of 8 channels per column at 128 shots, not on "
                            "all (the model agrees)",
+    "test_counter_clear_sweep": "CNT_CLEAR acts two cycles after its write, so clears in "
+                                "I - 2 and I - 1 wipe the increment",
+    "test_apb_read_after_clear": "CNT_CLEAR acts two cycles after its write, so a read set "
+                                 "up right after it returns the old count",
+    "test_rate_limit_empty_bucket": "with the bucket empty the first trigger of a period "
+                                    "comes 258 cycles after the one before, not 256",
+    "test_reset_short": "a_column_held fails in the cycle after a reset of one cycle",
 }
 
 
@@ -168,6 +177,8 @@ TESTS_8CH = [
     "test_abort_first_coarse_job",
     "test_abort_last_coarse_job",
     "test_abort_xt_calibration",
+    "test_rate_limit_empty_bucket",
+    "test_reset_short",
 ]
 
 
@@ -211,6 +222,7 @@ BUS_TESTS_8CH = [
     "test_apb_weight_past_last",
     "test_irq_port_err_again",
     "test_counter_clear_sweep",
+    "test_apb_read_after_clear",
 ]
 
 

@@ -297,9 +297,11 @@ review or reasoning.
     `test_abort_zoom_sweep`, `test_abort_batch_slot`, the four job-start
     abort sweeps (`test_abort_first_zoom_job` and the three beside it),
     `test_trigger_low_in_reset`, `test_abort_xt_calibration`,
-    `test_apb_weight_past_last`, `test_irq_port_err_again` and
-    `test_counter_clear_sweep` at the top level, and the other top-level
-    tests run at 32 channels. Only `test_xt_glass_lanes` runs a sensor-die
+    `test_apb_weight_past_last`, `test_irq_port_err_again`,
+    `test_counter_clear_sweep`, `test_apb_read_after_clear`,
+    `test_rate_limit_empty_bucket` and `test_reset_short` at the top level
+    (the last two at 32 channels too), and the other top-level tests run at
+    32 channels. Only `test_xt_glass_lanes` runs a sensor-die
     build with fewer than 32 MAC lanes (8 lanes at 8 channels), and no build
     of 16 lanes is run. The host-attached tests run at 8 channels, and only
     `test_records_in_order` and `test_latency_full_mask` also run at 32.
@@ -450,3 +452,20 @@ review or reasoning.
     0, and a set flag is produced only in the sequencer's unit test
     `boundary_hold`. The port check of held boundaries sees nothing where
     the rate limit holds a period's first column (one or two columns).
+28. `test_counter_clear_sweep`, `test_apb_read_after_clear` (both at 8
+    channels) and `test_axil_read_after_clear` fail (expected failures).
+    `CNT_CLEAR` acts two cycles after the access phase of its write, so a
+    counter read set up in the next cycle (on AXI4-Lite, performed in the
+    next cycle) returns the count from before the clear, and a clear with
+    its access phase in `I - 2` or `I - 1` wipes an increment that it must
+    keep, where `I` is the cycle before the first read sample that shows
+    the increment.
+29. `test_rate_limit_empty_bucket` fails at 32 and 8 channels (expected
+    failure). Once the token bucket of the only column is empty, the first
+    trigger of a period, and of each zoom-only period of a stop, comes 258
+    cycles after the one before, two cycles after its refill, and
+    `LASER_IDLE` counts the two cycles until the next trigger.
+30. `test_reset_short` fails on the sensor die at 32 and 8 channels and on
+    the host-attached top (expected failures). A reset of one cycle after a
+    trigger of column 1 makes the sequencer's assertion `a_column_held` fail
+    in the first cycle after the reset, which stops the simulation.
