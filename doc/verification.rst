@@ -1818,7 +1818,9 @@ cycle with the one before. Its assertions are listed below.
 Assertion          Rule
 =================  =========================================================
 ``a_reset_zero``   after a reset cycle the counter reads 0
-``a_clear_zero``   after a cycle with its clear it reads 0, whatever ``k``
+``a_cleared``      after a cycle with its clear it reads 0, or ``k`` for the
+                   six event counters, whose clear keeps the increment of
+                   its own cycle
 ``a_never_down``   otherwise the counter never decreases
 ``a_full_stays``   otherwise 0xFFFFFFFF stays 0xFFFFFFFF, for any ``k``
 ``a_step_added``   otherwise a counter below 0xFFFFFFFF reads
@@ -3270,7 +3272,8 @@ Suite                  Unit                    Checks
                        builds of the rate      held boundaries, context
                        limit and the long-run  binding, stop and abort in
                        wrapper                 every phase, rate limit at one
-                                               to three columns and unequal
+                                               to three columns, with an
+                                               empty bucket and at unequal
                                                passes, no idle over two
                                                sweeps, the sequence number
                                                past 2^16 columns with two
