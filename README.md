@@ -296,12 +296,13 @@ review or reasoning.
     `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail`,
     `test_abort_zoom_sweep`, `test_abort_batch_slot`, the four job-start
     abort sweeps (`test_abort_first_zoom_job` and the three beside it),
-    `test_trigger_low_in_reset`, `test_abort_xt_calibration`,
-    `test_apb_weight_past_last`, `test_irq_port_err_again`,
-    `test_counter_clear_sweep`, `test_apb_read_after_clear`,
-    `test_rate_limit_empty_bucket` and `test_reset_short` at the top level
-    (the last two at 32 channels too), and the other top-level tests run at
-    32 channels. Only `test_xt_glass_lanes` runs a sensor-die
+    `test_trigger_low_in_reset`, `test_reset_one_cycle`,
+    `test_abort_xt_calibration`, `test_apb_weight_past_last`,
+    `test_irq_port_err_again`, `test_counter_clear_sweep`,
+    `test_apb_read_after_clear`, `test_rate_limit_empty_bucket` and
+    `test_reset_short` at the top level (the last two at 32 channels too),
+    and the other top-level tests run at 32 channels. Only
+    `test_xt_glass_lanes` runs a sensor-die
     build with fewer than 32 MAC lanes (8 lanes at 8 channels), and no build
     of 16 lanes is run. The host-attached tests run at 8 channels, and only
     `test_records_in_order` and `test_latency_full_mask` also run at 32.
