@@ -527,12 +527,13 @@ Test                                Stimulus and what it checks
                                     is 1. An APB read of ``ID`` is set up and a
                                     TDC event arrives in the first cycle after
                                     each reset, the read is ready and returns
-                                    ``ID``, and the event is not offered. A run of
-                                    two columns after the last reset is checked
-                                    against the model. An assertion that fails
-                                    stops the simulation and fails the test. Fails
-                                    on the present RTL, listed in the README's
-                                    known issues.
+                                    ``ID``, and the event is not offered. The
+                                    scoreboard starts afresh after each reset,
+                                    because it keeps the columns checked before a
+                                    reset and the sequence numbers restart at 0. A
+                                    run of two columns after the last reset is
+                                    checked against the model. An assertion that
+                                    fails stops the simulation and fails the test.
 ``test_pre_gate_ambient``           20 Mcps on every fourth channel with
                                     ``HIST_START`` = 1,023, two columns.
                                     Pre-pulse ambient within 5% of truth on
@@ -712,9 +713,7 @@ Test                                Stimulus and what it checks
                                     wiped by every clear in ``I`` or later
                                     (interface specification, sections 4, 6.1 and
                                     8). A last clear in a quiet tail leaves the
-                                    end-of-test counters to the model. Fails on
-                                    the present RTL, listed in the README's known
-                                    issues.
+                                    end-of-test counters to the model.
 ``test_apb_read_after_clear``       Runs at 8 channels. Channel 2 offers 18 stamps
                                     with two port-contract errors, the cap and an
                                     order error at the next trigger in every odd
@@ -724,9 +723,7 @@ Test                                Stimulus and what it checks
                                     written, one counter is read with its setup
                                     phase in the cycle after the write's access
                                     phase and must read 0, and all six must read 0
-                                    after it. Each counter twice. Fails on the
-                                    present RTL, listed in the README's known
-                                    issues.
+                                    after it. Each counter twice.
 ``test_false_echo_quiet``           2 Mcps on every channel and no target,
                                     128 + 84 shots, ten columns. False echoes at
                                     most the 99.9% Poisson limit for 2.9e-7 per
@@ -770,8 +767,7 @@ Test                                Stimulus and what it checks
                                     ``LASER_IDLE``, read 40 cycles after every
                                     period's first trigger and at the end, must
                                     equal the idle cycles of the triggers that the
-                                    limit alone gives. Fails on the present RTL,
-                                    listed in the README's known issues.
+                                    limit alone gives.
 ``test_dsp_worst_column``           Targets at 20, 55, 100 and 160 m, 0.6 photons
                                     per shot each, on every channel, 128 + 128
                                     shots, four columns. Four echoes on every
@@ -1080,8 +1076,7 @@ table above, whose period at ``PASS_MIN`` is shortest there, with
 ``test_rate_limit_empty_bucket`` and ``test_reset_short``, which also run at
 32 channels. In ``test_rate_limit_empty_bucket`` the first trigger inside a
 period that waits for a refill comes in cycle 115,218 at 8 channels and in
-cycle 121,362 at 32 (pytest of ``test_top_8ch`` and ``test_top``), in runs
-of 12 s and 31 s.
+cycle 121,362 at 32 (pytest of ``test_top_8ch`` and ``test_top``).
 ``test_top_8ch_lanes8`` runs ``test_xt_glass_lanes`` on the 8-channel build
 with ``MAC_LANES`` 8, the least value that section 1 of the interface
 specification allows at 8 channels. The canceller and the matched filter
@@ -1356,8 +1351,6 @@ Test                                  Stimulus and what it checks
                                       and the DMA registers read their reset values.
                                       After the last reset two columns land and are
                                       checked against the model with their exports.
-                                      Fails on the present RTL, listed in the
-                                      README's known issues.
 ``test_axil_same_register``           Idle block. A read and a write of one
                                       register offered in cycle 0, for six
                                       registers of both pages, and a second read
@@ -1412,8 +1405,7 @@ Test                                  Stimulus and what it checks
                                       performed in cycle 1 and the read in cycle 2.
                                       The read and the six after it must return 0,
                                       and every output is compared with the slave
-                                      model in every cycle. Fails on the present
-                                      RTL, listed in the README's known issues.
+                                      model in every cycle.
 ====================================  ==============================================
 
 3.3 DMA error tests
@@ -3071,11 +3063,34 @@ Test                          Build       Result  Time (s)  First dropping clear
                                                             ``u``, not kept ``t + 3``,
                                                             truncated ``m + 10``
 ``test_admit``                admit 4     pass    7.8       the same
-``test_counter_clear_sweep``  top 8       pass    4.2       offered +3, accepted +4,
-                                                            port +1, order +1, not
-                                                            kept +4, truncated +11
+``test_counter_clear_sweep``  top 8       pass    6.1       offered +5, accepted +6,
+                                                            port +3, order +3, not
+                                                            kept +6, truncated +13,
+                                                            each at its ``I``
 ``test_irq_port_err_again``   top 8       pass    2.9       -
 ============================  ==========  ======  ========  ===========================
+
+The top-level row of ``test_counter_clear_sweep`` is of its corrected form,
+run with the counter, rate-limit and reset tests below on the revision that
+holds the repairs of ``CNT_CLEAR``, of the boundary decision of the rate
+limit and of the sequencer's assertions after a reset of one cycle. Each ran
+with pytest (``-n 2``) on a machine shared with layout runs, and the times
+are those of the simulator for the test.
+
+================================  ===========  ======  ========
+Test                              Build        Result  Time (s)
+================================  ===========  ======  ========
+``test_counter_clear_sweep``      top 8        pass    6.1
+``test_apb_read_after_clear``     top 8        pass    2.1
+``test_axil_read_after_clear``    host 8       pass    4.2
+``test_rate_limit_empty_bucket``  top 8        pass    16.8
+``test_rate_limit_empty_bucket``  top 32       pass    40.7
+``test_reset_short``              top 8        pass    5.2
+``test_reset_short``              top 32       pass    29.8
+``test_reset_short``              host 8       pass    20.8
+``test_reset_mid_traffic``        top 32       pass    18.8
+``test_reset_mid_burst``          host 8       pass    8.7
+================================  ===========  ======  ========
 
 The checks of the column address and the overrun flag (sections 2.2 and
 2.4) were run, after they were added, on the tests below, one at a time with

@@ -80,23 +80,7 @@ def run_host(module, testcase, num_ch=NUM_CH):
         extra_env=_environment(num_ch), test_dir=test_dir)
 
 
-# Failing tests stay in the suite, each listed in the README's known issues.
-KNOWN_FAILING = {
-    "test_reset_short": "a_column_held fails in the cycle after a reset of one cycle",
-    "test_axil_read_after_clear": "CNT_CLEAR acts two cycles after its write, so a read "
-                                  "performed right after it returns the old count",
-}
-
-
-def _params(names):
-    for name in names:
-        marks = []
-        if name in KNOWN_FAILING:
-            marks.append(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
-        yield pytest.param(name, marks=marks, id=name)
-
-
-@pytest.mark.parametrize("testcase", list(_params(TESTS)))
+@pytest.mark.parametrize("testcase", TESTS)
 def test_host_variant(testcase):
     run_host("bk_host_tests", testcase)
 
@@ -125,6 +109,6 @@ BUS_TESTS = [
 ]
 
 
-@pytest.mark.parametrize("testcase", list(_params(BUS_TESTS)))
+@pytest.mark.parametrize("testcase", BUS_TESTS)
 def test_host_bus(testcase):
     run_host("bk_host_bus_tests", testcase)

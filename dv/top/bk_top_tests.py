@@ -676,6 +676,22 @@ async def reset_after_trigger(env, rng, length, where, before=None):
     return first
 
 
+def fresh_scoreboard(env):
+    """Scoreboard started again after a reset, with the errors so far.
+
+    The scoreboard keeps the columns it has checked across a reset, and the
+    sequence numbers restart at 0, so a column checked before an earlier
+    reset would be taken for a second read of the same column.
+    """
+    from bk_top_scoreboard import Scoreboard
+    errors = env.sb.errors
+    env.sb = Scoreboard(env)
+    env.sb.errors = errors
+    env.errors = errors
+    env.frames = []
+    env.frame_end_cycles = []
+
+
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def test_reset_short(dut):
     """Resets of one to three cycles after a trigger of column 1, then a run against the model."""
@@ -690,6 +706,7 @@ async def test_reset_short(dut):
         await env.enable(mc_source(env, scene, SEED_RESET_SHORT + 100 * episode))
         first = await reset_after_trigger(env, rng, length, f"reset {episode}")
         await first_cycle_access(env)
+        fresh_scoreboard(env)
         resets.append((length, first))
         await env.configure(regs)
         await env.write(REG_DITHER, (LFSR_SEED << 16) | 1)

@@ -133,13 +133,6 @@ KNOWN_FAILING = {
     "test_xt_wide_object": "0.2 photons per shot at 2.4 m behind a 0.25 glass return is "
                            "found on 2 to 6 of 8 channels per column at 128 shots, not on "
                            "all (the model agrees)",
-    "test_counter_clear_sweep": "CNT_CLEAR acts two cycles after its write, so clears in "
-                                "I - 2 and I - 1 wipe the increment",
-    "test_apb_read_after_clear": "CNT_CLEAR acts two cycles after its write, so a read set "
-                                 "up right after it returns the old count",
-    "test_rate_limit_empty_bucket": "with the bucket empty the first trigger of a period "
-                                    "comes 258 cycles after the one before, not 256",
-    "test_reset_short": "a_column_held fails in the cycle after a reset of one cycle",
 }
 
 

@@ -453,20 +453,9 @@ review or reasoning.
     0, and a set flag is produced only in the sequencer's unit test
     `boundary_hold`. The port check of held boundaries sees nothing where
     the rate limit holds a period's first column (one or two columns).
-28. `test_counter_clear_sweep`, `test_apb_read_after_clear` (both at 8
-    channels) and `test_axil_read_after_clear` fail (expected failures).
-    `CNT_CLEAR` acts two cycles after the access phase of its write, so a
-    counter read set up in the next cycle (on AXI4-Lite, performed in the
-    next cycle) returns the count from before the clear, and a clear with
-    its access phase in `I - 2` or `I - 1` wipes an increment that it must
-    keep, where `I` is the cycle before the first read sample that shows
-    the increment.
-29. `test_rate_limit_empty_bucket` fails at 32 and 8 channels (expected
-    failure). Once the token bucket of the only column is empty, the first
-    trigger of a period, and of each zoom-only period of a stop, comes 258
-    cycles after the one before, two cycles after its refill, and
-    `LASER_IDLE` counts the two cycles until the next trigger.
-30. `test_reset_short` fails on the sensor die at 32 and 8 channels and on
-    the host-attached top (expected failures). A reset of one cycle after a
-    trigger of column 1 makes the sequencer's assertion `a_column_held` fail
-    in the first cycle after the reset, which stops the simulation.
+28. The top-level scoreboard keeps the columns that it checked before a
+    reset, and sequence numbers restart at 0 after it, so a second reset
+    after a checked column reads as a second read of that column.
+    `test_reset_short` therefore starts a fresh scoreboard after each reset,
+    as the host-attached reset tests do. Columns abandoned by a reset are
+    not checked.
