@@ -43,6 +43,7 @@ TESTS = [
     "test_ring_stall_drops",
     "test_run_cleared",
     "test_reset_mid_burst",
+    "test_reset_short",
     "test_export_drops",
     "test_export_mask_change",
     "test_export_histograms",
@@ -104,6 +105,7 @@ BUS_TESTS = [
     "test_axil_same_register",
     "test_axil_read_hold",
     "test_axil_page_switch",
+    "test_axil_read_after_clear",
 ]
 
 

@@ -43,6 +43,7 @@ TESTS = [
     "test_false_echo_quiet",
     "test_false_echo_bright",
     "test_few_columns",
+    "test_rate_limit_empty_bucket",
     "test_column_count_change",
     "test_dsp_worst_column",
     "test_strongest_100m",
@@ -64,6 +65,7 @@ TESTS = [
     "test_host_stall_drop",
     "test_stop_abort_reenable",
     "test_reset_mid_traffic",
+    "test_reset_short",
     "test_pre_gate_ambient",
     "test_pre_gate_ambient_wide",
     "test_flood_echo_live_floor",
@@ -173,6 +175,8 @@ TESTS_8CH = [
     "test_abort_xt_calibration",
     "test_xt_disabled_no_echo",
     "test_xt_reenabled_no_glass",
+    "test_rate_limit_empty_bucket",
+    "test_reset_short",
 ]
 
 
@@ -216,6 +220,7 @@ BUS_TESTS_8CH = [
     "test_apb_weight_past_last",
     "test_irq_port_err_again",
     "test_counter_clear_sweep",
+    "test_apb_read_after_clear",
 ]
 
 

@@ -308,10 +308,12 @@ review or reasoning.
     abort sweeps (`test_abort_first_zoom_job` and the three beside it),
     `test_trigger_low_in_reset`, `test_reset_one_cycle`,
     `test_abort_xt_calibration`, `test_xt_disabled_no_echo` (also at 32),
-    `test_xt_reenabled_no_glass`,
-    `test_apb_weight_past_last`, `test_irq_port_err_again` and
-    `test_counter_clear_sweep` at the top level, and the other top-level
-    tests run at 32 channels. Only `test_xt_glass_lanes` runs a sensor-die
+    `test_xt_reenabled_no_glass`, `test_apb_weight_past_last`,
+    `test_irq_port_err_again`, `test_counter_clear_sweep`,
+    `test_apb_read_after_clear`, `test_rate_limit_empty_bucket` and
+    `test_reset_short` at the top level (the last two at 32 channels too),
+    and the other top-level tests run at 32 channels. Only
+    `test_xt_glass_lanes` runs a sensor-die
     build with fewer than 32 MAC lanes (8 lanes at 8 channels), and no build
     of 16 lanes is run. The host-attached tests run at 8 channels, and only
     `test_records_in_order` and `test_latency_full_mask` also run at 32.
@@ -485,3 +487,9 @@ review or reasoning.
     and AXI4-Lite ports, or for its DMA and export at 32 channels. Of its
     own logic, only `axil`, `dma_join` and `dma` are laid out, at 8
     channels (known issue 11).
+30. The top-level scoreboard keeps the columns that it checked before a
+    reset, and sequence numbers restart at 0 after it, so a second reset
+    after a checked column reads as a second read of that column.
+    `test_reset_short` therefore starts a fresh scoreboard after each reset,
+    as the host-attached reset tests do. Columns abandoned by a reset are
+    not checked.
