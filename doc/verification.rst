@@ -3084,12 +3084,11 @@ Test                                Result  Time
 ``test_reset_first_cycle``          pass    6.0
 ==================================  ======  =====
 
-The clear sweeps and the ``PORT_ERR`` test were run on the revision that
-added them, each alone with ``pytest -n 1`` at lower priority on a machine
-shared with layout runs, together with the rest of ``test_ingress`` (23
-passed) and ``test_admit`` (2 passed). The times below are those of pytest
-for the test call, with the model already built, and a ``test_admit`` run
-holds every admission test at one size. The last column gives the first
+The unit clear sweeps were run on the revision that holds the repair of
+``CNT_CLEAR``, alone at lower priority on a machine shared with layout runs,
+and ``test_irq_port_err_again`` on the revision that added it. The unit
+times are those of the simulator for the sweep, and the top-level times
+those of the simulator for the test. The last column gives the first
 clear that drops the swept increment. In the unit runs it is counted from
 the event's arrival at the unit port (``n`` for ingress, ``t`` for an offer),
 from the ``o_upd`` cycle ``u`` of a kept event, and from the marker ``m``
@@ -3103,13 +3102,14 @@ after the arrival of the error.
 ============================  ==========  ======  ========  ===========================
 Test                          Build       Result  Time (s)  First dropping clear
 ============================  ==========  ======  ========  ===========================
-``counter_clear_sweep``       ingress 32  pass    1.9       order and port ``n + 2``,
+``counter_clear_sweep``       ingress 32  pass    0.7       order and port ``n + 3``,
                                                             channel 5 and reference
-``counter_clear_sweep``       ingress 8   pass    1.6       the same
-``test_admit``                admit 16    pass    11.6      offered ``t + 2``, accepted
-                                                            ``u``, not kept ``t + 3``,
-                                                            truncated ``m + 10``
-``test_admit``                admit 4     pass    7.8       the same
+``counter_clear_sweep``       ingress 8   pass    0.5       the same
+``counter_clear_sweep``       admit 16    pass    10.0      offered ``t + 3``, accepted
+                                                            ``u + 1``, not kept
+                                                            ``t + 4``, truncated
+                                                            ``m + 11``
+``counter_clear_sweep``       admit 4     pass    6.9       the same
 ``test_counter_clear_sweep``  top 8       pass    6.1       offered +5, accepted +6,
                                                             port +3, order +3, not
                                                             kept +6, truncated +13,
