@@ -730,7 +730,7 @@ are listed below.
      - Medium
      - Specification. The ring itself must end at or below 2\ :sup:`32`, and
        otherwise its descriptor addresses wrap with no error (section 9.5).
-     - none (known issue 14)
+     - none (known issue 13)
    * - 7
      - A descriptor read returns ``SLVERR`` on the first beat and
        ``DECERR`` on the second. Section 9.4 says ``ERR_RESP`` holds "the
@@ -755,7 +755,7 @@ are listed below.
      - Specification. With a zoom column of the record ring on the bus the
        read-latency limit is about 280 cycles, derived, and 410 cycles without
        (unit description, section 5).
-     - none (derived, known issue 10)
+     - none (derived, known issue 9)
    * - 9
      - The rows at and beyond the limits of section 5 do not follow from its
        model. At ``Lr`` 2 and ``Lb`` 240 the stated rate of 256 beats per
@@ -921,7 +921,7 @@ with their covering tests.
        test, ``test_slot_reuse_dsp_tail``, ``ctx_held_to_close``
        (``test_shot_seq``, unit). ``test_abort_batch_slot`` (top level, 8
        channels) reaches the case in which the canceller's hold alone keeps
-       the slot, in which no commit can be taken (known issue 20).
+       the slot, in which no commit can be taken (known issue 19).
    * - 4
      - At 8 channels with both passes at ``PASS_MIN``, an abort one cycle
        after the first coarse beat of column 3, while the last zoom job of

@@ -1090,7 +1090,7 @@ Test                                Stimulus and what it checks
 ==================================  ==============================================
 
 The five tests with a known miss above are expected failures, with the
-figures of the README's known issues 3 to 8. A missed statistical check of
+figures of the README's known issues 3 to 7. A missed statistical check of
 these tests is recorded apart from the other checks, and the environment
 raises it as ``TargetMiss`` only when every other check of the run has
 passed. pytest expects exactly that type, with ``strict`` set. A record,
@@ -2962,7 +2962,7 @@ The five expected failures were run once each on the RTL of revision
 ``test_xt_near_target`` passed on the same RTL. Each failed on
 ``TargetMiss`` alone, so every record, counter and weight equalled the model
 and no assertion fired. The figures are those of the README's known issues 3
-to 8.
+to 7.
 ``test_pre_gate_ambient`` read +5.03% over 16 samples (spread 7.26%), so its
 standard error is near 1.8% and the 5% check on their mean is too weak to
 decide. ``test_pre_gate_ambient_wide`` makes the same measurement on 96
@@ -3025,7 +3025,7 @@ plans compared at the peak detector, the valid windows among them, the plans
 left out after an abort and the zoom shots whose ingress plans were
 compared. Every compared plan equalled the model, and the dropped jobs left
 empty plans. ``test_close_echoes`` failed only its own check (known issue
-7). ``test_apb_register_fields``, ``test_trigger_low_in_reset``,
+6). ``test_apb_register_fields``, ``test_trigger_low_in_reset``,
 ``test_apb_write_read``, ``test_axil_read_hold`` and the 18 tests of
 ``test_scoreboard_model.py`` also passed. The other top-level tests, the
 instrumented suite and the gate-level run were not run with these checks.

@@ -134,7 +134,7 @@ column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 channels (and thirteen tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 571 passed and 6 expected failures (known issues 3 to 8), 13.1 min on a clean clone of 8 cores | `make coverage` |
+| Test suite: unit, top-level at 32 channels (and thirteen tests at 8), host-attached variant at 8, export path at 32, model, run once instrumented | 571 passed and 6 expected failures (known issues 3 to 7), 13.1 min on a clean clone of 8 cores | `make coverage` |
 | RTL coverage over the whole suite, 20 exclusions with reasons (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,532 of 4,542), branches 96.5% (25,376 of 26,302); every unit at 91.9% of branches or more (lowest `host`); 34 of 34 cover points hit | `make coverage` |
 | Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
 | Minimum pass length at 8 channels: 29 + 29 shots, dither off, four echoes on every channel (1.74 photons per shot and target, the signal of an 84-shot pass), seven columns | 0 late triggers of 290 interleaved, `OVERRUNS` 0 and no `OVERRUN` interrupt, `LASER_IDLE` unchanged in steady state, worst DSP span 4,159 cycles of W = 6,293 | `make test` (`test_min_period`, `test_top_8ch`) |
@@ -179,35 +179,35 @@ column with dither on.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 15.8 min wall and 111.6 CPU-min on an otherwise idle machine of 8 cores, after the layout runs had ended: lint 0.4 min, the instrumented suite 13.1 min and 80.2 CPU-min, and beside it at lower priority elab 1.4 min, formal 9.9 min (8.7 CPU-min) and then mutants 3.9 min (21.1 CPU-min) | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis of `bk_dtof_sensor` at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 24) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
+| Synthesis of `bk_dtof_sensor` at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 23) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the present RTL adds 283 flops of registered ingress context and the trigger gate) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), runs whose block files are unchanged at the present revision, slack in ns (slow / fast) | `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (`59f5737`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161 (`4566c6a`); `peak_keep` 39,329 cells, setup +0.446 / +6.574, hold +0.422 / +0.138, 1 h 35 min on 2 cores; `xtalk_stream` 32,862 cells, setup +1.371 / +4.214, hold +0.480 / +0.160, 1 h 25 min on 2 cores (both at `2fddd17`); `ingress` at 4 channels 23,382 cells, setup +1.981 / +7.156, hold +0.535 / +0.186, 1 h 10 min on 3 cores; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187 (all three at `d4342aa`); `abort_drop` 54 cells, `period_track` 273, `host_taps` 774, `pileup_ambient` 4,740, `apb` 265 and `dma_join` 230 (the last two at `36f9b3a`), each with at least +2.9 ns setup and +0.17 ns hold at both corners; `host` 56,321 cells and 2 macros, setup +0.518 / +4.602, hold +0.046 / +0.034, 1 h 47 min on 3 cores, `admit` 16,388 cells and `cordic` 18,940 (all three at `71f3f92`), `seq` 12,772 and `peak_intake` 5,467 (both at `3e4ed1a`), `axil` 936 (`71f3f92`), and `peak_echo` 40,399, `mfilt` 30,356, `pileup_live` 24,389, `xtalk_wstore` 23,386, `ref_hist` 17,939, `mac` at 4 lanes 16,427 and `xtalk_control` 11,129 (all at `594cb40`), each with at least +0.44 ns setup and +0.03 ns hold at both corners and 29 to 54 min on 2 or 3 cores for the last seven; each with 0 DRC violations and 0 unrouted nets (section 5.4 of `doc/synthesis.rst`). The other blocks are in known issue 11 | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
-| Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 12), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
+| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), runs whose block files are unchanged at the present revision, slack in ns (slow / fast) | `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (`59f5737`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161 (`4566c6a`); `peak_keep` 39,329 cells, setup +0.446 / +6.574, hold +0.422 / +0.138, 1 h 35 min on 2 cores; `xtalk_stream` 32,862 cells, setup +1.371 / +4.214, hold +0.480 / +0.160, 1 h 25 min on 2 cores (both at `2fddd17`); `ingress` at 4 channels 23,382 cells, setup +1.981 / +7.156, hold +0.535 / +0.186, 1 h 10 min on 3 cores; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187 (all three at `d4342aa`); `abort_drop` 54 cells, `period_track` 273, `host_taps` 774, `pileup_ambient` 4,740, `apb` 265 and `dma_join` 230 (the last two at `36f9b3a`), each with at least +2.9 ns setup and +0.17 ns hold at both corners; `host` 56,321 cells and 2 macros, setup +0.518 / +4.602, hold +0.046 / +0.034, 1 h 47 min on 3 cores, `admit` 16,388 cells and `cordic` 18,940 (all three at `71f3f92`), `seq` 12,772 and `peak_intake` 5,467 (both at `3e4ed1a`), `axil` 936 (`71f3f92`), and `peak_echo` 40,399, `mfilt` 30,356, `pileup_live` 24,389, `xtalk_wstore` 23,386, `ref_hist` 17,939, `mac` at 4 lanes 16,427 and `xtalk_control` 11,129 (all at `594cb40`), each with at least +0.44 ns setup and +0.03 ns hold at both corners and 29 to 54 min on 2 or 3 cores for the last seven; each with 0 DRC violations and 0 unrouted nets (section 5.4 of `doc/synthesis.rst`). The other blocks are in known issue 10 | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
+| Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 11), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
 ## Release
 
 Release 1.0 is not made. Its gate needs every block of `make pnr` routed
 with no DRC violation and no negative slack at both corners, and 4 of the
-30 blocks have no such run on their present files (known issue 11). The
+30 blocks have no such run on their present files (known issue 10). The
 present RTL has also not been synthesized at 32 or 8 channels or simulated
-at gate level (known issues 12 and 24), and the host-attached variant has
-never been synthesized or timed (known issue 29). The state of each check is
+at gate level (known issues 11 and 23), and the host-attached variant has
+never been synthesized or timed (known issue 28). The state of each check is
 listed below.
 
 | Check | State | Make target |
 |---|---|---|
 | Lint, both variants at 32 and 8 channels | passed | `make lint` |
-| Unit and top-level tests, instrumented | passed, with the expected failures of known issues 3 to 8, before the counter assertions of `dv/check` were bound; with them only the tests listed in section 3.6 of `doc/verification.rst` have run | `make coverage` |
+| Unit and top-level tests, instrumented | passed, with the expected failures of known issues 3 to 7, before the counter assertions of `dv/check` were bound; with them only the tests listed in section 3.6 of `doc/verification.rst` have run | `make coverage` |
 | Elaboration | passed | `make elab` |
 | Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
 | Proofs | passed, and the six counter tasks added since that run passed each on its own | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis of the sensor-die variant at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
-| Synthesis and timing of the host-attached variant at 32 channels | never run, because `make synth` reads only the sensor-die file list (known issue 29) | none |
-| Layout at 8 channels, block by block | 26 of 30 blocks routed clean with their files unchanged since, 4 routed with a negative setup or hold slack (known issue 11), with hold checked against zero only (known issue 28) | `make pnr` |
+| Synthesis and timing of the host-attached variant at 32 channels | never run, because `make synth` reads only the sensor-die file list (known issue 28) | none |
+| Layout at 8 channels, block by block | 26 of 30 blocks routed clean with their files unchanged since, 4 routed with a negative setup or hold slack (known issue 10), with hold checked against zero only (known issue 27) | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
 ## Known issues
@@ -242,42 +242,36 @@ review or reasoning.
    required "still detected in the last column" is not met. The model
    agrees, so the cause is the detection rule's sensitivity in the
    crosstalk region, not learning.
-5. `test_xt_near_target` (expected failure): a 3 m target of 0.5 photons
-   per shot placed in the crosstalk region after calibration is found in
-   all 25 channel-columns, and the weights of its channels do not move. In
-   1 of them neither freeze detector fired, so the hold-over alone kept the
-   channel frozen and its records carry no double-talk flag (the model
-   agrees).
-6. `test_xt_ranges` (expected failure): at 20 Mcps a 170 m target of one
+5. `test_xt_ranges` (expected failure): at 20 Mcps a 170 m target of one
    photon per shot lies where few shots are still live, and 6 of its 16
    channel-columns miss it with the zoom pass (the model agrees).
-7. `test_close_echoes` (expected failure at 32 channels): two 1.5-photon
+6. `test_close_echoes` (expected failure at 32 channels): two 1.5-photon
    echoes one coarse bin apart are both reported in 31 of 33
    channel-columns, and 2 report only the near echo (the model agrees).
    Two window placements were tried (centred on the coarse bins, and on the
    interpolated coarse positions, the present one).
-8. `test_flood_second_echo` (expected failure): under 20 Mcps about 17 shots
+7. `test_flood_second_echo` (expected failure): under 20 Mcps about 17 shots
    are live at the bin of a one-photon echo 10 ns behind another, so it is
    missed in 11 of 96 trials, and the intensity ratio over the 85 trials
    that find both is 1.134 against 1 (the model agrees).
    `test_flood_second_echo_strong` (1.75 photons) passes with the ratio of
    mean intensities 8.7% under the truth against a 10% limit.
-9. After calibration, a step change of the crosstalk above the detection
+8. After calibration, a step change of the crosstalk above the detection
    threshold freezes the channel, with the double-talk flag set in every
    column, until the host calibrates again.
-10. The full export mask at 32 channels keeps up to 224 cycles of equal
-    read and write-response latency, and to 400 cycles of read latency at a
-    write-response latency of 64, or 208 cycles of write-response latency at
-    a read latency of 4 (`make test`, `test_export_latency_sweep` and
-    `test_export_latency_limit`). These are limits of the export path alone
-    with the record stream idle, and the latency counts from the
-    read-address handshake to the first read beat and from the handshake of
-    the last write beat to the write response. Beyond these a channel is
-    dropped now and then (counted). With the record ring running beside the
-    export the limit is lower, and it has not been measured. With a zoom
-    column of the record ring on the bus in the same period the read-latency
-    limit is about 280 cycles, derived and not measured.
-11. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
+9. The full export mask at 32 channels keeps up to 224 cycles of equal
+   read and write-response latency, and to 400 cycles of read latency at a
+   write-response latency of 64, or 208 cycles of write-response latency at
+   a read latency of 4 (`make test`, `test_export_latency_sweep` and
+   `test_export_latency_limit`). These are limits of the export path alone
+   with the record stream idle, and the latency counts from the
+   read-address handshake to the first read beat and from the handshake of
+   the last write beat to the write response. Beyond these a channel is
+   dropped now and then (counted). With the record ring running beside the
+   export the limit is lower, and it has not been measured. With a zoom
+   column of the record ring on the bus in the same period the read-latency
+   limit is about 280 cycles, derived and not measured.
+10. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
     5.6 of `doc/synthesis.rst`). Of the 30 blocks, 26 have a run with every
     net routed, no DRC violation and positive setup and hold at both
     corners whose files are unchanged since, `ingress` at 4 channels. Four
@@ -292,7 +286,7 @@ review or reasoning.
     own port budget). `bk_mac_arb` holds 190,743 cells at 32 lanes, so its
     block runs at 4 lanes. The 0 ns minimum delay on `i_rst_n` makes hold
     repair buffer the reset of every block.
-12. The gate-level runs are of earlier netlists. The top-level test runs
+11. The gate-level runs are of earlier netlists. The top-level test runs
     only `test_quiet_scene` (3 columns, 24 beats) at zero delay, on the
     netlist of revision `59f5737`, and the reset check also ran on the
     netlist of `1c89985`. The present RTL adds the registered ingress
@@ -301,7 +295,7 @@ review or reasoning.
     modules of their own, and its netlist has not been simulated. `make
     gls` now synthesizes again when the netlist is older than its sources,
     and it has not been run since that change.
-13. The 8-channel configuration runs only `test_xt_long_glass`,
+12. The 8-channel configuration runs only `test_xt_long_glass`,
     `test_xt_wide_object`, `test_apb_register_fields`, `test_min_period`,
     `test_slot_reuse_dsp_tail`, `test_abort_zoom_tail`,
     `test_abort_zoom_sweep`, `test_abort_batch_slot`, the four job-start
@@ -317,7 +311,7 @@ review or reasoning.
     build with fewer than 32 MAC lanes (8 lanes at 8 channels), and no build
     of 16 lanes is run. The host-attached tests run at 8 channels, and only
     `test_records_in_order` and `test_latency_full_mask` also run at 32.
-14. The DMA proofs run with a response queue of 4 entries (16 in the
+13. The DMA proofs run with a response queue of 4 entries (16 in the
     design). The ownership proof runs one ring at a time, and the
     held-request and write-back proofs run both rings together. The
     write-back proof takes from the ring itself which burst is a status
@@ -338,21 +332,21 @@ review or reasoning.
     `test_ring_wrap_export` show it on one ring at a time, because two rings
     past the top would share descriptors, and neither the proofs nor any
     test combine the wrap with an error.
-15. The top-level checker still infers which events of a shot were kept by
+14. The top-level checker still infers which events of a shot were kept by
     splitting each channel's update stream, backed by the prefix assertion
     in the admission lane.
-16. The canceller's weight store is in flops (about 1.26 mm2 at 32
+15. The canceller's weight store is in flops (about 1.26 mm2 at 32
     channels), because the batch reads two channel words per cycle, and the
     two templates and the walk table are held in every context copy.
-17. The top-level check of the zoom plans leaves out the plan of a coarse
+16. The top-level check of the zoom plans leaves out the plan of a coarse
     job whose bank read began at or before a `CTRL.ABORT` write and whose
     job end item left the peak detector after it, because such a job can
-    lose the bins of its later beats there (known issue 18). These plans
+    lose the bins of its later beats there (known issue 17). These plans
     belong to columns that are dropped before their zoom pass. In the
     8-channel abort sweeps 10 of 544 plans (`test_abort_first_coarse_job`)
     and 18 of 544 (`test_abort_last_coarse_job`) were left out, and every
     other plan equalled the model.
-18. An abort can cut a job in two at the peak detector, which takes a job's
+17. An abort can cut a job in two at the peak detector, which takes a job's
     drop flag from its first beat and skips the bins of later dropped beats.
     The core drops every job whose first item reaches the range estimator
     while an aborted period is in flight, so such a column is dropped whole
@@ -370,7 +364,7 @@ review or reasoning.
     start is taken as 44 cycles after the job's first range pair leaves the
     DSP scheduler, and whether a run cut the job at the peak detector itself
     is not observed.
-19. A commit that waits at a boundary strobe for a free context slot cannot
+18. A commit that waits at a boundary strobe for a free context slot cannot
     be produced at the top level with legal settings, because a strobe needs
     its bank cleared, which frees that bank's columns. The top-level
     environment models the wait, but only the host unit test
@@ -379,7 +373,7 @@ review or reasoning.
     places such a commit in the first idle cycle as closely as the reads
     bound it, and flags any shadow write made while a commit may be
     waiting.
-20. The periods in flight keep both context slots of a period busy from the
+19. The periods in flight keep both context slots of a period busy from the
     end of its column until the range estimator has formed its last record,
     so no beat of the pile-up unit, the canceller, the matched filter, the
     peak detector or the range estimator is left for a slot when a commit
@@ -405,27 +399,27 @@ review or reasoning.
     of a slot's previous column leaves at least 5,519 cycles before the
     rewrite, so only the sequencer unit test `ctx_held_to_close` holds a slot
     behind a late bank clear.
-21. With all tasks of a proof file in one call, SymbiYosys was seen to wait
+20. With all tasks of a proof file in one call, SymbiYosys was seen to wait
     for ever on a task whose engine never started, on a loaded machine.
     `make formal` therefore runs each task as its own call, four at a time,
     and a task that runs past 1,200 seconds fails. Tasks of one proof file
     running at once also shared SymbiYosys's status database, and in one run
     it was corrupted ("database disk image is malformed"), which failed six
     admission tasks. Each task now has a prefix and a database of its own.
-22. In the export testbench the AXI4 memory model of cocotbext-axi missed an
+21. In the export testbench the AXI4 memory model of cocotbext-axi missed an
     address valid for one cycle unless a Python coroutine awaited every
     rising edge, so the testbench keeps one. The cause was not isolated, and
     the host-attached environment has not shown it.
-23. The top-level environment knows the end of the canceller's batch only
+22. The top-level environment knows the end of the canceller's batch only
     from the bound of the canceller description, so a commit taken at idle
     within 1,096 cycles (8 channels) or 1,306 cycles (32 channels) of the
     bank reader's last coarse beat of the canceller's column, whose lowest
     free slot would be that column's, is reported as unpredictable rather
-    than checked. No test reaches such a commit (known issue 20). The
+    than checked. No test reaches such a commit (known issue 19). The
     environment also holds that slot until the same bound when the column
     ended dropped and has no batch, and no test commits at idle right after
     such an abort.
-24. The present RTL has not been synthesized. The figures of
+23. The present RTL has not been synthesized. The figures of
     `make synth` are of revision `59f5737`, and a run of revision `223dc77`
     was stopped in logic mapping before it finished. The later RTL adds
     1,027 flops of registered ingress context at 32 channels, four flops of
@@ -436,14 +430,14 @@ review or reasoning.
     8-channel netlist is of `1c89985`, and
     the cell sum of the layout blocks is given against
     the netlist of `59f5737` (section 5.1 of `doc/synthesis.rst`).
-25. The environment's own `STATUS` polls are at least two cycles apart, so
+24. The environment's own `STATUS` polls are at least two cycles apart, so
     when none of them falls in the first idle cycle it accepts a read there
     that shows either the slot from before the commit or the new one. Only
     `test_apb_status_idle_commit` and `test_axil_status_idle_commit`, which
     read in every cycle from four before to four after that cycle, pin it.
     The bank-cleared bits and the in-use mask of `STATUS` are not predicted,
     only the in-use bit of the current slot.
-26. The counter proofs (section 3.6 of `doc/verification.rst`) take the
+25. The counter proofs (section 3.6 of `doc/verification.rst`) take the
     increments of `LASER_IDLE`, `CNT_TRUNC` and `CNT_NOTKEPT` from the
     module's own registers, so they prove the saturating sum but not what is
     counted, which only the simulations compare with the model. The
@@ -451,7 +445,7 @@ review or reasoning.
     simulation build, takes the same increments. No simulation brings a
     counter near 0xFFFFFFFF, so it checks the clears and the steps added
     but never the saturation, which rests on the proofs alone.
-27. The top-level scoreboard still takes from the sequencer's taps which
+26. The top-level scoreboard still takes from the sequencer's taps which
     shots form a period, which column each pass serves, and the bank,
     context slot and drop flag of each column, and it times commits by the
     boundary strobe tap. The pass structure is checked against the contexts
@@ -464,7 +458,7 @@ review or reasoning.
     0, and a set flag is produced only in the sequencer's unit test
     `boundary_hold`. The port check of held boundaries sees nothing where
     the rate limit holds a period's first column (one or two columns).
-28. Sign-off checks hold only against zero, with 0.05 ns of hold
+27. Sign-off checks hold only against zero, with 0.05 ns of hold
     uncertainty and no derate or on-chip variation (`syn/constraint.sdc`,
     `syn/report.py`). `HOLD_SLACK_MARGIN` 0.2 in `syn/config.mk` is a target
     that the flow's hold repair aims at, not a checked margin. The last runs
@@ -477,17 +471,17 @@ review or reasoning.
     +0.175, `peak_intake` +0.180, `xtalk_control` +0.182, `admit` and
     `ref_hist` +0.184, `xtalk_wstore` +0.185, `ingress` +0.186,
     `xtalk_norm` +0.187, `pileup_ambient` +0.191, `axil` +0.192 and
-    `abort_drop` +0.196 ns. `dma` and `range` miss hold (known issue 11),
+    `abort_drop` +0.196 ns. `dma` and `range` miss hold (known issue 10),
     and the hold slack of `xtalk_batch` and `xtalk_issue` is not recorded.
-29. The host-attached variant `bk_dtof_host` has never been synthesized
+28. The host-attached variant `bk_dtof_host` has never been synthesized
     or timed, so the requirement that the full-size design be synthesized
     and timed is met for the sensor-die variant alone. `make synth` reads
     only the sensor-die file list, and no netlist, cell count or static
     timing exists for `bk_dtof_host` at 32 channels, for its AXI4 manager
     and AXI4-Lite ports, or for its DMA and export at 32 channels. Of its
     own logic, only `axil`, `dma_join` and `dma` are laid out, at 8
-    channels (known issue 11).
-30. The top-level scoreboard keeps the columns that it checked before a
+    channels (known issue 10).
+29. The top-level scoreboard keeps the columns that it checked before a
     reset, and sequence numbers restart at 0 after it, so a second reset
     after a checked column reads as a second read of that column.
     `test_reset_short` therefore starts a fresh scoreboard after each reset,
