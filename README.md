@@ -487,3 +487,15 @@ review or reasoning.
     `test_reset_short` therefore starts a fresh scoreboard after each reset,
     as the host-attached reset tests do. Columns abandoned by a reset are
     not checked.
+30. The canceller assertion `range_settled_for_pass` (`bk_xtalk_issue`)
+    holds after a reset of one cycle only because no pass can start in the
+    second cycle after it: `i_range` may still change there, and every pass
+    waits for a reference job. A unit testbench that offered a coarse beat
+    right after such a reset would fire it.
+31. No top-level test disables a channel during a calibration, where the
+    channel still adapts. Only the model self-tests and the canceller unit
+    test `disabled_channel` cover that case.
+32. `test_rate_limit_empty_bucket` checks every trigger interval against
+    the rate limit, but when a refill tick and a trigger meet at a full
+    bucket either order fits its observations, so the order is not pinned
+    at the ports.
