@@ -2474,9 +2474,10 @@ of the mutant table, and ``make planted``
 (``scripts/mutants.py run --table dv/mutants/planted.tsv``) applies each row to its own copy of ``rtl/`` under ``build/mutants/planted``
 and gives it a verdict as in section 4.6. It runs outside CI.
 
-Both rows move the clear of the pending bit in ``bk_xtalk_batch`` earlier
-and run ``test_xtalk[xtalk8w-one_channel]``, in which a single adapting
-channel reads each pair right behind the last update of the pair before.
+Rows ``p1`` and ``p2`` move the clear of the pending bit in
+``bk_xtalk_batch`` earlier and run ``test_xtalk[xtalk8w-one_channel]``, in
+which a single adapting channel reads each pair right behind the last
+update of the pair before.
 The simulation stops at the first failed assertion, so the other checks
 that fail on each copy were found in two further runs of the same copies
 outside the make targets: one with Verilator's error limit raised, so that
@@ -2503,6 +2504,72 @@ Row     Pending bit clears            Verdict, first failure             Other c
 ``write_has_pending_pair`` fails on both copies because the write register
 then holds an update of a channel whose pending bit is already clear, unless
 a new read of that channel has set it again.
+
+Rows ``p3`` to ``p8`` each take back one line of a repair of the RTL. Row
+``p4`` puts the register back on the counter clear of ``bk_host_regs`` in
+one replaced line, so the clear leaves one cycle after the access phase of
+its write. Rows ``p5`` and ``p6`` let a clear drop the increment of its own
+cycle again, for the order error counter of ``bk_ingress`` and the offered
+counter of ``bk_admit_lane``. Each row names the narrowest unit test that
+checks the repair. The same copies were also run on the top-level test of
+the repair (``--test`` of the same script), and the copies that stop on an
+assertion were built again with ``--no-assert``, both outside the make
+targets. The faults and tests are listed below.
+
+======  ================================  ==========================================  ===============================================
+Row     Planted fault                     Unit test                                   Top-level test
+======  ================================  ==========================================  ===============================================
+``p3``  ``bk_seq_rate`` needs a token     ``test_shot_seq[default]``,                 ``test_top_8ch[test_rate_limit_empty_bucket]``
+        now for ``o_ready_soon``          ``rate_empty_boundary``
+``p4``  ``o_cnt_clear`` one cycle late    ``test_host[counter_clear_timing]``         ``test_top_bus_8ch[test_counter_clear_sweep]``
+``p5``  a clear drops the order error     ``test_ingress[counter_clear_read]``        ``test_top_bus_8ch[test_counter_clear_sweep]``
+        of its cycle
+``p6``  a clear drops the offer of its    ``test_admit[4-4]``,                        ``test_top_bus_8ch[test_counter_clear_sweep]``
+        cycle                             ``counter_clear_read``
+``p7``  the canceller adapts a disabled   ``test_xtalk[xtalk8w-disabled_channel]``    ``test_top_8ch[test_xt_reenabled_no_glass]``
+        channel
+``p8``  the peak intake searches a        ``test_peak[disabled_channel]``             ``test_top_8ch[test_xt_disabled_no_echo]``
+        disabled channel
+======  ================================  ==========================================  ===============================================
+
+Every row is killed on both tests. The first failure of each run is listed
+below, with the checks that fail when the copy is built without assertions.
+Rows ``p3`` and ``p4`` fail on the tests' own checks only, so they were not
+built again.
+
+======  =======================================  =======================================  =======================================
+Row     Unit test, first failure                 Top-level test, first failure            Without assertions
+======  =======================================  =======================================  =======================================
+``p3``  the triggers after an empty bucket come  the first triggers of periods 5 to 8     not run
+        258 cycles after the one before and the  come 258 cycles after the one before,
+        next 254 later                           where 256 are allowed, and
+                                                 ``LASER_IDLE`` is 2 cycles over
+``p4``  the clear pulse comes one cycle after    a clear one cycle before an increment    not run
+        the access phase                         is first shown wipes it, for every
+                                                 swept counter, where it must keep it
+``p5``  ``a_cleared`` of the reference lane's    ``a_cleared`` of the order count of      unit: the order count of lane 5 and of
+        order count at 4,840 ns                  lane 2 at 301,902 ns                     the reference lane reads 0 where the
+                                                                                          rule gives 1; top: a clear one cycle
+                                                                                          before an order error is first shown
+                                                                                          wipes it
+``p6``  ``a_cleared`` of the offered count at    ``a_cleared`` of the offered count at    unit: the offered count reads 0 where
+        28,350 ns                                109,765 ns                               the rule gives 1; top: a clear one
+                                                                                          cycle before an offer is first shown
+                                                                                          wipes it
+``p7``  ``disabled_channel_frozen`` at           ``disabled_channel_frozen`` at           unit: the weights of channels 1, 4 and
+        167,560 ns                               8,159,108 ns                             7 differ from the model after column 4,
+                                                                                          for example (1, 0) reads 2440 against
+                                                                                          4058; top: tap 0 of channel 1 decays
+                                                                                          from column 19 (1283 against 1711), and
+                                                                                          columns 23 to 28 carry an echo that
+                                                                                          the model does not have, the first at
+                                                                                          11,692,115 ns
+``p8``  ``a_no_echo_when_disabled`` at           ``a_no_echo_when_disabled`` at           unit: coarse echoes and plans of
+        28,740 ns                                756,525 ns                               channels 1 and 3 and zoom echoes of 1,
+                                                                                          3 and 5; top: columns 4 to 7 carry
+                                                                                          four echo beats of disabled channels,
+                                                                                          the first at 1,023,542 ns
+======  =======================================  =======================================  =======================================
 
 4.8 CI flow
 -----------
