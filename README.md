@@ -153,6 +153,10 @@ column with dither on.
 | Largest equal read and write-response latency at which the full mask at 32 channels keeps up (export path alone with the record stream idle, latency counted from the read-address handshake to the first read beat and from the handshake of the last write beat to the write response) | 224 cycles (clean at 16 to 224; 6 of 64 dropped at 256) | `make test` (`test_export_latency_sweep`) |
 | Descriptor buffer past the top of the 32-bit address space, both rings | ring halts with `ERR_SRC` 5, nothing written, column or export counted as dropped; a buffer ending exactly at 2^32 is used; restart after rewrite | `make test` (`test_top_of_space_record`, `test_top_of_space_export`) |
 | Descriptor ring past the top of the 32-bit address space (base 2^32 - 32, five descriptors, three at the bottom), each ring in turn | 8 columns and 8 exports written, each ring passing the top twice; every descriptor read and status write-back at the wrapped address in ring order, no error, halt or drop, buffers equal to the model | `make test` (`test_ring_wrap_record`, `test_ring_wrap_export`) |
+| Rate limit with the bucket of the only column empty, one column, dither off (84 + 84 shots at 32 channels, 64 + 64 at 8) | first trigger of every period that waits for a refill exactly 256 cycles after the one before, from cycle 121,362 at 32 channels and 115,218 at 8; `LASER_IDLE` equal to the idle cycles seen | `make test` (`test_rate_limit_empty_bucket`) |
+| `CNT_CLEAR` against the counter reads, APB and AXI4-Lite | a read set up in the cycle after the clear returns 0 in all six counters on both buses; a clear in the cycle before the first read that shows an increment, or later, wipes it, and one a cycle earlier keeps it | `make test` (`test_apb_read_after_clear`, `test_axil_read_after_clear`, `test_counter_clear_sweep`) |
+| Resets of one to three cycles in mid-traffic, sensor top at 32 and 8 channels, host-attached top at 8 (during bursts and descriptor reads) | no assertion fired, an access in the first cycle after each reset answered, records after each restart equal to the model | `make test` (`test_reset_short`, `test_reset_one_cycle`) |
+| Channel disabled by a commit after calibration, and enabled again six columns later | no echo and no header count for a disabled channel, weights of a disabled channel unchanged, no glass echo after it is enabled again, records and weights equal to the model | `make test` (`test_xt_disabled_no_echo`, `test_xt_reenabled_no_glass`) |
 | Counters of every channel and the reference lane, canceller weights | equal to the model at the end of every top-level test | `make test` (`dv/top`) |
 | Kept events per channel and shot, all 32 channels flooded (nominal 7) | 7.00 | `make test` (`test_flood_all`) |
 | Kept events, 8 channels of one engine flooded (nominal 10) | 9.84 | `make test` (`test_flood_eight`) |
