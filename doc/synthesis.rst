@@ -1067,7 +1067,29 @@ Block               Run          Changes since the run                       Sta
 ``cordic``          ``71f3f92``  none                                        routed clean
 ==================  ===========  ==========================================  ==============================
 
-Twenty-six of the 30 blocks have a clean run that counts for the present
+The repairs of the counter clear, the rate limit and the channel enable
+changed the files of ``seq``, ``xtalk_control``, ``peak_intake``,
+``admit``, ``ingress`` and ``host``, so their rows above no longer count.
+They were run again, three at a time with ``NUM_CORES`` of 3 or 2, with
+the results below (slack in ns, slow / fast). The ``seq`` run is of
+``1ed11ff``, and the change since then to ``rtl/seq/bk_shot_seq.sv`` lies
+wholly inside its ``ifndef SYNTHESIS`` assertion block.
+
+=================  ===========  ======  ===============  ===============  ===
+Block              Revision     Cells   Setup            Hold             DRC
+=================  ===========  ======  ===============  ===============  ===
+``seq``            ``1ed11ff``  12,661  +0.522 / +5.352  +0.503 / +0.179  0
+``xtalk_control``  ``2153434``  11,217  +1.110 / +4.163  +0.509 / +0.179  0
+``admit``          ``58d6b67``  16,649  +2.142 / +8.730  +0.520 / +0.177  0
+``peak_intake``    ``58d6b67``  5,434   +1.932 / +4.362  +0.515 / +0.181  0
+=================  ===========  ======  ===============  ===============  ===
+
+``host`` at ``2153434`` routed with 0 violations but stopped in the final
+report, whose power-grid check found fill cells near x = 805 um unconnected
+to VSS (PSM-0069). ``ingress`` was stopped in detailed routing when the
+round ended. Neither has a run that counts for the present revision.
+
+Twenty-four of the 30 blocks have a clean run that counts for the present
 revision. ``xtalk_issue`` and ``xtalk_batch`` miss setup and ``range`` and
 ``dma`` miss hold at their present files, and none of the four has been
 changed and run again.

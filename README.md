@@ -211,7 +211,7 @@ listed below.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis of the sensor-die variant at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
 | Synthesis and timing of the host-attached variant at 32 channels | never run, because `make synth` reads only the sensor-die file list (known issue 28) | none |
-| Layout at 8 channels, block by block | 26 of 30 blocks routed clean with their files unchanged since, 4 routed with a negative setup or hold slack (known issue 10), with hold checked against zero only (known issue 27) | `make pnr` |
+| Layout at 8 channels, block by block | 24 of 30 blocks routed clean with their files unchanged since, 4 routed with a negative setup or hold slack, `host` failed its power-grid check and `ingress` unfinished (known issue 10), with hold checked against zero only (known issue 27) | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
 ## Known issues
@@ -276,16 +276,18 @@ review or reasoning.
    column of the record ring on the bus in the same period the read-latency
    limit is about 280 cycles, derived and not measured.
 10. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
-    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 26 have a run with every
+    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 24 have a run with every
     net routed, no DRC violation and positive setup and hold at both
-    corners whose files are unchanged since, `ingress` at 4 channels. Four
-    routed with no DRC violation but miss a slack at revision `594cb40`:
-    `xtalk_batch` (slow setup -1.900 ns), `xtalk_issue` (slow setup
-    -0.124 ns), `dma` (hold -0.298 ns slow, -0.058 ns fast) and `range`
-    (hold -0.135 ns slow, -0.038 ns fast). The paths of these misses have
-    not yet been read from the timing reports, and none of the four has been
-    changed and run again. The cell area, CPU time and log of the clean
-    `host` run were lost with its machine. The split leaves the paths,
+    corners whose files are unchanged since, among them `seq`,
+    `xtalk_control`, `admit` and `peak_intake` at the present RTL and
+    `ingress`'s earlier run at 4 channels no longer counts. `host` at the
+    present RTL routed with 0 violations but failed the power-grid check of
+    the final report (fill cells unconnected to VSS, PSM-0069), and the run
+    of `ingress` was stopped unfinished. Four routed with no DRC violation
+    but miss a slack at revision `594cb40`: `xtalk_batch` (slow setup
+    -1.900 ns), `xtalk_issue` (slow setup -0.124 ns), `dma` (hold -0.298 ns
+    slow, -0.058 ns fast) and `range` (hold -0.135 ns slow, -0.038 ns
+    fast); their paths have not been read. The split leaves the paths,
     clock skew and hold between blocks untimed (each side is held to its
     own port budget). `bk_mac_arb` holds 190,743 cells at 32 lanes, so its
     block runs at 4 lanes. The 0 ns minimum delay on `i_rst_n` makes hold
