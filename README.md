@@ -279,8 +279,8 @@ review or reasoning.
     5.6 of `doc/synthesis.rst`). Of the 30 blocks, 24 have a run with every
     net routed, no DRC violation and positive setup and hold at both
     corners whose files are unchanged since, among them `seq`,
-    `xtalk_control`, `admit` and `peak_intake` at the present RTL and
-    `ingress`'s earlier run at 4 channels no longer counts. `host` at the
+    `xtalk_control`, `admit` and `peak_intake` at the present RTL. The
+    earlier runs of `host` and `ingress` no longer count. `host` at the
     present RTL routed with 0 violations but failed the power-grid check of
     the final report (fill cells unconnected to VSS, PSM-0069), and the run
     of `ingress` was stopped unfinished. Four routed with no DRC violation
