@@ -58,9 +58,9 @@ Port                   Dir    Width            Description
 ``o_irq``              out    1                level interrupt
 =====================  =====  ===============  =================================
 
-Every input but ``i_clk`` arrives at most 4.69 ns (30 % of the period) after
+Every input but ``i_clk`` arrives at most 4.688 ns (30 % of the period) after
 the rising edge of ``i_clk`` and is held 0 ns after it. Every output is valid
-at most 10.94 ns after the edge, which leaves the receiver 30 % of the
+at most 10.937 ns after the edge, which leaves the receiver 30 % of the
 period, and changes no earlier than the edge.
 
 1.2 Reset
@@ -639,7 +639,8 @@ Writes are always whole 8-byte beats at 8-byte aligned addresses. A burst
 has at most 16 beats and never crosses a 4 KB boundary. The manager accepts
 every response: ``o_axi_bready`` and ``o_axi_rready`` are high in every cycle
 out of reset. Any response other than ``OKAY`` is a bus error (section 9.8).
-Every port of the table has the timing of section 1.1.
+Every port of the table has the timing of section 1.1. These ports have not
+yet been timed (synthesis document, section 7).
 
 9.2 Reset
 ---------

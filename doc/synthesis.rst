@@ -96,15 +96,13 @@ Driving cell                  ``sg13g2_buf_4``     every input but ``i_clk``
 Output load                   10 fF                every output
 ============================  ===================  ==========================
 
-The TDC die, the APB master and the stream sink are each assumed to launch
-and capture on flops clocked by ``i_clk``. Every input but ``i_clk`` arrives
-at most 30 % of the period (4.688 ns) after the clock edge and is held 0 ns
-after it, and every output is required 30 % of the period before the next
-edge, with a minimum of 0 ns. The outside thus takes 30 % of the period at
-each port and leaves 70 % to the block, and a port-to-port path, such as the
-APB read data gated by ``i_penable`` and ``i_pwrite``, has 40 % of the period
-inside the block. The minimum delays of 0 ns stand for a neighbouring flop
-that changes right after the clock edge, so every port is also a hold check.
+The port budgets are those of the interface specification, section 1.1,
+with the TDC die, the APB master and the stream sink launching and capturing
+on flops clocked by ``i_clk``. The block keeps 70 % of the period at each
+port, and a port-to-port path, such as the APB read data gated by
+``i_penable`` and ``i_pwrite``, has 40 % of the period inside the block. The
+minimum delays of 0 ns stand for a neighbouring flop that changes right after
+the clock edge, so every port is also a hold check.
 The setup uncertainty covers clock jitter and the skew that is unknown before
 the clock tree is built. Sign-off checks hold only against 0 ns, with the
 hold uncertainty of 0.05 ns and no derate or on-chip variation. The 0.2 ns of

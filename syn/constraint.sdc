@@ -1,5 +1,5 @@
 # =============================================================================
-# constraint.sdc : 64 MHz clock and port budgets for bk_dtof_sensor
+# constraint.sdc : 64 MHz clock and port budgets for synthesis and layout
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -12,8 +12,8 @@ set clk_port   [get_ports i_clk]
 
 create_clock -name $clk_name -period $clk_period $clk_port
 # Setup margin covers jitter and the skew still unknown before the clock
-# tree. Sign-off checks hold against zero with this 0.05 ns alone, and the
-# 0.2 ns of HOLD_SLACK_MARGIN is only what the hold repair aims at.
+# tree. Sign-off takes hold slack against 0 ns with only this 0.05 ns.
+# HOLD_SLACK_MARGIN (0.2 ns) is the hold repair's target, not a check.
 set_clock_uncertainty -setup 0.25 [get_clocks $clk_name]
 set_clock_uncertainty -hold 0.05 [get_clocks $clk_name]
 
@@ -21,11 +21,11 @@ set_clock_uncertainty -hold 0.05 [get_clocks $clk_name]
 # Port budgets
 # -----------------------------------------------------------------------------
 
-# Every input but i_clk arrives at most 30 % of the period (4.688 ns) after the
-# edge and holds 0 ns, and every output is required 30 % of the period before
-# the next edge, 0 ns minimum. A path from port to port has 40 % of the period
-# inside the block. The minimum of 0 ns is the earliest a neighbouring flop on
-# the same clock can change, which makes every port a hold check.
+# Inputs arrive up to 30 % of the period after the edge and may change right
+# after it, and outputs must be valid 30 % of the period before the next edge.
+# The block keeps 70 % at each port and 40 % on a path from port to port. The
+# 0 ns minimum is the earliest a neighbouring flop on the same clock can
+# change, so every port is also a hold check.
 set io_max [expr {0.30 * $clk_period}]
 set io_min 0.0
 
