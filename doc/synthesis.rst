@@ -132,17 +132,17 @@ Exception                               Where                          Reason
 Both figures were measured at revision ``59f5737`` on a shared machine of 8
 cores that also ran eight layout blocks and a test run (load average about
 25), by ``make synth`` in 2 h 1 min with a peak of 3.29 GB in Yosys and by
-``make -C syn synth NUM_CH=8`` in 1 h 21 min with a peak of 2.06 GB. The
-later revisions change the RTL only in ``bk_dtof_core``, where an abort drops
-a job split at the peak detector (four flops and their logic in the core
-glue), and in assertions. ``make -C syn synth NUM_CH=8`` was run again at
-revision ``1c89985``, whose RTL is that of the present revision, in 1 h 11
-min with a peak of 2.07 GB. It gave 578,390 cells and 55,755 flops, with
-296 cells and 23 flops of core glue, the same 21 macros and the same worst
-setup slack (+3.706 ns and +5.036 ns). The other units differ by up to
-about 1,000 cells from the run at ``59f5737``, with the same flop counts.
-The tables below are those of ``59f5737``. Cells are standard cells, macros are counted apart, and areas
-are cell areas from the typical Liberty files. Neither netlist contains a
+``make -C syn synth NUM_CH=8`` in 1 h 21 min with a peak of 2.06 GB.
+``make -C syn synth NUM_CH=8`` was also run at revision ``1c89985``, whose
+RTL differs from ``59f5737`` only in ``bk_dtof_core``, where an abort drops a
+job split at the peak detector (four flops and their logic in the core glue).
+It took 1 h 11 min with a peak of 2.07 GB and gave 578,390 cells and 55,755
+flops, with 296 cells and 23 flops of core glue, the same 21 macros and the
+same worst setup slack (+3.706 ns and +5.036 ns). The other units differ by
+up to about 1,000 cells from the run at ``59f5737``, with the same flop
+counts. The tables below are those of ``59f5737``. The present RTL has not
+been synthesized (section 7). Cells are standard cells, macros are counted
+apart, and areas are cell areas from the typical Liberty files. Neither netlist contains a
 latch, and no inferred memory exceeded the limit of 4,096 bits.
 
 4.1 Cells and macros
@@ -195,10 +195,8 @@ the same size at both channel counts, because their pipelines work on one
 bin pair at a time. The ingress lanes, the context copies of ``bk_host`` and
 the weight store of the canceller scale with ``NUM_CH``. The weight store
 (``bk_xtalk_wstore``) is built from flops on purpose and holds 16 weights of
-16 bits per channel (1.44 mm2 at 32 channels). Since the weight update moved
-into the store behind its input register (canceller description, section
-3.4), ``bk_xtalk`` holds 182,553 cells at 32 channels, against 159,779 at
-revision ``4566c6a``.
+16 bits per channel (1.44 mm2 at 32 channels), with the weight update behind
+its input register (canceller description, section 3.4).
 
 The macros are listed below.
 
@@ -261,11 +259,8 @@ core glue         12.678      ``energy_left_r[2]`` (bk_xtalk)     ``xt_ctx_r[0]`
 
 The worst path of the whole design is APB read data, which depends on the
 address in the same cycle and so has 40 % of the period (section 3). The
-canceller's worst path now runs inside its weight store (+6.317 ns). Before
-the weight update moved into the store it ran from the regressor store into
-the adaptation step and was the worst of the design (+2.123 ns at revision
-``4566c6a``).
-At 8 channels the worst path is the same APB path (+3.706 ns), ahead of the
+canceller's worst path runs inside its weight store (+6.317 ns). At 8
+channels the worst path is the same APB path (+3.706 ns), ahead of the
 MAC array (+4.589 ns).
 
 5 Layout
@@ -1147,16 +1142,13 @@ are checked only by the Icarus run.
 -----------
 
 The results on the 8-channel netlist of section 4 (revision ``59f5737``),
-with the kit's SRAM models, are listed below, from ``make gls``. The same
-checks had passed on the netlist of revision ``eb6ef8e`` with the project's
-own SRAM models, which the kit's have since replaced. The first run at
-``59f5737`` stopped in the netlist conversion, because Yosys cannot parse
-the real-valued timing of the kit's core SRAM models. The conversion now
-reads only the macro model files as black boxes, and Verilator builds the
-core models. The reset check was also run on the netlist of revision
-``1c89985``, the RTL of the present revision, by the Icarus commands of
-``make gls`` alone, and passed its 450 checks. The top-level test was not
-run on that netlist.
+with the kit's SRAM models, are listed below, from ``make gls``. The netlist
+conversion reads the kit's macro model files as black boxes, because Yosys
+cannot parse their real-valued timing, and Verilator builds the core models.
+The reset check was also run on the netlist of revision ``1c89985``
+(section 4) by the Icarus commands of ``make gls`` alone, and passed its 450
+checks. The top-level test was not run on that netlist. The netlist of the
+present RTL has not been simulated.
 
 =====================  =======================================================
 Check                  Result
@@ -1172,25 +1164,19 @@ Top-level test         pass. ``test_quiet_scene`` ran 3 columns, and all 24
                        a channel without a target.
 =====================  =======================================================
 
-The run times and memory are listed below. The first run, at revision
-``eb6ef8e``, built everything on a machine of 8 cores shared with other
-jobs. The run at ``59f5737`` also built everything, beside eight layout
-blocks and a test run (load average about 24), and ``/usr/bin/time -v``
-gave 55 min 8 s of wall time and a peak of 6.16 GB for the whole
+The run times at ``59f5737`` are listed below. The run built everything on
+a machine of 8 cores beside eight layout blocks and a test run (load average
+about 24), and ``/usr/bin/time -v`` gave a peak of 6.16 GB for the whole
 ``make gls``.
 
-==================================  ============  ==============  ==============
-Step                                Wall time     Peak memory     Wall time
-                                    (eb6ef8e)     (eb6ef8e)       (59f5737)
-==================================  ============  ==============  ==============
-Icarus compile and reset run        1 min 51 s    5.4 GB          4 min 57 s
-Netlist conversion (Yosys)          2 min 55 s    5.6 GB          6 min 58 s
-Verilation, C++ build and test      13 min 45 s   6.2 GB          43 min 10 s
-Whole ``make gls``                  18 min 50 s   6.2 GB          55 min 8 s
-==================================  ============  ==============  ==============
-
-A second run that reused the converted netlist and the Verilator model took
-2 min 15 s at revision ``eb6ef8e``.
+==================================  ============
+Step                                Wall time
+==================================  ============
+Icarus compile and reset run        4 min 57 s
+Netlist conversion (Yosys)          6 min 58 s
+Verilation, C++ build and test      43 min 10 s
+Whole ``make gls``                  55 min 8 s
+==================================  ============
 
 7 Status
 ========
@@ -1198,9 +1184,11 @@ A second run that reused the converted netlist and the Verilator model took
 The following checks have not been run or do not yet pass.
 
 * The gate-level top-level test covers ``test_quiet_scene`` only, on the
-  netlist of revision ``59f5737`` (section 6.1). The present RTL, with the
-  registered ingress context and the reset gate of the laser trigger, has
-  not been synthesized at 32 channels or simulated at gate level.
+  netlist of revision ``59f5737`` (section 6.1). The present RTL has not been
+  synthesized at 32 or 8 channels or simulated at gate level. The last
+  netlists are of ``59f5737`` (both channel counts) and ``1c89985`` (8
+  channels), and the README's known issue 23 lists what the present RTL
+  changes since.
 * Twenty-six of the 30 blocks pass layout at their present files
   (section 5.6). ``xtalk_batch`` and ``xtalk_issue`` miss setup, and
   ``range`` and ``dma`` miss hold (section 5.5).

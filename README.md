@@ -183,10 +183,10 @@ column with dither on.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Whole CI run on a clean clone, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 15.8 min wall and 111.6 CPU-min on an otherwise idle machine of 8 cores, after the layout runs had ended: lint 0.4 min, the instrumented suite 13.1 min and 80.2 CPU-min, and beside it at lower priority elab 1.4 min, formal 9.9 min (8.7 CPU-min) and then mutants 3.9 min (21.1 CPU-min) | `.ci/run` |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
-| Synthesis of `bk_dtof_sensor` at 32 channels, IHP SG13G2, revision `59f5737` (the present RTL adds four flops of core glue, 1,027 flops of registered ingress context and the reset gate of the laser trigger, not synthesized at 32 channels, known issue 23) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
-| Worst setup slack at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
-| Worst hold slack before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
-| Synthesis at 8 channels, revision `59f5737`, and again at `1c89985` (the present RTL adds 283 flops of registered ingress context and the trigger gate) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
+| Synthesis of `bk_dtof_sensor` at 32 channels, IHP SG13G2, revision `59f5737` (present RTL not synthesized, known issue 23) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
+| Worst setup slack of `bk_dtof_sensor` at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
+| Worst hold slack of `bk_dtof_sensor` before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
+| Synthesis of `bk_dtof_sensor` at 8 channels, revision `59f5737`, and again at `1c89985` (present RTL not synthesized, known issue 23) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, 30 blocks (`syn/blocks.txt`), runs whose block files are unchanged at the present revision, slack in ns (slow / fast) | `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (`59f5737`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161 (`4566c6a`); `peak_keep` 39,329 cells, setup +0.446 / +6.574, hold +0.422 / +0.138, 1 h 35 min on 2 cores; `xtalk_stream` 32,862 cells, setup +1.371 / +4.214, hold +0.480 / +0.160, 1 h 25 min on 2 cores (both at `2fddd17`); `ingress` at 4 channels 23,382 cells, setup +1.981 / +7.156, hold +0.535 / +0.186, 1 h 10 min on 3 cores; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187 (all three at `d4342aa`); `abort_drop` 54 cells, `period_track` 273, `host_taps` 774, `pileup_ambient` 4,740, `apb` 265 and `dma_join` 230 (the last two at `36f9b3a`), each with at least +2.9 ns setup and +0.17 ns hold at both corners; `host` 56,321 cells and 2 macros, setup +0.518 / +4.602, hold +0.046 / +0.034, 1 h 47 min on 3 cores, `admit` 16,388 cells and `cordic` 18,940 (all three at `71f3f92`), `seq` 12,772 and `peak_intake` 5,467 (both at `3e4ed1a`), `axil` 936 (`71f3f92`), and `peak_echo` 40,399, `mfilt` 30,356, `pileup_live` 24,389, `xtalk_wstore` 23,386, `ref_hist` 17,939, `mac` at 4 lanes 16,427 and `xtalk_control` 11,129 (all at `594cb40`), each with at least +0.44 ns setup and +0.03 ns hold at both corners and 29 to 54 min on 2 or 3 cores for the last seven; each with 0 DRC violations and 0 unrouted nets (section 5.4 of `doc/synthesis.rst`). The other blocks are in known issue 10 | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
 | Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 11), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
@@ -425,17 +425,22 @@ review or reasoning.
     environment also holds that slot until the same bound when the column
     ended dropped and has no batch, and no test commits at idle right after
     such an abort.
-23. The present RTL has not been synthesized. The figures of
-    `make synth` are of revision `59f5737`, and a run of revision `223dc77`
-    was stopped in logic mapping before it finished. The later RTL adds
-    1,027 flops of registered ingress context at 32 channels, four flops of
-    core glue and the reset gate of the laser trigger, moves the worst
-    ingress path of the 8-channel layout from the context inputs to
-    registers, moves the own logic of the unit and variant tops into
-    modules of their own, and returns register reads from flops. The last
-    8-channel netlist is of `1c89985`, and
-    the cell sum of the layout blocks is given against
-    the netlist of `59f5737` (section 5.1 of `doc/synthesis.rst`).
+23. The present RTL has not been synthesized at 32 or 8 channels. The
+    figures of `make synth` are of revision `59f5737`, and a run of revision
+    `223dc77` was stopped in logic mapping before it finished. The last
+    8-channel netlist is of `1c89985`, whose RTL differs from `59f5737` only
+    in four flops of core glue. Since then the sensor-die RTL registers the
+    ingress context (1,027 flops at 32 channels, 283 at 8), which moves the
+    worst ingress path of the 8-channel layout from the context inputs to
+    registers. It also registers the read data and error line of the
+    register bus and the pair count of the canceller's MAC issue, samples
+    the event counters in the cycle after a read request, gates the laser
+    trigger in reset, moves the own logic of the unit and variant tops into
+    modules of their own, makes `CNT_CLEAR` act at the end of its write, lets
+    the boundary decision of the rate limit count a refill tick that is due,
+    and carries the channel enables to the canceller and the peak detector.
+    The cell sum of the layout blocks is given against the netlist of
+    `59f5737` (section 5.1 of `doc/synthesis.rst`).
 24. The environment's own `STATUS` polls are at least two cycles apart, so
     when none of them falls in the first idle cycle it accepts a read there
     that shows either the slot from before the commit or the new one. Only
