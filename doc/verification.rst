@@ -1829,10 +1829,30 @@ Files                                          Tasks  Description
 
 The DMA proofs include the order of the status write-backs of both rings and
 their place after the data responses of their own jobs (``dma_wback.sby``).
-At revision ``3d5cdf3`` all 23 tasks passed in 2 min 58 s of wall time and
-7.3 CPU-min, four at a time on a machine shared with layout runs, under a
-load average near 8.
-The counter tasks of section 3.6 were added after that run.
+
+The last run in which each task passed is listed below, with the files it
+reads that have changed since. A task with changed files has not been run on
+the present files. The runs of ``.ci/run`` called ``make formal``, and the
+others called each task alone with ``sby -f``.
+
+===================================================  =====  ===========  ===========  ================================
+Tasks                                                Count  Revision     Run          Files changed since
+===================================================  =====  ===========  ===========  ================================
+``hist.sby``, ``hist_bmc.sby``, ``recbuf.sby``       4      ``3e4ed1a``  ``.ci/run``  none
+``dma_port.sby``, ``dma_wback.sby``                  7      ``3e4ed1a``  ``.ci/run``  none
+``dma_owner.sby``                                    5      ``3e4ed1a``  ``.ci/run``  ``bk_dma_regs``
+``admit.sby``, all tasks but ``notkept``             7      ``3e4ed1a``  ``.ci/run``  ``bk_admit``, ``bk_admit_lane``,
+                                                                                      ``bk_admit_formal``
+``admit.sby``, task ``notkept``                      1      ``d7f6538``  alone        ``bk_admit``, ``bk_admit_lane``
+``ingress_count``, ``admit_count``                   2      ``f1e567e``  alone        none
+``host_count``, ``dma_count``                        2      ``f1e567e``  alone        none
+``seq_count``                                        1      ``f45f642``  alone        ``bk_shot_seq`` (assertions),
+                                                                                      ``bk_count_fv``
+===================================================  =====  ===========  ===========  ================================
+
+``make formal`` alone, with the 23 tasks of revision ``3d5cdf3``, took 2 min
+58 s of wall time and 7.3 CPU-min at that revision, four at a time on a
+machine shared with layout runs, under a load average near 8.
 
 3.6 Counter saturation
 ----------------------
@@ -1930,9 +1950,10 @@ a clear, three part of an increment (the lost columns of ``COL_DROPS``, the
 refused export of ``EXP_DROPS`` and the offers of a lane), and one formed the
 not-kept sum in 3 bits. Every one of the 13 copies failed its proof.
 
-The tasks were each run alone with ``sby -f`` and a prefix of their own, as
-``scripts/formal.sh`` calls them, on a machine of 8 cores shared with layout
-runs under a load average between 11 and 15. The times are listed below.
+At revision ``d7f6538`` the tasks were each run alone with ``sby -f`` and a
+prefix of their own, as ``scripts/formal.sh`` calls them, on a machine of 8
+cores shared with layout runs under a load average between 11 and 15. The
+times are listed below, and section 3.5 gives the last run of each task.
 
 ==========================  ===============  ==========  =========
 Task                        Proof            Wall (s)    CPU (s)

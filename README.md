@@ -153,7 +153,7 @@ column with dither on.
 | Largest equal read and write-response latency at which the full mask at 32 channels keeps up (export path alone with the record stream idle, latency counted from the read-address handshake to the first read beat and from the handshake of the last write beat to the write response) | 224 cycles (clean at 16 to 224; 6 of 64 dropped at 256) | `make test` (`test_export_latency_sweep`) |
 | Descriptor buffer past the top of the 32-bit address space, both rings | ring halts with `ERR_SRC` 5, nothing written, column or export counted as dropped; a buffer ending exactly at 2^32 is used; restart after rewrite | `make test` (`test_top_of_space_record`, `test_top_of_space_export`) |
 | Descriptor ring past the top of the 32-bit address space (base 2^32 - 32, five descriptors, three at the bottom), each ring in turn | 8 columns and 8 exports written, each ring passing the top twice; every descriptor read and status write-back at the wrapped address in ring order, no error, halt or drop, buffers equal to the model | `make test` (`test_ring_wrap_record`, `test_ring_wrap_export`) |
-| Rate limit with the bucket of the only column empty, one column, dither off (84 + 84 shots at 32 channels, 64 + 64 at 8) | first trigger of every period that waits for a refill exactly 256 cycles after the one before, from cycle 121,362 at 32 channels and 115,218 at 8; `LASER_IDLE` equal to the idle cycles seen | `make test` (`test_rate_limit_empty_bucket`) |
+| Rate limit with the bucket of the only column empty, one column, dither off (86 + 86 shots at 32 channels, drawn from 84 to 86 by the test's seed, and 64 + 64 at 8) | first trigger of every period that waits for a refill exactly 256 cycles after the one before, from cycle 121,362 at 32 channels and 115,218 at 8; `LASER_IDLE` equal to the idle cycles seen | `make test` (`test_rate_limit_empty_bucket`) |
 | `CNT_CLEAR` against the counter reads, APB and AXI4-Lite | a read set up in the cycle after the clear returns 0 in all six counters on both buses; a clear in the cycle before the first read that shows an increment, or later, wipes it, and one a cycle earlier keeps it | `make test` (`test_apb_read_after_clear`, `test_axil_read_after_clear`, `test_counter_clear_sweep`) |
 | Resets of one to three cycles in mid-traffic, sensor top at 32 and 8 channels, host-attached top at 8 (during bursts and descriptor reads) | no assertion fired, an access in the first cycle after each reset answered, records after each restart equal to the model | `make test` (`test_reset_short`, `test_reset_one_cycle`) |
 | Channel disabled by a commit after calibration, and enabled again six columns later | no echo and no header count for a disabled channel, weights of a disabled channel unchanged, no glass echo after it is enabled again, records and weights equal to the model | `make test` (`test_xt_disabled_no_echo`, `test_xt_reenabled_no_glass`) |
@@ -171,13 +171,13 @@ column with dither on.
 | Cover-glass return after calibration (0.25 photons per shot) | no echo in the first R bins over 800 channel-columns (104 columns, 8 channels) | `make test` (`test_xt_long_glass`) |
 | NLMS residual after convergence, RTL against the float64 model (cover-glass scene) | RMS difference 0.026 of the shot-noise floor (bound 0.10), RMS ratio 1.002 (bound 1.01), float64 residual 1.018 of the floor (bound 1.25) | `make test` (`test_xtalk`, `glass_scene`) |
 | Admission prefix and guarantee, 4 channels | proved, unbounded (k-induction) | `make formal` |
-| Admission progress, 4 channels: a guaranteed head granted within 4 cycles, a guaranteed offer on the update port within 34 (16 and 130 at 16 channels per engine, asserted in simulation) | proved, unbounded (k-induction, depth 4) | `make formal` (`admit.sby`, task `progress`) |
+| Admission progress, 4 channels: a guaranteed head granted within 4 cycles, a guaranteed offer on the update port within 34 (16 and 130 at 16 channels per engine, asserted in simulation) | proved, unbounded (k-induction, depth 4); the bounds at 16 channels per engine hold as assertions in every simulation | `make formal` (`admit.sby`, task `progress`), `make test` (assertions) |
 | Record buffer releases a column whole or not at all, 3 echoes per column, any record stream and backpressure | proved, unbounded (k-induction, depth 4) | `make formal` (`recbuf.sby`) |
 | DMA requests held until taken (AW, AR, W), both rings, any subordinate, pipelined ring engine | proved, unbounded (abc pdr for AW and AR, k-induction depth 1 with lemmas for W) | `make formal` (`dma_port.sby`) |
 | Each DMA ring reads and writes only descriptors it owns, read with the done flag clear, and only their buffers, never a buffer ending above 2^32, ring of up to 4, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas), each ring alone | `make formal` (`dma_owner.sby`) |
-| DMA status write-back only after every data burst of its job is addressed and answered OKAY, to the oldest job's descriptor, and status responses retiring jobs in order (HEAD only on OKAY, drops only when quiet), both rings, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas); both tasks also passed once at the design's 16 entries outside CI | `make formal` (`dma_wback.sby`) |
-| Every 32-bit counter of the register map (`LASER_IDLE`, `OVERRUNS`, `COL_DROPS`, `COL_DONE`, `REC_ERRS`, the six channel counters of every lane, `REC_DROPS`, `EXP_DROPS`, `REC_DESCS`, `EXP_DESCS`) at full width: 0 after reset or its clear, otherwise never lower, held at 0xFFFFFFFF, and min(old + k, 0xFFFFFFFF) after a step of k, several counts in one cycle included | proved, unbounded (k-induction, depth 1), each in its own module with free inputs, and the not-kept step of a lane never wrapping at 4 channels (depth 6); 6 tasks, each run alone, 22 s of CPU time in all | `make formal` (`seq_count.sby`, `host_count.sby`, `dma_count.sby`, `admit_count.sby`, `ingress_count.sby`, `admit.sby` task `notkept`) |
-| The counter rules of the row above as concurrent assertions in simulation, bound to every counter in every build that holds its module | two faults planted by hand (lost columns in `COL_DROPS`, a lost grant in `CNT_ACCEPTED`) each stopped its unit test at `a_step_added`; 2% to 12% more C++ in the top-level models | `make test` (`dv/check`) |
+| DMA status write-back only after every data burst of its job is addressed and answered OKAY, to the oldest job's descriptor, and status responses retiring jobs in order (HEAD only on OKAY, drops only when quiet), both rings, response queue of 4 | proved, unbounded (k-induction, depth 1 with lemmas) | `make formal` (`dma_wback.sby`) |
+| Every 32-bit counter of the register map (`LASER_IDLE`, `OVERRUNS`, `COL_DROPS`, `COL_DONE`, `REC_ERRS`, the six channel counters of every lane, `REC_DROPS`, `EXP_DROPS`, `REC_DESCS`, `EXP_DESCS`) at full width: 0 after reset or its clear, otherwise never lower, held at 0xFFFFFFFF, and min(old + k, 0xFFFFFFFF) after a step of k, several counts in one cycle included | proved, unbounded (k-induction, depth 1), each in its own module with free inputs, and the not-kept step of a lane never wrapping at 4 channels (depth 6); 6 tasks, each run alone, 22 s of CPU time in all at `d7f6538`; last passed at `f1e567e` (`ingress_count`, `admit_count`, `host_count`, `dma_count`), `f45f642` (`seq_count`) and `d7f6538` (`notkept`), the last two not run on the present files (section 3.5 of `doc/verification.rst`) | `make formal` (`seq_count.sby`, `host_count.sby`, `dma_count.sby`, `admit_count.sby`, `ingress_count.sby`, `admit.sby` task `notkept`) |
+| The counter rules of the row above as concurrent assertions in simulation, bound to every counter in every build that holds its module | bound in every build of `make test`, 2% to 12% more C++ in the top-level models; two faults planted by hand in copies of `rtl/` (lost columns in `COL_DROPS`, a lost grant in `CNT_ACCEPTED`) and run once outside the make targets each stopped its unit test at `a_step_added` (section 3.6 of `doc/verification.rst`) | `make test` (`dv/check`), planted faults outside the make targets |
 | Canceller hazard assertion for every batch stage (`no_read_of_channel_in_flight`) against two deliberate test bugs that clear the pending bit one and two stages early | both caught by that assertion first | `make planted` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
@@ -188,7 +188,7 @@ column with dither on.
 | Worst hold slack of `bk_dtof_sensor` before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis of `bk_dtof_sensor` at 8 channels, revision `59f5737`, and again at `1c89985` (present RTL not synthesized, known issue 23) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
 | Layout at 8 channels, 30 blocks (`syn/blocks.txt`), runs whose block files are unchanged at the present revision, slack in ns (slow / fast) | `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (`59f5737`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161 (`4566c6a`); `peak_keep` 39,329 cells, setup +0.446 / +6.574, hold +0.422 / +0.138, 1 h 35 min on 2 cores; `xtalk_stream` 32,862 cells, setup +1.371 / +4.214, hold +0.480 / +0.160, 1 h 25 min on 2 cores (both at `2fddd17`); `ingress` at 4 channels 23,382 cells, setup +1.981 / +7.156, hold +0.535 / +0.186, 1 h 10 min on 3 cores; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187 (all three at `d4342aa`); `abort_drop` 54 cells, `period_track` 273, `host_taps` 774, `pileup_ambient` 4,740, `apb` 265 and `dma_join` 230 (the last two at `36f9b3a`), each with at least +2.9 ns setup and +0.17 ns hold at both corners; `host` 56,321 cells and 2 macros, setup +0.518 / +4.602, hold +0.046 / +0.034, 1 h 47 min on 3 cores, `admit` 16,388 cells and `cordic` 18,940 (all three at `71f3f92`), `seq` 12,772 and `peak_intake` 5,467 (both at `3e4ed1a`), `axil` 936 (`71f3f92`), and `peak_echo` 40,399, `mfilt` 30,356, `pileup_live` 24,389, `xtalk_wstore` 23,386, `ref_hist` 17,939, `mac` at 4 lanes 16,427 and `xtalk_control` 11,129 (all at `594cb40`), each with at least +0.44 ns setup and +0.03 ns hold at both corners and 29 to 54 min on 2 or 3 cores for the last seven; each with 0 DRC violations and 0 unrouted nets (section 5.4 of `doc/synthesis.rst`). The other blocks are in known issue 10 | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
-| Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 11), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` |
+| Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 11), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` at `59f5737`; at `1c89985` the Icarus commands of `make gls` alone |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
 ## Release
