@@ -338,7 +338,7 @@ review or reasoning.
     `test_ring_wrap_export` show it on one ring at a time, because two rings
     past the top would share descriptors, and neither the proofs nor any
     test combine the wrap with an error.
-14. The top-level checker still infers which events of a shot were kept by
+14. The top-level checker infers which events of a shot were kept by
     splitting each channel's update stream, backed by the prefix assertion
     in the admission lane.
 15. The canceller's weight store is in flops (about 1.26 mm2 at 32
@@ -405,13 +405,12 @@ review or reasoning.
     of a slot's previous column leaves at least 5,519 cycles before the
     rewrite, so only the sequencer unit test `ctx_held_to_close` holds a slot
     behind a late bank clear.
-20. With all tasks of a proof file in one call, SymbiYosys was seen to wait
-    for ever on a task whose engine never started, on a loaded machine.
-    `make formal` therefore runs each task as its own call, four at a time,
-    and a task that runs past 1,200 seconds fails. Tasks of one proof file
-    running at once also shared SymbiYosys's status database, and in one run
-    it was corrupted ("database disk image is malformed"), which failed six
-    admission tasks. Each task now has a prefix and a database of its own.
+20. `make formal` runs every task as its own SymbiYosys call, with a prefix
+    and status database of its own and a time limit (section 3.5 of
+    `doc/verification.rst`). With all tasks of a proof file in one call,
+    SymbiYosys can wait for ever on a task whose engine never starts on a
+    loaded machine, and tasks of one file that run at once and share a
+    status database can corrupt it.
 21. In the export testbench the AXI4 memory model of cocotbext-axi missed an
     address valid for one cycle unless a Python coroutine awaited every
     rising edge, so the testbench keeps one. The cause was not isolated, and
@@ -456,7 +455,7 @@ review or reasoning.
     simulation build, takes the same increments. No simulation brings a
     counter near 0xFFFFFFFF, so it checks the clears and the steps added
     but never the saturation, which rests on the proofs alone.
-26. The top-level scoreboard still takes from the sequencer's taps which
+26. The top-level scoreboard takes from the sequencer's taps which
     shots form a period, which column each pass serves, and the bank,
     context slot and drop flag of each column, and it times commits by the
     boundary strobe tap. The pass structure is checked against the contexts
