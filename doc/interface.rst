@@ -532,8 +532,8 @@ resource is listed below.
      - Ignored.
    * - IRQ event and W1C of the same bit in one cycle
      - The event wins, the bit stays set.
-   * - Counter increment and CNT_CLEAR in one cycle
-     - The clear wins.
+   * - Counter increment near a ``CNT_CLEAR`` write
+     - The clear drops every increment that a counter read would show first in the cycle after the write takes effect (sections 4 and 9.3) or earlier, and keeps every later one.
    * - Column start while no record slot is free
      - Column dropped whole.
    * - Column start in the cycle the last beat of a full buffer is accepted

@@ -1098,18 +1098,20 @@ counter or weight unlike the model's, an assertion, the watchdog or a
 time-out fails such a test as it fails every other test, and so does a pass,
 so a test that meets its target must leave ``KNOWN_FAILING``.
 
-``test_top`` runs every test above except the eleven marked for 8 channels
+``test_top`` runs every test above except the twelve marked for 8 channels
 only and ``test_xt_glass_lanes``. ``test_top_8ch`` runs the configuration of
 two engines of four channels with ``test_xt_wide_object`` and
 ``test_xt_long_glass``, whose many columns are short at 8 channels, with
 ``test_min_period`` at the 29 shots of that build, with
 ``test_slot_reuse_dsp_tail`` and the eight abort tests that follow it in the
 table above, whose period at ``PASS_MIN`` is shortest there, with
-``test_apb_register_fields``, whose channel range differs, and with
-``test_rate_limit_empty_bucket`` and ``test_reset_short``, which also run at
-32 channels. In ``test_rate_limit_empty_bucket`` the first trigger inside a
-period that waits for a refill comes in cycle 115,218 at 8 channels and in
-cycle 121,362 at 32 (pytest of ``test_top_8ch`` and ``test_top``).
+``test_apb_register_fields``, whose channel range differs, with
+``test_xt_disabled_no_echo`` (also at 32 channels) and
+``test_xt_reenabled_no_glass``, whose 16 calibration columns of 128 + 128
+shots are short at 8 channels, and with ``test_rate_limit_empty_bucket`` and
+``test_reset_short``, which also run at 32 channels. The cycles of the first
+held trigger of ``test_rate_limit_empty_bucket`` at both sizes are given in
+the README's measured results.
 ``test_top_8ch_lanes8`` runs ``test_xt_glass_lanes`` on the 8-channel build
 with ``MAC_LANES`` 8, the least value that section 1 of the interface
 specification allows at 8 channels. The canceller and the matched filter
@@ -2526,13 +2528,12 @@ Row     Pending bit clears            Verdict, first failure             Other c
 then holds an update of a channel whose pending bit is already clear, unless
 a new read of that channel has set it again.
 
-Rows ``p3`` to ``p8`` each take back one line of a repair of the RTL. Row
-``p4`` puts the register back on the counter clear of ``bk_host_regs`` in
-one replaced line, so the clear leaves one cycle after the access phase of
-its write. Rows ``p5`` and ``p6`` let a clear drop the increment of its own
-cycle again, for the order error counter of ``bk_ingress`` and the offered
-counter of ``bk_admit_lane``. Each row names the narrowest unit test that
-checks the repair. The same copies were also run on the top-level test of
+Rows ``p3`` to ``p8`` each change one line of the RTL that a test must
+catch. Row ``p4`` registers the counter clear of ``bk_host_regs``, so the
+clear acts one cycle after the access phase of its write. Rows ``p5`` and
+``p6`` let a clear drop the increment of its own cycle, for the order error
+counter of ``bk_ingress`` and the offered counter of ``bk_admit_lane``. Each
+row names the narrowest unit test that checks the line. The same copies were also run on the top-level test of
 the repair (``--test`` of the same script), and the copies that stop on an
 assertion were built again with ``--no-assert``, both outside the make
 targets. The faults and tests are listed below.
@@ -3049,8 +3050,7 @@ The five expected failures were run once each on the RTL of revision
 ``acc2cf2``, two at a time with pytest on a shared machine, and
 ``test_xt_near_target`` passed on the same RTL. Each failed on
 ``TargetMiss`` alone, so every record, counter and weight equalled the model
-and no assertion fired. The figures are those of the README's known issues 3
-to 7.
+and no assertion fired.
 ``test_pre_gate_ambient`` read +5.03% over 16 samples (spread 7.26%), so its
 standard error is near 1.8% and the 5% check on their mean is too weak to
 decide. ``test_pre_gate_ambient_wide`` makes the same measurement on 96
@@ -3172,10 +3172,11 @@ Test                                Result  Time
 ``test_reset_first_cycle``          pass    6.0
 ==================================  ======  =====
 
-The unit clear sweeps were run on the revision that holds the repair of
-``CNT_CLEAR``, alone at lower priority on a machine shared with layout runs,
-and ``test_irq_port_err_again`` on the revision that added it. The unit
-times are those of the simulator for the sweep, and the top-level times
+The unit clear sweeps passed at revision ``f1e567e``. The unit rows below
+are of a later run on the same unit RTL, each sweep alone at lower priority
+on a machine shared with layout runs, whose revision is not recorded.
+``test_irq_port_err_again`` ran at revision ``f02d2d9``, which added it. The
+unit times are those of the simulator for the sweep, and the top-level times
 those of the simulator for the test. The last column gives the first
 clear that drops the swept increment. In the unit runs it is counted from
 the event's arrival at the unit port (``n`` for ingress, ``t`` for an offer),
@@ -3205,12 +3206,9 @@ Test                          Build       Result  Time (s)  First dropping clear
 ``test_irq_port_err_again``   top 8       pass    2.9       -
 ============================  ==========  ======  ========  ===========================
 
-The top-level row of ``test_counter_clear_sweep`` is of its corrected form,
-run with the counter, rate-limit and reset tests below on the revision that
-holds the repairs of ``CNT_CLEAR``, of the boundary decision of the rate
-limit and of the sequencer's assertions after a reset of one cycle. Each ran
-with pytest (``-n 2``) on a machine shared with layout runs, and the times
-are those of the simulator for the test.
+The top-level row of ``test_counter_clear_sweep`` and the tests below ran
+at revision ``517c494``, each with pytest (``-n 2``) on a machine shared
+with layout runs, and the times are those of the simulator for the test.
 
 ================================  ===========  ======  ========
 Test                              Build        Result  Time (s)

@@ -777,6 +777,7 @@ Test                   Builds        Content
 
 The builds are 32 channels at 32 lanes (32), 8 channels at 32 lanes (8w) and
 8 channels at 8 lanes (8). ``python3 -m pytest dv/unit/xtalk -n 2`` runs the
-21 cases. The five cases of ``one_channel`` and ``zoom_passthrough`` passed
-at revision ``59f5737``, and the three of ``reset_batch`` with the other 15
-at revision ``f897b43``. All 21 passed at revision ``177056b``.
+21 cases. All 21 passed at revision ``177056b``. At revision ``4fb4f93``,
+which changed the testbench and includes the model's channel enable, the
+cases of ``freezes`` and ``disabled_channel`` passed on every build that runs
+them, and the other cases have not been run there.

@@ -227,9 +227,8 @@ read zero when ``i_cnt_sel`` is not in ``CH_BASE`` to
 and the selected counters at the edge that ends ``k``, so the outputs read 0
 in ``k + 1``. The counters keep the increment that lands in cycle ``k``, which
 the outputs show first in ``k + 2``, and drop every earlier one. At the host
-this is the rule of the interface specification (sections 4 and 8): a clear
-drops every increment that a read would show first in the cycle after the
-clear or earlier. After a clear in cycle ``k`` an offer therefore counts when
+this gives the clear rule of the interface specification, section 8. After a
+clear in cycle ``k`` an offer therefore counts when
 it arrived in cycle ``k - 2`` or later, and a grant when it was on ``o_upd``
 in cycle ``k`` or later.
 
@@ -332,9 +331,9 @@ Test                     Stimulus
                          all four outputs compared in every cycle
 =======================  =====================================================
 
-``counter_clear_sweep`` was added later and passes at both sizes. Its offered
-and accepted counts must equal the checker's exactly. They follow from the
-clear rule and the latencies of section 6. An offer in cycle ``t`` counts
+``counter_clear_sweep`` passed at both sizes at revision ``6d9d405``, and
+``counter_clear_read`` at ``e9e6c8d``. The offered and accepted counts of the
+sweep must equal the checker's exactly. They follow from the clear rule and the latencies of section 6. An offer in cycle ``t`` counts
 after a clear in cycle ``t + 2`` or earlier, and a grant on ``o_upd`` in cycle
 ``u`` after a clear in cycle ``u`` or earlier. Section 6 does not give the
 cycle in which a truncation or a not-kept event counts, so for those the test
@@ -346,7 +345,7 @@ for each counter.
 ``counter_clear_read`` takes its expected outputs from a run without the clear
 and the clear rule of section 6 alone. A clear in cycle ``k`` leaves every
 output up to ``k`` as in that run, and from ``k + 1`` on each output must read
-the count of the run less its count in ``k + 1``. It passes at both sizes.
+the count of the run less its count in ``k + 1``.
 
 Not covered by the tests: counter saturation at ``2^32 - 1`` and ``G`` above
 4 (asserted at the input instead). The saturation and the clear of the four

@@ -450,16 +450,12 @@ unit document, with a weight computed from the channel and tap and a chosen
 fetch latency. A stand-in for the counter units shows an increment one
 cycle after the cycle it is set for and zeroes every counter at the edge
 that ends a cycle with ``o_cnt_clear`` high. The counter reads expected
-around a clear follow the rule of the interface specification (sections 4
-and 8): a clear wipes an increment first read in the cycle after its access
-phase or earlier, and keeps a later one. The tests are listed below. They
-run at ``NUM_CH = 32``, and the 19 marked 8 also at ``NUM_CH = 8``. The 51
-runs of the tests other than ``counter_clear_timing`` passed on Verilator
-5.052 with assertions on at revision ``b863c6f`` (``test_host`` and
-``test_host_8ch`` of ``dv/unit/host/test_host.py``, one worker).
-``counter_clear_timing`` was added later and passes at both sizes. The
-expected ``PASS_MIN`` is computed in the testbench from the formula of the
-interface specification, section 7.1.
+around a clear follow the clear rule of the interface specification,
+section 8. The tests are listed below. They run at ``NUM_CH = 32``, and the
+19 marked 8 also at ``NUM_CH = 8``. All 53 runs (``test_host`` and
+``test_host_8ch`` of ``dv/unit/host/test_host.py``) passed with assertions on
+at revision ``6d9d405``. The expected ``PASS_MIN`` is computed in the
+testbench from the formula of the interface specification, section 7.1.
 
 ==========================  ====================================================
 Test                        Checks

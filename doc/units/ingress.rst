@@ -208,10 +208,9 @@ of the build (8 to 31 at 8 channels, or above 32) reads zero.
 at the edge that ends ``k``, so the outputs read 0 in ``k + 1``. The read
 registers lag the counters by one cycle, so an error that a lane reports in
 cycle ``k`` still counts and shows first in ``k + 2``, and every earlier one is
-dropped. At the host this is the rule of the interface specification
-(sections 4 and 8): a clear drops every increment that a read would show
-first in the cycle after the clear or earlier. ``o_port_err`` is high for one
-cycle after any counter increments.
+dropped. At the host this gives the clear rule of the interface
+specification, section 8. ``o_port_err`` is high for one cycle after any
+counter increments.
 
 4 Pending items
 ===============

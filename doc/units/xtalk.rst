@@ -489,8 +489,9 @@ assertion now reads the register inside ``u_control``.
 
 ``bk_xtalk_control`` has 1,888 port bits at 8 channels and 2,044 at 32, as
 counted by Yosys (``read_slang`` of the module with the packages, then
-``stat``). The regressor (752), the weight word read from the store (256)
-and the four canceller contexts (272) make up most of them.
+``stat``) on the RTL of revision ``177056b``. The regressor (752), the
+weight word read from the store (256) and the four canceller contexts (272)
+make up most of them.
 Its layout block is ``xtalk_control`` in ``syn/blocks.txt``.
 
 The unit was synthesized alone at 32 channels and 32 lanes with the flow of
