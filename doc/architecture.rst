@@ -156,6 +156,8 @@ The host holds the four contexts (``ctx_t`` and the per-channel
 the fields the unit reads, one entry per context slot. The unit selects the
 slot by the context tag of its shot or job, because columns of different
 contexts are in flight at once. The views of ``bk_pkg`` are listed below.
+The canceller and the peak detector also take the channel enables of every
+slot as a plain bit array (``i_ctx_chan_en``), outside their views.
 
 ==================  ======================  ====================================
 View                Unit                    Fields

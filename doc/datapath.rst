@@ -575,6 +575,12 @@ detection threshold after calibration keeps the channel frozen, with the
 flag set in every column, until the host calibrates again. Calibration columns clear the hold-over counts.
 A channel whose weights are all zero and that does not adapt predicts zero.
 
+A channel that is disabled during calibration sees no events, so it learns
+no crosstalk weights. Once enabled, it predicts no cover-glass
+return, its residual detector fires in every column and it is frozen with
+the flag set, so such a channel must be calibrated again after it is
+enabled.
+
 7.5 Adaptation batch
 --------------------
 

@@ -63,9 +63,12 @@ the test or run that covers it.
      - High
      - Stop drains at a column boundary, abort drops whole columns at a shot
        boundary, enable starts only from idle, and channel enable gates
-       ingress only.
+       ingress. After ingress the enable only empties the channel's plan
+       and echo list and stops its adaptation outside calibration, so
+       every stage still drains the channel's queued work.
      - ``test_stop_abort_reenable``, ``test_stop_disable_channel``,
-       ``test_stop_mid_run``
+       ``test_stop_mid_run``, ``test_xt_disabled_no_echo``,
+       ``test_xt_reenabled_no_glass``
    * - 6
      - Two echoes one coarse bin apart merge after the matched filter.
      - High

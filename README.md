@@ -502,9 +502,13 @@ review or reasoning.
     second cycle after it: `i_range` may still change there, and every pass
     waits for a reference job. A unit testbench that offered a coarse beat
     right after such a reset would fire it.
-31. No top-level test disables a channel during a calibration, where the
-    channel still adapts. Only the model self-tests and the canceller unit
-    test `disabled_channel` cover that case.
+31. A channel that is disabled during a calibration learns no crosstalk
+    weights, so once enabled it reports the cover glass as a near target in
+    every column until the host calibrates again (datapath specification,
+    section 7.4). The host must calibrate after enabling such a channel. No
+    top-level test runs this case. Only the model self-tests and the
+    canceller unit test `disabled_channel` cover a calibration with a
+    disabled channel.
 32. `test_rate_limit_empty_bucket` checks every trigger interval against
     the rate limit, but when a refill tick and a trigger meet at a full
     bucket either order fits its observations, so the order is not pinned
