@@ -223,10 +223,15 @@ included.
 Each channel has four 32-bit saturating counters, listed below. Increments
 pass through one register stage. The selected counters are registered and
 read zero when ``i_cnt_sel`` is not in ``CH_BASE`` to
-``CH_BASE + ENG_CH - 1``. ``i_cnt_clear`` in cycle ``k`` zeroes every counter
-and the selected counters at the edge that ends ``k``, so the outputs read 0
-in ``k + 1``. The counters keep the increment that lands in cycle ``k``, which
-the outputs show first in ``k + 2``, and drop every earlier one. At the host
+``CH_BASE + ENG_CH - 1``. ``i_cnt_clear`` is the pulse that the host raises in
+cycle ``k + 1`` for a ``CNT_CLEAR`` write in cycle ``k``. Each lane keeps its
+registered increments one cycle longer, and at the edge that ends ``k + 1``
+the counters restart from the increments waiting in ``k`` and ``k + 1``, while
+the selected counters take those of ``k``. From ``k + 2`` on the outputs are
+those of a clear at the end of ``k``: the counters keep the increment that
+lands in cycle ``k``, which the outputs show first in ``k + 2``, and drop
+every earlier one. The outputs in ``k + 1`` are not zeroed, and no host read
+samples them. At the host
 this is the rule of the interface specification (sections 4 and 8): a clear
 drops every increment that a read would show first in the cycle after the
 clear or earlier. After a clear in cycle ``k`` an offer therefore counts when
@@ -318,7 +323,7 @@ Test                     Stimulus
                          window 1, inside window 1 and not at all, with an
                          entry record in each of the three windows, records
                          and truncation bins checked per shot
-``counter_clear_sweep``  ``i_cnt_clear`` swept over the cycles around an
+``counter_clear_sweep``  a clearing write swept over the cycles around an
                          increment of each counter on one channel, which also
                          has bursts before and after the swept cycles: a lone
                          kept offer (10 cycles each for the offer and its
@@ -326,10 +331,11 @@ Test                     Stimulus
                          cap (13 cycles), and the end of that truncated shot
                          (20 cycles)
 ``counter_clear_read``   the stimulus of ``counter_clear_sweep`` with the
-                         channel selected, ``i_cnt_clear`` in each of the 5
-                         cycles from 3 before to 1 after the first output
+                         channel selected, a clearing write in each of the
+                         5 cycles from 3 before to 1 after the first output
                          cycle that shows each of the four swept increments,
-                         all four outputs compared in every cycle
+                         all four outputs compared in every cycle that a
+                         host read can sample
 =======================  =====================================================
 
 ``counter_clear_sweep`` was added later and passes at both sizes. Its offered

@@ -168,9 +168,10 @@ and the ``CHAN_EN`` bits of absent channels are stored but not used.
 The write-one bits of ``CTRL`` act in the cycle after the access phase.
 ``o_enable``, ``o_stop``, ``o_abort`` and ``o_cal`` are one-cycle pulses in
 that cycle, and the commit is pending from that cycle. ``o_cnt_clear`` is
-decoded from the register bus without a register and is high in the cycle of
-the ``CNT_CLEAR`` request itself, so the counter units zero their counters and
-read registers at the edge that ends that cycle. ``CTRL`` bits 0 to 2 and
+likewise a registered pulse in the cycle after the ``CNT_CLEAR`` write, so
+that no path runs from the register bus to the counters. The counter units
+keep one cycle of increments and restart from them, so a counter read sees
+the clear act at the end of its write. ``CTRL`` bits 0 to 2 and
 ``CNT_CLEAR`` read as zero.
 
 ``OVERRUNS``, ``COL_DROPS``, ``COL_DONE`` and ``REC_ERRS`` are 32-bit counters

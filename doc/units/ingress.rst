@@ -204,14 +204,19 @@ port-contract-error counter. ``o_cnt_order`` and ``o_cnt_port`` show the
 counters of lane ``i_cnt_sel`` one cycle after the selection. Selection 32 is
 the reference lane at every channel count, and a selection that names no lane
 of the build (8 to 31 at 8 channels, or above 32) reads zero.
-``i_cnt_clear`` in cycle ``k`` zeroes every counter and both read registers
-at the edge that ends ``k``, so the outputs read 0 in ``k + 1``. The read
-registers lag the counters by one cycle, so an error that a lane reports in
-cycle ``k`` still counts and shows first in ``k + 2``, and every earlier one is
-dropped. At the host this is the rule of the interface specification
-(sections 4 and 8): a clear drops every increment that a read would show
-first in the cycle after the clear or earlier. ``o_port_err`` is high for one
-cycle after any counter increments.
+``i_cnt_clear`` is the pulse that the host raises in cycle ``k + 1`` for a
+``CNT_CLEAR`` write in cycle ``k``. Each lane keeps its errors of the cycle
+before, and at the edge that ends ``k + 1`` every counter restarts from the
+errors of ``k`` and ``k + 1``, also when it was saturated, while the read
+registers take the errors of ``k`` of the selected lane. From ``k + 2`` on the
+outputs are those of a clear at the end of ``k``: an error that a lane
+reports in cycle ``k`` still counts and shows first in ``k + 2``, and every
+earlier one is dropped. The outputs in ``k + 1`` are not zeroed, and no host
+read samples them, because a read is never requested in the cycle of a
+write. At the host this is the rule of the interface specification (sections
+4 and 8): a clear drops every increment that a read would show first in the
+cycle after the clear or earlier. ``o_port_err`` is high for one cycle after
+any counter increments, and in ``k + 1`` for any error of cycle ``k``.
 
 4 Pending items
 ===============
@@ -279,17 +284,17 @@ Test                            Content
 ``random_zoom_shots``           24 mixed coarse and zoom shots on all 33 lanes
                                 with random plans, window starts and contexts,
                                 plans changed between passes, fixed seed
-``counter_clear_sweep``         ``i_cnt_clear`` in each of the 10 cycles from
+``counter_clear_sweep``         a clearing write in each of the 10 cycles from
                                 3 before to 6 after the arrival of an order
                                 error and of a port-contract error, on
                                 channel 5 and the reference lane, with errors
                                 before and after the swept cycles
 ``counter_clear_read``          the stimulus of ``counter_clear_sweep`` with
                                 channel 5 or the reference lane selected,
-                                ``i_cnt_clear`` in each of the 5 cycles from 3
-                                before to 1 after every cycle in which the
+                                a clearing write in each of the 5 cycles from
+                                3 before to 1 after every cycle in which the
                                 outputs show a new count, outputs compared in
-                                every cycle
+                                every cycle that a host read can sample
 ==============================  =============================================
 
 ``error_counters``, ``trigger_cycle_attribution``, ``random_shots``, the
@@ -304,7 +309,7 @@ and the swept event must be kept by the early clears and dropped by the late
 ones with exactly one step between. The test logs the step it finds.
 ``counter_clear_read`` takes its expected outputs from a run without the
 clear and the rule of section 3 alone. A clear in cycle ``k`` leaves every
-output up to ``k`` as in that run, and from ``k + 1`` on the outputs must read
+output up to ``k`` as in that run, and from ``k + 2`` on the outputs must read
 the count of the run less its count in ``k + 1``. Lint
 of the unit alone with
 ``verilator --lint-only -Wall`` and ``slang -Wextra`` is clean at ``NUM_CH``

@@ -46,6 +46,7 @@ module bk_admit
   localparam logic [5:0] SEL_SPAN = 6'(ENG_CH);
   localparam logic [POOL_W-1:0] POOL_CH = POOL_W'(ENG_CH);
   localparam int CH_PAD = 2 ** ENG_CH_W;
+  localparam int LANE_W = $clog2(ENG_CH);
   localparam logic [CH_IDX_W-1:0] LAST_CH = CH_IDX_W'(ENG_CH - 1);
 
   // ==========================================================================
@@ -97,6 +98,10 @@ module bk_admit
   logic        [   ENG_CH-1:0][CNT32_W-1:0] cnt_accepted;
   logic        [   ENG_CH-1:0][CNT32_W-1:0] cnt_trunc;
   logic        [   ENG_CH-1:0][CNT32_W-1:0] cnt_notkept;
+  logic        [   ENG_CH-1:0]              prev_offered;
+  logic        [   ENG_CH-1:0]              prev_accepted;
+  logic        [   ENG_CH-1:0]              prev_trunc;
+  logic        [   ENG_CH-1:0][ QCNT_W-1:0] prev_notkept;
 
   // arbitration
   logic        [ CH_IDX_W-1:0]              g_last_r;
@@ -125,6 +130,7 @@ module bk_admit
   logic        [          5:0]              cnt_local;
   logic                                     cnt_below;
   logic                                     cnt_ours;
+  logic        [   LANE_W-1:0]              cnt_lane;
 
   // ==========================================================================
   // Input stage
@@ -258,33 +264,37 @@ module bk_admit
 
   for (genvar c = 0; c < ENG_CH; c++) begin : g_lane
     bk_admit_lane u_lane (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_cur_live    (cur_live_r),
-        .i_cur_parity  (cur_parity_r),
-        .i_slot_g      (slot_g_r),
-        .i_slot_bank   (slot_bank_r),
-        .i_pool_avail  (pool_avail_r),
-        .i_final_ok    (final_ok),
-        .i_retire      (retire),
-        .i_start       (start),
-        .i_offer_valid (offer_valid_r[c]),
-        .i_offer       (offer_r[c]),
-        .i_entry_valid (entry_valid_r[c]),
-        .i_entry       (entry_r[c]),
-        .o_g_req       (g_req[c]),
-        .o_pool_req    (pool_req[c]),
-        .o_head        (head[c]),
-        .i_grant       (grant[c]),
-        .o_tr_req      (tr_req[c]),
-        .o_tr_item     (tr_item[c]),
-        .i_tr_grant    (tr_grant[c]),
-        .o_pending     (lane_pending[c]),
-        .i_cnt_clear   (i_cnt_clear),
-        .o_cnt_offered (cnt_offered[c]),
-        .o_cnt_accepted(cnt_accepted[c]),
-        .o_cnt_trunc   (cnt_trunc[c]),
-        .o_cnt_notkept (cnt_notkept[c])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_cur_live     (cur_live_r),
+        .i_cur_parity   (cur_parity_r),
+        .i_slot_g       (slot_g_r),
+        .i_slot_bank    (slot_bank_r),
+        .i_pool_avail   (pool_avail_r),
+        .i_final_ok     (final_ok),
+        .i_retire       (retire),
+        .i_start        (start),
+        .i_offer_valid  (offer_valid_r[c]),
+        .i_offer        (offer_r[c]),
+        .i_entry_valid  (entry_valid_r[c]),
+        .i_entry        (entry_r[c]),
+        .o_g_req        (g_req[c]),
+        .o_pool_req     (pool_req[c]),
+        .o_head         (head[c]),
+        .i_grant        (grant[c]),
+        .o_tr_req       (tr_req[c]),
+        .o_tr_item      (tr_item[c]),
+        .i_tr_grant     (tr_grant[c]),
+        .o_pending      (lane_pending[c]),
+        .i_cnt_clear    (i_cnt_clear),
+        .o_cnt_offered  (cnt_offered[c]),
+        .o_cnt_accepted (cnt_accepted[c]),
+        .o_cnt_trunc    (cnt_trunc[c]),
+        .o_cnt_notkept  (cnt_notkept[c]),
+        .o_prev_offered (prev_offered[c]),
+        .o_prev_accepted(prev_accepted[c]),
+        .o_prev_trunc   (prev_trunc[c]),
+        .o_prev_notkept (prev_notkept[c])
     );
   end
 
@@ -449,18 +459,26 @@ module bk_admit
   // the borrow of the subtraction marks a channel below ours
   assign {cnt_below, cnt_local} = {1'b0, i_cnt_sel} - {1'b0, SEL_BASE};
   assign cnt_ours = !cnt_below && (cnt_local < SEL_SPAN);
+  assign cnt_lane = cnt_local[LANE_W-1:0];
 
+  // the clear pulse shows the increments of the write cycle, as the lanes
+  // restart from them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_cnt_offered  <= '0;
       o_cnt_accepted <= '0;
       o_cnt_trunc    <= '0;
       o_cnt_notkept  <= '0;
-    end else if (i_cnt_clear || !cnt_ours) begin
+    end else if (!cnt_ours) begin
       o_cnt_offered  <= '0;
       o_cnt_accepted <= '0;
       o_cnt_trunc    <= '0;
       o_cnt_notkept  <= '0;
+    end else if (i_cnt_clear) begin
+      o_cnt_offered  <= CNT32_W'(prev_offered[cnt_lane]);
+      o_cnt_accepted <= CNT32_W'(prev_accepted[cnt_lane]);
+      o_cnt_trunc    <= CNT32_W'(prev_trunc[cnt_lane]);
+      o_cnt_notkept  <= CNT32_W'(prev_notkept[cnt_lane]);
     end else begin
       o_cnt_offered  <= cnt_offered[cnt_local[CH_IDX_W-1:0]];
       o_cnt_accepted <= cnt_accepted[cnt_local[CH_IDX_W-1:0]];

@@ -43,7 +43,11 @@ module bk_admit_lane
     output logic [CNT32_W-1:0] o_cnt_offered,
     output logic [CNT32_W-1:0] o_cnt_accepted,
     output logic [CNT32_W-1:0] o_cnt_trunc,
-    output logic [CNT32_W-1:0] o_cnt_notkept
+    output logic [CNT32_W-1:0] o_cnt_notkept,
+    output logic               o_prev_offered,
+    output logic               o_prev_accepted,
+    output logic               o_prev_trunc,
+    output logic [ QCNT_W-1:0] o_prev_notkept
 );
 
   localparam int OFFERED_W = G_W;
@@ -117,6 +121,10 @@ module bk_admit_lane
   logic                                               inc_trunc_r;
   logic     [  QCNT_W-1:0]                            inc_notkept_r;
   logic     [  QCNT_W-1:0]                            inc_notkept;
+  logic                                               prev_offered_r;
+  logic                                               prev_accepted_r;
+  logic                                               prev_trunc_r;
+  logic     [  QCNT_W-1:0]                            prev_notkept_r;
   logic     [ CNT32_W-1:0]                            cnt_offered_r;
   logic     [ CNT32_W-1:0]                            cnt_accepted_r;
   logic     [ CNT32_W-1:0]                            cnt_trunc_r;
@@ -368,32 +376,39 @@ module bk_admit_lane
   // ==========================================================================
 
   // Increments are registered once to keep the 32-bit adders off the pick
-  // path. A read sees the counters through the read registers of bk_admit,
-  // one cycle behind, so a clear zeroes both at the same edge and keeps the
-  // increment that lands in its own cycle, which a read would see only after
-  // that edge.
+  // path. The clear pulse comes one cycle after its write and restarts the
+  // counters from the increments of both cycles, which the previous
+  // increments keep.
   assign inc_notkept = removed + QCNT_W'(arrive_space || arrive_discard);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      inc_offered_r  <= 1'b0;
-      inc_accepted_r <= 1'b0;
-      inc_trunc_r    <= 1'b0;
-      inc_notkept_r  <= '0;
-      cnt_offered_r  <= '0;
-      cnt_accepted_r <= '0;
-      cnt_trunc_r    <= '0;
-      cnt_notkept_r  <= '0;
+      inc_offered_r   <= 1'b0;
+      inc_accepted_r  <= 1'b0;
+      inc_trunc_r     <= 1'b0;
+      inc_notkept_r   <= '0;
+      prev_offered_r  <= 1'b0;
+      prev_accepted_r <= 1'b0;
+      prev_trunc_r    <= 1'b0;
+      prev_notkept_r  <= '0;
+      cnt_offered_r   <= '0;
+      cnt_accepted_r  <= '0;
+      cnt_trunc_r     <= '0;
+      cnt_notkept_r   <= '0;
     end else begin
-      inc_offered_r  <= i_offer_valid;
-      inc_accepted_r <= i_grant;
-      inc_trunc_r    <= (finalize != '0) && ended_upd[fin_slot];
-      inc_notkept_r  <= inc_notkept;
+      inc_offered_r   <= i_offer_valid;
+      inc_accepted_r  <= i_grant;
+      inc_trunc_r     <= (finalize != '0) && ended_upd[fin_slot];
+      inc_notkept_r   <= inc_notkept;
+      prev_offered_r  <= inc_offered_r;
+      prev_accepted_r <= inc_accepted_r;
+      prev_trunc_r    <= inc_trunc_r;
+      prev_notkept_r  <= inc_notkept_r;
       if (i_cnt_clear) begin
-        cnt_offered_r  <= CNT32_W'(inc_offered_r);
-        cnt_accepted_r <= CNT32_W'(inc_accepted_r);
-        cnt_trunc_r    <= CNT32_W'(inc_trunc_r);
-        cnt_notkept_r  <= CNT32_W'(inc_notkept_r);
+        cnt_offered_r  <= sat_add(CNT32_W'(prev_offered_r), CNT32_W'(inc_offered_r));
+        cnt_accepted_r <= sat_add(CNT32_W'(prev_accepted_r), CNT32_W'(inc_accepted_r));
+        cnt_trunc_r    <= sat_add(CNT32_W'(prev_trunc_r), CNT32_W'(inc_trunc_r));
+        cnt_notkept_r  <= sat_add(CNT32_W'(prev_notkept_r), CNT32_W'(inc_notkept_r));
       end else begin
         cnt_offered_r  <= sat_add(cnt_offered_r, CNT32_W'(inc_offered_r));
         cnt_accepted_r <= sat_add(cnt_accepted_r, CNT32_W'(inc_accepted_r));
@@ -414,6 +429,11 @@ module bk_admit_lane
   assign o_cnt_accepted = cnt_accepted_r;
   assign o_cnt_trunc    = cnt_trunc_r;
   assign o_cnt_notkept  = cnt_notkept_r;
+
+  assign o_prev_offered  = prev_offered_r;
+  assign o_prev_accepted = prev_accepted_r;
+  assign o_prev_trunc    = prev_trunc_r;
+  assign o_prev_notkept  = prev_notkept_r;
 
   // ==========================================================================
   // Assertions

@@ -293,7 +293,7 @@ module bk_host_regs
   logic                                   enable_r;
   logic                                   stop_r;
   logic                                   abort_r;
-  logic                                   cnt_clear;
+  logic                                   cnt_clear_r;
   logic                                   cal_r;
   logic                                   wsel_write_r;
 
@@ -307,6 +307,7 @@ module bk_host_regs
   logic                                   rd;
   logic                                   wr_ok;
   logic                                   ctrl_wr;
+  logic                                   cnt_clear;
   logic                                   mapped;
   logic                                   is_chan;
   logic      [           5:0]             chan_index;
@@ -586,10 +587,10 @@ module bk_host_regs
     irq_event[IRQ_COMMIT_ERR] = commit_refused;
   end
 
-  // The counter clear leaves in the cycle of its write request, unregistered,
-  // so that the counters and their read registers are zeroed at the edge that
-  // ends it, as a register of this file is written. A registered pulse would
-  // miss a counter read that follows the write directly.
+  // The counter clear is registered to keep the register bus off the counter
+  // flops of ingress and admission. The counting lanes keep one cycle of
+  // increments, so a read set up right after the write sees the clear as if
+  // it had acted at the end of the write.
   assign cnt_clear = wr && (i_reg_addr == REG_CNT_CLEAR) && i_reg_strb[0] && i_reg_wdata[0];
 
   always_ff @(posedge i_clk) begin
@@ -606,6 +607,7 @@ module bk_host_regs
       enable_r    <= 1'b0;
       stop_r      <= 1'b0;
       abort_r     <= 1'b0;
+      cnt_clear_r <= 1'b0;
       cal_r       <= 1'b0;
     end else begin
       // an event in the clear cycle keeps its bit set
@@ -638,10 +640,11 @@ module bk_host_regs
       end
 
       // command pulses, one cycle after the access phase
-      enable_r <= ctrl_wr && i_reg_wdata[CTRL_ENABLE];
-      stop_r   <= ctrl_wr && i_reg_wdata[CTRL_STOP];
-      abort_r  <= ctrl_wr && i_reg_wdata[CTRL_ABORT];
-      cal_r    <= ctrl_wr && i_reg_wdata[CTRL_CAL];
+      enable_r    <= ctrl_wr && i_reg_wdata[CTRL_ENABLE];
+      stop_r      <= ctrl_wr && i_reg_wdata[CTRL_STOP];
+      abort_r     <= ctrl_wr && i_reg_wdata[CTRL_ABORT];
+      cal_r       <= ctrl_wr && i_reg_wdata[CTRL_CAL];
+      cnt_clear_r <= cnt_clear;
     end
   end
 
@@ -773,7 +776,7 @@ module bk_host_regs
   assign o_dither_en   = dither_r[0];
   assign o_dither_seed = (dither_r[31:16] == '0) ? 16'd1 : dither_r[31:16];
   assign o_cnt_sel     = cnt_sel_r;
-  assign o_cnt_clear   = cnt_clear;
+  assign o_cnt_clear   = cnt_clear_r;
   assign o_cal         = cal_r;
   assign o_cal_cols    = (xt_cal_r == '0) ? CAL_W'(1) : xt_cal_r;
   assign o_wsel_write  = wsel_write_r;

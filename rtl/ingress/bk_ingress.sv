@@ -50,6 +50,7 @@ module bk_ingress
 );
 
   localparam int LANES = NUM_CH + 1;
+  localparam int LANE_W = $clog2(LANES);
   localparam int REF = NUM_CH;
 
   localparam logic [5:0] SEL_CH_END = 6'(NUM_CH);
@@ -194,13 +195,17 @@ module bk_ingress
   logic [  LANES-1:0][CNT32_W-1:0] port_count_r;
   logic [  LANES-1:0]              order_inc;
   logic [  LANES-1:0]              port_inc;
+  logic [  LANES-1:0]              order_prev_r;
+  logic [  LANES-1:0]              port_prev_r;
   logic [CNT32_W-1:0]              order_read_r;
   logic [CNT32_W-1:0]              port_read_r;
   logic                            port_err_r;
+  logic                            err_prev_r;
 
-  // A read sees a counter through its read register, one cycle behind. A
-  // clear therefore zeroes both at the same edge and keeps the error of its
-  // own cycle, which a read would see only after that edge.
+  // The clear pulse comes one cycle after its write. It restarts every
+  // counter from the errors of the write cycle and its own, counted whatever
+  // the saturation, and the read registers show the errors of the write cycle
+  // as a clear at the end of the write would.
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
       order_inc[c] = order_err[c] && (i_cnt_clear || (order_count_r[c] != '1));
@@ -212,12 +217,15 @@ module bk_ingress
     if (!i_rst_n) begin
       order_count_r <= '0;
       port_count_r  <= '0;
+      order_prev_r  <= '0;
+      port_prev_r   <= '0;
       port_err_r    <= 1'b0;
+      err_prev_r    <= 1'b0;
     end else begin
       for (int c = 0; c < LANES; c++) begin
         if (i_cnt_clear) begin
-          order_count_r[c] <= CNT32_W'(order_inc[c]);
-          port_count_r[c]  <= CNT32_W'(port_inc[c]);
+          order_count_r[c] <= CNT32_W'(order_prev_r[c]) + CNT32_W'(order_inc[c]);
+          port_count_r[c]  <= CNT32_W'(port_prev_r[c]) + CNT32_W'(port_inc[c]);
         end else begin
           if (order_inc[c]) begin
             order_count_r[c] <= order_count_r[c] + 1'b1;
@@ -227,7 +235,10 @@ module bk_ingress
           end
         end
       end
-      port_err_r <= (|order_inc) || (|port_inc);
+      order_prev_r <= order_err;
+      port_prev_r  <= port_err;
+      port_err_r   <= (|order_inc) || (|port_inc);
+      err_prev_r   <= (|order_err) || (|port_err);
     end
   end
 
@@ -253,9 +264,12 @@ module bk_ingress
     if (!i_rst_n) begin
       order_read_r <= '0;
       port_read_r  <= '0;
-    end else if (i_cnt_clear || !sel_hit) begin
+    end else if (!sel_hit) begin
       order_read_r <= '0;
       port_read_r  <= '0;
+    end else if (i_cnt_clear) begin
+      order_read_r <= CNT32_W'(order_prev_r[sel_lane[LANE_W-1:0]]);
+      port_read_r  <= CNT32_W'(port_prev_r[sel_lane[LANE_W-1:0]]);
     end else begin
       order_read_r <= order_count_r[sel_lane];
       port_read_r  <= port_count_r[sel_lane];
@@ -264,7 +278,8 @@ module bk_ingress
 
   assign o_cnt_order = order_read_r;
   assign o_cnt_port  = port_read_r;
-  assign o_port_err  = port_err_r;
+  // an error in the write cycle counts even on a saturated counter
+  assign o_port_err  = port_err_r || (i_cnt_clear && err_prev_r);
 
   // ==========================================================================
   // Assertions
