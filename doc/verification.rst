@@ -1847,9 +1847,10 @@ cycle with the one before. Its assertions are listed below.
 Assertion          Rule
 =================  =========================================================
 ``a_reset_zero``   after a reset cycle the counter reads 0
-``a_cleared``      after a cycle with its clear it reads 0, or ``k`` for the
-                   six event counters, whose clear keeps the increment of
-                   its own cycle
+``a_cleared``      after a cycle with its clear it reads 0, or
+                   ``min(j + k, 0xFFFFFFFF)`` for the six event counters,
+                   where ``j`` is the increment of the cycle before, because
+                   their clear pulse follows its write by one cycle
 ``a_never_down``   otherwise the counter never decreases
 ``a_full_stays``   otherwise 0xFFFFFFFF stays 0xFFFFFFFF, for any ``k``
 ``a_step_added``   otherwise a counter below 0xFFFFFFFF reads
@@ -1911,6 +1912,10 @@ simulations compare with the model (section 2.3). The wait of a trigger is
 checked as a counter of its own, so a wait of more than 2\ :sup:`32` - 1
 cycles saturates before it is added instead of wrapping.
 
+For the six event counters the harness also proves that the module's own
+copy of the increment of the cycle before equals ``j`` (``a_prev_tied``), a
+lemma that the induction needs.
+
 The not-kept increment adds the queue entries removed in a cycle and a
 refused arrival in the 4 bits of a queue count. Task ``notkept`` of
 ``admit.sby`` proves at ``ENG_CH = 4``, in the environment and with the
@@ -1944,6 +1949,12 @@ Task                        Proof            Wall (s)    CPU (s)
 ``ingress_count``           k-induction, 1   16.1        15.0
 ``admit.sby`` ``notkept``   k-induction, 6   2.6         2.4
 ==========================  ===============  ==========  =========
+
+With the clear pulse registered in ``bk_host_regs``, ``ingress_count``,
+``admit_count``, ``host_count`` and ``admit.sby`` ``notkept`` were run again
+in the same way and passed, in 21.5 s, 1.2 s, 2.2 s and 5.4 s of wall time.
+The other tasks of ``admit.sby`` were not run again. Their harness holds the
+clear low, and the change touches only the counters.
 
 The same five rules run in simulation as concurrent assertions
 (``dv/check/bk_count_check.sv``, written with ``assert property`` and

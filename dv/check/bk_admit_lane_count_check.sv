@@ -24,8 +24,8 @@ module bk_admit_lane_count_check
 );
 
   // The lane registers each increment once before it adds it, so an offer
-  // or a grant counts one cycle later, and a clear keeps the increment that
-  // waits in its own cycle.
+  // or a grant counts one cycle later. A clear pulse keeps the increment that
+  // waits in its own cycle and the one before it.
   logic offer_seen_r;
   logic grant_seen_r;
 

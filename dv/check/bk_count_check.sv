@@ -41,15 +41,23 @@ module bk_count_check
   logic               counting;
   logic [  SUM_W-1:0] sum;
   logic [CNT32_W-1:0] expect_count;
+  logic [ STEP_W-1:0] step_prev_r;
+  logic [  SUM_W-1:0] clear_sum;
   logic [CNT32_W-1:0] clear_count;
 
   assign counting     = armed_r && i_rst_n && !i_clear;
   assign sum          = SUM_W'(i_count) + SUM_W'(i_step);
   assign expect_count = (sum > SUM_W'(COUNT_FULL)) ? COUNT_FULL : sum[CNT32_W-1:0];
 
-  // a counter read through a register restarts from the step of its clear
+  always_ff @(posedge i_clk) begin
+    step_prev_r <= i_rst_n ? i_step : '0;
+  end
+
+  // A clear pulse one cycle after its write restarts the counter from the
+  // steps of the write cycle and of its own.
+  assign clear_sum    = SUM_W'(step_prev_r) + SUM_W'(i_step);
   assign clear_count  = !CLEAR_KEEPS_STEP ? '0 :
-                        (SUM_W'(i_step) > SUM_W'(COUNT_FULL)) ? COUNT_FULL : CNT32_W'(i_step);
+                        (clear_sum > SUM_W'(COUNT_FULL)) ? COUNT_FULL : clear_sum[CNT32_W-1:0];
 
   // ==========================================================================
   // Assertions

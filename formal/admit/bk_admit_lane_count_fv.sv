@@ -54,38 +54,49 @@ module bk_admit_lane_count_fv
   logic     [CNT32_W-1:0] cnt_accepted;
   logic     [CNT32_W-1:0] cnt_trunc;
   logic     [CNT32_W-1:0] cnt_notkept;
+  logic                   prev_offered;
+  logic                   prev_accepted;
+  logic                   prev_trunc;
+  logic     [ QCNT_W-1:0] prev_notkept;
 
   logic                   unused_outputs;
-  assign unused_outputs = ^{g_req, pool_req, head, tr_req, tr_item, pending};
+  assign unused_outputs = ^{
+    g_req, pool_req, head, tr_req, tr_item, pending, prev_offered, prev_accepted, prev_trunc,
+    prev_notkept
+  };
 
   bk_admit_lane u_dut (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cur_live    (i_cur_live),
-      .i_cur_parity  (i_cur_parity),
-      .i_slot_g      (i_slot_g),
-      .i_slot_bank   (i_slot_bank),
-      .i_pool_avail  (i_pool_avail),
-      .i_final_ok    (i_final_ok),
-      .i_retire      (i_retire),
-      .i_start       (i_start),
-      .i_offer_valid (i_offer_valid),
-      .i_offer       (i_offer),
-      .i_entry_valid (i_entry_valid),
-      .i_entry       (i_entry),
-      .o_g_req       (g_req),
-      .o_pool_req    (pool_req),
-      .o_head        (head),
-      .i_grant       (i_grant),
-      .o_tr_req      (tr_req),
-      .o_tr_item     (tr_item),
-      .i_tr_grant    (i_tr_grant),
-      .o_pending     (pending),
-      .i_cnt_clear   (i_cnt_clear),
-      .o_cnt_offered (cnt_offered),
-      .o_cnt_accepted(cnt_accepted),
-      .o_cnt_trunc   (cnt_trunc),
-      .o_cnt_notkept (cnt_notkept)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cur_live     (i_cur_live),
+      .i_cur_parity   (i_cur_parity),
+      .i_slot_g       (i_slot_g),
+      .i_slot_bank    (i_slot_bank),
+      .i_pool_avail   (i_pool_avail),
+      .i_final_ok     (i_final_ok),
+      .i_retire       (i_retire),
+      .i_start        (i_start),
+      .i_offer_valid  (i_offer_valid),
+      .i_offer        (i_offer),
+      .i_entry_valid  (i_entry_valid),
+      .i_entry        (i_entry),
+      .o_g_req        (g_req),
+      .o_pool_req     (pool_req),
+      .o_head         (head),
+      .i_grant        (i_grant),
+      .o_tr_req       (tr_req),
+      .o_tr_item      (tr_item),
+      .i_tr_grant     (i_tr_grant),
+      .o_pending      (pending),
+      .i_cnt_clear    (i_cnt_clear),
+      .o_cnt_offered  (cnt_offered),
+      .o_cnt_accepted (cnt_accepted),
+      .o_cnt_trunc    (cnt_trunc),
+      .o_cnt_notkept  (cnt_notkept),
+      .o_prev_offered (prev_offered),
+      .o_prev_accepted(prev_accepted),
+      .o_prev_trunc   (prev_trunc),
+      .o_prev_notkept (prev_notkept)
   );
 
   // ==========================================================================
@@ -93,8 +104,8 @@ module bk_admit_lane_count_fv
   // ==========================================================================
 
   // The lane registers each increment once before it adds it, so an offer
-  // or a grant counts one cycle later, and a clear keeps the increment that
-  // waits in its own cycle.
+  // or a grant counts one cycle later. A clear pulse keeps the increment that
+  // waits in its own cycle and the one before it.
   logic offer_seen_r;
   logic grant_seen_r;
 
@@ -156,5 +167,14 @@ module bk_admit_lane_count_fv
       .i_step (u_dut.inc_notkept_r),
       .i_count(cnt_notkept)
   );
+
+  // lemma for the induction
+  always_comb begin
+    if (started) begin
+      a_prev_tied :
+      assert ((prev_offered == u_offered.held_r) && (prev_accepted == u_accepted.held_r) &&
+              (prev_trunc == u_trunc.held_r) && (prev_notkept == u_notkept.held_r));
+    end
+  end
 
 endmodule

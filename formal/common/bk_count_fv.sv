@@ -33,24 +33,33 @@ module bk_count_fv
   logic               clear_r;
   logic [ STEP_W-1:0] step_r;
   logic [CNT32_W-1:0] count_r;
+  logic [ STEP_W-1:0] held_r;
+  logic [ STEP_W-1:0] held_prev_r;
   logic [  SUM_W-1:0] sum;
   logic [CNT32_W-1:0] expect_count;
+  logic [  SUM_W-1:0] clear_sum;
   logic [CNT32_W-1:0] clear_count;
 
+  // held_r is the step of the cycle before, as the counter keeps it for a
+  // clear, and a harness ties it to the design
   always_ff @(posedge i_clk) begin
-    seen_r  <= 1'b1;
-    rst_n_r <= i_rst_n;
-    clear_r <= i_clear;
-    step_r  <= i_step;
-    count_r <= i_count;
+    seen_r      <= 1'b1;
+    rst_n_r     <= i_rst_n;
+    clear_r     <= i_clear;
+    step_r      <= i_step;
+    count_r     <= i_count;
+    held_r      <= i_rst_n ? i_step : '0;
+    held_prev_r <= held_r;
   end
 
   assign sum = SUM_W'(count_r) + SUM_W'(step_r);
   assign expect_count = (sum > SUM_W'(COUNT_FULL)) ? COUNT_FULL : sum[CNT32_W-1:0];
 
-  // a counter read through a register restarts from the step of its clear
+  // A clear pulse one cycle after its write restarts the counter from the
+  // steps of the write cycle and of its own.
+  assign clear_sum = SUM_W'(held_prev_r) + SUM_W'(step_r);
   assign clear_count = !CLEAR_KEEPS_STEP ? '0 :
-                       (SUM_W'(step_r) > SUM_W'(COUNT_FULL)) ? COUNT_FULL : CNT32_W'(step_r);
+                       (clear_sum > SUM_W'(COUNT_FULL)) ? COUNT_FULL : clear_sum[CNT32_W-1:0];
 
   // ==========================================================================
   // Properties

@@ -121,6 +121,14 @@ module bk_ingress_count_fv
         .i_step (u_dut.port_err[c]),
         .i_count(u_dut.port_count_r[c])
     );
+
+    // lemma for the induction
+    always_comb begin
+      if (started) begin
+        a_prev_tied :
+        assert ((u_dut.order_prev_r[c] == u_order.held_r) && (u_dut.port_prev_r[c] == u_port.held_r));
+      end
+    end
   end
 
 endmodule
