@@ -13,3 +13,17 @@ def cleared_trace(baseline, clear):
     wiped = baseline[clear + 1]
     return [values if t <= clear else tuple(v - w for v, w in zip(values, wiped))
             for t, values in enumerate(baseline)]
+
+
+# The clear pulse reaches ingress and admission one cycle after its write.
+PULSE_DELAY = 1
+
+
+def sampled(t, clear):
+    """Whether a host read can sample the counters in cycle t around a clear.
+
+    A read samples in the cycle after its request, and its request never
+    shares the cycle of the clearing write, so the cycle after the write is
+    never sampled.
+    """
+    return t != clear + 1

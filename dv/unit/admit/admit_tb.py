@@ -8,7 +8,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
-from bk_clear_rule import cleared_trace
+from bk_clear_rule import PULSE_DELAY, cleared_trace, sampled
 from unit.admit.admit_model import (
     CAP, ENTRY_LATE_MAX, REGION_GATE, REGION_SPAN, REGION_ZOOM0, Checker, StimulusBuilder,
     pack_ctx, pack_entry, pack_offer, pack_shot,
@@ -70,7 +70,8 @@ async def play(dut, stim, clear_at=None, sel=None, trace=None):
     """Drives the stimulus cycle by cycle and feeds the checker.
 
     With sel, the counters of that selection are appended to trace in every
-    cycle, as a host read would sample them.
+    cycle, as a host read would sample them. clear_at is the cycle of a
+    clearing write, whose pulse comes PULSE_DELAY later.
     """
     checker = Checker(stim, dut._log)
     await reset(dut)
@@ -93,7 +94,7 @@ async def play(dut, stim, clear_at=None, sel=None, trace=None):
         dut.i_entry_valid.value = mask
         if mask:
             dut.i_entry.value = word
-        dut.i_cnt_clear.value = 1 if t == clear_at else 0
+        dut.i_cnt_clear.value = 1 if clear_at is not None and t == clear_at + PULSE_DELAY else 0
         await ReadOnly()
         upd = dut.o_upd.value.to_unsigned() if dut.o_upd_valid.value == 1 else None
         tr = dut.o_tr.value.to_unsigned() if dut.o_tr_valid.value == 1 else None
@@ -728,7 +729,7 @@ async def counter_clear_read(dut):
                 where = f"{name} shown first in cycle {first}, clear in cycle {clear}"
                 errors += [f"{where}: {text}" for text in checker.errors]
                 want = cleared_trace(baseline, clear)
-                bad = [t for t in range(len(want)) if got[t] != want[t]]
+                bad = [t for t in range(len(want)) if sampled(t, clear) and got[t] != want[t]]
                 if bad:
                     t = bad[0]
                     errors.append(f"{where}: counters (offered, accepted, trunc, not kept) read "

@@ -2100,9 +2100,10 @@ async def unmapped_read_error(dut):
 class CounterUnits:
     """The read registers of the event counters, as ingress and admission drive them.
 
-    A clear in cycle k zeroes every read register at the edge that ends k,
-    and wins over an increment first shown in k + 1. An increment set for
-    cycle n is first shown in n + 1.
+    The clear pulse comes in cycle k + 1 for a write in cycle k. It restarts
+    every read register from the increment first shown in k + 2, so reads
+    see a clear that wins over an increment first shown in k + 1. An
+    increment set for cycle n is first shown in n + 1.
     """
 
     def __init__(self, tb, start=5):
@@ -2124,10 +2125,9 @@ class CounterUnits:
             clear = int(self.dut.o_cnt_clear.value)
             if clear:
                 self.pulses.append(self.cycle)
+                self.values = {name: 0 for name in self.values}
             for name in self.increments.get(self.cycle, ()):
                 self.values[name] += 1
-            if clear:
-                self.values = {name: 0 for name in self.values}
             await RisingEdge(self.dut.i_clk)
             self.cycle += 1
             self.drive()
@@ -2140,7 +2140,7 @@ async def counter_clear_timing(dut):
     units = CounterUnits(tb)
     await tb.cycles(2)
 
-    # the pulse falls in the access phase of every clearing write, and only there
+    # the pulse follows the access phase of every clearing write, and only that
     for data, strb, clears in ((1, 0xF, True), (2, 0xF, False), (1, 0xE, False),
                                (0xFFFFFFFF, 0x1, True)):
         await Timer(1, unit="ns")
@@ -2149,7 +2149,7 @@ async def counter_clear_timing(dut):
         _, err, _ = await tb.manual(REG_CNT_CLEAR, True, data, strb)
         await tb.cycles(2)
         assert err == 0
-        assert units.pulses[before:] == ([access] if clears else []), \
+        assert units.pulses[before:] == ([access + 1] if clears else []), \
             (hex(data), strb, units.pulses[before:], access)
 
     # A read set up right after the clear returns the cleared value. An

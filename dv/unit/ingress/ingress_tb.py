@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 import bk_layout
-from bk_clear_rule import cleared_trace
+from bk_clear_rule import PULSE_DELAY, cleared_trace, sampled
 from bk_model import ChanCfg, Context, ingress_shot, ref_shot
 from zoom_model import ref_zoom_shot, zoom_shot
 
@@ -110,7 +110,7 @@ class Harness:
         self.refs = []           # (cycle, bin, bank)
         self.port_err_pulses = 0
         self.port_err_cycles = []
-        self.clears = set()      # cycles with i_cnt_clear high
+        self.clears = set()      # cycles of clearing writes, pulsed PULSE_DELAY later
         self.trace_sel = None    # selection whose counters are recorded each cycle
         self.trace = []          # (order, port) per cycle
         self.errors = []
@@ -194,7 +194,7 @@ class Harness:
         dut.i_tdc_valid.value = valid
         dut.i_tdc_time.value = times
         dut.i_ref_valid.value = ref_valid
-        dut.i_cnt_clear.value = int(cycle in self.clears)
+        dut.i_cnt_clear.value = int(cycle - PULSE_DELAY in self.clears)
         if self.trace_sel is not None:
             dut.i_cnt_sel.value = self.trace_sel
 
@@ -1130,7 +1130,7 @@ async def counter_clear_read(dut):
             where = f"{name}, clear in cycle {clear}"
             faults += [f"{where}: {text}" for text in found]
             want = cleared_trace(baseline, clear)
-            bad = [t for t in range(len(want)) if got[t] != want[t]]
+            bad = [t for t in range(len(want)) if sampled(t, clear) and got[t] != want[t]]
             if bad:
                 t = bad[0]
                 faults.append(f"{where}: counters (order, port) read {got[t]} in cycle {t}, "
