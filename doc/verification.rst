@@ -2517,11 +2517,13 @@ then holds an update of a channel whose pending bit is already clear, unless
 a new read of that channel has set it again.
 
 Rows ``p3`` to ``p8`` each take back one line of a repair of the RTL. Row
-``p4`` puts the register back on the counter clear of ``bk_host_regs`` in
-one replaced line, so the clear leaves one cycle after the access phase of
-its write. Rows ``p5`` and ``p6`` let a clear drop the increment of its own
-cycle again, for the order error counter of ``bk_ingress`` and the offered
-counter of ``bk_admit_lane``. Each row names the narrowest unit test that
+``p4`` adds a second register to the counter clear of ``bk_host_regs`` in
+one replaced line, so the pulse comes two cycles after the access phase of
+its write and a read set up right after the write can return the count from
+before it. Rows ``p5`` and ``p6`` let the clear pulse drop the increments
+that the counter keeps for it, those of the write cycle and of the pulse
+cycle, for the order error counter of ``bk_ingress`` and the offered counter
+of ``bk_admit_lane``. Each row names the narrowest unit test that
 checks the repair. The same copies were also run on the top-level test of
 the repair (``--test`` of the same script), and the copies that stop on an
 assertion were built again with ``--no-assert``, both outside the make
@@ -2532,11 +2534,12 @@ Row     Planted fault                     Unit test                             
 ======  ================================  ==========================================  ===============================================
 ``p3``  ``bk_seq_rate`` needs a token     ``test_shot_seq[default]``,                 ``test_top_8ch[test_rate_limit_empty_bucket]``
         now for ``o_ready_soon``          ``rate_empty_boundary``
-``p4``  ``o_cnt_clear`` one cycle late    ``test_host[counter_clear_timing]``         ``test_top_bus_8ch[test_counter_clear_sweep]``
-``p5``  a clear drops the order error     ``test_ingress[counter_clear_read]``        ``test_top_bus_8ch[test_counter_clear_sweep]``
-        of its cycle
-``p6``  a clear drops the offer of its    ``test_admit[4-4]``,                        ``test_top_bus_8ch[test_counter_clear_sweep]``
-        cycle                             ``counter_clear_read``
+``p4``  ``o_cnt_clear`` one more cycle    ``test_host[counter_clear_timing]``         ``test_top_bus_8ch[test_counter_clear_sweep]``
+        late
+``p5``  a clear drops the order errors    ``test_ingress[counter_clear_read]``        ``test_top_bus_8ch[test_counter_clear_sweep]``
+        of its write and pulse cycles
+``p6``  a clear drops the offers of its   ``test_admit[4-4]``,                        ``test_top_bus_8ch[test_counter_clear_sweep]``
+        write and pulse cycles            ``counter_clear_read``
 ``p7``  the canceller adapts a disabled   ``test_xtalk[xtalk8w-disabled_channel]``    ``test_top_8ch[test_xt_reenabled_no_glass]``
         channel
 ``p8``  the peak intake searches a        ``test_peak[disabled_channel]``             ``test_top_8ch[test_xt_disabled_no_echo]``
@@ -2546,7 +2549,8 @@ Row     Planted fault                     Unit test                             
 Every row is killed on both tests. The first failure of each run is listed
 below, with the checks that fail when the copy is built without assertions.
 Rows ``p3`` and ``p4`` fail on the tests' own checks only, so they were not
-built again.
+built again. Rows ``p5`` and ``p6`` have not been built without assertions
+since the clear pulse was registered.
 
 ======  =======================================  =======================================  =======================================
 Row     Unit test, first failure                 Top-level test, first failure            Without assertions
@@ -2555,18 +2559,13 @@ Row     Unit test, first failure                 Top-level test, first failure  
         258 cycles after the one before and the  come 258 cycles after the one before,
         next 254 later                           where 256 are allowed, and
                                                  ``LASER_IDLE`` is 2 cycles over
-``p4``  the clear pulse comes one cycle after    a clear one cycle before an increment    not run
+``p4``  the clear pulse comes two cycles after   a clear one cycle before an increment    not run
         the access phase                         is first shown wipes it, for every
                                                  swept counter, where it must keep it
-``p5``  ``a_cleared`` of the reference lane's    ``a_cleared`` of the order count of      unit: the order count of lane 5 and of
-        order count at 4,840 ns                  lane 2 at 301,902 ns                     the reference lane reads 0 where the
-                                                                                          rule gives 1; top: a clear one cycle
-                                                                                          before an order error is first shown
-                                                                                          wipes it
-``p6``  ``a_cleared`` of the offered count at    ``a_cleared`` of the offered count at    unit: the offered count reads 0 where
-        28,350 ns                                109,765 ns                               the rule gives 1; top: a clear one
-                                                                                          cycle before an offer is first shown
-                                                                                          wipes it
+``p5``  ``a_cleared`` of the order count of      ``a_cleared`` of the order count of      not run
+        lane 0 at 2,510 ns                       lane 2 at 294,902 ns
+``p6``  ``a_cleared`` of the offered count at    ``a_cleared`` of the offered count at    not run
+        15,130 ns                                88,732 ns
 ``p7``  ``disabled_channel_frozen`` at           ``disabled_channel_frozen`` at           unit: the weights of channels 1, 4 and
         167,560 ns                               8,159,108 ns                             7 differ from the model after column 4,
                                                                                           for example (1, 0) reads 2440 against
