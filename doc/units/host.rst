@@ -449,8 +449,9 @@ handshakes seen on the ports, including the protocol-error rules. A stand-in
 for the weight register of the canceller follows the rules of the canceller
 unit document, with a weight computed from the channel and tap and a chosen
 fetch latency. A stand-in for the counter units shows an increment one
-cycle after the cycle it is set for and zeroes every counter at the edge
-that ends a cycle with ``o_cnt_clear`` high. The counter reads expected
+cycle after the cycle it is set for, and in a cycle with ``o_cnt_clear``
+high it restarts every counter from the increment set for that cycle, as
+the units do. The counter reads expected
 around a clear follow the rule of the interface specification (sections 4
 and 8): a clear wipes an increment first read in the cycle after its access
 phase or earlier, and keeps a later one. The tests are listed below. They
@@ -458,7 +459,8 @@ run at ``NUM_CH = 32``, and the 19 marked 8 also at ``NUM_CH = 8``. The 51
 runs of the tests other than ``counter_clear_timing`` passed on Verilator
 5.052 with assertions on at revision ``b863c6f`` (``test_host`` and
 ``test_host_8ch`` of ``dv/unit/host/test_host.py``, one worker).
-``counter_clear_timing`` was added later and passes at both sizes. The
+``counter_clear_timing`` was added later and passes at both sizes. All 53
+runs passed again with the clear pulse registered (two workers). The
 expected ``PASS_MIN`` is computed in the testbench from the formula of the
 interface specification, section 7.1.
 
@@ -547,11 +549,12 @@ read_after_write (8)        read set up right after a write's access phase
                             returns the written value, reads in a row
 unmapped_read_error (8)     PSLVERR and data 0 in the access phase of an
                             unmapped read only, next read without error
-counter_clear_timing (8)    ``o_cnt_clear`` in the access phase of every
-                            ``CNT_CLEAR`` write with bit 0 and strobe 0 set
-                            and in no other cycle, and for each of the six
-                            counters a clear swept over seven cycles around an
-                            increment, read right after the clear and later
+counter_clear_timing (8)    ``o_cnt_clear`` in the cycle after the access
+                            phase of every ``CNT_CLEAR`` write with bit 0 and
+                            strobe 0 set and in no other cycle, and for each
+                            of the six counters a clear swept over seven
+                            cycles around an increment, read right after the
+                            clear and later
 ==========================  ====================================================
 
 ``kept_column_faults``, ``dropped_column_faults`` and ``stray_records`` hold
