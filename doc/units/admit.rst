@@ -223,12 +223,17 @@ included.
 Each channel has four 32-bit saturating counters, listed below. Increments
 pass through one register stage. The selected counters are registered and
 read zero when ``i_cnt_sel`` is not in ``CH_BASE`` to
-``CH_BASE + ENG_CH - 1``. ``i_cnt_clear`` in cycle ``k`` zeroes every counter
-and the selected counters at the edge that ends ``k``, so the outputs read 0
-in ``k + 1``. The counters keep the increment that lands in cycle ``k``, which
-the outputs show first in ``k + 2``, and drop every earlier one. At the host
-this gives the clear rule of the interface specification, section 8. After a
-clear in cycle ``k`` an offer therefore counts when
+``CH_BASE + ENG_CH - 1``. ``i_cnt_clear`` is the pulse that the host raises in
+cycle ``k + 1`` for a ``CNT_CLEAR`` write in cycle ``k``. Each lane keeps its
+registered increments one cycle longer, and at the edge that ends ``k + 1``
+the counters restart from the increments waiting in ``k`` and ``k + 1``, while
+the selected counters take those of ``k``. From ``k + 2`` on the outputs are
+those of a clear at the end of ``k``: the counters keep the increment that
+lands in cycle ``k``, which the outputs show first in ``k + 2``, and drop
+every earlier one. The outputs in ``k + 1`` are not zeroed, and no host read
+samples them. At the host this gives the clear rule of the interface
+specification, section 8. After a clear in cycle ``k`` an offer therefore
+counts when
 it arrived in cycle ``k - 2`` or later, and a grant when it was on ``o_upd``
 in cycle ``k`` or later.
 
@@ -317,7 +322,7 @@ Test                     Stimulus
                          window 1, inside window 1 and not at all, with an
                          entry record in each of the three windows, records
                          and truncation bins checked per shot
-``counter_clear_sweep``  ``i_cnt_clear`` swept over the cycles around an
+``counter_clear_sweep``  a clearing write swept over the cycles around an
                          increment of each counter on one channel, which also
                          has bursts before and after the swept cycles: a lone
                          kept offer (10 cycles each for the offer and its
@@ -325,14 +330,15 @@ Test                     Stimulus
                          cap (13 cycles), and the end of that truncated shot
                          (20 cycles)
 ``counter_clear_read``   the stimulus of ``counter_clear_sweep`` with the
-                         channel selected, ``i_cnt_clear`` in each of the 5
-                         cycles from 3 before to 1 after the first output
+                         channel selected, a clearing write in each of the
+                         5 cycles from 3 before to 1 after the first output
                          cycle that shows each of the four swept increments,
-                         all four outputs compared in every cycle
+                         all four outputs compared in every cycle that a
+                         host read can sample
 =======================  =====================================================
 
-``counter_clear_sweep`` passed at both sizes at revision ``6d9d405``, and
-``counter_clear_read`` at ``e9e6c8d``. The offered and accepted counts of the
+``counter_clear_sweep`` and ``counter_clear_read`` passed at both sizes at
+revision ``9936ae6``. The offered and accepted counts of the
 sweep must equal the checker's exactly. They follow from the clear rule and the latencies of section 6. An offer in cycle ``t`` counts
 after a clear in cycle ``t + 2`` or earlier, and a grant on ``o_upd`` in cycle
 ``u`` after a clear in cycle ``u`` or earlier. Section 6 does not give the

@@ -168,9 +168,10 @@ and the ``CHAN_EN`` bits of absent channels are stored but not used.
 The write-one bits of ``CTRL`` act in the cycle after the access phase.
 ``o_enable``, ``o_stop``, ``o_abort`` and ``o_cal`` are one-cycle pulses in
 that cycle, and the commit is pending from that cycle. ``o_cnt_clear`` is
-decoded from the register bus without a register and is high in the cycle of
-the ``CNT_CLEAR`` request itself, so the counter units zero their counters and
-read registers at the edge that ends that cycle. ``CTRL`` bits 0 to 2 and
+likewise a registered pulse in the cycle after the ``CNT_CLEAR`` write, so
+that no path runs from the register bus to the counters. The counter units
+keep one cycle of increments and restart from them, so a counter read sees
+the clear act at the end of its write. ``CTRL`` bits 0 to 2 and
 ``CNT_CLEAR`` read as zero.
 
 ``OVERRUNS``, ``COL_DROPS``, ``COL_DONE`` and ``REC_ERRS`` are 32-bit counters
@@ -448,14 +449,15 @@ handshakes seen on the ports, including the protocol-error rules. A stand-in
 for the weight register of the canceller follows the rules of the canceller
 unit document, with a weight computed from the channel and tap and a chosen
 fetch latency. A stand-in for the counter units shows an increment one
-cycle after the cycle it is set for and zeroes every counter at the edge
-that ends a cycle with ``o_cnt_clear`` high. The counter reads expected
-around a clear follow the clear rule of the interface specification,
-section 8. The tests are listed below. They run at ``NUM_CH = 32``, and the
-19 marked 8 also at ``NUM_CH = 8``. All 53 runs (``test_host`` and
-``test_host_8ch`` of ``dv/unit/host/test_host.py``) passed with assertions on
-at revision ``6d9d405``. The expected ``PASS_MIN`` is computed in the
-testbench from the formula of the interface specification, section 7.1.
+cycle after the cycle it is set for, and in a cycle with ``o_cnt_clear``
+high it restarts every counter from the increment set for that cycle, as
+the units do. The counter reads expected around a clear follow the clear
+rule of the interface specification, section 8. The tests are listed below.
+They run at ``NUM_CH = 32``, and the 19 marked 8 also at ``NUM_CH = 8``. All
+53 runs (``test_host`` and ``test_host_8ch`` of
+``dv/unit/host/test_host.py``) passed with assertions on at revision
+``9936ae6``. The expected ``PASS_MIN`` is computed in the testbench from the
+formula of the interface specification, section 7.1.
 
 ==========================  ====================================================
 Test                        Checks
@@ -542,11 +544,12 @@ read_after_write (8)        read set up right after a write's access phase
                             returns the written value, reads in a row
 unmapped_read_error (8)     PSLVERR and data 0 in the access phase of an
                             unmapped read only, next read without error
-counter_clear_timing (8)    ``o_cnt_clear`` in the access phase of every
-                            ``CNT_CLEAR`` write with bit 0 and strobe 0 set
-                            and in no other cycle, and for each of the six
-                            counters a clear swept over seven cycles around an
-                            increment, read right after the clear and later
+counter_clear_timing (8)    ``o_cnt_clear`` in the cycle after the access
+                            phase of every ``CNT_CLEAR`` write with bit 0 and
+                            strobe 0 set and in no other cycle, and for each
+                            of the six counters a clear swept over seven
+                            cycles around an increment, read right after the
+                            clear and later
 ==========================  ====================================================
 
 ``kept_column_faults``, ``dropped_column_faults`` and ``stray_records`` hold
