@@ -7,13 +7,12 @@
 # set in one row along the bottom of the core, pins up (MX), and
 # pins_off_bottom.tcl keeps the block pins off the edge behind them.
 #
-# The Metal1 rails of the standard cell rows between two macros reach the
-# grid only through the TopMetal1 stripes over that gap, since the macros
-# cut them off from the core ring on both sides. The stripes of each net
-# repeat every 75.6 um (pdn.tcl), so a gap of 84 um leaves at least 80 um
-# of rows beside the 2 um halos and always holds a stripe of VDD and one of
-# VSS. A gap of 20 um held only a VDD stripe, and the final report failed
-# on the unconnected VSS rails of its fill cells (PSM-0069).
+# The Metal1 rails of the rows between two macros reach the grid only
+# through the TopMetal1 stripes over that gap, because the macros cut them
+# off from the core ring. The stripes of each net repeat every 75.6 um
+# (pdn.tcl), so a gap under that may hold a stripe of one net only and leave
+# the rails of the other unconnected (PSM-0069). At 84 um the rows beside
+# the 2 um halos hold a stripe of each net wherever the gap falls.
 
 set gap  84.0
 set edge 10.0
