@@ -690,7 +690,7 @@ Test                                Stimulus and what it checks
                                     the model's error shots (section 2.3,
                                     check 6). The model must find errors in
                                     exactly the four planned shots.
-``test_counter_clear_sweep``        Runs at 8 channels. Light that ends 9,000 LSB
+``test_counter_clear_sweep``        Runs at 8 and 32 channels. Light that ends 9,000 LSB
                                     into the shot on the engine without channel 2,
                                     so the increments of channel 2 meet no other
                                     head. In every second shot channel 2 carries
@@ -713,7 +713,12 @@ Test                                Stimulus and what it checks
                                     wiped by every clear in ``I`` or later
                                     (interface specification, sections 4, 6.1 and
                                     8). A last clear in a quiet tail leaves the
-                                    end-of-test counters to the model.
+                                    end-of-test counters to the model. At 32
+                                    channels the admission counters are swept on
+                                    channel 20 of the second engine and the order
+                                    and port counters on the reference lane
+                                    (``CNT_SEL`` 32), whose other four counters
+                                    must read 0.
 ``test_apb_read_after_clear``       Runs at 8 channels. Channel 2 offers 18 stamps
                                     with two port-contract errors, the cap and an
                                     order error at the next trigger in every odd
@@ -1118,9 +1123,9 @@ lane count (MAC array description, section 2.1), so only the timing changes,
 and the model and every check are those of the other runs. The passes are
 longer than ``PASS_MIN``, because ``W`` assumes 32 lanes.
 ``test_top_bus`` runs ``test_apb_write_read``, ``test_apb_reset_edges``,
-``test_apb_weight_fetch``, ``test_apb_counter_switch`` and
-``test_apb_counter_settled`` from ``dv/top/bk_top_bus_tests.py``, at 32
-channels.
+``test_apb_weight_fetch``, ``test_apb_counter_switch``,
+``test_apb_counter_settled`` and ``test_counter_clear_sweep`` from
+``dv/top/bk_top_bus_tests.py``, at 32 channels.
 ``test_top_bus_8ch`` runs ``test_apb_status_idle_commit``,
 ``test_apb_weight_past_last``, ``test_irq_port_err_again``,
 ``test_counter_clear_sweep`` and ``test_apb_read_after_clear`` from the same
@@ -1180,7 +1185,7 @@ reset in mid-burst
 8-channel runs. The passes are ``PASS_MIN`` (84 shots) long there in place
 of 32, and the cycle limits of the tests grow in the same ratio.
 
-``test_host_bus`` runs the six ``test_axil_*`` tests at the end of the
+``test_host_bus`` runs the seven ``test_axil_*`` tests at the end of the
 table below, from ``dv/host/bk_host_bus_tests.py``. Their own AXI4-Lite
 master drives the slave through the testbench's direct inputs one cycle at a
 time. In the first four, every ready, valid, data and response output is
@@ -1439,6 +1444,13 @@ Test                                  Stimulus and what it checks
                                       The read and the six after it must return 0,
                                       and every output is compared with the slave
                                       model in every cycle.
+``test_axil_clear_sweep``             The stimulus and rule of
+                                      ``test_counter_clear_sweep`` with each clear
+                                      performed on the pins in its planned cycle,
+                                      W two cycles after AW at every odd offset,
+                                      and three probe shots per counter, since
+                                      reads held back to back are performed every
+                                      third cycle.
 ====================================  ==============================================
 
 3.3 DMA error tests

@@ -17,6 +17,8 @@ from bk_model.config import (ID_VALUE, REG_CNT_SEL, REG_COLUMNS, REG_DITHER,
                              REG_SHOTS, REG_STATUS, REG_XT_CAL, pass_min)
 from bk_model.config import REG_CNT_CLEAR
 from bk_top_bus_tests import CLEAR_LANE, CLEAR_READ_AT, CLEAR_ROUNDS, clear_model, clear_source
+from bk_top_bus_tests import (CYCLES_COLUMN, DRAIN_CYCLES, SEED_CLEAR_SWEEP, clear_sweep,
+                              sweep_lanes, sweep_plan, sweep_source)
 from bk_top_env import COUNTER_REGS, SEQ_IDLE, STATUS_STATE
 
 # =============================================================================
@@ -193,8 +195,12 @@ class AxilPins:
         for name, value in values.items():
             getattr(dut, "drv_" + name).value = value
 
-    async def run(self, traffic, where, limit=4000):
-        """Run the traffic to its last response; returns the trace and the model."""
+    async def run(self, traffic, where, limit=4000, start=None, unchecked=()):
+        """Run the traffic to its last response; returns the trace and the model.
+
+        start is the cycle of the first row. The outputs named in unchecked
+        are not compared with the model.
+        """
         dut = self.dut
         env = self.env
         model = SlaveModel(self.image)
@@ -210,6 +216,11 @@ class AxilPins:
         answered = {"r": 0, "b": 0}
 
         await FallingEdge(dut.clk)
+        if start is not None:
+            while env.now() < start - 1:
+                await FallingEdge(dut.clk)
+            if env.now() != start - 1:
+                raise RuntimeError(f"{where}: cycle {start} already passed (now {env.now()})")
         dut.drv_select.value = 1
         index = 0
         while True:
@@ -233,7 +244,8 @@ class AxilPins:
             seen["rresp"] = dut.dut_rresp.value.to_unsigned()
             seen["bresp"] = dut.dut_bresp.value.to_unsigned()
             want = model.outputs()
-            differ = [name for name in want if seen[name] != want[name]]
+            differ = [name for name in want
+                      if name not in unchecked and seen[name] != want[name]]
             if differ:
                 mismatches.append(f"cycle {index}: " + ", ".join(
                     f"{name} {seen[name]:#x} expected {want[name]:#x}" for name in differ))
@@ -636,6 +648,15 @@ async def test_axil_status_idle_commit(dut):
 # 6 Counter read right after CNT_CLEAR
 # =============================================================================
 
+def note_clear(env, cycle):
+    """The model's counters see a CNT_CLEAR performed on the pins in its cycle."""
+    env.sample()
+    now = env.cycle
+    env.cycle = cycle
+    env._on_apb_write(REG_CNT_CLEAR, 1, 0xF)
+    env.cycle = now
+
+
 @cocotb.test(timeout_time=300, timeout_unit="ms")
 async def test_axil_read_after_clear(dut):
     """A counter read performed in the cycle after the CNT_CLEAR write returns 0.
@@ -698,12 +719,7 @@ async def test_axil_read_after_clear(dut):
                   f"{clear_cycle + 1} reads {answer['rdata']}, 0 expected")
         results.append((name, clear_cycle, answer["rdata"]))
 
-        # the model's counters see the clear in the cycle it was performed
-        env.sample()
-        now = env.cycle
-        env.cycle = clear_cycle
-        env._on_apb_write(REG_CNT_CLEAR, 1, 0xF)
-        env.cycle = now
+        note_clear(env, clear_cycle)
         while len(env.shots) <= index + 1:
             await env.clocks(1)
         env.check(env.shots[index + 1].trig_cycle > trace[-1]["cycle"],
@@ -712,6 +728,93 @@ async def test_axil_read_after_clear(dut):
     env.log.info("read right after CNT_CLEAR (counter, clear cycle, value): %s", results)
 
     await env.run_columns(2, 8 * 224 * coarse, 60000)
+    env.watchdog(60000)
+    await env.final_checks()
+    await env.finish_host()
+
+
+# =============================================================================
+# 7 CNT_CLEAR swept around a counter increment
+# =============================================================================
+
+CLEAR_DATA_DELAY = 2             # W after AW in the clears at odd offsets
+
+
+class AxilSweepBus:
+    """CNT_CLEAR writes and counter probes on the AXI4-Lite pins.
+
+    A clear takes effect at the end of the cycle in which it is performed,
+    and a counter read samples in the cycle after the one in which it is
+    performed (interface specification, sections 6.1 and 9.3). Reads held
+    back to back with rready high are performed every third cycle. A swept
+    clear at an odd offset offers W two cycles after AW, so it is performed
+    three cycles after its address is taken.
+    """
+
+    phases = 3
+
+    def __init__(self, env):
+        self.env = env
+
+    async def clear(self, cycle, where, variant=0):
+        delay = CLEAR_DATA_DELAY if variant % 2 else 0
+        traffic = Traffic(writes=[(0, REG_CNT_CLEAR)], datas=[(delay, 1, 0xF)])
+        image = RegisterImage({}, {REG_CNT_CLEAR: 0})
+        trace, model = await AxilPins(self.env, image).run(traffic, where,
+                                                           start=cycle - delay - 1)
+        performed = [trace[index]["cycle"] for index, kind, _ in model.performed
+                     if kind == "write"]
+        self.env.check(performed == [cycle], f"{where}: CNT_CLEAR with W {delay} cycles "
+                       f"after AW performed in {performed}, cycle {cycle} planned")
+        note_clear(self.env, cycle)
+
+    async def probe(self, address, low, high, phase, where):
+        """Reads sampled from cycle low + phase to high; returns the sample cycles and values."""
+        count = len(range(low + phase, high + 1, 3))
+        traffic = Traffic(reads=[(0, address)] * count)
+        image = RegisterImage({}, {address: 0})
+        trace, model = await AxilPins(self.env, image).run(
+            traffic, where, start=low + phase - 2, unchecked=("rdata",))
+        samples = [trace[index]["cycle"] + 1 for index, kind, _ in model.performed
+                   if kind == "read"]
+        values = [row["rdata"] for row in trace if row["rvalid"] and row["rready"]]
+        spaced = [low + phase + 3 * k for k in range(count)]
+        self.env.check(samples == spaced and len(values) == count,
+                       f"{where}: reads sampled in {samples} with {len(values)} answers, "
+                       f"{spaced} expected")
+        return samples, values
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_axil_clear_sweep(dut):
+    """CNT_CLEAR performed in every cycle around an increment of each of the six counters.
+
+    The stimulus and the rule are those of test_counter_clear_sweep, with the
+    clears and the probe reads on the AXI4-Lite pins.
+    """
+    env = HostEnv(dut, seed=SEED_CLEAR_SWEEP, backpressure=0.0)
+    env.watchdog(40 * CYCLES_COLUMN)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    bus = AxilSweepBus(env)
+    plan = sweep_plan(bus.phases)
+    lanes = sweep_lanes(env.num_ch)
+    coarse = plan[-1][0] + 4
+    await env.configure({REG_SHOTS: (pass_min(env.num_ch) << 16) | coarse, REG_COLUMNS: 4})
+    buffers = [(IDLE_BUF_BASE + 0x2000 * index, IDLE_BUF_BYTES)
+               for index in range(IDLE_RING_SIZE)]
+    env.add_ring(RING_REC, IDLE_RING_BASE, IDLE_RING_SIZE, buffers)
+    await env.start_dma()
+    await env.write(REG_CNT_SEL, lanes[plan[0][1]])
+    await env.enable(sweep_source(env, plan, lanes, SEED_CLEAR_SWEEP))
+
+    # the ring polling stays off while the pins carry the accesses
+    env.polling_paused = True
+    figures = await clear_sweep(env, bus, plan, lanes)
+    env.polling_paused = False
+    env.log.info("clear sweep figures %s", figures)
+
+    await env.run_columns(2, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
     env.watchdog(60000)
     await env.final_checks()
     await env.finish_host()

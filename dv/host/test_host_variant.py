@@ -106,6 +106,7 @@ BUS_TESTS = [
     "test_axil_read_hold",
     "test_axil_page_switch",
     "test_axil_read_after_clear",
+    "test_axil_clear_sweep",
 ]
 
 

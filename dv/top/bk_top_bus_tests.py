@@ -17,7 +17,7 @@ from bk_model.config import IRQ_COL_READY, IRQ_PORT_ERR, REG_IRQ_EN, REG_IRQ_RAW
 from bk_idle_polls import POLL_LIMIT, Poll, StatusPoller, idle_commit_sweep, wait_until
 from bk_top_env import COUNTER_REGS, REF_LANE, ShotStim, TopEnv
 from bk_top_env import PORT_ERR_LATENCY, SHOT_CYCLES
-from bk_model import Context, ingress_shot
+from bk_model import Context, ingress_shot, ref_shot
 from bk_model.config import CAP, REG_CNT_CLEAR
 from stim.photon_mc import PhotonMC, arrival_offset
 from tests.cases import top_scenes as scenes
@@ -1128,6 +1128,7 @@ async def test_irq_port_err_again(dut):
 # =============================================================================
 
 SWEEP_LANE  = 2
+SWEEP_FAR   = 20                 # a lane of the second engine at 32 channels
 SWEEP_FIRST = 2                  # first swept shot, every second shot from there
 READ_AFTER  = 50                 # cycles after the next trigger for the counter reads
 TAIL_CLEAR  = 100                # last clear, where no counter can move
@@ -1148,37 +1149,55 @@ SWEEPS = {
 }
 
 
-def sweep_plan():
+def sweep_lanes(num_ch):
+    """Swept lane of each group, by CNT_SEL value.
+
+    At 32 channels the admission counters are swept on a lane of the second
+    engine, and the order and port counters on the reference lane.
+    """
+    if num_ch == 32:
+        return {"lone": SWEEP_FAR, "pair": REF_LANE, "carry": REF_LANE,
+                "run": SWEEP_FAR, "end": SWEEP_FAR}
+    return {group: SWEEP_LANE for group in SWEEPS}
+
+
+def stim_lane(env, lane):
+    return env.num_ch if lane == REF_LANE else lane
+
+
+def sweep_plan(phases):
     """(shot index, group, offset) of every swept shot.
 
-    Each swept counter first gets two probe shots (offset "probe" and
-    parity 0 or 1), which find the first read sample that shows its
+    Each swept counter first gets one probe shot per read phase (offset
+    "probe" and the phase), which find the first read sample that shows its
     increment, and then one shot per clear offset.
     """
     plan = []
     for group, (counters, _, _, offsets) in SWEEPS.items():
         for name in counters:
-            for parity in (0, 1):
-                plan.append((SWEEP_FIRST + 2 * len(plan), group, ("probe", name, parity)))
+            for phase in range(phases):
+                plan.append((SWEEP_FIRST + 2 * len(plan), group, ("probe", name, phase)))
         for offset in offsets:
             plan.append((SWEEP_FIRST + 2 * len(plan), group, offset))
     return plan
 
 
-def sweep_source(env, plan, seed):
+def sweep_source(env, plan, lanes, seed):
     """Light that ends 9,000 LSB into the shot on the other engine, the swept stamps on one lane.
 
-    The engine of the swept lane carries no other light, so no other head
-    competes with the lane's events and every increment lands in the same
-    cycle of its shot.
+    The engine of a swept channel lane carries no other light, so no other
+    head competes with the lane's events and every increment lands in the
+    same cycle of its shot.
     """
     scene = scenes.quiet_scene(env.num_ch)
     scene.span_lsb = 9000
     for light in scene.channels.values():
         light.targets = [t for t in light.targets if t.range_m < 40.0]
-    engine = SWEEP_LANE // env.eng_ch
-    for ch in range(engine * env.eng_ch, (engine + 1) * env.eng_ch):
-        scene.channels.pop(ch, None)
+    for lane in set(lanes.values()):
+        if lane < env.num_ch:
+            engine = lane // env.eng_ch
+            for ch in range(engine * env.eng_ch, (engine + 1) * env.eng_ch):
+                scene.channels.pop(ch, None)
     photons = PhotonMC(scene, seed)
     groups = {index: group for index, group, _ in plan}
 
@@ -1186,46 +1205,74 @@ def sweep_source(env, plan, seed):
         stim = ShotStim(lanes=photons.shot(env.num_ch))
         if index in groups:
             group = groups[index]
-            stim.lanes[SWEEP_LANE] = list(SWEEPS[group][1])
+            lane = stim_lane(env, lanes[group])
+            stim.lanes[lane] = list(SWEEPS[group][1])
             if group == "carry":
-                stim.carry[SWEEP_LANE] = CARRY_STAMP
+                stim.carry[lane] = CARRY_STAMP
         return stim
     return source
 
 
-def sweep_model(env, shot, group):
-    """The swept lane's counters for one shot, from the ingress model and the cap."""
+def sweep_model(env, shot, group, lane):
+    """The swept lane's counters for one shot, from the ingress model and the cap.
+
+    The reference lane has no admission and counts only order and port errors.
+    """
     ctx = Context.from_registers(env.current_regs, env.num_ch)
     stamps = SWEEPS[group][1]
     events = [(shot.trig_cycle + arrival_offset(ts), ts) for ts in stamps]
     if group == "carry":
         events.append((shot.carry_cycle, CARRY_STAMP))
-    lane = ingress_shot(ctx, SWEEP_LANE, events)
-    offered = len(lane.offered)
+    if lane == REF_LANE:
+        ref = ref_shot(ctx, events)
+        return {"offered": 0, "accepted": 0, "trunc": 0, "notkept": 0,
+                "order": ref.order_errors, "port": ref.port_errors}
+    result = ingress_shot(ctx, lane, events)
+    offered = len(result.offered)
     kept = min(offered, CAP)
     return {"offered": offered, "accepted": kept, "trunc": int(kept < offered),
-            "notkept": offered - kept, "order": lane.order_errors, "port": lane.port_errors}
+            "notkept": offered - kept, "order": result.order_errors,
+            "port": result.port_errors}
 
 
-async def probe_increment(env, pins, shot, group, name, parity, anchor):
+class ApbSweepBus:
+    """CNT_CLEAR writes and counter probes on the APB4 pins.
+
+    A clear takes effect at the end of its access phase, and a counter read
+    samples in its access phase (interface specification, sections 4 and
+    6.1). Back-to-back reads sample every second cycle.
+    """
+
+    phases = 2
+
+    def __init__(self, env):
+        self.env = env
+        self.pins = ApbPins(env)
+
+    async def clear(self, cycle, where, variant=0):
+        await self.env.write_at(cycle, REG_CNT_CLEAR, 1)
+
+    async def probe(self, address, low, high, phase, where):
+        """Reads sampled from cycle low + phase to high; returns the sample cycles and values."""
+        first = low + phase - 1
+        accesses = [read(address) for _ in range(first, high, 2)]
+        await self.pins.run(accesses, start=first)
+        check_no_waits(self.env, accesses, where)
+        return [access.done for access in accesses], [access.rdata for access in accesses]
+
+
+async def probe_increment(env, bus, shot, group, name, phase, anchor):
     """Back-to-back reads of one counter over the swept window, after a clear early in the shot.
 
-    A counter read samples in its access phase (interface specification,
-    section 6.1), so the access phase of the first read that shows the
-    increment is the first sample S with it, and I = S - 1. Returns S, or
-    None when the reads do not show exactly one step from 0 to 1.
+    The first read sample S that shows the increment gives I = S - 1.
+    Returns S, or None when the reads do not show exactly one step from 0 to 1.
     """
     offsets = SWEEPS[group][3]
     address = dict(COUNTER_REGS)[name]
-    await env.write_at(shot.trig_cycle + PROBE_CLEAR, REG_CNT_CLEAR, 1)
-    first = anchor + offsets[0] - 1 + parity
-    last = anchor + offsets[-1] + 2
-    accesses = [read(address) for _ in range(first, last, 2)]
-    await pins.run(accesses, start=first)
-    where = f"{group} probe of {name}, parity {parity}"
-    check_no_waits(env, accesses, where)
-    values = [access.rdata for access in accesses]
-    samples = [access.done for access in accesses]
+    where = f"{group} probe of {name}, phase {phase}"
+    await bus.clear(shot.trig_cycle + PROBE_CLEAR, where)
+    samples, values = await bus.probe(address, anchor + offsets[0], anchor + offsets[-1] + 2,
+                                      phase, where)
     if values[0] != 0 or values[-1] != 1 or sorted(values) != values:
         env.sb.error(f"{where}: reads sampled in cycles {samples[0] - anchor:+d} to "
                      f"{samples[-1] - anchor:+d} from the anchor give {values}, one step "
@@ -1234,32 +1281,21 @@ async def probe_increment(env, pins, shot, group, name, parity, anchor):
     return samples[values.index(1)]
 
 
-@cocotb.test(timeout_time=600, timeout_unit="ms")
-async def test_counter_clear_sweep(dut):
-    """CNT_CLEAR written in every cycle around an increment of each of the six counters.
+async def clear_sweep(env, bus, plan, lanes):
+    """Run the swept shots of a running sweep stimulus and check every clear.
 
-    The interface specification makes a write take effect at the end of its
-    access phase and lets the clear win against an increment in the same
-    cycle, so with I the cycle before the first read sample that shows the
-    increment, a clear in I or later wipes it and a clear in I - 1 or
-    earlier keeps it. Probe shots of the same stimulus find I.
+    A write takes effect at the end of the cycle that the bus gives it, and
+    the clear wins against an increment in the same cycle (interface
+    specification, sections 4, 8 and 9.3). With I the cycle before the first
+    read sample that shows an increment, a clear in I or later therefore
+    wipes it and a clear in I - 1 or earlier keeps it. Probe shots of the
+    same stimulus find I. Returns the figures of the sweep.
     """
-    env = TopEnv(dut, seed=SEED_CLEAR_SWEEP)
-    env.watchdog(40 * CYCLES_COLUMN)
-    await env.clocks(40)
-    await env.wait_reset_done()
-    await env.clocks(2)
-    plan = sweep_plan()
-    coarse = plan[-1][0] + 4
-    await env.configure({REG_SHOTS: (pass_min(env.num_ch) << 16) | coarse, REG_COLUMNS: 4})
-    await env.write(REG_CNT_SEL, SWEEP_LANE)
-    pins = ApbPins(env)
-    await env.enable(sweep_source(env, plan, SEED_CLEAR_SWEEP))
-
     # clear placed by the predicted trigger spacing, checked after the shot
     steps = []
     probes = {}
     for index, group, offset in plan:
+        lane = lanes[group]
         while len(env.shots) <= index:
             await env.clocks(1)
         shot = env.shots[index]
@@ -1270,12 +1306,14 @@ async def test_counter_clear_sweep(dut):
         else:
             cycle = shot.trig_cycle + arrival_offset(stamps[-1])
         if isinstance(offset, tuple):
-            _, name, parity = offset
-            sample = await probe_increment(env, pins, shot, group, name, parity, cycle)
-            probes.setdefault((group, name), {})[parity] = \
+            _, name, phase = offset
+            await env.write(REG_CNT_SEL, lane)
+            sample = await probe_increment(env, bus, shot, group, name, phase, cycle)
+            probes.setdefault((group, name), {})[phase] = \
                 None if sample is None else sample - cycle
         else:
-            await env.write_at(cycle + offset, REG_CNT_CLEAR, 1)
+            await bus.clear(cycle + offset, f"{group} sweep, clear at {offset:+d}",
+                            variant=offset)
         while len(env.shots) <= index + 1:
             await env.clocks(1)
         following = env.shots[index + 1].trig_cycle
@@ -1284,36 +1322,38 @@ async def test_counter_clear_sweep(dut):
                          f"predicted {cycle}, the clear is misplaced")
         await env.clocks(following + READ_AFTER - env.cycle)
         if not isinstance(offset, tuple):
-            steps.append((index, group, offset, await env.read_counters(SWEEP_LANE)))
+            steps.append((index, group, offset, await env.read_counters(lane)))
 
     # a last clear in a quiet tail, so the end-of-test counters follow the model
-    await env.write_at(env.shots[-1].trig_cycle + TAIL_CLEAR, REG_CNT_CLEAR, 1)
-    await env.run_columns(2, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
+    await bus.clear(env.shots[-1].trig_cycle + TAIL_CLEAR, "tail clear")
 
-    # cycle I of each swept counter from its two probes, one cycle apart
+    # cycle I of each swept counter from its probes, one cycle apart
     increments = {}
     for (group, name), samples in probes.items():
         if None in samples.values():
             continue
-        if abs(samples[0] - samples[1]) != 1:
+        first = min(samples.values())
+        if sorted(samples.values()) != list(range(first, first + bus.phases)):
             env.sb.error(f"{group} sweep: probes of {name} see the increment first at "
-                         f"{samples[0]:+d} and {samples[1]:+d} from the anchor, one cycle "
-                         "apart expected")
+                         f"{sorted(samples.values())} from the anchor, {bus.phases} "
+                         "successive cycles expected")
             continue
-        increments[(group, name)] = min(samples.values()) - 1
+        increments[(group, name)] = first - 1
 
     # every read against the model's count of its shot, the swept counters one step
     states = {}
     for index, group, offset, seen in steps:
-        want = sweep_model(env, env.shots[index], group)
+        lane = lanes[group]
+        want = sweep_model(env, env.shots[index], group, lane)
         for name, _ in COUNTER_REGS:
             swept = name in SWEEPS[group][0]
             env.check(want[name] == (1 if swept else want[name]),
-                      f"{group} sweep: the model counts {want[name]} {name} in shot {index}")
+                      f"{group} sweep on lane {lane}: the model counts {want[name]} {name} "
+                      f"in shot {index}")
             low = want[name] - 1 if swept else 0
             env.check(low <= seen[name] <= want[name],
-                      f"{group} sweep, clear at {offset:+d}: {name} reads {seen[name]}, model "
-                      f"{want[name]} in the shot of the clear")
+                      f"{group} sweep on lane {lane}, clear at {offset:+d}: {name} reads "
+                      f"{seen[name]}, model {want[name]} in the shot of the clear")
             if swept:
                 states.setdefault((group, name), {})[offset] = seen[name] - low
     found = {}
@@ -1339,11 +1379,34 @@ async def test_counter_clear_sweep(dut):
     env.log.info("cycle I and first clear offset that drops the increment, by sweep: %s",
                  {key: (increments.get(tuple(key.split())), value)
                   for key, value in found.items()})
+    return {"lanes": lanes, "clear_offsets": found,
+            "increment_cycles": {f"{g} {n}": i for (g, n), i in increments.items()}}
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def test_counter_clear_sweep(dut):
+    """CNT_CLEAR written in every cycle around an increment of each of the six counters.
+
+    At 32 channels the admission counters are swept on a lane of the second
+    engine and the order and port counters on the reference lane.
+    """
+    env = TopEnv(dut, seed=SEED_CLEAR_SWEEP)
+    env.watchdog(40 * CYCLES_COLUMN)
+    await env.clocks(40)
+    await env.wait_reset_done()
+    await env.clocks(2)
+    bus = ApbSweepBus(env)
+    plan = sweep_plan(bus.phases)
+    lanes = sweep_lanes(env.num_ch)
+    coarse = plan[-1][0] + 4
+    await env.configure({REG_SHOTS: (pass_min(env.num_ch) << 16) | coarse, REG_COLUMNS: 4})
+    await env.write(REG_CNT_SEL, lanes[plan[0][1]])
+    await env.enable(sweep_source(env, plan, lanes, SEED_CLEAR_SWEEP))
+    figures = await clear_sweep(env, bus, plan, lanes)
+    await env.run_columns(2, 6 * CYCLES_COLUMN, DRAIN_CYCLES)
 
     env.watchdog(60000)
-    await env.final_checks(figures={"clear_offsets": found,
-                                    "increment_cycles": {f"{g} {n}": i for (g, n), i
-                                                         in increments.items()}})
+    await env.final_checks(figures=figures)
     env.finish()
 
 

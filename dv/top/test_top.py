@@ -198,12 +198,14 @@ def test_top_8ch_lanes8(testcase):
     _run(testcase, num_ch=8, mac_lanes=8)
 
 
-# APB4 timing at the pins, each cycle driven by the tests' own master
+# APB4 timing at the pins, each cycle driven by the tests' own master. The
+# clear sweep runs here on a lane of the second engine and the reference lane.
 BUS_TESTS = [
     "test_apb_counter_switch",
     "test_apb_counter_settled",
     "test_apb_weight_fetch",
     "test_apb_reset_edges",
+    "test_counter_clear_sweep",
     "test_apb_write_read",
 ]
 
