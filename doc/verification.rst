@@ -534,6 +534,9 @@ Test                                Stimulus and what it checks
                                     run of two columns after the last reset is
                                     checked against the model. An assertion that
                                     fails stops the simulation and fails the test.
+                                    ``LASER_IDLE`` is read before each reset until
+                                    it is nonzero and must equal the idle cycles of
+                                    the triggers before the read.
 ``test_pre_gate_ambient``           20 Mcps on every fourth channel with
                                     ``HIST_START`` = 1,023, two columns.
                                     Pre-pulse ambient within 5% of truth on
@@ -1139,9 +1142,10 @@ read timing of sections 1.2, 4 and 6.1 of the interface specification.
 sequencer, lowers the reset just after a trigger edge and checks that
 ``o_laser_trig``, ``o_pready`` and the stream's valid are low in that first
 reset cycle. The second runs 29 + 29 shots over three columns, lowers the
-reset for exactly one cycle 37 cycles after a trigger of column 1, with idle
-cycles counted, and then enables again, with every assertion of the top and
-the harness compiled in. The runs
+reset for exactly one cycle 37 cycles after the first trigger of column 1
+after which ``LASER_IDLE`` reads nonzero and equal to the delays of the
+triggers beyond 112 cycles, and then enables again, with every assertion of
+the top and the harness compiled in. The runs
 of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
@@ -1389,6 +1393,8 @@ Test                                  Stimulus and what it checks
                                       and the DMA registers read their reset values.
                                       After the last reset two columns land and are
                                       checked against the model with their exports.
+                                      Before each reset ``LASER_IDLE`` is read as in
+                                      the sensor test.
 ``test_axil_same_register``           Idle block. A read and a write of one
                                       register offered in cycle 0, for six
                                       registers of both pages, and a second read

@@ -3258,7 +3258,7 @@ async def short_reset_run(env, regs, scene, seed):
 async def reset_in_case(env, rng, case, length, where):
     """One reset of length cycles at the moment the case names, the probe armed for the
     first cycle after it. Returns the first reset cycle."""
-    from bk_top_tests import reset_after_trigger, reset_pulse
+    from bk_top_tests import idle_counted, reset_after_trigger, reset_pulse
     dut = env.dut
 
     held = []
@@ -3275,6 +3275,7 @@ async def reset_in_case(env, rng, case, length, where):
 
     # The memory answers a descriptor read RESET_READ_DELAY cycles after its
     # address, so a reset two cycles after the address falls inside the read.
+    await idle_counted(env, where)
     reads = len(env.memory.ar_log)
     if case == "burst":
         await wait_for(env, lambda: env.memory.w_in_burst >= 2, 3 * CYCLES_COLUMN,

@@ -28,7 +28,7 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              tmpl_words)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import (RATE_BUCKET_DEPTH, RATE_MIN_INTERVAL, RATE_REFILL_CYC, SEQ_IDLE,
-                        SHOT_CYCLES, ShotStim, TopEnv)
+                        SHOT_CYCLES, ShotStim, TopEnv, trigger_timing)
 from bk_top_fields import JOB_COARSE, JOB_REF, JOB_ZOOM, REC_END_DROP, SEG_BINS
 from stim import photon_mc as mc
 from stim.photon_mc import PhotonMC, expected_bin, range_to_lsb
@@ -583,12 +583,15 @@ async def test_reset_mid_traffic(dut):
 
 # Resets as short as one cycle, which section 1.2 of the interface
 # specification allows, each 10 to 100 cycles after a trigger of column 1,
-# with an APB read and a TDC event in the first cycle after it.
+# with an APB read and a TDC event in the first cycle after it. Each comes
+# once LASER_IDLE is nonzero, so the reset changes the idle count.
 SEED_RESET_SHORT    = 221
 RESET_SHORT_LENGTHS = (1, 1, None, None)      # None draws 1 to 3 cycles
 RESET_SHORT_DELAY   = (10, 100)
 RESET_SHORT_COLUMN  = 1
 RESET_SHORT_LANE    = 4
+IDLE_READ_EVERY     = 200         # cycles between LASER_IDLE reads until one is nonzero
+IDLE_WAIT_LIMIT     = 200000
 
 
 async def reset_pulse(env, length, before=None):
@@ -650,8 +653,42 @@ async def first_cycle_access(env):
     env.check(offered == 0, f"event in the first cycle after reset offered ({offered})")
 
 
+async def idle_counted(env, where, limit=IDLE_WAIT_LIMIT):
+    """LASER_IDLE read until it is nonzero, each read against the idle cycles of the triggers.
+
+    The count only grows until the next reset, so a reset after a nonzero
+    read meets a nonzero count. A read that meets a trigger is taken again.
+    """
+    end = env.now() + limit
+    while env.now() < end:
+        start = env.now()
+        value = await env.read(REG_LASER_IDLE)
+        stop = env.now()
+        env.bind_pending_seq()
+        shots = [shot for shot in env.shots if shot.trig_cycle <= stop]
+        if any(shot.trig_cycle >= start for shot in shots):
+            await env.clocks(8)
+            continue
+        unbound = [shot.trig_cycle for shot in shots if shot.period is None]
+        counted = {shot.trig_cycle for shot in shots
+                   if shot.period is not None and shot.period.column is not None}
+        want = trigger_timing(env.runs, counted)["idle"]
+        env.check(not unbound and value == want,
+                  f"{where}: LASER_IDLE {value} read in cycles {start} to {stop}, the "
+                  f"triggers before give {want} (unbound triggers {unbound})")
+        if value:
+            env.log.info("%s: LASER_IDLE %d in cycle %d", where, value, start)
+            return value
+        await env.clocks(IDLE_READ_EVERY)
+    env.sb.error(f"{where}: LASER_IDLE still 0 after {limit} cycles, no idle cycle counted "
+                 "before the reset")
+    return 0
+
+
 async def reset_after_trigger(env, rng, length, where, before=None):
-    """One reset of length cycles 10 to 100 cycles after a trigger of column 1."""
+    """One reset of length cycles 10 to 100 cycles after a trigger of column 1,
+    once idle cycles are counted."""
+    await idle_counted(env, where)
     base = len(env.shots)
     pick = int(rng.integers(1, 30))
     delay = int(rng.integers(RESET_SHORT_DELAY[0], RESET_SHORT_DELAY[1] + 1))
