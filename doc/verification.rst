@@ -775,7 +775,8 @@ Test                                Stimulus and what it checks
                                     ``LASER_IDLE``, read 40 cycles after every
                                     period's first trigger and at the end, must
                                     equal the idle cycles of the triggers that the
-                                    limit alone gives.
+                                    limit alone gives, and a read must have been
+                                    checked after every first trigger that waited.
 ``test_dsp_worst_column``           Targets at 20, 55, 100 and 160 m, 0.6 photons
                                     per shot each, on every channel, 128 + 128
                                     shots, four columns. Four echoes on every
@@ -860,6 +861,8 @@ Test                                Stimulus and what it checks
                                     0, read at every column start, equals the
                                     model and does not move while it is
                                     disabled, and it has no echo once enabled.
+                                    At least ten of these reads must have a model
+                                    value to compare with.
 ``test_target_range``               Targets at 20, 100 and 180 m in turn over the
                                     channels, 1 ns pulse, one photon per shot,
                                     2 Mcps, 128 + 128 shots, ten columns (at

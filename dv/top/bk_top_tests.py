@@ -1354,17 +1354,21 @@ async def test_rate_limit_empty_bucket(dut):
     for index in range(1, len(chain)):
         step = chain[index] - chain[index - 1] - SHOT_CYCLES if triggers[index] in counted else 0
         idle.append(idle[-1] + step)
-    checked = 0
+    checked = []
     for first, begin, end, value in reads:
         index = triggers.index(first)
         if index + 1 < len(triggers) and triggers[index + 1] <= end:
             env.sb.error(f"LASER_IDLE read in cycles {begin} to {end} meets the trigger in "
                          f"cycle {triggers[index + 1]}")
             continue
-        checked += 1
+        checked.append(first)
         env.check(value == idle[index],
                   f"LASER_IDLE {value} after the first trigger of a period in cycle {first}, "
                   f"the limit alone forces {idle[index]}")
+    unread = [cycle for _, cycle in held_firsts if cycle not in checked]
+    env.check(len(checked) > 0 and not unread,
+              f"LASER_IDLE read after {len(checked)} first triggers of a period, not after "
+              f"the held ones in cycles {unread}")
     read = await env.read(REG_LASER_IDLE)
     env.check(read == idle[-1], f"LASER_IDLE {read} at the end, the limit alone forces "
               f"{idle[-1]}")
@@ -1374,7 +1378,7 @@ async def test_rate_limit_empty_bucket(dut):
                "fits": len(fits), "held_inside": len(held_inside),
                "first_held_inside": triggers[held_inside[0]] if held_inside else None,
                "held_first_triggers": held_firsts, "late_triggers": len(late),
-               "idle_reads": checked, "laser_idle": read}
+               "idle_reads": len(checked), "laser_idle": read}
     env.log.info("rate limit figures %s", figures)
     await conclude(env, "rate_limit_empty_bucket", figures)
 
@@ -1861,12 +1865,19 @@ async def test_xt_reenabled_no_glass(dut):
         env.check(model_tap.get(seq) == held,
                   f"column {seq}: model tap 0 of channel {ch} {model_tap.get(seq)}, "
                   f"{held} when it was disabled")
+    env.check(held is not None, f"the model has no canceller result for column "
+                                f"{first_off - 1}, before channel {ch} was disabled")
+    compared = 0
     for column, value in sorted(trace.items()):
         want = trace_model[column]
         if want is not None:
+            compared += 1
             env.check(value == want, f"tap 0 of channel {ch} read at the start of column "
                                      f"{column}: {value}, model {want} after column "
                                      f"{column - 2}")
+    env.check(compared >= REENABLED_OFF + REENABLED_ON - 2,
+              f"tap 0 of channel {ch} compared with the model at the start of {compared} "
+              f"columns, at least {REENABLED_OFF + REENABLED_ON - 2} expected")
     for seq in back:
         env.check(seq in received, f"column {seq} not delivered")
         env.check(not echoes_back[seq], f"column {seq}: channel {ch} echoes at ranges "
