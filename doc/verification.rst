@@ -534,6 +534,9 @@ Test                                Stimulus and what it checks
                                     run of two columns after the last reset is
                                     checked against the model. An assertion that
                                     fails stops the simulation and fails the test.
+                                    ``LASER_IDLE`` is read before each reset until
+                                    it is nonzero and must equal the idle cycles of
+                                    the triggers before the read.
 ``test_pre_gate_ambient``           20 Mcps on every fourth channel with
                                     ``HIST_START`` = 1,023, two columns.
                                     Pre-pulse ambient within 5% of truth on
@@ -690,7 +693,7 @@ Test                                Stimulus and what it checks
                                     the model's error shots (section 2.3,
                                     check 6). The model must find errors in
                                     exactly the four planned shots.
-``test_counter_clear_sweep``        Runs at 8 channels. Light that ends 9,000 LSB
+``test_counter_clear_sweep``        Runs at 8 and 32 channels. Light that ends 9,000 LSB
                                     into the shot on the engine without channel 2,
                                     so the increments of channel 2 meet no other
                                     head. In every second shot channel 2 carries
@@ -713,7 +716,12 @@ Test                                Stimulus and what it checks
                                     wiped by every clear in ``I`` or later
                                     (interface specification, sections 4, 6.1 and
                                     8). A last clear in a quiet tail leaves the
-                                    end-of-test counters to the model.
+                                    end-of-test counters to the model. At 32
+                                    channels the admission counters are swept on
+                                    channel 20 of the second engine and the order
+                                    and port counters on the reference lane
+                                    (``CNT_SEL`` 32), whose other four counters
+                                    must read 0.
 ``test_apb_read_after_clear``       Runs at 8 channels. Channel 2 offers 18 stamps
                                     with two port-contract errors, the cap and an
                                     order error at the next trigger in every odd
@@ -767,7 +775,8 @@ Test                                Stimulus and what it checks
                                     ``LASER_IDLE``, read 40 cycles after every
                                     period's first trigger and at the end, must
                                     equal the idle cycles of the triggers that the
-                                    limit alone gives.
+                                    limit alone gives, and a read must have been
+                                    checked after every first trigger that waited.
 ``test_dsp_worst_column``           Targets at 20, 55, 100 and 160 m, 0.6 photons
                                     per shot each, on every channel, 128 + 128
                                     shots, four columns. Four echoes on every
@@ -852,6 +861,8 @@ Test                                Stimulus and what it checks
                                     0, read at every column start, equals the
                                     model and does not move while it is
                                     disabled, and it has no echo once enabled.
+                                    At least ten of these reads must have a model
+                                    value to compare with.
 ``test_target_range``               Targets at 20, 100 and 180 m in turn over the
                                     channels, 1 ns pulse, one photon per shot,
                                     2 Mcps, 128 + 128 shots, ten columns (at
@@ -1120,9 +1131,9 @@ lane count (MAC array description, section 2.1), so only the timing changes,
 and the model and every check are those of the other runs. The passes are
 longer than ``PASS_MIN``, because ``W`` assumes 32 lanes.
 ``test_top_bus`` runs ``test_apb_write_read``, ``test_apb_reset_edges``,
-``test_apb_weight_fetch``, ``test_apb_counter_switch`` and
-``test_apb_counter_settled`` from ``dv/top/bk_top_bus_tests.py``, at 32
-channels.
+``test_apb_weight_fetch``, ``test_apb_counter_switch``,
+``test_apb_counter_settled`` and ``test_counter_clear_sweep`` from
+``dv/top/bk_top_bus_tests.py``, at 32 channels.
 ``test_top_bus_8ch`` runs ``test_apb_status_idle_commit``,
 ``test_apb_weight_past_last``, ``test_irq_port_err_again``,
 ``test_counter_clear_sweep`` and ``test_apb_read_after_clear`` from the same
@@ -1136,9 +1147,10 @@ read timing of sections 1.2, 4 and 6.1 of the interface specification.
 sequencer, lowers the reset just after a trigger edge and checks that
 ``o_laser_trig``, ``o_pready`` and the stream's valid are low in that first
 reset cycle. The second runs 29 + 29 shots over three columns, lowers the
-reset for exactly one cycle 37 cycles after a trigger of column 1, with idle
-cycles counted, and then enables again, with every assertion of the top and
-the harness compiled in. The runs
+reset for exactly one cycle 37 cycles after the first trigger of column 1
+after which ``LASER_IDLE`` reads nonzero and equal to the delays of the
+triggers beyond 112 cycles, and then enables again, with every assertion of
+the top and the harness compiled in. The runs
 of many columns
 (``test_laser_never_idles``, the two false-echo tests, the range, isolation
 and latency targets, ``test_xt_wide_object`` and ``test_xt_long_glass``) are
@@ -1182,7 +1194,7 @@ reset in mid-burst
 8-channel runs. The passes are ``PASS_MIN`` (84 shots) long there in place
 of 32, and the cycle limits of the tests grow in the same ratio.
 
-``test_host_bus`` runs the six ``test_axil_*`` tests at the end of the
+``test_host_bus`` runs the seven ``test_axil_*`` tests at the end of the
 table below, from ``dv/host/bk_host_bus_tests.py``. Their own AXI4-Lite
 master drives the slave through the testbench's direct inputs one cycle at a
 time. In the first four, every ready, valid, data and response output is
@@ -1386,6 +1398,8 @@ Test                                  Stimulus and what it checks
                                       and the DMA registers read their reset values.
                                       After the last reset two columns land and are
                                       checked against the model with their exports.
+                                      Before each reset ``LASER_IDLE`` is read as in
+                                      the sensor test.
 ``test_axil_same_register``           Idle block. A read and a write of one
                                       register offered in cycle 0, for six
                                       registers of both pages, and a second read
@@ -1441,6 +1455,13 @@ Test                                  Stimulus and what it checks
                                       The read and the six after it must return 0,
                                       and every output is compared with the slave
                                       model in every cycle.
+``test_axil_clear_sweep``             The stimulus and rule of
+                                      ``test_counter_clear_sweep`` with each clear
+                                      performed on the pins in its planned cycle,
+                                      W two cycles after AW at every odd offset,
+                                      and three probe shots per counter, since
+                                      reads held back to back are performed every
+                                      third cycle.
 ====================================  ==============================================
 
 3.3 DMA error tests

@@ -28,7 +28,7 @@ from bk_model.config import (ID_VALUE, IRQ_COL_DROP, IRQ_STOPPED, REG_ADMIT,
                              tmpl_words)
 from bk_model.float_model import ambient_bound_lsb, corrected_float
 from bk_top_env import (RATE_BUCKET_DEPTH, RATE_MIN_INTERVAL, RATE_REFILL_CYC, SEQ_IDLE,
-                        SHOT_CYCLES, ShotStim, TopEnv)
+                        SHOT_CYCLES, ShotStim, TopEnv, trigger_timing)
 from bk_top_fields import JOB_COARSE, JOB_REF, JOB_ZOOM, REC_END_DROP, SEG_BINS
 from stim import photon_mc as mc
 from stim.photon_mc import PhotonMC, expected_bin, range_to_lsb
@@ -583,12 +583,15 @@ async def test_reset_mid_traffic(dut):
 
 # Resets as short as one cycle, which section 1.2 of the interface
 # specification allows, each 10 to 100 cycles after a trigger of column 1,
-# with an APB read and a TDC event in the first cycle after it.
+# with an APB read and a TDC event in the first cycle after it. Each comes
+# once LASER_IDLE is nonzero, so the reset changes the idle count.
 SEED_RESET_SHORT    = 221
 RESET_SHORT_LENGTHS = (1, 1, None, None)      # None draws 1 to 3 cycles
 RESET_SHORT_DELAY   = (10, 100)
 RESET_SHORT_COLUMN  = 1
 RESET_SHORT_LANE    = 4
+IDLE_READ_EVERY     = 200         # cycles between LASER_IDLE reads until one is nonzero
+IDLE_WAIT_LIMIT     = 200000
 
 
 async def reset_pulse(env, length, before=None):
@@ -650,8 +653,42 @@ async def first_cycle_access(env):
     env.check(offered == 0, f"event in the first cycle after reset offered ({offered})")
 
 
+async def idle_counted(env, where, limit=IDLE_WAIT_LIMIT):
+    """LASER_IDLE read until it is nonzero, each read against the idle cycles of the triggers.
+
+    The count only grows until the next reset, so a reset after a nonzero
+    read meets a nonzero count. A read that meets a trigger is taken again.
+    """
+    end = env.now() + limit
+    while env.now() < end:
+        start = env.now()
+        value = await env.read(REG_LASER_IDLE)
+        stop = env.now()
+        env.bind_pending_seq()
+        shots = [shot for shot in env.shots if shot.trig_cycle <= stop]
+        if any(shot.trig_cycle >= start for shot in shots):
+            await env.clocks(8)
+            continue
+        unbound = [shot.trig_cycle for shot in shots if shot.period is None]
+        counted = {shot.trig_cycle for shot in shots
+                   if shot.period is not None and shot.period.column is not None}
+        want = trigger_timing(env.runs, counted)["idle"]
+        env.check(not unbound and value == want,
+                  f"{where}: LASER_IDLE {value} read in cycles {start} to {stop}, the "
+                  f"triggers before give {want} (unbound triggers {unbound})")
+        if value:
+            env.log.info("%s: LASER_IDLE %d in cycle %d", where, value, start)
+            return value
+        await env.clocks(IDLE_READ_EVERY)
+    env.sb.error(f"{where}: LASER_IDLE still 0 after {limit} cycles, no idle cycle counted "
+                 "before the reset")
+    return 0
+
+
 async def reset_after_trigger(env, rng, length, where, before=None):
-    """One reset of length cycles 10 to 100 cycles after a trigger of column 1."""
+    """One reset of length cycles 10 to 100 cycles after a trigger of column 1,
+    once idle cycles are counted."""
+    await idle_counted(env, where)
     base = len(env.shots)
     pick = int(rng.integers(1, 30))
     delay = int(rng.integers(RESET_SHORT_DELAY[0], RESET_SHORT_DELAY[1] + 1))
@@ -1317,17 +1354,21 @@ async def test_rate_limit_empty_bucket(dut):
     for index in range(1, len(chain)):
         step = chain[index] - chain[index - 1] - SHOT_CYCLES if triggers[index] in counted else 0
         idle.append(idle[-1] + step)
-    checked = 0
+    checked = []
     for first, begin, end, value in reads:
         index = triggers.index(first)
         if index + 1 < len(triggers) and triggers[index + 1] <= end:
             env.sb.error(f"LASER_IDLE read in cycles {begin} to {end} meets the trigger in "
                          f"cycle {triggers[index + 1]}")
             continue
-        checked += 1
+        checked.append(first)
         env.check(value == idle[index],
                   f"LASER_IDLE {value} after the first trigger of a period in cycle {first}, "
                   f"the limit alone forces {idle[index]}")
+    unread = [cycle for _, cycle in held_firsts if cycle not in checked]
+    env.check(len(checked) > 0 and not unread,
+              f"LASER_IDLE read after {len(checked)} first triggers of a period, not after "
+              f"the held ones in cycles {unread}")
     read = await env.read(REG_LASER_IDLE)
     env.check(read == idle[-1], f"LASER_IDLE {read} at the end, the limit alone forces "
               f"{idle[-1]}")
@@ -1337,7 +1378,7 @@ async def test_rate_limit_empty_bucket(dut):
                "fits": len(fits), "held_inside": len(held_inside),
                "first_held_inside": triggers[held_inside[0]] if held_inside else None,
                "held_first_triggers": held_firsts, "late_triggers": len(late),
-               "idle_reads": checked, "laser_idle": read}
+               "idle_reads": len(checked), "laser_idle": read}
     env.log.info("rate limit figures %s", figures)
     await conclude(env, "rate_limit_empty_bucket", figures)
 
@@ -1824,12 +1865,19 @@ async def test_xt_reenabled_no_glass(dut):
         env.check(model_tap.get(seq) == held,
                   f"column {seq}: model tap 0 of channel {ch} {model_tap.get(seq)}, "
                   f"{held} when it was disabled")
+    env.check(held is not None, f"the model has no canceller result for column "
+                                f"{first_off - 1}, before channel {ch} was disabled")
+    compared = 0
     for column, value in sorted(trace.items()):
         want = trace_model[column]
         if want is not None:
+            compared += 1
             env.check(value == want, f"tap 0 of channel {ch} read at the start of column "
                                      f"{column}: {value}, model {want} after column "
                                      f"{column - 2}")
+    env.check(compared >= REENABLED_OFF + REENABLED_ON - 2,
+              f"tap 0 of channel {ch} compared with the model at the start of {compared} "
+              f"columns, at least {REENABLED_OFF + REENABLED_ON - 2} expected")
     for seq in back:
         env.check(seq in received, f"column {seq} not delivered")
         env.check(not echoes_back[seq], f"column {seq}: channel {ch} echoes at ranges "
