@@ -466,9 +466,12 @@ blocks have one.
   the macros (section 5.5).
 * ``host`` (``MACRO_PLACEMENT_TCL`` and ``PRE_IO_PLACEMENT_TCL``).
   ``syn/edge_macros.tcl`` sets the macros side by side along the bottom of
-  the core, 10 um above it and 20 um apart, with their pins up, and
+  the core, 10 um above it and 84 um apart, with their pins up, and
   ``syn/pins_off_bottom.tcl`` keeps the block pins off the bottom edge, so
-  no port net crosses a macro (section 5.5).
+  no port net crosses a macro (section 5.5). The Metal1 rails of the rows
+  between the macros meet the grid only through the TopMetal1 stripes over
+  that gap, which repeat every 75.6 um for each supply, so the gap is wide
+  enough to hold a stripe of each.
 * ``peak_echo``, ``xtalk_control``, ``xtalk_batch`` and every block of
   40 % or 45 % without a clean run (``FASTROUTE_TCL``, and a core of
   700 um in ``xtalk_control``). The platform's global routing script

@@ -549,29 +549,7 @@ async def test_reset_mid_traffic(dut):
     await FallingEdge(dut.clk)
     assert h["rst_n"].value, "reset did not end when expected"
     # the first cycle with the reset released is the setup phase
-    h["apb_psel"].value = 1
-    h["apb_penable"].value = 0
-    h["apb_pwrite"].value = 0
-    h["apb_paddr"].value = REG_ID
-    h["force_valid"].value = 1 << 4
-    h["force_time"].value = 300 << (16 * 4)
-    await FallingEdge(dut.clk)
-    h["apb_penable"].value = 1
-    h["force_valid"].value = 0
-    await Timer(2, "ns")
-    ready = int(dut.apb_pready.value)
-    data = dut.apb_prdata.value.to_unsigned()
-    await RisingEdge(dut.clk)
-    h["apb_psel"].value = 0
-    h["apb_penable"].value = 0
-    assert ready == 1, "APB access in the first cycle after reset not ready"
-    assert data == ID_VALUE, f"ID read {data:#x} in the first cycle after reset"
-
-    await env.clocks(4)
-    await env.write(REG_CNT_SEL, 4)
-    await env.clocks(2)
-    offered = await env.read(REG_CNT_OFFERED)
-    assert offered == 0, f"event in the first cycle after reset offered ({offered})"
+    await first_cycle_access(env)
 
     # normal run after reset
     await env.configure(base_regs())

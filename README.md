@@ -435,7 +435,8 @@ review or reasoning.
     register bus and the pair count of the canceller's MAC issue, samples
     the event counters in the cycle after a read request, gates the laser
     trigger in reset, moves the own logic of the unit and variant tops into
-    modules of their own, makes `CNT_CLEAR` act at the end of its write, lets
+    modules of their own, makes `CNT_CLEAR` act at the end of its write
+    (a registered pulse and one cycle of kept increments per counter), lets
     the boundary decision of the rate limit count a refill tick that is due,
     and carries the channel enables to the canceller and the peak detector.
     The cell sum of the layout blocks is given against the netlist of
