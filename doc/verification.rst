@@ -2560,7 +2560,7 @@ Row     Pending bit clears            Verdict, first failure             Other c
 then holds an update of a channel whose pending bit is already clear, unless
 a new read of that channel has set it again.
 
-Rows ``p3`` to ``p8`` each change one line of the RTL that a test must
+Rows ``p3`` to ``p9`` each change one line of the RTL that a test must
 catch. Row ``p4`` adds a second register to the counter clear of
 ``bk_host_regs``, so the pulse comes two cycles after the access phase of its
 write and a read set up right after the write can return the count from
@@ -2568,7 +2568,9 @@ before it. Rows ``p5`` and ``p6`` let the clear pulse drop the increments
 that the counter keeps for it, those of the write cycle and of the pulse
 cycle, for the order error counter of ``bk_ingress`` and the offered counter
 of ``bk_admit_lane``. Each row names the narrowest unit test that checks the
-line. The same copies were also run on the top-level test of
+line, apart from ``p9``, which removes the reset term from the look-back
+assertion ``a_idle_at_trig`` of ``bk_shot_seq`` and is run on the top-level
+test that resets for one cycle. The same copies were also run on the top-level test of
 the repair (``--test`` of the same script), and the copies that stop on an
 assertion were built again with ``--no-assert``, both outside the make
 targets. The faults and tests are listed below.
@@ -2588,6 +2590,8 @@ Row     Planted fault                     Unit test                             
         channel
 ``p8``  the peak intake searches a        ``test_peak[disabled_channel]``             ``test_top_8ch[test_xt_disabled_no_echo]``
         disabled channel
+``p9``  ``a_idle_at_trig`` looks back     none                                        ``test_reset_one_cycle``
+        into the cycle of a reset
 ======  ================================  ==========================================  ===============================================
 
 Every row is killed on both tests. The first failure of each run is listed
@@ -2623,6 +2627,8 @@ Row     Unit test, first failure                 Top-level test, first failure  
                                                                                           3 and 5; top: columns 4 to 7 carry
                                                                                           four echo beats of disabled channels,
                                                                                           the first at 1,023,542 ns
+``p9``  none                                     ``a_idle_at_trig`` at 132,688 ns, right  not applicable, the fault is in the
+                                                 after a one-cycle reset                  assertion
 ======  =======================================  =======================================  =======================================
 
 4.8 CI flow

@@ -514,3 +514,13 @@ review or reasoning.
     the rate limit, but when a refill tick and a trigger meet at a full
     bucket either order fits its observations, so the order is not pinned
     at the ports.
+33. The expected failures of known issues 3 to 7 accept any `TargetMiss`
+    of their test, whatever the target and however large the miss, and a
+    run that ends with no trials still counts as the expected failure.
+    Only a failure of another kind (a model mismatch, an assertion, the
+    cycle watchdog) or a pass fails them.
+34. The counter clear sweeps (`test_counter_clear_sweep` on APB at 8 and 32
+    channels, `test_axil_clear_sweep` on AXI4-Lite) take the cycle in which
+    each increment is first read from the design's own probe reads, since
+    the interface specification gives no latency from an event to its
+    count. A read path delayed together with the clear would pass them.
