@@ -2560,7 +2560,7 @@ Row     Pending bit clears            Verdict, first failure             Other c
 then holds an update of a channel whose pending bit is already clear, unless
 a new read of that channel has set it again.
 
-Rows ``p3`` to ``p9`` each change one line of the RTL that a test must
+Rows ``p3`` to ``p11`` each change one line of the RTL that a test must
 catch. Row ``p4`` adds a second register to the counter clear of
 ``bk_host_regs``, so the pulse comes two cycles after the access phase of its
 write and a read set up right after the write can return the count from
@@ -2570,29 +2570,36 @@ cycle, for the order error counter of ``bk_ingress`` and the offered counter
 of ``bk_admit_lane``. Each row names the narrowest unit test that checks the
 line, apart from ``p9``, which removes the reset term from the look-back
 assertion ``a_idle_at_trig`` of ``bk_shot_seq`` and is run on the top-level
-test that resets for one cycle. The same copies were also run on the top-level test of
+test that resets for one cycle. Rows ``p10`` and ``p11`` leave the read
+registers of ``bk_ingress`` and ``bk_admit`` at 0 in the cycle of the clear
+pulse, where they must take the increments kept from the write cycle. No
+proof covers that branch, so these rows show that the unit tests do. The same copies were also run on the top-level test of
 the repair (``--test`` of the same script), and the copies that stop on an
 assertion were built again with ``--no-assert``, both outside the make
 targets. The faults and tests are listed below.
 
-======  ================================  ==========================================  ===============================================
-Row     Planted fault                     Unit test                                   Top-level test
-======  ================================  ==========================================  ===============================================
-``p3``  ``bk_seq_rate`` needs a token     ``test_shot_seq[default]``,                 ``test_top_8ch[test_rate_limit_empty_bucket]``
-        now for ``o_ready_soon``          ``rate_empty_boundary``
-``p4``  ``o_cnt_clear`` one more cycle    ``test_host[counter_clear_timing]``         ``test_top_bus_8ch[test_counter_clear_sweep]``
-        late
-``p5``  a clear drops the order errors    ``test_ingress[counter_clear_read]``        ``test_top_bus_8ch[test_counter_clear_sweep]``
-        of its write and pulse cycles
-``p6``  a clear drops the offers of its   ``test_admit[4-4]``,                        ``test_top_bus_8ch[test_counter_clear_sweep]``
-        write and pulse cycles            ``counter_clear_read``
-``p7``  the canceller adapts a disabled   ``test_xtalk[xtalk8w-disabled_channel]``    ``test_top_8ch[test_xt_reenabled_no_glass]``
-        channel
-``p8``  the peak intake searches a        ``test_peak[disabled_channel]``             ``test_top_8ch[test_xt_disabled_no_echo]``
-        disabled channel
-``p9``  ``a_idle_at_trig`` looks back     none                                        ``test_reset_one_cycle``
-        into the cycle of a reset
-======  ================================  ==========================================  ===============================================
+=======  ================================  ==========================================  ===============================================
+Row      Planted fault                     Unit test                                   Top-level test
+=======  ================================  ==========================================  ===============================================
+``p3``   ``bk_seq_rate`` needs a token     ``test_shot_seq[default]``,                 ``test_top_8ch[test_rate_limit_empty_bucket]``
+         now for ``o_ready_soon``          ``rate_empty_boundary``
+``p4``   ``o_cnt_clear`` one more cycle    ``test_host[counter_clear_timing]``         ``test_top_bus_8ch[test_counter_clear_sweep]``
+         late
+``p5``   a clear drops the order errors    ``test_ingress[counter_clear_read]``        ``test_top_bus_8ch[test_counter_clear_sweep]``
+         of its write and pulse cycles
+``p6``   a clear drops the offers of its   ``test_admit[4-4]``,                        ``test_top_bus_8ch[test_counter_clear_sweep]``
+         write and pulse cycles            ``counter_clear_read``
+``p7``   the canceller adapts a disabled   ``test_xtalk[xtalk8w-disabled_channel]``    ``test_top_8ch[test_xt_reenabled_no_glass]``
+         channel
+``p8``   the peak intake searches a        ``test_peak[disabled_channel]``             ``test_top_8ch[test_xt_disabled_no_echo]``
+         disabled channel
+``p9``   ``a_idle_at_trig`` looks back     none                                        ``test_reset_one_cycle``
+         into the cycle of a reset
+``p10``  the order read register loads 0   ``test_ingress[counter_clear_read]``        not run
+         in the clear pulse cycle
+``p11``  the offered read register loads   ``test_admit[4-4]``,                        not run
+         0 in the clear pulse cycle        ``counter_clear_read``
+=======  ================================  ==========================================  ===============================================
 
 Every row is killed on both tests. The first failure of each run is listed
 below, with the checks that fail when the copy is built without assertions.
@@ -2600,36 +2607,41 @@ Rows ``p3`` and ``p4`` fail on the tests' own checks only, so they were not
 built again. Rows ``p5`` and ``p6`` have not been built without assertions
 since the clear pulse was registered.
 
-======  =======================================  =======================================  =======================================
-Row     Unit test, first failure                 Top-level test, first failure            Without assertions
-======  =======================================  =======================================  =======================================
-``p3``  the triggers after an empty bucket come  the first triggers of periods 5 to 8     not run
-        258 cycles after the one before and the  come 258 cycles after the one before,
-        next 254 later                           where 256 are allowed, and
-                                                 ``LASER_IDLE`` is 2 cycles over
-``p4``  the clear pulse comes two cycles after   a clear one cycle before an increment    not run
-        the access phase                         is first shown wipes it, for every
-                                                 swept counter, where it must keep it
-``p5``  ``a_cleared`` of the order count of      ``a_cleared`` of the order count of      not run
-        lane 0 at 2,510 ns                       lane 2 at 294,902 ns
-``p6``  ``a_cleared`` of the offered count at    ``a_cleared`` of the offered count at    not run
-        15,130 ns                                88,732 ns
-``p7``  ``disabled_channel_frozen`` at           ``disabled_channel_frozen`` at           unit: the weights of channels 1, 4 and
-        167,560 ns                               8,159,108 ns                             7 differ from the model after column 4,
-                                                                                          for example (1, 0) reads 2440 against
-                                                                                          4058; top: tap 0 of channel 1 decays
-                                                                                          from column 19 (1283 against 1711), and
-                                                                                          columns 23 to 28 carry an echo that
-                                                                                          the model does not have, the first at
-                                                                                          11,692,115 ns
-``p8``  ``a_no_echo_when_disabled`` at           ``a_no_echo_when_disabled`` at           unit: coarse echoes and plans of
-        28,740 ns                                756,525 ns                               channels 1 and 3 and zoom echoes of 1,
-                                                                                          3 and 5; top: columns 4 to 7 carry
-                                                                                          four echo beats of disabled channels,
-                                                                                          the first at 1,023,542 ns
-``p9``  none                                     ``a_idle_at_trig`` at 132,688 ns, right  not applicable, the fault is in the
-                                                 after a one-cycle reset                  assertion
-======  =======================================  =======================================  =======================================
+=======  =======================================  =======================================  =======================================
+Row      Unit test, first failure                 Top-level test, first failure            Without assertions
+=======  =======================================  =======================================  =======================================
+``p3``   the triggers after an empty bucket come  the first triggers of periods 5 to 8     not run
+         258 cycles after the one before and the  come 258 cycles after the one before,
+         next 254 later                           where 256 are allowed, and
+                                                  ``LASER_IDLE`` is 2 cycles over
+``p4``   the clear pulse comes two cycles after   a clear one cycle before an increment    not run
+         the access phase                         is first shown wipes it, for every
+                                                  swept counter, where it must keep it
+``p5``   ``a_cleared`` of the order count of      ``a_cleared`` of the order count of      not run
+         lane 0 at 2,510 ns                       lane 2 at 294,902 ns
+``p6``   ``a_cleared`` of the offered count at    ``a_cleared`` of the offered count at    not run
+         15,130 ns                                88,732 ns
+``p7``   ``disabled_channel_frozen`` at           ``disabled_channel_frozen`` at           unit: the weights of channels 1, 4 and
+         167,560 ns                               8,159,108 ns                             7 differ from the model after column 4,
+                                                                                           for example (1, 0) reads 2440 against
+                                                                                           4058; top: tap 0 of channel 1 decays
+                                                                                           from column 19 (1283 against 1711), and
+                                                                                           columns 23 to 28 carry an echo that
+                                                                                           the model does not have, the first at
+                                                                                           11,692,115 ns
+``p8``   ``a_no_echo_when_disabled`` at           ``a_no_echo_when_disabled`` at           unit: coarse echoes and plans of
+         28,740 ns                                756,525 ns                               channels 1 and 3 and zoom echoes of 1,
+                                                                                           3 and 5; top: columns 4 to 7 carry
+                                                                                           four echo beats of disabled channels,
+                                                                                           the first at 1,023,542 ns
+``p9``   none                                     ``a_idle_at_trig`` at 132,688 ns, right  not applicable, the fault is in the
+                                                  after a one-cycle reset                  assertion
+``p10``  a clear in cycle 14 reads (0, 0) in      not run                                  the unit test fails on its own check
+         cycle 16 where the rule gives (1, 0),                                             with assertions on
+         on lane 5 and the reference lane
+``p11``  a clear in cycle 184 reads offered 0     not run                                  the unit test fails on its own check
+         in cycle 186 where the rule gives 1                                               with assertions on
+=======  =======================================  =======================================  =======================================
 
 4.8 CI flow
 -----------

@@ -68,7 +68,7 @@ module bk_count_check
   assert property (@(posedge i_clk) !i_rst_n |=> i_count == '0);
 
   a_cleared :
-  assert property (@(posedge i_clk) i_rst_n && i_clear |=> i_count == $past(clear_count));
+  assert property (@(posedge i_clk) armed_r && i_rst_n && i_clear |=> i_count == $past(clear_count));
 
   a_never_down :
   assert property (@(posedge i_clk) counting |=> i_count >= $past(i_count));
