@@ -586,16 +586,33 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``ref_hist``        ``594cb40``  17,939  303,887   +2.440      +0.521     +4.536      +0.184     0    0         0:41  1:20  1,370
 ``mac``             ``594cb40``  16,427  209,268   +2.953      +0.276     +4.751      +0.115     0    0         0:31  0:59  1,170
 ``xtalk_control``   ``594cb40``  11,129  149,318   +0.535      +0.514     +4.045      +0.182     0    0         0:34  1:01  1,056
+``seq``             ``1ed11ff``  12,661  184,089   +0.522      +0.503     +5.352      +0.179     0    0         1:01  1:50  1,061
+``xtalk_control``   ``2153434``  11,217  152,304   +1.110      +0.509     +4.163      +0.179     0    0         1:04  1:58  1,116
+``admit``           ``58d6b67``  16,649  278,770   +2.142      +0.520     +8.730      +0.177     0    0         0:59  1:54  1,252
+``peak_intake``     ``58d6b67``  5,434   91,299    +1.932      +0.515     +4.362      +0.181     0    0         0:37  1:09  1,109
+``ingress``         ``58d6b67``  23,646  323,366   +1.634      +0.529     +6.985      +0.182     0    0         2:21  4:35  1,515
+``host``            ``5bd938f``  56,244  837,714   +0.837      +0.074     +3.974      +0.045     0    0         1:20  4:37  3,341
+``admit``           ``5bd938f``  16,781  282,088   +2.019      +0.535     +8.635      +0.187     0    0         1:56  1:56  983
+``dma``             ``2ab009e``  21,767  350,011   +0.456      -0.284     +4.060      -0.052     0    0         0:44  2:29  1,704
+``ingress``         ``5bd938f``  22,752  317,821   +1.751      +0.428     +5.545      +0.159     0    0         2:40  5:05  1,742
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 The run of ``host`` (its seventh attempt, section 5.5) ran from start to end
 on 3 cores in 1 h 47 min. Its figures were read from the report of
 ``make -C syn pnr-report`` when it ended, and the machine was then shut down
 before its cell area, its time file and its log were kept, so those columns
-read "lost". The last eleven blocks ran at revision ``594cb40``, three at a
+read "lost". The eleven blocks at revision ``594cb40`` ran three at a
 time with ``NUM_CORES`` of 3, 2 and 2, and nothing else ran beside them but
 single tests and reading. Four of them finished with a negative slack and
 are listed in section 5.5.
+
+The rows from ``seq`` at ``1ed11ff`` on ran three at a time with ``NUM_CORES`` of 4, 3, 2 or 1, at
+most 7 cores in all, beside only single tests, lint and elaboration under
+``nice``. Their wall time, CPU time and memory are the sums and the peak of
+the step logs that the flow writes (``logs/.../block_<name>``), not
+``/usr/bin/time`` around ``make``, and leave out the final timing of
+``syn/sta.tcl``, which takes under a minute. The run of ``ingress`` at
+``58d6b67`` was stopped in its GDS merge and taken up again from there.
 
 With 437 port bits, against 4,173 before revision ``4566c6a``, the pins of
 ``dsp`` no longer fill the edges of its 640 um die, and it routed with no
@@ -623,34 +640,34 @@ clock tree step of ``ref_hist``, whose ports hold only 53 bits, added 2,224
 hold buffers for that reason.
 
 The repair does not reach its target of 0.2 ns everywhere, and sign-off
-checks hold only against 0 ns (section 3). The blocks whose last run in the
-table above has less than 0.2 ns of hold slack at either corner are listed
-below, in ns. Of the other blocks, ``apb``, ``dma_join``, ``period_track``
-and ``host_taps`` have at least 0.206 ns at both corners, ``dma`` and
-``range`` miss hold (section 5.5), and the hold slack of ``xtalk_batch`` and
-``xtalk_issue`` is not recorded.
+takes hold slack only against 0 ns (section 3). The blocks whose run that
+counts at the present revision (section 5.6) has less than 0.2 ns of hold
+slack at either corner are listed below, in ns. Of the other clean blocks,
+``apb``, ``dma_join``, ``period_track`` and ``host_taps`` have at least
+0.206 ns at both corners. ``dma`` and ``range`` miss hold (section 5.5),
+and the hold slack of ``xtalk_batch`` and ``xtalk_issue`` is not recorded.
 
 ==================  ===========  =========  =========
 Block               Revision     Slow hold  Fast hold
 ==================  ===========  =========  =========
 ``hist``            ``59f5737``  +0.002     +0.053
-``host``            ``71f3f92``  +0.046     +0.034
+``host``            ``5bd938f``  +0.074     +0.045
 ``mac``             ``594cb40``  +0.276     +0.115
 ``peak_keep``       ``2fddd17``  +0.422     +0.138
 ``peak_echo``       ``594cb40``  +0.433     +0.153
+``ingress``         ``5bd938f``  +0.428     +0.159
 ``xtalk_stream``    ``2fddd17``  +0.480     +0.160
 ``dsp``             ``4566c6a``  +0.422     +0.161
 ``mfilt``           ``594cb40``  +0.440     +0.162
-``seq``             ``3e4ed1a``  +0.477     +0.166
 ``peak_nms``        ``d4342aa``  +0.452     +0.170
 ``pileup_live``     ``594cb40``  +0.466     +0.171
 ``cordic``          ``71f3f92``  +0.501     +0.175
-``peak_intake``     ``3e4ed1a``  +0.512     +0.180
-``xtalk_control``   ``594cb40``  +0.514     +0.182
-``admit``           ``71f3f92``  +0.527     +0.184
+``seq``             ``1ed11ff``  +0.503     +0.179
+``xtalk_control``   ``2153434``  +0.509     +0.179
+``peak_intake``     ``58d6b67``  +0.515     +0.181
 ``ref_hist``        ``594cb40``  +0.521     +0.184
 ``xtalk_wstore``    ``594cb40``  +0.527     +0.185
-``ingress``         ``d4342aa``  +0.535     +0.186
+``admit``           ``5bd938f``  +0.535     +0.187
 ``xtalk_norm``      ``d4342aa``  +0.539     +0.187
 ``pileup_ambient``  ``0c66a71``  +0.551     +0.191
 ``axil``            ``71f3f92``  +0.521     +0.192
@@ -835,6 +852,29 @@ Block             Furthest step             Worst setup slack
 The ``dma`` run predates the fixes of its write port and stop flag
 (``doc/design_review.rst``, section 10, rows 6 and 7).
 
+The eighth run of ``host`` routed with no violation, and then the power-grid
+check of the final report found the VSS rails of the fill cells between its
+two macros unconnected (PSM-0069). The macros stood 20 um apart, and the
+Metal1 rails of the rows in that gap meet the grid only through the
+TopMetal1 stripes over it, of which it held one of VDD and none of VSS. At
+84 um (section 5.3) ``check_power_grid`` on the floorplan passed for both
+nets. The ninth run, with that gap, and the second runs of ``dma`` and
+``range``, with the hold buffer limit raised to 100 %, were stopped when the
+counter clear was registered, which changed the files of ``host``,
+``ingress`` and ``admit``. The rows of ``dma`` and ``range`` were set back to
+the settings of their runs at ``594cb40``, which section 5.6 gives for them.
+
+The third run of ``dma`` repaired hold to 0.4 ns with the buffer limit
+raised and still missed hold by -0.284 ns at the slow corner and -0.052 ns
+at the fast corner, nearly as its first run did. All six failing endpoints
+are data pins of the first export buffer macro (``A_DIN[0]`` to
+``A_DIN[7]`` of ``u_export/u_buf``), each driven by a flop of the export
+tap (``tap_hist_r``) with no logic between. The repair before routing
+reached its margin on these paths, so the loss appears only with the
+routed wires and clock tree at the macro. A hold buffer set by hand on
+these eight nets, or a register stage with a delayed clock, has not been
+tried.
+
 The attempts are listed below. The revisions marked as not recorded were
 runs of the branch that made the change, before it was merged.
 
@@ -1007,6 +1047,26 @@ Block               Attempt  Revision     Change                  Result
                                           routing                 setup -1.900 ns
 ``xtalk_control``   3        ``594cb40``  700 um core, derated    closed
                                           global routing
+``host``            8        ``2153434``  none                    routed, 0 DRC, final
+                                                                  report stopped on its
+                                                                  power-grid check
+                                                                  (PSM-0069)
+``ingress``         5        ``58d6b67``  none                    closed
+``host``            9        ``a3b0e4d``  macros 84 um apart      no overflow, no setup
+                                                                  or hold failure after
+                                                                  global routing, stopped
+                                                                  in detailed routing
+``dma``             2        ``a3b0e4d``  buffer limit 100 %      stopped in detailed
+                                                                  routing
+``range``           5        ``a3b0e4d``  buffer limit 100 %      stopped in global
+                                                                  routing
+``host``            10       ``5bd938f``  counter clear           closed
+                                          registered
+``dma``             3        ``2ab009e``  hold margin 0.4 ns,     routed, 0 DRC, hold
+                                          buffer limit 100 %      -0.284 ns slow and
+                                                                  -0.052 ns fast
+``ingress``         6        ``5bd938f``  counter clear           closed
+                                          registered
 ==================  =======  ===========  ======================  ==========================
 
 5.6 State of every block
@@ -1018,77 +1078,56 @@ those files with slang (the top module of the row and everything it reads,
 packages included) and prints ``git diff --stat`` of them, of the flow files
 and of any script the row names, between the revision of the run and the
 present one, and it says so when the row itself has changed. The state of
-every block is listed below. The changes of the blocks run before
-``594cb40`` are those that target printed against ``7123f50``, and
-``host``, ``admit``, ``cordic`` and ``axil`` were compared again with
-``594cb40`` and showed none. The other blocks were not compared again.
-The target also lists ``syn/constraint.sdc`` for every block, whose changes
-since these runs are in its comments alone.
+every block at the present revision is listed below, from that target run for
+every row against the revision of its run. Two kinds of change that it
+prints leave the netlist as it was. ``syn/constraint.sdc`` has changed in
+its comments alone since every run before ``5bd938f``, and the change to
+``rtl/seq/bk_shot_seq.sv`` since ``1ed11ff`` lies wholly inside its
+``ifndef SYNTHESIS`` assertion block. ``dsp`` also lists ``syn/config.mk``,
+whose change applies only to rows with a fifth field, and the new
+``syn/repair_limits.tcl``, which such rows call.
 
 ==================  ===========  ==========================================  ==============================
 Block               Run          Changes since the run                       State
 ==================  ===========  ==========================================  ==============================
-``axil``            ``71f3f92``  none                                        routed clean
-``hist``            ``59f5737``  none                                        routed clean
-``peak_keep``       ``2fddd17``  none                                        routed clean
-``xtalk_stream``    ``2fddd17``  none                                        routed clean
-``abort_drop``      ``b2e97cb``  none                                        routed clean
-``dma_join``        ``36f9b3a``  none                                        routed clean
-``period_track``    ``b2e97cb``  none                                        routed clean
-``host_taps``       ``243c5ec``  none                                        routed clean
-``apb``             ``36f9b3a``  none                                        routed clean
-``pileup_ambient``  ``0c66a71``  none                                        routed clean
-``dsp``             ``4566c6a``  ``syn/config.mk`` (the fifth field of a     routed clean
-                                 row) and ``syn/repair_limits.tcl`` (new),
-                                 neither of which applies to a row without
-                                 a fifth field
-``xtalk_norm``      ``d4342aa``  none                                        routed clean
-``peak_nms``        ``d4342aa``  none                                        routed clean
-``seq``             ``3e4ed1a``  none                                        routed clean
-``xtalk_control``   ``594cb40``  none                                        routed clean
-``ingress``         ``d4342aa``  none                                        routed clean at 4 channels
-``host``            ``71f3f92``  none                                        routed clean
-``peak_intake``     ``3e4ed1a``  none                                        routed clean
-``xtalk_batch``     ``594cb40``  none                                        slow setup -1.900 ns (5.5)
-``xtalk_wstore``    ``594cb40``  none                                        routed clean
-``pileup_live``     ``594cb40``  none                                        routed clean
-``dma``             ``594cb40``  none                                        hold -0.298 ns (5.5)
-``range``           ``594cb40``  none                                        hold -0.135 ns (5.5)
-``peak_echo``       ``594cb40``  none                                        routed clean
-``mfilt``           ``594cb40``  none                                        routed clean
-``xtalk_issue``     ``594cb40``  none                                        slow setup -0.124 ns (5.5)
-``ref_hist``        ``594cb40``  none                                        routed clean
-``admit``           ``71f3f92``  none                                        routed clean
-``mac``             ``594cb40``  none                                        routed clean
-``cordic``          ``71f3f92``  none                                        routed clean
+``apb``             ``36f9b3a``  comments of the SDC                         routed clean
+``axil``            ``71f3f92``  comments of the SDC                         routed clean
+``abort_drop``      ``b2e97cb``  comments of the SDC                         routed clean
+``dma_join``        ``36f9b3a``  comments of the SDC                         routed clean
+``period_track``    ``b2e97cb``  comments of the SDC                         routed clean
+``host_taps``       ``243c5ec``  comments of the SDC                         routed clean
+``pileup_ambient``  ``0c66a71``  comments of the SDC                         routed clean
+``dsp``             ``4566c6a``  comments of the SDC, ``syn/config.mk``      routed clean
+                                 and ``syn/repair_limits.tcl``
+``xtalk_norm``      ``d4342aa``  comments of the SDC                         routed clean
+``peak_nms``        ``d4342aa``  comments of the SDC                         routed clean
+``hist``            ``59f5737``  comments of the SDC                         routed clean
+``peak_keep``       ``2fddd17``  comments of the SDC                         routed clean
+``xtalk_stream``    ``2fddd17``  comments of the SDC                         routed clean
+``cordic``          ``71f3f92``  comments of the SDC                         routed clean
+``seq``             ``1ed11ff``  assertions of ``bk_shot_seq``               routed clean
+``xtalk_control``   ``2153434``  comments of the SDC                         routed clean
+``peak_intake``     ``58d6b67``  comments of the SDC                         routed clean
+``xtalk_wstore``    ``594cb40``  comments of the SDC                         routed clean
+``pileup_live``     ``594cb40``  comments of the SDC                         routed clean
+``peak_echo``       ``594cb40``  comments of the SDC                         routed clean
+``mfilt``           ``594cb40``  comments of the SDC                         routed clean
+``ref_hist``        ``594cb40``  comments of the SDC                         routed clean
+``mac``             ``594cb40``  comments of the SDC                         routed clean
+``admit``           ``5bd938f``  none                                        routed clean
+``host``            ``5bd938f``  none                                        routed clean
+``ingress``         ``5bd938f``  none                                        routed clean at 4 channels
+``xtalk_batch``     ``594cb40``  comments of the SDC                         slow setup -1.900 ns (5.5)
+``xtalk_issue``     ``594cb40``  comments of the SDC                         slow setup -0.124 ns (5.5)
+``dma``             ``2ab009e``  none                                        hold -0.284 ns slow and
+                                                                             -0.052 ns fast (5.5)
+``range``           ``594cb40``  comments of the SDC                         hold -0.135 ns slow and
+                                                                             -0.038 ns fast (5.5)
 ==================  ===========  ==========================================  ==============================
 
-The repairs of the counter clear, the rate limit and the channel enable
-changed the files of ``seq``, ``xtalk_control``, ``peak_intake``,
-``admit``, ``ingress`` and ``host``, so their rows above no longer count.
-They were run again, three at a time with ``NUM_CORES`` of 3 or 2, with
-the results below (slack in ns, slow / fast). The ``seq`` run is of
-``1ed11ff``, and the change since then to ``rtl/seq/bk_shot_seq.sv`` lies
-wholly inside its ``ifndef SYNTHESIS`` assertion block.
-
-=================  ===========  ======  ===============  ===============  ===
-Block              Revision     Cells   Setup            Hold             DRC
-=================  ===========  ======  ===============  ===============  ===
-``seq``            ``1ed11ff``  12,661  +0.522 / +5.352  +0.503 / +0.179  0
-``xtalk_control``  ``2153434``  11,217  +1.110 / +4.163  +0.509 / +0.179  0
-``admit``          ``58d6b67``  16,649  +2.142 / +8.730  +0.520 / +0.177  0
-``peak_intake``    ``58d6b67``  5,434   +1.932 / +4.362  +0.515 / +0.181  0
-=================  ===========  ======  ===============  ===============  ===
-
-``host`` at ``2153434`` routed with 0 violations but stopped in the final
-report, whose power-grid check found fill cells near x = 805 um unconnected
-to VSS (PSM-0069). ``ingress`` was stopped in detailed routing when the
-round ended. Neither has a run that counts for the present revision.
-
-Twenty-four of the 30 blocks have a clean run that counts for the present
-revision. ``xtalk_issue`` and ``xtalk_batch`` miss setup and ``range`` and
-``dma`` miss hold at their present files, and none of the four has been
-changed and run again.
+Twenty-six of the 30 blocks have a clean run that counts for the present
+revision. ``xtalk_batch`` and ``xtalk_issue`` miss setup and ``range`` and
+``dma`` miss hold at their present files.
 
 6 Gate-level runs
 =================

@@ -187,7 +187,7 @@ column with dither on.
 | Worst setup slack of `bk_dtof_sensor` at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack of `bk_dtof_sensor` before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis of `bk_dtof_sensor` at 8 channels, revision `59f5737`, and again at `1c89985` (present RTL not synthesized, known issue 23) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), runs whose block files are unchanged at the present revision, slack in ns (slow / fast) | `hist` 5,241 cells and 8 macros, setup +2.232 / +4.442, hold +0.002 / +0.053 (`59f5737`); `dsp` 7,974 cells, setup +2.252 / +7.391, hold +0.422 / +0.161 (`4566c6a`); `peak_keep` 39,329 cells, setup +0.446 / +6.574, hold +0.422 / +0.138, 1 h 35 min on 2 cores; `xtalk_stream` 32,862 cells, setup +1.371 / +4.214, hold +0.480 / +0.160, 1 h 25 min on 2 cores (both at `2fddd17`); `ingress` at 4 channels 23,382 cells, setup +1.981 / +7.156, hold +0.535 / +0.186, 1 h 10 min on 3 cores; `peak_nms` 8,952 cells, setup +5.244 / +8.500, hold +0.452 / +0.170; `xtalk_norm` 8,296 cells, setup +4.968 / +8.376, hold +0.539 / +0.187 (all three at `d4342aa`); `abort_drop` 54 cells, `period_track` 273, `host_taps` 774, `pileup_ambient` 4,740, `apb` 265 and `dma_join` 230 (the last two at `36f9b3a`), each with at least +2.9 ns setup and +0.17 ns hold at both corners; `host` 56,321 cells and 2 macros, setup +0.518 / +4.602, hold +0.046 / +0.034, 1 h 47 min on 3 cores, `admit` 16,388 cells and `cordic` 18,940 (all three at `71f3f92`), `seq` 12,772 and `peak_intake` 5,467 (both at `3e4ed1a`), `axil` 936 (`71f3f92`), and `peak_echo` 40,399, `mfilt` 30,356, `pileup_live` 24,389, `xtalk_wstore` 23,386, `ref_hist` 17,939, `mac` at 4 lanes 16,427 and `xtalk_control` 11,129 (all at `594cb40`), each with at least +0.44 ns setup and +0.03 ns hold at both corners and 29 to 54 min on 2 or 3 cores for the last seven; each with 0 DRC violations and 0 unrouted nets (section 5.4 of `doc/synthesis.rst`). The other blocks are in known issue 10 | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
+| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), the run of each block whose netlist is unchanged at the present revision (section 5.6 of `doc/synthesis.rst`), slack in ns (slow / fast) | 26 blocks with 0 DRC violations, 0 unrouted nets and positive setup and hold at both corners, among them `host` 56,244 cells and 2 macros, setup +0.837 / +3.974, hold +0.074 / +0.045, 1 h 20 min on 4 cores, `admit` 16,781 cells, setup +2.019 / +8.635, hold +0.535 / +0.187, `ingress` at 4 channels 22,752 cells, setup +1.751 / +5.545, hold +0.428 / +0.159, 2 h 40 min on 2 cores (all at `5bd938f`), `seq` 12,661 cells, setup +0.522 / +5.352 (`1ed11ff`), `xtalk_control` 11,217, setup +1.110 / +4.163 (`2153434`), `peak_intake` 5,434, setup +1.932 / +4.362 (`58d6b67`), and `hist` 5,241 cells and 8 macros with the smallest hold, +0.002 / +0.053 (`59f5737`); the figures of every run are in section 5.4. `xtalk_batch`, `xtalk_issue`, `dma` and `range` miss a slack (known issue 10) | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
 | Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 11), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` at `59f5737`; at `1c89985` the Icarus commands of `make gls` alone |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
@@ -211,7 +211,7 @@ listed below.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis of the sensor-die variant at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
 | Synthesis and timing of the host-attached variant at 32 channels | never run, because `make synth` reads only the sensor-die file list (known issue 28) | none |
-| Layout at 8 channels, block by block | 24 of 30 blocks routed clean with their files unchanged since, 4 routed with a negative setup or hold slack, `host` failed its power-grid check and `ingress` unfinished (known issue 10), with hold checked against zero only (known issue 27) | `make pnr` |
+| Layout at 8 channels, block by block | 26 of 30 blocks routed clean with their netlists unchanged since, 4 routed with a negative setup or hold slack (known issue 10), with hold checked against zero only (known issue 27) | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
 ## Known issues
@@ -276,20 +276,18 @@ review or reasoning.
    column of the record ring on the bus in the same period the read-latency
    limit is about 280 cycles, derived and not measured.
 10. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
-    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 24 have a run with every
-    net routed, no DRC violation and positive setup and hold at both
-    corners whose files are unchanged since, among them `seq`,
-    `xtalk_control`, `admit` and `peak_intake` at the present RTL. The
-    earlier runs of `host` and `ingress` no longer count. `host` at the
-    present RTL routed with 0 violations but failed the power-grid check of
-    the final report (fill cells unconnected to VSS, PSM-0069), and the run
-    of `ingress` was stopped unfinished. Four routed with no DRC violation
-    but miss a slack at revision `594cb40`: `xtalk_batch` (slow setup
-    -1.900 ns), `xtalk_issue` (slow setup -0.124 ns), `dma` (hold -0.298 ns
-    slow, -0.058 ns fast) and `range` (hold -0.135 ns slow, -0.038 ns
-    fast); their paths have not been read. The split leaves the paths,
-    clock skew and hold between blocks untimed (each side is held to its
-    own port budget). `bk_mac_arb` holds 190,743 cells at 32 lanes, so its
+    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 26 have a run with every net
+    routed, no DRC violation and positive setup and hold at both corners
+    whose netlist is unchanged since (section 5.6). Four routed
+    with no DRC violation but miss a slack: `xtalk_batch` (slow setup
+    -1.900 ns) and `xtalk_issue` (slow setup -0.124 ns) at revision
+    `594cb40`, whose paths have not been read, `range` (hold -0.135 ns
+    slow, -0.038 ns fast) at `594cb40`, and `dma` (hold -0.284 ns slow,
+    -0.052 ns fast) at `2ab009e`, on six data pins of an export buffer
+    macro, each driven straight from a flop, after a repair to a 0.4 ns
+    margin that the routed wires undid. The split leaves the paths, clock
+    skew and hold between blocks untimed (each side is held to its own
+    port budget). `bk_mac_arb` holds 190,743 cells at 32 lanes, so its
     block runs at 4 lanes. The 0 ns minimum delay on `i_rst_n` makes hold
     repair buffer the reset of every block.
 11. The gate-level runs are of earlier netlists. The top-level test runs
@@ -469,21 +467,21 @@ review or reasoning.
     0, and a set flag is produced only in the sequencer's unit test
     `boundary_hold`. The port check of held boundaries sees nothing where
     the rate limit holds a period's first column (one or two columns).
-27. Sign-off checks hold only against zero, with 0.05 ns of hold
+27. Sign-off takes hold slack only against 0 ns, with 0.05 ns of hold
     uncertainty and no derate or on-chip variation (`syn/constraint.sdc`,
     `syn/report.py`). `HOLD_SLACK_MARGIN` 0.2 in `syn/config.mk` is a target
-    that the flow's hold repair aims at, not a checked margin. The last runs
-    of 22 of the 26 clean blocks fall short of it (section 5.4 of
-    `doc/synthesis.rst`): `hist` +0.002 ns slow, on the write data of an
-    SRAM macro, and +0.053 ns fast, `host` +0.046 ns slow and +0.034 ns
+    that the flow's hold repair aims at, not a checked margin. The runs that
+    count for 22 of the 26 clean blocks fall short of it (section 5.4
+    of `doc/synthesis.rst`): `hist` +0.002 ns slow, on the write data of an
+    SRAM macro, and +0.053 ns fast, `host` +0.074 ns slow and +0.045 ns
     fast, and at the fast corner `mac` +0.115, `peak_keep` +0.138,
-    `peak_echo` +0.153, `xtalk_stream` +0.160, `dsp` +0.161, `mfilt`
-    +0.162, `seq` +0.166, `peak_nms` +0.170, `pileup_live` +0.171, `cordic`
-    +0.175, `peak_intake` +0.180, `xtalk_control` +0.182, `admit` and
-    `ref_hist` +0.184, `xtalk_wstore` +0.185, `ingress` +0.186,
-    `xtalk_norm` +0.187, `pileup_ambient` +0.191, `axil` +0.192 and
-    `abort_drop` +0.196 ns. `dma` and `range` miss hold (known issue 10),
-    and the hold slack of `xtalk_batch` and `xtalk_issue` is not recorded.
+    `peak_echo` +0.153, `ingress` +0.159, `xtalk_stream` +0.160, `dsp` +0.161, `mfilt`
+    +0.162, `peak_nms` +0.170, `pileup_live` +0.171, `cordic` +0.175, `seq`
+    and `xtalk_control` +0.179, `peak_intake` +0.181, `ref_hist` +0.184,
+    `xtalk_wstore` +0.185, `admit` and `xtalk_norm` +0.187,
+    `pileup_ambient` +0.191, `axil` +0.192 and `abort_drop` +0.196 ns.
+    `dma` and `range` miss hold (known issue 10), and the hold slack of
+    `xtalk_batch` and `xtalk_issue` is not recorded.
 28. The host-attached variant `bk_dtof_host` has never been synthesized
     or timed, so the requirement that the full-size design be synthesized
     and timed is met for the sensor-die variant alone. `make synth` reads
