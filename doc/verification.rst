@@ -1853,25 +1853,9 @@ Files                                          Tasks  Description
 The DMA proofs include the order of the status write-backs of both rings and
 their place after the data responses of their own jobs (``dma_wback.sby``).
 
-The last run in which each task passed is listed below, with the files it
-reads that have changed since. A task with changed files has not been run on
-the present files. The runs of ``.ci/run`` called ``make formal``, and the
-others called each task alone with ``sby -f``.
-
-===================================================  =====  ===========  ===========  ================================
-Tasks                                                Count  Revision     Run          Files changed since
-===================================================  =====  ===========  ===========  ================================
-``hist.sby``, ``hist_bmc.sby``, ``recbuf.sby``       4      ``3e4ed1a``  ``.ci/run``  none
-``dma_port.sby``, ``dma_wback.sby``                  7      ``3e4ed1a``  ``.ci/run``  none
-``dma_owner.sby``                                    5      ``3e4ed1a``  ``.ci/run``  ``bk_dma_regs``
-``admit.sby``, all tasks but ``notkept``             7      ``3e4ed1a``  ``.ci/run``  ``bk_admit``, ``bk_admit_lane``,
-                                                                                      ``bk_admit_formal``
-``admit.sby``, task ``notkept``                      1      ``d7f6538``  alone        ``bk_admit``, ``bk_admit_lane``
-``ingress_count``, ``admit_count``                   2      ``f1e567e``  alone        none
-``host_count``, ``dma_count``                        2      ``f1e567e``  alone        none
-``seq_count``                                        1      ``f45f642``  alone        ``bk_shot_seq`` (assertions),
-                                                                                      ``bk_count_fv``
-===================================================  =====  ===========  ===========  ================================
+All 29 tasks passed in the ``make formal`` stage of ``.ci/run`` on a clean
+clone of revision ``2ab009e``, which holds the registered counter clear and its
+proof harnesses.
 
 ``make formal`` alone, with the 23 tasks of revision ``3d5cdf3``, took 2 min
 58 s of wall time and 7.3 CPU-min at that revision, four at a time on a
