@@ -388,11 +388,13 @@ beat arrives from half 1 of the MAC array.
 =====  ==================================================================
 Cycle  Step
 =====  ==================================================================
-t      the batch rounds the lane results to ``(g x + 2^14) >>> 15``
-t + 1  the batch drives ``o_wr_en``, the channel, the tap group and the
-       rounded values from flops, and the store takes them into its update
-       register. After the last group of a pair the pending bit of its
-       channel clears at the end of the cycle.
+t      the batch registers each lane result as ``(g x) >>> 15`` and its
+       bit 14
+t + 1  the batch drives ``o_wr_en``, the channel and the tap group from
+       flops, and the rounded values ``(g x + 2^14) >>> 15`` as the
+       registered part plus its bit, and the store takes them into its
+       update register. After the last group of a pair the pending bit of
+       its channel clears at the end of the cycle.
 t + 2  the store reads the word of the channel in its update register, adds
        the values to the taps of the group, clamps them to Q1.14 and writes
        the word at the end of the cycle

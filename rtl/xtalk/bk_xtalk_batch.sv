@@ -174,7 +174,7 @@ module bk_xtalk_batch
   // filter result
   /* verilator lint_off UNUSEDSIGNAL */
   xt_tag_t result_tag;
-  logic [SUM_W:0] y_biased;
+  logic [SUM_W-1:0] result_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   logic    filt_result;
   logic    upd_result;
@@ -228,24 +228,31 @@ module bk_xtalk_batch
   // Error and step
   // ==========================================================================
 
-  // stage 1: y = (sum + 2^13) >>> 14 and the d value of the result
+  // stage 1: sum >>> 14, its rounding bit and the d value of the result
+  //
+  // The array's sum arrives late in the cycle under the port budget, so the
+  // rounding of y = (sum + 2^13) >>> 14 is left to the carry of the next
+  // stage's difference instead of an adder behind the port.
   logic        [     D_W-1:0] result_d;
   logic                       err_valid_r;
   logic        [    CH_W-1:0] err_ch_r;
   sample_t                    err_sample_r;
-  logic signed [Y_FULL_W-1:0] err_y_r;
+  logic signed [Y_FULL_W-2:0] err_y_r;
+  logic                       err_round_r;
   logic        [     D_W-1:0] err_d_r;
+  logic        [     Q_W-1:0] err_quot;
+  logic        [     Z_W-1:0] err_shift;
 
-  assign y_biased = {i_mac_sum0[SUM_W-1], i_mac_sum0} + (SUM_W + 1)'(1 << (W_FRAC - 1));
-  assign result_d = flight_pop_r ? i_d_rd_data[1] : i_d_rd_data[0];
+  assign result_sum = i_mac_sum0;
+  assign result_d   = flight_pop_r ? i_d_rd_data[1] : i_d_rd_data[0];
 
-  // stage 2: e = sat16(d - y)
+  // stage 2: e = sat16(d - y), and the step factors of the sample
   localparam int DIFF_W = Y_FULL_W + 1;
 
   logic signed [DIFF_W-1:0] diff;
   lambda_t                  err;
 
-  assign diff = DIFF_W'($signed(err_d_r)) - DIFF_W'(err_y_r);
+  assign diff = DIFF_W'($signed(err_d_r)) - DIFF_W'(err_y_r) - DIFF_W'(err_round_r);
 
   always_comb begin
     if (diff[DIFF_W-1:LAMBDA_W-1] == '0 || diff[DIFF_W-1:LAMBDA_W-1] == '1) begin
@@ -259,6 +266,13 @@ module bk_xtalk_batch
   logic        [    CH_W-1:0] step_ch_r;
   sample_t                    step_sample_r;
   lambda_t                    step_err_r;
+  logic        [     Q_W-1:0] step_quot_r;
+  logic        [     Z_W-1:0] step_shift_r;
+
+  // The factors are selected a stage ahead of the product, so that the
+  // multiplier starts from flops rather than from the ports.
+  assign err_quot  = i_quot[err_sample_r];
+  assign err_shift = i_shift[err_sample_r];
 
   // stage 3: v = q_i * e
   logic                       prod_valid_r;
@@ -311,15 +325,18 @@ module bk_xtalk_batch
   always_ff @(posedge i_clk) begin
     err_ch_r       <= result_tag.ch;
     err_sample_r   <= result_tag.sample;
-    err_y_r        <= $signed(y_biased[SUM_W:W_FRAC]);
+    err_y_r        <= $signed(result_sum[SUM_W-1:W_FRAC]);
+    err_round_r    <= result_sum[W_FRAC-1];
     err_d_r        <= result_d;
     step_ch_r      <= err_ch_r;
     step_sample_r  <= err_sample_r;
     step_err_r     <= err;
+    step_quot_r    <= err_quot;
+    step_shift_r   <= err_shift;
     prod_ch_r      <= step_ch_r;
     prod_sample_r  <= step_sample_r;
-    prod_r         <= $signed({1'b0, i_quot[step_sample_r]}) * step_err_r;
-    prod_shift_r   <= i_shift[step_sample_r];
+    prod_r         <= $signed({1'b0, step_quot_r}) * step_err_r;
+    prod_shift_r   <= step_shift_r;
     round_ch_r     <= prod_ch_r;
     round_sample_r <= prod_sample_r;
     round_r        <= shifted;
@@ -396,12 +413,15 @@ module bk_xtalk_batch
   // ==========================================================================
 
   // (g * x + 2^14) >>> 15 for the taps of one group, added and clamped in
-  // the weight store
+  // the weight store. The lanes arrive late in the cycle under the port
+  // budget, so they are registered as x >>> 15 and its rounding bit, and the
+  // increment runs behind the flops.
   logic                                write_valid_r;
   logic        [CH_W-1:0]              write_ch_r;
   group_t                              write_group_r;
   logic                                write_last_r;
-  logic signed [HALF-1:0][DELTA_W-1:0] write_delta_r;
+  logic signed [HALF-1:0][DELTA_W-1:0] write_high_r;
+  logic        [HALF-1:0]              write_round_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -417,20 +437,21 @@ module bk_xtalk_batch
       write_group_r <= meta_group_r[meta_rd_r];
       write_last_r  <= meta_last_r[meta_rd_r];
       for (int l = 0; l < HALF; l++) begin
-        /* verilator lint_off UNUSEDSIGNAL */
-        logic [MAC_ACC_W:0] biased;
-        /* verilator lint_on UNUSEDSIGNAL */
-        biased = {i_mac_lane[HALF+l][MAC_ACC_W-1], i_mac_lane[HALF+l]}
-                 + (MAC_ACC_W + 1)'(1 << (W_FRAC));
-        write_delta_r[l] <= DELTA_W'($signed(biased[MAC_ACC_W:W_FRAC+1]));
+        write_high_r[l]  <= i_mac_lane[HALF+l][W_FRAC+DELTA_W:W_FRAC+1];
+        write_round_r[l] <= i_mac_lane[HALF+l][W_FRAC];
       end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < HALF; l++) begin
+      o_wr_delta[l] = write_high_r[l] + DELTA_W'(write_round_r[l]);
     end
   end
 
   assign o_wr_en    = write_valid_r;
   assign o_wr_ch    = write_ch_r;
   assign o_wr_group = write_group_r;
-  assign o_wr_delta = write_delta_r;
 
   always_comb begin
     pending_clear = '0;
@@ -494,6 +515,12 @@ module bk_xtalk_batch
   start_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !run_r)
   else $error("batch restarted while running");
+
+  // The step factors are read a cycle before the product takes them.
+  steps_settled_for_product :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step_valid_r |-> step_quot_r == i_quot[step_sample_r] && step_shift_r == i_shift[step_sample_r])
+  else $error("normalized step changed between its read and the product");
 
   // Channels of the pairs in every stage from the filter slot to the write
   // register, with the filter and update beats in the MAC array. The store
