@@ -101,6 +101,12 @@ proc worst_slacks { } {
 # Repair passes
 # -----------------------------------------------------------------------------
 
+# The flow clears HOLD_SLACK_MARGIN before detailed routing, so the repair
+# aims at 0 ns unless the block's row sets POST_ROUTE_HOLD_MARGIN (ns).
+if { [info exists ::env(POST_ROUTE_HOLD_MARGIN)] } {
+  set ::env(HOLD_SLACK_MARGIN) $::env(POST_ROUTE_HOLD_MARGIN)
+}
+
 define_process_corner -ext_model_index 0 X
 
 for { set pass 1 } { $pass <= $repair_passes } { incr pass } {
