@@ -308,8 +308,8 @@ Block               Top module             Parameters           Core    Cells   
 ``cordic``          ``bk_cordic_ln``       TAG_W 63             45 %    14,376      0       172
 ``pileup_live``     ``bk_pileup_live``     NUM_CH 8             45 %    17,004      0       1,091
 ``range``           ``bk_range``           NUM_CH 8             40 %    17,689      2       1,912
-``mfilt``           ``bk_mfilt``           LANES 32             45 %    18,127      0       3,533
-``xtalk_issue``     ``bk_xtalk_issue``     LANES 32             45 %    18,599      0       3,882
+``mfilt``           ``bk_mfilt``           LANES 32             35 %    18,127      0       3,533
+``xtalk_issue``     ``bk_xtalk_issue``     LANES 32             35 %    18,599      0       3,882
 ``peak_echo``       ``bk_peak_echo``       NUM_CH 8             45 %    31,428      0       1,731
 ``peak_keep``       ``bk_peak_keep``       none                 45 %    35,848      0       1,026
 ``host``            ``bk_host``            NUM_CH 8             40 %    36,338      2       5,821
@@ -422,7 +422,9 @@ Macro power             Metal5 stripes over each macro pick up its Metal4
                         the TopMetal1 core stripes (``syn/pdn.tcl``)
 Pin spacing             one routing track, because several blocks carry
                         2,000 to 6,000 port bits (5.1)
-Hold repair margin      0.2 ns, a target of the repair, not checked
+Hold repair margin      0.2 ns, a target of the repair, not checked, and
+                        0 ns in the repair after detailed routing (0.1 ns
+                        in ``range``)
 Hold buffer limit       the resizer's 20 % of the block's instances, 100 %
                         in ``axil``, ``xtalk_batch``, ``host_taps``,
                         ``pileup_ambient``, ``peak_intake``, ``mfilt``
@@ -493,6 +495,24 @@ blocks have one.
 * ``axil`` (``PRE_IO_PLACEMENT_TCL``). ``syn/pins_apart.tcl`` spaces its
   197 pins by two routing tracks, because with one track its clock wire
   left two Metal2 spacing violations against the pins beside ``i_clk``.
+* ``range``, ``dma`` and ``xtalk_issue`` (``POST_DETAIL_ROUTE_TCL``).
+  ``syn/post_route_repair.tcl`` runs at the end of detailed routing, in the
+  same process. It extracts the routed block with the platform's RCX rules,
+  as the final report does, and when a setup or hold slack is negative it
+  repairs both on those parasitics, legalizes the placement and routes again
+  every net whose pins, cells or cell positions changed. A second pass
+  extracts the result and repeats the repair if a slack is still negative,
+  and the final report measures the block after it. The flow clears the
+  margins of the earlier repairs before detailed routing, so this repair
+  aims at 0 ns unless the row sets ``POST_ROUTE_HOLD_MARGIN``. ``range``
+  sets 0.1 ns, because at 0 ns it ended at -0.010 ns once the repaired nets
+  were routed again (the repair estimates its new nets from global routes).
+  The repair after global routing works on estimated wires.
+  The hold time of an SRAM data pin falls at the slow corner from about
+  0.9 ns to 0.4 ns as its data slew grows (the kit's Liberty views), and the
+  routed wires of ``range`` and ``dma`` gave sharper edges at data pins fed
+  straight from flops than the estimate, so both lost their margin there.
+  ``xtalk_issue`` lost 0.124 ns of setup in the same step (section 5.5).
 
 The flow itself stops on any unrouted net. The routed block is then timed by
 ``syn/sta.tcl`` with its extracted parasitics and propagated clocks at both
@@ -546,6 +566,16 @@ The blocks were run in four groups, each on a clean clone of its revision.
   ``nice -n 10``. ``71f3f92`` changes only the rows of unfinished blocks
   and of ``axil`` against ``3e4ed1a``, and ``6dae1bf`` only
   ``bk_dma_regs`` against ``71f3f92``.
+* ``xtalk_batch`` at ``e19a936``, ``dma`` at ``29f913b`` and
+  ``xtalk_issue`` at ``5d5ef15``, three blocks at a time with ``NUM_CORES``
+  of 2 or 3, at most 7 cores in all, beside only unit tests, lint and two
+  short runs of the repair step of section 5.3 (one on ``apb``, one on a
+  copy of the routed ``range``). Their times are the sums of the step logs,
+  as for the rows from ``seq`` at ``1ed11ff`` on. ``range`` at ``9e7e969``
+  ran alone with ``NUM_CORES=7`` from detailed routing on, on the global
+  routing of its run at ``29f913b``, whose steps read nothing that changed
+  between the two revisions. Its times are those of its run at
+  ``29f913b`` up to global routing plus the steps from detailed routing on.
 
 The results are listed below. Slack is in ns, times are in hours and
 minutes, and memory is in MB.
@@ -595,6 +625,10 @@ Block               Revision     Cells   Cell um2  Slow setup  Slow hold  Fast s
 ``admit``           ``5bd938f``  16,781  282,088   +2.019      +0.535     +8.635      +0.187     0    0         1:56  1:56  983
 ``dma``             ``2ab009e``  21,767  350,011   +0.456      -0.284     +4.060      -0.052     0    0         0:44  2:29  1,704
 ``ingress``         ``5bd938f``  22,752  317,821   +1.751      +0.428     +5.545      +0.159     0    0         2:40  5:05  1,742
+``xtalk_batch``     ``e19a936``  13,002  211,848   +3.249      +0.534     +7.734      +0.189     0    0         0:59  1:51  1,106
+``xtalk_issue``     ``5d5ef15``  31,462  496,520   +0.217      +0.528     +4.027      +0.182     0    0         1:28  3:54  2,351
+``dma``             ``29f913b``  21,773  350,108   +0.456      +0.003     +4.060      +0.063     0    0         1:36  3:03  1,632
+``range``           ``9e7e969``  25,409  362,330   +0.179      +0.064     +4.264      +0.048     0    0         0:41  3:04  2,252
 ==================  ===========  ======  ========  ==========  =========  ==========  =========  ===  ========  ====  ====  ======
 
 The run of ``host`` (its seventh attempt, section 5.5) ran from start to end
@@ -644,13 +678,14 @@ takes hold slack only against 0 ns (section 3). The blocks whose run that
 counts at the present revision (section 5.6) has less than 0.2 ns of hold
 slack at either corner are listed below, in ns. Of the other clean blocks,
 ``apb``, ``dma_join``, ``period_track`` and ``host_taps`` have at least
-0.206 ns at both corners. ``dma`` and ``range`` miss hold (section 5.5),
-and the hold slack of ``xtalk_batch`` and ``xtalk_issue`` is not recorded.
+0.206 ns at both corners.
 
 ==================  ===========  =========  =========
 Block               Revision     Slow hold  Fast hold
 ==================  ===========  =========  =========
 ``hist``            ``59f5737``  +0.002     +0.053
+``dma``             ``29f913b``  +0.003     +0.063
+``range``           ``9e7e969``  +0.064     +0.048
 ``host``            ``5bd938f``  +0.074     +0.045
 ``mac``             ``594cb40``  +0.276     +0.115
 ``peak_keep``       ``2fddd17``  +0.422     +0.138
@@ -665,10 +700,12 @@ Block               Revision     Slow hold  Fast hold
 ``seq``             ``1ed11ff``  +0.503     +0.179
 ``xtalk_control``   ``2153434``  +0.509     +0.179
 ``peak_intake``     ``58d6b67``  +0.515     +0.181
+``xtalk_issue``     ``5d5ef15``  +0.528     +0.182
 ``ref_hist``        ``594cb40``  +0.521     +0.184
 ``xtalk_wstore``    ``594cb40``  +0.527     +0.185
 ``admit``           ``5bd938f``  +0.535     +0.187
 ``xtalk_norm``      ``d4342aa``  +0.539     +0.187
+``xtalk_batch``     ``e19a936``  +0.534     +0.189
 ``pileup_ambient``  ``0c66a71``  +0.551     +0.191
 ``axil``            ``71f3f92``  +0.521     +0.192
 ``abort_drop``      ``b2e97cb``  +0.544     +0.196
@@ -871,9 +908,44 @@ are data pins of the first export buffer macro (``A_DIN[0]`` to
 ``A_DIN[7]`` of ``u_export/u_buf``), each driven by a flop of the export
 tap (``tap_hist_r``) with no logic between. The repair before routing
 reached its margin on these paths, so the loss appears only with the
-routed wires and clock tree at the macro. A hold buffer set by hand on
-these eight nets, or a register stage with a delayed clock, has not been
-tried.
+routed wires and clock tree at the macro.
+
+Runs of ``dma``, ``range`` and ``xtalk_batch`` at ``9020530`` gave the same
+figures as their last attempts, and their reports were read.
+
+* ``range`` missed hold on 16 endpoints at the slow corner and 13 at the
+  fast, all data pins of one echo list macro
+  (``u_list/g_row[0].g_col[0]``, one on ``g_col[1]``), each driven
+  straight from a bit of ``pending_r``. ``dma`` missed it on its six export
+  buffer pins as before. The SRAM Liberty views set the hold time of a data
+  pin from the data slew, about 0.9 ns for a sharp edge and 0.4 ns for a
+  slow one at the slow corner, so the repair after global routing, which
+  saw slower edges on its estimated wires, stopped short. Both blocks now
+  repair again on the extracted wires after detailed routing (section 5.3).
+  ``dma`` closed with that repair at 0 ns. ``range`` ended at -0.010 ns
+  slow and -0.003 ns fast, after its second pass had routed 9 nets again
+  without a third extraction, so its row now sets a margin of 0.1 ns.
+  A copy of the routed ``range``, loaded in a new process, could not be
+  routed again, because the detailed router refused the patch shapes of the
+  existing wires as non-orthogonal (DRT-1010), so the step runs inside the
+  detailed routing step, where it routed a probe on ``apb`` with 47 added
+  hold buffers to 0 violations.
+* ``xtalk_batch`` missed setup on five endpoints, all bits of the weight
+  update, from ``i_mac_lane`` through two hold delay cells, the incrementer
+  of the rounding ``(g x + 2^14) >>> 15`` and two more delay cells to the
+  update register. The inputs arrive at 30 % of the period, and the same
+  input bits reach the register through short paths as well, so hold repair
+  put its delay cells on the long path too. The global routing estimate
+  gave +0.00 ns and the routed wires -1.900 ns. The batch now registers
+  ``x >>> 15`` and bit 14 and adds them behind the flops, the rounding bit
+  of ``y`` goes into the carry of the following difference, and the step
+  factors of a sample are selected a stage ahead of the product (canceller
+  description, section 3.4). Results and latency are unchanged, and the
+  next run closed with +3.249 ns.
+* ``xtalk_issue`` runs the repair after detailed routing as well. Its run
+  at ``5d5ef15``, with the RTL of its earlier attempts, reached -0.124 ns
+  at the slow corner after routing, and the repair took it to +0.217 ns
+  with three nets routed again.
 
 The attempts are listed below. The revisions marked as not recorded were
 runs of the branch that made the change, before it was merged.
@@ -1067,6 +1139,18 @@ Block               Attempt  Revision     Change                  Result
                                                                   -0.052 ns fast
 ``ingress``         6        ``5bd938f``  counter clear           closed
                                           registered
+``xtalk_batch``     7        ``e19a936``  rounding and step       closed
+                                          select off the input
+                                          ports
+``xtalk_issue``     4        ``5d5ef15``  timing repair after     closed
+                                          detailed routing
+``dma``             4        ``29f913b``  timing repair after     closed
+                                          detailed routing
+``range``           6        ``29f913b``  timing repair after     routed, 0 DRC, hold
+                                          detailed routing        -0.010 ns slow and
+                                                                  -0.003 ns fast
+``range``           7        ``9e7e969``  hold margin 0.1 ns      closed
+                                          after detailed routing
 ==================  =======  ===========  ======================  ==========================
 
 5.6 State of every block
@@ -1117,17 +1201,16 @@ Block               Run          Changes since the run                       Sta
 ``admit``           ``5bd938f``  none                                        routed clean
 ``host``            ``5bd938f``  none                                        routed clean
 ``ingress``         ``5bd938f``  none                                        routed clean at 4 channels
-``xtalk_batch``     ``594cb40``  comments of the SDC                         slow setup -1.900 ns (5.5)
-``xtalk_issue``     ``594cb40``  comments of the SDC                         slow setup -0.124 ns (5.5)
-``dma``             ``2ab009e``  none                                        hold -0.284 ns slow and
-                                                                             -0.052 ns fast (5.5)
-``range``           ``594cb40``  comments of the SDC                         hold -0.135 ns slow and
-                                                                             -0.038 ns fast (5.5)
+``xtalk_batch``     ``e19a936``  none                                        routed clean
+``xtalk_issue``     ``5d5ef15``  ``syn/post_route_repair.tcl`` (b)             routed clean
+``dma``             ``29f913b``  ``syn/post_route_repair.tcl`` (b)             routed clean
+``range``           ``9e7e969``  none                                        routed clean
 ==================  ===========  ==========================================  ==============================
 
-Twenty-six of the 30 blocks have a clean run that counts for the present
-revision. ``xtalk_batch`` and ``xtalk_issue`` miss setup and ``range`` and
-``dma`` miss hold at their present files.
+All 30 blocks have a clean run that counts for the present revision. The
+change to ``syn/post_route_repair.tcl`` marked (b) only reads
+``POST_ROUTE_HOLD_MARGIN``, which the rows of ``dma`` and ``xtalk_issue``
+do not set, so their flow is the one of their runs.
 
 6 Gate-level runs
 =================
@@ -1231,12 +1314,10 @@ The following checks have not been run or do not yet pass.
   netlists are of ``59f5737`` (both channel counts) and ``1c89985`` (8
   channels), and the README's known issue 23 lists what the present RTL
   changes since.
-* Twenty-six of the 30 blocks pass layout at their present files
-  (section 5.6). ``xtalk_batch`` and ``xtalk_issue`` miss setup, and
-  ``range`` and ``dma`` miss hold (section 5.5).
-* Hold is signed off against 0 ns only, and 22 of the 26 clean blocks have
-  less than the repair's target of 0.2 ns at one corner or both
-  (section 5.4).
+* Every block passes layout at its present files (section 5.6), but the
+  runs are of several revisions, and ``make pnr`` has not been run whole.
+* Hold is signed off against 0 ns only, and 26 of the 30 blocks have less
+  than the repair's target of 0.2 ns at one corner or both (section 5.4).
 * The MAC array holds about 5,900 cells per lane, which is the main reason
   the 8-channel netlist is far above 40,000 cells and why its block runs at
   4 lanes.

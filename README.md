@@ -126,6 +126,21 @@ cocotbext-axi, NumPy, pytest) into `build/venv` and runs `make ci`.
 
 `.ci/run` installs lcov and ccache from Debian when they are missing.
 
+The 8-channel netlist holds about 577,000 cells, far above the 40,000 past
+which the requirements allow a layout at reduced sizes or unit by unit, so
+`make pnr` lays out the design unit by unit. It runs the stock OpenROAD flow
+on the 30 rows of `syn/blocks.txt` one after another, each from
+`syn/config.mk` and `syn/constraint.sdc`, and fails at the end if any block
+has an unrouted net, a router DRC violation or a negative setup or hold
+slack at the slow or fast corner. A block is a unit, a submodule of a unit,
+or a unit at a reduced size: `ingress` at 4 channels, one admission engine
+and one histogram engine of 4 channels (the second of each is the same
+module at another channel base), the MAC array at 4 lanes and the even
+logarithm lane of the pile-up unit. The DMA, the AXI4-Lite slave and
+`dma_join` come from the host-attached file list. Section 5.1 of
+`doc/synthesis.rst` names the block of every unit and of every copy that is
+not laid out.
+
 ## Measured results
 
 The figures below come from real runs of the make target named. The
@@ -187,17 +202,18 @@ column with dither on.
 | Worst setup slack of `bk_dtof_sensor` at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
 | Worst hold slack of `bk_dtof_sensor` before the clock tree, 32 channels, slow and fast corner | -0.622 ns and -0.250 ns (macro and port inputs fed straight from flops, left to the layout's hold repair) | `make synth` |
 | Synthesis of `bk_dtof_sensor` at 8 channels, revision `59f5737`, and again at `1c89985` (present RTL not synthesized, known issue 23) | 576,844 and 578,390 cells, 55,751 and 55,755 flops, 21 macros, 8.00 mm2 of cells plus 4.98 mm2 of macros at `59f5737`, no latch, setup +3.706 ns and +5.036 ns (slow / fast) in both, 1 h 21 min and 1 h 11 min, 2.07 GB peak | `make -C syn synth NUM_CH=8` |
-| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), the run of each block whose netlist is unchanged at the present revision (section 5.6 of `doc/synthesis.rst`), slack in ns (slow / fast) | 26 blocks with 0 DRC violations, 0 unrouted nets and positive setup and hold at both corners, among them `host` 56,244 cells and 2 macros, setup +0.837 / +3.974, hold +0.074 / +0.045, 1 h 20 min on 4 cores, `admit` 16,781 cells, setup +2.019 / +8.635, hold +0.535 / +0.187, `ingress` at 4 channels 22,752 cells, setup +1.751 / +5.545, hold +0.428 / +0.159, 2 h 40 min on 2 cores (all at `5bd938f`), `seq` 12,661 cells, setup +0.522 / +5.352 (`1ed11ff`), `xtalk_control` 11,217, setup +1.110 / +4.163 (`2153434`), `peak_intake` 5,434, setup +1.932 / +4.362 (`58d6b67`), and `hist` 5,241 cells and 8 macros with the smallest hold, +0.002 / +0.053 (`59f5737`); the figures of every run are in section 5.4. `xtalk_batch`, `xtalk_issue`, `dma` and `range` miss a slack (known issue 10) | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
+| Layout at 8 channels, 30 blocks (`syn/blocks.txt`), the run of each block whose netlist is unchanged at the present revision (section 5.6 of `doc/synthesis.rst`), slack in ns (slow / fast) | 30 blocks with 0 DRC violations, 0 unrouted nets and positive setup and hold at both corners, among them `host` 56,244 cells and 2 macros, setup +0.837 / +3.974, hold +0.074 / +0.045, 1 h 20 min on 4 cores, `admit` 16,781 cells, setup +2.019 / +8.635, hold +0.535 / +0.187, `ingress` at 4 channels 22,752 cells, setup +1.751 / +5.545, hold +0.428 / +0.159, 2 h 40 min on 2 cores (all at `5bd938f`), `seq` 12,661 cells, setup +0.522 / +5.352 (`1ed11ff`), `xtalk_control` 11,217, setup +1.110 / +4.163 (`2153434`), `peak_intake` 5,434, setup +1.932 / +4.362 (`58d6b67`), and `hist` 5,241 cells and 8 macros with the smallest hold, +0.002 / +0.053 (`59f5737`); the figures of every run are in section 5.4. The four blocks that missed a slack before now close: `xtalk_batch` 13,002 cells, setup +3.249 / +7.734 (`e19a936`), `xtalk_issue` 31,462 cells, setup +0.217 / +4.027 (`5d5ef15`), `dma` 21,773 cells and 2 macros, hold +0.003 / +0.063 (`29f913b`), and `range` 25,409 cells and 2 macros, hold +0.064 / +0.048 (`9e7e969`) | `make -C syn pnr BLOCK=name`, `make -C syn block-diff` |
 | Gate-level reset of the 8-channel netlists of revisions `59f5737` and `1c89985` from unknown state (known issue 11), Icarus with the kit's cell and SRAM models | 450 checks passed: trigger, column, ready, response, tvalid, tlast and interrupt outputs known from the third reset cycle, `o_pready` low in reset, ID and DITHER read back | `make gls` at `59f5737`; at `1c89985` the Icarus commands of `make gls` alone |
 | Top-level test on the same netlist, Verilator with the cells' Liberty functions and the kit's SRAM models, zero delay | `test_quiet_scene`: 3 columns, 24 of 24 beats equal to the model, counters and canceller weights equal; 55 min and 6.16 GB peak for a run that built everything beside eight layout runs | `make gls` |
 
 ## Release
 
-Release 1.0 is not made. Its gate needs every block of `make pnr` routed
-with no DRC violation and no negative slack at both corners, and 4 of the
-30 blocks have no such run on their present files (known issue 10). The
-present RTL has also not been synthesized at 32 or 8 channels or simulated
-at gate level (known issues 11 and 23), and the host-attached variant has
+Release 1.0 is not made. Every block of `make pnr` has a run on its present
+files with no DRC violation and no negative slack at both corners, but the
+blocks ran one at a time over several revisions, and `make pnr` has not
+been run whole here (known issue 10). The present RTL has not been
+synthesized at 32 or 8 channels or simulated at gate level (known issues 11
+and 23), and the host-attached variant has
 never been synthesized or timed (known issue 28). The state of each check is
 listed below.
 
@@ -211,7 +227,7 @@ listed below.
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis of the sensor-die variant at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
 | Synthesis and timing of the host-attached variant at 32 channels | never run, because `make synth` reads only the sensor-die file list (known issue 28) | none |
-| Layout at 8 channels, block by block | 26 of 30 blocks routed clean with their netlists unchanged since, 4 routed with a negative setup or hold slack (known issue 10), with hold checked against zero only (known issue 27) | `make pnr` |
+| Layout at 8 channels, block by block | 30 of 30 blocks routed clean with their netlists unchanged since (known issue 10), with hold checked against zero only (known issue 27) | `make pnr` |
 | Gate-level reset and top-level test, 8 channels | passed on the netlist of revision `59f5737`, the reset check also on `1c89985`; the present RTL not simulated | `make gls` |
 
 ## Known issues
@@ -275,21 +291,18 @@ review or reasoning.
    export the limit is lower, and it has not been measured. With a zoom
    column of the record ring on the bus in the same period the read-latency
    limit is about 280 cycles, derived and not measured.
-10. Layout is not complete (`make -C syn pnr BLOCK=name`, sections 5.4 to
-    5.6 of `doc/synthesis.rst`). Of the 30 blocks, 26 have a run with every net
-    routed, no DRC violation and positive setup and hold at both corners
-    whose netlist is unchanged since (section 5.6). Four routed
-    with no DRC violation but miss a slack: `xtalk_batch` (slow setup
-    -1.900 ns) and `xtalk_issue` (slow setup -0.124 ns) at revision
-    `594cb40`, whose paths have not been read, `range` (hold -0.135 ns
-    slow, -0.038 ns fast) at `594cb40`, and `dma` (hold -0.284 ns slow,
-    -0.052 ns fast) at `2ab009e`, on six data pins of an export buffer
-    macro, each driven straight from a flop, after a repair to a 0.4 ns
-    margin that the routed wires undid. The split leaves the paths, clock
-    skew and hold between blocks untimed (each side is held to its own
-    port budget). `bk_mac_arb` holds 190,743 cells at 32 lanes, so its
-    block runs at 4 lanes. The 0 ns minimum delay on `i_rst_n` makes hold
-    repair buffer the reset of every block.
+10. Every one of the 30 layout blocks has a run with every net routed, no
+    DRC violation and positive setup and hold at both corners whose files
+    are unchanged since, apart from comments of the SDC and assertions of
+    `bk_shot_seq` (`make -C syn block-diff`, sections 5.4 to 5.6 of
+    `doc/synthesis.rst`), but `make pnr` has not been run whole here. The
+    runs are of 18 revisions, and the 26 blocks other than `xtalk_batch`,
+    `xtalk_issue`, `dma` and `range` were not run again after the last
+    changes, which touched only the files of those four. The split leaves
+    the paths, clock skew and hold between blocks untimed (each side is
+    held to its own port budget). `bk_mac_arb` holds 190,743 cells at 32
+    lanes, so its block runs at 4 lanes. The 0 ns minimum delay on
+    `i_rst_n` makes hold repair buffer the reset of every block.
 11. The gate-level runs are of earlier netlists. The top-level test runs
     only `test_quiet_scene` (3 columns, 24 beats) at zero delay, on the
     netlist of revision `59f5737`, and the reset check also ran on the
@@ -436,8 +449,9 @@ review or reasoning.
     modules of their own, makes `CNT_CLEAR` act at the end of its write
     (a registered pulse and one cycle of kept increments per counter), lets
     the boundary decision of the rate limit count a refill tick that is due,
-    and carries the channel enables to the canceller and the peak detector.
-    The cell sum of the layout blocks is given against the netlist of
+    carries the channel enables to the canceller and the peak detector, and
+    takes the rounding and step select of the canceller's batch off its
+    input ports. The cell sum of the layout blocks is given against the netlist of
     `59f5737` (section 5.1 of `doc/synthesis.rst`).
 24. The environment's own `STATUS` polls are at least two cycles apart, so
     when none of them falls in the first idle cycle it accepts a read there
@@ -471,17 +485,19 @@ review or reasoning.
     uncertainty and no derate or on-chip variation (`syn/constraint.sdc`,
     `syn/report.py`). `HOLD_SLACK_MARGIN` 0.2 in `syn/config.mk` is a target
     that the flow's hold repair aims at, not a checked margin. The runs that
-    count for 22 of the 26 clean blocks fall short of it (section 5.4
+    count for 26 of the 30 blocks fall short of it (section 5.4
     of `doc/synthesis.rst`): `hist` +0.002 ns slow, on the write data of an
-    SRAM macro, and +0.053 ns fast, `host` +0.074 ns slow and +0.045 ns
+    SRAM macro, and +0.053 ns fast, `dma` +0.003 ns slow and +0.063 ns
+    fast, on the write data of an export buffer macro, after a repair on
+    the routed wires that aims at 0 ns, `range` +0.064 ns slow and +0.048 ns
+    fast, after the same repair aimed at 0.1 ns, `host` +0.074 ns slow and +0.045 ns
     fast, and at the fast corner `mac` +0.115, `peak_keep` +0.138,
     `peak_echo` +0.153, `ingress` +0.159, `xtalk_stream` +0.160, `dsp` +0.161, `mfilt`
     +0.162, `peak_nms` +0.170, `pileup_live` +0.171, `cordic` +0.175, `seq`
-    and `xtalk_control` +0.179, `peak_intake` +0.181, `ref_hist` +0.184,
-    `xtalk_wstore` +0.185, `admit` and `xtalk_norm` +0.187,
-    `pileup_ambient` +0.191, `axil` +0.192 and `abort_drop` +0.196 ns.
-    `dma` and `range` miss hold (known issue 10), and the hold slack of
-    `xtalk_batch` and `xtalk_issue` is not recorded.
+    and `xtalk_control` +0.179, `peak_intake` +0.181, `xtalk_issue`
+    +0.182, `ref_hist` +0.184, `xtalk_wstore` +0.185, `admit` and `xtalk_norm`
+    +0.187, `xtalk_batch` +0.189, `pileup_ambient` +0.191, `axil` +0.192
+    and `abort_drop` +0.196 ns.
 28. The host-attached variant `bk_dtof_host` has never been synthesized
     or timed, so the requirement that the full-size design be synthesized
     and timed is met for the sensor-die variant alone. `make synth` reads
