@@ -149,8 +149,8 @@ column with dither on.
 
 | Figure | Result | Make target (test) |
 |---|---|---|
-| Test suite: unit, top-level at 32 channels (and the tests of known issue 12 at 8), host-attached variant at 8, export path at 32, model, run once instrumented, revision `2ab009e` | 651 passed and 5 expected failures (known issues 3 to 7), 26.8 min inside `.ci/run` on a clean clone of 8 cores | `make coverage` |
-| RTL coverage over the whole suite, 20 exclusions with reasons, revision `2ab009e` (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,557 of 4,567), branches 95.9% (29,676 of 30,936); every unit at 91.1% of branches or more (lowest `host`); every cover point hit | `make coverage` |
+| Test suite: unit, top-level at 32 channels (and the tests of known issue 12 at 8), host-attached variant at 8, export path at 32, model, run once instrumented, revision `a1eef2a` | 651 passed and 5 expected failures (known issues 3 to 7), 21.2 min inside `.ci/run` on a clean clone of 8 cores | `make coverage` |
+| RTL coverage over the whole suite, 20 exclusions with reasons, revision `a1eef2a` (target: 90% of lines and of branches, every cover point) | lines 99.8% (4,561 of 4,571), branches 95.9% (29,720 of 30,976); every unit at 91.1% of branches or more (lowest `host`); every cover point hit | `make coverage` |
 | Minimum pass length at 32 channels: 84 + 84 shots, dither off, four echoes on every channel, seven columns | 0 late triggers of 840 interleaved, `OVERRUNS` 0, `LASER_IDLE` unchanged in steady state, worst DSP span 16,495 cycles of W = 18,773 | `make test` (`test_min_period`) |
 | Minimum pass length at 8 channels: 29 + 29 shots, dither off, four echoes on every channel (1.74 photons per shot and target, the signal of an 84-shot pass), seven columns | 0 late triggers of 290 interleaved, `OVERRUNS` 0 and no `OVERRUN` interrupt, `LASER_IDLE` unchanged in steady state, worst DSP span 4,159 cycles of W = 6,293 | `make test` (`test_min_period`, `test_top_8ch`) |
 | Commit below `PASS_MIN` (idle, at a boundary, with a legal write in the strobe cycle) | refused each time, `COMMIT_ERR` set, no column took a refused count | `make test` (`test_commit_below_min`) |
@@ -195,8 +195,8 @@ column with dither on.
 | The counter rules of the row above as concurrent assertions in simulation, bound to every counter in every build that holds its module | bound in every build of `make test`, 2% to 12% more C++ in the top-level models; two faults planted by hand in copies of `rtl/` (lost columns in `COL_DROPS`, a lost grant in `CNT_ACCEPTED`) and run once outside the make targets each stopped its unit test at `a_step_added` (section 3.6 of `doc/verification.rst`) | `make test` (`dv/check`), planted faults outside the make targets |
 | Canceller hazard assertion for every batch stage (`no_read_of_channel_in_flight`) against two deliberate test bugs that clear the pending bit one and two stages early | both caught by that assertion first | `make planted` |
 | Histogram forwarding loses no update | proved unbounded at 2 words per bank, bounded to depth 25 at 4 words | `make formal` |
-| Mutants, 30 rows, each against the narrowest test seen to kill it, revision `2ab009e` | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
-| Whole CI run on a clean clone of revision `2ab009e`, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 28.5 min wall and 211.3 CPU-min, over the CPU target (known issue 35): lint 0.5 min, elab 2.2 min, formal 19.2 min (12.9 CPU-min, 29 tasks), the instrumented suite 27.3 min (162.3 CPU-min), mutants 6.4 min (34.3 CPU-min) | `make ci` (run by `.ci/run`) |
+| Mutants, 30 rows, each against the narrowest test seen to kill it, revision `a1eef2a` | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
+| Whole CI run on a clean clone of revision `a1eef2a`, 8 cores, empty HOME (target: 30 minutes and 180 CPU-minutes) | 22.6 min wall and 166.8 CPU-min, within both targets, against 211.3 CPU-min at `2ab009e` (known issue 35): lint 0.5 min, elab 2.3 min, formal 14.6 min (11.3 CPU-min, 29 tasks), the instrumented suite 21.6 min (126.5 CPU-min), mutants 4.8 min (26.9 CPU-min) | `make ci` (run by `.ci/run`) |
 | Lint and elaboration, both variants at 32 and 8 channels | clean, no latch, loop or driver fault | `make lint`, `make elab` |
 | Synthesis of `bk_dtof_sensor` at 32 channels, IHP SG13G2, revision `59f5737` (present RTL not synthesized, known issue 23) | 939,927 cells, 91,355 flops, 65 SRAM macros (16.72 mm2) plus 13.22 mm2 of standard cells, no latch; 2 h 1 min and 3.29 GB peak on a shared machine | `make synth` |
 | Worst setup slack of `bk_dtof_sensor` at 64 MHz before placement, 32 channels, slow and fast corner | +1.975 ns and +4.281 ns, no failing endpoint of 94,496 (worst path APB read data, from `i_paddr` to `o_prdata`) | `make synth` |
@@ -220,10 +220,10 @@ listed below.
 | Check | State | Make target |
 |---|---|---|
 | Lint, both variants at 32 and 8 channels | passed | `make lint` |
-| Unit and top-level tests, instrumented | passed at revision `2ab009e`, with the expected failures of known issues 3 to 7 | `make coverage` |
+| Unit and top-level tests, instrumented | passed at revision `a1eef2a`, with the expected failures of known issues 3 to 7 | `make coverage` |
 | Elaboration | passed | `make elab` |
 | Coverage, 90% of lines and branches, every cover point | passed | `make coverage` |
-| Proofs | passed at revision `2ab009e`, 29 tasks | `make formal` |
+| Proofs | passed at revision `a1eef2a`, 29 tasks | `make formal` |
 | Mutants, 30 rows, each against the narrowest test seen to kill it | 27 killed, 1 proved equivalent with eqy, 2 waived with their reasons (equivalent at the outputs) | `make mutants` |
 | Synthesis of the sensor-die variant at 32 and 8 channels | run at revision `59f5737`, and at 8 channels also at `1c89985`, setup met at both corners; the present RTL (registered ingress context, trigger gate, registered register reads) not synthesized | `make synth`, `make -C syn synth NUM_CH=8` |
 | Synthesis and timing of the host-attached variant at 32 channels | never run, because `make synth` reads only the sensor-die file list (known issue 28) | none |
@@ -538,7 +538,10 @@ review or reasoning.
     each increment is first read from the design's own probe reads, since
     the interface specification gives no latency from an event to its
     count. A read path delayed together with the clear would pass them.
-35. `.ci/run` takes 211.3 CPU-minutes on 8 cores, above the target of 180,
-    and 28.5 minutes of wall time, close to the target of 30. The
-    instrumented suite alone takes 162.3 CPU-minutes, so a machine of 2
-    cores would need about 105 minutes for the whole run.
+35. `.ci/run` took 211.3 CPU-minutes on 8 cores at revision `2ab009e`,
+    above the target of 180, and 28.5 minutes of wall time, close to the
+    target of 30. At `a1eef2a` it took 166.8 CPU-minutes and 22.6 minutes
+    on another machine of 8 cores, so the figure depends on the machine and
+    stays listed. The instrumented suite alone took 126.5 to 162.3
+    CPU-minutes, so a machine of 2 cores would need about 85 to 105 minutes
+    for the whole run.
